@@ -1,0 +1,134 @@
+// Shared widths, formats and encodings of Elsinore-PSRAMC.
+// Included inside every module body; each module sees its own copy.
+/* verilator lint_off UNUSEDPARAM */
+// A module uses a few of these names, so unused ones are expected here.
+
+// BUS WIDTHS
+localparam integer AXI_ADDR_W = 32;
+localparam integer AXI_DATA_W = 64;
+localparam integer AXI_STRB_W = 8;
+localparam integer AXI_LEN_W = 8;
+localparam integer AXI_SIZE_W = 3;
+localparam integer AXI_BURST_W = 2;
+localparam integer AXI_RESP_W = 2;
+localparam integer SYS_ID_W = 3;
+localparam integer XIP_ID_W = 4;
+localparam integer APB_ADDR_W = 14;
+localparam integer APB_DATA_W = 32;
+
+// AXI ENCODINGS
+localparam [1:0] BURST_FIXED = 2'd0;
+localparam [1:0] BURST_INCR = 2'd1;
+localparam [1:0] BURST_WRAP = 2'd2;
+localparam [1:0] RESP_OKAY = 2'd0;
+localparam [1:0] RESP_EXOKAY = 2'd1;
+localparam [1:0] RESP_SLVERR = 2'd2;
+localparam [1:0] RESP_DECERR = 2'd3;
+
+// TOPOLOGY
+localparam integer NUM_CH = 2;
+localparam integer CS_PER_CH = 2;
+localparam integer NUM_CS = 4;
+localparam integer CS_IDX_W = 2;  // global index {channel, local select}
+
+// REQUESTS AND QUEUE ENTRIES
+localparam integer DEV_ADDR_W = 28;  // byte offset inside one device
+localparam integer LEN_W = 11;  // byte count minus one, 1 to 2048 bytes
+localparam integer WRAP_LG_W = 3;  // log2 of the wrap container in bytes, 0 for linear
+localparam integer TAG_W = 4;  // system ID or XIP line index
+localparam integer SRC_W = 2;
+localparam [1:0] SRC_SYS = 2'd0;
+localparam [1:0] SRC_XIP_FILL = 2'd1;
+localparam [1:0] SRC_XIP_PF = 2'd2;
+localparam integer QUEUE_DEPTH = 8;
+localparam integer QUEUE_IDX_W = 3;
+localparam integer QUEUE_CNT_W = 4;
+localparam integer WRITE_CHUNK_LG = 9;  // system writes enter the queue per 512-byte block
+
+// BUFFERS
+localparam integer BUF_DEPTH = 128;  // 64-bit words in each read or write buffer
+localparam integer BUF_AW = 7;
+localparam integer BUF_CNT_W = 8;  // 0 to 128 words
+localparam integer XIP_LINES = 8;
+localparam integer XIP_LINE_W = 3;
+localparam integer XIP_LINE_LG = 6;  // 64-byte lines
+localparam integer XIP_WORDS = 8;
+localparam integer XIP_WORD_W = 3;
+
+// OPS
+localparam integer OP_KIND_W = 3;
+localparam [2:0] OP_RD = 3'd0;  // traffic read
+localparam [2:0] OP_WR = 3'd1;  // traffic write
+localparam [2:0] OP_PAT = 3'd2;  // pattern read for training, probes and verify
+localparam [2:0] OP_REG = 3'd3;  // device register-write sequence
+localparam [2:0] OP_WAKE = 3'd4;  // CS# pulse without CK
+localparam [2:0] OP_SKIP = 3'd5;  // read piece of a failed transaction, no device access
+localparam integer DEST_W = 2;
+localparam [1:0] DEST_RBUF = 2'd0;
+localparam [1:0] DEST_XIP = 2'd1;
+localparam [1:0] DEST_CMP = 2'd2;
+localparam [1:0] DEST_NONE = 2'd3;
+localparam integer CPL_W = 2;
+localparam [1:0] CPL_OK = 2'd0;  // every byte of the piece arrived
+localparam [1:0] CPL_CUT = 2'd1;  // CS# limit ended the burst early
+localparam [1:0] CPL_TIMEOUT = 2'd2;  // RWDS stopped toggling
+
+// PER-CS CONFIGURATION FIELDS
+localparam integer BASE_W = 20;  // base address bits [31:12]
+localparam integer SIZE_LG_W = 4;  // size is 4 KB << n
+localparam integer LAT_W = 5;  // initial access count, 3 to 16
+localparam integer PAGE_LG_W = 4;  // page is 2^n bytes, 7 to 15
+localparam integer CS_MAX_W = 12;  // CS# low limit in clk cycles
+localparam integer CS_HMIN_W = 4;  // CS# high minimum in clk cycles
+localparam integer TIMEOUT_W = 8;  // RWDS timeout in CK periods
+localparam integer WAKE_PULSE_W = 16;
+localparam integer WAKE_TIME_W = 24;
+localparam integer RXDLY_W = 5;  // receive delay in clk cycles
+localparam integer AGE_W = 8;
+localparam integer PF_DEPTH_W = 2;
+
+// SPLITTER CONSTANTS
+localparam integer CA_PERIODS_MAX = 4;  // longest CA phase of any template
+localparam integer TAIL_PERIODS = 1;  // CS# setup and hold, one period covers both
+
+// PHY
+localparam integer PHY_DQ_W = 16;
+localparam integer PHY_RWDS_W = 2;
+localparam integer STROBE_W = 8;
+localparam integer DESKEW_W = 5;
+localparam integer DQ_BITS = 8;
+localparam integer DESKEW_BUS_W = 40;
+localparam [4:0] DESKEW_HOME = 5'd16;
+
+// TEMPLATE TABLE
+localparam integer TMPL_ENTRIES = 16;
+localparam integer TMPL_IDX_W = 4;
+localparam integer TMPL_ENTRY_W = 128;
+localparam [3:0] TMPL_RD = 4'd0;
+localparam [3:0] TMPL_WR = 4'd1;
+localparam [3:0] TMPL_WRAP_RD = 4'd2;
+localparam [3:0] TMPL_WRAP_WR = 4'd3;
+localparam [3:0] TMPL_PAT_RD = 4'd4;
+localparam [3:0] TMPL_DPD = 4'd5;
+localparam [3:0] TMPL_HS = 4'd6;
+localparam [3:0] TMPL_CFG_BASE = 4'd8;  // 8 + global CS index
+// Entry fields, bit positions in the 128-bit entry
+localparam integer TF_CA_LSB = 0;  // [63:0] constant CA bits, beat 0 in [63:56]
+localparam integer TF_CA_W = 64;
+localparam integer TF_BEATS_LSB = 64;  // CA beats, 2 to 8, even
+localparam integer TF_BEATS_W = 4;
+localparam integer TF_LO_POS_LSB = 68;  // CA bit of word address bit 0
+localparam integer TF_LO_POS_W = 6;
+localparam integer TF_LO_W_LSB = 74;  // word address bits in the low field
+localparam integer TF_LO_W_W = 5;
+localparam integer TF_HI_POS_LSB = 79;  // CA bit of the next address bit
+localparam integer TF_HI_POS_W = 6;
+localparam integer TF_HI_W_LSB = 85;  // word address bits in the high field
+localparam integer TF_HI_W_W = 5;
+localparam integer TF_REG_DATA_LSB = 96;  // register-write data, first byte in [15:8]
+localparam integer TF_REG_DATA_W = 16;
+localparam integer TF_USE_LAT = 112;  // latency follows the CA phase
+localparam integer TF_DATA_WR = 113;  // controller drives data after the latency
+localparam integer TF_DATA_RD = 114;  // device returns data after the latency
+localparam integer TF_REG_WR = 115;  // one register-data period right after CA
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,96 @@
+// Register offsets, fields and reset values of the APB register block.
+// Included inside module bodies; sw/els_psramc_regs.h carries the same map for software.
+/* verilator lint_off UNUSEDPARAM */
+// A module uses a few of these names, so unused ones are expected here.
+
+// GLOBAL REGISTERS
+localparam [13:0] REG_ID = 14'h000;
+localparam [13:0] REG_CTRL = 14'h004;
+localparam [13:0] REG_SCHED = 14'h008;
+localparam [13:0] REG_COMMIT = 14'h00C;
+localparam [13:0] REG_STATUS = 14'h010;
+localparam [13:0] REG_ERR = 14'h014;
+localparam [13:0] REG_IRQ_EN = 14'h018;
+localparam [13:0] REG_IRQ = 14'h01C;
+localparam [13:0] REG_MNT = 14'h020;
+localparam [13:0] REG_CH0 = 14'h028;
+localparam [13:0] REG_CH1 = 14'h02C;
+localparam [13:0] REG_PATTERN = 14'h040;  // four words, byte 0 in bits [7:0]
+localparam [31:0] ID_VALUE = 32'h454C_5301;
+
+// PER-CS REGISTERS, 0x100 + 0x40 * cs
+localparam [13:0] REG_CS_BASE = 14'h100;
+localparam [13:0] REG_CS_STRIDE = 14'h040;
+localparam [13:0] CSR_BASE = 14'h00;
+localparam [13:0] CSR_CFG = 14'h04;
+localparam [13:0] CSR_TIMING = 14'h08;
+localparam [13:0] CSR_WAKE_PULSE = 14'h0C;
+localparam [13:0] CSR_WAKE_TIME = 14'h10;
+localparam [13:0] CSR_STROBE = 14'h14;
+localparam [13:0] CSR_DESKEW_LO = 14'h18;
+localparam [13:0] CSR_DESKEW_HI = 14'h1C;
+
+// TABLES
+localparam [13:0] REG_TMPL_BASE = 14'h400;  // 16 entries of four words
+localparam [13:0] REG_TSET_BASE = 14'h800;  // stored training sets, reserved
+localparam [13:0] REG_TRK_BASE = 14'hC00;  // tracker settings and counters, reserved
+localparam [13:0] REG_PRED_BASE = 14'h1000;  // predictor tables, reserved
+
+// CTRL FIELDS
+localparam integer CTRL_PF_DEPTH_LSB = 0;  // [1:0] prefetch depth, 0 to 2
+
+// SCHED FIELDS
+localparam integer SCHED_WR_AGE_LSB = 0;  // [7:0] write age limit in units of 16 cycles
+localparam integer SCHED_WMARK_LSB = 8;  // [11:8] write watermark, 0 disables
+
+// COMMIT FIELDS
+localparam integer COMMIT_CS_LSB = 0;  // [3:0] commit request per CS, reads as pending
+localparam integer COMMIT_SEND_LSB = 8;  // [11:8] send the CS's configuration template first
+
+// ERR, IRQ_EN AND IRQ FIELDS
+localparam integer ERR_TIMEOUT_LSB = 0;  // [1:0] RWDS timeout on a traffic read, per channel
+localparam integer ERR_REFUSED_LSB = 2;  // [5:2] commit refused, per CS
+localparam integer ERR_W = 6;
+
+// STATUS FIELDS
+localparam integer STATUS_IDLE_LSB = 0;  // [1:0] channel idle
+localparam integer STATUS_MNT_BUSY = 2;
+
+// MNT FIELDS
+localparam integer MNT_CS_LSB = 0;  // [1:0] global CS
+localparam integer MNT_KIND_LSB = 4;  // [6:4] OP_REG or OP_WAKE
+localparam integer MNT_TMPL_LSB = 8;  // [11:8] template entry for OP_REG
+localparam integer MNT_BUSY = 31;
+
+// CHANNEL FIELDS
+localparam integer CH_RXDLY_LSB = 0;  // [4:0] receive delay in clk cycles
+
+// CS_CFG FIELDS
+localparam integer CFG_EN = 0;
+localparam integer CFG_VAR_LAT = 1;
+localparam integer CFG_WRAP_MODE = 2;
+localparam integer CFG_CK_DIV = 3;
+localparam integer CFG_LAT_LSB = 4;  // [8:4]
+localparam integer CFG_WRAP_LG_LSB = 9;  // [11:9]
+localparam integer CFG_SIZE_LG_LSB = 12;  // [15:12]
+localparam integer CFG_PAGE_LG_LSB = 16;  // [19:16]
+
+// CS_TIMING FIELDS
+localparam integer TIM_CS_MAX_LSB = 0;  // [11:0]
+localparam integer TIM_HMIN_LSB = 12;  // [15:12]
+localparam integer TIM_TIMEOUT_LSB = 16;  // [23:16]
+
+// CS_STROBE FIELDS
+localparam integer STROBE_VALID = 31;
+
+// RESET VALUES
+localparam [31:0] RST_CS_CFG = 32'h000A_0A60;  // disabled, fixed 6, 32-byte wrap, 4 KB, 1 KB page
+localparam [31:0] RST_CS_TIMING = 32'h0020_2535;  // 1333 cycles, 2 cycles high, 32 periods
+localparam [31:0] RST_CS_WAKE_PULSE = 32'd100;
+localparam [31:0] RST_CS_WAKE_TIME = 32'd50000;
+localparam [31:0] RST_CS_DESKEW_LO = 32'h2108_4210;  // every DQ at 16
+localparam [31:0] RST_CS_DESKEW_HI = 32'h0000_0210;
+localparam [31:0] RST_CH = 32'd10;
+localparam [31:0] RST_SCHED = 32'h0000_0610;  // 256 cycles, watermark 6
+localparam [31:0] RST_CTRL = 32'd1;
+/* verilator lint_on UNUSEDPARAM */
