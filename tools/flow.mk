@@ -1,0 +1,29 @@
+# Tool steps behind the Makefile targets.
+
+SIM_RUN := $(ROOT)/tools/run_cocotb.sh
+TEST_DIR := $(BUILD)/test
+
+# TESTS
+.PHONY: test $(addprefix test-,$(TESTS))
+test: $(addprefix test-,$(TESTS))
+	@python3 $(ROOT)/dv/summarize.py $(TEST_DIR) $(TESTS)
+
+$(addprefix test-,$(TESTS)): test-%:
+	@mkdir -p $(TEST_DIR)/$*
+	@if PYTHONPATH=$(ROOT)/$($*_PYPATH) $(SIM_RUN) $(TEST_DIR)/$* $($*_TOP) $($*_MODULE) $(ROOT)/$($*_FLIST) $(SEED) $($*_ARGS) > $(TEST_DIR)/$*.log 2>&1; \
+	  then echo pass > $(TEST_DIR)/$*.verdict; else echo fail > $(TEST_DIR)/$*.verdict; fi
+	@echo "== $*: $$(cat $(TEST_DIR)/$*.verdict)"; grep -E "^(PASS|FAIL|SKIP) |failed|no test ran|no readable" $(TEST_DIR)/$*.log || true
+
+# LINT
+lint:
+	verilator --lint-only -Wall -F $(RTL_F) --top-module $(TOP)
+	slang -q -F $(RTL_F) --top $(TOP)
+
+# ELABORATION CHECK: no latch outside the clock gate, no loop, no undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	cd $(BUILD)/elab && gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox els_clk_gate -F $(RTL_F)
+
+# PROTOCOL MODELS, outside CI
+model:
+	bash $(ROOT)/model/run.sh $(BUILD)/model
