@@ -22,5 +22,7 @@ cd "$root"
 status=0
 poppy sim -F "$flist" --top "$top" --timescale 1ns/1ps --seed "$seed" \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" "$@" > "$build/sim.log" 2>&1 || status=$?
+# A failed assertion or run-time error shows only in the simulator's exit status
+echo "$status" > "$build/sim.status"
 python3 "$root/dv/check_results.py" "$build/results.xml" "$build/sim.log" || status=1
 exit $status
