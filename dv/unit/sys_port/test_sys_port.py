@@ -1,0 +1,402 @@
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotbext.axi.axi_channels import AxiWTransaction
+
+from sys_port_env import UNMAPPED, SysPortEnv
+from sys_port_model import BURST_FIXED, BURST_INCR, BURST_WRAP, Burst, OKAY
+
+# Device windows used by the directed tests, one per channel
+CH_BASE = (0x00000, 0x10000)
+# Every length at full width; narrow sizes take every length to 64 and a spread above
+FULL_LENGTHS = list(range(1, 257))
+NARROW_LENGTHS = list(range(1, 65)) + [65, 96, 127, 128, 129, 191, 200, 255, 256]
+
+
+async def wait_done(env, entries, limit=50000):
+    for _ in range(limit):
+        if all(e.done.is_set() for e in entries):
+            env.check()
+            return
+        await RisingEdge(env.dut.clk)
+        env.check()
+    env.fail("transactions did not complete")
+    env.check()
+
+
+async def start(dut, seed, busy=0.0):
+    env = SysPortEnv(dut, seed)
+    env.set_backpressure(busy)
+    await env.reset()
+    await env.cycles(2)
+    return env
+
+
+def fits(addr, beats, size):
+    first = addr & ~((1 << size) - 1)
+    return (first % 4096) + beats * (1 << size) <= 4096
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def incr_every_size_and_length(dut):
+    """INCR writes and reads of every size over a spread of lengths, unaligned starts."""
+    env = await start(dut, 11)
+    rng = env.rng
+    for size in range(4):
+        addr = {0: CH_BASE[0] + 0x40, 1: CH_BASE[1] + 0x40}
+        reads = []
+        for n, beats in enumerate(FULL_LENGTHS if size == 3 else NARROW_LENGTHS):
+            ch = n % 2
+            span = beats << size
+            if not fits(addr[ch] + 7, beats, size):
+                addr[ch] = (addr[ch] + 0xFFF) & ~0xFFF
+            if addr[ch] + span + 8 > CH_BASE[ch] + 0x10000:
+                addr[ch] = CH_BASE[ch] + 0x40
+            start_addr = addr[ch] + rng.randrange(8)
+            ident = rng.randrange(8)
+            env.send_write(env.make_write(ident, start_addr, beats - 1, size, BURST_INCR))
+            reads.append(Burst(ident, start_addr, beats - 1, size, BURST_INCR))
+            addr[ch] += span + 8
+            if len(reads) == 32:
+                await env.quiesce()
+                for burst in reads:
+                    env.send_read(burst)
+                await env.quiesce()
+                reads = []
+        await env.quiesce()
+        for burst in reads:
+            env.send_read(burst)
+        await env.quiesce()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def wrap_every_size_length_and_start(dut):
+    """WRAP bursts of every size and length from every beat of the container."""
+    env = await start(dut, 12)
+    rng = env.rng
+    base = 0x2000
+    for size in range(4):
+        for beats in (2, 4, 8, 16):
+            container = beats << size
+            for first in range(beats):
+                ch = rng.randrange(2)
+                cbase = CH_BASE[ch] + base
+                addr = cbase + first * (1 << size)
+                ident = rng.randrange(8)
+                wb = env.make_write(ident, addr, beats - 1, size, BURST_WRAP)
+                env.send_write(wb)
+                await env.quiesce()
+                env.send_read(Burst(ident, addr, beats - 1, size, BURST_WRAP))
+                # The whole container once more as INCR, to see every byte landed
+                env.send_read(Burst(ident, cbase, container // 8 - 1 if container >= 8 else 0,
+                                    3 if container >= 8 else size, BURST_INCR))
+                await env.quiesce()
+                base = (base + 0x80) & 0xFFF
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def local_errors(dut):
+    """FIXED, unmapped, refused select and bad bursts answer locally; read timeouts give SLVERR."""
+    env = await start(dut, 13)
+    cases = [
+        (0x00100, 3, 3, BURST_FIXED),  # FIXED
+        (UNMAPPED + 0x40, 3, 3, BURST_INCR),  # DECERR
+        (UNMAPPED, 1, 2, BURST_FIXED),  # DECERR wins over FIXED
+        (0x20040, 7, 3, BURST_INCR),  # select refused
+        (0x00200, 2, 3, BURST_WRAP),  # WRAP of three beats
+        (0x00204, 3, 3, BURST_WRAP),  # unaligned WRAP
+        (0x00FF8, 1, 3, BURST_INCR),  # crosses 4 KB
+        (0x00300, 0, 3, 3),  # reserved burst type
+    ]
+    for n, (addr, length, size, burst) in enumerate(cases):
+        ident = n % 8
+        entry = env.send_write(env.make_write(ident, addr, length, size, burst))
+        rentry = env.send_read(Burst(ident, addr, length, size, burst))
+        await wait_done(env, [entry, rentry])
+        assert entry.resp != OKAY and rentry.resp != OKAY
+    # A device read whose words carry the error flag
+    env.send_write(env.make_write(1, 0x21100, 15, 3, BURST_INCR))
+    await env.quiesce()
+    env.send_read(Burst(1, 0x21100, 15, 3, BURST_INCR))
+    env.send_read(Burst(2, 0x21204, 7, 2, BURST_INCR))
+    await env.quiesce()
+    # Errors mixed with good traffic on the same and other IDs
+    for n in range(24):
+        ident = n % 3
+        addr = [0x00400 + 16 * n, UNMAPPED, 0x10400 + 16 * n, 0x20000][n % 4]
+        burst = BURST_FIXED if n % 7 == 3 else BURST_INCR
+        env.send_write(env.make_write(ident, addr, 1, 3, burst))
+        env.send_read(Burst(ident + 4, addr + 0x800, 1, 3, burst))
+    await env.quiesce()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def same_id_order(dut):
+    """Same-ID transactions wait for the other channel and for local errors."""
+    env = await start(dut, 14)
+
+    # Read on channel 0 held in the read buffer; the same ID on channel 1 must wait
+    env.rb_hold = True
+    first = env.send_read(Burst(1, 0x01000, 3, 3, BURST_INCR))
+    second = env.send_read(Burst(1, 0x11000, 3, 3, BURST_INCR))
+    await env.cycles(60)
+    assert len(env.rrq_log) == 1, f"second read requested early: {env.rrq_log}"
+    env.rb_hold = False
+    await wait_done(env, [first, second])
+
+    # Device read then a local error on the same ID
+    env.rb_hold = True
+    first = env.send_read(Burst(3, 0x01100, 7, 3, BURST_INCR))
+    second = env.send_read(Burst(3, UNMAPPED, 3, 3, BURST_INCR))
+    await env.cycles(60)
+    assert not first.done.is_set() and not second.done.is_set()
+    env.rb_hold = False
+    await wait_done(env, [first, second])
+
+    # Local error then a device read on the same ID, R held back
+    env.r.pause = True
+    env.r.clear_pause_generator()
+    first = env.send_read(Burst(4, UNMAPPED, 7, 3, BURST_INCR))
+    second = env.send_read(Burst(4, 0x01200, 1, 3, BURST_INCR))
+    other = env.send_read(Burst(5, 0x11200, 1, 3, BURST_INCR))
+    await env.cycles(60)
+    early = [x for x in env.rrq_log if x[1] == 4]
+    env.r.pause = False
+    await wait_done(env, [first, second, other])
+    assert not early, "device read passed a local error of its ID"
+
+    # Writes: the same ID on the other channel waits for B
+    env.b.pause = True
+    w1 = env.send_write(env.make_write(5, 0x01300, 3, 3, BURST_INCR))
+    w2 = env.send_write(env.make_write(5, 0x11300, 3, 3, BURST_INCR))
+    await env.cycles(60)
+    assert len([x for x in env.wrq_log if x[1] == 5]) == 1, "second write requested before B"
+    env.b.pause = False
+    await wait_done(env, [w1, w2])
+
+    # Refused write then a device write on the same ID, and the reverse
+    env.b.pause = True
+    w1 = env.send_write(env.make_write(6, UNMAPPED, 3, 3, BURST_INCR))
+    w2 = env.send_write(env.make_write(6, 0x01400, 3, 3, BURST_INCR))
+    w3 = env.send_write(env.make_write(7, 0x11400, 3, 3, BURST_INCR))
+    w4 = env.send_write(env.make_write(7, 0x00400, 0, 3, BURST_FIXED))
+    await env.cycles(60)
+    assert not [x for x in env.wrq_log if x[1] == 6], "device write passed a refused write"
+    env.b.pause = False
+    await wait_done(env, [w1, w2, w3, w4])
+
+    # Interleaved IDs over both channels and errors, random backpressure
+    env.set_backpressure(0.3)
+    env.p_rb_fill = 0.5
+    rng = env.rng
+    for n in range(120):
+        ident = rng.randrange(3)
+        addr = rng.choice([0x02000, 0x12000, UNMAPPED, 0x20100]) + 8 * rng.randrange(64)
+        if rng.random() < 0.5:
+            env.send_read(Burst(ident, addr, rng.randrange(4), 3, BURST_INCR))
+        else:
+            env.send_write(env.make_write(ident, addr + 0x800, rng.randrange(4), 3, BURST_INCR))
+    await env.quiesce()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def eight_outstanding(dut):
+    """Eight reads and eight writes outstanding, the ninth waits."""
+    env = await start(dut, 15)
+    env.rb_hold = True
+    reads = [env.send_read(Burst(n % 8, CH_BASE[n % 2] + 0x3000 + 64 * n, 1, 3, BURST_INCR))
+             for n in range(10)]
+    await env.cycles(80)
+    assert env.ar_count == 8, f"{env.ar_count} reads accepted"
+    assert int(dut.s_arready.value) == 0
+    env.rb_hold = False
+    await wait_done(env, reads)
+    assert env.ar_count == 10
+
+    env.b.pause = True
+    writes = [env.send_write(env.make_write(n % 8, CH_BASE[n % 2] + 0x3400 + 64 * n, 1, 3,
+                                            BURST_INCR)) for n in range(10)]
+    await env.cycles(80)
+    assert env.aw_count == 8, f"{env.aw_count} writes accepted"
+    assert int(dut.s_awready.value) == 0
+    env.b.pause = False
+    await wait_done(env, writes)
+    assert env.aw_count == 10
+    await env.quiesce()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def long_unaligned_bursts(dut):
+    """256-beat unaligned writes of every size, several chunks each, read back."""
+    env = await start(dut, 16, busy=0.2)
+    env.p_wb_ready = 0.7
+    env.p_wrq_ready = 0.3
+    env.p_rb_fill = 0.7
+    bursts = [
+        (0x04003, 3),
+        (0x14005, 3),
+        (0x05001, 2),
+        (0x15003, 1),
+        (0x06007, 0),
+    ]
+    for addr, size in bursts:
+        env.send_write(env.make_write(2, addr, 255, size, BURST_INCR))
+    await env.quiesce()
+    assert len(env.wrq_log) == 4 + 4 + 2 + 2 + 1
+    for addr, size in bursts:
+        env.send_read(Burst(3, addr, 255, size, BURST_INCR))
+    await env.quiesce()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def close_with_partial_write(dut):
+    """pm_close with an accepted write still owed data: AR stays open until the data is in."""
+    env = await start(dut, 17)
+    wb = env.make_write(1, 0x07000, 7, 3, BURST_INCR)
+    entry = env.send_write(wb, send_data=False)
+    while env.aw_count == 0:
+        await env.cycles(1)
+    # Three of the eight beats, then the master waits for read data
+    for i in range(3):
+        env.w.send_nowait(wb_beat(wb, i))
+    await env.cycles(10)
+    dut.pm_close.value = 1
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    assert int(dut.s_awready.value) == 0
+    blocked_burst = env.make_write(4, 0x07100, 0, 3, BURST_INCR)
+    blocked = env.send_write(blocked_burst, send_data=False)
+    read = env.send_read(Burst(2, 0x17000, 3, 3, BURST_INCR))
+    await wait_done(env, [read])
+    assert env.aw_count == 1
+    for i in range(3, wb.beats):
+        env.w.send_nowait(wb_beat(wb, i))
+    env.send_wdata(blocked_burst)
+    await wait_done(env, [entry])
+    await env.cycles(4)
+    assert int(dut.s_arready.value) == 0
+    late = env.send_read(Burst(3, 0x17100, 0, 3, BURST_INCR))
+    await env.cycles(40)
+    assert env.ar_count == 1 and env.aw_count == 1
+    dut.pm_close.value = 0
+    await wait_done(env, [late, blocked])
+    await env.quiesce()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def full_rate(dut):
+    """R and W move one beat per cycle when data and space are there, across transactions."""
+    env = await start(dut, 20)
+    wb = env.make_write(0, 0x0A000, 63, 3, BURST_INCR)
+    env.send_write(wb)
+    env.send_write(env.make_write(1, 0x1A000, 31, 3, BURST_INCR))
+    await env.quiesce()
+    # The first beats wait in the W slice for the AW lookup; from then on no gap
+    first, last = env.w_cycles[2], env.w_cycles[-1]
+    assert last - first == 93, f"94 W beats took {last - first + 1} cycles"
+
+    env.rb_hold = True
+    reads = [env.send_read(Burst(n, 0x0A000 + 0x80 * n, 15, 3, BURST_INCR)) for n in range(4)]
+    reads += [env.send_read(Burst(4 + n, 0x1A000 + 0x40 * n, 7, 3, BURST_INCR)) for n in range(4)]
+    await env.cycles(40)
+    env.r_cycles.clear()
+    env.rb_hold = False
+    await wait_done(env, reads)
+    first, last = env.r_cycles[0], env.r_cycles[-1]
+    assert last - first == 95, f"96 R beats took {last - first + 1} cycles"
+    # Single-beat reads back to back
+    env.rb_hold = True
+    reads = [env.send_read(Burst(n % 8, 0x0A000 + 8 * n, 0, 3, BURST_INCR)) for n in range(8)]
+    await env.cycles(40)
+    env.r_cycles.clear()
+    env.rb_hold = False
+    await wait_done(env, reads)
+    assert env.r_cycles[-1] - env.r_cycles[0] == 7, f"single beats took {env.r_cycles}"
+    await env.quiesce()
+
+
+def wb_beat(wb, i):
+    return AxiWTransaction(wdata=wb.data[i], wstrb=wb.strb[i], wlast=int(i == wb.length))
+
+
+def random_burst(env, ident, window):
+    rng = env.rng
+    size = rng.randrange(4)
+    if rng.random() < 0.3:
+        beats = rng.choice((2, 4, 8, 16))
+        container = beats << size
+        base = window + rng.randrange(0x800 // container) * container
+        return Burst(ident, base + rng.randrange(beats) * (1 << size), beats - 1, size, BURST_WRAP)
+    beats = rng.choice((1, 1, 2, 3, 4, 8, 16, rng.randrange(1, 65)))
+    span = beats << size
+    addr = window + rng.randrange(0x800 - span - 8)
+    return Burst(ident, addr, beats - 1, size, BURST_INCR)
+
+
+async def random_phase(env, count, windows):
+    """Writes into one half of each window and reads from the other, then swap."""
+    rng = env.rng
+    for half in (0, 1):
+        for _ in range(count):
+            window = rng.choice(windows)
+            ident = rng.randrange(8)
+            if rng.random() < 0.05:
+                kind = rng.choice([(UNMAPPED, BURST_INCR), (window, BURST_FIXED), (0x20000, BURST_INCR)])
+                burst = Burst(ident, kind[0] + 8 * rng.randrange(16), rng.randrange(4), 3, kind[1])
+            else:
+                burst = random_burst(env, ident, window + 0x800 * half)
+            if rng.random() < 0.5:
+                env.send_write(env.make_write(ident, burst.addr, burst.length, burst.size,
+                                              burst.burst, stray_strobes=rng.random() < 0.1))
+            else:
+                read = random_burst(env, ident, window + 0x800 * (1 - half))
+                env.send_read(read)
+        await env.quiesce(limit=400000)
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="us")
+async def random_backpressure(dut):
+    """Random mix of bursts with backpressure on every channel and buffer."""
+    env = await start(dut, 18, busy=0.3)
+    env.p_rrq_ready = 0.6
+    env.p_wrq_ready = 0.5
+    env.p_wb_ready = 0.6
+    env.p_rb_fill = 0.6
+    windows = [0x08000, 0x18000, 0x22000, 0x23000]
+    for _ in range(4):
+        await random_phase(env, 100, windows)
+    dut._log.info("%d R beats, %d B, %d cycles", env.r_beats, env.b_count, env.cycle)
+    assert env.b_count + env.ar_count == 800
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def reset_in_traffic(dut):
+    """Reset in the middle of traffic, then a transfer in the first cycle after it."""
+    env = await start(dut, 19, busy=0.2)
+    env.p_rb_fill = 0.5
+    rng = env.rng
+    for _ in range(40):
+        ident = rng.randrange(8)
+        window = rng.choice([0x09000, 0x19000])
+        if rng.random() < 0.5:
+            burst = random_burst(env, ident, window)
+            env.send_write(env.make_write(ident, burst.addr, burst.length, burst.size, burst.burst))
+        else:
+            env.send_read(random_burst(env, ident, window + 0x800))
+    await env.cycles(150)
+    assert env.pending() > 0, "traffic finished before the reset"
+    await env.reset(3)
+    env.set_backpressure(0.0)
+    w = env.send_write(env.make_write(1, 0x09800, 3, 3, BURST_INCR))
+    r = env.send_read(Burst(2, 0x19800, 3, 3, BURST_INCR))
+    # AXI lets VALID rise at the first edge after reset; the port must be ready then
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.s_awvalid.value) == 1 and int(dut.s_arvalid.value) == 1
+    assert int(dut.s_awready.value) == 1 and int(dut.s_arready.value) == 1
+    await wait_done(env, [w, r])
+    env.send_read(Burst(3, 0x09800, 3, 3, BURST_INCR))
+    await env.quiesce()
+    # Reset again with the port idle, then back-to-back traffic
+    await env.reset(2)
+    env.set_backpressure(0.3)
+    await random_phase(env, 30, [0x09000, 0x19000])

@@ -1,0 +1,254 @@
+// Assertions for the system AXI4 port.
+// Assertions sample the asynchronous reset on the clock, which is intended here
+/* verilator lint_off SYNCASYNCNET */
+module els_sys_port_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 2:0] s_awid,
+    input logic [31:0] s_awaddr,
+    input logic [ 7:0] s_awlen,
+    input logic [ 2:0] s_awsize,
+    input logic [ 1:0] s_awburst,
+    input logic        s_awvalid,
+    input logic        s_awready,
+    input logic [63:0] s_wdata,
+    input logic [ 7:0] s_wstrb,
+    input logic        s_wlast,
+    input logic        s_wvalid,
+    input logic        s_wready,
+    input logic [ 2:0] s_bid,
+    input logic [ 1:0] s_bresp,
+    input logic        s_bvalid,
+    input logic        s_bready,
+    input logic [ 2:0] s_arid,
+    input logic [31:0] s_araddr,
+    input logic [ 7:0] s_arlen,
+    input logic [ 2:0] s_arsize,
+    input logic [ 1:0] s_arburst,
+    input logic        s_arvalid,
+    input logic        s_arready,
+    input logic [ 2:0] s_rid,
+    input logic [63:0] s_rdata,
+    input logic [ 1:0] s_rresp,
+    input logic        s_rlast,
+    input logic        s_rvalid,
+    input logic        s_rready,
+    input logic        pm_close,
+    input logic        sp_rrq_valid,
+    input logic        ad_rrq_ready,
+    input logic [ 1:0] sp_rrq_cs,
+    input logic [31:0] sp_rrq_addr,
+    input logic [10:0] sp_rrq_len,
+    input logic [ 2:0] sp_rrq_wrap_lg,
+    input logic [ 2:0] sp_rrq_id,
+    input logic        sp_wrq_valid,
+    input logic        ad_wrq_ready,
+    input logic [ 1:0] sp_wrq_cs,
+    input logic [31:0] sp_wrq_addr,
+    input logic [10:0] sp_wrq_len,
+    input logic [ 2:0] sp_wrq_wrap_lg,
+    input logic [ 2:0] sp_wrq_id,
+    input logic [ 1:0] sp_wb_push,
+    input logic [ 1:0] wb_ready,
+    input logic [ 1:0] rb_valid,
+    input logic [ 1:0] sp_rb_pop
+);
+
+  // Failures are counted as well as reported, so the testbench can fail on them
+  int fail_count;
+  initial fail_count = 0;
+
+  // HANDSHAKE HOLD
+  property p_hold(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_aw_hold :
+  assert property (p_hold(s_awvalid, s_awready, {s_awid, s_awaddr, s_awlen, s_awsize, s_awburst}))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_w_hold :
+  assert property (p_hold(s_wvalid, s_wready, {s_wdata, s_wstrb, s_wlast}))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_b_hold :
+  assert property (p_hold(s_bvalid, s_bready, {s_bid, s_bresp}))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_ar_hold :
+  assert property (p_hold(s_arvalid, s_arready, {s_arid, s_araddr, s_arlen, s_arsize, s_arburst}))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_r_hold :
+  assert property (p_hold(s_rvalid, s_rready, {s_rid, s_rdata, s_rresp, s_rlast}))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_rrq_hold :
+  assert property (p_hold(
+      sp_rrq_valid, ad_rrq_ready, {sp_rrq_cs, sp_rrq_addr, sp_rrq_len, sp_rrq_wrap_lg, sp_rrq_id}
+  ))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_wrq_hold :
+  assert property (p_hold(
+      sp_wrq_valid, ad_wrq_ready, {sp_wrq_cs, sp_wrq_addr, sp_wrq_len, sp_wrq_wrap_lg, sp_wrq_id}
+  ))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
+  // READY DURING RESET AND CLOSE
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !s_awready && !s_arready)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_close_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_close |-> !s_awready)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
+  // BUFFER PORTS
+  a_wb_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sp_wb_push))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_wb_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (sp_wb_push & ~wb_ready) == 2'b00)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_rb_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (sp_rb_pop & ~rb_valid) == 2'b00)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
+  // OUTSTANDING TRANSACTIONS
+  wire ar_hs = s_arvalid && s_arready;
+  wire aw_hs = s_awvalid && s_awready;
+  wire r_hs = s_rvalid && s_rready;
+  wire rlast_hs = r_hs && s_rlast;
+  wire b_hs = s_bvalid && s_bready;
+
+  int rd_out;
+  int wr_out;
+  int rd_id_out[8];
+  int wr_id_out[8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_out <= 0;
+      wr_out <= 0;
+      for (int k = 0; k < 8; k++) begin
+        rd_id_out[k] <= 0;
+        wr_id_out[k] <= 0;
+      end
+    end else begin
+      rd_out <= rd_out + int'(ar_hs) - int'(rlast_hs);
+      wr_out <= wr_out + int'(aw_hs) - int'(b_hs);
+      for (int k = 0; k < 8; k++) begin
+        rd_id_out[k] <= rd_id_out[k] + int'(ar_hs && int'(s_arid) == k) - int'(rlast_hs && int'(s_rid) == k);
+        wr_id_out[k] <= wr_id_out[k] + int'(aw_hs && int'(s_awid) == k) - int'(b_hs && int'(s_bid) == k);
+      end
+    end
+  end
+
+  a_rd_max :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_out <= 8)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_wr_max :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_out <= 8)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_r_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rvalid |-> rd_id_out[s_rid] > 0)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_b_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) s_bvalid |-> wr_id_out[s_bid] > 0)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
+  // R BEAT ORDER
+  // Lengths are kept per ID in AR order, which is the order R returns them for that ID
+  logic [7:0] len_mem[8][8];
+  logic [2:0] len_wr[8];
+  logic [2:0] len_rd[8];
+  logic in_burst;
+  logic [2:0] burst_id;
+  logic [7:0] beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 8; k++) begin
+        len_wr[k] <= 3'd0;
+        len_rd[k] <= 3'd0;
+      end
+      in_burst <= 1'b0;
+      burst_id <= 3'd0;
+      beat <= 8'd0;
+    end else begin
+      if (ar_hs) begin
+        len_mem[s_arid][len_wr[s_arid]] <= s_arlen;
+        len_wr[s_arid] <= len_wr[s_arid] + 3'd1;
+      end
+      if (r_hs) begin
+        in_burst <= !s_rlast;
+        burst_id <= s_rid;
+        beat <= s_rlast ? 8'd0 : beat + 8'd1;
+        if (s_rlast) begin
+          len_rd[s_rid] <= len_rd[s_rid] + 3'd1;
+        end
+      end
+    end
+  end
+
+  a_r_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rvalid && in_burst |-> s_rid == burst_id)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rvalid && rd_id_out[s_rid] > 0 |-> s_rlast == (beat == len_mem[s_rid][len_rd[s_rid]]))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
+endmodule
+
+bind els_sys_port els_sys_port_chk u_chk (.*);
