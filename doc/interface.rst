@@ -1,0 +1,1213 @@
+Elsinore-PSRAMC interface specification
+=======================================
+
+Elsinore-PSRAMC connects two AXI4 slave ports to two independent x8 DDR
+PSRAM channels. Each channel drives two chip selects through its own digital
+PHY interface. An APB4 block holds the configuration, the command template
+table, status and interrupts. The whole block runs on one clock, ``clk``,
+at 333 MHz, with one reset.
+
+This document states what is seen at the ports and registers. It is the
+reference for the transaction-level model and the tests. Where the RTL and
+this document disagree, this document decides which one is fixed. The
+microarchitecture is described in the architecture note, and the reasons for
+several rules below are in the design review.
+
+This landing builds the data path: both AXI ports, the XIP buffer, the
+decoder, the channel queues with splitting and chaining, the buffers, the
+sequencer, the read and write paths and the register block. Training, drift
+tracking, the predictor and the power manager are specified in the
+architecture note and are not built yet. Each section says which of its rules
+wait for those units.
+
+Ports
+-----
+
+Every PHY output is driven from a flop. Inputs are synchronous to ``clk``
+except ``rst_n`` and ``pwr_req``.
+
+Clock, reset and miscellaneous
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - core, AXI, APB and PHY clock, 333 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, released synchronously inside
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while ``IRQ`` is nonzero
+   * - ``pwr_req``
+     - in
+     - 1
+     - SoC power request, asynchronous, four-phase with ``pwr_ack``
+   * - ``pwr_ack``
+     - out
+     - 1
+     - power acknowledge. Held low in this landing
+   * - ``temp_code``
+     - in
+     - 10
+     - temperature sensor code, sampled when ``temp_valid`` is high. Unused
+       in this landing
+   * - ``temp_valid``
+     - in
+     - 1
+     - ``temp_code`` holds a new reading
+   * - ``dft_cg_enable``
+     - in
+     - 1
+     - forces every internal clock gate open, for scan. Tie low in function
+
+XIP AXI4 port (read only)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``xip_arid``
+     - in
+     - 4
+     - read ID, returned on ``xip_rid``
+   * - ``xip_araddr``
+     - in
+     - 32
+     - byte address
+   * - ``xip_arlen``
+     - in
+     - 8
+     - beats minus one
+   * - ``xip_arsize``
+     - in
+     - 3
+     - bytes per beat, 0 to 3 (1 to 8 bytes)
+   * - ``xip_arburst``
+     - in
+     - 2
+     - FIXED (0), INCR (1) or WRAP (2)
+   * - ``xip_arlock``, ``xip_arcache``, ``xip_arprot``
+     - in
+     - 1, 4, 3
+     - ignored
+   * - ``xip_arvalid``, ``xip_arready``
+     - in, out
+     - 1, 1
+     - AR handshake
+   * - ``xip_rid``
+     - out
+     - 4
+     - ID of the read being answered
+   * - ``xip_rdata``
+     - out
+     - 64
+     - read data, byte lanes by address as AXI4 defines
+   * - ``xip_rresp``
+     - out
+     - 2
+     - OKAY, SLVERR or DECERR
+   * - ``xip_rlast``
+     - out
+     - 1
+     - last beat of the burst
+   * - ``xip_rvalid``, ``xip_rready``
+     - out, in
+     - 1, 1
+     - R handshake
+
+System AXI4 port
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 8 56
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``sys_awid``, ``sys_arid``
+     - in
+     - 3
+     - transaction IDs
+   * - ``sys_awaddr``, ``sys_araddr``
+     - in
+     - 32
+     - byte addresses
+   * - ``sys_awlen``, ``sys_arlen``
+     - in
+     - 8
+     - beats minus one
+   * - ``sys_awsize``, ``sys_arsize``
+     - in
+     - 3
+     - bytes per beat, 0 to 3
+   * - ``sys_awburst``, ``sys_arburst``
+     - in
+     - 2
+     - FIXED, INCR or WRAP
+   * - ``sys_awlock``, ``sys_awcache``, ``sys_awprot`` and the AR equivalents
+     - in
+     - 1, 4, 3
+     - ignored
+   * - ``sys_awvalid``, ``sys_awready``
+     - in, out
+     - 1, 1
+     - AW handshake
+   * - ``sys_wdata``
+     - in
+     - 64
+     - write data
+   * - ``sys_wstrb``
+     - in
+     - 8
+     - byte strobes. A byte with its strobe low is not written
+   * - ``sys_wlast``
+     - in
+     - 1
+     - last beat. The port counts beats itself and does not check it
+   * - ``sys_wvalid``, ``sys_wready``
+     - in, out
+     - 1, 1
+     - W handshake
+   * - ``sys_bid``, ``sys_bresp``
+     - out
+     - 3, 2
+     - write response ID and response
+   * - ``sys_bvalid``, ``sys_bready``
+     - out, in
+     - 1, 1
+     - B handshake
+   * - ``sys_arvalid``, ``sys_arready``
+     - in, out
+     - 1, 1
+     - AR handshake
+   * - ``sys_rid``, ``sys_rdata``, ``sys_rresp``, ``sys_rlast``
+     - out
+     - 3, 64, 2, 1
+     - read response
+   * - ``sys_rvalid``, ``sys_rready``
+     - out, in
+     - 1, 1
+     - R handshake
+
+APB4 port
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``apb_paddr``
+     - in
+     - 14
+     - byte address. Bits [1:0] are ignored
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_pwdata``, ``apb_pstrb``
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data, valid with ``apb_pready`` on a read, zero on an
+       erroneous read
+   * - ``apb_pready``
+     - out
+     - 1
+     - high in the first access cycle of a write and in the second access
+       cycle of a read (one wait state on reads)
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - error, valid while ``apb_pready`` is high
+
+PHY interface (per channel)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Channel 0 uses the ``phy0_`` signals and channel 1 the ``phy1_`` signals.
+The interface is counted in CK periods. In every cycle in which ``ck_en`` is
+high the PHY emits one full CK period, rising edge first, and drives the two
+beats given in that cycle. The PHY returns exactly one word for every period
+it emitted, in order, flagged by ``rx_valid``. That word holds what the device
+drove in answer to the period's two edges. It comes back a fixed number of
+cycles after the ``ck_en`` cycle, the receive delay. The PHY model draws the
+receive delay once per run between 4 and 10 cycles. Sub-period timing shows
+only as the position of the data eye in strobe taps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``ck_en``
+     - out
+     - 1
+     - emit one CK period starting in this cycle
+   * - ``ck_div``
+     - out
+     - 1
+     - 0: period of 2 ``clk`` cycles (166 MHz), 1: period of 4 cycles
+       (83 MHz)
+   * - ``cs_n``
+     - out
+     - 2
+     - chip selects, bit 0 for local CS 0 (global CS ``2*ch``), bit 1 for
+       local CS 1 (global CS ``2*ch+1``)
+   * - ``dq_out``
+     - out
+     - 16
+     - [7:0] rising-edge beat, [15:8] falling-edge beat
+   * - ``dq_oe``
+     - out
+     - 1
+     - controller drives DQ for this period
+   * - ``rwds_out``
+     - out
+     - 2
+     - write masks, bit 0 for the rising beat, bit 1 for the falling beat, 1
+       masks the byte
+   * - ``rwds_oe``
+     - out
+     - 1
+     - controller drives RWDS for this period
+   * - ``rx_valid``
+     - in
+     - 1
+     - one returned word
+   * - ``rwds_in``
+     - in
+     - 2
+     - RWDS level at the rising (bit 0) and falling (bit 1) beat of the
+       returned period
+   * - ``dq_in``
+     - in
+     - 16
+     - bytes captured at those beats with the current codes, [7:0] rising
+   * - ``strobe_code``
+     - out
+     - 8
+     - RWDS strobe delay, 0 to 255 taps
+   * - ``deskew_code``
+     - out
+     - 40
+     - DQ[i] deskew in bits [5i+4:5i], 0 to 31 taps
+
+``dq_out``, ``dq_oe``, ``rwds_out`` and ``rwds_oe`` are only meaningful in a
+cycle with ``ck_en`` high. The PHY model holds its tap size within 28 to 52 ps
+(40 ps nominal), and the strobe insertion offset, eye width and per-DQ skew
+ranges are given in the verification plan.
+
+AXI transactions
+----------------
+
+Bursts and sizes
+~~~~~~~~~~~~~~~~
+
+Both ports accept INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or
+16 beats, with a size of 1, 2, 4 or 8 bytes. Narrow transfers and unaligned
+INCR start addresses are accepted. A burst must not cross a 4 KB boundary,
+and a WRAP burst must start on a multiple of its size, as AXI4 requires. A
+burst that breaks an AXI4 rule has no specified outcome.
+
+A FIXED burst is answered with SLVERR on every beat (or on B) and does not
+reach a device. Exclusive accesses are run as normal accesses and answered
+OKAY, never EXOKAY.
+
+Each burst becomes one byte range on one device:
+
+* INCR: from the start address ``A`` to ``align_down(A, size) +
+  (len+1) * size - 1``.
+* WRAP: the container of ``(len+1) * size`` bytes, aligned to its size,
+  walked from ``A`` in wrap order. A container of 8 bytes or less is read or
+  written as one linear access of the whole container.
+
+A read returns the bytes of its range, each beat on the byte lanes that AXI4
+assigns to its address. Lanes outside the beat's bytes carry unspecified data.
+A write writes exactly the bytes of its range whose strobe is high.
+
+Address decode
+~~~~~~~~~~~~~~
+
+Each global CS ``c`` (0 to 3, on channel ``c >> 1``) has a region of ``4 KB <<
+SIZE_LG`` bytes starting at ``BASE``. Bits of ``BASE`` below the region size
+are ignored, so a region is always aligned to its size. A transaction belongs
+to the region that holds its start address. When regions overlap, the lowest
+CS index wins. Because a burst never crosses 4 KB and a region is at least
+4 KB and aligned, a burst never spans two devices. The byte offset inside the
+device is ``address & (size - 1)``.
+
+Decode, including the ``EN`` and ``VALID`` checks, uses the configuration
+active in the cycle the address is accepted (AR or AW handshake). Firmware
+changes ``BASE``, ``SIZE_LG`` or ``EN`` of a CS, or clears its
+``STROBE.VALID``, only while no traffic to the old or the new region is
+outstanding.
+
+Responses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Case
+     - Response
+     - Device access
+   * - Start address in no region
+     - DECERR
+     - none
+   * - FIXED burst
+     - SLVERR
+     - none
+   * - Region hit, but its CS has ``CFG.EN`` = 0 or ``STROBE.VALID`` = 0
+     - SLVERR
+     - none
+   * - RWDS timeout on a traffic read
+     - SLVERR from the first buffer word with a missing byte to the end of
+       the transaction
+     - burst ended, later pieces skipped
+   * - Any other transaction
+     - OKAY
+     - yes
+
+A read answered locally (DECERR or SLVERR) returns ``len+1`` beats with the
+error response and unspecified data. A write answered locally still takes all
+its W beats, discards them and then gives B with the error. On a read that
+times out, the beats before the failing word return OKAY with correct data.
+The device stays in service after a timeout, and later transactions are
+served normally.
+
+Outstanding transactions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The XIP port accepts up to 4 reads. It answers them in AR order, whatever
+  their IDs, and never interleaves the beats of two reads.
+* The system port accepts up to 8 reads and 8 writes. A read is outstanding
+  until its last R beat and a write until its B handshake. R beats of
+  different transactions are never interleaved.
+* ``sys_wready`` stays low for a beat until the AW of its transaction has been
+  accepted. W beats belong to writes in AW order, as AXI4 requires.
+
+Write acceptance
+~~~~~~~~~~~~~~~~
+
+A write is cut into chunks at 512-byte-aligned device offsets. A chunk enters
+its channel queue only once all of its data is in the write buffer, and B is
+given after the last chunk has entered the queue (a posted write). A write
+whose W data has not arrived therefore holds no queue entry, and reads keep
+flowing on both ports while a master withholds W. A master may send the W
+data of a write only after it has seen the R data of a later read. This case
+must not hang (design review DR-16).
+
+Ordering and meeting points
+---------------------------
+
+These rules cover every place where two requests can meet on one address or
+one resource. Where a rule says the order is free, the testbench model must
+accept every outcome it lists.
+
+Same ID
+~~~~~~~
+
+* System reads of one ID return their R bursts in AR order, also when they
+  go to different channels. A read of an ID that still has reads outstanding
+  on the other channel is held until those have returned their last beat.
+* System writes of one ID give B in AW order, and reach their devices in AW
+  order. A write of an ID that still has writes outstanding on the other
+  channel is held the same way.
+* A transaction answered locally (DECERR or SLVERR) keeps its place among
+  transactions of its ID: its R beats or its B come after those of every
+  earlier transaction of the same ID, and it holds up no transaction of
+  another ID.
+* Responses of different IDs may return in any order.
+
+Same address, system port
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Every write reaches its device exactly once. Two writes that overlap reach
+  the device in the order their chunks entered the queue. A write whose AW is
+  accepted after the B of another overlapping write lands after it.
+* A read whose AR is accepted after the B of an overlapping write returns the
+  write's data. The queued write is promoted ahead of waiting reads.
+* A read whose AR is accepted before that B returns, for each 512-byte chunk
+  of the write, either all old or all new bytes of that chunk.
+* A write that overlaps a read accepted before it never changes what that
+  read returns once the read's entry is queued.
+
+XIP port against system writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* An XIP read whose AR is accepted after the B of an overlapping system write
+  returns the new data.
+* An XIP read accepted before that B returns, for each 64-byte line, either
+  all old or all new bytes of that line.
+* XIP lines are invalidated in the cycle each write chunk enters its queue,
+  not when the AW is accepted. A line filled or read out at that moment is
+  marked stale. It serves the XIP reads already waiting on it, is never hit
+  again, and is freed after its last reader (design review DR-01).
+
+XIP reads among themselves
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Two XIP reads of one line share its fill unless a write made the line
+  stale in between. System reads never use XIP lines.
+* Prefetch changes neither data nor order. It may add device reads of lines
+  that are never requested, at most ``CTRL.PF_DEPTH`` lines beyond a line
+  that was requested, and never outside the CS of that line.
+* A line fill that ends in an RWDS timeout answers its waiting readers with
+  SLVERR on the affected beats and is never hit again.
+
+Two channels
+~~~~~~~~~~~~
+
+The channels run independently. Transactions of different IDs on different
+channels complete in any order, and the R channel of the system port takes
+whole transactions from either read buffer in any order. Only the same-ID
+rules above link the channels.
+
+Maintenance operations and commits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A maintenance operation started through ``MNT`` runs between two bursts of
+  its channel. It does not wait for the queue to drain, so its order against
+  queued traffic is free, but it never runs inside a burst.
+* A commit is one step per channel (design review DR-15). The channel stops
+  taking entries, the decoder holds new entries for it, the queue drains
+  until the channel is idle, the configuration template is sent if the commit
+  asked for it, and then the shadow values become active for the committed
+  CS. Traffic held during the commit resumes after it.
+* Every entry that was in the queue when the commit began runs with the old
+  settings. Every transaction accepted after the APB write to ``COMMIT`` runs
+  with the new settings, or the old ones if the commit is refused. A
+  transaction accepted before that write but not yet queued (a read behind
+  its ID, a write still waiting for data) may run with either.
+* A commit holds both CS of its channel, also when only one CS is committed.
+* Writes to ``STROBE`` and ``DESKEW`` take effect at the next burst of that
+  CS. A running burst keeps its codes.
+
+Reset
+-----
+
+The block has one clock domain and one reset. ``rst_n`` resets every control
+flop asynchronously. Its release is synchronized with two flops, so the logic
+leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+
+While the logic is in reset no port accepts a transfer. ``xip_arready``,
+``sys_awready``, ``sys_wready``, ``sys_arready`` and ``apb_pready`` are low,
+``xip_rvalid``, ``sys_rvalid``, ``sys_bvalid``, ``irq`` and ``pwr_ack`` are low,
+and every PHY channel has both ``cs_n`` bits high, ``ck_en``, ``dq_oe`` and
+``rwds_oe`` low, ``ck_div`` low, ``strobe_code`` 0 and every deskew code 16.
+A master may present a transfer in the first cycle after reset ends. It is
+accepted as soon as the port raises its READY, with no extra delay required.
+
+A reset in mid-traffic drops every outstanding transaction without a response.
+A burst running on a PHY is cut, since ``cs_n`` rises as reset asserts. The
+device contents of a write that was accepted but had not completed on the
+device are undefined afterwards. All other device contents are kept.
+
+After reset every register holds its reset value, every CS is disabled, and
+every CS must be treated as possibly asleep, because the controller cannot
+know the device state. The power manager will act on this: enabling a CS will
+first send the wake pulse and wait the full wake time (design review DR-14).
+It is not built in this landing, so firmware wakes a device itself through
+``MNT`` (``OP_WAKE``) and waits ``WAKE_TIME`` before enabling the CS.
+
+PHY behaviour of a burst
+------------------------
+
+One op is one CS# assertion, or one extension of a running burst (a chained
+piece). A channel runs one burst at a time. Every cycle count below is in
+``clk`` cycles, and ``K`` is the period length, 2 when ``ck_div`` is 0 and 4
+when it is 1.
+
+Timing of a burst
+~~~~~~~~~~~~~~~~~
+
+* CS# falls one cycle before the first ``ck_en`` of the burst.
+* ``ck_en`` is then high every ``K`` cycles, with no gap, until the last
+  period of the burst. Periods follow in this order:
+
+  * CA: ``BEATS/2`` periods of the template.
+  * Latency: none for a register write or a wake. In fixed-latency mode
+    ``2*LAT`` periods. In variable-latency mode ``LAT`` periods, or ``2*LAT``
+    when RWDS was high in a returned CA period.
+  * Data, as given below.
+
+* CS# rises in the cycle after the last period ends. CS# is therefore low for
+  ``periods*K + 1`` cycles, which never exceeds ``TIMING.CS_MAX``.
+* After a burst both CS# stay high for at least ``TIMING.HMIN`` cycles of the
+  CS that ended it, and at least one cycle.
+* ``ck_en`` is never high while both CS# are high.
+* ``ck_div``, ``strobe_code`` and ``deskew_code`` change only while both CS#
+  are high and every emitted period's word has returned. They carry the
+  setting and live codes of the CS of the burst.
+
+In variable-latency mode the device holds RWDS steady through the CA phase.
+The sequencer takes the collision level from the CA periods whose words have
+returned by the end of the first latency count. Because the receive delay is
+shorter than the CA phase plus three periods, the first CA period is always
+back in time.
+
+Command-address phase
+~~~~~~~~~~~~~~~~~~~~~
+
+The CA beats come from the op's template entry. The 64-bit CA vector is the
+entry's constant CA bits with the device word address (byte offset >> 1) ORed
+in: word address bits ``[LO_W-1:0]`` at CA bits ``[LO_POS+LO_W-1:LO_POS]``,
+and the next ``HI_W`` bits at ``[HI_POS+HI_W-1:HI_POS]``. Firmware keeps the
+constant bits at the address positions zero. Beat 0 is CA[63:56], beat 1 is
+CA[55:48], and so on. Period ``i`` of the CA phase carries beat ``2i`` on
+``dq_out[7:0]`` and beat ``2i+1`` on ``dq_out[15:8]``. ``dq_oe`` is high and
+``rwds_oe`` low in every CA period.
+
+The template is chosen as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Op
+     - Entry
+     - Address in the CA
+   * - Read, linear piece
+     - 0 (RD)
+     - first word of the piece
+   * - Write, linear piece
+     - 1 (WR)
+     - first word of the piece
+   * - Read with a device wrap command
+     - 2 (WRAP_RD)
+     - word holding the first byte in wrap order
+   * - Write with a device wrap command
+     - 3 (WRAP_WR)
+     - same
+   * - Pattern read (training, probe, verify; not built yet)
+     - 4 (PAT_RD)
+     - as given by the requester
+   * - Register write through ``MNT``
+     - ``MNT.TMPL``
+     - zero
+   * - Configuration template of a commit
+     - 8 + global CS
+     - zero
+
+A wrap burst uses a device wrap command only when its CS has
+``CFG.WRAP_MODE`` = 1 and ``CFG.WRAP_LG`` equals the burst's container size.
+Otherwise it runs as linear pieces that end at the container end and resume
+at the container base.
+
+Data phase
+~~~~~~~~~~
+
+Data starts in the first period after the latency.
+
+* Writes: every data period carries the device word's even byte on
+  ``dq_out[7:0]`` and its odd byte on ``dq_out[15:8]``. ``dq_oe`` and
+  ``rwds_oe`` are high. ``rwds_out`` bit is 1 for every byte that is not
+  written: an odd start byte, an odd end byte, and every byte whose strobe was
+  low. There is one data period per device word of the piece.
+* Reads and pattern reads: the sequencer emits one period per device word of
+  the piece. If the read path still misses bytes after that, because RWDS
+  paused, it emits further periods one at a time until every byte has
+  arrived, the CS# limit would be exceeded (the burst is cut and resumed
+  later at the first missing byte), or the RWDS timeout ends the burst.
+  ``dq_oe`` and ``rwds_oe`` are low.
+* Register write: one period right after the CA phase, with the template's
+  ``REG_DATA[15:8]`` on ``dq_out[7:0]`` and ``REG_DATA[7:0]`` on
+  ``dq_out[15:8]``. ``dq_oe`` is high, ``rwds_oe`` low.
+* Wake: CS# low for ``WAKE_PULSE`` cycles with no ``ck_en`` and no drive.
+* A chained piece adds its data periods directly after those of the running
+  piece, with no new CA and no latency. It always starts on an even byte.
+
+Read data window and timeout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Returned words are numbered from 0 for the first CA period. For a read the
+controller ignores RWDS in returned words before index ``CA + LAT`` and takes
+the level before that window as 0. From there it takes one byte for every
+RWDS level change, comparing beat 0 of a word with beat 1 of the word before.
+A word without a change (a pause) carries no byte.
+
+The RWDS timeout counts returned words without an RWDS change. It starts at
+word ``CA + 2*LAT`` and restarts after every change. When it reaches
+``TIMING.TIMEOUT`` words, the burst ends, the missing bytes of the
+transaction are answered SLVERR, ``ERR.TIMEOUT[ch]`` is set, and the interrupt
+is raised if enabled. The count carries across the pieces of one transaction
+that were resumed after a CS# limit cut, so a device that never drives RWDS
+always ends in a timeout (design review DR-09).
+
+Splitting
+~~~~~~~~~
+
+A piece ends at the first of: the end of its transaction (or chunk), the next
+page boundary (``2^PAGE_LG`` bytes), the CS# limit, 128 buffer words, the read
+buffer space reserved for it, or the container end of a linear-mode wrap. The
+CS# limit allows a burst, chained pieces included,
+
+.. code-block:: text
+
+   P = CS_MAX >> (1 + CK_DIV)                  periods
+   D = P - (CA_PERIODS_MAX + 2*LAT + TAIL)     data periods, CA_PERIODS_MAX = 4, TAIL = 1
+
+so a burst carries at most ``2*D`` bytes counted from its even start.
+Pieces of one transaction reach the device in byte order. Bursts never cross a
+page boundary.
+
+Chaining
+~~~~~~~~
+
+The channel keeps CS# low and extends a running burst with the next queued
+entry of the same direction only when all of these hold:
+
+* same CS, and the entry starts exactly where the burst ends, on an even
+  byte (DR-02);
+* the entry depends on no older queued entry, and a chained write has no
+  older overlapping read pending (DR-03);
+* neither the running op nor the entry uses a device wrap command (DR-07);
+* the longer burst still obeys every split rule.
+
+Registers
+---------
+
+APB4, 32-bit. Reads take one wait state, writes none. ``PSLVERR`` is given
+for an address outside the mapped and reserved ranges below, for a write to
+``MNT`` while it is busy and for a write to ``MNT`` with a KIND other than
+OP_REG or OP_WAKE. An erroneous read returns zero and an erroneous
+write changes nothing. A write updates only the bytes whose ``PSTRB`` bit is
+set. Writes to read-only fields are ignored.
+
+Access types: RW read-write, RO read-only, W1C write one to clear, W1S write
+one to set, SH a shadowed read-write field (reads return the shadow, which
+becomes active on a commit), LIVE a read-write field that takes effect at the
+next burst.
+
+Map
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Name
+     - Contents
+   * - 0x000
+     - ID
+     - block identifier
+   * - 0x004
+     - CTRL
+     - global control
+   * - 0x008
+     - SCHED
+     - write priority settings
+   * - 0x00C
+     - COMMIT
+     - commit requests
+   * - 0x010
+     - STATUS
+     - channel state
+   * - 0x014
+     - ERR
+     - sticky errors
+   * - 0x018
+     - IRQ_EN
+     - interrupt enables
+   * - 0x01C
+     - IRQ
+     - pending interrupts
+   * - 0x020
+     - MNT
+     - maintenance operation
+   * - 0x028, 0x02C
+     - CH0, CH1
+     - per-channel settings
+   * - 0x040 to 0x04C
+     - PATTERN0 to 3
+     - 16-byte training pattern
+   * - 0x100 + 0x40*cs
+     - CS registers
+     - eight registers per CS, cs = 0 to 3
+   * - 0x400 to 0x4FF
+     - TMPL
+     - template table, 16 entries of four words
+   * - 0x800 to 0xBFF
+     - TSET
+     - reserved for stored training sets, reads 0
+   * - 0xC00 to 0xFFF
+     - TRK
+     - reserved for tracker settings and counters, reads 0
+   * - 0x1000 to 0x1FFF
+     - PRED
+     - reserved for predictor tables, reads 0
+
+Every other address, including 0x024, 0x030 to 0x03C, 0x050 to 0x0FF, offsets
+0x20 to 0x3C of each CS block, 0x200 to 0x3FF, 0x500 to 0x7FF and 0x2000 to
+0x3FFF, is unmapped. The reserved regions read zero, ignore writes and answer
+OKAY until their units land.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 14 8 12 42
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - ID
+     - [31:0]
+     - ID
+     - RO
+     - 0x454C5301
+     - block identifier
+   * - CTRL
+     - [1:0]
+     - PF_DEPTH
+     - RW
+     - 1
+     - XIP prefetch depth in lines, 0 to 2. 3 is reserved
+   * - SCHED
+     - [7:0]
+     - WR_AGE
+     - RW
+     - 0x10
+     - writes go first once the oldest write has waited more than
+       ``WR_AGE*16`` cycles
+   * - SCHED
+     - [11:8]
+     - WMARK
+     - RW
+     - 6
+     - writes go first while the queue holds at least WMARK writes. 0
+       disables
+   * - COMMIT
+     - [3:0]
+     - CS
+     - W1S
+     - 0
+     - request a commit of each CS. Reads 1 while the commit is pending
+   * - COMMIT
+     - [11:8]
+     - SEND
+     - W1S
+     - 0
+     - with the CS bit, send configuration template 8+cs before applying.
+       Reads 1 while pending
+   * - STATUS
+     - [1:0]
+     - IDLE
+     - RO
+     - 0b11
+     - channel queue empty, no burst running and no read outstanding
+   * - STATUS
+     - [2]
+     - MNT_BUSY
+     - RO
+     - 0
+     - a maintenance operation is pending or running
+   * - ERR
+     - [1:0]
+     - TIMEOUT
+     - W1C
+     - 0
+     - RWDS timeout on a traffic read, per channel
+   * - ERR
+     - [5:2]
+     - REFUSED
+     - W1C
+     - 0
+     - commit refused, per CS
+   * - IRQ_EN
+     - [5:0]
+     - EN
+     - RW
+     - 0
+     - interrupt enable per ERR bit
+   * - IRQ
+     - [5:0]
+     - PEND
+     - RO
+     - 0
+     - ``ERR & IRQ_EN``. ``irq`` is high while any bit is set
+   * - MNT
+     - [1:0]
+     - CS
+     - RW
+     - 0
+     - global CS of the operation
+   * - MNT
+     - [6:4]
+     - KIND
+     - RW
+     - 0
+     - 3: register write (OP_REG), 4: wake pulse (OP_WAKE). A write with
+       another value is ignored and answered with ``PSLVERR``
+   * - MNT
+     - [11:8]
+     - TMPL
+     - RW
+     - 0
+     - template entry of a register write
+   * - MNT
+     - [31]
+     - BUSY
+     - RO
+     - 0
+     - set by a write to MNT, cleared when the operation has ended with
+       CS# high
+   * - CH0, CH1
+     - [4:0]
+     - RX_DELAY
+     - RW
+     - 10
+     - receive delay of the channel's PHY in cycles. It must be at least the
+       real delay. The sequencer uses it only to know when every word of a
+       burst has returned
+   * - PATTERN0 to 3
+     - [31:0]
+     - BYTES
+     - RW
+     - 0
+     - training pattern, byte ``i`` in PATTERN[i/4] bits [8*(i%4)+7:8*(i%4)]
+
+Unlisted bits are reserved, read zero and ignore writes. The IDLE reset value
+holds once reset has ended.
+
+Per-CS registers
+~~~~~~~~~~~~~~~~
+
+At 0x100 + 0x40 * cs. BASE, CFG, TIMING, WAKE_PULSE and WAKE_TIME are
+shadowed. STROBE and the two DESKEW registers are live codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 14 8 12 42
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - BASE (+0x00)
+     - [31:12]
+     - BASE
+     - SH
+     - 0
+     - address bits [31:12] of the region
+   * - CFG (+0x04)
+     - [0]
+     - EN
+     - SH
+     - 0
+     - CS enabled
+   * - CFG
+     - [1]
+     - VAR_LAT
+     - SH
+     - 0
+     - 1: variable latency, 0: fixed (always twice the count)
+   * - CFG
+     - [2]
+     - WRAP_MODE
+     - SH
+     - 0
+     - device configured for wrap bursts of WRAP_LG
+   * - CFG
+     - [3]
+     - CK_DIV
+     - SH
+     - 0
+     - 0: CK at clk/2, 1: CK at clk/4
+   * - CFG
+     - [8:4]
+     - LAT
+     - SH
+     - 6
+     - initial access count in CK periods, 3 to 16
+   * - CFG
+     - [11:9]
+     - WRAP_LG
+     - SH
+     - 5
+     - device wrap size ``2^WRAP_LG`` bytes, 4 to 7 (16 to 128 bytes)
+   * - CFG
+     - [15:12]
+     - SIZE_LG
+     - SH
+     - 0
+     - region size ``4 KB << SIZE_LG``
+   * - CFG
+     - [19:16]
+     - PAGE_LG
+     - SH
+     - 10
+     - page size ``2^PAGE_LG`` bytes, 7 to 15
+   * - TIMING (+0x08)
+     - [11:0]
+     - CS_MAX
+     - SH
+     - 1333
+     - CS# low limit in cycles (4 us)
+   * - TIMING
+     - [15:12]
+     - HMIN
+     - SH
+     - 2
+     - CS# high minimum in cycles
+   * - TIMING
+     - [23:16]
+     - TIMEOUT
+     - SH
+     - 32
+     - RWDS timeout in returned periods
+   * - WAKE_PULSE (+0x0C)
+     - [15:0]
+     - PULSE
+     - SH
+     - 100
+     - wake pulse width in cycles
+   * - WAKE_TIME (+0x10)
+     - [23:0]
+     - TIME
+     - SH
+     - 50000
+     - wake time in cycles (150 us)
+   * - STROBE (+0x14)
+     - [7:0]
+     - CODE
+     - LIVE
+     - 0
+     - strobe delay code
+   * - STROBE
+     - [31]
+     - VALID
+     - LIVE
+     - 0
+     - CS holds usable codes. Traffic to a CS with VALID = 0 gets SLVERR
+   * - DESKEW_LO (+0x18)
+     - [29:0]
+     - DQ0 to DQ5
+     - LIVE
+     - 16 each
+     - deskew code of DQ[i] in bits [5i+4:5i]
+   * - DESKEW_HI (+0x1C)
+     - [9:0]
+     - DQ6, DQ7
+     - LIVE
+     - 16 each
+     - DQ6 in [4:0], DQ7 in [9:5]
+
+The reset values of the whole registers are CFG 0x000A0A60, TIMING
+0x00202535, DESKEW_LO 0x21084210 and DESKEW_HI 0x00000210.
+
+Commit
+~~~~~~
+
+Writing 1 to ``COMMIT.CS[c]`` starts the commit of CS ``c`` as described in
+the ordering section. When it ends, the pending bits clear. Before anything
+is sent, the shadow values are checked, and the commit is refused when any of
+these holds:
+
+* ``LAT`` outside 3 to 16, ``WRAP_LG`` outside 4 to 7, or ``PAGE_LG``
+  outside 7 to 15;
+* ``D < 1`` in the CS# limit formula above, that is a CS# maximum too short
+  for the worst-case CA, latency and tail plus one data period;
+* ``TIMEOUT > D``, a timeout longer than the data time of a limit-sized
+  burst.
+
+A refused commit sends nothing, leaves the active values unchanged and sets
+``ERR.REFUSED[c]``. Commits to both CS of one channel pending at once are
+taken in one drain. A commit of a CS with ``EN`` = 0 in the shadow disables
+the CS, and later traffic to its region gets SLVERR.
+
+Maintenance operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+A write to ``MNT`` with ``BUSY`` clear starts one operation on the channel of
+``MNT.CS`` and sets ``BUSY``. A register write sends the CA of ``MNT.TMPL``
+and its register data. A wake drives the CS# pulse. ``BUSY`` clears when CS#
+has risen at the end. A write while ``BUSY`` is set, or with another KIND, is
+ignored and answered with ``PSLVERR``. A write whose ``PSTRB`` is zero does
+nothing.
+
+Template table
+~~~~~~~~~~~~~~
+
+Sixteen entries of 128 bits, RW, reset to zero. Entry ``n`` is at
+0x400 + 16*n, and word ``k`` of the entry (at +4*k) holds entry bits
+[32k+31:32k]. Firmware must program every entry a configuration uses before
+it enables a CS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [63:0]
+     - CA
+     - constant CA bits, beat 0 in [63:56]
+   * - [67:64]
+     - BEATS
+     - CA beats, 2 to 8, even
+   * - [73:68]
+     - LO_POS
+     - CA bit of word address bit 0
+   * - [78:74]
+     - LO_W
+     - number of word address bits placed at LO_POS
+   * - [84:79]
+     - HI_POS
+     - CA bit of word address bit LO_W
+   * - [89:85]
+     - HI_W
+     - number of word address bits placed at HI_POS
+   * - [111:96]
+     - REG_DATA
+     - register-write data, first byte in [15:8]
+   * - [112]
+     - USE_LAT
+     - a latency follows the CA phase
+   * - [113]
+     - DATA_WR
+     - the controller drives data after the latency
+   * - [114]
+     - DATA_RD
+     - the device returns data after the latency
+   * - [115]
+     - REG_WR
+     - one register-data period follows the CA phase directly
+
+Bits [95:90] and [127:116] are reserved. Entries 0 to 4 are the traffic and
+pattern commands, 5 and 6 the deep power-down and hybrid-sleep entry
+sequences, 7 is free, and 8 to 11 are the configuration sequences of global
+CS 0 to 3. Entries 12 to 15 are free for firmware's own register writes.
+
+Programming for the project's device model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The controller carries no vendor encoding. The device model uses a CA of six
+beats (three periods): a command byte, the 32-bit word address MSB first, and
+a zero byte. Its command bits are 7 read, 6 register space, 5 linear burst, 4
+pattern read. The entries below are what the tests program (CA shown as the
+beat-0 byte, the rest of the constant CA zero unless noted).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 10 10 10 40
+
+   * - Entry
+     - Command
+     - BEATS
+     - LO_POS
+     - LO_W
+     - Flags and data
+   * - 0 RD
+     - 0xA0
+     - 6
+     - 24
+     - 27
+     - USE_LAT, DATA_RD
+   * - 1 WR
+     - 0x20
+     - 6
+     - 24
+     - 27
+     - USE_LAT, DATA_WR
+   * - 2 WRAP_RD
+     - 0x80
+     - 6
+     - 24
+     - 27
+     - USE_LAT, DATA_RD
+   * - 3 WRAP_WR
+     - 0x00
+     - 6
+     - 24
+     - 27
+     - USE_LAT, DATA_WR
+   * - 4 PAT_RD
+     - 0xB0
+     - 6
+     - 24
+     - 27
+     - USE_LAT, DATA_RD
+   * - 5 DPD
+     - 0x60
+     - 6
+     - 0
+     - 0
+     - device register 1 (CA bit 24 set), REG_WR, REG_DATA 0x0001
+   * - 6 HS
+     - 0x60
+     - 6
+     - 0
+     - 0
+     - device register 1 (CA bit 24 set), REG_WR, REG_DATA 0x0002
+   * - 8 + cs CFG
+     - 0x60
+     - 6
+     - 0
+     - 0
+     - device register 0, REG_WR, REG_DATA as below
+
+HI_POS and HI_W are zero in every entry. The device's configuration register
+holds the latency count in [4:0], fixed latency in [5] and the wrap size in
+[7:6] (0: 16, 1: 32, 2: 64, 3: 128 bytes). It powers up at latency 6, fixed,
+32 bytes, which matches the reset value of ``CFG``. Register 1 enters deep
+power-down (1) or hybrid sleep (2) when CS# rises.
+
+Results of the protocol models
+------------------------------
+
+The ordering rules above were model-checked in Murphi before the scheduler
+and the XIP buffer were written. Three findings shaped this specification and
+the architecture note:
+
+* Invalidating XIP lines when the AW is accepted lets a fill that wins the
+  enqueue arbitration ahead of the write reach a fresh line with old data.
+  Invalidation happens at the write chunk's enqueue, as stated above.
+* A chained read that ignores the dependency matrix returns data from before
+  an older overlapping write. Chaining requires an empty dependency row.
+* A queue entry enqueued in the cycle in which an older entry leaves must not
+  depend on it. Otherwise it waits for the younger entry that reuses the slot,
+  and the channel hangs.
+
+The models, their sizes and what they leave out are described in the
+verification plan.
