@@ -1,0 +1,7 @@
++incdir+../../../rtl/include
+../../../rtl/front/els_tmpl.v
+../../../rtl/front/els_regs_cs.v
+../../../rtl/front/els_regs_commit.v
+../../../rtl/front/els_regs.v
+../../../rtl/checkers/els_regs_chk.sv
+tb_regs.sv

@@ -1,0 +1,590 @@
+"""Register block tests: map, access rules, errors, commit sequence, maintenance ops and templates."""
+import pathlib
+import random
+import re
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+from cocotbext.apb import Apb4Bus, ApbMaster
+
+import regs_model as rm
+
+CLK_NS = 3
+NUM_CH = 2
+
+# Per-CS port fields: name -> (port, width)
+ACTIVE_PORTS = {
+    "base": ("rg_cs_base", 20),
+    "size_lg": ("rg_cs_size_lg", 4),
+    "en": ("rg_cs_en", 1),
+    "var_lat": ("rg_cs_var_lat", 1),
+    "lat": ("rg_cs_lat", 5),
+    "wrap_mode": ("rg_cs_wrap_mode", 1),
+    "wrap_lg": ("rg_cs_wrap_lg", 3),
+    "ck_div": ("rg_cs_ck_div", 1),
+    "page_lg": ("rg_cs_page_lg", 4),
+    "cs_max": ("rg_cs_cs_max", 12),
+    "hmin": ("rg_cs_hmin", 4),
+    "timeout": ("rg_cs_timeout", 8),
+    "wake_pulse": ("rg_cs_wake_pulse", 16),
+    "wake_time": ("rg_cs_wake_time", 24),
+}
+LIVE_PORTS = {
+    "strobe": ("rg_cs_strobe", 8),
+    "valid": ("rg_cs_valid", 1),
+    "deskew": ("rg_cs_deskew", 40),
+}
+
+
+def field(dut, port, index, width):
+    return int(getattr(dut, port).value) >> (index * width) & ((1 << width) - 1)
+
+
+def cs_addr(cs, ofs):
+    return rm.CS_BASE_ADDR + cs * rm.CS_STRIDE + ofs
+
+
+class Channels:
+    """Both channels as the register block sees them: idle, maintenance handshake, events."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.cycle = 0
+        self.busy_until = [0, 0]
+        self.traffic = False  # random bursts while the channel is not held
+        self.ready_delay = (0, 3)
+        self.done_delay = (1, 12)
+        self.mt_state = [None, None]
+        self.mt_log = []  # (accept cycle, done cycle, ch, kind, local cs, tmpl)
+        self.trace = []  # per cycle: hold bits, idle bits, active signature per CS
+        self.violations = []
+
+    def idle(self, ch):
+        return self.cycle >= self.busy_until[ch]
+
+    def signature(self, cs):
+        return tuple(field(self.dut, port, cs, width) for port, width in ACTIVE_PORTS.values())
+
+    async def run(self):
+        dut, rng = self.dut, self.rng
+        dut.ch_idle.value = 0b11
+        dut.ch_mt_ready.value = 0
+        dut.ch_mt_done.value = 0
+        dut.ch_timeout_evt.value = 0
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            hold = int(dut.rg_hold.value)
+            valid = int(dut.rg_mt_valid.value)
+            ready = 0
+            done = 0
+            for ch in range(NUM_CH):
+                # random traffic only while the decoder is open
+                if self.traffic and not hold >> ch & 1 and rng.random() < 0.1:
+                    self.busy_until[ch] = max(self.busy_until[ch], self.cycle + rng.randint(1, 25))
+                state = self.mt_state[ch]
+                if state is None and valid >> ch & 1:
+                    state = self.mt_state[ch] = {"wait": rng.randint(*self.ready_delay)}
+                if state is not None and "accepted" not in state:
+                    if not valid >> ch & 1:
+                        self.violations.append(f"cycle {self.cycle}: mt_valid[{ch}] dropped")
+                    elif state["wait"] == 0:
+                        ready |= 1 << ch
+                        state["accepted"] = self.cycle
+                        state["op"] = (field(dut, "rg_mt_kind", ch, 3), field(dut, "rg_mt_cs", ch, 1),
+                                       field(dut, "rg_mt_tmpl", ch, 4))
+                        state["wait"] = rng.randint(*self.done_delay)
+                    else:
+                        state["wait"] -= 1
+                elif state is not None:
+                    if state["wait"] == 0:
+                        done |= 1 << ch
+                        self.mt_log.append((state["accepted"], self.cycle, ch) + state["op"])
+                        self.mt_state[ch] = None
+                    else:
+                        state["wait"] -= 1
+            idle = sum(int(self.idle(ch)) << ch for ch in range(NUM_CH))
+            dut.ch_mt_ready.value = ready
+            dut.ch_mt_done.value = done
+            dut.ch_idle.value = idle
+            self.trace.append((self.cycle, hold, idle, [self.signature(cs) for cs in range(rm.NUM_CS)]))
+
+
+class Env:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = rm.RegModel()
+        self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "s_apb"), dut.clk, seednum=seed)
+        self.apb.return_int = True
+        self.apb.log.setLevel("WARNING")
+        self.chans = Channels(dut, self.rng)
+
+    async def start(self, watchdog_cycles):
+        dut = self.dut
+        Clock(dut.clk, CLK_NS, unit="ns").start()
+        dut.ch_tt_idx.value = 0
+        dut.ch_idle.value = 0b11
+        dut.ch_mt_ready.value = 0
+        dut.ch_mt_done.value = 0
+        dut.ch_timeout_evt.value = 0
+        cocotb.start_soon(self.watchdog(watchdog_cycles))
+        await self.reset()
+        cocotb.start_soon(self.chans.run())
+
+    def set_idle(self, idle):
+        """Hold each channel busy or idle until told otherwise."""
+        now = self.chans.cycle
+        self.chans.busy_until = [now if idle >> ch & 1 else 10**9 for ch in range(NUM_CH)]
+        self.model.ch_idle = idle
+
+    async def reset(self):
+        self.dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.model.reset()
+        self.model.ch_idle = 0b11
+
+    async def watchdog(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"watchdog: test still running after {cycles} cycles")
+
+    async def read_check(self, addr):
+        expect, err = self.model.read(addr)
+        got = await self.apb.read(addr, error_expected=err)
+        assert got == expect, f"read 0x{addr:04x}: 0x{got:08x}, expected 0x{expect:08x}"
+        return got
+
+    async def write(self, addr, data, strb=0xF):
+        err, effect = self.model.write(addr, data, strb)
+        await self.apb.write(addr, data, strb=strb, error_expected=err)
+        return effect
+
+    def check_outputs(self):
+        dut, model = self.dut, self.model
+        for cs in range(rm.NUM_CS):
+            expect = model.active_outputs(cs)
+            for name, (port, width) in ACTIVE_PORTS.items():
+                got = field(dut, port, cs, width)
+                assert got == expect[name], f"CS{cs} {name}: {got}, expected {expect[name]}"
+            expect = model.live_outputs(cs)
+            for name, (port, width) in LIVE_PORTS.items():
+                got = field(dut, port, cs, width)
+                assert got == expect[name], f"CS{cs} {name}: {got}, expected {expect[name]}"
+        glob = model.glob
+        assert int(dut.rg_pf_depth.value) == glob[0x004] & 3
+        assert int(dut.rg_wr_age.value) == glob[0x008] & 0xFF
+        assert int(dut.rg_wr_wmark.value) == glob[0x008] >> 8 & 0xF
+        assert int(dut.rg_ch_rxdly.value) == (glob[0x02C] & 0x1F) << 5 | (glob[0x028] & 0x1F)
+        pattern = sum(glob[0x040 + 4 * i] << (32 * i) for i in range(4))
+        assert int(dut.rg_pattern.value) == pattern
+
+    async def wait_commit_done(self, limit=2000):
+        for _ in range(limit):
+            pending = await self.apb.read(rm.COMMIT)
+            if pending & 0xF == 0:
+                return
+        raise AssertionError("commit still pending")
+
+
+def random_valid_cfg(rng, enable=True):
+    """CFG and TIMING values that every commit rule accepts."""
+    lat = rng.randint(3, 16)
+    ck_div = rng.randint(0, 1)
+    cfg = (int(enable) | rng.randint(0, 1) << 1 | rng.randint(0, 1) << 2 | ck_div << 3 | lat << 4
+           | rng.randint(4, 7) << 9 | rng.randint(0, 15) << 12 | rng.randint(7, 15) << 16)
+    overhead = rm.CA_PERIODS_MAX + 2 * lat + rm.TAIL_PERIODS
+    periods = rng.randint(overhead + 1, 4095 >> (1 + ck_div))
+    cs_max = periods << (1 + ck_div) | rng.randint(0, (1 << (1 + ck_div)) - 1)
+    timeout = rng.randint(0, min(255, periods - overhead))
+    timing = cs_max | rng.randint(0, 15) << 12 | timeout << 16
+    assert rm.commit_allowed(cfg, timing)
+    return cfg, timing
+
+
+# TESTS
+
+@cocotb.test()
+async def reset_values(dut):
+    """Every mapped register and every output holds its reset value."""
+    env = Env(dut, 11)
+    await env.start(20000)
+    env.check_outputs()
+    assert int(dut.rg_hold.value) == 0 and int(dut.rg_mt_valid.value) == 0 and int(dut.irq.value) == 0
+    for addr in env.model.mapped_addresses():
+        await env.read_check(addr)
+    for ch in range(NUM_CH):
+        assert field(dut, "rg_tt_entry", ch, 128) == 0
+
+
+@cocotb.test()
+async def read_write_strobes(dut):
+    """Writable bits, read-only registers and byte strobes on every register."""
+    env = Env(dut, 12)
+    await env.start(60000)
+    rng = env.rng
+    addrs = [a for a in env.model.mapped_addresses() if a not in (rm.COMMIT, rm.MNT)]
+    for addr in addrs:
+        await env.write(addr, 0xFFFFFFFF)
+        await env.read_check(addr)
+        await env.write(addr, 0x00000000)
+        await env.read_check(addr)
+    for _ in range(600):
+        addr = rng.choice(addrs)
+        await env.write(addr, rng.getrandbits(32), strb=rng.randint(0, 15))
+        await env.read_check(rng.choice(addrs))
+    for addr in addrs:
+        await env.read_check(addr)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+
+
+@cocotb.test()
+async def unmapped_and_reserved(dut):
+    """PSLVERR outside the map, silent zeros in the reserved regions."""
+    env = Env(dut, 13)
+    await env.start(20000)
+    unmapped = [0x024, 0x030, 0x03C, 0x050, 0x0FC, 0x120, 0x13C, 0x160, 0x1FC, 0x200, 0x3FC,
+                0x500, 0x7FC, 0x2000, 0x2ABC, 0x3FFC]
+    reserved = [0x800, 0x804, 0xC00, 0x1000, 0x1FFC]
+    for addr in unmapped + reserved:
+        await env.write(addr, 0xA5A5A5A5)
+        await env.read_check(addr)
+    for addr in env.model.mapped_addresses():
+        await env.read_check(addr)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+
+
+@cocotb.test()
+async def errors_and_irq(dut):
+    """Timeout events set sticky bits, W1C clears them, IRQ and irq follow IRQ_EN."""
+    env = Env(dut, 14)
+    await env.start(20000)
+    model = env.model
+    for ch in range(NUM_CH):
+        await FallingEdge(dut.clk)
+        dut.ch_timeout_evt.value = 1 << ch
+        await FallingEdge(dut.clk)
+        dut.ch_timeout_evt.value = 0
+        model.err |= 1 << ch
+        await env.read_check(rm.ERR)
+        await env.read_check(rm.IRQ)
+        assert int(dut.irq.value) == 0
+    await env.write(rm.IRQ_EN, 0x1)
+    await env.read_check(rm.IRQ)
+    await FallingEdge(dut.clk)
+    assert int(dut.irq.value) == 1
+    await env.write(rm.ERR, 0x1, strb=0x0)  # no strobe, no clear
+    await env.read_check(rm.ERR)
+    await env.write(rm.ERR, 0x1)
+    await env.read_check(rm.ERR)
+    await env.read_check(rm.IRQ)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.irq.value) == 0
+    await env.write(rm.IRQ_EN, 0x3F)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.irq.value) == 1
+    await env.write(rm.ERR, 0x3F)
+    await env.read_check(rm.ERR)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.irq.value) == 0
+    # status shows the channel idle bits
+    for idle in (0b00, 0b01, 0b10, 0b11):
+        env.set_idle(idle)
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        await env.read_check(rm.STATUS)
+
+
+async def run_commit(env, cs, cfg, timing, send, busy_cycles):
+    """Program one CS, commit it with the channel busy, and check the whole sequence."""
+    dut, model, chans = env.dut, env.model, env.chans
+    ch = cs // 2
+    base = env.rng.getrandbits(20) << 12
+    await env.write(cs_addr(cs, 0x00), base)
+    await env.write(cs_addr(cs, 0x04), cfg)
+    await env.write(cs_addr(cs, 0x08), timing)
+    await env.write(cs_addr(cs, 0x0C), env.rng.getrandbits(16))
+    await env.write(cs_addr(cs, 0x10), env.rng.getrandbits(24))
+    for ofs in rm.SHADOWED:
+        await env.read_check(cs_addr(cs, ofs))
+    await FallingEdge(dut.clk)
+    env.check_outputs()  # shadow writes leave the active copy alone
+
+    chans.busy_until[ch] = chans.cycle + busy_cycles
+    mt_before = len(chans.mt_log)
+    start = chans.cycle
+    await env.write(rm.COMMIT, 1 << cs | (1 << (8 + cs) if send else 0))
+    await env.wait_commit_done()
+    applied = model.commit_cs(cs)
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    env.check_outputs()
+    await env.read_check(rm.ERR)
+    await env.read_check(rm.COMMIT)
+
+    trace = [t for t in chans.trace if t[0] >= start]
+    changes = [i for i in range(1, len(trace)) if trace[i][3][cs] != trace[i - 1][3][cs]]
+    held = [t[0] for t in trace if t[1] >> ch & 1]
+    ops = chans.mt_log[mt_before:]
+    if not applied:
+        assert not changes, f"CS{cs}: refused commit changed the active outputs"
+        assert not ops, f"CS{cs}: refused commit sent a maintenance op"
+        return False
+    assert held, "commit never held the channel"
+    if changes:
+        assert len(changes) == 1, f"CS{cs}: active outputs changed {len(changes)} times"
+        prev = trace[changes[0] - 1]
+        assert prev[1] >> ch & 1, "applied without hold"
+        assert prev[2] >> ch & 1, "applied while the channel was busy"
+        assert prev[0] >= start + busy_cycles, "applied before the channel drained"
+        apply_cycle = prev[0]
+    else:
+        assert trace[0][3][cs] == trace[-1][3][cs]
+        apply_cycle = None
+    if send:
+        assert len(ops) == 1, f"expected one configuration op, saw {ops}"
+        accepted, done, op_ch, kind, local_cs, tmpl = ops[0]
+        assert (op_ch, kind, local_cs, tmpl) == (ch, rm.OP_REG, cs & 1, 8 + cs), ops[0]
+        assert accepted >= start + busy_cycles, "configuration op sent before the drain"
+        if apply_cycle is not None:
+            assert apply_cycle > done, "applied before the configuration op ended"
+    else:
+        assert not ops, f"unexpected maintenance op {ops}"
+    assert int(dut.rg_hold.value) == 0, "hold still up after the commit"
+    return True
+
+
+@cocotb.test()
+async def commit_sequence(dut):
+    """Hold, drain, configuration op and apply, with random traffic and handshake delays."""
+    env = Env(dut, 15)
+    await env.start(200000)
+    env.chans.traffic = True
+    rng = env.rng
+    for round_ in range(16):
+        cs = rng.randrange(rm.NUM_CS)
+        cfg, timing = random_valid_cfg(rng, enable=bool(rng.getrandbits(1)))
+        assert await run_commit(env, cs, cfg, timing, send=bool(round_ % 2),
+                                busy_cycles=rng.randint(0, 80))
+    # two CS on both channels at once
+    for cs in range(rm.NUM_CS):
+        cfg, timing = random_valid_cfg(rng)
+        await env.write(cs_addr(cs, 0x04), cfg)
+        await env.write(cs_addr(cs, 0x08), timing)
+    await env.write(rm.COMMIT, 0x50F)
+    await env.wait_commit_done()
+    for cs in range(rm.NUM_CS):
+        assert env.model.commit_cs(cs)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+    assert len(env.chans.violations) == 0, env.chans.violations
+
+
+@cocotb.test()
+async def commit_refusals(dut):
+    """Range rules, CS# limit overhead and the RWDS timeout rule, with boundary values."""
+    env = Env(dut, 16)
+    await env.start(200000)
+    base_cfg = 0x000A0A60
+    lat_field = ~(0x1F << 4) & 0xFFFFF
+
+    def with_lat(cfg, lat):
+        return cfg & lat_field | lat << 4
+
+    cases = [
+        ("latency 2", with_lat(base_cfg, 2), 0x00202535, False),
+        ("latency 17", with_lat(base_cfg, 17), 0x00202535, False),
+        ("latency 3", with_lat(base_cfg, 3), 0x00202535, True),
+        ("latency 16", with_lat(base_cfg, 16), 0x00202535, True),
+        ("wrap 3", base_cfg & ~(7 << 9) | 3 << 9, 0x00202535, False),
+        ("page 6", base_cfg & ~(0xF << 16) | 6 << 16, 0x00202535, False),
+        ("page 7", base_cfg & ~(0xF << 16) | 7 << 16, 0x00202535, True),
+        # clk/4, fixed latency 16, 1 us CS# limit, 64-period timeout: 83 periods, 37 overhead
+        ("DR-09 timeout", with_lat(base_cfg, 16) | 1 << 3, 333 | 2 << 12 | 64 << 16, False),
+        ("DR-09 timeout 46", with_lat(base_cfg, 16) | 1 << 3, 333 | 2 << 12 | 46 << 16, True),
+        ("DR-09 timeout 47", with_lat(base_cfg, 16) | 1 << 3, 333 | 2 << 12 | 47 << 16, False),
+        # latency 6 at clk/2: overhead 17 periods, so CS_MAX 34 leaves none and 36 leaves one
+        ("no data period", base_cfg, 34 | 0 << 16, False),
+        ("one data period", base_cfg, 36 | 1 << 16, True),
+        ("one period, timeout 2", base_cfg, 36 | 2 << 16, False),
+        ("CS_MAX 35 rounds down", base_cfg, 35 | 0 << 16, False),
+        ("zero limit", base_cfg, 0, False),
+    ]
+    for index, (name, cfg, timing, allowed) in enumerate(cases):
+        assert rm.commit_allowed(cfg, timing) == allowed, f"model disagrees with the case table: {name}"
+        cs = index % rm.NUM_CS
+        got = await run_commit(env, cs, cfg, timing, send=True, busy_cycles=env.rng.randint(0, 20))
+        assert got == allowed, f"{name}: applied={got}"
+        dut._log.info("%s: %s", name, "applied" if got else "refused")
+        await env.write(rm.ERR, 0x3C)
+        env.model.err &= ~0x3C
+    # a refused commit leaves the earlier active values, and a later good one still applies
+    cfg, timing = random_valid_cfg(env.rng)
+    assert await run_commit(env, 1, cfg, timing, send=False, busy_cycles=5)
+
+
+@cocotb.test()
+async def maintenance_ops(dut):
+    """MNT starts one op, refuses writes while busy and op kinds other than REG and WAKE."""
+    env = Env(dut, 17)
+    await env.start(40000)
+    chans, model = env.chans, env.model
+    chans.done_delay = (40, 60)
+    for cs, kind, tmpl in [(3, rm.OP_WAKE, 0), (0, rm.OP_REG, 5), (2, rm.OP_REG, 13), (1, rm.OP_WAKE, 7)]:
+        before = len(chans.mt_log)
+        value = cs | kind << 4 | tmpl << 8
+        await env.write(rm.MNT, value)
+        await env.read_check(rm.MNT)
+        await env.read_check(rm.STATUS)
+        await env.write(rm.MNT, 0x031)  # refused while busy
+        await env.read_check(rm.MNT)
+        for _ in range(200):
+            status = await env.apb.read(rm.STATUS)
+            if not status & 4:
+                break
+        else:
+            raise AssertionError("MNT stayed busy")
+        model.mnt_busy = False
+        await env.read_check(rm.MNT)
+        ops = chans.mt_log[before:]
+        assert len(ops) == 1, ops
+        assert ops[0][2:] == (cs >> 1, kind, cs & 1, tmpl), ops[0]
+    for kind in (0, 1, 2, 5, 6, 7):
+        await env.write(rm.MNT, kind << 4)
+        await env.read_check(rm.MNT)
+    # partial strobe keeps the template field of the previous write
+    await env.write(rm.MNT, 0x2 | rm.OP_REG << 4 | 0xF00, strb=0x1)
+    await env.read_check(rm.MNT)
+    for _ in range(200):
+        if not await env.apb.read(rm.STATUS) & 4:
+            break
+    model.mnt_busy = False
+    assert chans.mt_log[-1][2:] == (1, rm.OP_REG, 0, 7), chans.mt_log[-1]
+    assert not chans.violations, chans.violations
+
+
+@cocotb.test()
+async def template_table(dut):
+    """Template words through APB with strobes, and both channel read ports one cycle later."""
+    env = Env(dut, 18)
+    await env.start(40000)
+    rng, model = env.rng, env.model
+    for word in range(rm.TMPL_WORDS):
+        await env.write(rm.TMPL_BASE + 4 * word, rng.getrandbits(32))
+    for _ in range(100):
+        await env.write(rm.TMPL_BASE + 4 * rng.randrange(rm.TMPL_WORDS), rng.getrandbits(32),
+                        strb=rng.randint(0, 15))
+    for word in range(rm.TMPL_WORDS):
+        await env.read_check(rm.TMPL_BASE + 4 * word)
+
+    def entry(index):
+        return sum(model.tmpl[4 * index + w] << (32 * w) for w in range(4))
+
+    await FallingEdge(dut.clk)
+    for _ in range(80):
+        idx = [rng.randrange(16), rng.randrange(16)]
+        dut.ch_tt_idx.value = idx[1] << 4 | idx[0]
+        await FallingEdge(dut.clk)
+        for ch in range(NUM_CH):
+            got = field(dut, "rg_tt_entry", ch, 128)
+            assert got == entry(idx[ch]), f"channel {ch} entry {idx[ch]}"
+
+
+@cocotb.test()
+async def reset_mid_commit(dut):
+    """Reset while a commit holds a busy channel, then an access in the first cycle after reset."""
+    env = Env(dut, 19)
+    await env.start(20000)
+    model = env.model
+    cfg, timing = random_valid_cfg(env.rng)
+    await env.write(cs_addr(2, 0x04), cfg)
+    await env.write(cs_addr(2, 0x08), timing)
+    await env.write(cs_addr(0, 0x14), 0x800000AB)
+    await env.write(rm.MNT, 0 | rm.OP_WAKE << 4)
+    env.chans.busy_until[1] = 10**9
+    env.chans.done_delay = (10**6, 10**6)
+    await env.write(rm.COMMIT, 1 << 2)
+    for _ in range(10):
+        await FallingEdge(dut.clk)
+    assert int(dut.rg_hold.value) == 0b10, "commit did not hold channel 1"
+
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.rg_hold.value) == 0 and int(dut.rg_mt_valid.value) == 0
+    env.chans.busy_until[1] = 0
+    env.chans.mt_state = [None, None]
+    env.chans.done_delay = (1, 5)
+    model.reset()
+    model.ch_idle = 0b11
+    # queue the write so its setup phase is the first cycle after release
+    env.apb.write_nowait(cs_addr(0, 0x14), 0x80000011)
+    model.write(cs_addr(0, 0x14), 0x80000011)
+    dut.rst_n.value = 1
+    await env.apb.wait()
+    await env.read_check(cs_addr(0, 0x14))
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+    for addr in model.mapped_addresses():
+        if addr != cs_addr(0, 0x14):
+            await env.read_check(addr)
+
+
+@cocotb.test()
+async def header_matches_map(dut):
+    """The software header carries the same offsets, fields and reset values as the RTL map."""
+
+    root = pathlib.Path(__file__).resolve().parents[3]
+    vh = (root / "rtl/include/els_regmap.vh").read_text()
+    hdr = (root / "sw/els_psramc_regs.h").read_text()
+
+    def number(text):
+        text = text.strip().replace("_", "")
+        match = re.fullmatch(r"(?:\d+)?'([hdb])([0-9a-fA-F]+)", text)
+        if match:
+            return int(match.group(2), {"h": 16, "d": 10, "b": 2}[match.group(1)])
+        return int(text, 0)
+
+    rtl = {m.group(1): number(m.group(2)) for m in
+           re.finditer(r"localparam\s+(?:\[[^\]]*\]\s*|integer\s+)?(\w+)\s*=\s*([^;]+);", vh)}
+    sw = {m.group(1): int(m.group(2).rstrip("uU"), 0) for m in
+          re.finditer(r"#define\s+(ELS_\w+)\s+(0x[0-9A-Fa-f]+u?|\d+u?)\s*(?:/\*.*)?$", hdr, re.M)}
+    pairs = {
+        "REG_ID": "ELS_REG_ID", "REG_CTRL": "ELS_REG_CTRL", "REG_SCHED": "ELS_REG_SCHED",
+        "REG_COMMIT": "ELS_REG_COMMIT", "REG_STATUS": "ELS_REG_STATUS", "REG_ERR": "ELS_REG_ERR",
+        "REG_IRQ_EN": "ELS_REG_IRQ_EN", "REG_IRQ": "ELS_REG_IRQ", "REG_MNT": "ELS_REG_MNT",
+        "REG_CH0": "ELS_REG_CH0", "REG_CH1": "ELS_REG_CH1", "ID_VALUE": "ELS_ID_VALUE",
+        "REG_CS_BASE": "ELS_CS_BASE_ADDR", "REG_CS_STRIDE": "ELS_CS_STRIDE",
+        "CSR_BASE": "ELS_CSR_BASE", "CSR_CFG": "ELS_CSR_CFG", "CSR_TIMING": "ELS_CSR_TIMING",
+        "CSR_WAKE_PULSE": "ELS_CSR_WAKE_PULSE", "CSR_WAKE_TIME": "ELS_CSR_WAKE_TIME",
+        "CSR_STROBE": "ELS_CSR_STROBE", "CSR_DESKEW_LO": "ELS_CSR_DESKEW_LO",
+        "CSR_DESKEW_HI": "ELS_CSR_DESKEW_HI", "REG_TMPL_BASE": "ELS_REG_TMPL_BASE",
+        "REG_TSET_BASE": "ELS_REG_TSET_BASE", "REG_TRK_BASE": "ELS_REG_TRK_BASE",
+        "REG_PRED_BASE": "ELS_REG_PRED_BASE", "CFG_LAT_LSB": "ELS_CFG_LAT_SHIFT",
+        "CFG_WRAP_LG_LSB": "ELS_CFG_WRAP_LG_SHIFT", "CFG_SIZE_LG_LSB": "ELS_CFG_SIZE_LG_SHIFT",
+        "CFG_PAGE_LG_LSB": "ELS_CFG_PAGE_LG_SHIFT", "TIM_CS_MAX_LSB": "ELS_TIM_CS_MAX_SHIFT",
+        "TIM_HMIN_LSB": "ELS_TIM_HMIN_SHIFT", "TIM_TIMEOUT_LSB": "ELS_TIM_TIMEOUT_SHIFT",
+        "MNT_CS_LSB": "ELS_MNT_CS_SHIFT", "MNT_KIND_LSB": "ELS_MNT_KIND_SHIFT",
+        "MNT_TMPL_LSB": "ELS_MNT_TMPL_SHIFT", "CH_RXDLY_LSB": "ELS_CH_RXDLY_SHIFT",
+        "SCHED_WR_AGE_LSB": "ELS_SCHED_WR_AGE_SHIFT", "SCHED_WMARK_LSB": "ELS_SCHED_WMARK_SHIFT",
+        "CTRL_PF_DEPTH_LSB": "ELS_CTRL_PF_DEPTH_SHIFT",
+        "RST_CS_CFG": "ELS_RST_CS_CFG", "RST_CS_TIMING": "ELS_RST_CS_TIMING",
+        "RST_CS_WAKE_PULSE": "ELS_RST_CS_WAKE_PULSE", "RST_CS_WAKE_TIME": "ELS_RST_CS_WAKE_TIME",
+        "RST_CS_DESKEW_LO": "ELS_RST_CS_DESKEW_LO", "RST_CS_DESKEW_HI": "ELS_RST_CS_DESKEW_HI",
+        "RST_CH": "ELS_RST_CH", "RST_SCHED": "ELS_RST_SCHED", "RST_CTRL": "ELS_RST_CTRL",
+    }
+    for vh_name, sw_name in pairs.items():
+        assert rtl[vh_name] == sw[sw_name], f"{vh_name} {rtl[vh_name]:#x} != {sw_name} {sw[sw_name]:#x}"
+    # and the register model agrees with both
+    assert rm.GLOBAL_RW[0x004][2] == rtl["RST_CTRL"] and rm.GLOBAL_RW[0x008][2] == rtl["RST_SCHED"]
+    assert rm.CS_REGS[0x04][2] == rtl["RST_CS_CFG"] and rm.CS_REGS[0x08][2] == rtl["RST_CS_TIMING"]

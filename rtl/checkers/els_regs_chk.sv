@@ -1,0 +1,111 @@
+// Assertions for the APB register block, commit drain and maintenance port.
+module els_regs_chk (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pready,
+    rg_live_q,
+    rg_hold,
+    ch_idle,
+    rg_apply,
+    rg_mt_valid,
+    ch_mt_ready,
+    rg_mt_kind,
+    rg_mt_cs,
+    rg_mt_tmpl
+);
+
+  `include "els_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  input logic [APB_ADDR_W-1:0] paddr;
+  input logic [APB_DATA_W-1:0] pwdata;
+  input logic [3:0] pstrb;
+  input logic pready;
+  input logic rg_live_q;
+  input logic [NUM_CH-1:0] rg_hold;
+  input logic [NUM_CH-1:0] ch_idle;
+  input logic [NUM_CS-1:0] rg_apply;
+  input logic [NUM_CH-1:0] rg_mt_valid;
+  input logic [NUM_CH-1:0] ch_mt_ready;
+  input logic [NUM_CH*OP_KIND_W-1:0] rg_mt_kind;
+  input logic [NUM_CH-1:0] rg_mt_cs;
+  input logic [NUM_CH*TMPL_IDX_W-1:0] rg_mt_tmpl;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // APB PROTOCOL
+  a_enable_needs_select :
+  assert property (penable |-> psel);
+  a_setup_then_access :
+  assert property (psel && !penable |=> psel && penable);
+  a_enable_after_setup :
+  assert property ($rose(penable) |-> $past(psel && !penable));
+  a_access_ends :
+  assert property (psel && penable && pready |=> !penable);
+  a_setup_stable :
+  assert property (psel && !penable |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+  a_wait_stable :
+  assert property (psel && penable && !pready |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+  a_write_no_wait :
+  assert property (psel && penable && pwrite && rg_live_q |-> pready);
+  a_no_transfer_in_reset :
+  assert property (!rg_live_q |-> !pready);
+  a_read_one_wait :
+  assert property (psel && !penable && !pwrite |=> !pready ##1 pready);
+
+  // MAINTENANCE PORT
+  a_mt_one_channel :
+  assert property ($onehot0(rg_mt_valid));
+  a_mt_held :
+  assert property ((rg_mt_valid & ~ch_mt_ready) != 0 |=> rg_mt_valid != 0 && $stable(
+      rg_mt_valid
+  ) && $stable(
+      rg_mt_kind
+  ) && $stable(
+      rg_mt_cs
+  ) && $stable(
+      rg_mt_tmpl
+  ));
+
+  // COMMIT NEVER APPLIES WHILE ITS CHANNEL IS BUSY OR OPEN
+  genvar cs;
+  generate
+    for (cs = 0; cs < NUM_CS; cs = cs + 1) begin : g_cs
+      a_apply_idle :
+      assert property (rg_apply[cs] |-> ch_idle[cs/CS_PER_CH] && rg_hold[cs/CS_PER_CH]);
+    end
+  endgenerate
+  a_apply_one :
+  assert property ($onehot0(rg_apply));
+
+endmodule
+
+bind els_regs els_regs_chk u_chk (.*);

@@ -1,0 +1,154 @@
+#ifndef ELS_PSRAMC_REGS_H
+#define ELS_PSRAMC_REGS_H
+
+/* GLOBAL REGISTERS */
+#define ELS_REG_ID          0x000u
+#define ELS_REG_CTRL        0x004u
+#define ELS_REG_SCHED       0x008u
+#define ELS_REG_COMMIT      0x00Cu
+#define ELS_REG_STATUS      0x010u
+#define ELS_REG_ERR         0x014u
+#define ELS_REG_IRQ_EN      0x018u
+#define ELS_REG_IRQ         0x01Cu
+#define ELS_REG_MNT         0x020u
+#define ELS_REG_CH0         0x028u
+#define ELS_REG_CH1         0x02Cu
+#define ELS_REG_CH(ch)      (ELS_REG_CH0 + 4u * (ch))
+#define ELS_REG_PATTERN(n)  (0x040u + 4u * (n)) /* n = 0..3, byte 0 in bits [7:0] of word 0 */
+#define ELS_ID_VALUE        0x454C5301u
+
+/* PER-CS REGISTERS */
+#define ELS_CS_BASE_ADDR    0x100u
+#define ELS_CS_STRIDE       0x040u
+#define ELS_CSR_BASE        0x00u
+#define ELS_CSR_CFG         0x04u
+#define ELS_CSR_TIMING      0x08u
+#define ELS_CSR_WAKE_PULSE  0x0Cu
+#define ELS_CSR_WAKE_TIME   0x10u
+#define ELS_CSR_STROBE      0x14u
+#define ELS_CSR_DESKEW_LO   0x18u
+#define ELS_CSR_DESKEW_HI   0x1Cu
+#define ELS_REG_CS(cs, reg) (ELS_CS_BASE_ADDR + ELS_CS_STRIDE * (cs) + (reg))
+
+/* TABLES */
+#define ELS_REG_TMPL_BASE   0x400u
+#define ELS_REG_TMPL(entry, word) (ELS_REG_TMPL_BASE + 16u * (entry) + 4u * (word))
+#define ELS_REG_TSET_BASE   0x800u  /* reserved, reads 0 */
+#define ELS_REG_TRK_BASE    0xC00u  /* reserved, reads 0 */
+#define ELS_REG_PRED_BASE   0x1000u /* reserved to 0x1FFF, reads 0 */
+
+/* CTRL */
+#define ELS_CTRL_PF_DEPTH_SHIFT 0
+#define ELS_CTRL_PF_DEPTH_MASK  (0x3u << ELS_CTRL_PF_DEPTH_SHIFT)
+
+/* SCHED */
+#define ELS_SCHED_WR_AGE_SHIFT  0 /* units of 16 cycles */
+#define ELS_SCHED_WR_AGE_MASK   (0xFFu << ELS_SCHED_WR_AGE_SHIFT)
+#define ELS_SCHED_WMARK_SHIFT   8 /* 0 disables */
+#define ELS_SCHED_WMARK_MASK    (0xFu << ELS_SCHED_WMARK_SHIFT)
+
+/* COMMIT */
+#define ELS_COMMIT_CS(cs)       (1u << (cs))       /* request, reads back as pending */
+#define ELS_COMMIT_SEND(cs)     (1u << (8 + (cs))) /* send template 8 + cs first */
+
+/* STATUS */
+#define ELS_STATUS_IDLE(ch)     (1u << (ch))
+#define ELS_STATUS_MNT_BUSY     (1u << 2)
+
+/* ERR, IRQ_EN, IRQ */
+#define ELS_ERR_TIMEOUT(ch)     (1u << (ch))
+#define ELS_ERR_REFUSED(cs)     (1u << (2 + (cs)))
+#define ELS_ERR_MASK            0x3Fu
+
+/* MNT */
+#define ELS_MNT_CS_SHIFT        0
+#define ELS_MNT_CS_MASK         (0x3u << ELS_MNT_CS_SHIFT)
+#define ELS_MNT_KIND_SHIFT      4
+#define ELS_MNT_KIND_MASK       (0x7u << ELS_MNT_KIND_SHIFT)
+#define ELS_MNT_TMPL_SHIFT      8
+#define ELS_MNT_TMPL_MASK       (0xFu << ELS_MNT_TMPL_SHIFT)
+#define ELS_MNT_BUSY            (1u << 31)
+#define ELS_OP_REG              3u
+#define ELS_OP_WAKE             4u
+
+/* CH0, CH1 */
+#define ELS_CH_RXDLY_SHIFT      0
+#define ELS_CH_RXDLY_MASK       (0x1Fu << ELS_CH_RXDLY_SHIFT)
+
+/* CS_BASE: address bits [31:12] in place */
+#define ELS_CS_BASE_MASK        0xFFFFF000u
+
+/* CS_CFG */
+#define ELS_CFG_EN              (1u << 0)
+#define ELS_CFG_VAR_LAT         (1u << 1)
+#define ELS_CFG_WRAP_MODE       (1u << 2)
+#define ELS_CFG_CK_DIV          (1u << 3)
+#define ELS_CFG_LAT_SHIFT       4  /* 3 to 16 */
+#define ELS_CFG_LAT_MASK        (0x1Fu << ELS_CFG_LAT_SHIFT)
+#define ELS_CFG_WRAP_LG_SHIFT   9  /* 4 to 7 */
+#define ELS_CFG_WRAP_LG_MASK    (0x7u << ELS_CFG_WRAP_LG_SHIFT)
+#define ELS_CFG_SIZE_LG_SHIFT   12 /* size is 4 KB << n */
+#define ELS_CFG_SIZE_LG_MASK    (0xFu << ELS_CFG_SIZE_LG_SHIFT)
+#define ELS_CFG_PAGE_LG_SHIFT   16 /* 7 to 15 */
+#define ELS_CFG_PAGE_LG_MASK    (0xFu << ELS_CFG_PAGE_LG_SHIFT)
+
+/* CS_TIMING */
+#define ELS_TIM_CS_MAX_SHIFT    0  /* clk cycles */
+#define ELS_TIM_CS_MAX_MASK     (0xFFFu << ELS_TIM_CS_MAX_SHIFT)
+#define ELS_TIM_HMIN_SHIFT      12 /* clk cycles */
+#define ELS_TIM_HMIN_MASK       (0xFu << ELS_TIM_HMIN_SHIFT)
+#define ELS_TIM_TIMEOUT_SHIFT   16 /* CK periods */
+#define ELS_TIM_TIMEOUT_MASK    (0xFFu << ELS_TIM_TIMEOUT_SHIFT)
+
+/* CS_WAKE_PULSE, CS_WAKE_TIME (clk cycles) */
+#define ELS_WAKE_PULSE_MASK     0x0000FFFFu
+#define ELS_WAKE_TIME_MASK      0x00FFFFFFu
+
+/* CS_STROBE */
+#define ELS_STROBE_CODE_MASK    0xFFu
+#define ELS_STROBE_VALID        (1u << 31)
+
+/* CS_DESKEW_LO holds DQ0 to DQ5, CS_DESKEW_HI holds DQ6 and DQ7, 5 bits each */
+#define ELS_DESKEW_BITS         5
+#define ELS_DESKEW_REG(dq)      ((dq) < 6 ? ELS_CSR_DESKEW_LO : ELS_CSR_DESKEW_HI)
+#define ELS_DESKEW_SHIFT(dq)    (ELS_DESKEW_BITS * ((dq) < 6 ? (dq) : (dq) - 6))
+#define ELS_DESKEW_HOME         16u
+
+/* TEMPLATE ENTRY: word 0 CA [31:0], word 1 CA [63:32], words 2 and 3 entry bits [127:64] */
+#define ELS_TF_BEATS_SHIFT      0  /* word 2 */
+#define ELS_TF_BEATS_MASK       (0xFu << ELS_TF_BEATS_SHIFT)
+#define ELS_TF_LO_POS_SHIFT     4
+#define ELS_TF_LO_POS_MASK      (0x3Fu << ELS_TF_LO_POS_SHIFT)
+#define ELS_TF_LO_W_SHIFT       10
+#define ELS_TF_LO_W_MASK        (0x1Fu << ELS_TF_LO_W_SHIFT)
+#define ELS_TF_HI_POS_SHIFT     15
+#define ELS_TF_HI_POS_MASK      (0x3Fu << ELS_TF_HI_POS_SHIFT)
+#define ELS_TF_HI_W_SHIFT       21
+#define ELS_TF_HI_W_MASK        (0x1Fu << ELS_TF_HI_W_SHIFT)
+#define ELS_TF_REG_DATA_SHIFT   0  /* word 3, first byte in [15:8] */
+#define ELS_TF_REG_DATA_MASK    (0xFFFFu << ELS_TF_REG_DATA_SHIFT)
+#define ELS_TF_USE_LAT          (1u << 16) /* word 3 */
+#define ELS_TF_DATA_WR          (1u << 17)
+#define ELS_TF_DATA_RD          (1u << 18)
+#define ELS_TF_REG_WR           (1u << 19)
+#define ELS_TMPL_RD             0u
+#define ELS_TMPL_WR             1u
+#define ELS_TMPL_WRAP_RD        2u
+#define ELS_TMPL_WRAP_WR        3u
+#define ELS_TMPL_PAT_RD         4u
+#define ELS_TMPL_DPD            5u
+#define ELS_TMPL_HS             6u
+#define ELS_TMPL_CFG(cs)        (8u + (cs))
+
+/* RESET VALUES */
+#define ELS_RST_CTRL            0x00000001u
+#define ELS_RST_SCHED           0x00000610u
+#define ELS_RST_CH              0x0000000Au
+#define ELS_RST_CS_CFG          0x000A0A60u
+#define ELS_RST_CS_TIMING       0x00202535u
+#define ELS_RST_CS_WAKE_PULSE   100u
+#define ELS_RST_CS_WAKE_TIME    50000u
+#define ELS_RST_CS_DESKEW_LO    0x21084210u
+#define ELS_RST_CS_DESKEW_HI    0x00000210u
+
+#endif
