@@ -1,0 +1,83 @@
+// Assertions for the read buffer and its space accounting.
+module els_rbuf_chk (
+    clk,
+    rst_n,
+    sc_rsv_valid,
+    sc_rsv_words,
+    rb_free,
+    rp_push,
+    rp_rel_valid,
+    rp_rel_words,
+    rb_rd_valid,
+    rb_rd_data,
+    rb_rd_err,
+    sp_pop,
+    rb_count_q,
+    rb_ram_count_q,
+    rb_out_valid_q,
+    rb_reserved_q
+);
+
+  `include "els_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic sc_rsv_valid;
+  input logic [BUF_CNT_W-1:0] sc_rsv_words;
+  input logic [BUF_CNT_W-1:0] rb_free;
+  input logic rp_push;
+  input logic rp_rel_valid;
+  input logic [BUF_CNT_W-1:0] rp_rel_words;
+  input logic rb_rd_valid;
+  input logic [AXI_DATA_W-1:0] rb_rd_data;
+  input logic rb_rd_err;
+  input logic sp_pop;
+  input logic [BUF_CNT_W-1:0] rb_count_q;
+  input logic [BUF_CNT_W-1:0] rb_ram_count_q;
+  input logic rb_out_valid_q;
+  input logic [BUF_CNT_W-1:0] rb_reserved_q;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam [BUF_CNT_W-1:0] FULL_COUNT = BUF_DEPTH[BUF_CNT_W-1:0];
+  localparam [BUF_CNT_W-1:0] ZERO_COUNT = '0;
+  localparam [BUF_CNT_W+1:0] FULL_SUM = {2'b00, FULL_COUNT};
+
+  // Reserved words available to pushes and releases this cycle
+  wire [BUF_CNT_W+1:0] rsv_have = {2'b00, rb_reserved_q} + {2'b00, sc_rsv_valid ? sc_rsv_words : ZERO_COUNT};
+  wire [BUF_CNT_W+1:0] rsv_take = {2'b00, rp_rel_valid ? rp_rel_words : ZERO_COUNT} +
+      {{(BUF_CNT_W + 1) {1'b0}}, rp_push};
+  wire [BUF_CNT_W+1:0] held = {2'b00, rb_reserved_q} + {2'b00, rb_count_q};
+  wire [BUF_CNT_W+1:0] total = held + {2'b00, rb_free};
+
+  // HANDSHAKES
+  a_push_not_full :
+  assert property (rp_push |-> rb_count_q < FULL_COUNT);
+  a_pop_not_empty :
+  assert property (sp_pop |-> rb_rd_valid);
+  a_head_stable :
+  assert property (rb_rd_valid && !sp_pop |=> rb_rd_valid && $stable(
+      rb_rd_data
+  ) && $stable(
+      rb_rd_err
+  ));
+
+  // SPACE ACCOUNTING
+  a_rsv_fits :
+  assert property (sc_rsv_valid |-> sc_rsv_words <= rb_free);
+  a_take_reserved :
+  assert property (rsv_take <= rsv_have);
+  a_reserved_cap :
+  assert property (held <= FULL_SUM);
+  a_free_sum :
+  assert property (total == FULL_SUM);
+
+  // COUNTS
+  a_count_split :
+  assert property (rb_count_q == rb_ram_count_q + {{(BUF_CNT_W - 1) {1'b0}}, rb_out_valid_q});
+
+endmodule
+
+bind els_rbuf els_rbuf_chk u_chk (.*);
