@@ -1,0 +1,403 @@
+PSRAM device and PHY model
+==========================
+
+The testbench puts one PHY model on each channel's PHY interface, and each PHY
+model holds two device models, one per CS#. The device uses the project's own
+command-address layout, since the controller carries no vendor encoding. The
+PHY works in CK periods and delay-line taps. It sees no timing below a clock
+cycle, and such timing shows up only as the position of the read eye against
+the strobe and deskew codes.
+
+The model lives in ``dv/model/psram_phy.py``. The top-level harness
+(``dv/env/els_env.py``) creates both PHY models, starts them with the clock
+and tells them the CS# limit and CS# high minimum of every commit.
+
+Sampling and returned words
+---------------------------
+
+The model samples the controller's PHY outputs once per ``clk`` cycle, half a
+cycle after the rising edge, and drives its inputs at the same point. A
+signal is said to be high "in cycle n" when the rising edge that starts
+cycle n launched it.
+
+* A cycle with ``ck_en`` high starts one CK period of ``K`` cycles, ``K`` = 2
+  for ``ck_div`` = 0 and 4 for ``ck_div`` = 1. The period goes to the device
+  whose CS# is low and carries ``dq_out[7:0]`` on the rising beat and
+  ``dq_out[15:8]`` on the falling beat.
+* Every period is answered by exactly one returned word. A period started in
+  cycle ``n`` is returned with ``rx_valid`` high in cycle ``n + RX``, where
+  ``RX`` is the receive delay. ``RX`` is drawn once per run and channel,
+  uniformly from 4 to 10 cycles, unless the test fixes it. It is always
+  shorter than the CA phase plus three periods at clk/2 (12 cycles).
+* ``rwds_in`` holds the RWDS level at the two beats of the period, bit 0 at
+  the rising beat. ``dq_in`` holds the two bytes as sampled through the eye
+  with the ``strobe_code`` and ``deskew_code`` present in the cycle the word
+  is returned, not in the cycle the period was sent.
+* In periods where the controller drives DQ (CA, register data, write data),
+  ``dq_in`` returns ``dq_out`` unchanged, and ``rwds_in`` returns the
+  device's CA level or the controller's write masks.
+* Words in flight are dropped while ``rst_n`` is low, because the PHY is
+  reset with the controller.
+
+Command-address layout
+----------------------
+
+The CA phase is six beats in three periods.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Beat
+     - Period, beat
+     - Contents
+   * - 0
+     - 0, rising
+     - command byte
+   * - 1 to 4
+     - 0 falling to 2 rising
+     - 32-bit word address, MSB first (beat 1 holds bits [31:24])
+   * - 5
+     - 2, falling
+     - zero
+
+Word address ``a`` names the device bytes ``2a`` (rising beat) and ``2a+1``
+(falling beat). For a register write the address field holds the register
+number. Command byte bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bit
+     - Meaning
+   * - 7
+     - 1 read, 0 write
+   * - 6
+     - register space
+   * - 5
+     - 1 linear burst, 0 wrap burst in the configured wrap size
+   * - 4
+     - pattern read
+
+The device accepts exactly these commands. Any other command byte is a
+violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Command
+     - Byte
+     - Data phase
+   * - Read
+     - 0xA0
+     - memory bytes from ``2a`` upward
+   * - Write
+     - 0x20
+     - memory bytes from ``2a`` upward, RWDS masks
+   * - Wrap read
+     - 0x80
+     - memory bytes in wrap order inside the wrap container of ``2a``
+   * - Wrap write
+     - 0x00
+     - the same, written
+   * - Pattern read
+     - 0xB0
+     - the 16-byte training pattern, repeated, from its first byte
+   * - Register write
+     - 0x60
+     - one period with the 16-bit value, high byte on the rising beat
+
+Device registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Register
+     - Bits
+     - Meaning
+   * - 0 CFG
+     - [4:0]
+     - initial latency count, 3 to 16 (a write outside this range is a
+       violation)
+   * - 0 CFG
+     - [5]
+     - 1 fixed latency (always twice the count), 0 variable
+   * - 0 CFG
+     - [7:6]
+     - wrap size: 0 16 bytes, 1 32, 2 64, 3 128
+   * - 1 PWR
+     - [15:0]
+     - 1 enters deep power-down, 2 enters hybrid sleep, at the next CS#
+       rise. 0 does nothing. Other values are a violation
+
+CFG powers up as 0x66 (latency 6, fixed, 32-byte wrap), which matches the
+controller's reset configuration. Only bits [7:0] of a CFG write are kept.
+
+Bursts
+------
+
+The device starts a burst when its CS# falls and ends it when CS# rises.
+
+Latency
+~~~~~~~
+
+When the burst starts, the device decides whether it meets a refresh
+collision. In fixed-latency mode it always reports one. In variable-latency
+mode it reports one with probability ``refresh_prob`` (0.25 by default), or
+as told by the ``force_collision`` list, which is used first. With a
+collision both RWDS beats of all three CA periods are high and the latency is
+twice the count, otherwise RWDS is low and the latency is the count. Data
+starts at period ``3 + latency``. Register writes have no latency: their data
+period is period 3, and a burst with more than one register data period is a
+violation.
+
+During latency periods the device drives RWDS low and DQ with random bytes.
+
+Reads
+~~~~~
+
+Each read data beat toggles RWDS and carries the next byte, so the first data
+beat raises RWDS. Linear reads run upward from ``2a`` and wrap at the device
+size (8 MB by default). Wrap reads walk the container of the configured wrap
+size that holds ``2a``, starting at ``2a``, and keep wrapping inside it.
+
+With ``pause_prob`` above zero, every data beat after the first starts a
+pause with that probability. A pause lasts a random 1 to 6 beats by default
+(``pause_len``), during which RWDS holds its level and DQ carries random
+bytes. In the ``no_rwds`` fault mode RWDS stays low for the whole data phase
+and DQ carries random bytes.
+
+Writes
+~~~~~~
+
+Every write data period writes the rising-beat byte and then the
+falling-beat byte at the next two addresses, in linear or wrap order as for
+reads. A byte whose ``rwds_out`` bit is 1 is skipped but still advances the
+address. Every byte written is appended to the device's write log as
+``(byte address, value)`` in arrival order.
+
+Pattern
+~~~~~~~
+
+The pattern read returns these bytes, repeated, whatever the address:
+
+.. code-block:: text
+
+   FF 00 AA 55 00 FF 55 AA CC 33 F0 0F 3C C3 69 96
+
+Memory contents
+~~~~~~~~~~~~~~~
+
+A byte that was never written reads as
+
+.. code-block:: text
+
+   (31*a + 7*(a >> 8) + 3*(a >> 16) + 0x5A + 0x33*cs + 0x47*e) mod 256
+
+where ``a`` is the device byte address, ``cs`` the global CS and ``e`` the
+number of deep power-downs the device has been through (``fill_byte`` in the
+model).
+
+Power states
+------------
+
+A device powers up awake. After a PWR write it enters deep power-down or
+hybrid sleep when CS# rises. Deep power-down loses the memory contents
+(they read as the fill above with the next ``e``) and returns CFG to its
+power-up value. Hybrid sleep keeps both.
+
+A CS# low pulse with no ``ck_en``, at least ``pulse_min`` cycles long, wakes a
+sleeping device. The device is usable ``wake_time`` cycles after the cycle
+CS# rose. A shorter pulse leaves the device asleep. A CS# pulse without CK on
+an awake device is ignored. The model's defaults are a ``pulse_min`` of 64
+and a ``wake_time`` of 1000 cycles. The harness programs the controller with
+80 and 1200 cycles, so it always meets them.
+
+Read eye
+--------
+
+Every device has its own read eye, since board delays and skews differ per
+device. Delays are counted in taps. Each run draws the tap size ``T`` of a
+channel's delay lines uniformly from 28 to 52 ps (40 ps nominal, plus or
+minus 30%), shared by both devices of the channel. A beat lasts ``B`` taps,
+3000 ps / ``T`` at clk/2 and 6000 ps / ``T`` at clk/4.
+
+For DQ bit ``i`` with strobe code ``S`` and deskew code ``d_i``, the sample is
+taken ``I + S - d_i`` taps after the RWDS edge of its beat, where ``I`` is the
+insertion offset. The bit is valid in a window of ``W = f * B`` taps centred
+at ``B/2 + k_i + o`` taps after that edge, with the per-DQ skew ``k_i`` and the
+eye offset ``o``. The sample position relative to that centre is therefore
+
+.. code-block:: text
+
+   p_i = I + S - d_i - (B/2 + k_i + o)
+
+and the strobe code of the eye centre at deskew 16 is ``B/2 + k_i + o + 16 - I``.
+
+The bit takes the value of beat ``m = round(p_i / B)`` counted from the
+intended beat when ``|p_i - m*B| <= W/2``, so it is correct only with
+``m = 0``. Outside every window it is in the transition between beat ``m``
+and the neighbouring beat on the side of ``p_i``. There it takes the beat
+farther from the intended one, so a sample just outside the eye takes the
+neighbouring beat's value. Within ``N`` taps of either window the result is
+random between the two beats. Beats outside the burst carry random bytes.
+
+The eye offset is ``o = drift + step + c * (code - code0)``. Drift adds one
+tap, in the direction of ``drift_sign``, every ``drift_period`` cycles.
+``step_taps`` is a step set by a test. The last term follows the temperature
+sensor code, where ``code0`` is the code at start and ``c`` is
+``temp_taps_per_code``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Parameter
+     - Default eye
+     - Strict eye
+   * - Tap size ``T``
+     - drawn, 28 to 52 ps
+     - drawn, 28 to 52 ps
+   * - Eye width ``f``
+     - 0.80 of a beat
+     - 0.55 of a beat
+   * - Insertion offset ``I``
+     - ``16 + 0.75 * B`` at clk/2
+     - drawn, -24 to -4 taps
+   * - Per-DQ skew ``k_i``
+     - 0
+     - drawn, integer, -12 to +12 taps
+   * - Random zone ``N``
+     - 0
+     - 2 taps
+   * - Drift
+     - off
+     - off unless set
+   * - Sensor coefficient ``c``
+     - 1/16 tap per code
+     - 1/16 tap per code
+
+The default eye serves the tests that do not train, and it is what a device
+gets unless the test asks for another. With the reset codes
+(strobe 0, every deskew 16) its sample lies a quarter beat late at clk/2 and
+an eighth of a beat early at clk/4, both well inside the window, so reads
+are correct at both CK ratios for every tap size. The strict eye is for
+training and tracking. Before drift, the whole eye of every DQ lies between
+strobe codes 5 and 219 at both CK ratios for every draw, with all deskew codes
+at 0 or at 16.
+
+Checks
+------
+
+The model fails the test at the first violation (``raise_on_error``) and
+keeps every violation in ``errors``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Rule
+   * - One CS# at a time
+     - never both CS# low
+   * - CK only under CS#
+     - ``ck_en`` only while exactly one CS# is low
+   * - Period spacing
+     - ``ck_en`` never before the previous period has ended
+   * - Burst timing
+     - first ``ck_en`` exactly one cycle after CS# falls (or none, for a
+       wake pulse), periods back to back, and CS# rising in the cycle after
+       the last period ends
+   * - CS# limit
+     - CS# low for at most the committed ``CS_MAX`` cycles
+   * - CS# high minimum
+     - CS# high for at least the ``HMIN`` of the CS that ended the previous
+       burst
+   * - Codes and ratio
+     - ``strobe_code``, ``deskew_code`` and ``ck_div`` change only in a cycle
+       where both CS# are high, were high in the cycle before, and no word is
+       in flight
+   * - Reset
+     - both CS# high and ``ck_en`` low while ``rst_n`` is low
+   * - Sleep
+     - no period to a device in deep power-down or hybrid sleep, or before
+       its wake time has ended
+   * - Bus direction
+     - ``dq_oe`` high and ``rwds_oe`` low in CA periods, ``rwds_oe`` low in
+       latency, ``dq_oe`` and ``rwds_oe`` high in write data, both low in read
+       latency and read data, ``dq_oe`` high in a register data period
+   * - Commands
+     - a known command byte, CA beat 5 zero, at least three CA periods, a
+       register write with exactly one data period, valid register values
+   * - Unknown values
+     - no X or Z on ``cs_n``, ``ck_en``, ``ck_div`` or the codes outside reset
+
+While ``rst_n`` is low the model also expects ``ck_div``, ``dq_oe`` and
+``rwds_oe`` low, strobe code 0 and every deskew code 16. A difference there is
+kept in ``reset_value_errors`` instead of failing the test at once, and the
+reset tests check that list.
+
+Every write reaching its device exactly once and in order is checked against
+the write log. A test compares each device's log with the byte writes it
+expects, in order (``PsramPhy.check_write_log``).
+
+Knobs and measurements
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Knob
+     - Default
+     - Meaning
+   * - ``PsramPhy.rx_delay``
+     - 4 to 10
+     - receive delay in cycles
+   * - ``PsramDevice.eye``
+     - default eye
+     - the device's ``Eye``. The harness takes ``"default"``, ``"strict"`` or
+       one eye per CS when it is created
+   * - ``PsramPhy.cs_max``, ``cs_hmin``
+     - from commits
+     - limits checked per local CS
+   * - ``PsramPhy.strict_timing``
+     - on
+     - burst timing check
+   * - ``PsramDevice.refresh_prob``
+     - 0.25
+     - collision probability in variable mode
+   * - ``PsramDevice.force_collision``
+     - empty
+     - collision decisions for the next bursts
+   * - ``PsramDevice.pause_prob``
+     - 0
+     - RWDS pause probability per read data beat
+   * - ``PsramDevice.pause_len``
+     - 1 to 6
+     - pause length in beats
+   * - ``PsramDevice.no_rwds``
+     - off
+     - RWDS never toggles
+   * - ``PsramDevice.pulse_min``, ``wake_time``
+     - 64, 1000
+     - wake pulse and wake time in cycles
+   * - ``Eye.drift_period``, ``drift_sign``
+     - 0, +1
+     - cycles per tap of drift
+   * - ``Eye.step_taps``
+     - 0
+     - eye step in taps
+   * - ``Eye.temp_taps_per_code``
+     - 1/16
+     - eye shift per sensor code
+
+Each PHY keeps the counters ``cycles``, ``ck_periods``, ``data_periods``,
+``cs_low_cycles`` and ``ck_en_cycles`` and one summary per burst (CS, start
+and end cycle, CS# low cycles, periods, command, word address, collision,
+data periods, bytes read and written). The harness takes differences of
+these around a stretch of traffic (``snapshot`` and ``since``).

@@ -1,0 +1,208 @@
+"""Register map of the APB block, kept by hand next to rtl/include/els_regmap.vh.
+
+Per-CS registers are addressed as ``REG_CS_BASE + cs * REG_CS_STRIDE + offset``.
+Template entries take four words each, bits [32k+31:32k] of the 128-bit entry at
+``REG_TMPL_BASE + 16 * entry + 4 * k``.
+"""
+
+# GLOBAL REGISTERS
+GLOBAL = {
+    "ID": 0x000,
+    "CTRL": 0x004,
+    "SCHED": 0x008,
+    "COMMIT": 0x00C,
+    "STATUS": 0x010,
+    "ERR": 0x014,
+    "IRQ_EN": 0x018,
+    "IRQ": 0x01C,
+    "MNT": 0x020,
+    "CH0": 0x028,
+    "CH1": 0x02C,
+    "PATTERN0": 0x040,
+    "PATTERN1": 0x044,
+    "PATTERN2": 0x048,
+    "PATTERN3": 0x04C,
+}
+ID_VALUE = 0x454C_5301
+
+# PER-CS REGISTERS
+REG_CS_BASE = 0x100
+REG_CS_STRIDE = 0x040
+PER_CS = {
+    "CS_BASE": 0x00,
+    "CS_CFG": 0x04,
+    "CS_TIMING": 0x08,
+    "CS_WAKE_PULSE": 0x0C,
+    "CS_WAKE_TIME": 0x10,
+    "CS_STROBE": 0x14,
+    "CS_DESKEW_LO": 0x18,
+    "CS_DESKEW_HI": 0x1C,
+}
+
+# TABLES
+REG_TMPL_BASE = 0x400
+REG_TSET_BASE = 0x800
+REG_TRK_BASE = 0xC00
+REG_PRED_BASE = 0x1000
+
+# FIELDS
+CTRL_PF_DEPTH_LSB = 0
+SCHED_WR_AGE_LSB = 0
+SCHED_WMARK_LSB = 8
+COMMIT_CS_LSB = 0
+COMMIT_SEND_LSB = 8
+ERR_TIMEOUT_LSB = 0
+ERR_REFUSED_LSB = 2
+ERR_W = 6
+STATUS_IDLE_LSB = 0
+STATUS_MNT_BUSY = 2
+MNT_CS_LSB = 0
+MNT_KIND_LSB = 4
+MNT_TMPL_LSB = 8
+MNT_BUSY = 31
+CH_RXDLY_LSB = 0
+
+CFG_EN = 0
+CFG_VAR_LAT = 1
+CFG_WRAP_MODE = 2
+CFG_CK_DIV = 3
+CFG_LAT_LSB = 4
+CFG_WRAP_LG_LSB = 9
+CFG_SIZE_LG_LSB = 12
+CFG_PAGE_LG_LSB = 16
+
+TIM_CS_MAX_LSB = 0
+TIM_HMIN_LSB = 12
+TIM_TIMEOUT_LSB = 16
+
+STROBE_VALID = 31
+
+# RESET VALUES
+RESET = {
+    "ID": ID_VALUE,
+    "CTRL": 0x0000_0001,
+    "SCHED": 0x0000_0610,
+    "CH0": 10,
+    "CH1": 10,
+    "CS_CFG": 0x000A_0A60,
+    "CS_TIMING": 0x0020_2535,
+    "CS_WAKE_PULSE": 100,
+    "CS_WAKE_TIME": 50000,
+    "CS_DESKEW_LO": 0x2108_4210,
+    "CS_DESKEW_HI": 0x0000_0210,
+}
+
+# OP KINDS
+OP_RD = 0
+OP_WR = 1
+OP_PAT = 2
+OP_REG = 3
+OP_WAKE = 4
+OP_SKIP = 5
+
+# TEMPLATE ENTRIES
+TMPL_RD = 0
+TMPL_WR = 1
+TMPL_WRAP_RD = 2
+TMPL_WRAP_WR = 3
+TMPL_PAT_RD = 4
+TMPL_DPD = 5
+TMPL_HS = 6
+TMPL_CFG_BASE = 8
+TMPL_ENTRIES = 16
+
+# TEMPLATE FIELDS, bit positions in the 128-bit entry
+TF_CA_LSB = 0
+TF_BEATS_LSB = 64
+TF_LO_POS_LSB = 68
+TF_LO_W_LSB = 74
+TF_HI_POS_LSB = 79
+TF_HI_W_LSB = 85
+TF_REG_DATA_LSB = 96
+TF_USE_LAT = 112
+TF_DATA_WR = 113
+TF_DATA_RD = 114
+TF_REG_WR = 115
+
+# SPLITTER CONSTANTS
+CA_PERIODS_MAX = 4
+TAIL_PERIODS = 1
+
+NUM_CH = 2
+CS_PER_CH = 2
+NUM_CS = 4
+
+
+def reg_addr(name, cs=None):
+    """APB address of a register given by name, ``cs`` for the per-CS ones."""
+    if name in GLOBAL:
+        return GLOBAL[name]
+    if name in PER_CS:
+        if cs is None or not 0 <= cs < NUM_CS:
+            raise ValueError(f"{name} needs a CS index 0 to {NUM_CS - 1}")
+        return REG_CS_BASE + cs * REG_CS_STRIDE + PER_CS[name]
+    raise KeyError(f"unknown register {name}")
+
+
+def tmpl_addr(entry, word):
+    return REG_TMPL_BASE + 16 * entry + 4 * word
+
+
+def cs_cfg(en=1, var_lat=0, wrap_mode=0, ck_div=0, lat=6, wrap_lg=5, size_lg=0, page_lg=10):
+    return (
+        (en & 1) << CFG_EN
+        | (var_lat & 1) << CFG_VAR_LAT
+        | (wrap_mode & 1) << CFG_WRAP_MODE
+        | (ck_div & 1) << CFG_CK_DIV
+        | (lat & 0x1F) << CFG_LAT_LSB
+        | (wrap_lg & 0x7) << CFG_WRAP_LG_LSB
+        | (size_lg & 0xF) << CFG_SIZE_LG_LSB
+        | (page_lg & 0xF) << CFG_PAGE_LG_LSB
+    )
+
+
+def cs_timing(cs_max=1333, hmin=2, timeout=32):
+    return (
+        (cs_max & 0xFFF) << TIM_CS_MAX_LSB
+        | (hmin & 0xF) << TIM_HMIN_LSB
+        | (timeout & 0xFF) << TIM_TIMEOUT_LSB
+    )
+
+
+def cs_base(address):
+    """CS_BASE value for a region starting at byte address ``address`` (bits [31:12] in place)."""
+    return address & 0xFFFF_F000
+
+
+def deskew_words(codes):
+    """CS_DESKEW_LO and CS_DESKEW_HI for eight 5-bit codes, DQ0 first."""
+    packed = 0
+    for index, code in enumerate(codes):
+        packed |= (code & 0x1F) << (5 * index)
+    return packed & 0x3FFF_FFFF, packed >> 30
+
+
+def mnt(cs, kind, tmpl=0):
+    return (cs & 3) << MNT_CS_LSB | (kind & 7) << MNT_KIND_LSB | (tmpl & 0xF) << MNT_TMPL_LSB
+
+
+def template(ca=0, beats=6, lo_pos=0, lo_w=0, hi_pos=0, hi_w=0, reg_data=0,
+             use_lat=0, data_wr=0, data_rd=0, reg_wr=0):
+    """128-bit template entry."""
+    return (
+        (ca & (2**64 - 1)) << TF_CA_LSB
+        | (beats & 0xF) << TF_BEATS_LSB
+        | (lo_pos & 0x3F) << TF_LO_POS_LSB
+        | (lo_w & 0x1F) << TF_LO_W_LSB
+        | (hi_pos & 0x3F) << TF_HI_POS_LSB
+        | (hi_w & 0x1F) << TF_HI_W_LSB
+        | (reg_data & 0xFFFF) << TF_REG_DATA_LSB
+        | (use_lat & 1) << TF_USE_LAT
+        | (data_wr & 1) << TF_DATA_WR
+        | (data_rd & 1) << TF_DATA_RD
+        | (reg_wr & 1) << TF_REG_WR
+    )
+
+
+def template_words(entry):
+    return [(entry >> (32 * k)) & 0xFFFF_FFFF for k in range(4)]

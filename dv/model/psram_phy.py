@@ -1,0 +1,803 @@
+"""PHY and x8 DDR PSRAM device model for one channel of Elsinore-PSRAMC.
+
+One :class:`PsramPhy` sits on the ``phyN_`` signals of the top level and holds
+the two devices of that channel (:class:`PsramDevice`, one per CS#). The PHY
+works in CK periods: each cycle with ``ck_en`` high is one period with two
+beats, and the word returned for it comes back ``rx_delay`` cycles later,
+sampled through the eye (:class:`Eye`) with the codes present at that moment.
+
+Protocol and invariant violations raise :class:`ModelError` from the model's
+task, which fails the running test. Every violation is also kept in
+``PsramPhy.errors``. doc/models.rst is the specification of this model.
+"""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+# CA LAYOUT
+CA_BEATS = 6
+CA_PERIODS = 3
+
+CMD_READ = 0x80
+CMD_REG = 0x40
+CMD_LINEAR = 0x20
+CMD_PATTERN = 0x10
+
+CMD_RD = 0xA0
+CMD_WR = 0x20
+CMD_WRAP_RD = 0x80
+CMD_WRAP_WR = 0x00
+CMD_PAT_RD = 0xB0
+CMD_REG_WR = 0x60
+COMMANDS = (CMD_RD, CMD_WR, CMD_WRAP_RD, CMD_WRAP_WR, CMD_PAT_RD, CMD_REG_WR)
+
+# DEVICE REGISTERS
+DEV_REG_CFG = 0
+DEV_REG_PWR = 1
+PWR_DPD = 1
+PWR_HS = 2
+WRAP_SIZES = (16, 32, 64, 128)
+CFG_POWER_UP = 0x66  # latency 6, fixed, 32-byte wrap
+
+PATTERN = bytes(
+    [0xFF, 0x00, 0xAA, 0x55, 0x00, 0xFF, 0x55, 0xAA,
+     0xCC, 0x33, 0xF0, 0x0F, 0x3C, 0xC3, 0x69, 0x96]
+)
+
+# PHY TIMING
+CLK_PS = 3000
+TAP_NOMINAL_PS = 40.0
+TAP_SPREAD = 0.30
+RX_DELAY_RANGE = (4, 10)
+DESKEW_HOME = 16
+DESKEW_RESET = sum(DESKEW_HOME << (5 * bit) for bit in range(8))
+
+
+class ModelError(AssertionError):
+    """Protocol or invariant violation seen by the device or PHY model."""
+
+
+def device_cfg(lat=6, fixed=True, wrap_bytes=32):
+    """Value of the device CFG register."""
+    if not 3 <= lat <= 16:
+        raise ValueError("latency must be 3 to 16")
+    return (lat & 0x1F) | (0x20 if fixed else 0) | WRAP_SIZES.index(wrap_bytes) << 6
+
+
+def decode_cfg(value):
+    """(latency, fixed, wrap bytes) of a device CFG value."""
+    return value & 0x1F, bool(value & 0x20), WRAP_SIZES[(value >> 6) & 3]
+
+
+def ca_bytes(cmd, word_addr):
+    """The six CA beats of a command, beat 0 first."""
+    return bytes([cmd, (word_addr >> 24) & 0xFF, (word_addr >> 16) & 0xFF,
+                  (word_addr >> 8) & 0xFF, word_addr & 0xFF, 0])
+
+
+def fill_byte(cs, addr, epoch=0):
+    """Contents of a device byte that was never written (``epoch`` counts deep power-downs)."""
+    return (addr * 31 + (addr >> 8) * 7 + (addr >> 16) * 3 + 0x5A + 0x33 * cs + 0x47 * epoch) & 0xFF
+
+
+class Eye:
+    """Read eye of one channel, in delay-line taps.
+
+    The sample of DQ bit ``i`` lands ``insertion + strobe - deskew[i]`` taps after
+    the RWDS edge of its beat. The bit is valid in a window of ``eye_frac`` of the
+    beat time centred ``beat / 2 + skew[i] + offset`` taps after that edge, where
+    ``offset`` is drift plus the sensor-driven shift.
+    """
+
+    def __init__(self, rng, tap_ps=None, eye_frac=0.8, insertion=None, skew=None,
+                 edge_noise=0.0, drift_period=0, drift_sign=1, temp_taps_per_code=1.0 / 16):
+        self.rng = rng
+        if tap_ps is None:
+            tap_ps = TAP_NOMINAL_PS * (1.0 + rng.uniform(-TAP_SPREAD, TAP_SPREAD))
+        self.tap_ps = tap_ps
+        self.eye_frac = eye_frac
+        if insertion is None:
+            insertion = DESKEW_HOME + 0.75 * self.beat_taps(0)
+        self.insertion = insertion
+        self.skew = list(skew) if skew is not None else [0.0] * 8
+        self.edge_noise = edge_noise
+        self.drift_period = drift_period  # cycles per tap, 0 for none
+        self.drift_sign = drift_sign
+        self.temp_taps_per_code = temp_taps_per_code
+        self.temp_code = None
+        self.temp_ref = None
+        self.sensor_taps = 0.0
+        self.step_taps = 0.0
+
+    @classmethod
+    def default(cls, rng, **kwargs):
+        """Wide eye with strobe code 0 and deskew 16 inside it at both CK ratios."""
+        return cls(rng, **kwargs)
+
+    @classmethod
+    def strict(cls, rng, **kwargs):
+        """Realistic eye: random insertion offset and per-DQ skew, narrow window, noisy edges."""
+        params = dict(
+            eye_frac=0.55,
+            insertion=rng.uniform(-24.0, -4.0),
+            skew=[rng.randint(-12, 12) for _ in range(8)],
+            edge_noise=2.0,
+        )
+        params.update(kwargs)
+        return cls(rng, **params)
+
+    def beat_taps(self, ck_div):
+        return CLK_PS * (1 + ck_div) / self.tap_ps
+
+    def set_temperature(self, code):
+        """Sensor code seen by the eye; the eye shifts by the code change times the coefficient."""
+        if self.temp_ref is None:
+            self.temp_ref = code
+        self.temp_code = code
+        self.sensor_taps = (code - self.temp_ref) * self.temp_taps_per_code
+
+    def offset(self, cycle):
+        drift = 0.0
+        if self.drift_period:
+            drift = self.drift_sign * (cycle // self.drift_period)
+        return drift + self.sensor_taps + self.step_taps
+
+    def position(self, bit, strobe, deskew, ck_div, cycle):
+        """Sample position of a bit relative to the centre of its own beat's window, in taps."""
+        beat = self.beat_taps(ck_div)
+        return self.insertion + strobe - deskew - (beat / 2 + self.skew[bit] + self.offset(cycle))
+
+    def centre_code(self, bit, ck_div, cycle, deskew=DESKEW_HOME):
+        """Strobe code that places the bit at its eye centre."""
+        beat = self.beat_taps(ck_div)
+        return beat / 2 + self.skew[bit] + self.offset(cycle) + deskew - self.insertion
+
+    def half_width(self, ck_div):
+        return self.eye_frac * self.beat_taps(ck_div) / 2
+
+    def in_eye(self, strobe, deskew, ck_div, cycle):
+        half = self.half_width(ck_div)
+        return all(abs(self.position(i, strobe, deskew[i], ck_div, cycle)) <= half for i in range(8))
+
+    def pick(self, position, ck_div):
+        """Beat offset whose value the sample takes, relative to the intended beat."""
+        beat = self.beat_taps(ck_div)
+        half = self.eye_frac * beat / 2
+        nearest = round(position / beat)
+        rest = position - nearest * beat
+        if abs(rest) <= half:
+            return nearest
+        side = 1 if rest > 0 else -1
+        other = nearest + side
+        outside = abs(rest) - half
+        before_next = beat - abs(rest) - half
+        if self.edge_noise and (outside <= self.edge_noise or before_next <= self.edge_noise):
+            return nearest if self.rng.random() < 0.5 else other
+        return other if abs(other) > abs(nearest) else nearest
+
+
+class Burst:
+    """State of one CS# assertion at a device."""
+
+    def __init__(self, cs, cycle, long_latency):
+        self.cs = cs
+        self.start = cycle
+        self.end = None
+        self.low_cycles = 0
+        self.periods = 0
+        self.ca = bytearray()
+        self.long_latency = long_latency
+        self.cmd = None
+        self.kind = None  # read, write, pattern, reg, wake, none
+        self.word_addr = None
+        self.reg = None
+        self.wrap_bytes = 0
+        self.data_start = None
+        self.data_beats = 0
+        self.data_periods = 0
+        self.level = 0
+        self.pause_left = 0
+        self.bytes_read = 0
+        self.bytes_written = 0
+        self.ck_div = None
+        self.wake = False
+        self.timing_flagged = False
+        self.access_flagged = False
+
+    def summary(self):
+        return dict(cs=self.cs, start=self.start, end=self.end, low_cycles=self.low_cycles,
+                    periods=self.periods, cmd=self.cmd, kind=self.kind, word_addr=self.word_addr,
+                    long_latency=self.long_latency, data_start=self.data_start,
+                    data_periods=self.data_periods, bytes_read=self.bytes_read,
+                    bytes_written=self.bytes_written, ck_div=self.ck_div)
+
+
+class PsramDevice:
+    """One x8 DDR PSRAM device with the project's CA layout.
+
+    Knobs (plain attributes, change them at any time):
+
+    * ``refresh_prob``: chance that a burst in variable-latency mode meets a refresh
+      collision (RWDS high during CA, latency doubled).
+    * ``force_collision``: list of booleans used, first to last, before drawing.
+    * ``pause_prob``, ``pause_len``: chance per read data beat (after the first) of an
+      RWDS pause, and its length range in beats.
+    * ``no_rwds``: fault mode in which RWDS never toggles on reads.
+    * ``pulse_min``, ``wake_time``: wake pulse width and wake time in cycles.
+    * ``eye``: the read eye of this device (:class:`Eye`).
+
+    ``write_log`` holds every byte written to memory as ``(byte address, value)`` in
+    arrival order; ``reg_log`` holds ``(cycle, register, value)``.
+    """
+
+    def __init__(self, phy, cs, rng, size_lg=23):
+        self.phy = phy
+        self.cs = cs
+        self.rng = rng
+        self.size = 1 << size_lg
+        self.mem = {}
+        self.epoch = 0
+        self.cfg = CFG_POWER_UP
+        self.state = "awake"  # awake, dpd, hs, waking
+        self.wake_at = 0
+        self.pending_pwr = 0
+        self.refresh_prob = 0.25
+        self.force_collision = []
+        self.pause_prob = 0.0
+        self.pause_len = (1, 6)
+        self.no_rwds = False
+        self.pulse_min = 64
+        self.wake_time = 1000
+        self.write_log = []
+        self.reg_log = []
+        self.burst = None
+        self.eye = None
+
+    # MEMORY
+    def peek(self, addr):
+        addr %= self.size
+        value = self.mem.get(addr)
+        return fill_byte(self.cs, addr, self.epoch) if value is None else value
+
+    def read_bytes(self, addr, length):
+        return bytes(self.peek(addr + k) for k in range(length))
+
+    def poke(self, addr, data):
+        for k, value in enumerate(data):
+            self.mem[(addr + k) % self.size] = value
+
+    @property
+    def latency(self):
+        return decode_cfg(self.cfg)[0]
+
+    @property
+    def fixed(self):
+        return decode_cfg(self.cfg)[1]
+
+    @property
+    def wrap_bytes(self):
+        return decode_cfg(self.cfg)[2]
+
+    @property
+    def asleep(self):
+        return self.state in ("dpd", "hs")
+
+    def fail(self, message):
+        self.phy.fail(f"CS{self.cs}: {message}")
+
+    # BURST
+    def begin(self, cycle):
+        if self.force_collision:
+            collision = bool(self.force_collision.pop(0))
+        else:
+            collision = self.rng.random() < self.refresh_prob
+        self.burst = Burst(self.cs, cycle, self.fixed or collision)
+
+    def finish(self, cycle):
+        burst = self.burst
+        self.burst = None
+        burst.end = cycle
+        if burst.periods == 0:
+            burst.kind = "wake"
+            if self.asleep and burst.low_cycles >= self.pulse_min:
+                self.state = "waking"
+                self.wake_at = cycle + self.wake_time
+        elif burst.periods < CA_PERIODS:
+            self.fail(f"CS# rose after {burst.periods} CA periods")
+        elif burst.kind == "reg" and burst.periods == CA_PERIODS:
+            self.fail("register write without its data period")
+        if self.pending_pwr:
+            self.state = "dpd" if self.pending_pwr == PWR_DPD else "hs"
+            if self.pending_pwr == PWR_DPD:
+                self.mem.clear()
+                self.epoch += 1
+                self.cfg = CFG_POWER_UP
+            self.pending_pwr = 0
+        return burst
+
+    def check_access(self, cycle):
+        if self.state == "waking" and cycle >= self.wake_at:
+            self.state = "awake"
+        if self.burst.access_flagged or self.state == "awake":
+            return
+        self.burst.access_flagged = True
+        if self.asleep:
+            self.fail(f"CK at cycle {cycle} while in {'deep power-down' if self.state == 'dpd' else 'hybrid sleep'}")
+        elif self.state == "waking":
+            self.fail(f"CK at cycle {cycle}, {self.wake_at - cycle} cycles before the wake time ends")
+
+    def period(self, cycle, dq_out, dq_oe, rwds_out, rwds_oe):
+        """One CK period; returns (RWDS levels, the two bus bytes, device drove DQ)."""
+        burst = self.burst
+        index = burst.periods
+        burst.periods += 1
+        beats = (dq_out & 0xFF, dq_out >> 8)
+
+        # CA
+        if index < CA_PERIODS:
+            if not dq_oe:
+                self.fail(f"CA period {index} without dq_oe")
+            if rwds_oe:
+                self.fail(f"rwds_oe high in CA period {index}")
+            burst.ca += bytes(beats)
+            if index == CA_PERIODS - 1:
+                self._decode(burst)
+            return (3 if burst.long_latency else 0), beats, False
+
+        # REGISTER DATA
+        if burst.kind == "reg":
+            if index > CA_PERIODS:
+                self.fail("register write longer than one data period")
+                return 0, beats, False
+            if not dq_oe:
+                self.fail("register data period without dq_oe")
+            self._reg_write(burst.reg, beats[0] << 8 | beats[1], cycle)
+            return 0, beats, False
+
+        # LATENCY
+        if index < burst.data_start:
+            if rwds_oe:
+                self.fail(f"rwds_oe high in latency period {index}")
+            if burst.kind != "write" and dq_oe:
+                self.fail(f"dq_oe high in read latency period {index}")
+            return 0, (self.rng.randrange(256), self.rng.randrange(256)), False
+
+        burst.data_periods += 1
+
+        # WRITE DATA
+        if burst.kind == "write":
+            if not (dq_oe and rwds_oe):
+                self.fail(f"write data period {index} without dq_oe and rwds_oe")
+            for beat, value in enumerate(beats):
+                addr = self._address(burst)
+                burst.data_beats += 1
+                if not (rwds_out >> beat) & 1:
+                    self.mem[addr] = value
+                    self.write_log.append((addr, value))
+                    burst.bytes_written += 1
+            return rwds_out, beats, False
+
+        # READ DATA
+        if dq_oe or rwds_oe:
+            self.fail(f"controller drives the bus in read data period {index}")
+        levels = 0
+        out = []
+        for beat in range(2):
+            level, value = self._read_beat(burst)
+            levels |= level << beat
+            out.append(value)
+        return levels, tuple(out), True
+
+    def _decode(self, burst):
+        ca = burst.ca
+        cmd = ca[0]
+        burst.cmd = cmd
+        burst.word_addr = int.from_bytes(ca[1:5], "big")
+        if ca[5] != 0:
+            self.fail(f"CA beat 5 is {ca[5]:#04x}, not zero")
+        if cmd not in COMMANDS:
+            self.fail(f"unknown command {cmd:#04x}")
+            burst.kind = "none"
+            burst.data_start = 1 << 30
+            return
+        if cmd == CMD_REG_WR:
+            burst.kind = "reg"
+            burst.reg = burst.word_addr
+            return
+        if cmd & CMD_PATTERN:
+            burst.kind = "pattern"
+        elif cmd & CMD_READ:
+            burst.kind = "read"
+        else:
+            burst.kind = "write"
+        burst.wrap_bytes = 0 if cmd & CMD_LINEAR else self.wrap_bytes
+        lat = self.latency
+        burst.data_start = CA_PERIODS + (2 * lat if burst.long_latency else lat)
+
+    def _address(self, burst):
+        start = (2 * burst.word_addr) % self.size
+        if burst.wrap_bytes:
+            base = start & ~(burst.wrap_bytes - 1)
+            return base + (start - base + burst.data_beats) % burst.wrap_bytes
+        return (start + burst.data_beats) % self.size
+
+    def _read_beat(self, burst):
+        if self.no_rwds:
+            return burst.level, self.rng.randrange(256)
+        if burst.pause_left:
+            burst.pause_left -= 1
+            return burst.level, self.rng.randrange(256)
+        if burst.data_beats and self.pause_prob and self.rng.random() < self.pause_prob:
+            burst.pause_left = self.rng.randint(*self.pause_len) - 1
+            return burst.level, self.rng.randrange(256)
+        burst.level ^= 1
+        if burst.kind == "pattern":
+            value = PATTERN[burst.data_beats % len(PATTERN)]
+        else:
+            value = self.peek(self._address(burst))
+        burst.data_beats += 1
+        burst.bytes_read += 1
+        return burst.level, value
+
+    def _reg_write(self, reg, value, cycle):
+        self.reg_log.append((cycle, reg, value))
+        if reg == DEV_REG_CFG:
+            lat = value & 0x1F
+            if not 3 <= lat <= 16:
+                self.fail(f"CFG write {value:#06x} with latency {lat}")
+                return
+            self.cfg = value & 0xFF
+        elif reg == DEV_REG_PWR:
+            if value not in (0, PWR_DPD, PWR_HS):
+                self.fail(f"PWR write {value:#06x}")
+                return
+            self.pending_pwr = value
+        else:
+            self.fail(f"write to unknown device register {reg}")
+
+
+class Period:
+    __slots__ = ("seq", "cycle", "due", "device", "levels", "beats", "driven", "ck_div")
+
+    def __init__(self, seq, cycle, due, device, levels, beats, driven, ck_div):
+        self.seq = seq
+        self.cycle = cycle
+        self.due = due
+        self.device = device
+        self.levels = levels
+        self.beats = beats
+        self.driven = driven
+        self.ck_div = ck_div
+
+
+def _value(signal):
+    try:
+        return int(signal.value)
+    except ValueError:
+        return None
+
+
+class _Pin:
+    """Fast reader of one signal: the raw simulator handle when there is one."""
+
+    __slots__ = ("signal", "raw")
+
+    def __init__(self, signal):
+        self.signal = signal
+        raw = getattr(signal, "_handle", None)
+        self.raw = raw if hasattr(raw, "get_signal_val_binstr") else None
+
+    def read(self):
+        if self.raw is None:
+            return _value(self.signal)
+        try:
+            return int(self.raw.get_signal_val_binstr(), 2)
+        except ValueError:
+            return None
+
+
+class PsramPhy:
+    """PHY and the two devices of one channel.
+
+    ``PsramPhy(dut, channel, seed=1)`` binds to ``phy<channel>_*``; ``start()``
+    launches its task. Knobs: ``rx_delay`` (cycles, drawn from 4 to 10 when not
+    given), ``eye`` ("default", "strict", an :class:`Eye`, or a list of two of
+    these, one per device; the tap size is drawn once for the channel's delay
+    lines and shared),
+    ``cs_max[local_cs]`` (CS# low limit in cycles, None for no check),
+    ``cs_hmin[local_cs]`` (CS# high minimum after a burst of that CS),
+    ``flush_on_reset`` (drop words in flight while ``rst_n`` is low),
+    ``raise_on_error`` (raise at the first violation, default True),
+    ``strict_timing`` (check the burst timing rules: first ``ck_en`` one cycle
+    after CS# falls, periods back to back, CS# rising right after the last one).
+
+    Outputs other than CS# and ``ck_en`` that are off their reset values while
+    ``rst_n`` is low are kept in ``reset_value_errors`` rather than raised, so
+    that a test asks for them explicitly.
+
+    Measurements: ``bursts`` (one summary dict per CS# assertion), ``stats``
+    (``cycles``, ``ck_periods``, ``data_periods``, ``cs_low_cycles``,
+    ``ck_en_cycles``), ``returned`` (words handed back).
+    """
+
+    def __init__(self, dut, channel, seed=1, rx_delay=None, eye=None, device_size_lg=23):
+        self.dut = dut
+        self.channel = channel
+        self.rng = random.Random(f"phy{channel}:{seed}")
+        prefix = f"phy{channel}_"
+        self.clk = dut.clk
+        self.rst_n = dut.rst_n
+        self.sig = {name: getattr(dut, prefix + name) for name in (
+            "ck_en", "ck_div", "cs_n", "dq_out", "dq_oe", "rwds_out", "rwds_oe",
+            "rx_valid", "rwds_in", "dq_in", "strobe_code", "deskew_code")}
+        self.pin = {name: _Pin(signal) for name, signal in self.sig.items()}
+        self.pin["rst_n"] = _Pin(dut.rst_n)
+        if rx_delay is None:
+            rx_delay = self.rng.randint(*RX_DELAY_RANGE)
+        self.rx_delay = rx_delay
+        self.devices = [PsramDevice(self, 2 * channel + k, random.Random(f"dev{channel}{k}:{seed}"),
+                                    device_size_lg) for k in range(2)]
+        tap_ps = TAP_NOMINAL_PS * (1.0 + self.rng.uniform(-TAP_SPREAD, TAP_SPREAD))
+        eyes = eye if isinstance(eye, (list, tuple)) else [eye, eye]
+        for device, choice in zip(self.devices, eyes):
+            rng = random.Random(f"eye{device.cs}:{seed}")
+            if choice is None or choice == "default":
+                choice = Eye.default(rng, tap_ps=tap_ps)
+            elif choice == "strict":
+                choice = Eye.strict(rng, tap_ps=tap_ps)
+            device.eye = choice
+        self.cs_max = [None, None]
+        self.cs_hmin = [None, None]
+        self.flush_on_reset = True
+        self.raise_on_error = True
+        self.strict_timing = True
+        self.errors = []
+        self.reset_value_errors = []
+        self.bursts = []
+        self.returned = 0
+        self.stats = dict(cycles=0, ck_periods=0, data_periods=0, cs_low_cycles=0, ck_en_cycles=0)
+        self.cycle = 0
+        self._pending = deque()
+        self._recent = {}
+        self._seq = 0
+        self._cs_prev = 3
+        self._codes_prev = None
+        self._ck_div_prev = None
+        self._period_end = 0
+        self._high_since = 0
+        self._reset_flagged = False
+        self._reset_noted = False
+        self._high_limit = None
+        self._rx_driven = None
+        self._task = None
+
+    def start(self):
+        self._rx_driven = None
+        self.sig["rwds_in"].value = 0
+        self.sig["dq_in"].value = 0
+        self._drive(0, 0, 0)
+        self._task = cocotb.start_soon(self._run())
+        return self._task
+
+    def stop(self):
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
+
+    def fail(self, message):
+        text = f"phy{self.channel} cycle {self.cycle}: {message}"
+        self.errors.append(text)
+        self.dut._log.error(text)
+        if self.raise_on_error:
+            raise ModelError(text)
+
+    def device(self, cs):
+        """Device by global CS index."""
+        return self.devices[cs - 2 * self.channel]
+
+    def set_cs_max(self, local_cs, cycles):
+        self.cs_max[local_cs] = cycles
+
+    def forget_limits(self):
+        """Drop the CS# limits, as after a controller reset."""
+        self.cs_max = [None, None]
+        self.cs_hmin = [None, None]
+        self._high_limit = None
+
+    def set_cs_hmin(self, local_cs, cycles):
+        """CS# high minimum that applies after a burst of this CS ends."""
+        self.cs_hmin[local_cs] = cycles
+
+    def idle(self):
+        return self._cs_prev == 3 and not self._pending
+
+    # MAIN LOOP
+    async def _run(self):
+        falling = FallingEdge(self.clk)
+        while True:
+            await falling
+            self.cycle += 1
+            self._step()
+
+    def _step(self):
+        pin = self.pin
+        cycle = self.cycle
+        self.stats["cycles"] += 1
+        in_reset = pin["rst_n"].read() != 1
+
+        cs_n = pin["cs_n"].read()
+        ck_en = pin["ck_en"].read()
+        ck_div = pin["ck_div"].read()
+        strobe = pin["strobe_code"].read()
+        deskew = pin["deskew_code"].read()
+        if None in (cs_n, ck_en, ck_div, strobe, deskew):
+            if not in_reset:
+                self.fail("unknown value on a PHY control output")
+            cs_n, ck_en, ck_div = 3, 0, 0
+            strobe, deskew = 0, 0
+        codes = (strobe, deskew)
+
+        # CODE AND RATIO CHANGES
+        if in_reset:
+            self._codes_prev = None
+            self._ck_div_prev = None
+            if self.flush_on_reset:
+                self._pending.clear()
+        else:
+            quiet = cs_n == 3 and self._cs_prev == 3 and not self._pending
+            if self._codes_prev is not None and codes != self._codes_prev and not quiet:
+                self.fail("strobe or deskew code changed while a CS# was low or a word was pending")
+            if self._ck_div_prev is not None and ck_div != self._ck_div_prev and not quiet:
+                self.fail("ck_div changed while a CS# was low or a word was pending")
+            self._codes_prev = codes
+            self._ck_div_prev = ck_div
+
+        # RESET VALUES
+        if in_reset:
+            if (cs_n != 3 or ck_en) and not self._reset_flagged:
+                self._reset_flagged = True
+                self.fail("CS# low or ck_en high during reset")
+            drive = (pin["dq_oe"].read(), pin["rwds_oe"].read())
+            if (ck_div or drive != (0, 0) or codes != (0, DESKEW_RESET)) and not self._reset_noted:
+                self._reset_noted = True
+                self.reset_value_errors.append(
+                    f"phy{self.channel} cycle {cycle}: during reset ck_div {ck_div}, dq_oe and rwds_oe {drive}, "
+                    f"strobe {strobe}, deskew {deskew:#x}")
+        else:
+            self._reset_flagged = False
+            self._reset_noted = False
+
+        # CHIP SELECTS
+        if cs_n == 0:
+            self.fail("both CS# low")
+        for local in range(2):
+            device = self.devices[local]
+            low = not (cs_n >> local) & 1
+            was_low = not (self._cs_prev >> local) & 1
+            if low and not was_low:
+                if self._high_limit is not None and not in_reset and cycle - self._high_since < self._high_limit:
+                    self.fail(f"CS{device.cs} fell {cycle - self._high_since} cycles after the last CS# rise, "
+                              f"CS# high minimum is {self._high_limit}")
+                device.begin(cycle)
+                if ck_en and self.strict_timing and not in_reset:
+                    self.fail(f"CS{device.cs} fell in the cycle of its first ck_en")
+            if low:
+                burst = device.burst
+                burst.low_cycles += 1
+                self.stats["cs_low_cycles"] += 1
+                limit = self.cs_max[local]
+                if limit is not None and burst.low_cycles == limit + 1:
+                    self.fail(f"CS{device.cs} low for more than {limit} cycles")
+                if self.strict_timing and not in_reset and was_low:
+                    self._check_burst_timing(device, burst, cycle, ck_en)
+            elif was_low:
+                if cycle < self._period_end:
+                    self.fail(f"CS{device.cs} rose inside a CK period")
+                self.bursts.append(device.finish(cycle).summary())
+                self._high_since = cycle
+                self._high_limit = self.cs_hmin[local]
+        self._cs_prev = cs_n
+
+        # CK PERIOD
+        if ck_en:
+            self.stats["ck_en_cycles"] += 1
+            self._period(cycle, cs_n, ck_div)
+
+        # RETURNED WORD
+        if self._pending and self._pending[0].due <= cycle:
+            word = self._pending.popleft()
+            self.returned += 1
+            rwds, dq = self._sample(word, strobe, deskew, cycle)
+            self._drive(1, rwds, dq)
+        else:
+            self._drive(0, 0, 0)
+
+    def _check_burst_timing(self, device, burst, cycle, ck_en):
+        if burst.timing_flagged:
+            return
+        if burst.periods == 0:
+            if cycle == burst.start + 1 and not ck_en:
+                burst.wake = True
+            elif burst.wake and ck_en:
+                burst.timing_flagged = True
+                self.fail(f"CS{device.cs}: ck_en during a CS# pulse that started without CK")
+        elif cycle == self._period_end and not ck_en:
+            burst.timing_flagged = True
+            self.fail(f"CS{device.cs}: no ck_en and CS# still low when period {burst.periods} ended")
+
+    def _period(self, cycle, cs_n, ck_div):
+        if cs_n not in (1, 2):
+            self.fail("ck_en high without exactly one CS# low")
+            return
+        if cycle < self._period_end:
+            self.fail("ck_en high before the previous CK period ended")
+        self._period_end = cycle + 2 * (1 + ck_div)
+        device = self.devices[0 if cs_n == 2 else 1]
+        device.check_access(cycle)
+        burst = device.burst
+        if burst.ck_div is None:
+            burst.ck_div = ck_div
+        pin = self.pin
+        dq_out = pin["dq_out"].read() or 0
+        dq_oe = pin["dq_oe"].read() or 0
+        rwds_out = pin["rwds_out"].read() or 0
+        rwds_oe = pin["rwds_oe"].read() or 0
+        levels, beats, driven = device.period(cycle, dq_out, dq_oe, rwds_out, rwds_oe)
+        self.stats["ck_periods"] += 1
+        if burst.data_start is not None and burst.periods > burst.data_start:
+            self.stats["data_periods"] += 1
+        word = Period(self._seq, cycle, cycle + self.rx_delay, device.cs, levels, beats, driven, ck_div)
+        self._recent[self._seq] = beats
+        self._recent.pop(self._seq - 16, None)
+        self._seq += 1
+        self._pending.append(word)
+
+    # EYE
+    def _beat_value(self, index):
+        beats = self._recent.get(index >> 1)
+        if beats is None:
+            return self.rng.randrange(256)
+        return beats[index & 1]
+
+    def _sample(self, word, strobe, deskew_bus, cycle):
+        if not word.driven:
+            return word.levels, word.beats[0] | word.beats[1] << 8
+        eye = self.device(word.device).eye
+        deskew = [(deskew_bus >> (5 * i)) & 0x1F for i in range(8)]
+        offsets = [eye.pick(eye.position(i, strobe, deskew[i], word.ck_div, cycle), word.ck_div)
+                   for i in range(8)]
+        if not any(offsets):
+            return word.levels, word.beats[0] | word.beats[1] << 8
+        dq = 0
+        for beat in range(2):
+            index = 2 * word.seq + beat
+            value = 0
+            for bit, offset in enumerate(offsets):
+                source = word.beats[beat] if offset == 0 else self._beat_value(index + offset)
+                value |= source & (1 << bit)
+            dq |= value << (8 * beat)
+        return word.levels, dq
+
+    def _drive(self, valid, rwds, dq):
+        last = self._rx_driven
+        if last is None or valid != last[0]:
+            self.sig["rx_valid"].value = valid
+        if valid and (last is None or (rwds, dq) != last[1:]):
+            self.sig["rwds_in"].value = rwds
+            self.sig["dq_in"].value = dq
+            last = (valid, rwds, dq)
+        self._rx_driven = (valid,) + (last[1:] if last else (0, 0))
+
+    # CHECKS FOR TESTS
+    def check_write_log(self, cs, expected):
+        """Compare the device's write log with ``expected`` [(byte address, value), ...]."""
+        log = self.device(cs).write_log
+        for index, (seen, want) in enumerate(zip(log, expected)):
+            if tuple(seen) != tuple(want):
+                raise ModelError(f"CS{cs} write {index}: device saw {seen[1]:#04x} at {seen[0]:#x}, "
+                                 f"expected {want[1]:#04x} at {want[0]:#x}")
+        if len(log) != len(expected):
+            raise ModelError(f"CS{cs}: device saw {len(log)} byte writes, expected {len(expected)}")
