@@ -1,0 +1,124 @@
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiResp
+
+from env import regmap as rm
+from env.els_env import ElsEnv
+from env.mirror import Mirror
+
+MB = 1 << 20
+REGIONS = {0: dict(base=0 * MB), 2: dict(base=2 * MB, ck_div=1)}
+
+
+async def configure(env, regions, **extra):
+    await env.load_templates()
+    for cs, fields in regions.items():
+        await env.configure_cs(cs, **fields, **extra)
+
+
+@cocotb.test()
+async def top_reset_burst(dut):
+    """A reset in the middle of a write burst keeps every other device byte, and the block restarts cleanly."""
+    env = await ElsEnv.bring_up(dut, REGIONS, watchdog=80_000)
+    rng = random.Random(env.seed)
+    mirror = Mirror(env)
+
+    for cs, fields in REGIONS.items():
+        address = fields["base"] + 0x100
+        data = bytes(rng.randrange(256) for _ in range(256))
+        assert (await env.sys.write(address, data)).resp == AxiResp.OKAY
+        mirror.write(address, data)
+    await env.wait_idle()
+
+    # RESET WHILE CS0 TAKES WRITE DATA
+    device = env.device(0)
+    cut_start, cut_length = 0x800, 1024
+    env.sys.init_write(cut_start, bytes(rng.randrange(256) for _ in range(cut_length)))
+    await env.wait_for(lambda: device.burst is not None and device.burst.kind == "write"
+                       and device.burst.data_periods > 8, limit=5_000)
+    logged = len(device.write_log)
+    await env.reset()
+
+    # FIRST CYCLE AFTER RESET
+    assert await env.read_reg("ID") == rm.ID_VALUE
+    assert all(env.device(cs).burst is None for cs in range(4)), "a CS# is still low after reset"
+    await configure(env, REGIONS)
+
+    # EVERY OTHER BYTE IS KEPT
+    for cs, fields in REGIONS.items():
+        address = fields["base"] + 0x100
+        result = await env.sys.read(address, 256)
+        assert result.resp == AxiResp.OKAY
+        assert result.data == mirror.expect(address, 256), f"CS{cs} contents after a reset"
+    cut = device.write_log[len(mirror.log[0]):]
+    assert len(device.write_log) >= logged
+    assert all(cut_start <= offset < cut_start + cut_length for offset, _ in cut), \
+        "bytes outside the interrupted write changed"
+    for offset, value in cut:
+        mirror.mem[(0, offset)] = value
+    mirror.log[0].extend(cut)
+
+    # NEW TRAFFIC
+    for cs, fields in REGIONS.items():
+        address = fields["base"] + 0x1203
+        data = bytes(rng.randrange(256) for _ in range(100))
+        assert (await env.sys.write(address, data)).resp == AxiResp.OKAY
+        mirror.write(address, data)
+        result = await env.sys.read(address, 100)
+        assert result.data == mirror.expect(address, 100), f"CS{cs} after a reset"
+    mirror.check_logs()
+    env.check_models()
+
+
+@cocotb.test()
+async def top_reset_sleep(dut):
+    """After a reset during deep power-down, firmware wakes the device before the first access."""
+    regions = {0: dict(base=0 * MB, var_lat=1, lat=5), 1: dict(base=1 * MB)}
+    env = await ElsEnv.bring_up(dut, regions, watchdog=80_000)
+    rng = random.Random(env.seed)
+    mirror = Mirror(env)
+    for cs, fields in regions.items():
+        address = fields["base"] + 0x40
+        data = bytes(rng.randrange(256) for _ in range(64))
+        assert (await env.sys.write(address, data)).resp == AxiResp.OKAY
+        mirror.write(address, data)
+    await env.wait_idle()
+
+    await env.power_down(0)
+    await env.power_down(1, hybrid=True)
+    assert env.device(0).state == "dpd" and env.device(1).state == "hs"
+    await env.reset()
+    mirror.lose(0)
+
+    # WAKE, THEN A COLLISION ON THE FIRST ACCESS
+    await configure(env, regions, wake=True)
+    env.device(0).force_collision = [True]
+    for cs, fields in regions.items():
+        assert env.device(cs).state in ("awake", "waking") and env.phy[0].cycle >= env.device(cs).wake_at
+        address = fields["base"] + 0x40
+        result = await env.sys.read(address, 64)
+        assert result.resp == AxiResp.OKAY
+        assert result.data == mirror.expect(address, 64), f"CS{cs} after wake"
+    assert not env.device(0).force_collision, "the first access did not take the forced collision"
+    mirror.check_logs()
+    env.check_models()
+
+
+@cocotb.test()
+async def top_reset_values(dut):
+    """While in reset every PHY output sits at its reset value, also after bursts with other codes."""
+    env = await ElsEnv.bring_up(dut, REGIONS, watchdog=40_000)
+    await env.set_codes(2, 3, [17, 15, 16, 18, 14, 16, 17, 15])
+    mirror = Mirror(env)
+    for cs, fields in REGIONS.items():
+        address = fields["base"] + 0x300
+        assert (await env.sys.write(address, bytes(range(64)))).resp == AxiResp.OKAY
+        mirror.write(address, bytes(range(64)))
+        result = await env.sys.read(address, 64)
+        assert result.data == mirror.expect(address, 64)
+    await env.reset()
+    errors = [error for phy in env.phy for error in phy.reset_value_errors]
+    assert not errors, f"{len(errors)} reset value differences, first: {errors[0]}"
+    env.check_models()

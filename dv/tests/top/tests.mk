@@ -1,0 +1,71 @@
+TESTS += top_smoke
+top_smoke_TOP := els_psramc
+top_smoke_MODULE := test_smoke
+top_smoke_FLIST := dv/tests/top/files.f
+top_smoke_PYPATH := dv/tests/top
+
+TESTS += top_dev_order
+top_dev_order_TOP := els_psramc
+top_dev_order_MODULE := test_dev_order
+top_dev_order_FLIST := dv/tests/top/files.f
+top_dev_order_PYPATH := dv/tests/top
+
+TESTS += top_cs_limit
+top_cs_limit_TOP := els_psramc
+top_cs_limit_MODULE := test_cs_limit
+top_cs_limit_FLIST := dv/tests/top/files.f
+top_cs_limit_PYPATH := dv/tests/top
+
+TESTS += top_wrap_split
+top_wrap_split_TOP := els_psramc
+top_wrap_split_MODULE := test_wrap_split
+top_wrap_split_FLIST := dv/tests/top/files.f
+top_wrap_split_PYPATH := dv/tests/top
+
+TESTS += top_page_split
+top_page_split_TOP := els_psramc
+top_page_split_MODULE := test_page_split
+top_page_split_FLIST := dv/tests/top/files.f
+top_page_split_PYPATH := dv/tests/top
+
+TESTS += top_rwds_pause
+top_rwds_pause_TOP := els_psramc
+top_rwds_pause_MODULE := test_rwds_pause
+top_rwds_pause_FLIST := dv/tests/top/files.f
+top_rwds_pause_PYPATH := dv/tests/top
+
+TESTS += top_no_rwds
+top_no_rwds_TOP := els_psramc
+top_no_rwds_MODULE := test_no_rwds
+top_no_rwds_FLIST := dv/tests/top/files.f
+top_no_rwds_PYPATH := dv/tests/top
+
+TESTS += top_merge
+top_merge_TOP := els_psramc
+top_merge_MODULE := test_merge
+top_merge_FLIST := dv/tests/top/files.f
+top_merge_PYPATH := dv/tests/top
+
+TESTS += top_mnt
+top_mnt_TOP := els_psramc
+top_mnt_MODULE := test_mnt
+top_mnt_FLIST := dv/tests/top/files.f
+top_mnt_PYPATH := dv/tests/top
+
+TESTS += top_latency
+top_latency_TOP := els_psramc
+top_latency_MODULE := test_latency
+top_latency_FLIST := dv/tests/top/files.f
+top_latency_PYPATH := dv/tests/top
+
+TESTS += top_eye
+top_eye_TOP := els_psramc
+top_eye_MODULE := test_eye
+top_eye_FLIST := dv/tests/top/files.f
+top_eye_PYPATH := dv/tests/top
+
+TESTS += top_reset
+top_reset_TOP := els_psramc
+top_reset_MODULE := test_reset
+top_reset_FLIST := dv/tests/top/files.f
+top_reset_PYPATH := dv/tests/top
