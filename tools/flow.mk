@@ -8,9 +8,12 @@ TEST_DIR := $(BUILD)/test
 test: $(addprefix test-,$(TESTS))
 	@python3 $(ROOT)/dv/summarize.py $(TEST_DIR) $(TESTS)
 
+# A test fragment sets NAME_RANDOM_INIT := 1 to start every register of its top from a random value
+random_init = $(if $($(1)_RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $($(1)_TOP))
+
 $(addprefix test-,$(TESTS)): test-%:
 	@mkdir -p $(TEST_DIR)/$*
-	@if PYTHONPATH=$(ROOT)/$($*_PYPATH) $(SIM_RUN) $(TEST_DIR)/$* $($*_TOP) $($*_MODULE) $(ROOT)/$($*_FLIST) $(SEED) $($*_ARGS) > $(TEST_DIR)/$*.log 2>&1; \
+	@if PYTHONPATH=$(ROOT)/$($*_PYPATH) $(SIM_RUN) $(TEST_DIR)/$* $($*_TOP) $($*_MODULE) $(ROOT)/$($*_FLIST) $(SEED) $(call random_init,$*) $($*_ARGS) > $(TEST_DIR)/$*.log 2>&1; \
 	  then echo pass > $(TEST_DIR)/$*.verdict; else echo fail > $(TEST_DIR)/$*.verdict; fi
 	@echo "== $*: $$(cat $(TEST_DIR)/$*.verdict)"; grep -E "^(PASS|FAIL|SKIP) |failed|no test ran|no readable" $(TEST_DIR)/$*.log || true
 
