@@ -188,6 +188,9 @@ class ElsEnv:
     async def start(self, reset_cycles=8):
         """Start the clock, drive safe inputs, attach the masters and models, then reset."""
         dut = self.dut
+        # A falling edge on rst_n, because a random start state may already hold it low
+        dut.rst_n.value = 1
+        await Timer(1, unit="ps")
         dut.rst_n.value = 0
         dut.pwr_req.value = 0
         dut.temp_code.value = self.temp_code

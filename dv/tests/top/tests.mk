@@ -3,12 +3,14 @@ top_smoke_TOP := els_psramc
 top_smoke_MODULE := test_smoke
 top_smoke_FLIST := dv/tests/top/files.f
 top_smoke_PYPATH := dv/tests/top
+top_smoke_RANDOM_INIT := 1
 
 TESTS += top_dev_order
 top_dev_order_TOP := els_psramc
 top_dev_order_MODULE := test_dev_order
 top_dev_order_FLIST := dv/tests/top/files.f
 top_dev_order_PYPATH := dv/tests/top
+top_dev_order_RANDOM_INIT := 1
 
 TESTS += top_cs_limit
 top_cs_limit_TOP := els_psramc
@@ -69,3 +71,4 @@ top_reset_TOP := els_psramc
 top_reset_MODULE := test_reset
 top_reset_FLIST := dv/tests/top/files.f
 top_reset_PYPATH := dv/tests/top
+top_reset_RANDOM_INIT := 1
