@@ -5,7 +5,10 @@ module els_rst_sync (
     output wire rst_n_sync
 );
 
+  // The released reset feeds asynchronous resets downstream by design
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
