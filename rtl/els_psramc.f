@@ -1,0 +1,30 @@
++incdir+include
+common/els_rst_sync.v
+common/els_sync2.v
+common/els_clk_gate.v
+common/els_ram_1r1w.v
+common/els_fifo.v
+front/els_sys_burst.v
+front/els_sys_slice.v
+front/els_sys_rmerge.v
+front/els_sys_wpack.v
+front/els_sys_wreq.v
+front/els_sys_port.v
+front/els_xip_port.v
+front/els_xip_buf.v
+front/els_xip.v
+front/els_addr_dec_lookup.v
+front/els_addr_dec.v
+front/els_tmpl.v
+front/els_regs_cs.v
+front/els_regs_commit.v
+front/els_regs.v
+chan/els_chan.v
+chan/els_sched.v
+chan/els_split.v
+chan/els_wbuf.v
+chan/els_rbuf.v
+chan/els_seq.v
+chan/els_rdp.v
+chan/els_wrp.v
+top/els_psramc.v
