@@ -1,0 +1,109 @@
+# Op kinds, destinations, completions and template slots, as the specification numbers them
+OP_RD, OP_WR, OP_PAT, OP_REG, OP_WAKE, OP_SKIP = range(6)
+DEST_RBUF, DEST_XIP, DEST_CMP, DEST_NONE = range(4)
+CPL_OK, CPL_CUT, CPL_TIMEOUT = range(3)
+TMPL_RD, TMPL_WR, TMPL_WRAP_RD, TMPL_WRAP_WR, TMPL_PAT_RD = range(5)
+TMPL_REG = 8
+
+# Template entry fields
+TF_BEATS = 64
+TF_LO_POS = 68
+TF_LO_W = 74
+TF_HI_POS = 79
+TF_HI_W = 85
+TF_REG_DATA = 96
+TF_USE_LAT = 112
+TF_DATA_WR = 113
+TF_DATA_RD = 114
+TF_REG_WR = 115
+
+CMD_RD = 0xA0
+CMD_WR = 0x20
+CMD_WRAP_RD = 0x80
+CMD_WRAP_WR = 0x00
+CMD_PAT_RD = 0xB0
+CMD_REG_WR = 0x60
+
+
+def template(cmd, reg=None, use_lat=True, rd=False, wr=False, beats=6, lo_pos=24, lo_w=27,
+             hi_pos=0, hi_w=0):
+    """A template entry with the command byte in beat 0 and the word address in beats 1 to 4.
+
+    A register write carries the register number as its address, so it is placed in the
+    constant bits and the address fields are left empty.
+    """
+    ca = cmd << 56
+    entry = ca | (beats << TF_BEATS)
+    if reg is not None:
+        number, value = reg
+        entry |= (number << 24) | (value << TF_REG_DATA) | (1 << TF_REG_WR)
+        return entry
+    entry |= (lo_pos << TF_LO_POS) | (lo_w << TF_LO_W) | (hi_pos << TF_HI_POS) | (hi_w << TF_HI_W)
+    entry |= (int(use_lat) << TF_USE_LAT) | (int(wr) << TF_DATA_WR) | (int(rd) << TF_DATA_RD)
+    return entry
+
+
+def split_template(cmd, low_w, **kw):
+    """The same CA layout with the word address split over the low and the high field."""
+    return template(cmd, lo_pos=24, lo_w=low_w, hi_pos=24 + low_w, hi_w=27 - low_w, **kw)
+
+
+def default_templates():
+    return {
+        TMPL_RD: template(CMD_RD, rd=True),
+        TMPL_WR: template(CMD_WR, wr=True),
+        TMPL_WRAP_RD: template(CMD_WRAP_RD, rd=True),
+        TMPL_WRAP_WR: template(CMD_WRAP_WR, wr=True),
+        TMPL_PAT_RD: template(CMD_PAT_RD, rd=True),
+    }
+
+
+def byte_order(addr, count, wrap_lg=0):
+    """Addresses of an access in transfer order (wrap order inside a 2^wrap_lg container)."""
+    if not wrap_lg:
+        return [addr + i for i in range(count)]
+    size = 1 << wrap_lg
+    base = addr & ~(size - 1)
+    return [base + ((addr - base + i) % size) for i in range(count)]
+
+
+def pack_words(addrs):
+    """Group addresses into buffer words: a new word starts whenever the 8-byte word changes."""
+    words = []
+    for a in addrs:
+        if not words or (a >> 3) != (words[-1][-1] >> 3):
+            words.append([a])
+        else:
+            words[-1].append(a)
+    return words
+
+
+def reservation(addrs):
+    """Buffer words touched by one piece, a word left partial by the previous piece counted again."""
+    return len(pack_words(addrs))
+
+
+def write_words(addrs, data, strobe=None):
+    """Write-buffer words (data, strobe) for bytes data[i] at addrs[i]."""
+    words = []
+    index = 0
+    for group in pack_words(addrs):
+        value = 0
+        strb = 0
+        for a in group:
+            lane = a & 7
+            value |= data[index] << (8 * lane)
+            if strobe is None or strobe[index]:
+                strb |= 1 << lane
+            index += 1
+        words.append((value, strb))
+    return words
+
+
+def expected_read_words(addrs, mem):
+    """Expected read words as lists of (lane, byte) for the bytes at addrs."""
+    out = []
+    for group in pack_words(addrs):
+        out.append([(a & 7, mem[a]) for a in group])
+    return out
+

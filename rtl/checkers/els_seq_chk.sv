@@ -1,0 +1,149 @@
+// Assertions for the command sequencer at the PHY and on the op bus.
+module els_seq_chk (
+    clk,
+    rst_n,
+    cfg_cs_max,
+    cfg_hmin,
+    phy_ck_en,
+    phy_ck_div,
+    phy_cs_n,
+    phy_dq_oe,
+    phy_rwds_oe,
+    phy_rx_valid,
+    phy_strobe_code,
+    phy_deskew_code,
+    sq_kind_q,
+    sq_cs_q,
+    sq_out_q,
+    sq_quiet_q,
+    sc_op_valid,
+    sq_op_ready,
+    sc_op_chain,
+    cut,
+    emit,
+    do_wr,
+    sq_wp_take,
+    sq_rp_push,
+    rp_op_full,
+    sq_wp_push,
+    wp_op_full
+);
+
+  `include "els_defs.vh"
+
+  localparam integer OUT_W = 6;
+  localparam integer LOW_W = WAKE_PULSE_W + 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
+  input logic [CS_PER_CH*CS_HMIN_W-1:0] cfg_hmin;
+  input logic phy_ck_en;
+  input logic phy_ck_div;
+  input logic [CS_PER_CH-1:0] phy_cs_n;
+  input logic phy_dq_oe;
+  input logic phy_rwds_oe;
+  input logic phy_rx_valid;
+  input logic [STROBE_W-1:0] phy_strobe_code;
+  input logic [DESKEW_BUS_W-1:0] phy_deskew_code;
+  input logic [OP_KIND_W-1:0] sq_kind_q;
+  input logic sq_cs_q;
+  input logic [OUT_W-1:0] sq_out_q;
+  input logic [RXDLY_W-1:0] sq_quiet_q;
+  input logic sc_op_valid;
+  input logic sq_op_ready;
+  input logic sc_op_chain;
+  input logic cut;
+  input logic emit;
+  input logic do_wr;
+  input logic sq_wp_take;
+  input logic sq_rp_push;
+  input logic rp_op_full;
+  input logic sq_wp_push;
+  input logic wp_op_full;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // CS# LOW AND HIGH TIME
+  logic [LOW_W-1:0] low_cycles_q;
+  logic [CS_HMIN_W:0] high_cycles_q;
+  wire any_low = (phy_cs_n != {CS_PER_CH{1'b1}});
+  wire [CS_MAX_W-1:0] cs_max = cfg_cs_max[sq_cs_q*CS_MAX_W+:CS_MAX_W];
+  wire [CS_HMIN_W-1:0] hmin = cfg_hmin[sq_cs_q*CS_HMIN_W+:CS_HMIN_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_cycles_q  <= '0;
+      high_cycles_q <= '1;
+    end else begin
+      low_cycles_q <= any_low ? low_cycles_q + 1'b1 : '0;
+      if (any_low) begin
+        high_cycles_q <= '0;
+      end else if (high_cycles_q != '1) begin
+        high_cycles_q <= high_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  a_ck_needs_cs :
+  assert property (phy_ck_en |-> any_low);
+  a_one_cs_low :
+  assert property ($countones(~phy_cs_n) <= 1);
+  a_cs_max :
+  assert property (any_low && (sq_kind_q != OP_WAKE) |-> low_cycles_q < {{(LOW_W - CS_MAX_W) {1'b0}}, cs_max});
+  a_cs_hmin :
+  assert property (any_low && !$past(any_low) |-> $past(high_cycles_q) >= {1'b0, hmin});
+  a_first_ck :
+  assert property (any_low && !$past(any_low) && (sq_kind_q != OP_WAKE) |=> phy_ck_en);
+
+  // CK SPACING
+  a_ck_gap_half :
+  assert property (phy_ck_en && !phy_ck_div |=> !phy_ck_en ##1 (phy_ck_en || !any_low));
+  a_ck_gap_quarter :
+  assert property (phy_ck_en && phy_ck_div |=> !phy_ck_en [* 3] ##1 (phy_ck_en || !any_low));
+
+  // CODES MOVE ONLY BETWEEN BURSTS
+  a_codes_quiet :
+  assert property (!$stable(
+      phy_strobe_code
+  ) || !$stable(
+      phy_deskew_code
+  ) || !$stable(
+      phy_ck_div
+  ) |-> !any_low && !$past(
+      any_low
+  ) && (sq_out_q == '0));
+
+  // DRIVERS
+  a_rwds_oe_write :
+  assert property (phy_rwds_oe |-> phy_dq_oe && (sq_kind_q == OP_WR));
+  a_rwds_oe_data_period :
+  assert property (emit |=> phy_rwds_oe == $past(do_wr));
+  a_rwds_oe_rises_in_data :
+  assert property ($rose(phy_rwds_oe) |-> $past(emit && do_wr));
+  a_take_is_data :
+  assert property (sq_wp_take |-> emit && do_wr);
+  a_write_not_cut :
+  assert property (cut |-> sq_kind_q != OP_WR);
+
+  // RETURNED WORDS BALANCE EMITTED PERIODS
+  a_rx_owed :
+  assert property (phy_rx_valid |-> (sq_out_q != '0) || phy_ck_en || (sq_quiet_q != '0));
+  a_out_range :
+  assert property (sq_out_q != '1);
+
+  // DESCRIPTOR QUEUES
+  a_rp_room :
+  assert property (sq_rp_push |-> !rp_op_full);
+  a_wp_room :
+  assert property (sq_wp_push |-> !wp_op_full);
+
+  // OP BUS
+  a_new_op_whole :
+  assert property (sc_op_valid && sq_op_ready && !sc_op_chain |-> !any_low);
+
+endmodule
+
+bind els_seq els_seq_chk u_chk (.*);
