@@ -338,7 +338,10 @@ Both ports accept INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or
 16 beats, with a size of 1, 2, 4 or 8 bytes. Narrow transfers and unaligned
 INCR start addresses are accepted. A burst must not cross a 4 KB boundary,
 and a WRAP burst must start on a multiple of its size, as AXI4 requires. A
-burst that breaks an AXI4 rule has no specified outcome.
+burst that breaks one of these rules (the reserved burst type, a size above 8
+bytes, a WRAP of another length or with an unaligned start, an INCR that
+crosses 4 KB) is answered with SLVERR and does not reach a device, unless its
+start address lies in no region, which gives DECERR.
 
 A FIXED burst is answered with SLVERR on every beat (or on B) and does not
 reach a device. Exclusive accesses are run as normal accesses and answered
@@ -498,9 +501,12 @@ rules above link the channels.
 Maintenance operations and commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A maintenance operation started through ``MNT`` runs between two bursts of
-  its channel. It does not wait for the queue to drain, so its order against
-  queued traffic is free, but it never runs inside a burst.
+* A maintenance operation started through ``MNT`` is accepted only for a CS
+  that is disabled (active ``EN`` = 0) and has no commit pending, so no
+  queued traffic of that CS can meet it. It runs between two bursts of its
+  channel and never inside one. Traffic of the other CS of the channel waits
+  for it and is otherwise unaffected. An enabled device is reconfigured
+  through a commit with ``COMMIT.SEND``, which drains the queue first.
 * A commit is one step per channel (design review DR-15). The channel stops
   taking entries, the decoder holds new entries for it, the queue drains
   until the channel is idle, the configuration template is sent if the commit
@@ -531,7 +537,10 @@ A master may present a transfer in the first cycle after reset ends. It is
 accepted as soon as the port raises its READY, with no extra delay required.
 
 A reset in mid-traffic drops every outstanding transaction without a response.
-A burst running on a PHY is cut, since ``cs_n`` rises as reset asserts. The
+A burst running on a PHY is cut, since ``cs_n`` rises as reset asserts. Words
+that the PHY still returns for that burst are dropped, and the first burst
+after reset starts at least 31 cycles after reset ends, the longest receive
+delay the channel allows for. The
 device contents of a write that was accepted but had not completed on the
 device are undefined afterwards. All other device contents are kept.
 
@@ -637,11 +646,12 @@ Data starts in the first period after the latency.
   written: an odd start byte, an odd end byte, and every byte whose strobe was
   low. There is one data period per device word of the piece.
 * Reads and pattern reads: the sequencer emits one period per device word of
-  the piece. If the read path still misses bytes after that, because RWDS
-  paused, it emits further periods one at a time until every byte has
-  arrived, the CS# limit would be exceeded (the burst is cut and resumed
-  later at the first missing byte), or the RWDS timeout ends the burst.
-  ``dq_oe`` and ``rwds_oe`` are low.
+  the piece. For every pause it sees in a returned word while periods are
+  still being emitted, it emits one further period, until every byte has
+  arrived, the CS# limit would be exceeded, or the RWDS timeout ends the
+  burst. A pause that shows only after the last period was emitted ends the
+  burst short. In both short cases the piece is resumed later by a new burst
+  that starts at the first missing byte. ``dq_oe`` and ``rwds_oe`` are low.
 * Register write: one period right after the CA phase, with the template's
   ``REG_DATA[15:8]`` on ``dq_out[7:0]`` and ``REG_DATA[7:0]`` on
   ``dq_out[15:8]``. ``dq_oe`` is high, ``rwds_oe`` low.
@@ -701,8 +711,8 @@ Registers
 
 APB4, 32-bit. Reads take one wait state, writes none. ``PSLVERR`` is given
 for an address outside the mapped and reserved ranges below, for a write to
-``MNT`` while it is busy and for a write to ``MNT`` with a KIND other than
-OP_REG or OP_WAKE. An erroneous read returns zero and an erroneous
+``MNT`` while it is busy, with a KIND other than OP_REG or OP_WAKE, or for a
+CS that is enabled or has a commit pending. An erroneous read returns zero and an erroneous
 write changes nothing. A write updates only the bytes whose ``PSTRB`` bit is
 set. Writes to read-only fields are ignored.
 
@@ -894,9 +904,9 @@ Global registers
      - RX_DELAY
      - RW
      - 10
-     - receive delay of the channel's PHY in cycles. It must be at least the
-       real delay. The sequencer uses it only to know when every word of a
-       burst has returned
+     - receive delay of the channel's PHY in cycles, kept for training.
+       The channel does not use it in this landing, because the sequencer
+       counts returned words against emitted periods instead
    * - PATTERN0 to 3
      - [31:0]
      - BYTES
@@ -1048,7 +1058,8 @@ these holds:
 * ``D < 1`` in the CS# limit formula above, that is a CS# maximum too short
   for the worst-case CA, latency and tail plus one data period;
 * ``TIMEOUT > D``, a timeout longer than the data time of a limit-sized
-  burst.
+  burst, or ``TIMEOUT`` = 0;
+* ``WAKE_PULSE >= CS_MAX``, because a wake pulse holds CS# low too.
 
 A refused commit sends nothing, leaves the active values unchanged and sets
 ``ERR.REFUSED[c]``. Commits to both CS of one channel pending at once are
@@ -1061,8 +1072,9 @@ Maintenance operations
 A write to ``MNT`` with ``BUSY`` clear starts one operation on the channel of
 ``MNT.CS`` and sets ``BUSY``. A register write sends the CA of ``MNT.TMPL``
 and its register data. A wake drives the CS# pulse. ``BUSY`` clears when CS#
-has risen at the end. A write while ``BUSY`` is set, or with another KIND, is
-ignored and answered with ``PSLVERR``. A write whose ``PSTRB`` is zero does
+has risen at the end. A write while ``BUSY`` is set, with another KIND, or for
+a CS that is enabled or has a commit pending, is ignored and answered with
+``PSLVERR``. A write whose ``PSTRB`` is zero does
 nothing.
 
 Template table
