@@ -1062,8 +1062,8 @@ these holds:
 * ``WAKE_PULSE >= CS_MAX``, because a wake pulse holds CS# low too.
 
 A refused commit sends nothing, leaves the active values unchanged and sets
-``ERR.REFUSED[c]``. Commits to both CS of one channel pending at once are
-taken in one drain. A commit of a CS with ``EN`` = 0 in the shadow disables
+``ERR.REFUSED[c]``. Commits pending for both CS of one channel are taken one
+CS at a time, the lower CS first, each with its own drain. A commit of a CS with ``EN`` = 0 in the shadow disables
 the CS, and later traffic to its region gets SLVERR.
 
 Maintenance operations

@@ -1,4 +1,6 @@
 // Assertions for the APB register block, commit drain and maintenance port.
+// Assertions sample the asynchronous reset on the clock, which is intended here
+/* verilator lint_off SYNCASYNCNET */
 module els_regs_chk (
     clk,
     rst_n,
@@ -17,7 +19,12 @@ module els_regs_chk (
     ch_mt_ready,
     rg_mt_kind,
     rg_mt_cs,
-    rg_mt_tmpl
+    rg_mt_tmpl,
+    rg_cs_en,
+    rg_pending,
+    rg_refused,
+    rg_mnt_busy,
+    rg_mnt_cs
 );
 
   `include "els_defs.vh"
@@ -40,6 +47,11 @@ module els_regs_chk (
   input logic [NUM_CH*OP_KIND_W-1:0] rg_mt_kind;
   input logic [NUM_CH-1:0] rg_mt_cs;
   input logic [NUM_CH*TMPL_IDX_W-1:0] rg_mt_tmpl;
+  input logic [NUM_CS-1:0] rg_cs_en;
+  input logic [NUM_CS-1:0] rg_pending;
+  input logic [NUM_CS-1:0] rg_refused;
+  input logic rg_mnt_busy;
+  input logic [CS_IDX_W-1:0] rg_mnt_cs;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -105,6 +117,20 @@ module els_regs_chk (
   endgenerate
   a_apply_one :
   assert property ($onehot0(rg_apply));
+
+  // A REFUSED COMMIT NEVER HELD ITS CHANNEL
+  a_refuse_unheld :
+  assert property (rg_refused != 0 |-> rg_hold == 0);
+  a_refuse_one :
+  assert property ($onehot0(rg_refused));
+
+  // MNT OPS ONLY RUN ON A DISABLED CS
+  a_mnt_disabled :
+  assert property (rg_mnt_busy |-> !rg_cs_en[rg_mnt_cs]);
+  logic [NUM_CS-1:0] pending_past;
+  always_ff @(posedge clk) pending_past <= rg_pending;
+  a_mnt_start_free :
+  assert property ($rose(rg_mnt_busy) |-> !pending_past[rg_mnt_cs]);
 
 endmodule
 

@@ -269,8 +269,13 @@ module els_regs (
       rg_mnt_tmpl;
   wire rg_mnt_kind_ok = (rg_mnt_next_kind == OP_REG) | (rg_mnt_next_kind == OP_WAKE);
 
-  // An MNT write while busy, or naming another op kind, is refused
-  wire rg_mnt_refuse = rg_sel_mnt & (rg_mnt_busy | ((|pstrb) & ~rg_mnt_kind_ok));
+  // An enabled CS may have traffic queued, so its device is reconfigured through a
+  // commit, which drains first. A pending commit counts as enabled, because it can
+  // apply between the setup and access phases of this write.
+  wire rg_mnt_cs_open = ~rg_cs_en[rg_mnt_next_cs] & ~rg_pending[rg_mnt_next_cs];
+
+  // An MNT write while busy, naming another op kind, or for an enabled CS is refused
+  wire rg_mnt_refuse = rg_sel_mnt & (rg_mnt_busy | ((|pstrb) & ~(rg_mnt_kind_ok & rg_mnt_cs_open)));
   wire rg_mnt_start = rg_wr & rg_sel_mnt & ~rg_wr_err_q & (|pstrb);
   wire rg_commit_wr = rg_wr & rg_sel_commit & pstrb[0];
 

@@ -36,6 +36,7 @@ module els_regs_commit (
   localparam integer CFG_VEC_W = CFG_WORDS * APB_DATA_W;
   localparam integer CFG_WORD = 1;
   localparam integer TIMING_WORD = 2;
+  localparam integer WAKE_PULSE_WORD = 3;
   localparam integer PERIOD_W = CS_MAX_W;
 
   // COMMIT STATES
@@ -141,12 +142,14 @@ module els_regs_commit (
   // CHECKED FIELDS OF THE SNAPSHOT
   localparam integer CFG_OFS = CFG_WORD * APB_DATA_W;
   localparam integer TIM_OFS = TIMING_WORD * APB_DATA_W;
+  localparam integer WAKE_PULSE_OFS = WAKE_PULSE_WORD * APB_DATA_W;
   wire [LAT_W-1:0] cm_lat = cm_cfg_q[CFG_OFS+CFG_LAT_LSB+:LAT_W];
   wire [WRAP_LG_W-1:0] cm_wrap_lg = cm_cfg_q[CFG_OFS+CFG_WRAP_LG_LSB+:WRAP_LG_W];
   wire [PAGE_LG_W-1:0] cm_page_lg = cm_cfg_q[CFG_OFS+CFG_PAGE_LG_LSB+:PAGE_LG_W];
   wire cm_ck_div = cm_cfg_q[CFG_OFS+CFG_CK_DIV];
   wire [CS_MAX_W-1:0] cm_cs_max = cm_cfg_q[TIM_OFS+TIM_CS_MAX_LSB+:CS_MAX_W];
   wire [TIMEOUT_W-1:0] cm_timeout = cm_cfg_q[TIM_OFS+TIM_TIMEOUT_LSB+:TIMEOUT_W];
+  wire [WAKE_PULSE_W-1:0] cm_wake_pulse = cm_cfg_q[WAKE_PULSE_OFS+:WAKE_PULSE_W];
 
   // The rules are checked on a snapshot before the channel is held, so a refused
   // commit neither stalls traffic nor sends the configuration template. The
@@ -155,8 +158,11 @@ module els_regs_commit (
   // STAGE 1: PERIODS UNDER THE LIMIT, OVERHEAD, RANGES
   wire [PERIOD_W-1:0] cm_periods_s1 = cm_cs_max >> (cm_ck_div ? 2'd2 : 2'd1);
   wire [PERIOD_W-1:0] cm_overhead_s1 = FIXED_OVERHEAD + {{(PERIOD_W - LAT_W - 1) {1'b0}}, cm_lat, 1'b0};
+  // A wake pulse holds CS# low too and must stay under the limit
+  wire cm_wake_ok_s1 = ({{(WAKE_PULSE_W - CS_MAX_W) {1'b0}}, cm_cs_max} > cm_wake_pulse);
   wire cm_range_ok_s1 = (cm_lat >= LAT_MIN) && (cm_lat <= LAT_MAX) &&
-      (cm_wrap_lg >= WRAP_LG_MIN) && (cm_page_lg >= PAGE_LG_MIN);
+      (cm_wrap_lg >= WRAP_LG_MIN) && (cm_page_lg >= PAGE_LG_MIN) &&
+      (cm_timeout != {TIMEOUT_W{1'b0}}) && cm_wake_ok_s1;
 
   // STAGE 2: ONE DATA PERIOD MUST FIT
   wire cm_fit_s2 = (cm_periods_q > cm_overhead_q);

@@ -60,14 +60,19 @@ def cfg_fields(cfg, timing):
     }
 
 
-def commit_allowed(cfg, timing):
-    """Commit rules: value ranges, one data period under the CS# limit, timeout inside it."""
+def commit_allowed(cfg, timing, wake_pulse):
+    """Commit rules: value ranges, one data period under the CS# limit, timeout inside it,
+    wake pulse shorter than the CS# limit."""
     f = cfg_fields(cfg, timing)
     if not 3 <= f["lat"] <= 16:
         return False
     if not 4 <= f["wrap_lg"] <= 7:
         return False
     if not 7 <= f["page_lg"] <= 15:
+        return False
+    if f["timeout"] == 0:
+        return False
+    if (wake_pulse & 0xFFFF) >= f["cs_max"]:
         return False
     periods = f["cs_max"] // (2 if f["ck_div"] == 0 else 4)
     overhead = CA_PERIODS_MAX + 2 * f["lat"] + TAIL_PERIODS
@@ -176,6 +181,10 @@ class RegModel:
             value = (self.mnt & ~(lane & 0xF73)) | (data & lane & 0xF73)
             if (value >> 4 & 7) not in (OP_REG, OP_WAKE):
                 return True, None
+            # An enabled CS, or one whose commit is pending, takes no op through MNT
+            cs = value & 3
+            if self.active[cs][0x04] & 1 or self.pending >> cs & 1:
+                return True, None
             self.mnt = value
             self.mnt_busy = True
             return False, ("mnt", value)
@@ -184,7 +193,7 @@ class RegModel:
     # COMMIT OUTCOME
     def commit_cs(self, cs):
         """Apply or refuse one CS's pending commit; returns True when applied."""
-        ok = commit_allowed(self.shadow[cs][0x04], self.shadow[cs][0x08])
+        ok = commit_allowed(self.shadow[cs][0x04], self.shadow[cs][0x08], self.shadow[cs][0x0C])
         if ok:
             for ofs in SHADOWED:
                 self.active[cs][ofs] = self.shadow[cs][ofs]

@@ -193,7 +193,7 @@ class Env:
 
 
 def random_valid_cfg(rng, enable=True):
-    """CFG and TIMING values that every commit rule accepts."""
+    """CFG, TIMING and WAKE_PULSE values that every commit rule accepts."""
     lat = rng.randint(3, 16)
     ck_div = rng.randint(0, 1)
     cfg = (int(enable) | rng.randint(0, 1) << 1 | rng.randint(0, 1) << 2 | ck_div << 3 | lat << 4
@@ -201,10 +201,11 @@ def random_valid_cfg(rng, enable=True):
     overhead = rm.CA_PERIODS_MAX + 2 * lat + rm.TAIL_PERIODS
     periods = rng.randint(overhead + 1, 4095 >> (1 + ck_div))
     cs_max = periods << (1 + ck_div) | rng.randint(0, (1 << (1 + ck_div)) - 1)
-    timeout = rng.randint(0, min(255, periods - overhead))
+    timeout = rng.randint(1, min(255, periods - overhead))
     timing = cs_max | rng.randint(0, 15) << 12 | timeout << 16
-    assert rm.commit_allowed(cfg, timing)
-    return cfg, timing
+    wake = rng.randint(1, cs_max - 1)
+    assert rm.commit_allowed(cfg, timing, wake)
+    return cfg, timing, wake
 
 
 # TESTS
@@ -305,7 +306,7 @@ async def errors_and_irq(dut):
         await env.read_check(rm.STATUS)
 
 
-async def run_commit(env, cs, cfg, timing, send, busy_cycles):
+async def run_commit(env, cs, cfg, timing, send, busy_cycles, wake_pulse):
     """Program one CS, commit it with the channel busy, and check the whole sequence."""
     dut, model, chans = env.dut, env.model, env.chans
     ch = cs // 2
@@ -313,7 +314,7 @@ async def run_commit(env, cs, cfg, timing, send, busy_cycles):
     await env.write(cs_addr(cs, 0x00), base)
     await env.write(cs_addr(cs, 0x04), cfg)
     await env.write(cs_addr(cs, 0x08), timing)
-    await env.write(cs_addr(cs, 0x0C), env.rng.getrandbits(16))
+    await env.write(cs_addr(cs, 0x0C), wake_pulse)
     await env.write(cs_addr(cs, 0x10), env.rng.getrandbits(24))
     for ofs in rm.SHADOWED:
         await env.read_check(cs_addr(cs, ofs))
@@ -339,6 +340,7 @@ async def run_commit(env, cs, cfg, timing, send, busy_cycles):
     if not applied:
         assert not changes, f"CS{cs}: refused commit changed the active outputs"
         assert not ops, f"CS{cs}: refused commit sent a maintenance op"
+        assert not held, f"CS{cs}: refused commit held channel {ch}"
         return False
     assert held, "commit never held the channel"
     if changes:
@@ -373,14 +375,15 @@ async def commit_sequence(dut):
     rng = env.rng
     for round_ in range(16):
         cs = rng.randrange(rm.NUM_CS)
-        cfg, timing = random_valid_cfg(rng, enable=bool(rng.getrandbits(1)))
+        cfg, timing, wake = random_valid_cfg(rng, enable=bool(rng.getrandbits(1)))
         assert await run_commit(env, cs, cfg, timing, send=bool(round_ % 2),
-                                busy_cycles=rng.randint(0, 80))
+                                busy_cycles=rng.randint(0, 80), wake_pulse=wake)
     # two CS on both channels at once
     for cs in range(rm.NUM_CS):
-        cfg, timing = random_valid_cfg(rng)
+        cfg, timing, wake = random_valid_cfg(rng)
         await env.write(cs_addr(cs, 0x04), cfg)
         await env.write(cs_addr(cs, 0x08), timing)
+        await env.write(cs_addr(cs, 0x0C), wake)
     await env.write(rm.COMMIT, 0x50F)
     await env.wait_commit_done()
     for cs in range(rm.NUM_CS):
@@ -401,36 +404,166 @@ async def commit_refusals(dut):
     def with_lat(cfg, lat):
         return cfg & lat_field | lat << 4
 
+    base_timing = 0x00202535
     cases = [
-        ("latency 2", with_lat(base_cfg, 2), 0x00202535, False),
-        ("latency 17", with_lat(base_cfg, 17), 0x00202535, False),
-        ("latency 3", with_lat(base_cfg, 3), 0x00202535, True),
-        ("latency 16", with_lat(base_cfg, 16), 0x00202535, True),
-        ("wrap 3", base_cfg & ~(7 << 9) | 3 << 9, 0x00202535, False),
-        ("page 6", base_cfg & ~(0xF << 16) | 6 << 16, 0x00202535, False),
-        ("page 7", base_cfg & ~(0xF << 16) | 7 << 16, 0x00202535, True),
+        ("latency 2", with_lat(base_cfg, 2), base_timing, 100, False),
+        ("latency 17", with_lat(base_cfg, 17), base_timing, 100, False),
+        ("latency 3", with_lat(base_cfg, 3), base_timing, 100, True),
+        ("latency 16", with_lat(base_cfg, 16), base_timing, 100, True),
+        ("wrap 3", base_cfg & ~(7 << 9) | 3 << 9, base_timing, 100, False),
+        ("page 6", base_cfg & ~(0xF << 16) | 6 << 16, base_timing, 100, False),
+        ("page 7", base_cfg & ~(0xF << 16) | 7 << 16, base_timing, 100, True),
         # clk/4, fixed latency 16, 1 us CS# limit, 64-period timeout: 83 periods, 37 overhead
-        ("DR-09 timeout", with_lat(base_cfg, 16) | 1 << 3, 333 | 2 << 12 | 64 << 16, False),
-        ("DR-09 timeout 46", with_lat(base_cfg, 16) | 1 << 3, 333 | 2 << 12 | 46 << 16, True),
-        ("DR-09 timeout 47", with_lat(base_cfg, 16) | 1 << 3, 333 | 2 << 12 | 47 << 16, False),
+        ("DR-09 timeout", with_lat(base_cfg, 16) | 1 << 3, 333 | 2 << 12 | 64 << 16, 100, False),
+        ("DR-09 timeout 46", with_lat(base_cfg, 16) | 1 << 3, 333 | 2 << 12 | 46 << 16, 100, True),
+        ("DR-09 timeout 47", with_lat(base_cfg, 16) | 1 << 3, 333 | 2 << 12 | 47 << 16, 100, False),
         # latency 6 at clk/2: overhead 17 periods, so CS_MAX 34 leaves none and 36 leaves one
-        ("no data period", base_cfg, 34 | 0 << 16, False),
-        ("one data period", base_cfg, 36 | 1 << 16, True),
-        ("one period, timeout 2", base_cfg, 36 | 2 << 16, False),
-        ("CS_MAX 35 rounds down", base_cfg, 35 | 0 << 16, False),
-        ("zero limit", base_cfg, 0, False),
+        ("no data period", base_cfg, 34 | 1 << 16, 20, False),
+        ("one data period", base_cfg, 36 | 1 << 16, 20, True),
+        ("one period, timeout 2", base_cfg, 36 | 2 << 16, 20, False),
+        ("CS_MAX 35 rounds down", base_cfg, 35 | 1 << 16, 20, False),
+        ("zero limit", base_cfg, 0, 0, False),
+        # RWDS timeout of zero periods
+        ("timeout 0", base_cfg, 1333 | 2 << 12, 100, False),
+        ("timeout 1", base_cfg, 1333 | 2 << 12 | 1 << 16, 100, True),
+        # wake pulse against the CS# limit, in cycles
+        ("wake pulse at CS_MAX", base_cfg, base_timing, 1333, False),
+        ("wake pulse one below CS_MAX", base_cfg, base_timing, 1332, True),
+        ("wake pulse 0xFFFF", base_cfg, base_timing, 0xFFFF, False),
+        ("wake pulse above CS_MAX at clk/4", base_cfg | 1 << 3, 333 | 2 << 12 | 10 << 16, 400, False),
     ]
-    for index, (name, cfg, timing, allowed) in enumerate(cases):
-        assert rm.commit_allowed(cfg, timing) == allowed, f"model disagrees with the case table: {name}"
+    for index, (name, cfg, timing, wake, allowed) in enumerate(cases):
+        assert rm.commit_allowed(cfg, timing, wake) == allowed, \
+            f"model disagrees with the case table: {name}"
         cs = index % rm.NUM_CS
-        got = await run_commit(env, cs, cfg, timing, send=True, busy_cycles=env.rng.randint(0, 20))
+        got = await run_commit(env, cs, cfg, timing, send=True, busy_cycles=env.rng.randint(0, 20),
+                               wake_pulse=wake)
         assert got == allowed, f"{name}: applied={got}"
         dut._log.info("%s: %s", name, "applied" if got else "refused")
         await env.write(rm.ERR, 0x3C)
         env.model.err &= ~0x3C
     # a refused commit leaves the earlier active values, and a later good one still applies
-    cfg, timing = random_valid_cfg(env.rng)
-    assert await run_commit(env, 1, cfg, timing, send=False, busy_cycles=5)
+    cfg, timing, wake = random_valid_cfg(env.rng)
+    assert await run_commit(env, 1, cfg, timing, send=False, busy_cycles=5, wake_pulse=wake)
+
+
+@cocotb.test()
+async def refused_commit_sends_nothing(dut):
+    """A refused commit is decided before the hold: no drain, no configuration op, no change."""
+    env = Env(dut, 20)
+    await env.start(60000)
+    rng = env.rng
+    good_cfg, good_timing, good_wake = random_valid_cfg(rng)
+    bad = [
+        ("latency 2", good_cfg & ~(0x1F << 4) | 2 << 4, good_timing, good_wake),
+        ("no data period", good_cfg & ~(0x1F << 4 | 1 << 3) | 6 << 4, 34 | 1 << 16, 10),
+        ("timeout 0", good_cfg, good_timing & ~(0xFF << 16), good_wake),
+        ("wake pulse at CS_MAX", good_cfg, good_timing, good_timing & 0xFFF),
+    ]
+    for name, cfg, timing, wake in bad:
+        assert not rm.commit_allowed(cfg, timing, wake), name
+        for cs in range(rm.NUM_CS):
+            # The channel never drains, so only a refusal decided up front can end the commit
+            start = env.chans.cycle
+            assert not await run_commit(env, cs, cfg, timing, send=True, busy_cycles=10**9,
+                                        wake_pulse=wake), f"{name}: CS{cs} applied"
+            dut._log.info("%s on CS%d refused after %d cycles", name, cs, env.chans.cycle - start)
+            await env.write(rm.ERR, 0x3C)
+            env.model.err &= ~0x3C
+            env.set_idle(0b11)
+    # Good values afterwards still hold, drain, send and apply
+    for cs in range(rm.NUM_CS):
+        assert await run_commit(env, cs, good_cfg, good_timing, send=True, busy_cycles=60,
+                                wake_pulse=good_wake)
+    assert not env.chans.violations, env.chans.violations
+
+
+@cocotb.test()
+async def mnt_refused_on_enabled_cs(dut):
+    """MNT is refused for a CS whose active EN is 1 or whose commit is pending."""
+    env = Env(dut, 21)
+    await env.start(80000)
+    chans, model, rng = env.chans, env.model, env.rng
+    chans.done_delay = (5, 20)
+
+    async def mnt_op(cs, kind, tmpl=0, strb=0xF):
+        """One MNT write; returns the op it started, or None when it was refused."""
+        before = len(chans.mt_log)
+        err, _ = model.write(rm.MNT, cs | kind << 4 | tmpl << 8, strb)
+        model.mnt_busy = False
+        await env.apb.write(rm.MNT, cs | kind << 4 | tmpl << 8, strb=strb, error_expected=err)
+        if err:
+            await env.read_check(rm.MNT)
+        for _ in range(100):
+            if not await env.apb.read(rm.STATUS) & 4:
+                break
+        else:
+            raise AssertionError("MNT stayed busy")
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        ops = chans.mt_log[before:]
+        assert len(ops) == (0 if err else 1), f"MNT CS{cs}: ops {ops}, refused={err}"
+        return None if err else ops[0]
+
+    async def commit(cs, enable):
+        cfg, timing, wake = random_valid_cfg(rng, enable=enable)
+        assert await run_commit(env, cs, cfg, timing, send=False, busy_cycles=rng.randint(0, 30),
+                                wake_pulse=wake)
+
+    # every CS disabled after reset: MNT goes through
+    for cs in range(rm.NUM_CS):
+        op = await mnt_op(cs, rm.OP_WAKE)
+        assert op[2:] == (cs >> 1, rm.OP_WAKE, cs & 1, 0), op
+
+    # CS1 and CS2 enabled: refused for them, accepted for their neighbours
+    await commit(1, True)
+    await commit(2, True)
+    for cs, kind, tmpl in [(1, rm.OP_WAKE, 0), (1, rm.OP_REG, 9), (2, rm.OP_REG, 10), (2, rm.OP_WAKE, 0)]:
+        assert await mnt_op(cs, kind, tmpl) is None, f"MNT ran on enabled CS{cs}"
+        await env.read_check(rm.MNT)
+    assert await mnt_op(0, rm.OP_REG, 3) is not None
+    assert await mnt_op(3, rm.OP_WAKE) is not None
+
+    # partial strobes: without PSTRB[0] the CS kept from the last accepted write decides
+    op = await mnt_op(2, rm.OP_REG, 6, strb=0x2)
+    assert op[2:] == (1, rm.OP_WAKE, 1, 6), op
+    assert await mnt_op(1, rm.OP_REG, 6, strb=0x1) is None
+    op = await mnt_op(0, rm.OP_REG, 0, strb=0x1)
+    assert op[2:] == (0, rm.OP_REG, 0, 6), op
+
+    # a disabled CS takes MNT again
+    await commit(2, False)
+    assert await mnt_op(2, rm.OP_REG, 11) is not None
+    assert await mnt_op(0, rm.OP_REG, 3) is not None
+
+    # pending commit: refused for its own CS until it applies, the other CS of the channel is free
+    cfg, timing, wake = random_valid_cfg(rng, enable=True)
+    await env.write(cs_addr(0, 0x04), cfg)
+    await env.write(cs_addr(0, 0x08), timing)
+    await env.write(cs_addr(0, 0x0C), wake)
+    env.set_idle(0b10)
+    await env.write(rm.COMMIT, 1 << 0)
+    for _ in range(10):
+        await FallingEdge(dut.clk)
+    assert int(dut.rg_hold.value) == 0b01, "commit did not hold channel 0"
+    assert await mnt_op(0, rm.OP_WAKE) is None, "MNT ran on a CS with a pending commit"
+    await env.read_check(rm.COMMIT)
+    env.set_idle(0b11)
+    await env.wait_commit_done()
+    assert model.commit_cs(0)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+    assert await mnt_op(0, rm.OP_WAKE) is None
+    assert await mnt_op(3, rm.OP_WAKE, 7, strb=0x2) is None, "kept CS0 is enabled"
+
+    # no op ever ran on a CS whose active EN was 1
+    en = list(ACTIVE_PORTS).index("en")
+    for accepted, done, ch, kind, local_cs, tmpl in chans.mt_log:
+        cs = 2 * ch + local_cs
+        for cycle, _, _, sig in chans.trace:
+            if accepted <= cycle <= done:
+                assert sig[cs][en] == 0, f"op on CS{cs} at cycle {cycle} with EN set"
+    assert not chans.violations, chans.violations
 
 
 @cocotb.test()
@@ -506,9 +639,10 @@ async def reset_mid_commit(dut):
     env = Env(dut, 19)
     await env.start(20000)
     model = env.model
-    cfg, timing = random_valid_cfg(env.rng)
+    cfg, timing, wake = random_valid_cfg(env.rng)
     await env.write(cs_addr(2, 0x04), cfg)
     await env.write(cs_addr(2, 0x08), timing)
+    await env.write(cs_addr(2, 0x0C), wake)
     await env.write(cs_addr(0, 0x14), 0x800000AB)
     await env.write(rm.MNT, 0 | rm.OP_WAKE << 4)
     env.chans.busy_until[1] = 10**9
