@@ -201,6 +201,42 @@ module els_sys_port_chk (
     $error("%m");
   end
 
+  // WRITE BUFFER WORDS BEFORE THEIR CHUNK
+  // Per channel, every chunk request finds all of its words already pushed and not yet claimed
+  int wb_pushed[2];
+  int wb_claimed[2];
+  int wrq_words;
+  wire wrq_hs = sp_wrq_valid && ad_wrq_ready;
+  wire wrq_ch = sp_wrq_cs[1];
+
+  always_comb begin
+    if (sp_wrq_wrap_lg == 3'd0) begin
+      wrq_words = ((int'(sp_wrq_addr[2:0]) + int'(sp_wrq_len)) >> 3) + 1;
+    end else begin
+      wrq_words = ((int'(sp_wrq_len) + 1) >> 3) + int'(sp_wrq_addr[2:0] != 3'd0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_pushed  <= '{0, 0};
+      wb_claimed <= '{0, 0};
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        wb_pushed[k]  <= wb_pushed[k] + int'(sp_wb_push[k]);
+        wb_claimed[k] <= wb_claimed[k] + ((wrq_hs && int'(wrq_ch) == k) ? wrq_words : 0);
+      end
+    end
+  end
+
+  a_wrq_words_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrq_hs |-> wb_pushed[wrq_ch] - wb_claimed[wrq_ch] >= wrq_words)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
   // R BEAT ORDER
   // Lengths are kept per ID in AR order, which is the order R returns them for that ID
   logic [7:0] len_mem[8][8];

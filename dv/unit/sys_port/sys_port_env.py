@@ -123,7 +123,7 @@ class SysPortEnv:
 
     def _clear_state(self):
         self.exp_rrq = deque()
-        self.exp_wrq = deque()
+        self.exp_wrq = [deque(), deque()]  # per channel, in the order its words are pushed
         self.exp_words = [deque(), deque()]
         self.rd_exp = [deque() for _ in range(8)]
         self.wr_exp = [deque() for _ in range(8)]
@@ -132,6 +132,7 @@ class SysPortEnv:
         self.wb_fifo = [deque(), deque()]
         self.rrq_log = []
         self.wrq_log = []
+        self.push_log = []
         self.r_cycles = []
         self.w_cycles = []
         self.r_cur = None
@@ -228,8 +229,8 @@ class SysPortEnv:
         if resp == OKAY:
             region = self.table.lookup(wb.addr)
             for chunk in wb.chunks():
-                self.exp_wrq.append((wb, region.cs, chunk))
-            self.exp_words[path].extend(wb.packed_words())
+                self.exp_wrq[path].append((wb, region.cs, chunk))
+            self.exp_words[path].extend((data, strb, wb) for data, strb in wb.packed_words())
             wb.apply(self.ref_mem)
         self.aw.send_nowait(
             AxiAWTransaction(
@@ -291,8 +292,9 @@ class SysPortEnv:
         else:
             self.fail(f"timeout with {self.pending()} transactions open")
         await self.cycles(4)
-        if self.exp_rrq or self.exp_wrq:
-            self.fail(f"requests never seen: {len(self.exp_rrq)} reads {len(self.exp_wrq)} chunks")
+        chunks = sum(len(q) for q in self.exp_wrq)
+        if self.exp_rrq or chunks:
+            self.fail(f"requests never seen: {len(self.exp_rrq)} reads {chunks} chunks")
         for ch in range(2):
             if self.exp_words[ch] or self.wb_fifo[ch]:
                 self.fail(
@@ -362,7 +364,7 @@ class SysPortEnv:
             entry = self.wr_exp[bid].popleft()
             if resp != entry.resp:
                 self.fail(f"{entry.burst}: BRESP {resp} expected {entry.resp}")
-            if entry.resp == OKAY and any(e[0] is entry.burst for e in self.exp_wrq):
+            if entry.resp == OKAY and any(e[0] is entry.burst for e in self.exp_wrq[entry.path]):
                 self.fail(f"{entry.burst}: B before its last chunk was requested")
             entry.done.set()
 
@@ -417,15 +419,15 @@ class SysPortEnv:
 
     def _on_wrq(self, cs, addr, length, wrap_lg, ident):
         self.wrq_log.append((self.cycle, ident, addr))
-        if not self.exp_wrq:
+        path = cs >> 1
+        if not self.exp_wrq[path]:
             self.fail(f"unexpected write request {addr:#x}")
             return
-        burst, exp_cs, (start, count, exp_wrap) = self.exp_wrq.popleft()
+        burst, exp_cs, (start, count, exp_wrap) = self.exp_wrq[path].popleft()
         got = (cs, addr, length, wrap_lg, ident)
         exp = (exp_cs, start, count - 1, exp_wrap, burst.ident)
         if got != exp:
             self.fail(f"write request {got} expected {exp} for {burst}")
-        path = cs >> 1
         for entry in self.wr_exp[ident]:
             if entry.burst is burst:
                 break
@@ -436,8 +438,11 @@ class SysPortEnv:
             self.fail(f"write request {addr:#x} raised with {len(self.wb_fifo[path])} of "
                       f"{len(words)} words in the buffer")
             return
+        # The write path pops the buffer head, so the words must be this chunk's own
         for word in words:
-            data, strb = self.wb_fifo[path].popleft()
+            data, strb, owner = self.wb_fifo[path].popleft()
+            if owner is not burst:
+                self.fail(f"write request {addr:#x} of {burst} takes a word of {owner}")
             for a in word:
                 lane = a % WORD
                 if (strb >> lane) & 1:
@@ -447,7 +452,7 @@ class SysPortEnv:
         if not self.exp_words[ch]:
             self.fail(f"ch{ch}: unexpected buffer word")
             return
-        exp_data, exp_strb = self.exp_words[ch].popleft()
+        exp_data, exp_strb, owner = self.exp_words[ch].popleft()
         mask = 0
         for lane in range(WORD):
             if (strb >> lane) & 1:
@@ -456,7 +461,8 @@ class SysPortEnv:
             self.fail(
                 f"ch{ch}: word {data:#018x}/{strb:#04x} expected {exp_data:#018x}/{exp_strb:#04x}"
             )
-        self.wb_fifo[ch].append((data, strb))
+        self.wb_fifo[ch].append((data, strb, owner))
+        self.push_log.append((self.cycle, ch, owner))
 
     async def _device_loop(self):
         d = self.dut

@@ -199,6 +199,75 @@ async def same_id_order(dut):
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="us")
+async def held_write_keeps_buffer_order(dut):
+    """A write held for same-ID order on the other channel holds every later write of its channel."""
+    env = await start(dut, 21)
+
+    async def held_case(first_addr, held, later, other=None):
+        env.b.pause = True
+        log_mark = len(env.wrq_log)
+        first = env.send_write(env.make_write(0, first_addr, 0, 3, BURST_INCR))
+        for _ in range(200):
+            if len(env.wrq_log) > log_mark:
+                break
+            await env.cycles(1)
+        assert not first.done.is_set(), "B of the first write was taken with BREADY low"
+        path = env.table.lookup(held[1]).cs >> 1
+        log_mark = len(env.wrq_log)
+        push_mark = len(env.push_log)
+        bursts = [env.make_write(*held, BURST_INCR), env.make_write(*later, BURST_INCR)]
+        if other is not None:
+            bursts.append(env.make_write(*other, BURST_INCR))
+        writes = [env.send_write(wb) for wb in bursts]
+        await env.cycles(120)
+
+        def on_path(entries):
+            return [x for x in entries if env.table.lookup(x[2]).cs >> 1 == path]
+
+        requested = on_path(env.wrq_log[log_mark:])
+        pushed = [x for x in env.push_log[push_mark:] if x[1] == path]
+        dut._log.info("held write: %d words pushed on channel %d, %d requests", len(pushed), path,
+                      len(requested))
+        # The held write's chunk waits for B, and a later chunk of its channel waits behind it
+        assert not requested, f"channel {path} requested {requested} while ID 0 was held"
+        env.b.pause = False
+        await wait_done(env, [first] + writes)
+        order = [x[2] for x in on_path(env.wrq_log[log_mark:])]
+        expect = [c[0] for c in bursts[0].chunks()] + [c[0] for c in bursts[1].chunks()]
+        assert order[:len(expect)] == expect, f"channel {path} requests {order}, expected {expect}"
+        await env.quiesce()
+        # Each write must be where it was sent, not where the other one was
+        for ident, addr, length, size in (held, later):
+            env.send_read(Burst(ident + 4, addr, length, size, BURST_INCR))
+        await env.quiesce()
+
+    # ID 0 owes B on channel 1; ID 0 and then ID 1 write 64 bytes each to channel 0
+    await held_case(0x10040, (0, 0x00000, 7, 3), (1, 0x00800, 7, 3))
+    # The same from channel 0 to channel 1, narrow and unaligned, with a write of a third ID after
+    await held_case(0x00040, (0, 0x11003, 30, 1), (2, 0x11805, 12, 2), (3, 0x01100, 3, 3))
+    # A held write of several chunks, and the later write on the same 512-byte chunk
+    await held_case(0x10100, (0, 0x02010, 200, 3), (1, 0x02008, 0, 3))
+
+    # Random same-ID writes across both channels with BREADY and buffer backpressure
+    env.set_backpressure(0.4)
+    env.p_wrq_ready = 0.5
+    env.p_wb_ready = 0.6
+    rng = env.rng
+    for _ in range(150):
+        ident = rng.randrange(2)
+        ch = rng.randrange(2)
+        size = rng.randrange(4)
+        beats = rng.choice((1, 2, 8, rng.randrange(1, 40)))
+        addr = CH_BASE[ch] + 0x4000 + rng.randrange(0x800 - (beats << size))
+        env.send_write(env.make_write(ident, addr, beats - 1, size, BURST_INCR))
+    await env.quiesce(limit=200000)
+    env.set_backpressure(0.0)
+    for ch in range(2):
+        env.send_read(Burst(5, CH_BASE[ch] + 0x4000, 255, 3, BURST_INCR))
+    await env.quiesce()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def eight_outstanding(dut):
     """Eight reads and eight writes outstanding, the ninth waits."""
     env = await start(dut, 15)
