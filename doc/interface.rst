@@ -1063,7 +1063,7 @@ these holds:
 
 A refused commit sends nothing, leaves the active values unchanged and sets
 ``ERR.REFUSED[c]``. Commits pending for both CS of one channel are taken one
-CS at a time, the lower CS first, each with its own drain. A commit of a CS with ``EN`` = 0 in the shadow disables
+CS at a time, each with its own drain. A commit of a CS with ``EN`` = 0 in the shadow disables
 the CS, and later traffic to its region gets SLVERR.
 
 Maintenance operations
