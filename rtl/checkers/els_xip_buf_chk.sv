@@ -1,0 +1,142 @@
+// Assertions for the XIP line buffer.
+module els_xip_buf_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        xb_xrq_valid,
+    input logic        ad_xrq_ready,
+    input logic        ad_xrq_drop,
+    input logic [ 1:0] xb_xrq_cs,
+    input logic [31:0] xb_xrq_addr,
+    input logic        xb_xrq_prefetch,
+    input logic [ 2:0] xb_xrq_line,
+    input logic        ad_inv_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [31:0] ad_inv_addr,         // offset in its 512-byte block only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [10:0] ad_inv_len,
+    input logic [ 1:0] rp_xw_valid,
+    input logic [ 5:0] rp_xw_line,
+    input logic [ 5:0] rp_xw_word,
+    input logic [ 1:0] line_state_q   [8],
+    input logic [25:0] line_tag_q     [8],
+    input logic [ 7:0] line_stale_q,
+    input logic [ 7:0] line_reader_q,
+    input logic [ 7:0] line_pin_q,
+    input logic [63:0] line_arrived_q,
+    input logic        s1_bind,
+    input logic        s1_alloc,
+    input logic [ 2:0] s1_bind_idx,
+    input logic        s2_release,
+    input logic [ 2:0] s2_line,
+    input logic        la_alloc,
+    input logic        pf_alloc,
+    input logic        unpin,
+    input logic [ 2:0] xp_bt_pin_line,
+    input logic        alloc_any,
+    input logic [ 2:0] victim_idx,
+    input logic        req_push,
+    input logic        req_full
+);
+
+  localparam logic [1:0] LineFree = 2'd0;
+  localparam logic [1:0] LineAlloc = 2'd1;
+  localparam logic [1:0] LineFill = 2'd2;
+  localparam logic [1:0] LineValid = 2'd3;
+
+  // REQUEST HANDSHAKE
+  property p_hold(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_xrq_hold :
+  assert property (p_hold(
+      xb_xrq_valid, ad_xrq_ready, {xb_xrq_cs, xb_xrq_addr, xb_xrq_prefetch, xb_xrq_line}
+  ));
+
+  a_drop_prefetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xb_xrq_valid && ad_xrq_ready && ad_xrq_drop |-> xb_xrq_prefetch);
+
+  a_req_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_push |-> !req_full);
+
+  a_xrq_line_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xb_xrq_valid |-> line_state_q[xb_xrq_line] == LineAlloc);
+
+  // INVALIDATION CHUNK STAYS IN ONE 512-BYTE BLOCK
+  wire [8:0] inv_offset = ad_inv_addr[8:0];
+  a_inv_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ad_inv_valid |-> ({2'b00, inv_offset} + ad_inv_len) < 11'd512);
+
+  // BINDING
+  a_bind_not_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_bind && !s1_alloc |-> !line_stale_q[s1_bind_idx] &&
+      line_state_q[s1_bind_idx] != LineFree);
+
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_bind |-> !line_reader_q[s1_bind_idx] || (s2_release && s2_line == s1_bind_idx));
+
+  a_release_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_release |-> line_reader_q[s2_line]);
+
+  // VICTIMS
+  a_victim_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_any |-> line_state_q[victim_idx] == LineFree ||
+      (line_state_q[victim_idx] == LineValid && !line_reader_q[victim_idx] &&
+       !line_stale_q[victim_idx] && !line_pin_q[victim_idx]));
+
+  a_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({s1_alloc, la_alloc, pf_alloc}));
+
+  // PINS
+  a_unpin_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n) unpin |-> line_pin_q[xp_bt_pin_line]);
+
+  // FILL WORDS
+  for (genvar ch = 0; ch < 2; ch++) begin : g_fill
+    wire [2:0] line = rp_xw_line[ch*3+:3];
+    wire [2:0] word = rp_xw_word[ch*3+:3];
+    a_fill_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rp_xw_valid[ch] |-> line_state_q[line] == LineFill && !line_arrived_q[{line, word}]);
+  end
+
+  a_fill_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    &rp_xw_valid |-> rp_xw_line[2:0] != rp_xw_line[5:3]);
+
+  // LINE INVARIANTS
+  for (genvar i = 0; i < 8; i++) begin : g_line
+    a_free_unbound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line_state_q[i] == LineFree |-> !line_reader_q[i] && !line_pin_q[i]);
+
+    a_valid_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line_state_q[i] == LineValid |-> &line_arrived_q[i*8+:8]);
+
+    for (genvar j = i + 1; j < 8; j++) begin : g_pair
+      a_tag_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        line_state_q[i] != LineFree && line_state_q[j] != LineFree && !line_stale_q[i] &&
+          !line_stale_q[j] |-> line_tag_q[i] != line_tag_q[j]);
+    end
+  end
+
+  // COVER
+  c_stale_read :
+  cover property (@(posedge clk) disable iff (!rst_n) |(line_stale_q & line_reader_q));
+
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) xb_xrq_valid && ad_xrq_ready && ad_xrq_drop);
+
+endmodule
+
+bind els_xip_buf els_xip_buf_chk u_chk (.*);

@@ -1,0 +1,114 @@
+// Assertions for the XIP read port.
+module els_xip_port_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] x_arid,
+    input logic [31:0] x_araddr,
+    input logic [ 7:0] x_arlen,
+    input logic [ 2:0] x_arsize,
+    input logic [ 1:0] x_arburst,
+    input logic        x_arvalid,
+    input logic        x_arready,
+    input logic [ 3:0] x_rid,
+    input logic [63:0] x_rdata,
+    input logic [ 1:0] x_rresp,
+    input logic        x_rlast,
+    input logic        x_rvalid,
+    input logic        x_rready,
+    input logic        pm_close,
+    input logic        xp_up_q,
+    input logic [ 2:0] xp_out_cnt_q,
+    input logic        xp_ar_valid_q,
+    input logic        xp_txn_full,
+    input logic        xp_bt_valid,
+    input logic        xb_bt_ready,
+    input logic [31:0] xp_bt_addr,
+    input logic        xp_bt_first,
+    input logic        xp_bt_last
+);
+
+  localparam logic [2:0] MaxAr = 3'd4;
+
+  // HANDSHAKE HOLD
+  property p_hold(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_ar_hold :
+  assert property (p_hold(x_arvalid, x_arready, {x_arid, x_araddr, x_arlen, x_arsize, x_arburst}));
+
+  a_r_hold :
+  assert property (p_hold(x_rvalid, x_rready, {x_rid, x_rdata, x_rresp, x_rlast}));
+
+  a_bt_hold :
+  assert property (p_hold(xp_bt_valid, xb_bt_ready, {xp_bt_addr, xp_bt_first, xp_bt_last}));
+
+  // ACCEPTANCE LIMITS
+  a_out_max :
+  assert property (@(posedge clk) disable iff (!rst_n) xp_out_cnt_q <= MaxAr);
+
+  a_ar_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    x_arready |-> xp_up_q && !pm_close && xp_out_cnt_q < MaxAr);
+
+  a_txn_room :
+  assert property (@(posedge clk) disable iff (!rst_n) xp_ar_valid_q |-> !xp_txn_full);
+
+  // RESPONSE ORDER
+  // A shadow queue of the accepted ARs gives the ID and length each R beat must carry.
+  logic [3:0] ord_id[MaxAr];
+  logic [7:0] ord_len[MaxAr];
+  logic [1:0] ord_wr;
+  logic [1:0] ord_rd;
+  logic [2:0] ord_cnt;
+  logic [7:0] ord_beat;
+  wire ar_fire = x_arvalid && x_arready;
+  wire r_fire = x_rvalid && x_rready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ord_wr   <= '0;
+      ord_rd   <= '0;
+      ord_cnt  <= '0;
+      ord_beat <= '0;
+    end else begin
+      if (ar_fire) begin
+        ord_id[ord_wr] <= x_arid;
+        ord_len[ord_wr] <= x_arlen;
+        ord_wr <= ord_wr + 1'b1;
+      end
+      if (r_fire) begin
+        if (x_rlast) begin
+          ord_rd   <= ord_rd + 1'b1;
+          ord_beat <= '0;
+        end else begin
+          ord_beat <= ord_beat + 1'b1;
+        end
+      end
+      ord_cnt <= ord_cnt + (ar_fire ? 3'd1 : 3'd0) - ((r_fire && x_rlast) ? 3'd1 : 3'd0);
+    end
+  end
+
+  a_r_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) x_rvalid |-> ord_cnt != 0);
+
+  a_r_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    x_rvalid && ord_cnt != 0 |-> x_rid == ord_id[ord_rd]);
+
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    x_rvalid && ord_cnt != 0 |-> x_rlast == (ord_beat == ord_len[ord_rd]));
+
+  a_cnt_match :
+  assert property (@(posedge clk) disable iff (!rst_n) ord_cnt == xp_out_cnt_q);
+
+  // COVER
+  c_four_out :
+  cover property (@(posedge clk) disable iff (!rst_n) xp_out_cnt_q == MaxAr);
+
+endmodule
+
+bind els_xip_port els_xip_port_chk u_chk (.*);
