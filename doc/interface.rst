@@ -340,8 +340,10 @@ INCR start addresses are accepted. A burst must not cross a 4 KB boundary,
 and a WRAP burst must start on a multiple of its size, as AXI4 requires. A
 burst that breaks one of these rules (the reserved burst type, a size above 8
 bytes, a WRAP of another length or with an unaligned start, an INCR that
-crosses 4 KB) is answered with SLVERR and does not reach a device, unless its
-start address lies in no region, which gives DECERR.
+crosses 4 KB) is answered with SLVERR and does not reach a device. On the
+system port an address in no region takes precedence and gives DECERR. On the
+XIP port the burst checks come first, so such a burst gets SLVERR even at an
+unmapped address.
 
 A FIXED burst is answered with SLVERR on every beat (or on B) and does not
 reach a device. Exclusive accesses are run as normal accesses and answered
@@ -404,7 +406,7 @@ Responses
      - yes
 
 A read answered locally (DECERR or SLVERR) returns ``len+1`` beats with the
-error response and unspecified data. A write answered locally still takes all
+error response and unspecified data (the XIP port returns zero). A write answered locally still takes all
 its W beats, discards them and then gives B with the error. On a read that
 times out, the beats before the failing word return OKAY with correct data.
 The device stays in service after a timeout, and later transactions are
@@ -420,6 +422,14 @@ Outstanding transactions
   different transactions are never interleaved.
 * ``sys_wready`` stays low for a beat until the AW of its transaction has been
   accepted. W beats belong to writes in AW order, as AXI4 requires.
+* Strobes on byte lanes outside a beat's own bytes are ignored.
+* The system port gives B in AW order over all IDs, which is stricter than
+  AXI4 asks. An AR or AW held for the same-ID rule also holds every later AR
+  or AW of that port.
+* On the XIP port a hit returns its first beat three cycles after the AR
+  handshake and then one beat per cycle, also across lines. A miss on the
+  first line of a queued read is requested when that read is accepted, so the
+  fills of queued reads overlap.
 
 Write acceptance
 ~~~~~~~~~~~~~~~~
