@@ -1136,7 +1136,12 @@ it enables a CS.
      - REG_WR
      - one register-data period follows the CA phase directly
 
-Bits [95:90] and [127:116] are reserved. Entries 0 to 4 are the traffic and
+Bits [95:90] and [127:116] are reserved. They are stored and read back and
+have no effect. The sequencer takes the latency and the data direction from
+the kind of op (reads, writes and pattern reads use the latency, a register
+write sends one data period after the CA phase), so the four flag bits must
+describe the entry's use as listed here. They are kept for firmware and for
+the power manager. Entries 0 to 4 are the traffic and
 pattern commands, 5 and 6 the deep power-down and hybrid-sleep entry
 sequences, 7 is free, and 8 to 11 are the configuration sequences of global
 CS 0 to 3. Entries 12 to 15 are free for firmware's own register writes.
