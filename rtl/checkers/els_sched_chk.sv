@@ -1,0 +1,242 @@
+// Assertions on the channel scheduler: queue accounting, ordering, hazards, split limits and chaining.
+// Assertions sample the asynchronous reset on the clock, which is intended here
+/* verilator lint_off SYNCASYNCNET */
+module els_sched_chk (
+    clk,
+    rst_n,
+    cfg_lat,
+    cfg_ck_div,
+    cfg_page_lg,
+    cfg_cs_max,
+    enq_valid,
+    enq_ready,
+    sc_free,
+    sc_idle,
+    rb_free,
+    sc_rsv_valid,
+    sc_rsv_words,
+    sc_op_valid,
+    sq_op_ready,
+    sc_op_kind,
+    sc_op_chain,
+    sc_op_cs,
+    sc_op_tmpl,
+    sc_op_addr,
+    sc_op_len,
+    sc_op_rsv,
+    rp_cpl_valid,
+    mt_valid,
+    mt_ready,
+    sc_alloc_q,
+    sc_valid_q,
+    sc_write_q,
+    sc_pend,
+    sc_dep_q,
+    sc_older_q,
+    sc_wlg_q,
+    sc_op_mt_q,
+    sc_op_dwrap_q,
+    sc_op_idx_q,
+    sc_op_rem_q,
+    sc_burst_open_q,
+    sc_issue,
+    sc_c_rewind,
+    sc_c_v_q,
+    sc_ch_idx,
+    sc_cf_count
+);
+
+  `include "els_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [CS_PER_CH*LAT_W-1:0] cfg_lat;
+  input logic [CS_PER_CH-1:0] cfg_ck_div;
+  input logic [CS_PER_CH*PAGE_LG_W-1:0] cfg_page_lg;
+  input logic [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
+  input logic enq_valid;
+  input logic enq_ready;
+  input logic [QUEUE_CNT_W-1:0] sc_free;
+  input logic sc_idle;
+  input logic [BUF_CNT_W-1:0] rb_free;
+  input logic sc_rsv_valid;
+  input logic [BUF_CNT_W-1:0] sc_rsv_words;
+  input logic sc_op_valid;
+  input logic sq_op_ready;
+  input logic [OP_KIND_W-1:0] sc_op_kind;
+  input logic sc_op_chain;
+  input logic sc_op_cs;
+  input logic [TMPL_IDX_W-1:0] sc_op_tmpl;
+  input logic [DEV_ADDR_W-1:0] sc_op_addr;
+  input logic [LEN_W-1:0] sc_op_len;
+  input logic [BUF_CNT_W-1:0] sc_op_rsv;
+  input logic rp_cpl_valid;
+  input logic mt_valid;
+  input logic mt_ready;
+  input logic [QUEUE_DEPTH-1:0] sc_alloc_q;
+  input logic [QUEUE_DEPTH-1:0] sc_valid_q;
+  input logic [QUEUE_DEPTH-1:0] sc_write_q;
+  input logic [QUEUE_DEPTH-1:0] sc_pend;
+  input logic [QUEUE_DEPTH-1:0] sc_dep_q[0:7];
+  input logic [QUEUE_DEPTH-1:0] sc_older_q[0:7];
+  input logic [WRAP_LG_W-1:0] sc_wlg_q[0:7];
+  input logic sc_op_mt_q;
+  input logic sc_op_dwrap_q;
+  input logic [QUEUE_IDX_W-1:0] sc_op_idx_q;
+  input logic [LEN_W:0] sc_op_rem_q;
+  input logic sc_burst_open_q;
+  input logic sc_issue;
+  input logic sc_c_rewind;
+  input logic sc_c_v_q;
+  input logic [QUEUE_IDX_W-1:0] sc_ch_idx;
+  input logic [3:0] sc_cf_count;
+
+  wire fire = sc_op_valid & sq_op_ready;
+  wire traffic = fire & ~sc_op_mt_q;
+  wire [11:0] count = {1'b0, sc_op_len} + 12'd1;
+  wire op_wrap_cmd = (sc_op_tmpl == TMPL_WRAP_RD) | (sc_op_tmpl == TMPL_WRAP_WR);
+
+  // LIMITS OF THE OP'S CS, recomputed from the configuration
+  wire [4:0] lat = sc_op_cs ? cfg_lat[9:5] : cfg_lat[4:0];
+  wire ck_div = cfg_ck_div[sc_op_cs];
+  wire [3:0] page_lg = sc_op_cs ? cfg_page_lg[7:4] : cfg_page_lg[3:0];
+  wire [11:0] cs_max = sc_op_cs ? cfg_cs_max[23:12] : cfg_cs_max[11:0];
+  wire signed [13:0] periods = $signed({2'b0, cs_max >> (1 + ck_div)});
+  wire signed [13:0] data_periods = periods - 14'sd5 - $signed({8'b0, lat, 1'b0});
+  wire [13:0] burst_limit = (data_periods > 0) ? 14'(data_periods * 2) : 14'd2;
+  wire [16:0] page_size = 17'd1 << page_lg;
+  wire [16:0] page_end = {1'b0, sc_op_addr[15:0] & 16'(page_size - 1)} + 17'(count);
+  wire [2:0] wlg = sc_wlg_q[sc_op_idx_q];
+  wire [7:0] cont_size = 8'd1 << wlg;
+  wire [8:0] cont_end = {1'b0, sc_op_addr[7:0] & (cont_size - 8'd1)} + 9'(count);
+  wire [11:0] words = 12'(({9'b0, sc_op_addr[2:0]} + count + 12'd7) >> 3);
+
+  // BURST TRACKED BY THE CHECKER
+  logic bu_wrap_q;
+  logic bu_cs_q;
+  logic bu_write_q;
+  logic [27:0] bu_next_q;
+  logic [13:0] bu_used_q;
+  wire [13:0] used_now = sc_op_chain ? bu_used_q + 14'(count) : 14'(count) + 14'(sc_op_addr[0]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bu_wrap_q <= 1'b0;
+      bu_cs_q <= 1'b0;
+      bu_write_q <= 1'b0;
+      bu_next_q <= '0;
+      bu_used_q <= '0;
+    end else if (fire) begin
+      bu_wrap_q <= op_wrap_cmd;
+      bu_cs_q <= sc_op_cs;
+      bu_write_q <= (sc_op_kind == OP_WR);
+      bu_next_q <= sc_op_addr + 28'(count);
+      bu_used_q <= used_now;
+    end
+  end
+
+  // QUEUE ACCOUNTING
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sc_free) == 8 - $countones(sc_alloc_q));
+  a_valid_in_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) (sc_valid_q & ~sc_alloc_q) == 8'd0);
+  a_enq_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_ready |-> sc_free != 4'd0);
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_idle |-> (sc_alloc_q == 8'd0) && !sc_op_valid);
+
+  // HAZARDS AND ORDER
+  a_no_pending_dep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic |-> (sc_dep_q[sc_op_idx_q] & sc_valid_q) == 8'd0);
+  a_dep_older :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic |-> (sc_dep_q[sc_op_idx_q] & sc_valid_q & ~sc_older_q[sc_op_idx_q]) == 8'd0);
+  a_issue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) traffic |-> sc_pend[sc_op_idx_q]);
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) traffic && !sc_write_q[sc_op_idx_q] |->
+      (sc_older_q[sc_op_idx_q] & sc_pend & ~sc_write_q) == 8'd0);
+  a_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n) traffic && sc_write_q[sc_op_idx_q] |->
+      (sc_older_q[sc_op_idx_q] & sc_pend & sc_write_q) == 8'd0);
+  a_issue_rewind_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(sc_issue && sc_c_rewind && sc_op_idx_q == sc_ch_idx));
+
+  // SPLIT LIMITS
+  a_entry_end :
+  assert property (@(posedge clk) disable iff (!rst_n) traffic |-> count <= sc_op_rem_q);
+  a_buffer_words :
+  assert property (@(posedge clk) disable iff (!rst_n) traffic |-> words <= 12'd128);
+  a_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic && !op_wrap_cmd |-> page_end <= page_size);
+  a_container :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic && !op_wrap_cmd && wlg != 3'd0 |-> cont_end <= 9'(cont_size));
+  a_cs_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) traffic |-> used_now <= burst_limit);
+  a_rsv_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic && sc_op_rsv != 8'd0 |-> 12'(sc_op_rsv) == words);
+
+  // READ BUFFER RESERVATION
+  a_rsv_fire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_rsv_valid |-> fire && sc_rsv_words == sc_op_rsv);
+  a_rsv_space :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_rsv_valid |-> sc_rsv_words <= rb_free);
+
+  // CHAINING
+  a_chain_open :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_op_valid && sc_op_chain |-> sc_burst_open_q);
+  a_chain_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && sc_op_chain |-> sc_op_addr == bu_next_q && !sc_op_addr[0]);
+  a_chain_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && sc_op_chain |-> sc_op_cs == bu_cs_q && (sc_op_kind == OP_WR) == bu_write_q);
+  a_chain_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && sc_op_chain |-> !op_wrap_cmd && !bu_wrap_q);
+  a_chain_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_op_valid && sc_op_chain |-> sc_op_kind != OP_SKIP && !sc_op_mt_q);
+  a_wrap_template :
+  assert property (@(posedge clk) disable iff (!rst_n) traffic |-> op_wrap_cmd == sc_op_dwrap_q);
+
+  // HANDSHAKES
+  a_op_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_op_valid && !sq_op_ready && !sc_op_chain |=> sc_op_valid && $stable(
+      sc_op_addr
+  ) && $stable(
+      sc_op_len
+  ) && $stable(
+      sc_op_kind
+  ) && $stable(
+      sc_op_cs
+  ) && $stable(
+      sc_op_rsv
+  ));
+  a_mt_between :
+  assert property (@(posedge clk) disable iff (!rst_n) mt_ready |-> !sc_burst_open_q && !sc_op_valid);
+  a_cpl_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_cpl_valid |-> 32'(sc_cf_count) > 32'(sc_c_v_q));
+
+  // COVER
+  c_chain_read :
+  cover property (@(posedge clk) disable iff (!rst_n) fire && sc_op_chain && sc_op_kind != OP_WR);
+  c_chain_write :
+  cover property (@(posedge clk) disable iff (!rst_n) fire && sc_op_chain && sc_op_kind == OP_WR);
+  c_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) fire && sc_op_kind == OP_SKIP);
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) enq_valid && !enq_ready);
+  c_mt :
+  cover property (@(posedge clk) disable iff (!rst_n) mt_valid && mt_ready);
+
+endmodule
+
+bind els_sched els_sched_chk u_chk (.*);
