@@ -124,7 +124,7 @@ def main():
         return 0
     build = args.build.resolve()
     build.mkdir(parents=True, exist_ok=True)
-    jobs = max(1, min(args.jobs, 2))
+    jobs = max(1, args.jobs)
 
     # a mutant is judged only against a test that passes on the unmutated tree
     copy_tree(build / "baseline" / "elab")
