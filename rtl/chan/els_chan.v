@@ -212,6 +212,7 @@ module els_chan (
   wire sq_rb_first;
   wire [CA_PER_W-1:0] sq_rb_ca;
   wire [LAT_W-1:0] sq_rb_lat;
+  wire sq_rb_lat_long;
   wire [TIMEOUT_W-1:0] sq_rb_timeout;
   wire sq_rb_end;
   wire [PER_W-1:0] sq_rb_periods;
@@ -376,6 +377,7 @@ module els_chan (
       .cfg_lat        (cfg_lat),
       .cfg_ck_div     (cfg_ck_div),
       .cfg_wrap_lg    (cfg_wrap_lg),
+      .cfg_page_lg    (cfg_page_lg),
       .cfg_cs_max     (cfg_cs_max),
       .cfg_hmin       (cfg_hmin),
       .cfg_timeout    (cfg_timeout),
@@ -419,6 +421,7 @@ module els_chan (
       .sq_rb_first    (sq_rb_first),
       .sq_rb_ca       (sq_rb_ca),
       .sq_rb_lat      (sq_rb_lat),
+      .sq_rb_lat_long (sq_rb_lat_long),
       .sq_rb_timeout  (sq_rb_timeout),
       .sq_rb_end      (sq_rb_end),
       .sq_rb_periods  (sq_rb_periods),
@@ -463,6 +466,7 @@ module els_chan (
       .sq_rb_first    (sq_rb_first),
       .sq_rb_ca       (sq_rb_ca),
       .sq_rb_lat      (sq_rb_lat),
+      .sq_rb_lat_long (sq_rb_lat_long),
       .sq_rb_timeout  (sq_rb_timeout),
       .sq_rb_end      (sq_rb_end),
       .sq_rb_periods  (sq_rb_periods),

@@ -20,6 +20,7 @@ module els_rdp (
     sq_rb_first,
     sq_rb_ca,
     sq_rb_lat,
+    sq_rb_lat_long,
     sq_rb_timeout,
     sq_rb_end,
     sq_rb_periods,
@@ -84,6 +85,7 @@ module els_rdp (
   input wire sq_rb_first;
   input wire [CA_PER_W-1:0] sq_rb_ca;
   input wire [LAT_W-1:0] sq_rb_lat;
+  input wire sq_rb_lat_long;  // the burst runs two latency counts
   input wire [TIMEOUT_W-1:0] sq_rb_timeout;
   input wire sq_rb_end;
   input wire [PER_W-1:0] sq_rb_periods;
@@ -129,9 +131,13 @@ module els_rdp (
   reg rp_read_q;
   reg [SKIP_W-1:0] rp_win_wait_q;
   reg [SKIP_W-1:0] rp_tmo_wait_q;
+  reg rp_tmo_ext_q;  // second latency count passed
   reg rp_prev_q;
   reg [TIMEOUT_W-1:0] rp_tmo_cnt_q;
   reg [TIMEOUT_W-1:0] rp_tmo_lim_q;
+  reg [TIMEOUT_W-1:0] rp_tmo_save_q;  // count at the cut, for the resume
+  reg rp_carry_q;  // the saved count belongs to the cut piece that resumes next
+  reg rp_settled_q;  // a piece of this burst already took the cut or the timeout
   reg rp_timed_out_q;
   reg rp_timeout_q;
   reg [PER_W-1:0] rp_words_q;
@@ -141,22 +147,28 @@ module els_rdp (
   reg rp_hold_q;
   reg [7:0] rp_hold_byte_q;
   reg rp_flush_q;
+  reg [1:0] rp_state_q;
+  reg rp_skip_q;  // the next byte is the dropped first byte of an odd start
 
+  // The timeout starts after the latency the sequencer used: one count in variable mode
+  // without a collision, two otherwise.
   wire in_win = (rp_win_wait_q == {SKIP_W{1'b0}});
-  wire in_tmo = (rp_tmo_wait_q == {SKIP_W{1'b0}});
+  wire tmo_ext = sq_rb_lat_long && !rp_tmo_ext_q && (sq_rb_lat != {LAT_W{1'b0}});
+  wire in_tmo = (rp_tmo_wait_q == {SKIP_W{1'b0}}) && !tmo_ext;
   wire word_rd = rp_rx_valid_s1 && rp_burst_q && rp_read_q;
   wire chg0 = word_rd && in_win && (rp_rx_rwds_s1[0] ^ rp_prev_q);
   wire chg1 = word_rd && in_win && (rp_rx_rwds_s1[1] ^ rp_rx_rwds_s1[0]);
   wire [TIMEOUT_W:0] tmo_next = {1'b0, rp_tmo_cnt_q} + 1'b1;
-  wire tmo_hit = word_rd && in_tmo && !chg0 && !chg1 && !rp_timed_out_q &&
+  // Only a word that brings a byte of a piece restarts the count. The dropped byte of an odd start
+  // and bytes past the last piece do not, so a resume that never gets a byte still times out.
+  wire progress = (rp_state_q == OS_RUN) && ((chg0 && chg1) || ((chg0 || chg1) && !rp_skip_q));
+  wire tmo_hit = word_rd && in_tmo && !progress && !rp_timed_out_q &&
       (tmo_next >= {1'b0, rp_tmo_lim_q});
   wire bytes_ok = !rp_timed_out_q;
 
-  wire [LAT_W:0] lat2 = {sq_rb_lat, 1'b0};
   wire [SKIP_W-1:0] start_win = {{(SKIP_W - CA_PER_W) {1'b0}}, sq_rb_ca} +
       {{(SKIP_W - LAT_W) {1'b0}}, sq_rb_lat};
-  wire [SKIP_W-1:0] start_tmo = {{(SKIP_W - CA_PER_W) {1'b0}}, sq_rb_ca} +
-      {{(SKIP_W - LAT_W - 1) {1'b0}}, lat2};
+  wire [SKIP_W-1:0] ext_wait = {{(SKIP_W - LAT_W) {1'b0}}, sq_rb_lat} - 1'b1;
 
   // The read burst ends once its last word has left the serializer
   wire words_all = rp_end_seen_q && (rp_words_q == rp_periods_q);
@@ -181,6 +193,7 @@ module els_rdp (
       rp_read_q <= 1'b0;
       rp_win_wait_q <= {SKIP_W{1'b0}};
       rp_tmo_wait_q <= {SKIP_W{1'b0}};
+      rp_tmo_ext_q <= 1'b0;
       rp_prev_q <= 1'b0;
       rp_tmo_cnt_q <= {TIMEOUT_W{1'b0}};
       rp_tmo_lim_q <= {TIMEOUT_W{1'b0}};
@@ -197,15 +210,17 @@ module els_rdp (
         rp_burst_q <= 1'b1;
         rp_read_q <= sq_rb_read;
         rp_win_wait_q <= start_win;
-        rp_tmo_wait_q <= start_tmo;
+        rp_tmo_wait_q <= start_win;
+        rp_tmo_ext_q <= 1'b0;
         rp_prev_q <= 1'b0;
         rp_tmo_lim_q <= sq_rb_timeout;
         rp_timed_out_q <= 1'b0;
         rp_words_q <= {PER_W{1'b0}};
         rp_end_seen_q <= 1'b0;
         rp_done_q <= 1'b0;
-        if (sq_rb_read && sq_rb_first) begin
-          rp_tmo_cnt_q <= {TIMEOUT_W{1'b0}};
+        // only the resume of the piece that was cut carries its count
+        if (sq_rb_read) begin
+          rp_tmo_cnt_q <= (!sq_rb_first && rp_carry_q) ? rp_tmo_save_q : {TIMEOUT_W{1'b0}};
         end
       end else begin
         if (sq_rb_end) begin
@@ -220,10 +235,13 @@ module els_rdp (
             end else begin
               rp_prev_q <= rp_rx_rwds_s1[1];
             end
-            if (!in_tmo) begin
+            if (rp_tmo_wait_q != {SKIP_W{1'b0}}) begin
               rp_tmo_wait_q <= rp_tmo_wait_q - 1'b1;
+            end else if (tmo_ext) begin
+              rp_tmo_wait_q <= ext_wait;
+              rp_tmo_ext_q  <= 1'b1;
             end
-            if (chg0 || chg1) begin
+            if (progress) begin
               rp_tmo_cnt_q <= {TIMEOUT_W{1'b0}};
             end else if (in_tmo && !rp_timed_out_q) begin
               rp_tmo_cnt_q <= tmo_next[TIMEOUT_W-1:0];
@@ -324,7 +342,6 @@ module els_rdp (
 
   // OP PROCESSING
 
-  reg [1:0] rp_state_q;
   reg [DEST_W-1:0] rp_dest_q;
   reg [XIP_LINE_W-1:0] rp_line_q;
   reg [POS_W-1:0] rp_pos_q;  // address of the next byte of the op
@@ -334,7 +351,6 @@ module els_rdp (
   reg [3:0] rp_pat_q;  // pattern byte of the next op byte
   reg [CNT_W-1:0] rp_left_q;  // bytes of the op still to place
   reg [CNT_W-1:0] rp_rcvd_q;  // bytes of the op received from the device
-  reg rp_skip_q;
   reg [BUF_CNT_W-1:0] rp_pushed_q;
   reg [AXI_DATA_W-1:0] rp_asm_q;
   reg rp_asm_err_q;
@@ -394,8 +410,11 @@ module els_rdp (
   wire fill_done = fill && fill_end;
 
   // piece completion
-  wire settle_cut = run && rp_flush_q && !byte_valid && !rp_timed_out_q;
-  wire settle_tmo = run && rp_flush_q && !byte_valid && rp_timed_out_q;
+  // Only the piece that was receiving when the burst ended times out. Pieces chained behind it
+  // are cut with no byte, so their entries stay healthy.
+  wire settle = run && rp_flush_q && !byte_valid;
+  wire settle_tmo = settle && rp_timed_out_q && !rp_settled_q;
+  wire settle_cut = settle && !settle_tmo;
   wire cpl = op_fin || settle_cut || fill_done;
   wire [BUF_CNT_W-1:0] pushed_next = rp_pushed_q + {{(BUF_CNT_W - 1) {1'b0}}, word_out};
   wire [CPL_W-1:0] cpl_status = op_fin ? CPL_OK : (settle_cut ? CPL_CUT : CPL_TIMEOUT);
@@ -411,6 +430,30 @@ module els_rdp (
   wire dest_rbuf = (rp_dest_q == DEST_RBUF);
   wire dest_xip = (rp_dest_q == DEST_XIP);
   wire dest_cmp = (rp_dest_q == DEST_CMP);
+
+  // TIMEOUT CARRY
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_settled_q  <= 1'b0;
+      rp_carry_q    <= 1'b0;
+      rp_tmo_save_q <= {TIMEOUT_W{1'b0}};
+    end else begin
+      if (sq_rb_start) begin
+        rp_settled_q <= 1'b0;
+        if (sq_rb_read && !sq_rb_first) begin
+          rp_carry_q <= 1'b0;
+        end
+      end else if (settle) begin
+        rp_settled_q <= 1'b1;
+        // pattern reads are never resumed, so they leave no count behind
+        if (!rp_settled_q) begin
+          rp_carry_q <= !rp_timed_out_q && !dest_cmp;
+          rp_tmo_save_q <= rp_tmo_cnt_q;
+        end
+      end
+    end
+  end
+
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,9 +517,8 @@ module els_rdp (
         rp_skip_q <= head_pos[0] && (head_kind != OP_SKIP);
         rp_pushed_q <= {BUF_CNT_W{1'b0}};
         rp_fail_q <= {DQ_BITS{1'b0}};
-        if (head_first) begin
-          rp_fresh_q <= 1'b1;
-        end
+        // A first piece that gets no byte leaves the word kept by a cut piece alone
+        rp_fresh_q <= head_first;
       end
     end
   end

@@ -6,6 +6,7 @@ module els_seq (
     cfg_lat,
     cfg_ck_div,
     cfg_wrap_lg,
+    cfg_page_lg,
     cfg_cs_max,
     cfg_hmin,
     cfg_timeout,
@@ -49,6 +50,7 @@ module els_seq (
     sq_rb_first,
     sq_rb_ca,
     sq_rb_lat,
+    sq_rb_lat_long,
     sq_rb_timeout,
     sq_rb_end,
     sq_rb_periods,
@@ -80,6 +82,9 @@ module els_seq (
   localparam integer OUT_W = 6;  // periods whose word has not returned
   localparam integer WADDR_W = 32;
   localparam integer DESC_POS_W = 8;  // low address bits the read and write paths follow
+  localparam integer PAGE_OFF_W = 16;  // byte offset inside the largest page
+
+  localparam [DESKEW_BUS_W-1:0] DESKEW_RESET = {(DESKEW_BUS_W / DESKEW_W) {DESKEW_HOME}};
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_TMPL = 3'd1;
@@ -97,6 +102,7 @@ module els_seq (
   input wire [CS_PER_CH*LAT_W-1:0] cfg_lat;
   input wire [CS_PER_CH-1:0] cfg_ck_div;
   input wire [CS_PER_CH*WRAP_LG_W-1:0] cfg_wrap_lg;
+  input wire [CS_PER_CH*PAGE_LG_W-1:0] cfg_page_lg;
   input wire [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
   input wire [CS_PER_CH*CS_HMIN_W-1:0] cfg_hmin;
   input wire [CS_PER_CH*TIMEOUT_W-1:0] cfg_timeout;
@@ -151,6 +157,7 @@ module els_seq (
   output wire sq_rb_first;
   output wire [CA_PER_W-1:0] sq_rb_ca;
   output wire [LAT_W-1:0] sq_rb_lat;
+  output wire sq_rb_lat_long;
   output wire [TIMEOUT_W-1:0] sq_rb_timeout;
   output wire sq_rb_end;
   output wire [PER_W-1:0] sq_rb_periods;
@@ -198,6 +205,9 @@ module els_seq (
   reg sq_accept_q;
   reg [SLACK_W-1:0] sq_add_q;  // two bytes per period of the op just accepted
   reg sq_add_valid_q;
+  reg [PAGE_OFF_W-1:0] sq_end_q;  // page offset of the last byte of the burst so far
+  reg sq_end_wrap_q;  // the burst is a device wrap, so the device never leaves its container
+  reg sq_tail_ok_q;  // one more period for a single owed byte stays inside the page
 
   reg [TF_CA_W-1:0] sq_ca_const_q;
   reg [TF_LO_POS_W-1:0] sq_lo_pos_q;
@@ -218,6 +228,7 @@ module els_seq (
   reg [CA_PER_W-1:0] sq_ca_left_q;
   reg [LAT_CNT_W-1:0] sq_lat_left_q;
   reg sq_var_pend_q;
+  reg sq_lat_long_q;  // two latency counts in this burst
   reg sq_reg_pend_q;
   reg sq_data_rd_q;
   reg sq_data_wr_q;
@@ -316,6 +327,8 @@ module els_seq (
       sq_accept_q <= 1'b0;
       sq_add_q <= {SLACK_W{1'b0}};
       sq_add_valid_q <= 1'b0;
+      sq_end_q <= {PAGE_OFF_W{1'b0}};
+      sq_end_wrap_q <= 1'b0;
       sq_wake_cnt_q <= {WAKE_PULSE_W{1'b0}};
     end else begin
       sq_accept_q <= accept;
@@ -340,9 +353,24 @@ module els_seq (
         sq_wrap_lg_q <= in_dev_wrap ? in_wrap_lg : {WRAP_LG_W{1'b0}};
         sq_chain_q <= sc_op_chain;
         sq_add_q <= in_bytes2;
+        sq_end_q <= sc_op_addr[PAGE_OFF_W-1:0] + {{(PAGE_OFF_W - LEN_W) {1'b0}}, sc_op_len};
+        sq_end_wrap_q <= in_dev_wrap;
       end else if (sq_state_q == ST_WAKE) begin
         sq_wake_cnt_q <= sq_wake_cnt_q - 1'b1;
       end
+    end
+  end
+
+  // LAST BEAT OF THE BURST
+  wire [PAGE_LG_W-1:0] run_page_lg = cfg_page_lg[sq_cs_q*PAGE_LG_W+:PAGE_LG_W];
+  wire [PAGE_OFF_W-1:0] page_mask = ~({PAGE_OFF_W{1'b1}} << run_page_lg);
+  wire end_page_last = &(sq_end_q | ~page_mask);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_tail_ok_q <= 1'b0;
+    end else begin
+      sq_tail_ok_q <= sq_end_q[0] && (sq_end_wrap_q || !end_page_last);
     end
   end
 
@@ -407,7 +435,11 @@ module els_seq (
   wire [1:0] ph_last = sq_ck_div_q ? 2'd3 : 2'd1;
   wire decide = run && (sq_ph_q == ph_last);
   wire room = ({1'b0, sq_end_next_q} <= {{(PER_W + 1 - CS_MAX_W) {1'b0}}, op_cs_max});
-  wire slack_pos = !sq_slack_q[SLACK_W-1] && (sq_slack_q != {SLACK_W{1'b0}});
+  // With a single byte owed after an odd number of pause beats, one more period clocks the device
+  // one beat past the burst. It is emitted only if that byte is wanted and the beat stays in the
+  // page, otherwise the burst ends and the byte is resumed.
+  wire slack_one = (sq_slack_q == {{(SLACK_W - 1) {1'b0}}, 1'b1});
+  wire slack_pos = !sq_slack_q[SLACK_W-1] && ((sq_slack_q >= TWO) || (slack_one && sq_tail_ok_q));
   // The collision level is taken at the pins, so a CA word that returns in the decision cycle
   // itself still counts. That is what allows the longest receive delay.
   wire ca_word_now = phy_rx_valid && (sq_pin_ca_q != {CA_PER_W{1'b0}});
@@ -473,6 +505,7 @@ module els_seq (
       sq_ca_left_q <= {CA_PER_W{1'b0}};
       sq_lat_left_q <= {LAT_CNT_W{1'b0}};
       sq_var_pend_q <= 1'b0;
+      sq_lat_long_q <= 1'b0;
       sq_reg_pend_q <= 1'b0;
       sq_data_rd_q <= 1'b0;
       sq_data_wr_q <= 1'b0;
@@ -494,7 +527,8 @@ module els_seq (
         sq_slack_q <= slack_d;
       end
       if (sq_state_q == ST_PLACE) begin
-        sq_ca_left_q <= sq_ca_per_q;
+        sq_ca_left_q  <= sq_ca_per_q;
+        sq_lat_long_q <= !op_var_lat;
         if (!(run_is_rd || sq_data_wr_q)) begin
           sq_lat_left_q <= {LAT_CNT_W{1'b0}};
           sq_var_pend_q <= 1'b0;
@@ -529,6 +563,7 @@ module els_seq (
           end else begin
             sq_lat_left_q <= lat_count - 1'b1;
             sq_var_pend_q <= 1'b0;
+            sq_lat_long_q <= 1'b1;
           end
         end
       end
@@ -618,7 +653,7 @@ module els_seq (
       sq_rwds_out_q <= {PHY_RWDS_W{1'b0}};
       sq_rwds_oe_q <= 1'b0;
       sq_strobe_q <= {STROBE_W{1'b0}};
-      sq_deskew_q <= {DESKEW_BUS_W{1'b0}};
+      sq_deskew_q <= DESKEW_RESET;
       sq_hi_cnt_q <= {CS_HMIN_W{1'b1}};
     end else begin
       sq_ck_en_q <= emit;
@@ -710,6 +745,7 @@ module els_seq (
   assign sq_rb_first = sq_burst_first_q;
   assign sq_rb_ca = sq_ca_per_q;
   assign sq_rb_lat = op_lat;
+  assign sq_rb_lat_long = sq_lat_long_q;
   assign sq_rb_timeout = op_timeout;
   assign sq_rb_end = sq_rb_end_q;
   assign sq_rb_periods = sq_rb_periods_q;

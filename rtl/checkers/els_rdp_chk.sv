@@ -20,7 +20,12 @@ module els_rdp_chk (
     rp_words_q,
     rp_periods_q,
     rp_state_q,
-    rp_flush_q
+    rp_flush_q,
+    rp_burst_q,
+    rp_tmo_ext_q,
+    sq_rb_lat_long,
+    rp_carry_q,
+    settle_cut
 );
 
   `include "els_defs.vh"
@@ -48,6 +53,11 @@ module els_rdp_chk (
   input logic [PER_W-1:0] rp_periods_q;
   input logic [1:0] rp_state_q;
   input logic rp_flush_q;
+  input logic rp_burst_q;
+  input logic rp_tmo_ext_q;
+  input logic sq_rb_lat_long;
+  input logic rp_carry_q;
+  input logic settle_cut;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -65,6 +75,10 @@ module els_rdp_chk (
   assert property (rp_state_q != 2'd3);
   a_flush_after_words :
   assert property (rp_flush_q |-> !rp_rx_valid_s1);
+  a_second_count_only_long :
+  assert property (rp_tmo_ext_q && rp_burst_q |-> sq_rb_lat_long);
+  a_carry_from_cut :
+  assert property ($rose(rp_carry_q) |-> $past(settle_cut));
 
 endmodule
 

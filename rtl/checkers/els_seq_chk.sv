@@ -26,13 +26,17 @@ module els_seq_chk (
     sq_rp_push,
     rp_op_full,
     sq_wp_push,
-    wp_op_full
+    wp_op_full,
+    sq_state_q,
+    sq_lat_long_q,
+    do_lat
 );
 
   `include "els_defs.vh"
 
   localparam integer OUT_W = 6;
   localparam integer LOW_W = WAKE_PULSE_W + 1;
+  localparam [2:0] ST_PLACE = 3'd3;
 
   input logic clk;
   input logic rst_n;
@@ -61,6 +65,9 @@ module els_seq_chk (
   input logic rp_op_full;
   input logic sq_wp_push;
   input logic wp_op_full;
+  input logic [2:0] sq_state_q;
+  input logic sq_lat_long_q;
+  input logic do_lat;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -133,6 +140,10 @@ module els_seq_chk (
   assert property (phy_rx_valid |-> (sq_out_q != '0) || phy_ck_en || (sq_quiet_q != '0));
   a_out_range :
   assert property (sq_out_q != '1);
+
+  // LATENCY USED, AS TOLD TO THE READ PATH
+  a_long_latency_set :
+  assert property ($rose(sq_lat_long_q) |-> $past(sq_state_q == ST_PLACE) || $past(emit && do_lat));
 
   // DESCRIPTOR QUEUES
   a_rp_room :

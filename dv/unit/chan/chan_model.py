@@ -107,3 +107,35 @@ def expected_read_words(addrs, mem):
         out.append([(a & 7, mem[a]) for a in group])
     return out
 
+
+
+# CS# LIMIT AND CUT POINTS
+def cut_periods(cs_max, k):
+    """Most periods one burst may hold: CS# is low for periods * k + 1 cycles."""
+    return (cs_max - 1) // k
+
+
+def bytes_at_cut(addr, count, data_periods, pauses):
+    """Bytes of a piece's own range that arrive in its first data periods.
+
+    The device sends one byte per beat that is not a pause, starting at the even byte below the
+    piece, so the dropped byte of an odd start is not counted.
+    """
+    beats = 2 * data_periods
+    sent = beats - len([b for b in pauses if b < beats])
+    return max(0, min(count, sent - (addr & 1)))
+
+
+def words_closed(addrs, start, end):
+    """Buffer words of an entry that a piece covering bytes start to end - 1 pushes.
+
+    A word goes out once the entry owes no further byte in it, so exactly the words whose last
+    byte lies in the piece.
+    """
+    closed = 0
+    index = 0
+    for group in pack_words(addrs):
+        index += len(group)
+        if start < index <= end:
+            closed += 1
+    return closed

@@ -6,6 +6,7 @@ module tb_chan_path (
     input  wire [  9:0] cfg_lat,
     input  wire [  1:0] cfg_ck_div,
     input  wire [  5:0] cfg_wrap_lg,
+    input  wire [  7:0] cfg_page_lg,
     input  wire [ 23:0] cfg_cs_max,
     input  wire [  7:0] cfg_hmin,
     input  wire [ 15:0] cfg_timeout,
@@ -98,6 +99,7 @@ module tb_chan_path (
   wire sq_rb_first;
   wire [2:0] sq_rb_ca;
   wire [4:0] sq_rb_lat;
+  wire sq_rb_lat_long;
   wire [7:0] sq_rb_timeout;
   wire sq_rb_end;
   wire [12:0] sq_rb_periods;
@@ -119,6 +121,7 @@ module tb_chan_path (
       .cfg_lat        (cfg_lat),
       .cfg_ck_div     (cfg_ck_div),
       .cfg_wrap_lg    (cfg_wrap_lg),
+      .cfg_page_lg    (cfg_page_lg),
       .cfg_cs_max     (cfg_cs_max),
       .cfg_hmin       (cfg_hmin),
       .cfg_timeout    (cfg_timeout),
@@ -162,6 +165,7 @@ module tb_chan_path (
       .sq_rb_first    (sq_rb_first),
       .sq_rb_ca       (sq_rb_ca),
       .sq_rb_lat      (sq_rb_lat),
+      .sq_rb_lat_long (sq_rb_lat_long),
       .sq_rb_timeout  (sq_rb_timeout),
       .sq_rb_end      (sq_rb_end),
       .sq_rb_periods  (sq_rb_periods),
@@ -205,6 +209,7 @@ module tb_chan_path (
       .sq_rb_first    (sq_rb_first),
       .sq_rb_ca       (sq_rb_ca),
       .sq_rb_lat      (sq_rb_lat),
+      .sq_rb_lat_long (sq_rb_lat_long),
       .sq_rb_timeout  (sq_rb_timeout),
       .sq_rb_end      (sq_rb_end),
       .sq_rb_periods  (sq_rb_periods),

@@ -4,7 +4,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 from chan_env import BaseEnv, check_entry_words, pack
-from chan_model import (CMD_REG_WR, OP_REG, OP_WAKE, TMPL_REG, byte_order, default_templates,
+from chan_model import (CMD_REG_WR, CPL_CUT, CPL_OK, CPL_TIMEOUT, OP_REG, OP_WAKE, TMPL_REG,
+                        byte_order, bytes_at_cut, cut_periods, default_templates,
                         expected_read_words, template, write_words)
 
 SRC_SYS, SRC_XIP_FILL, SRC_XIP_PF = range(3)
@@ -425,6 +426,9 @@ async def reset_mid_burst(dut):
         env.wb.clear()
         env.mt.clear()
         await env.wait_cycles(3)
+        # codes go home in reset: every deskew code 16, strobe 0
+        assert int(dut.phy_deskew_code.value) == sum(16 << (5 * i) for i in range(8))
+        assert int(dut.phy_strobe_code.value) == 0
         dut.rst_n.value = 1
         assert env.phy.in_flight, "no word in flight across the reset"
         env.model = [bytearray(d.mem) for d in env.phy.devices]
@@ -477,3 +481,82 @@ async def random_stress(dut):
         env.check_reads()
     env.check_memory()
     env.check_phy()
+
+
+async def watch_completions(env, out):
+    """Record the read path's completions as (status, bytes), seen inside the channel."""
+    dut = env.dut
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.rst_n.value) and int(dut.u_rdp.rp_cpl_valid.value):
+            out.append((int(dut.u_rdp.rp_cpl_status.value), int(dut.u_rdp.rp_cpl_bytes.value)))
+
+
+@cocotb.test()
+async def chained_cut_and_timeout(dut):
+    # 128 bytes at 0x000 with 32 at 0x080 chained behind. The pauses cut the burst inside the first
+    # entry, so the second is cut with no byte while the first keeps its partial word.
+    env = await start_env(dut, 46, cs_max=200)
+    cpls = []
+    cocotb.start_soon(watch_completions(env, cpls))
+    dev = env.phy.devices[0]
+    pauses = set(range(40, 85))
+    dev.pause_beats = pauses
+    got = bytes_at_cut(0x000, 128, cut_periods(200, 2) - 3 - 12, pauses)
+    env.read(Entry(0, 0x000, 128))
+    env.read(Entry(0, 0x080, 32))
+    env.read(Entry(0, 0x300, 24))
+    await env.drain()
+    env.check_reads()
+    assert cpls[:2] == [(CPL_CUT, got), (CPL_CUT, 0)], f"completions {cpls}"
+    assert cpls[2] == (CPL_OK, 128 - got), f"completions {cpls}"
+
+    # a timeout in the first entry fails it alone: the device comes back for the resume of the second
+    dev.pause_beats = set()
+    for c in env.cfg:
+        c.cs_max = 4000
+        c.timeout = 12
+    env.apply_cfg()
+    cpls.clear()
+    dev.never_toggle = True
+    bad = Entry(0, 0x1000, 48)
+    env.read(bad)
+    env.read(Entry(0, 0x1030, 40))
+    while env.timeouts == 0:
+        await FallingEdge(dut.clk)
+    dev.never_toggle = False
+    await env.drain()
+    env.check_reads(error_entries=(bad,))
+    assert cpls[:2] == [(CPL_TIMEOUT, 0), (CPL_CUT, 0)], f"completions {cpls}"
+    assert env.timeouts == 1
+    env.check_phy()
+
+
+@cocotb.test()
+async def random_cuts_and_pauses(dut):
+    # short CS# limit, 256-byte pages and random pause beats, so pieces are cut, resumed, chained
+    # and end at page ends after odd pauses
+    env = await start_env(dut, 47, cs_max=301, rx_delay=9)
+    env.page_lg = 8
+    env.apply_cfg()
+    env.rb_stall = 0.2
+    cpls = []
+    cocotb.start_soon(watch_completions(env, cpls))
+    rng = env.rng
+    for _ in range(10):
+        for dev in env.phy.devices:
+            dev.pause_beats = {rng.randrange(120) for _ in range(rng.randint(0, 12))}
+        for _ in range(rng.randint(2, 6)):
+            cs = rng.randrange(2)
+            addr = rng.randrange(0, 0x1000)
+            if rng.random() < 0.3:
+                count = rng.randint(1, 512 - (addr & 511))
+                env.write(Entry(cs, addr, count, write=True))
+            else:
+                env.read(Entry(cs, addr, rng.randint(1, 400), tag=rng.randrange(8)))
+        await env.drain()
+        env.check_reads()
+    env.check_memory()
+    env.check_phy()
+    statuses = {status for status, _ in cpls}
+    assert statuses == {CPL_OK, CPL_CUT}, f"completion kinds {statuses}"

@@ -3,11 +3,12 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
-from chan_env import BaseEnv, check_entry_words
+from chan_env import BaseEnv, check_entry_words, pack
 from chan_model import (CMD_REG_WR, CMD_WR, CPL_CUT, CPL_OK, CPL_TIMEOUT, DEST_CMP, DEST_RBUF,
                         DEST_XIP, OP_PAT, OP_RD, OP_REG, OP_SKIP, OP_WAKE, OP_WR, TMPL_PAT_RD,
                         TMPL_RD, TMPL_REG, TMPL_WR, TMPL_WRAP_RD, TMPL_WRAP_WR, byte_order,
-                        default_templates, reservation, split_template, template, write_words)
+                        bytes_at_cut, cut_periods, default_templates, expected_read_words,
+                        reservation, split_template, template, words_closed, write_words)
 
 
 class Entry:
@@ -25,6 +26,7 @@ class Entry:
         self.strobe = strobe
         self.pushes = []
         self.cpls = []
+        self.pieces = []
 
 
 class PathEnv(BaseEnv):
@@ -37,6 +39,11 @@ class PathEnv(BaseEnv):
         self.cpls = []
         self.cmps = []
         self.mt_ends = 0
+        self.page_lg = 10
+
+    def apply_cfg(self):
+        super().apply_cfg()
+        self.dut.cfg_page_lg.value = pack([self.page_lg] * 2, 4)
 
     async def start(self, templates=None):
         dut = self.dut
@@ -148,44 +155,86 @@ class PathEnv(BaseEnv):
                 "len": count - 1, "dest": entry.dest, "tag": entry.tag, "first": int(first),
                 "last": int(last), "rsv": rsv}
 
-    async def read(self, entry, piece_max=None):
+    async def read(self, entry, piece_max=None, pieces=None, max_pieces=64):
         """Issue one read entry as the scheduler would, resuming after cuts."""
-        pos = 0
-        first = True
-        failed = False
-        push_base = len(self.pushes)
-        while pos < entry.count:
-            count = entry.count - pos
-            if piece_max:
+        state = {"pos": 0, "first": True, "failed": False}
+        entry.pushes = []
+        sizes = list(pieces or [])
+        while state["pos"] < entry.count:
+            count = entry.count - state["pos"]
+            if sizes:
+                count = min(count, sizes.pop(0))
+            elif piece_max:
                 count = min(count, piece_max)
-            kind = OP_SKIP if failed else OP_RD
-            last = pos + count == entry.count
-            op = self.op(entry, kind, pos, count, first, last)
+            assert len(entry.cpls) < max_pieces, f"entry at {entry.addr:#x} resumed without end"
             before = len(self.cpls)
-            rel_before = sum(self.rels)
-            pushes_before = len(self.pushes)
-            self.ops.append(op)
+            self.ops.append(self.piece(entry, state, count))
             await self.wait_cpls(before + 1)
-            status, got, pushed_total, _ = self.cpls[before]
             await self.wait_cycles(2)
-            pushed = pushed_total - pushes_before
-            released = sum(self.rels) - rel_before
-            if entry.dest == DEST_RBUF:
-                assert pushed + released == op["rsv"], \
-                    f"piece at {op['addr']:#x}: pushed {pushed} + released {released} != {op['rsv']}"
-            entry.cpls.append((status, got))
-            if status == CPL_OK:
-                assert got == count, f"OK completion with {got} of {count} bytes"
-                pos += count
-            elif status == CPL_CUT:
-                assert got < count, "cut completion with every byte"
-                pos += got
-            else:
-                failed = True
-                pos += count
-            first = False
-        entry.pushes = self.pushes[push_base:]
+            self.settle(entry, state, before)
         return entry
+
+    def piece(self, entry, state, count, chain=False):
+        kind = OP_SKIP if state["failed"] else OP_RD
+        last = state["pos"] + count == entry.count
+        op = self.op(entry, kind, state["pos"], count, state["first"], last, chain)
+        state["op"] = op
+        state["count"] = count
+        return op
+
+    def settle(self, entry, state, index):
+        """Take completion number index for the piece last issued for entry."""
+        op = state["op"]
+        count = state["count"]
+        status, got, pushed_total, rel_total = self.cpls[index]
+        prev_push, prev_rel = (self.cpls[index - 1][2:4]) if index else (0, 0)
+        pushed = pushed_total - prev_push
+        released = rel_total - prev_rel
+        if entry.dest == DEST_RBUF:
+            assert pushed + released == op["rsv"], \
+                f"piece at {op['addr']:#x}: pushed {pushed} + released {released} != {op['rsv']}"
+            covered = got if status == CPL_CUT else count
+            closed = words_closed(entry.order, state["pos"], state["pos"] + covered)
+            assert pushed == closed, f"piece at {op['addr']:#x}: pushed {pushed}, expected {closed}"
+        entry.cpls.append((status, got))
+        entry.pushes.extend(self.pushes[pushed_total - pushed:pushed_total])
+        entry.pieces.append({"rsv": op["rsv"], "pushed": pushed, "released": released,
+                             "addr": op["addr"], "first": op["first"]})
+        if status == CPL_OK:
+            assert got == count, f"OK completion with {got} of {count} bytes"
+            state["pos"] += count
+        elif status == CPL_CUT:
+            assert got < count, "cut completion with every byte"
+            state["pos"] += got
+        else:
+            state["failed"] = True
+            state["pos"] += count
+        state["first"] = False
+
+    async def read_chained(self, entries, between=None, max_pieces=64):
+        """Issue the first pieces of several entries as one chained burst, then resume each
+        entry on its own in queue order, as the scheduler does after a cut or a timeout."""
+        push_base = len(self.pushes)
+        states = [{"pos": 0, "first": True, "failed": False} for _ in entries]
+        before = len(self.cpls)
+        for i, (entry, state) in enumerate(zip(entries, states)):
+            self.ops.append(self.piece(entry, state, entry.count, chain=i > 0))
+        await self.wait_cpls(before + len(entries))
+        await self.wait_cycles(2)
+        for i, (entry, state) in enumerate(zip(entries, states)):
+            entry.pushes = []
+            self.settle(entry, state, before + i)
+        if between:
+            between()
+        for entry, state in zip(entries, states):
+            while state["pos"] < entry.count:
+                assert len(entry.cpls) < max_pieces, f"entry at {entry.addr:#x} resumed without end"
+                index = len(self.cpls)
+                self.ops.append(self.piece(entry, state, entry.count - state["pos"]))
+                await self.wait_cpls(index + 1)
+                await self.wait_cycles(2)
+                self.settle(entry, state, index)
+        return self.pushes[push_base:]
 
     def queue_write(self, entry, chain=False, split=None):
         order = entry.order
@@ -365,6 +414,8 @@ async def never_toggles(dut):
     env.phy.devices[0].never_toggle = True
     entry = await env.read(Entry(0, 0x5003, 100), piece_max=40)
     assert [c[0] for c in entry.cpls] == [CPL_TIMEOUT, CPL_TIMEOUT, CPL_TIMEOUT]
+    # the first piece times out and the skips follow, each keeping the word it ends inside
+    check_pieces(entry, [6, 6, 3], [5, 5, 3], [1, 1, 0])
     check_entry_words(entry, entry.pushes, env.model[0], expect_err=True)
     assert all(err for _, err in entry.pushes)
     assert env.timeouts == 1
@@ -517,20 +568,18 @@ async def longest_receive_delay_quarter(dut):
 
 @cocotb.test()
 async def never_toggles_chained_and_xip(dut):
+    # the piece that timed out fails its entry, the piece chained behind it is only cut
     env = await start_env(dut, 29, timeout=12)
     env.phy.devices[0].never_toggle = True
     one = Entry(0, 0x1000, 48)
     two = Entry(0, 0x1030, 40)
-    base = len(env.pushes)
-    before = len(env.cpls)
-    env.ops.append(env.op(one, OP_RD, 0, 48, True, True))
-    env.ops.append(env.op(two, OP_RD, 0, 40, True, True, chain=True))
-    await env.wait_cpls(before + 2)
-    await env.wait_cycles(4)
-    assert [c[0] for c in env.cpls[before:]] == [CPL_TIMEOUT, CPL_TIMEOUT]
-    assert len(env.phy.devices[0].bursts) == 1, "the chained read ran as two bursts"
-    pushes = env.pushes[base:]
+    bursts = len(env.phy.devices[0].bursts)
+    pushes = await env.read_chained([one, two])
+    assert one.cpls == [(CPL_TIMEOUT, 0)], f"first entry {one.cpls}"
+    assert two.cpls == [(CPL_CUT, 0), (CPL_TIMEOUT, 0)], f"second entry {two.cpls}"
+    assert len(env.phy.devices[0].bursts) - bursts == 2, "the second entry was not resumed"
     assert len(pushes) == 11 and all(err for _, err in pushes), f"{len(pushes)} words"
+    assert env.timeouts == 2
 
     line = Entry(0, 0x3018, 64, wrap_lg=6, dest=DEST_XIP, tag=1)
     env.cfg[0].wrap_lg = 6
@@ -540,7 +589,7 @@ async def never_toggles_chained_and_xip(dut):
     words = env.xw[mark:]
     assert [w[1] for w in words] == [3, 4, 5, 6, 7, 0, 1, 2], f"XIP words {[w[1] for w in words]}"
     assert all(w[0] == 1 and w[3] for w in words), "XIP words of a timed-out fill without error"
-    assert env.timeouts == 2
+    assert env.timeouts == 3
     env.check_phy()
 
 
@@ -560,4 +609,265 @@ async def chained_pieces_mid_word(dut):
         await env.wait_cycles(2)
         check_entry_words(entry, env.pushes[base:], env.model[0])
     env.check_memory()
+    env.check_phy()
+
+
+def check_pieces(entry, rsv, pushed, released):
+    got = ([p["rsv"] for p in entry.pieces], [p["pushed"] for p in entry.pieces],
+           [p["released"] for p in entry.pieces])
+    assert got == (rsv, pushed, released), \
+        f"entry at {entry.addr:#x}: reserved, pushed, released {got}, expected {(rsv, pushed, released)}"
+
+
+@cocotb.test()
+async def cut_last_piece_keeps_word(dut):
+    # CS_MAX 200 at clk/2 and fixed latency 6 give 99 periods, 84 of them data. With 45 pause
+    # beats first, the cut leaves 123 of 128 bytes, so word 0x78 is held for the resume.
+    env = await start_env(dut, 50, cs_max=200)
+    dev = env.phy.devices[0]
+    pauses = set(range(40, 85))
+    dev.pause_beats = pauses
+    entry = Entry(0, 0x000, 128)
+    await env.read(entry)
+    data_periods = cut_periods(200, 2) - 3 - 12
+    got = bytes_at_cut(0x000, 128, data_periods, pauses)
+    assert got == 123
+    assert entry.cpls == [(CPL_CUT, got), (CPL_OK, 128 - got)], f"completions {entry.cpls}"
+    first_rsv = reservation(entry.order)
+    rest_rsv = reservation(entry.order[got:])
+    check_pieces(entry, [first_rsv, rest_rsv], [first_rsv - 1, rest_rsv], [1, 0])
+    check_entry_words(entry, entry.pushes, env.model[0])
+    assert dev.bursts[-2]["periods"] == cut_periods(200, 2)
+
+    # the next read on the channel sees its own words, not a stray one
+    dev.pause_beats = set()
+    await read_and_check(env, Entry(0, 0x200, 40))
+    env.check_phy()
+
+
+@cocotb.test()
+async def wrap_pieces_word_aligned(dut):
+    # the CS wraps in 64 bytes, so 32-byte wraps run as linear pieces that end at the container end
+    env = await start_env(dut, 51, wrap_lg=6)
+    entry = Entry(0, 0x010, 32, wrap_lg=5)
+    await env.read(entry, pieces=[16, 16])
+    assert entry.cpls == [(CPL_OK, 16), (CPL_OK, 16)]
+    check_pieces(entry, [2, 2], [2, 2], [0, 0])
+    check_entry_words(entry, entry.pushes, env.model[0])
+
+    # a start inside a word touches that word twice, once in each piece
+    entry = Entry(0, 0x114, 32, wrap_lg=5)
+    await env.read(entry, pieces=[12, 20])
+    assert entry.cpls == [(CPL_OK, 12), (CPL_OK, 20)]
+    check_pieces(entry, [2, 3], [2, 3], [0, 0])
+    check_entry_words(entry, entry.pushes, env.model[0])
+    env.check_phy()
+
+
+@cocotb.test()
+async def chained_behind_cut(dut):
+    # E1 is cut with 123 bytes and E2, chained behind it, with none. E2 starts its entry, yet the
+    # partial word of E1 must survive it for E1's resume.
+    env = await start_env(dut, 52, cs_max=200)
+    dev = env.phy.devices[0]
+    pauses = set(range(40, 85))
+    dev.pause_beats = pauses
+    one = Entry(0, 0x000, 128)
+    two = Entry(0, 0x080, 32)
+    bursts = len(dev.bursts)
+    got = bytes_at_cut(0x000, 128, cut_periods(200, 2) - 3 - 12, pauses)
+
+    def calm():
+        dev.pause_beats = set()
+
+    await env.read_chained([one, two], between=calm)
+    assert one.cpls == [(CPL_CUT, got), (CPL_OK, 128 - got)], f"first entry {one.cpls}"
+    assert two.cpls == [(CPL_CUT, 0), (CPL_OK, 32)], f"second entry {two.cpls}"
+    check_pieces(one, [16, 1], [15, 1], [1, 0])
+    check_pieces(two, [4, 4], [0, 4], [4, 0])
+    check_entry_words(one, one.pushes, env.model[0])
+    check_entry_words(two, two.pushes, env.model[0])
+    assert len(dev.bursts) - bursts == 3
+    env.check_phy()
+
+
+@cocotb.test()
+async def chained_behind_timeout(dut):
+    # E1 times out and fails, E2 chained behind it is cut with no byte and stays healthy. Its
+    # resume counts afresh, so the five pause words at its start are no timeout.
+    env = await start_env(dut, 53, timeout=12)
+    dev = env.phy.devices[0]
+    dev.never_toggle = True
+    one = Entry(0, 0x1000, 48)
+    two = Entry(0, 0x1030, 40)
+
+    def recover():
+        dev.never_toggle = False
+        dev.pause_beats = set(range(10))
+
+    await env.read_chained([one, two], between=recover)
+    assert one.cpls == [(CPL_TIMEOUT, 0)], f"first entry {one.cpls}"
+    assert two.cpls == [(CPL_CUT, 0), (CPL_OK, 40)], f"second entry {two.cpls}"
+    check_entry_words(one, one.pushes, env.model[0], expect_err=True)
+    assert all(err for _, err in one.pushes)
+    check_entry_words(two, two.pushes, env.model[0])
+    assert env.timeouts == 1
+    env.check_phy()
+
+
+@cocotb.test()
+async def late_pause_cut(dut):
+    # Receive delay 10 at clk/2: the word of a late pause comes back after the last planned
+    # period, so the burst ends on time and the piece is cut with the bytes that came. After an
+    # odd number of pause beats one more period reads one beat past the piece, which is allowed
+    # only for a wanted byte and inside the page (1 KB here).
+    env = await start_env(dut, 54, rx_delay=10)
+    dev = env.phy.devices[0]
+    cut, ok = CPL_CUT, CPL_OK
+    cases = (
+        (0x3C0, 64, {62, 63}, cut),  # pause in the last period, page end
+        (0x7F0, 16, {15}, cut),  # last beat, page end
+        (0xBC1, 63, {60, 61}, cut),  # late pause, odd start, page end
+        (0x1000, 64, {56, 57, 58}, cut),  # late pauses seen after the last planned period
+        (0x2000, 64, {10, 11}, ok),  # early pause, one more period
+        (0x13C0, 64, {20}, cut),  # one byte owed at the page end
+        (0x17C0, 63, {20}, ok),  # the owed byte is beyond the piece, no further period
+        (0x1BC1, 63, {20}, cut),  # one byte owed at the page end, odd start
+        (0x1E00, 64, {20}, ok),  # one byte owed inside the page: one more period
+    )
+    for addr, count, pauses, expect in cases:
+        dev.pause_beats = pauses
+        bursts = len(dev.bursts)
+        entry = Entry(0, addr, count)
+        await env.read(entry)
+        dev.pause_beats = set()
+        first = dev.bursts[bursts]
+        planned = ((addr & 1) + count + 1) // 2
+        end = addr + count - 1
+        page_end = (end | 1) % (1 << env.page_lg) == (1 << env.page_lg) - 1
+        span = 2 * planned + (0 if page_end or not end & 1 else 1)
+        status, got = entry.cpls[0]
+        assert status == expect, f"{addr:#x}: completions {entry.cpls}"
+        assert first["stream"] <= span, f"{addr:#x}: the burst read {first['stream']} beats"
+        assert first["data_periods"] <= planned + (len(pauses) + 1) // 2
+        assert first["periods"] == 3 + 12 + first["data_periods"], "gap or extra period"
+        assert first["low_cycles"] == 2 * first["periods"] + 1
+        if status == CPL_CUT:
+            sent = first["stream"] - (addr & 1)
+            assert got == min(sent, count) == bytes_at_cut(addr, count, planned, pauses), \
+                f"{addr:#x}: cut with {got} bytes, device sent {sent}"
+        check_entry_words(entry, entry.pushes, env.model[0])
+    env.check_phy()
+
+
+@cocotb.test()
+async def short_silent_piece_variable(dut):
+    # variable latency without collision: the timeout counts from CA + LAT, so a one-period piece
+    # that never toggles counts one word per burst and ends in a timeout
+    timeout = 4
+    env = await start_env(dut, 55, var_lat=1, lat=6, timeout=timeout, rx_delay=10)
+    dev = env.phy.devices[1]
+    dev.never_toggle = True
+    entry = Entry(1, 0x100, 2)
+    await env.read(entry, max_pieces=3 * timeout)
+    assert entry.cpls == [(CPL_CUT, 0)] * (timeout - 1) + [(CPL_TIMEOUT, 0)], f"{entry.cpls}"
+    assert {b["lat_count"] for b in dev.bursts} == {6}
+    dev.never_toggle = False
+    await read_and_check(env, Entry(1, 0x100, 2))
+    env.check_phy()
+
+
+@cocotb.test()
+async def cs_limit_exact(dut):
+    # a burst holds (CS_MAX - 1) // K periods, so CS# is low for at most CS_MAX cycles
+    env = await start_env(dut, 56)
+    dev = env.phy.devices[0]
+    pauses = set(range(100, 140))
+    for ck_div, cs_max in ((0, 1332), (0, 1333), (1, 1332), (1, 1333)):
+        k = 4 if ck_div else 2
+        for c in env.cfg:
+            c.ck_div = ck_div
+            c.cs_max = cs_max
+        env.apply_cfg()
+        limit = cut_periods(cs_max, k)
+        count = 2 * ((cs_max >> (1 + ck_div)) - (4 + 12 + 1))
+        addr = 0x2000
+        dev.pause_beats = pauses
+        bursts = len(dev.bursts)
+        entry = Entry(0, addr, count)
+        await env.read(entry, max_pieces=4)
+        dev.pause_beats = set()
+        first = dev.bursts[bursts]
+        got = bytes_at_cut(addr, count, limit - 15, pauses)
+        assert entry.cpls == [(CPL_CUT, got), (CPL_OK, count - got)], f"{cs_max}/{k}: {entry.cpls}"
+        assert first["periods"] == limit, f"{cs_max}/{k}: {first['periods']} periods"
+        assert first["low_cycles"] == limit * k + 1 <= cs_max
+        check_entry_words(entry, entry.pushes, env.model[0])
+    env.check_phy()
+
+
+@cocotb.test()
+async def odd_start_pieces(dut):
+    # CS_MAX 41 leaves 5 data periods. A piece at an odd start counts only its own bytes.
+    env = await start_env(dut, 57)
+    dev = env.phy.devices[0]
+    bursts = len(dev.bursts)
+    entry = await read_and_check(env, Entry(0, 0x001, 2))
+    assert entry.cpls == [(CPL_OK, 2)]
+    assert dev.bursts[bursts]["data_periods"] == 2
+
+    for c in env.cfg:
+        c.cs_max = 41
+    env.apply_cfg()
+    data_periods = cut_periods(41, 2) - 15
+    entry = Entry(0, 0x101, 30)
+    expect = []
+    pos = 0
+    while pos < entry.count:
+        left = entry.count - pos
+        got = bytes_at_cut(entry.addr + pos, left, data_periods, set())
+        expect.append((CPL_OK, left) if got == left else (CPL_CUT, got))
+        pos += got
+    assert expect[0] == (CPL_CUT, 9)
+    await read_and_check(env, entry)
+    assert entry.cpls == expect, f"completions {entry.cpls}, expected {expect}"
+    addrs = [p["addr"] for p in entry.pieces]
+    assert addrs[1] == 0x10A, f"resumed at {addrs[1]:#x}"
+    env.check_phy()
+
+
+@cocotb.test()
+async def reset_codes(dut):
+    # in reset every deskew code is at home (16) and the strobe code is 0
+    env = await start_env(dut, 58)
+    home = sum(16 << (5 * i) for i in range(8))
+    await read_and_check(env, Entry(0, 0x40, 16))
+    dut.rst_n.value = 0
+    env.phy.controller_reset()
+    await env.wait_cycles(2)
+    assert int(dut.phy_deskew_code.value) == home, f"deskew {int(dut.phy_deskew_code.value):#x}"
+    assert int(dut.phy_strobe_code.value) == 0
+    dut.rst_n.value = 1
+    env.check_phy()
+
+
+@cocotb.test()
+async def resume_without_progress(dut):
+    # The device pauses the first beat of every burst. A one-byte read at an odd address then gets
+    # only the dropped even byte in each burst. Words that bring no byte of the piece count toward
+    # the timeout although RWDS moved, so the resumes end in a timeout.
+    timeout = 6
+    env = await start_env(dut, 59, timeout=timeout)
+    dev = env.phy.devices[0]
+    dev.pause_beats = {0}
+    entry = Entry(0, 0x101, 1)
+    await env.read(entry, max_pieces=3 * timeout)
+    assert entry.cpls == [(CPL_CUT, 0)] * (timeout - 1) + [(CPL_TIMEOUT, 0)], f"{entry.cpls}"
+    check_entry_words(entry, entry.pushes, env.model[0], expect_err=True)
+
+    # inside a page the byte owed after the pause comes with one more period
+    bursts = len(dev.bursts)
+    entry = await read_and_check(env, Entry(0, 0x200, 64))
+    assert entry.cpls == [(CPL_OK, 64)] and len(dev.bursts) == bursts + 1
+    dev.pause_beats = set()
     env.check_phy()
