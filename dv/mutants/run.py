@@ -59,6 +59,10 @@ def run_test(tree, test, out, seed, limit):
     if not cases:
         return "error"
     failed = any(case.find(tag) is not None for case in cases for tag in ("failure", "error"))
+    # a checker assertion shows only in the simulator's exit status
+    status = out / "test" / test / "sim.status"
+    if status.exists() and status.read_text().strip() != "0":
+        failed = True
     return "fail" if failed else "pass"
 
 
@@ -116,7 +120,8 @@ def main():
     if args.ids:
         todo = [row for row in rows if row["id"] in args.ids]
     elif args.all:
-        todo = list(rows)
+        # rows proved equivalent or waived with a reason keep their verdict
+        todo = [row for row in rows if row["status"] not in ("equivalent", "waived")]
     else:
         todo = [row for row in rows if row["status"] in ("drawn", "error", "timeout", "nobaseline")]
     if not todo:
