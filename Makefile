@@ -15,7 +15,7 @@ include $(sort $(wildcard dv/tests/*/tests.mk))
 
 include tools/flow.mk
 
-.PHONY: all ci lint test elab model synth pnr help
+.PHONY: all ci lint test elab model formal mutants synth pnr help
 all: lint test elab
 
 # What CI runs: lint, elaboration check, every test, and the mutants of units whose tests pass
@@ -25,6 +25,17 @@ ci:
 	$(MAKE) elab
 	$(MAKE) -j$(JOBS) test
 	$(MAKE) mutants
+
+# Every drawn mutant against the test named in its row; fails on a survivor
+mutants:
+	python3 dv/mutants/run.py --all --build $(BUILD)/mutants --jobs $(JOBS)
+
+# Formal proofs of the scheduler at small size, outside CI for now
+FORMAL_TASKS := prove bmc cover
+formal:
+	@mkdir -p $(BUILD)/formal
+	cd formal/sched && for task in $(FORMAL_TASKS); do \
+	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/sched_$$task sched.sby $$task || exit 1; done
 
 help:
 	@echo "targets: lint test elab model synth pnr test-NAME"
