@@ -15,6 +15,9 @@ module els_regs_chk (
     rg_hold,
     ch_idle,
     rg_apply,
+    rg_xip_flush,
+    rg_cs_base,
+    rg_cs_size_lg,
     rg_mt_valid,
     ch_mt_ready,
     rg_mt_kind,
@@ -42,6 +45,9 @@ module els_regs_chk (
   input logic [NUM_CH-1:0] rg_hold;
   input logic [NUM_CH-1:0] ch_idle;
   input logic [NUM_CS-1:0] rg_apply;
+  input logic rg_xip_flush;
+  input logic [NUM_CS*BASE_W-1:0] rg_cs_base;
+  input logic [NUM_CS*SIZE_LG_W-1:0] rg_cs_size_lg;
   input logic [NUM_CH-1:0] rg_mt_valid;
   input logic [NUM_CH-1:0] ch_mt_ready;
   input logic [NUM_CH*OP_KIND_W-1:0] rg_mt_kind;
@@ -117,6 +123,17 @@ module els_regs_chk (
   endgenerate
   a_apply_one :
   assert property ($onehot0(rg_apply));
+
+  // XIP FLUSH EXACTLY WHEN THE ADDRESS MAP MOVES
+  wire [NUM_CS*(BASE_W+SIZE_LG_W+1)-1:0] active_map = {rg_cs_base, rg_cs_size_lg, rg_cs_en};
+  a_flush_on_apply :
+  assert property (rg_xip_flush |-> rg_apply != 0);
+  a_flush_map_moves :
+  assert property (rg_xip_flush |=> active_map != $past(active_map));
+  a_map_moves_flush :
+  assert property (active_map != $past(active_map) |-> $past(rg_xip_flush));
+  c_flush :
+  cover property (rg_xip_flush);
 
   // A REFUSED COMMIT NEVER HELD ITS CHANNEL
   a_refuse_unheld :

@@ -2,6 +2,8 @@
 module els_xip_buf_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        rg_xip_flush,
+    input logic        xp_bt_old,
     input logic        xb_xrq_valid,
     input logic        ad_xrq_ready,
     input logic        ad_xrq_drop,
@@ -130,9 +132,42 @@ module els_xip_buf_chk (
     end
   end
 
+  // FLUSH
+  // Every line is stale after a flush, a stale line stays stale until it is allocated
+  // again, and one without reader or pin is freed at the next edge.
+  a_old_alloc_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_alloc && xp_bt_old |=> line_stale_q[$past(
+      victim_idx
+  )]);
+
+  for (genvar i = 0; i < 8; i++) begin : g_flush
+    a_flush_stale :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rg_xip_flush |=> line_state_q[i] == LineFree || line_stale_q[i]);
+
+    a_stale_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line_stale_q[i] && !(alloc_any && victim_idx == i) |=> line_stale_q[i]);
+
+    a_stale_freed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line_stale_q[i] && !line_reader_q[i] && !line_pin_q[i] &&
+        (line_state_q[i] == LineValid || (line_state_q[i] == LineFill && &line_arrived_q[i*8+:8]))
+        |=> line_state_q[i] == LineFree);
+  end
+
   // COVER
   c_stale_read :
   cover property (@(posedge clk) disable iff (!rst_n) |(line_stale_q & line_reader_q));
+
+  c_flush_reader :
+  cover property (@(posedge clk) disable iff (!rst_n) rg_xip_flush && |line_reader_q);
+
+  c_flush_pin :
+  cover property (@(posedge clk) disable iff (!rst_n) rg_xip_flush && |line_pin_q);
+
+  c_old_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_alloc && xp_bt_old);
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) xb_xrq_valid && ad_xrq_ready && ad_xrq_drop);

@@ -18,6 +18,7 @@ module els_xip_port_chk (
     input logic        pm_close,
     input logic        xp_up_q,
     input logic [ 2:0] xp_out_cnt_q,
+    input logic [ 2:0] xp_old_q,
     input logic        xp_ar_valid_q,
     input logic        xp_txn_full,
     input logic        xp_bt_valid,
@@ -52,6 +53,10 @@ module els_xip_port_chk (
   a_ar_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
     x_arready |-> xp_up_q && !pm_close && xp_out_cnt_q < MaxAr);
+
+  // Bursts decoded before a flush are outstanding ones
+  a_old_within :
+  assert property (@(posedge clk) disable iff (!rst_n) xp_old_q <= xp_out_cnt_q);
 
   a_txn_room :
   assert property (@(posedge clk) disable iff (!rst_n) xp_ar_valid_q |-> !xp_txn_full);

@@ -37,6 +37,7 @@ module els_regs (
     rg_pattern,
     rg_hold,
     ch_idle,
+    rg_xip_flush,
     rg_mt_valid,
     ch_mt_ready,
     rg_mt_kind,
@@ -96,6 +97,9 @@ module els_regs (
   output wire [NUM_CH-1:0] rg_hold;
   input wire [NUM_CH-1:0] ch_idle;
 
+  // XIP LINES FROM THE OLD ADDRESS MAP
+  output wire rg_xip_flush;
+
   // MAINTENANCE OPS PER CHANNEL
   output wire [NUM_CH-1:0] rg_mt_valid;
   input wire [NUM_CH-1:0] ch_mt_ready;
@@ -121,6 +125,7 @@ module els_regs (
   localparam integer WAKE_PULSE_OFS = 3 * APB_DATA_W;
   localparam integer WAKE_TIME_OFS = 4 * APB_DATA_W;
   localparam integer REGION_LSB = AXI_ADDR_W - BASE_W;
+  localparam integer MAP_W = BASE_W + SIZE_LG_W + 1;  // BASE, SIZE_LG, EN
   localparam integer PATTERN_WORDS = 4;
   localparam integer TT_WORD_W = 6;
   localparam [APB_ADDR_W-1:0] RSVD_END = REG_PRED_BASE + 14'h1000;  // end of the predictor tables
@@ -202,6 +207,7 @@ module els_regs (
   wire [NUM_CS*APB_DATA_W-1:0] rg_strobe_word;
   wire [NUM_CS-1:0] rg_apply;
   wire [CFG_VEC_W-1:0] rg_apply_cfg;
+  wire [NUM_CS*MAP_W-1:0] rg_active_map;
 
   genvar cs;
   generate
@@ -242,6 +248,9 @@ module els_regs (
       assign rg_cs_wake_time[cs*WAKE_TIME_W+:WAKE_TIME_W] = act[WAKE_TIME_OFS+:WAKE_TIME_W];
       assign rg_cs_strobe[cs*STROBE_W+:STROBE_W] = strobe_word[STROBE_W-1:0];
       assign rg_cs_valid[cs] = strobe_word[STROBE_VALID];
+      assign rg_active_map[cs*MAP_W+:MAP_W] = {
+        rg_cs_base[cs*BASE_W+:BASE_W], rg_cs_size_lg[cs*SIZE_LG_W+:SIZE_LG_W], rg_cs_en[cs]
+      };
     end
   endgenerate
 
@@ -288,9 +297,11 @@ module els_regs (
       .cm_pending   (rg_pending),
       .cm_send      (rg_send),
       .cs_shadow_cfg(rg_shadow_cfg),
+      .cs_active_map(rg_active_map),
       .cm_apply     (rg_apply),
       .cm_apply_cfg (rg_apply_cfg),
       .cm_refused   (rg_refused),
+      .cm_remap     (rg_xip_flush),
       .mn_wr_en     (rg_mnt_start),
       .mn_wr_cs     (rg_mnt_next_cs),
       .mn_wr_kind   (rg_mnt_next_kind),

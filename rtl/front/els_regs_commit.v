@@ -8,9 +8,11 @@ module els_regs_commit (
     cm_pending,
     cm_send,
     cs_shadow_cfg,
+    cs_active_map,
     cm_apply,
     cm_apply_cfg,
     cm_refused,
+    cm_remap,
     mn_wr_en,
     mn_wr_cs,
     mn_wr_kind,
@@ -38,6 +40,8 @@ module els_regs_commit (
   localparam integer TIMING_WORD = 2;
   localparam integer WAKE_PULSE_WORD = 3;
   localparam integer PERIOD_W = CS_MAX_W;
+  localparam integer REGION_LSB = AXI_ADDR_W - BASE_W;
+  localparam integer MAP_W = BASE_W + SIZE_LG_W + 1;  // BASE, SIZE_LG, EN
 
   // COMMIT STATES
   localparam integer CM_STATE_W = 3;
@@ -76,9 +80,11 @@ module els_regs_commit (
 
   // SHADOW IN, ACTIVE OUT
   input wire [NUM_CS*CFG_VEC_W-1:0] cs_shadow_cfg;
+  input wire [NUM_CS*MAP_W-1:0] cs_active_map;
   output wire [NUM_CS-1:0] cm_apply;
   output wire [CFG_VEC_W-1:0] cm_apply_cfg;
   output wire [NUM_CS-1:0] cm_refused;
+  output wire cm_remap;  // this apply moves the CS region or turns it on or off
 
   // MNT REGISTER
   input wire mn_wr_en;
@@ -112,6 +118,7 @@ module els_regs_commit (
   reg cm_fit_q;
   reg [PERIOD_W-1:0] cm_room_q;
   reg [NUM_CH-1:0] cm_hold_q;
+  reg cm_remap_q;
 
   reg [MT_STATE_W-1:0] mt_state_q;
   reg mt_owner_cm_q;  // op belongs to the commit engine
@@ -150,6 +157,15 @@ module els_regs_commit (
   wire [CS_MAX_W-1:0] cm_cs_max = cm_cfg_q[TIM_OFS+TIM_CS_MAX_LSB+:CS_MAX_W];
   wire [TIMEOUT_W-1:0] cm_timeout = cm_cfg_q[TIM_OFS+TIM_TIMEOUT_LSB+:TIMEOUT_W];
   wire [WAKE_PULSE_W-1:0] cm_wake_pulse = cm_cfg_q[WAKE_PULSE_OFS+:WAKE_PULSE_W];
+
+  // ADDRESS MAP OF THE SNAPSHOT AGAINST THE ACTIVE ONE
+  // Only this engine writes the active copy, so a difference found here still holds at apply.
+  wire [MAP_W-1:0] cm_map_new = {
+    cm_cfg_q[REGION_LSB+:BASE_W],
+    cm_cfg_q[CFG_OFS+CFG_SIZE_LG_LSB+:SIZE_LG_W],
+    cm_cfg_q[CFG_OFS+CFG_EN]
+  };
+  wire [MAP_W-1:0] cm_map_old = cs_active_map[cm_cs_q*MAP_W+:MAP_W];
 
   // The rules are checked on a snapshot before the channel is held, so a refused
   // commit neither stalls traffic nor sends the configuration template. The
@@ -197,6 +213,7 @@ module els_regs_commit (
       cm_fit_q <= 1'b0;
       cm_room_q <= {PERIOD_W{1'b0}};
       cm_hold_q <= {NUM_CH{1'b0}};
+      cm_remap_q <= 1'b0;
     end else begin
       cm_pending_q <= (cm_pending_q & ~cm_clear) | cm_set;
       cm_send_q <= (cm_send_q & ~cm_clear) | (cm_set & cm_wr_send);
@@ -214,6 +231,7 @@ module els_regs_commit (
           cm_periods_q <= cm_periods_s1;
           cm_overhead_q <= cm_overhead_s1;
           cm_range_ok_q <= cm_range_ok_s1;
+          cm_remap_q <= (cm_map_new != cm_map_old);
           cm_state_q <= CM_CHK2;
         end
         CM_CHK2: begin
@@ -331,6 +349,7 @@ module els_regs_commit (
   assign cm_apply = cm_do_apply ? cm_cs_onehot : {NUM_CS{1'b0}};
   assign cm_apply_cfg = cm_cfg_q;
   assign cm_refused = cm_refuse ? cm_cs_onehot : {NUM_CS{1'b0}};
+  assign cm_remap = cm_do_apply & cm_remap_q;
   assign rg_hold = cm_hold_q;
 
   assign mn_cs = mn_cs_q;

@@ -17,6 +17,7 @@ module els_xip (
     x_rready,
     pm_close,
     pf_depth,
+    rg_xip_flush,
     xp_xl_addr,
     ad_xl_hit,
     ad_xl_ok,
@@ -65,6 +66,9 @@ module els_xip (
   input wire pm_close;
   input wire [PF_DEPTH_W-1:0] pf_depth;
 
+  // COMMIT MOVED THE ADDRESS MAP
+  input wire rg_xip_flush;
+
   // ADDRESS LOOKUP, COMBINATIONAL ANSWER
   output wire [AXI_ADDR_W-1:0] xp_xl_addr;
   input wire ad_xl_hit;
@@ -107,6 +111,7 @@ module els_xip (
   wire xp_bt_last;
   wire xp_bt_pin;
   wire [XIP_LINE_W-1:0] xp_bt_pin_line;
+  wire xp_bt_old;
   wire xp_la_valid;
   wire [AXI_ADDR_W-1:0] xp_la_addr;
   wire [CS_IDX_W-1:0] xp_la_cs;
@@ -136,6 +141,7 @@ module els_xip (
       .x_rvalid      (x_rvalid),
       .x_rready      (x_rready),
       .pm_close      (pm_close),
+      .rg_xip_flush  (rg_xip_flush),
       .xp_xl_addr    (xp_xl_addr),
       .ad_xl_hit     (ad_xl_hit),
       .ad_xl_ok      (ad_xl_ok),
@@ -151,6 +157,7 @@ module els_xip (
       .xp_bt_last    (xp_bt_last),
       .xp_bt_pin     (xp_bt_pin),
       .xp_bt_pin_line(xp_bt_pin_line),
+      .xp_bt_old     (xp_bt_old),
       .xp_la_valid   (xp_la_valid),
       .xp_la_addr    (xp_la_addr),
       .xp_la_cs      (xp_la_cs),
@@ -169,6 +176,7 @@ module els_xip (
       .rst_n          (rst_n),
       .pm_close       (pm_close),
       .pf_depth       (pf_depth),
+      .rg_xip_flush   (rg_xip_flush),
       .xp_bt_valid    (xp_bt_valid),
       .xb_bt_ready    (xb_bt_ready),
       .xp_bt_addr     (xp_bt_addr),
@@ -180,6 +188,7 @@ module els_xip (
       .xp_bt_last     (xp_bt_last),
       .xp_bt_pin      (xp_bt_pin),
       .xp_bt_pin_line (xp_bt_pin_line),
+      .xp_bt_old      (xp_bt_old),
       .xp_la_valid    (xp_la_valid),
       .xp_la_addr     (xp_la_addr),
       .xp_la_cs       (xp_la_cs),

@@ -4,6 +4,7 @@ module els_xip_buf (
     rst_n,
     pm_close,
     pf_depth,
+    rg_xip_flush,
     xp_bt_valid,
     xb_bt_ready,
     xp_bt_addr,
@@ -15,6 +16,7 @@ module els_xip_buf (
     xp_bt_last,
     xp_bt_pin,
     xp_bt_pin_line,
+    xp_bt_old,
     xp_la_valid,
     xp_la_addr,
     xp_la_cs,
@@ -65,6 +67,7 @@ module els_xip_buf (
   input wire rst_n;
   input wire pm_close;
   input wire [PF_DEPTH_W-1:0] pf_depth;
+  input wire rg_xip_flush;  // address map moved, every line goes stale
 
   // BEATS FROM THE PORT
   input wire xp_bt_valid;
@@ -81,6 +84,7 @@ module els_xip_buf (
   input wire xp_bt_last;
   input wire xp_bt_pin;  // first beat of a burst whose line was fetched ahead
   input wire [XIP_LINE_W-1:0] xp_bt_pin_line;
+  input wire xp_bt_old;  // decoded before the last flush
 
   // LOOKAHEAD FROM THE AR STAGE
   input wire xp_la_valid;
@@ -444,6 +448,10 @@ module els_xip_buf (
 
   // LINE UPDATE
   // An error word retires its line the way an invalidation does, so the next miss refetches it.
+  // A flush retires every line the same way. A line allocated in the flush cycle, or for a
+  // burst decoded before the flush, starts stale, because its tag may name another device
+  // location under the new map.
+  wire alloc_stale = rg_xip_flush || (s1_alloc && xp_bt_old);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < XIP_LINES; i = i + 1) begin
@@ -463,12 +471,12 @@ module els_xip_buf (
         if (alloc_any && (victim_idx == i[XIP_LINE_W-1:0])) begin
           line_state_q[i] <= LINE_ALLOC;
           line_tag_q[i] <= alloc_tag;
-          line_stale_q[i] <= 1'b0;
+          line_stale_q[i] <= alloc_stale;
           line_pf_q[i] <= pf_alloc;
           line_arrived_q[i*XIP_WORDS+:XIP_WORDS] <= {XIP_WORDS{1'b0}};
           line_werr_q[i*XIP_WORDS+:XIP_WORDS] <= {XIP_WORDS{1'b0}};
         end else begin
-          if (inv_hit[i] || fill_line_err[i]) begin
+          if (inv_hit[i] || fill_line_err[i] || rg_xip_flush) begin
             line_stale_q[i] <= 1'b1;
           end
           case (line_state_q[i])

@@ -16,6 +16,7 @@ module els_xip_port (
     x_rvalid,
     x_rready,
     pm_close,
+    rg_xip_flush,
     xp_xl_addr,
     ad_xl_hit,
     ad_xl_ok,
@@ -31,6 +32,7 @@ module els_xip_port (
     xp_bt_last,
     xp_bt_pin,
     xp_bt_pin_line,
+    xp_bt_old,
     xp_la_valid,
     xp_la_addr,
     xp_la_cs,
@@ -74,6 +76,7 @@ module els_xip_port (
   input wire x_rready;
 
   input wire pm_close;
+  input wire rg_xip_flush;
 
   // ADDRESS LOOKUP
   output wire [AXI_ADDR_W-1:0] xp_xl_addr;
@@ -93,6 +96,7 @@ module els_xip_port (
   output wire xp_bt_last;
   output wire xp_bt_pin;
   output wire [XIP_LINE_W-1:0] xp_bt_pin_line;
+  output wire xp_bt_old;  // burst decoded under the address map before the last flush
 
   // LOOKAHEAD FILL OF THE FIRST LINE
   output wire xp_la_valid;
@@ -214,10 +218,10 @@ module els_xip_port (
   wire xp_txn_bypass;
   wire [TXN_W-1:0] xp_txn_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Full and count are read by the bound checker only
+  // Full is read by the bound checker only
   wire xp_txn_full;
-  wire [2:0] xp_txn_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] xp_txn_count;
 
   els_fifo #(
       .DEPTH (MAX_AR),
@@ -327,6 +331,24 @@ module els_xip_port (
     end
   end
 
+  // BURSTS DECODED BEFORE A FLUSH
+  // Bursts leave the beat walk in AR order, so the ones decoded under the old map are
+  // the first xp_old_q of those queued. A line such a burst allocates must not be hit
+  // by reads decoded under the new map.
+  reg [OUT_CNT_W-1:0] xp_old_q;
+  wire xp_bt_done = xp_bt_fire && xp_bt_is_last;
+  wire [OUT_CNT_W-1:0] xp_queued = {2'b00, xp_ar_valid_q} + xp_txn_count + {2'b00, xp_bt_valid_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xp_old_q <= {OUT_CNT_W{1'b0}};
+    end else if (rg_xip_flush) begin
+      xp_old_q <= xp_queued - {2'b00, xp_bt_done};
+    end else if (xp_bt_done && (xp_old_q != {OUT_CNT_W{1'b0}})) begin
+      xp_old_q <= xp_old_q - 1'b1;
+    end
+  end
+
   assign xp_bt_valid = xp_bt_valid_q;
   assign xp_bt_addr = xp_bt_addr_q;
   assign xp_bt_cs = xp_bt_cs_q;
@@ -337,6 +359,7 @@ module els_xip_port (
   assign xp_bt_last = xp_bt_is_last;
   assign xp_bt_pin = xp_bt_pin_q;
   assign xp_bt_pin_line = xp_bt_pin_line_q;
+  assign xp_bt_old = (xp_old_q != {OUT_CNT_W{1'b0}});
 
   // R REGISTER
   reg xp_r_valid_q;

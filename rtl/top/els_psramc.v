@@ -158,6 +158,7 @@ module els_psramc (
   wire [QUEUE_CNT_W-1:0] rg_wr_wmark;
   wire [127:0] rg_pattern;
   wire [NUM_CH-1:0] rg_hold;
+  wire rg_xip_flush;
   wire [NUM_CH-1:0] rg_mt_valid;
   wire [NUM_CH*OP_KIND_W-1:0] rg_mt_kind;
   wire [NUM_CH-1:0] rg_mt_cs;
@@ -327,6 +328,7 @@ module els_psramc (
       .x_rready       (xip_rready),
       .pm_close       (pm_close),
       .pf_depth       (rg_pf_depth),
+      .rg_xip_flush   (rg_xip_flush),
       .xp_xl_addr     (xp_xl_addr),
       .ad_xl_hit      (ad_xl_hit),
       .ad_xl_ok       (ad_xl_ok),
@@ -445,6 +447,7 @@ module els_psramc (
       .rg_pattern      (rg_pattern),
       .rg_hold         (rg_hold),
       .ch_idle         (ch_idle),
+      .rg_xip_flush    (rg_xip_flush),
       .rg_mt_valid     (rg_mt_valid),
       .ch_mt_ready     (ch_mt_ready),
       .rg_mt_kind      (rg_mt_kind),

@@ -30,6 +30,7 @@ ACTIVE_PORTS = {
     "wake_pulse": ("rg_cs_wake_pulse", 16),
     "wake_time": ("rg_cs_wake_time", 24),
 }
+MAP_FIELDS = ("base", "size_lg", "en")  # a change of these flushes the XIP lines
 LIVE_PORTS = {
     "strobe": ("rg_cs_strobe", 8),
     "valid": ("rg_cs_valid", 1),
@@ -121,6 +122,8 @@ class Env:
         self.apb.return_int = True
         self.apb.log.setLevel("WARNING")
         self.chans = Channels(dut, self.rng)
+        self.flushes = []  # channel-model cycle of every XIP flush pulse
+        self.flush_errors = []
 
     async def start(self, watchdog_cycles):
         dut = self.dut
@@ -133,6 +136,7 @@ class Env:
         cocotb.start_soon(self.watchdog(watchdog_cycles))
         await self.reset()
         cocotb.start_soon(self.chans.run())
+        cocotb.start_soon(self.watch_flush())
 
     def set_idle(self, idle):
         """Hold each channel busy or idle until told otherwise."""
@@ -148,6 +152,27 @@ class Env:
         self.dut.rst_n.value = 1
         self.model.reset()
         self.model.ch_idle = 0b11
+
+    def active_map(self):
+        return tuple(field(self.dut, ACTIVE_PORTS[name][0], cs, ACTIVE_PORTS[name][1])
+                     for cs in range(rm.NUM_CS) for name in MAP_FIELDS)
+
+    async def watch_flush(self):
+        """The flush is sampled at exactly the edges where the active map changes."""
+        dut = self.dut
+        last = None
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                last = None
+                continue
+            now = (self.active_map(), int(dut.rg_xip_flush.value))
+            if last is not None and (last[0] != now[0]) != bool(last[1]):
+                self.flush_errors.append(
+                    f"cycle {self.chans.cycle}: flush {last[1]}, map {last[0]} -> {now[0]}")
+            if now[1]:
+                self.flushes.append(self.chans.cycle)
+            last = now
 
     async def watchdog(self, cycles):
         for _ in range(cycles):
@@ -306,11 +331,17 @@ async def errors_and_irq(dut):
         await env.read_check(rm.STATUS)
 
 
-async def run_commit(env, cs, cfg, timing, send, busy_cycles, wake_pulse):
+def map_of(model, cs):
+    outputs = model.active_outputs(cs)
+    return tuple(outputs[name] for name in MAP_FIELDS)
+
+
+async def run_commit(env, cs, cfg, timing, send, busy_cycles, wake_pulse, base=None):
     """Program one CS, commit it with the channel busy, and check the whole sequence."""
     dut, model, chans = env.dut, env.model, env.chans
     ch = cs // 2
-    base = env.rng.getrandbits(20) << 12
+    if base is None:
+        base = env.rng.getrandbits(20) << 12
     await env.write(cs_addr(cs, 0x00), base)
     await env.write(cs_addr(cs, 0x04), cfg)
     await env.write(cs_addr(cs, 0x08), timing)
@@ -323,6 +354,8 @@ async def run_commit(env, cs, cfg, timing, send, busy_cycles, wake_pulse):
 
     chans.busy_until[ch] = chans.cycle + busy_cycles
     mt_before = len(chans.mt_log)
+    flush_before = len(env.flushes)
+    map_before = map_of(model, cs)
     start = chans.cycle
     await env.write(rm.COMMIT, 1 << cs | (1 << (8 + cs) if send else 0))
     await env.wait_commit_done()
@@ -330,6 +363,10 @@ async def run_commit(env, cs, cfg, timing, send, busy_cycles, wake_pulse):
     for _ in range(3):
         await FallingEdge(dut.clk)
     env.check_outputs()
+    flushes = len(env.flushes) - flush_before
+    expect = int(applied and map_of(model, cs) != map_before)
+    assert flushes == expect, f"CS{cs}: {flushes} XIP flushes, expected {expect}"
+    assert not env.flush_errors, env.flush_errors[:4]
     await env.read_check(rm.ERR)
     await env.read_check(rm.COMMIT)
 
@@ -631,6 +668,79 @@ async def template_table(dut):
         for ch in range(NUM_CH):
             got = field(dut, "rg_tt_entry", ch, 128)
             assert got == entry(idx[ch]), f"channel {ch} entry {idx[ch]}"
+
+
+@cocotb.test()
+async def xip_flush_on_remap(dut):
+    """One XIP flush per applied commit that moves BASE, SIZE_LG or EN, none otherwise."""
+    env = Env(dut, 22)
+    await env.start(150000)
+    rng, model = env.rng, env.model
+    keep = 1 | 0xF << 12  # EN and SIZE_LG
+
+    async def commit(cs, cfg, timing, wake, base, send=False):
+        before = len(env.flushes)
+        applied = await run_commit(env, cs, cfg, timing, send=send,
+                                   busy_cycles=rng.randint(0, 40), wake_pulse=wake, base=base)
+        return applied, len(env.flushes) - before
+
+    for cs in range(rm.NUM_CS):
+        cfg, timing, wake = random_valid_cfg(rng)
+        cfg = cfg & ~(0xF << 12) | 2 << 12
+        base = (0x100 + 0x10 * cs) << 20
+        cases = [
+            ("enable from reset", cfg, timing, wake, base, True, 1),
+            ("same map", cfg, timing, wake, base, True, 0),
+            ("BASE only", cfg, timing, wake, base + 0x4000, True, 1),
+            ("SIZE_LG only", cfg & ~(0xF << 12) | 5 << 12, timing, wake, base + 0x4000, True, 1),
+            ("EN off only", cfg & ~(0xF << 12 | 1) | 5 << 12, timing, wake, base + 0x4000, True, 1),
+            ("EN on only", cfg & ~(0xF << 12) | 5 << 12, timing, wake, base + 0x4000, True, 1),
+        ]
+        # other fields: new latency, clock, wrap, page and timing under the same map
+        other_cfg, other_timing, other_wake = random_valid_cfg(rng)
+        other_cfg = other_cfg & ~keep | (cfg & ~(0xF << 12) | 5 << 12) & keep
+        cases.append(("other fields only", other_cfg, other_timing, other_wake, base + 0x4000,
+                      True, 0))
+        # a refused commit moves nothing, even with a new BASE and SIZE_LG
+        bad_cfg = other_cfg & ~(0x1F << 4 | 0xF << 12) | 2 << 4 | 7 << 12
+        cases.append(("refused", bad_cfg, other_timing, other_wake, base + 0x8000, False, 0))
+        cases.append(("BASE with send", other_cfg, other_timing, other_wake, base, True, 1))
+        for name, c_cfg, c_timing, c_wake, c_base, allowed, expect in cases:
+            applied, flushes = await commit(cs, c_cfg, c_timing, c_wake, c_base,
+                                            send=name.endswith("send"))
+            assert applied == allowed, f"CS{cs} {name}: applied={applied}"
+            assert flushes == expect, f"CS{cs} {name}: {flushes} flushes, expected {expect}"
+            if not applied:
+                await env.write(rm.ERR, 0x3C)
+                model.err &= ~0x3C
+
+    # both CS of a channel in one COMMIT write: one flush for each CS whose map moves
+    for moved in ((0, 1), (1,), ()):
+        before = len(env.flushes)
+        maps = [map_of(model, cs) for cs in (2, 3)]
+        for index, cs in enumerate((2, 3)):
+            cfg, timing, wake = random_valid_cfg(rng)
+            active = model.active[cs]
+            cfg = cfg & ~keep | active[0x04] & keep
+            base = active[0x00] + (0x10_0000 if index in moved else 0)
+            await env.write(cs_addr(cs, 0x00), base)
+            await env.write(cs_addr(cs, 0x04), cfg)
+            await env.write(cs_addr(cs, 0x08), timing)
+            await env.write(cs_addr(cs, 0x0C), wake)
+        env.chans.busy_until[1] = env.chans.cycle + rng.randint(0, 40)
+        await env.write(rm.COMMIT, 0b1100)
+        await env.wait_commit_done()
+        assert model.commit_cs(2) and model.commit_cs(3)
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        env.check_outputs()
+        moved_now = [i for i, cs in enumerate((2, 3)) if map_of(model, cs) != maps[i]]
+        assert moved_now == list(moved)
+        assert len(env.flushes) - before == len(moved), f"{len(env.flushes) - before} flushes"
+        if len(moved) == 2:
+            assert env.flushes[-1] != env.flushes[-2], "two flushes in one cycle"
+    assert not env.flush_errors, env.flush_errors[:4]
+    assert not env.chans.violations, env.chans.violations
 
 
 @cocotb.test()

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiBurstType, AxiMasterRead, AxiReadBus
 
 from xip_model import (DECERR, FIXED, INCR, LINE_BYTES, OKAY, SLVERR, WRAP,
-                       XipEnv)
+                       Region, XipEnv)
 
 CLOCK_NS = 3
 CS0 = 0x1000_0000
@@ -19,9 +19,9 @@ UNMAPPED = 0x5000_0000
 
 # SET-UP AND HELPERS
 
-async def start(dut, salt, pf_depth=0, with_master=True):
+async def start(dut, salt, pf_depth=0, with_master=True, regions=None):
     rng = random.Random(cocotb.RANDOM_SEED * 1000 + salt)
-    env = XipEnv(dut, rng)
+    env = XipEnv(dut, rng, regions)
     env.init_inputs()
     dut.pf_depth.value = pf_depth
     dut.x_arvalid.value = 0
@@ -563,6 +563,121 @@ async def lookahead_fills(dut):
     refills = [r for r in env.demand_requests(since) if r.addr // LINE_BYTES == line // LINE_BYTES]
     assert len(refills) == 2, f"{len(refills)} fills of the written line"
     env.channel_delay = {}
+    env.check()
+
+
+# COMMIT FLUSH
+
+# CS0 moves from 0x1000_1000 (4 KB) to 0x1000_0000 (8 KB) and back. In the small map
+# 0x1000_0xxx belongs to CS1, in the large one CS0 covers it, because the lowest CS wins.
+MAP_SMALL = [
+    Region(0x1000_1000, 0x1000, 0, True),
+    Region(0x1000_0000, 0x2000, 1, True),
+    Region(CS2, 0x2000, 2, True),
+    Region(CS3, 0x1000, 3, False),
+]
+MAP_LARGE = [
+    Region(0x1000_0000, 0x2000, 0, True),
+    Region(0x1000_0000, 0x2000, 1, True),
+    Region(CS2, 0x2000, 2, True),
+    Region(CS3, 0x1000, 3, False),
+]
+LOW = 0x1000_0000
+HIGH = 0x1000_1000
+LINE_FREE, LINE_ALLOC, LINE_FILL, LINE_VALID = range(4)
+
+
+async def wait_for(dut, condition, limit, what):
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        if condition():
+            return
+    raise AssertionError(f"{what} not seen within {limit} cycles")
+
+
+async def refetched(env, master, addrs):
+    """Read each line again; every one must miss."""
+    for addr in addrs:
+        since = env.now
+        record = await read(env, master, addr, 7, 3, INCR, arid=12)
+        assert max(record["resps"]) == OKAY
+        assert [r.addr for r in env.demand_requests(since)] == [addr], \
+            f"line 0x{addr:08x} was hit after the flush"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def commit_flush(dut):
+    """A flush makes valid, filling and read-out lines stale, and old bursts allocate stale."""
+    env, master = await start(dut, 12, regions=MAP_SMALL)
+    env.ready_prob = 1.0
+    buf = dut.u_buf
+
+    # valid lines on both channels, and two lines for a burst to be read out
+    warm = [HIGH + 0x040, HIGH + 0x080, LOW + 0x040, CS2 + 0x100]
+    for addr in warm + [CS2 + 0x200]:
+        await read(env, master, addr, 15 if addr == CS2 + 0x200 else 7, 3, INCR, arid=1)
+
+    # CS0 moves with no read of the old or new region in flight. The flush comes while
+    # a CS2 burst is read out under backpressure and another CS2 line is still filling.
+    env.held_channels = {0}
+    env.channel_delay = {1: (60, 60)}
+    master.r_channel.set_pause_generator(
+        itertools.chain([True] * 60, itertools.repeat(False)))
+    issue(master, CS2 + 0x200, 15, 3, INCR, arid=2)
+    await wait_for(dut, lambda: int(dut.x_rvalid.value), 100, "first beat")
+    issue(master, CS2 + 0x300, 7, 3, INCR, arid=3)
+    await wait_for(dut, lambda: env.demand_requests(env.ar_log[-1]["time"]), 100, "CS2 fill")
+    await ClockCycles(dut.clk, 6)
+    flush = await env.commit(MAP_LARGE, channel=0, drain=0)
+    states = env.flush_snapshots[-1]
+    assert {LINE_VALID, LINE_FILL} <= set(states["state"]), states
+    assert states["reader"], "no line was being read out at the flush"
+    await ClockCycles(dut.clk, 1)
+    for index in range(8):
+        if int(buf.line_state_q[index].value) != LINE_FREE:
+            assert int(buf.line_stale_q.value) >> index & 1, f"line {index} not stale"
+    unpause(master)
+    await settle(env, master)
+    env.channel_delay = {}
+    # every line present at the flush misses; the model holds later reads to the new map
+    assert all(r["time"] < flush for r in env.ar_log)
+    await refetched(env, master, warm + [CS2 + 0x200, CS2 + 0x240, CS2 + 0x300])
+
+    # A reader waits on a slow fill across the flush, and reads of the moved region are
+    # queued behind it with their fills held by the commit. Firmware must not commit
+    # with such reads in flight, but if it does, the lines they allocate after the
+    # flush start stale.
+    dut.pf_depth.value = 1
+    env.channel_delay = {1: (80, 80)}
+    env.held_channels = {0}
+    issue(master, CS2 + 0x600, 7, 3, INCR, arid=5)
+    await wait_for(dut, lambda: int(buf.line_reader_q.value) != 0, 100, "bound reader")
+    queued = [LOW + 0x500, LOW + 0x540, HIGH + 0x700]
+    for addr in queued:
+        issue(master, addr, 3, 3, INCR, arid=6)
+    await wait_for(dut, lambda: env.outstanding == 4, 100, "four outstanding")
+    await ClockCycles(dut.clk, 4)
+    waiting = len(env.ar_log)
+    await env.commit(MAP_SMALL, channel=0, drain=0)
+    states = env.flush_snapshots[-1]
+    assert {LINE_ALLOC, LINE_FILL} <= set(states["state"]) and states["reader"], states
+    await settle(env, master)
+    env.channel_delay = {}
+    dut.pf_depth.value = 0
+    assert all(r["done"] is not None for r in env.ar_log[:waiting])
+    assert all(max(r["resps"]) == OKAY for r in env.ar_log[:waiting])
+    # under the small map these lines belong to CS1 again, so the lines the queued
+    # bursts filled from CS0 must never be hit
+    await refetched(env, master, [LOW + 0x500, LOW + 0x540, CS2 + 0x600])
+
+    # every stale line was freed, and nothing is left filling
+    await ClockCycles(dut.clk, 20)
+    for index in range(8):
+        state = int(buf.line_state_q[index].value)
+        stale = int(buf.line_stale_q.value) >> index & 1
+        assert state in (LINE_FREE, LINE_VALID), f"line {index} in state {state}"
+        assert state == LINE_FREE or not stale, f"stale line {index} was never freed"
+    assert len(env.flush_edges) == 2
     env.check()
 
 

@@ -44,20 +44,35 @@ def lookup(regions, addr):
     return False, False, 0
 
 
+def location(regions, cs, addr):
+    """Device byte an access of `cs` reaches: the address bits below the CS size."""
+    for region in regions:
+        if region.cs == cs:
+            return (cs + 1) << 32 | addr % region.size
+    return addr
+
+
+def decoded_location(regions, addr):
+    """Device byte an address reaches under a map, or None where it is not usable."""
+    hit, ok, cs = lookup(regions, addr)
+    return location(regions, cs, addr) if hit and ok else None
+
+
 class Memory:
-    """Byte memory with its write history, for ordering checks."""
+    """Device bytes, keyed by location, with their write history for ordering checks."""
 
     def __init__(self):
         self.history = {}
 
     @staticmethod
     def initial(addr):
-        mixed = (addr * 0x9E3779B1) & 0xFFFF_FFFF
-        return (mixed >> 24) ^ (addr & 0xFF)
+        folded = (addr ^ (addr >> 32) * 0x0100_0193) & 0xFFFF_FFFF
+        mixed = (folded * 0x9E3779B1) & 0xFFFF_FFFF
+        return (mixed >> 24) ^ (folded & 0xFF)
 
-    def write(self, addr, data, time):
-        for offset, value in enumerate(data):
-            self.history.setdefault(addr + offset, []).append((time, value))
+    def write(self, locations, data, time):
+        for where, value in zip(locations, data):
+            self.history.setdefault(where, []).append((time, value))
 
     def value_at(self, addr, time):
         """Value a fill accepted at edge `time` reads (writes strictly older)."""
@@ -145,6 +160,7 @@ class XipEnv:
         self.dut = dut
         self.rng = rng
         self.regions = regions or DEFAULT_REGIONS
+        self.region_history = [(0, self.regions)]  # (first edge a lookup sees it, map)
         self.memory = Memory()
         self.now = 0
         self.errors = []
@@ -153,6 +169,12 @@ class XipEnv:
         self.closed = False
         self.hold_requests = False
         self.hold_prefetch = False
+        self.held_channels = set()  # channels a commit holds
+        # commit apply: the flush pulse and the switch to the new map
+        self.next_regions = None
+        self.flush_now = False
+        self.flush_edges = []
+        self.flush_snapshots = []
         # channel settings
         self.first_delay = (2, 12)
         self.channel_delay = {}  # per-channel override of first_delay
@@ -193,6 +215,7 @@ class XipEnv:
         dut.rp_xw_err.value = 0
         dut.pm_close.value = 0
         dut.pf_depth.value = 0
+        dut.rg_xip_flush.value = 0
 
     def reset_state(self):
         """Forget everything in flight, as the design does on reset."""
@@ -209,6 +232,21 @@ class XipEnv:
             edge = self.now + 1  # edge at which the values driven now are sampled
             dut.sc_free.value = self.free[0] | (self.free[1] << 4)
 
+            # commit apply: the flush is sampled at the same edge as the new map
+            # becomes active, and the hold drops with it
+            if self.flush_now:
+                self.flush_now = False
+                dut.rg_xip_flush.value = 0
+                self.regions = self.next_regions
+                self.region_history.append((edge, self.regions))
+                self.next_regions = None
+                self.held_channels = set()
+            elif self.next_regions is not None and not self.in_reset:
+                dut.rg_xip_flush.value = 1
+                self.flush_now = True
+                self.flush_edges.append(edge)
+                self.flush_snapshots.append(self.line_snapshot())
+
             # lookup, combinational in the decoder
             addr = int(dut.xp_xl_addr.value)
             hit, ok, cs = lookup(self.regions, addr)
@@ -223,7 +261,11 @@ class XipEnv:
                 dut.ad_inv_valid.value = 1
                 dut.ad_inv_addr.value = inv_addr
                 dut.ad_inv_len.value = len(inv_data) - 1
-                self.memory.write(inv_addr, inv_data, edge)
+                where = []
+                for byte_addr in range(inv_addr, inv_addr + len(inv_data)):
+                    hit, _ok, cs = lookup(self.regions, byte_addr)
+                    where.append(location(self.regions, cs, byte_addr) if hit else byte_addr)
+                self.memory.write(where, inv_data, edge)
                 inv_now = True
                 if callback is not None:
                     callback(edge)
@@ -235,8 +277,9 @@ class XipEnv:
             ready = 0
             drop = 0
             if int(dut.xb_xrq_valid.value) and not self.in_reset:
-                held = self.hold_requests or (self.hold_prefetch and
-                                              int(dut.xb_xrq_prefetch.value))
+                held = (self.hold_requests or
+                        (self.hold_prefetch and int(dut.xb_xrq_prefetch.value)) or
+                        (int(dut.xb_xrq_cs.value) >> 1) in self.held_channels)
                 take = not inv_now and not held and self.rng.random() < self.ready_prob
                 if take:
                     ready = 1
@@ -301,7 +344,8 @@ class XipEnv:
             value = 0
             word_addr = base + index * WORD_BYTES
             for byte in range(WORD_BYTES):
-                value |= self.memory.value_at(word_addr + byte, edge) << (8 * byte)
+                where = location(self.regions, cs, word_addr + byte)
+                value |= self.memory.value_at(where, edge) << (8 * byte)
             err = int((error_from is not None and position >= error_from) or
                       position == error_single)
             if err:
@@ -335,6 +379,32 @@ class XipEnv:
             queue.popleft()
         return fill.line, index, value, err
 
+    def line_snapshot(self):
+        """Line states, stale and reader bits of the buffer as they are now."""
+        buf = self.dut.u_buf
+        return {
+            "state": [int(buf.line_state_q[i].value) for i in range(8)],
+            "stale": int(buf.line_stale_q.value),
+            "reader": int(buf.line_reader_q.value),
+            "pin": int(buf.line_pin_q.value),
+        }
+
+    async def commit(self, regions, channel, drain=10):
+        """Hold a channel, then apply a new map with a flush, as a register commit does."""
+        self.held_channels = {channel}
+        for _ in range(drain):
+            await RisingEdge(self.dut.clk)
+        self.next_regions = regions
+        while self.next_regions is not None:
+            await RisingEdge(self.dut.clk)
+        return self.flush_edges[-1]
+
+    def maps_since(self, edge):
+        """Every map a lookup or fill may have used from `edge` on."""
+        starts = [start for start, _ in self.region_history[1:]] + [None]
+        return [regions for (_, regions), end in zip(self.region_history, starts)
+                if end is None or end > edge]
+
     def invalidate(self, addr, length, callback=None, data=None):
         """Queue a system write chunk of `length` bytes; new data goes to memory."""
         if data is None:
@@ -362,9 +432,11 @@ class XipEnv:
         size = int(dut.x_arsize.value)
         burst = int(dut.x_arburst.value)
         ident = int(dut.x_arid.value)
+        # the AR register holds it for a cycle, so the lookup sees the map of the next edge
+        decode_map = self.next_regions if self.flush_now else self.regions
+        hit, ok, cs = lookup(decode_map, addr)
         resp = burst_error(addr, length, size, burst)
         if resp is None:
-            hit, ok, _cs = lookup(self.regions, addr)
             resp = OKAY if hit and ok else (SLVERR if hit else DECERR)
         beats = deque()
         for index, (beat_addr, lanes) in enumerate(burst_beats(addr, length, size, burst)):
@@ -372,7 +444,7 @@ class XipEnv:
         record = {
             "id": ident, "addr": addr, "len": length, "size": size, "burst": burst,
             "time": self.now, "resp": resp, "beats": beats, "done": None, "first": None,
-            "resps": [], "times": [],
+            "resps": [], "times": [], "cs": cs,
         }
         self.expected.append(record)
         self.ar_log.append(record)
@@ -414,9 +486,21 @@ class XipEnv:
         else:
             data = int(dut.x_rdata.value)
             word_addr = beat_addr & ~(WORD_BYTES - 1)
+            # A read decoded before a commit may get data from its own CS under any later
+            # map, or from a line filled under the new map; one decoded after it has one
+            # place to read from.
+            maps = self.maps_since(record["time"] + 1)
             for lane in lanes:
                 byte = (data >> (8 * lane)) & 0xFF
-                allowed = self.memory.allowed(word_addr + lane, record["time"])
+                places = set()
+                for regions in maps:
+                    places.add(location(regions, record["cs"], word_addr + lane))
+                    if len(maps) > 1:
+                        places.add(decoded_location(regions, word_addr + lane))
+                places.discard(None)
+                allowed = set()
+                for place in places:
+                    allowed |= self.memory.allowed(place, record["time"])
                 if byte not in allowed:
                     self.errors.append(
                         f"{where}: byte 0x{word_addr + lane:08x} is 0x{byte:02x}, "
