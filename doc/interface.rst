@@ -524,7 +524,16 @@ Maintenance operations and commits
   CS. Traffic held during the commit resumes after it.
 * Every entry that was in the queue when the commit began runs with the old
   settings. Every transaction accepted after the APB write to ``COMMIT`` runs
-  with the new settings, or the old ones if the commit is refused. A
+  with the new device settings, or the old ones if the commit is refused. Its
+  address decode uses the map active when it was accepted, which is why
+  firmware changes a region only with no traffic to it outstanding.
+* When an applied commit changes ``BASE``, ``SIZE_LG`` or ``EN`` of its CS,
+  every XIP line is marked stale in the cycle the new values become active.
+  A stale line serves the XIP reads already waiting on it, is never hit
+  again, and is freed after its last reader, as for a system write. A line
+  allocated in that cycle, or later for an XIP read decoded before the commit
+  applied, is stale from the start. A refused commit, or one that changes
+  only other fields, marks nothing. A
   transaction accepted before that write but not yet queued (a read behind
   its ID, a write still waiting for data) may run with either.
 * A commit holds both CS of its channel, also when only one CS is committed.
