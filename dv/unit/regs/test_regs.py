@@ -744,6 +744,32 @@ async def xip_flush_on_remap(dut):
 
 
 @cocotb.test()
+async def template_ports_in_reset(dut):
+    """Both template read ports show zero while reset is asserted, and the table is cleared after."""
+    env = Env(dut, 23)
+    await env.start(20000)
+    for word in range(4):
+        await env.write(rm.TMPL_BASE + 16 * 5 + 4 * word, 0xA5A5_0000 | word)
+    await FallingEdge(dut.clk)
+    dut.ch_tt_idx.value = 5 << 4 | 5
+    await FallingEdge(dut.clk)
+    for ch in range(NUM_CH):
+        assert field(dut, "rg_tt_entry", ch, 128) != 0, f"channel {ch} entry 5 not loaded"
+
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        for ch in range(NUM_CH):
+            assert field(dut, "rg_tt_entry", ch, 128) == 0, f"channel {ch} entry during reset"
+    dut.rst_n.value = 1
+    env.model.reset()
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        for ch in range(NUM_CH):
+            assert field(dut, "rg_tt_entry", ch, 128) == 0, f"channel {ch} entry after reset"
+
+
+@cocotb.test()
 async def reset_mid_commit(dut):
     """Reset while a commit holds a busy channel, then an access in the first cycle after reset."""
     env = Env(dut, 19)
