@@ -340,10 +340,8 @@ INCR start addresses are accepted. A burst must not cross a 4 KB boundary,
 and a WRAP burst must start on a multiple of its size, as AXI4 requires. A
 burst that breaks one of these rules (the reserved burst type, a size above 8
 bytes, a WRAP of another length or with an unaligned start, an INCR that
-crosses 4 KB) is answered with SLVERR and does not reach a device. On the
-system port an address in no region takes precedence and gives DECERR. On the
-XIP port the burst checks come first, so such a burst gets SLVERR even at an
-unmapped address.
+crosses 4 KB) is answered with SLVERR and does not reach a device. On both
+ports an address in no region takes precedence and gives DECERR.
 
 A FIXED burst is answered with SLVERR on every beat (or on B) and does not
 reach a device. Exclusive accesses are run as normal accesses and answered

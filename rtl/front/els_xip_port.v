@@ -192,9 +192,9 @@ module els_xip_port (
       (xp_is_wrap && (!xp_len_pow2 || |(xp_ar_addr_q[2:0] & xp_size_mask))) ||
       (xp_is_incr && xp_incr_end[PAGE_OFF_W]);
 
-  // Burst errors come before the decode result, so FIXED gives SLVERR even when unmapped
-  wire [AXI_RESP_W-1:0] xp_ar_resp = xp_bad ? RESP_SLVERR :
-      !ad_xl_hit ? RESP_DECERR : !ad_xl_ok ? RESP_SLVERR : RESP_OKAY;
+  // An unmapped address answers DECERR before any burst check, as on the system port
+  wire [AXI_RESP_W-1:0] xp_ar_resp = !ad_xl_hit ? RESP_DECERR :
+      (xp_bad | !ad_xl_ok) ? RESP_SLVERR : RESP_OKAY;
 
   assign xp_la_valid = xp_ar_valid_q && (xp_ar_resp == RESP_OKAY);
   assign xp_la_addr = xp_ar_addr_q;

@@ -180,7 +180,7 @@ async def send_ar(dut, ident, addr, length, size, burst):
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
 async def illegal_bursts(dut):
-    """Bursts a master must not send get SLVERR on every beat and touch no line."""
+    """Bursts a master must not send get SLVERR (DECERR when unmapped) and touch no line."""
     env, _ = await start(dut, 10, with_master=False)
     dut.x_rready.value = 1
     cases = [
@@ -189,8 +189,9 @@ async def illegal_bursts(dut):
         (CS0 + 0x104, 3, 3, WRAP),  # unaligned wrap
         (CS0 + 0xFF8, 1, 3, INCR),  # crosses 4 KB
         (CS0 + 0x100, 3, 3, 3),  # reserved burst type
-        (UNMAPPED, 1, 3, FIXED),  # refused before the lookup
+        (UNMAPPED, 1, 3, FIXED),  # unmapped comes first
     ]
+    expected = [SLVERR] * (len(cases) - 1) + [DECERR]
     for index, (addr, length, size, burst) in enumerate(cases):
         await send_ar(dut, index, addr, length, size, burst)
     for _ in range(200):
@@ -198,8 +199,8 @@ async def illegal_bursts(dut):
         if not env.expected:
             break
     assert len(env.ar_log) == len(cases) and not env.expected
-    for record in env.ar_log:
-        assert record["resps"] == [SLVERR] * (record["len"] + 1), record["resps"]
+    for record, resp in zip(env.ar_log, expected):
+        assert record["resps"] == [resp] * (record["len"] + 1), record["resps"]
     assert not env.requests, "a refused burst sent a fill request"
     # a legal read right behind them is served normally
     await send_ar(dut, 9, CS0 + 0x100, 7, 3, INCR)

@@ -118,7 +118,7 @@ def burst_beats(addr, length, size, burst):
 
 
 def burst_error(addr, length, size, burst):
-    """SLVERR for a burst the port refuses before the lookup, else None."""
+    """SLVERR for a burst the port refuses at a mapped address, else None."""
     if burst not in (INCR, WRAP) or size > 3:
         return SLVERR
     nbytes = 1 << size
@@ -435,9 +435,10 @@ class XipEnv:
         # the AR register holds it for a cycle, so the lookup sees the map of the next edge
         decode_map = self.next_regions if self.flush_now else self.regions
         hit, ok, cs = lookup(decode_map, addr)
-        resp = burst_error(addr, length, size, burst)
+        # an unmapped address answers DECERR ahead of every burst check
+        resp = DECERR if not hit else burst_error(addr, length, size, burst)
         if resp is None:
-            resp = OKAY if hit and ok else (SLVERR if hit else DECERR)
+            resp = OKAY if ok else SLVERR
         beats = deque()
         for index, (beat_addr, lanes) in enumerate(burst_beats(addr, length, size, burst)):
             beats.append((beat_addr, lanes, index == length))
