@@ -113,8 +113,12 @@ module els_sys_port_chk (
   end
 
   // READY DURING RESET AND CLOSE
+  // A start from random register values may hold the reset net low with no falling
+  // edge, so the flops clear only at the first clock edge; that edge is not judged.
+  logic chk_started_q = 1'b0;
+  always @(posedge clk) chk_started_q <= 1'b1;
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !s_awready && !s_arready)
+  assert property (@(posedge clk) chk_started_q && !rst_n |-> !s_awready && !s_arready)
   else begin
     fail_count++;
     $error("%m");
