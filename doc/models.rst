@@ -37,7 +37,9 @@ cycle n launched it.
   ``dq_in`` returns ``dq_out`` unchanged, and ``rwds_in`` returns the
   device's CA level or the controller's write masks.
 * Words in flight are dropped while ``rst_n`` is low, because the PHY is
-  reset with the controller.
+  reset with the controller. A test can turn this off
+  (``flush_on_reset``), and the words then come back on time, also after
+  reset has ended. The controller must drop them.
 
 Command-address layout
 ----------------------
@@ -215,7 +217,10 @@ sleeping device. The device is usable ``wake_time`` cycles after the cycle
 CS# rose. A shorter pulse leaves the device asleep. A CS# pulse without CK on
 an awake device is ignored. The model's defaults are a ``pulse_min`` of 64
 and a ``wake_time`` of 1000 cycles. The harness programs the controller with
-80 and 1200 cycles, so it always meets them.
+a wake time of 1200 cycles and a wake pulse of 80 cycles. Because a commit is
+refused unless ``WAKE_PULSE`` is below ``CS_MAX``, the pulse is cut to
+``CS_MAX - 1`` cycles under a shorter CS# limit. A test that wakes a device
+must therefore keep ``CS_MAX`` above 65 cycles.
 
 Read eye
 --------
@@ -311,12 +316,16 @@ keeps every violation in ``errors``.
    * - Burst timing
      - first ``ck_en`` exactly one cycle after CS# falls (or none, for a
        wake pulse), periods back to back, and CS# rising in the cycle after
-       the last period ends
+       the last period ends. A burst cut by reset may end inside a period
    * - CS# limit
      - CS# low for at most the committed ``CS_MAX`` cycles
    * - CS# high minimum
      - CS# high for at least the ``HMIN`` of the CS that ended the previous
        burst
+   * - First burst after reset
+     - CS# falls no earlier than 31 cycles after reset ends. The model takes
+       the end of reset as two cycles after it first sees ``rst_n`` high and
+       allows one cycle of slack for the synchronizer
    * - Codes and ratio
      - ``strobe_code``, ``deskew_code`` and ``ck_div`` change only in a cycle
        where both CS# are high, were high in the cycle before, and no word is
@@ -368,6 +377,12 @@ Knobs and measurements
    * - ``PsramPhy.strict_timing``
      - on
      - burst timing check
+   * - ``PsramPhy.flush_on_reset``
+     - on
+     - drop words in flight while ``rst_n`` is low
+   * - ``PsramPhy.reset_quiet``
+     - 31
+     - cycles from the end of reset to the first CS# fall
    * - ``PsramDevice.refresh_prob``
      - 0.25
      - collision probability in variable mode
@@ -401,3 +416,49 @@ Each PHY keeps the counters ``cycles``, ``ck_periods``, ``data_periods``,
 and end cycle, CS# low cycles, periods, command, word address, collision,
 data periods, bytes read and written). The harness takes differences of
 these around a stretch of traffic (``snapshot`` and ``since``).
+
+Harness
+-------
+
+The harness plays firmware the way the interface specification asks for it.
+``bring_up`` starts the clock and the models, resets the block, programs the
+template table and commits one configuration per CS. A commit with
+``COMMIT.SEND`` writes the device CFG register, so an enabled device is always
+reconfigured that way.
+
+MNT is accepted only for a disabled CS without a pending commit. The harness
+therefore puts an enabled device to sleep by committing ``EN`` = 0 first,
+which drains its queue, and then sends the entry sequence through MNT. A wake
+with ``configure_cs(wake=True)`` disables the CS the same way when needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Call
+     - Action
+   * - ``configure_cs(cs, ...)``
+     - write every shadow register and the live codes, commit, and tell the
+       PHY model the CS# limit and high minimum
+   * - ``disable_cs(cs)``
+     - commit ``EN`` = 0 and keep the other settings
+   * - ``sleep(cs, hybrid)``
+     - ``disable_cs``, then deep power-down or hybrid sleep through MNT
+   * - ``wake(cs)``
+     - wake pulse through MNT, then wait for the device's wake time
+   * - ``mnt(cs, kind, tmpl, error)``
+     - one MNT write. With ``error`` it must get ``PSLVERR`` and leave
+       ``BUSY`` clear
+   * - ``commit(mask, send_mask, expect_refused)``
+     - write ``COMMIT``, poll it, and check ``ERR.REFUSED``
+   * - ``raw_read``, ``raw_write``
+     - one AR, or one AW with its W beats, exactly as given, for bursts that
+       cocotbext-axi will not build (reserved type, wide beats, bad WRAP,
+       4 KB crossing)
+
+The mirror (``dv/env/mirror.py``) keeps the expected bytes of every device
+and the byte writes each device must see. ``check_logs`` compares the device
+write logs in order. With ``ordered=False`` only the order of the writes to
+each byte counts, for tests whose writes do not overlap and may reach the
+device in any order. ``incr_range`` gives the byte range of an INCR burst as
+cocotbext-axi issues it, which ends with the last whole beat.

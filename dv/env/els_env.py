@@ -26,12 +26,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiBus, AxiMaster, AxiMasterRead, AxiReadBus
+from cocotbext.axi import AxiBus, AxiMaster, AxiMasterRead, AxiReadBus, AxiResp
 
 from env import regmap as rm
 from model import psram_phy as pm
 
 CLK_NS = 3
+CLOSED_IN_RESET = ("xip_arready", "sys_awready", "sys_wready", "sys_arready", "apb_pready",
+                   "xip_rvalid", "sys_rvalid", "sys_bvalid", "irq", "pwr_ack")
 
 
 class WatchdogTimeout(AssertionError):
@@ -59,11 +61,16 @@ class CsConfig:
     cs_max: int = 1333
     hmin: int = 2
     timeout: int = 32
-    wake_pulse: int = 80
+    wake_pulse: int = None  # 80 cycles, cut to CS_MAX - 1 under a smaller CS# limit
     wake_time: int = 1200
     strobe: int = 0
     deskew: list = field(default_factory=lambda: [pm.DESKEW_HOME] * 8)
     valid: int = 1
+
+    def __post_init__(self):
+        # A commit is refused unless WAKE_PULSE < CS_MAX, so a short CS# limit takes a shorter pulse
+        if self.wake_pulse is None:
+            self.wake_pulse = max(1, min(80, self.cs_max - 1))
 
     @property
     def region_bytes(self):
@@ -169,6 +176,8 @@ class ElsEnv:
                     for ch in range(rm.NUM_CH)]
         self.cs_cfg = {}
         self.temp_code = 512
+        self.reset_port_errors = []  # ports found open during reset
+        self.check_reset_ports = True  # fail start() on any of them
 
     @classmethod
     async def bring_up(cls, dut, regions, watchdog=50_000, seed=None, **kwargs):
@@ -219,7 +228,35 @@ class ElsEnv:
             for device in phy.devices:
                 device.eye.set_temperature(self.temp_code)
             phy.start()
+        cocotb.start_soon(self._watch_reset_ports())
         await self.reset(reset_cycles)
+        if self.check_reset_ports and self.reset_port_errors:
+            raise AssertionError(f"ports open during reset: {self.reset_port_errors[0]}")
+
+    async def _watch_reset_ports(self):
+        """Note every READY, VALID and interrupt output that is high while rst_n is low, once per reset.
+
+        Each cycle is sampled half a nanosecond before its rising edge, because an
+        asynchronous reset must close the ports before the next edge.
+        """
+        dut = self.dut
+        noted = False
+        # Sampling starts after the first edge. With a random start state the internal
+        # reset may already be low at time zero, and the simulator then clears its
+        # flops only at the first edge, which the hardware would not do.
+        await RisingEdge(dut.clk)
+        await Timer(CLK_NS * 1000 - 500, unit="ps")
+        while True:
+            if dut.rst_n.value == 0:
+                high = [name for name in CLOSED_IN_RESET if str(getattr(dut, name).value) != "0"]
+                if high and not noted:
+                    noted = True
+                    self.reset_port_errors.append(
+                        f"{cocotb.utils.get_sim_time('ns'):.1f} ns: {', '.join(high)} high during reset")
+            else:
+                noted = False
+            await RisingEdge(dut.clk)
+            await Timer(CLK_NS * 1000 - 500, unit="ps")
 
     def _idle_axi_inputs(self):
         dut = self.dut
@@ -310,7 +347,9 @@ class ElsEnv:
         """Write every shadow register of ``cs`` from a :class:`CsConfig` and commit it.
 
         With ``wake`` a wake pulse is sent through MNT first and the device's wake
-        time is let pass, as firmware must do after reset.
+        time is let pass, as firmware must do after reset. MNT is refused for an
+        enabled CS, so a CS that the harness knows as enabled is disabled by a
+        commit first.
 
         With ``send`` the CFG template (8 + cs) is rewritten with the matching device
         CFG value and the commit sends it to the device before the new settings apply.
@@ -318,6 +357,8 @@ class ElsEnv:
         """
         cfg = CsConfig(cs=cs, **fields)
         if wake:
+            if self.enabled(cs):
+                await self.disable_cs(cs)
             await self.wake(cs)
         await self.write_reg("CS_BASE", rm.cs_base(cfg.base), cs)
         await self.write_reg("CS_CFG", cfg.cfg_word(), cs)
@@ -367,8 +408,19 @@ class ElsEnv:
             raise CommitRefused(f"commit of CS mask {mask:#x} was expected to be refused, got {refused:#x}")
         return refused
 
-    async def mnt(self, cs, kind, tmpl=0, limit=20_000):
-        """Run one maintenance op through MNT and wait until BUSY clears."""
+    async def mnt(self, cs, kind, tmpl=0, limit=20_000, error=False):
+        """Run one maintenance op through MNT and wait until BUSY clears.
+
+        With ``error`` the write must be answered with PSLVERR, and a clear BUSY must
+        stay clear. MNT is accepted only for a CS that is disabled and has no commit
+        pending.
+        """
+        if error:
+            busy = (await self.read_reg("MNT")) >> rm.MNT_BUSY & 1
+            await self.write_reg("MNT", rm.mnt(cs, kind, tmpl), error=True)
+            status = await self.read_reg("MNT")
+            assert busy or not status >> rm.MNT_BUSY & 1, f"refused MNT write to CS{cs} set BUSY ({status:#x})"
+            return
         await self.write_reg("MNT", rm.mnt(cs, kind, tmpl))
         waited = 0
         while (await self.read_reg("MNT")) >> rm.MNT_BUSY & 1:
@@ -386,8 +438,32 @@ class ElsEnv:
         await self.mnt(cs, rm.OP_REG, entry)
 
     async def power_down(self, cs, hybrid=False):
-        """Send the deep power-down (or hybrid sleep) entry sequence through MNT."""
+        """Send the deep power-down (or hybrid sleep) entry sequence through MNT.
+
+        The CS must be disabled already (see :meth:`sleep`).
+        """
         await self.mnt(cs, rm.OP_REG, rm.TMPL_HS if hybrid else rm.TMPL_DPD)
+
+    async def sleep(self, cs, hybrid=False):
+        """Put an enabled device to sleep as firmware must: commit EN = 0, which drains its queue, then MNT."""
+        if self.enabled(cs):
+            await self.disable_cs(cs)
+        await self.power_down(cs, hybrid)
+
+    def enabled(self, cs):
+        """The CS is enabled by the last commit the harness made."""
+        return cs in self.cs_cfg and bool(self.cs_cfg[cs].enable)
+
+    async def disable_cs(self, cs):
+        """Commit EN = 0 for ``cs`` and keep every other setting of its last commit.
+
+        The commit drains the channel's queue first, so the CS's own traffic ends
+        before the CS is disabled.
+        """
+        fields = dict(vars(self.cs_cfg[cs])) if cs in self.cs_cfg else {}
+        fields.pop("cs", None)
+        fields["enable"] = 0
+        return await self.configure_cs(cs, send=False, **fields)
 
     async def wake(self, cs, wait=True):
         """Send a wake pulse through MNT and, with ``wait``, let the device's wake time pass."""
@@ -396,6 +472,47 @@ class ElsEnv:
             device = self.device(cs)
             await self.wait_for(lambda: device.state != "waking" or self.phy[cs >> 1].cycle >= device.wake_at,
                                 limit=device.wake_time + 100)
+
+    # RAW BURSTS
+    async def raw_read(self, address, arlen, arsize=3, arburst=1, arid=0, port="sys"):
+        """Issue one AR exactly as given, bypassing the master's burst rules, and collect its R beats.
+
+        Returns a list of (rid, rresp, rlast, rdata) for ``arlen + 1`` beats. The
+        port's master must be idle. Its response task is stopped meanwhile, since
+        it would reject beats of a burst it did not issue.
+        """
+        master = self.sys.read_if if port == "sys" else self.xip
+        await master.wait()
+        ar = master.ar_channel._transaction_obj()
+        ar.arid, ar.araddr, ar.arlen, ar.arsize, ar.arburst = arid, address, arlen, arsize, arburst
+        beats = []
+        with _responses_paused(master, "_process_read_resp_cr", master._process_read_resp):
+            await master.ar_channel.send(ar)
+            for _ in range(arlen + 1):
+                r = await master.r_channel.recv()
+                beats.append((int(r.rid), AxiResp(int(r.rresp)), int(r.rlast), int(r.rdata)))
+        return beats
+
+    async def raw_write(self, address, awlen, data=None, awsize=3, awburst=1, awid=0, strobe=0xFF):
+        """Issue one AW and its ``awlen + 1`` W beats exactly as given; return (bid, bresp).
+
+        ``data`` is a list of 64-bit beat values, random when not given.
+        """
+        master = self.sys.write_if
+        await master.wait()
+        if data is None:
+            rng = random.Random(f"raw:{self.seed}:{address}:{awlen}")
+            data = [rng.getrandbits(64) for _ in range(awlen + 1)]
+        aw = master.aw_channel._transaction_obj()
+        aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst = awid, address, awlen, awsize, awburst
+        with _responses_paused(master, "_process_write_resp_cr", master._process_write_resp):
+            await master.aw_channel.send(aw)
+            for index, value in enumerate(data):
+                w = master.w_channel._transaction_obj()
+                w.wdata, w.wstrb, w.wlast = value, strobe, int(index == len(data) - 1)
+                await master.w_channel.send(w)
+            b = await master.b_channel.recv()
+        return int(b.bid), AxiResp(int(b.bresp))
 
     # MODELS AND MEASUREMENTS
     def device(self, cs):
@@ -451,6 +568,23 @@ class ElsEnv:
             sink.set_pause_generator(pause_generator(rng, ready, burst) if ready else None)
         for source in sources:
             source.set_pause_generator(pause_generator(rng, valid, burst) if valid else None)
+
+
+class _responses_paused:
+    """Stop a cocotbext-axi response task for the duration of a ``with`` block and restart it after."""
+
+    def __init__(self, master, attribute, process):
+        self.master, self.attribute, self.process = master, attribute, process
+
+    def __enter__(self):
+        task = getattr(self.master, self.attribute)
+        if task is not None:
+            task.cancel()
+        setattr(self.master, self.attribute, None)
+
+    def __exit__(self, *exc):
+        setattr(self.master, self.attribute, cocotb.start_soon(self.process()))
+        return False
 
 
 def test_seed(default=1):

@@ -17,6 +17,23 @@ def burst_addresses(address, length, burst=AxiBurstType.INCR, size=3):
     return [address + k for k in range(length)]
 
 
+def incr_range(address, length, size=3):
+    """First and last byte of an INCR burst that moves ``length`` bytes from ``address`` in beats of ``1 << size``.
+
+    The range runs to the end of the last beat, also where its strobes are low,
+    because the burst occupies whole beats: cocotbext-axi sends
+    ``ceil((length + address % beat) / beat)`` beats.
+    """
+    beat = 1 << size
+    beats = (length + address % beat + beat - 1) // beat
+    return address, address - address % beat + beats * beat - 1
+
+
+def device_words(first, last):
+    """Device words (two bytes each) that hold the bytes ``first`` to ``last``."""
+    return last // 2 - first // 2 + 1
+
+
 class Mirror:
     """Expected bytes of every device and the byte writes each device must see, in order.
 
@@ -57,7 +74,28 @@ class Mirror:
         for key in [key for key in self.mem if key[0] == cs]:
             del self.mem[key]
 
-    def check_logs(self):
-        """Compare every device's write log with the writes recorded here."""
+    def check_logs(self, ordered=True):
+        """Compare every device's write log with the writes recorded here.
+
+        With ``ordered`` false only the order of the writes to each byte address
+        counts, for tests whose non-overlapping writes may reach the device in any
+        order. Every byte must still be written exactly as often as recorded.
+        """
         for cs, expected in self.log.items():
-            self.env.phy[cs >> 1].check_write_log(cs, expected)
+            if ordered:
+                self.env.phy[cs >> 1].check_write_log(cs, expected)
+                continue
+            seen = _per_address(self.env.device(cs).write_log)
+            want = _per_address(expected)
+            for offset in sorted(set(seen) | set(want)):
+                if seen.get(offset, []) != want.get(offset, []):
+                    raise pm.ModelError(
+                        f"CS{cs} byte {offset:#x}: device saw writes {[hex(v) for v in seen.get(offset, [])]}, "
+                        f"expected {[hex(v) for v in want.get(offset, [])]}")
+
+
+def _per_address(log):
+    writes = {}
+    for offset, value in log:
+        writes.setdefault(offset, []).append(value)
+    return writes

@@ -52,6 +52,8 @@ CLK_PS = 3000
 TAP_NOMINAL_PS = 40.0
 TAP_SPREAD = 0.30
 RX_DELAY_RANGE = (4, 10)
+RESET_QUIET = 31  # cycles from the end of reset to the first CS# fall
+SYNC_EDGES = 2  # the logic leaves reset on the second rising edge after rst_n rises
 DESKEW_HOME = 16
 DESKEW_RESET = sum(DESKEW_HOME << (5 * bit) for bit in range(8))
 
@@ -509,7 +511,9 @@ class PsramPhy:
     lines and shared),
     ``cs_max[local_cs]`` (CS# low limit in cycles, None for no check),
     ``cs_hmin[local_cs]`` (CS# high minimum after a burst of that CS),
-    ``flush_on_reset`` (drop words in flight while ``rst_n`` is low),
+    ``flush_on_reset`` (drop words in flight while ``rst_n`` is low; when off,
+    they are still returned, also after reset ends, and the controller must drop them),
+    ``reset_quiet`` (cycles after the end of reset before CS# may first fall),
     ``raise_on_error`` (raise at the first violation, default True),
     ``strict_timing`` (check the burst timing rules: first ``ck_en`` one cycle
     after CS# falls, periods back to back, CS# rising right after the last one).
@@ -552,6 +556,9 @@ class PsramPhy:
         self.cs_max = [None, None]
         self.cs_hmin = [None, None]
         self.flush_on_reset = True
+        self.reset_quiet = RESET_QUIET
+        self._release = None
+        self._was_in_reset = False
         self.raise_on_error = True
         self.strict_timing = True
         self.errors = []
@@ -669,6 +676,9 @@ class PsramPhy:
         else:
             self._reset_flagged = False
             self._reset_noted = False
+            if self._was_in_reset:
+                self._release = cycle
+        self._was_in_reset = in_reset
 
         # CHIP SELECTS
         if cs_n == 0:
@@ -681,6 +691,13 @@ class PsramPhy:
                 if self._high_limit is not None and not in_reset and cycle - self._high_since < self._high_limit:
                     self.fail(f"CS{device.cs} fell {cycle - self._high_since} cycles after the last CS# rise, "
                               f"CS# high minimum is {self._high_limit}")
+                if self._release is not None and not in_reset:
+                    # One cycle of slack against the synchronizer count, as seen from the falling edge
+                    quiet = cycle - (self._release + SYNC_EDGES)
+                    if quiet < self.reset_quiet - 1:
+                        self.fail(f"CS{device.cs} fell {quiet} cycles after reset ended, "
+                                  f"at least {self.reset_quiet} expected")
+                    self._release = None
                 device.begin(cycle)
                 if ck_en and self.strict_timing and not in_reset:
                     self.fail(f"CS{device.cs} fell in the cycle of its first ck_en")
@@ -694,7 +711,7 @@ class PsramPhy:
                 if self.strict_timing and not in_reset and was_low:
                     self._check_burst_timing(device, burst, cycle, ck_en)
             elif was_low:
-                if cycle < self._period_end:
+                if cycle < self._period_end and not in_reset:
                     self.fail(f"CS{device.cs} rose inside a CK period")
                 self.bursts.append(device.finish(cycle).summary())
                 self._high_since = cycle

@@ -4,7 +4,7 @@ import cocotb
 from cocotbext.axi import AxiResp
 
 from env.els_env import ElsEnv
-from env.mirror import Mirror
+from env.mirror import Mirror, incr_range
 
 MB = 1 << 20
 REGIONS = {
@@ -38,8 +38,10 @@ async def top_cs_limit(dut):
         mirror.write(address, data)
         await env.wait_idle()  # B is posted, so the device bursts may still be running
         writes = [b for b in traffic_bursts(env, mark, cs) if b["kind"] == "write"]
-        needed = -(-(len(data) + 1) // limit_bytes)
-        assert len(writes) >= needed, f"CS{cs}: {len(writes)} write bursts for 256 bytes, limit {limit_bytes} bytes each"
+        first, last = incr_range(address, len(data))
+        needed = -(-(last - (first & ~1) + 1) // limit_bytes)
+        assert len(writes) >= needed, \
+            f"CS{cs}: {len(writes)} write bursts for bytes {first:#x} to {last:#x}, limit {limit_bytes} bytes each"
         for burst in writes:
             assert burst["low_cycles"] <= cfg.cs_max
 

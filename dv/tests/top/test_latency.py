@@ -4,7 +4,7 @@ import cocotb
 from cocotbext.axi import AxiResp
 
 from env.els_env import ElsEnv
-from env.mirror import Mirror
+from env.mirror import Mirror, device_words, incr_range
 from model import psram_phy as pm
 
 MB = 1 << 20
@@ -103,29 +103,34 @@ async def top_var_latency_rx(dut):
 
 @cocotb.test()
 async def top_data_periods(dut):
-    """Single transactions use one data period per device word, at any alignment."""
+    """Single transactions use one data period per device word of their byte range, at any alignment."""
     env = await ElsEnv.bring_up(dut, {0: dict(base=0), 2: dict(base=2 * MB, ck_div=1)}, watchdog=80_000)
     await env.write_reg("CTRL", 0)
     rng = random.Random(env.seed)
     mirror = Mirror(env)
+    # (offset, bytes, beat size): the range of an INCR burst ends with its last whole beat
+    cases = ((0x100, 16, 3), (0x201, 48, 3), (0x302, 5, 3), (0x407, 2, 3), (0x407, 2, 0),
+             (0x500, 1, 3), (0x500, 1, 0), (0x601, 1, 0), (0x603, 6, 1), (0x705, 9, 2))
     for cs in (0, 2):
-        for offset, length in ((0x100, 16), (0x201, 48), (0x302, 5), (0x407, 2), (0x500, 1), (0x601, 1)):
+        for offset, length, size in cases:
             address = env.cs_cfg[cs].base + offset
-            words = (offset + length - 1) // 2 - offset // 2 + 1
+            first, last = incr_range(offset, length, size)
+            words = device_words(first, last)
             data = bytes(rng.randrange(256) for _ in range(length))
             await env.wait_idle()
             mark = env.snapshot()
-            assert (await env.sys.write(address, data)).resp == AxiResp.OKAY
+            assert (await env.sys.write(address, data, size=size)).resp == AxiResp.OKAY
             mirror.write(address, data)
             await env.wait_idle()
-            result = await env.sys.read(address, length)
+            result = await env.sys.read(address, length, size=size)
             assert result.data == mirror.expect(address, length)
             bursts = [b for b in env.since(mark)[cs >> 1]["bursts"] if b["kind"] in ("read", "write")]
             summary = [(b["kind"], 2 * b["word_addr"], b["data_periods"]) for b in bursts]
-            assert len(bursts) == 2, f"{length} bytes at {offset:#x}: bursts {summary}"
+            label = f"{length} bytes at {offset:#x} in beats of {1 << size}"
+            assert len(bursts) == 2, f"{label}: bursts {summary}"
             for burst in bursts:
-                assert 2 * burst["word_addr"] == offset & ~1, f"{length} bytes at {offset:#x}: bursts {summary}"
+                assert 2 * burst["word_addr"] == first & ~1, f"{label}: bursts {summary}"
                 assert burst["data_periods"] == words, \
-                    f"{length} bytes at {offset:#x} cover {words} device words: bursts {summary}"
+                    f"{label}: bytes {first:#x} to {last:#x} cover {words} device words, bursts {summary}"
     mirror.check_logs()
     env.check_models()

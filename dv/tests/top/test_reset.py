@@ -5,7 +5,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiResp
 
 from env import regmap as rm
-from env.els_env import ElsEnv
+from env.els_env import CsConfig, ElsEnv, project_templates
 from env.mirror import Mirror
 
 MB = 1 << 20
@@ -86,8 +86,8 @@ async def top_reset_sleep(dut):
         mirror.write(address, data)
     await env.wait_idle()
 
-    await env.power_down(0)
-    await env.power_down(1, hybrid=True)
+    await env.sleep(0)
+    await env.sleep(1, hybrid=True)
     assert env.device(0).state == "dpd" and env.device(1).state == "hs"
     await env.reset()
     mirror.lose(0)
@@ -119,6 +119,78 @@ async def top_reset_values(dut):
         result = await env.sys.read(address, 64)
         assert result.data == mirror.expect(address, 64)
     await env.reset()
-    errors = [error for phy in env.phy for error in phy.reset_value_errors]
+    errors = [error for phy in env.phy for error in phy.reset_value_errors] + env.reset_port_errors
     assert not errors, f"{len(errors)} reset value differences, first: {errors[0]}"
+    env.check_models()
+
+
+@cocotb.test()
+async def top_reset_stale_words(dut):
+    """Words the PHY returns after a short reset, for a read it cut, are dropped and the next bursts read correctly."""
+    env = await ElsEnv.bring_up(dut, REGIONS, watchdog=80_000, rx_delay=10)
+    rng = random.Random(env.seed)
+    mirror = Mirror(env)
+    for phy in env.phy:
+        phy.flush_on_reset = False
+    for cs, fields in REGIONS.items():
+        address = fields["base"] + 0x200
+        data = bytes(rng.randrange(256) for _ in range(512))
+        assert (await env.sys.write(address, data)).resp == AxiResp.OKAY
+        mirror.write(address, data)
+    await env.wait_idle()
+
+    # CUT TWO READS IN THEIR DATA PHASE
+    for cs, fields in REGIONS.items():
+        env.sys.init_read(fields["base"] + 0x200, 512, arid=cs)
+    device = env.device(0)
+    await env.wait_for(lambda: device.burst is not None and device.burst.kind == "read"
+                       and device.burst.data_periods > 4, limit=5_000)
+    await env.reset(cycles=2)
+    returned = [phy.returned for phy in env.phy]
+    await env.wait_for(lambda: all(phy.idle() for phy in env.phy), limit=50)
+    late = [phy.returned - count for phy, count in zip(env.phy, returned)]
+    dut._log.info("words returned from four cycles after reset on: %s", late)
+    assert late[0] > 0, "no word came back after reset, so the case was not built"
+
+    # RECONFIGURE RIGHT AWAY
+    await configure(env, REGIONS)
+    for cs, fields in REGIONS.items():
+        for offset, length in ((0x200, 512), (0x2F1, 33)):
+            address = fields["base"] + offset
+            result = await env.sys.read(address, length, arid=cs)
+            assert result.resp == AxiResp.OKAY
+            assert result.data == mirror.expect(address, length), f"CS{cs} read at {address:#x} after a short reset"
+    mirror.check_logs()
+    env.check_models()
+
+
+@cocotb.test()
+async def top_reset_first_burst(dut):
+    """Firmware that programs the read template, enables a CS and reads right after reset gets correct data."""
+    env = await ElsEnv.bring_up(dut, {0: dict(base=0)}, watchdog=40_000)
+    rng = random.Random(env.seed)
+    mirror = Mirror(env)
+    data = bytes(rng.randrange(256) for _ in range(16))
+    assert (await env.sys.write(0x40, data)).resp == AxiResp.OKAY
+    mirror.write(0x40, data)
+    await env.wait_idle()
+
+    # SHORTEST FIRMWARE PATH: READ TEMPLATE, EN, VALID, COMMIT
+    await env.reset()
+    released = env.phy[0].cycle - 4
+    await env.write_template(rm.TMPL_RD, project_templates()[rm.TMPL_RD])
+    cfg = CsConfig(cs=0, base=0, size_lg=0)
+    await env.write_reg("CS_CFG", cfg.cfg_word(), 0)
+    await env.write_reg("CS_STROBE", 1 << rm.STROBE_VALID, 0)
+    await env.write_reg("COMMIT", 1 << rm.COMMIT_CS_LSB)
+    while (await env.read_reg("COMMIT")) & 1 << rm.COMMIT_CS_LSB:
+        pass
+    env.cs_cfg[0] = cfg
+    env.phy[0].set_cs_max(0, cfg.cs_max)
+    mark = env.snapshot()
+    result = await env.sys.read(0x40, 16)
+    assert result.resp == AxiResp.OKAY and result.data == mirror.expect(0x40, 16), "first read after reset"
+    first = env.since(mark)[0]["bursts"][0]
+    dut._log.info("first burst: CS# fell %d cycles after rst_n rose", first["start"] - released)
+    mirror.check_logs()
     env.check_models()

@@ -72,3 +72,15 @@ top_reset_MODULE := test_reset
 top_reset_FLIST := dv/tests/top/files.f
 top_reset_PYPATH := dv/tests/top
 top_reset_RANDOM_INIT := 1
+
+TESTS += top_rules
+top_rules_TOP := els_psramc
+top_rules_MODULE := test_rules
+top_rules_FLIST := dv/tests/top/files.f
+top_rules_PYPATH := dv/tests/top
+
+TESTS += top_review
+top_review_TOP := els_psramc
+top_review_MODULE := test_review
+top_review_FLIST := dv/tests/top/files.f
+top_review_PYPATH := dv/tests/top
