@@ -656,6 +656,11 @@ Power management
   store and the predictor pipeline. An enable rises one cycle before its
   datapath is needed and falls after an idle hold of 16 cycles by default.
   Queues, handshakes, timers and registers stay on the free clock.
+* Built in this landing: the channel's datapath gate (read path, write path
+  and the RAM side of both buffers). Its enable is high while the queue holds
+  an entry, an op runs, returned words are outstanding, a buffer holds data
+  or is pushed or popped, or a maintenance op waits, and for 16 cycles after.
+  The channel checker asserts the first three of these.
 * ``pwr_req`` rising: AWREADY falls at once. ARREADY falls only once every
   accepted write has all its W data, so a master that sends W after a read
   can finish (DR-16). W, R and B keep flowing. The decoder closes to prefetch

@@ -11,3 +11,4 @@ checkers/els_rdp_chk.sv
 checkers/els_wrp_chk.sv
 checkers/els_sched_chk.sv
 checkers/els_split_chk.sv
+checkers/els_chan_chk.sv

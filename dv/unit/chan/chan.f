@@ -17,3 +17,4 @@
 ../../../rtl/checkers/els_wrp_chk.sv
 ../../../rtl/checkers/els_sched_chk.sv
 ../../../rtl/checkers/els_split_chk.sv
+../../../rtl/checkers/els_chan_chk.sv
