@@ -323,6 +323,28 @@ module els_sched_formal (
     end
   end
 
+  // PIECES OF ONE ENTRY BEFORE THE NEXT
+  // A chained piece continues the entry of the running piece, or starts
+  // another entry once the running piece was the last of its own.
+`ifdef SCHED_BMC
+  logic [TAG_W-1:0] run_tag_q;
+  logic run_done_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_tag_q  <= '0;
+      run_done_q <= 1'b1;
+    end else if (op_traffic) begin
+      run_tag_q  <= ot;
+      run_done_q <= sc_op_last;
+    end
+  end
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q && op_traffic && sc_op_chain) begin
+      assert (run_done_q || ot == run_tag_q);
+    end
+  end
+`endif
+
   // NO ISSUE WITH A PENDING DEPENDENCY, ORDER WITHIN EACH DIRECTION
   wire [QUEUE_IDX_W-1:0] oi = u_dut.sc_op_idx_q;
   wire [QUEUE_DEPTH-1:0] op_older = u_dut.sc_older_q[oi];
@@ -370,6 +392,7 @@ module els_sched_formal (
     if (rst_n && !init_q) begin
       cover (op_traffic && sc_op_chain && sc_op_kind == OP_RD);
       cover (op_traffic && sc_op_chain && sc_op_kind == OP_WR);
+      cover (op_traffic && sc_op_chain && ot != run_tag_q);
       cover (op_traffic && sc_op_kind == OP_SKIP);
       cover (cpl_done && cpl_short == 1'b0 && done_count_q == 5'd1);
       cover (u_dut.sc_e2_v_q && !u_dut.sc_e2_write_q && u_dut.sc_e2_dep != '0);

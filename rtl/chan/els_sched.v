@@ -256,6 +256,7 @@ module els_sched (
 
   // RUNNING BURST
   reg sc_bu_nochain_q;  // maintenance op or skip, or nothing issued since reset
+  reg sc_bu_armed_q;  // the open burst is the one last handed over
   reg sc_bu_cs_q;
   reg sc_bu_write_q;
   reg sc_bu_dwrap_q;
@@ -652,7 +653,7 @@ module els_sched (
   reg [QUEUE_DEPTH-1:0] sc_pick_vec;
   always @(*) begin
     if (sc_burst_open_q) begin
-      sc_pick_vec = sc_bu_nochain_q ? NONE : sc_bu_write_q ? sc_wr_rdy_q : sc_rd_rdy_q;
+      sc_pick_vec = (sc_bu_nochain_q | ~sc_bu_armed_q) ? NONE : sc_bu_write_q ? sc_wr_rdy_q : sc_rd_rdy_q;
     end else if (sc_has_wr && (sc_wr_prio_q || !sc_has_rd)) begin
       sc_pick_vec = sc_wr_rdy_q;
     end else begin
@@ -909,9 +910,12 @@ module els_sched (
 
   // OFFER
   // An unchained read waits until every earlier read piece has completed, so
-  // a cut piece is always resumed before any later read starts.
+  // a cut piece is always resumed before any later read starts. Once shown,
+  // an unchained op stays offered until taken, also when a sequencer that took
+  // the previous op early opens that burst in the meantime.
   wire sc_offer_chain = sc_burst_open_q & (sc_op_write_q | ~sc_cf_full);
-  wire sc_offer_plain = ~sc_burst_open_q & (~sc_op_rdclass_q | sc_op_mt_q | sc_cf_empty);
+  wire sc_offer_plain = (sc_op_offered_q | ~sc_burst_open_q) &
+                        (~sc_op_rdclass_q | sc_op_mt_q | sc_cf_empty);
   assign sc_op_valid = sc_op_v_q & ~sc_op_drop & (sc_op_chain_q ? sc_offer_chain : sc_offer_plain);
 
   // RUNNING BURST
@@ -930,6 +934,19 @@ module els_sched (
       sc_bu_dwrap_q <= sc_op_dwrap_q;
       sc_bu_next_q <= sc_op_addr_next_q;
       sc_bu_room_q <= sc_op_room_next_q;
+    end
+  end
+
+  // An unchained op taken while the sequencer still shows a burst open runs
+  // after that burst. Chaining waits until the open burst has been seen to
+  // close, so a chained piece never joins a burst older than the last op.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_bu_armed_q <= 1'b1;
+    end else if (sc_op_fire && !sc_op_chain_q) begin
+      sc_bu_armed_q <= ~sc_burst_open_q;
+    end else if (!sc_burst_open_q) begin
+      sc_bu_armed_q <= 1'b1;
     end
   end
 

@@ -23,6 +23,7 @@ module els_sched_chk (
     sc_op_tmpl,
     sc_op_addr,
     sc_op_len,
+    sc_op_last,
     sc_op_rsv,
     rp_cpl_valid,
     mt_valid,
@@ -69,6 +70,7 @@ module els_sched_chk (
   input logic [TMPL_IDX_W-1:0] sc_op_tmpl;
   input logic [DEV_ADDR_W-1:0] sc_op_addr;
   input logic [LEN_W-1:0] sc_op_len;
+  input logic sc_op_last;
   input logic [BUF_CNT_W-1:0] sc_op_rsv;
   input logic rp_cpl_valid;
   input logic mt_valid;
@@ -117,6 +119,9 @@ module els_sched_chk (
   logic bu_write_q;
   logic [27:0] bu_next_q;
   logic [13:0] bu_used_q;
+  logic [QUEUE_IDX_W-1:0] bu_idx_q;
+  logic bu_entry_done_q;
+  logic valid_q;
   wire [13:0] used_now = sc_op_chain ? bu_used_q + 14'(count) : 14'(count) + 14'(sc_op_addr[0]);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,13 +130,22 @@ module els_sched_chk (
       bu_write_q <= 1'b0;
       bu_next_q <= '0;
       bu_used_q <= '0;
+      bu_idx_q <= '0;
+      bu_entry_done_q <= 1'b1;
     end else if (fire) begin
       bu_wrap_q <= op_wrap_cmd;
       bu_cs_q <= sc_op_cs;
       bu_write_q <= (sc_op_kind == OP_WR);
       bu_next_q <= sc_op_addr + 28'(count);
       bu_used_q <= used_now;
+      bu_idx_q <= sc_op_idx_q;
+      bu_entry_done_q <= sc_op_last | sc_op_mt_q;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_q <= 1'b0;
+    else valid_q <= sc_op_valid;
   end
 
   // QUEUE ACCOUNTING
@@ -199,6 +213,12 @@ module els_sched_chk (
   a_chain_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && sc_op_chain |-> !op_wrap_cmd && !bu_wrap_q);
+  a_chain_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && sc_op_chain |-> bu_entry_done_q || sc_op_idx_q == bu_idx_q);
+  a_plain_between :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_op_valid && !sc_op_chain && !valid_q |-> !sc_burst_open_q);
   a_chain_skip :
   assert property (@(posedge clk) disable iff (!rst_n)
       sc_op_valid && sc_op_chain |-> sc_op_kind != OP_SKIP && !sc_op_mt_q);

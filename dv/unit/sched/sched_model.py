@@ -119,13 +119,19 @@ class Entry:
 
 
 class Burst:
-    def __init__(self, cs, write, dev_wrap, next_addr, room, maint=False):
+    def __init__(self, cs, write, dev_wrap, next_addr, room, maint=False, entry=None, entry_done=True):
         self.cs = cs
         self.write = write
         self.dev_wrap = dev_wrap
         self.next_addr = next_addr
         self.room = room
         self.maint = maint
+        self.entry = entry  # entry of the running piece
+        self.entry_done = entry_done  # the running piece is the last of its entry
+
+    def may_follow(self, entry):
+        """Pieces of one entry run before any later entry of the same direction starts."""
+        return entry is self.entry or self.entry_done
 
 
 class SchedModel:
@@ -228,6 +234,7 @@ class SchedModel:
             check(addr == b.next_addr, f"{entry}: chain at 0x{addr:x}, burst ends before 0x{b.next_addr:x}")
             check(addr % 2 == 0, f"{entry}: chain joins on odd byte 0x{addr:x}")
             check(addr % (1 << cfg.page_lg) != 0, f"{entry}: chain across the page boundary 0x{addr:x}")
+            check(b.may_follow(entry), f"{entry}: chained while {b.entry} has pieces left")
 
         # length
         n = op["len"] + 1
@@ -255,10 +262,13 @@ class SchedModel:
         if op["chain"]:
             self.burst.next_addr = addr + n
             self.burst.room -= n
+            self.burst.entry = entry
+            self.burst.entry_done = last
         elif kind == SKIP:
             self.burst = Burst(entry.cs, False, False, -1, 0, maint=True)
         else:
-            self.burst = Burst(entry.cs, write, entry.dev_wrap, addr + n, cfg.burst_bytes() - (addr & 1) - n)
+            self.burst = Burst(entry.cs, write, entry.dev_wrap, addr + n, cfg.burst_bytes() - (addr & 1) - n,
+                               entry=entry, entry_done=last)
         if write:
             if last:
                 entry.done = True
@@ -278,6 +288,8 @@ class SchedModel:
             return False
         entry = cands[0]
         if self.blocked(entry) is not None or entry.failed or entry.dev_wrap or b.dev_wrap:
+            return False
+        if not b.may_follow(entry):
             return False
         addr = entry.byte_addr(entry.issued)
         page = 1 << self.cfg[entry.cs].page_lg

@@ -60,6 +60,9 @@ class Tb:
         self.cut_prob = 0.0
         self.timeout_prob = 0.0
         self.accept_ops = True
+        self.ready_fn = None  # overrides the random ready of the sequencer model
+        self.early_close = 0  # sq_burst_open falls this many cycles before the burst ends
+        self.eager = False  # takes an unchained op while sq_burst_open has been high for a cycle or more
         self.release = False
         self.reset_state()
 
@@ -69,7 +72,9 @@ class Tb:
         self.pending_mt = collections.deque()
         self.mt_expect = collections.deque()
         self.burst_open = False
+        self.burst_start = 0
         self.burst_end = 0
+        self.prev_shown_end = 0  # an eager hand-off leaves the older burst shown open until here
         self.burst_mark = None  # status forced on later ops of a cut burst
         self.gap_left = 0
         self.cpl_queue = collections.deque()  # [ready cycle, status, bytes, words]
@@ -160,7 +165,7 @@ class Tb:
 
     def on_fire(self, op):
         rb_now = self.rb_free
-        entry = self.model.on_op(op, rb_now, list(self.rb_recent), self.burst_open)
+        entry = self.model.on_op(op, rb_now, list(self.rb_recent), self.open_shown())
         op["entry"] = entry
         op["cycle"] = self.cycle
         self.ops.append(op)
@@ -174,14 +179,21 @@ class Tb:
             self.gap_left = self.gap
             return
         if op["chain"]:
+            check(self.cycle >= self.prev_shown_end, f"cycle {self.cycle}: chained op joins the burst "
+                                                     f"before the last unchained op")
             self.burst_end += self.data_cycles(op["addr"], n)
         else:
+            if self.open_current():
+                self.prev_shown_end = self.burst_end - self.early_close
+            # an op taken early starts when the running burst has ended
+            start = self.burst_end + self.gap if self.burst_open else self.cycle
             overhead = (3 + 2 * cfgcs.lat) * 2
             self.burst_open = True
             self.burst_mark = None
-            self.burst_end = self.cycle + overhead + self.data_cycles(op["addr"], n) + self.hold_open
+            self.burst_start = start
+            self.burst_end = start + overhead + self.data_cycles(op["addr"], n) + self.hold_open
             if kind in (sm.REG, sm.WAKE):
-                self.burst_end = self.cycle + 8
+                self.burst_end = start + 8
         if kind in (sm.RD, sm.PAT):
             if self.burst_mark is not None:
                 status, nbytes = sm.CPL_CUT, 0
@@ -199,13 +211,28 @@ class Tb:
             self.cpl_queue.append([ready + self.rng.randint(*self.cpl_delay), status, nbytes,
                                    op["rsv"]])
 
+    def open_current(self):
+        """The burst of the last unchained op is running and shown open."""
+        return (self.burst_open and self.burst_start <= self.cycle
+                and self.cycle < self.burst_end - self.early_close)
+
+    def open_shown(self):
+        """The burst as sq_burst_open shows it."""
+        return self.open_current() or self.cycle < self.prev_shown_end
+
     def seq_ready(self, op):
         if not self.accept_ops:
             return False
         if op["chain"]:
-            ok = self.burst_open and self.cycle < self.burst_end - 2
+            ok = self.open_shown() and self.cycle < self.burst_end - 2
+        elif self.early_close:
+            shown_before = self.open_shown() and self.cycle > self.burst_start
+            ok = ((not self.open_shown() or (self.eager and shown_before))
+                  and self.burst_start <= self.cycle and self.gap_left == 0)
         else:
             ok = not self.burst_open and self.gap_left == 0
+        if ok and self.ready_fn is not None:
+            return self.ready_fn(op)
         return ok and self.rng.random() < self.ready_prob
 
     def step_burst(self):
@@ -218,7 +245,7 @@ class Tb:
     def watch_chain(self, offered):
         """Fail when the model allows a chained piece for a long stretch of an open burst and none is offered."""
         b = self.model.burst
-        window = (self.burst_open and b is not None and not b.maint
+        window = (self.open_current() and b is not None and not b.maint
                   and self.cycle < self.burst_end - 2 and not offered)
         if window and self.model.chain_allowed(b.write):
             if not b.write:
@@ -289,7 +316,7 @@ class Tb:
             dut.mt_strobe.value = m["strobe"]
             dut.mt_deskew.value = m["deskew"]
             if int(dut.mt_ready.value):
-                check(not self.burst_open, "mt_ready while a burst is open")
+                check(not self.open_shown(), "mt_ready while a burst is open")
                 self.mt_expect.append(self.pending_mt.popleft())
         else:
             dut.mt_valid.value = 0
@@ -341,7 +368,7 @@ class Tb:
             self.on_fire(fire_op)
         self.rb_free += sum(back)
         check(self.rb_free <= 128, "read buffer model over its size")
-        dut.sq_burst_open.value = int(self.burst_open)
+        dut.sq_burst_open.value = int(self.open_shown())
         dut.sq_idle.value = int(not self.burst_open and self.gap_left == 0 and not self.cpl_queue)
 
     async def run(self, max_cycles=None, until_idle=True):
@@ -450,6 +477,82 @@ async def hazard_chain_blocked(dut):
     tb.finish()
     order = tb.order()
     assert order.index(r4.entry) < order.index(w5.entry), "write passed an older overlapping read"
+
+
+@cocotb.test()
+async def write_handoff_chain(dut):
+    """A write handed over while a read burst runs keeps a later read at its address from chaining."""
+    for early, eager in ((0, False), (40, False), (40, True)):
+        tb = Tb(dut, test_seed() + early + eager)
+        tb.early_close = early
+        tb.eager = eager
+        if early:
+            tb.drive_cfg()
+            tb.set_priority(0, 0)
+            await tb.reset_now()
+        else:
+            await tb.start(age=0, wmark=0)
+        tb.hold_open = 60
+        tb.ready_prob = 1.0
+        r1 = tb.add(rd(0x000, 128))[0]
+        while not tb.ops_of(r1):
+            await tb.tick()
+        r1_end = tb.burst_end
+        w2 = tb.add(wr(0x080, 128))[0]
+        while not tb.ops_of(w2):
+            await tb.tick()
+        handoff = tb.ops_of(w2)[0]["cycle"]
+        w2_window = (tb.burst_start, tb.burst_end - early)
+        r3, r4 = tb.add(rd(0x080, 128), rd(0x100, 64))
+        await tb.run()
+        tb.finish()
+        if early:
+            assert handoff < r1_end, f"write handed over at {handoff}, after the read burst ended at {r1_end}"
+        else:
+            assert handoff >= r1_end, f"write handed over at {handoff} inside the read burst ending at {r1_end}"
+        assert r3.enq_cycle > handoff
+        assert chains(tb, r3)[0] == 0, "read chained past the handed-over write"
+        assert chains(tb, r4) == [1], f"read did not chain onto the read before it, {chains(tb, r4)}"
+        assert tb.order()[-3:] == [w2.entry, r3.entry, r4.entry], f"order {tb.order()}"
+        if eager:
+            r3_handoff = tb.ops_of(r3)[0]["cycle"]
+            assert w2_window[0] < r3_handoff < w2_window[1], f"read handed over at {r3_handoff}, outside {w2_window}"
+
+
+@cocotb.test()
+async def enqueue_as_blocker_leaves(dut):
+    """A read enqueued in the cycle its overlapping write leaves ignores the write's reused slot."""
+    tb = Tb(dut, test_seed())
+    await tb.start(age=255)
+    tb.hold_open = 40
+    tb.watchdog = 3000
+    w1 = tb.add(wr(0x100, 16))[0]
+    same_cycle = []
+
+    def take_write_as_read_lands(op):
+        # hand the write over exactly while the read is in its second enqueue stage
+        if int(tb.dut.sc_e2_v_q.value) and not int(tb.dut.sc_e2_write_q.value):
+            same_cycle.append(tb.cycle)
+            return True
+        return False
+
+    tb.ready_fn = take_write_as_read_lands
+    while not int(dut.sc_op_valid.value):
+        await tb.tick()
+    r2 = tb.add(rd(0x100, 16))[0]
+    while not tb.ops_of(w1):
+        await tb.tick()
+    tb.ready_fn = None
+    await tb.tick()
+    assert same_cycle == [r2.enq_cycle + 2], f"write left at {same_cycle}, read enqueued at {r2.enq_cycle}"
+    free = int(dut.sc_alloc_q.value)
+    assert not tb.ops_of(r2) and free == 0b10, f"slot 0 not free for reuse: alloc {free:#x}"
+
+    # the younger write reuses the slot and waits for the read
+    w3 = tb.add(wr(0x108, 16))[0]
+    await tb.run()
+    tb.finish()
+    assert tb.order() == [w1.entry, r2.entry, w3.entry], f"order {tb.order()}"
 
 
 async def hold_channel(tb, cycles=80):
@@ -571,6 +674,37 @@ async def wrap_chain_rules(dut):
     assert tb.ops_of(f)[0]["tmpl"] == sm.TMPL_WRAP_WR
     assert chains(tb, j)[0] == 1, "linear-mode wrap did not chain"
     assert tb.ops_of(j)[0]["tmpl"] == sm.TMPL_RD
+
+
+@cocotb.test()
+async def linear_wrap_order(dut):
+    """A linear-mode wrap runs both pieces before a contiguous later entry of the same direction."""
+    tb = Tb(dut, test_seed())
+    await tb.start(age=255)
+    tb.hold_open = 60
+    tb.ready_prob = 1.0
+
+    # read: 0x020 to 0x03F, then 0x000 to 0x01F, and the read at 0x040 is contiguous with piece 1
+    e1, e2 = tb.add(rd(0x020, 64, wrap_lg=6), rd(0x040, 128))
+    await tb.run()
+    tb.finish()
+    assert pieces(tb, e1) == [(0x020, 32), (0x000, 32)], pieces(tb, e1)
+    assert chains(tb, e2)[0] == 0, "read chained onto the first piece of a linear wrap"
+    assert tb.ops_of(e2)[0]["cycle"] > tb.ops_of(e1)[-1]["cycle"], "read pieces out of order"
+
+    # write version
+    w1, w2 = tb.add(wr(0x110, 32, wrap_lg=5), wr(0x120, 64))
+    await tb.run()
+    tb.finish()
+    assert pieces(tb, w1) == [(0x110, 16), (0x100, 16)], pieces(tb, w1)
+    assert chains(tb, w2)[0] == 0, "write chained onto the first piece of a linear wrap"
+    assert tb.ops_of(w2)[0]["cycle"] > tb.ops_of(w1)[-1]["cycle"], "write pieces out of order"
+
+    # once the wrap's last piece runs, the contiguous read may chain
+    e3, e4 = tb.add(rd(0x200, 64, wrap_lg=6), rd(0x240, 64))
+    await tb.run()
+    tb.finish()
+    assert pieces(tb, e3) == [(0x200, 64)] and chains(tb, e4) == [1], (pieces(tb, e3), chains(tb, e4))
 
 
 @cocotb.test()
