@@ -1,7 +1,17 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the original module with eqy, and mark its row."""
+"""Prove a surviving mutant equivalent to the original module, and mark its row.
+
+The default proof is eqy, which matches the two designs register by register. A
+mutant that only changes a register's reset value is not equivalent register by
+register, so --miter proves instead that both modules, reset together and fed the
+same inputs, give the same outputs in every cycle (SymbiYosys, PDR, unbounded).
+A payload output (x_rdata) is compared only while the valid of its channel
+(x_rvalid) is high, and the valid itself in every cycle.
+"""
 
 import argparse
+import json
+import os
 import pathlib
 import subprocess
 import sys
@@ -27,11 +37,87 @@ engine smtbmc bitwuzla
 """
 
 
+MITER_SBY = """[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_verilog -sv -I {inc} {sources} gold.v gate.v equiv_top.sv
+prep -flatten -top equiv_top
+async2sync
+memory_map
+opt -full
+techmap
+setundef -undriven -anyseq
+setundef -zero
+opt_clean
+
+[files]
+{files}
+"""
+
+
+def ports_of(work, top, inc, extra):
+    """Name, direction and width of every port of ``top``, read by yosys."""
+    script = f"read_verilog -I {inc} {' '.join(extra)} gold_src.v; hierarchy -top {top}; proc; write_json ports.json"
+    subprocess.run(["yosys", "-q", "-p", script], cwd=work, check=True)
+    module = json.loads((work / "ports.json").read_text())["modules"][top]
+    return [(name, info["direction"], len(info["bits"])) for name, info in module["ports"].items()]
+
+
+def write_miter(work, top, ports):
+    """A wrapper that resets both copies in its first cycle and asserts equal outputs after it."""
+    inputs = [p for p in ports if p[1] == "input"]
+    outputs = [p for p in ports if p[1] == "output"]
+    lines = ["module equiv_top ("]
+    lines.append(",\n".join(f"    input wire [{w - 1}:0] {n}" for n, _, w in inputs))
+    lines.append(");")
+    lines.append("  reg started = 1'b0;")
+    lines.append("  always @(posedge clk) started <= 1'b1;")
+    lines.append("  wire rst_n_both = started & rst_n;")
+    for name, _, width in outputs:
+        lines.append(f"  wire [{width - 1}:0] gold_{name};")
+        lines.append(f"  wire [{width - 1}:0] gate_{name};")
+    for copy in ("gold", "gate"):
+        conns = [f".{n}({'rst_n_both' if n == 'rst_n' else n})" for n, _, _ in inputs]
+        conns += [f".{n}({copy}_{n})" for n, _, _ in outputs]
+        lines.append(f"  {top}_{copy} u_{copy} (" + ", ".join(conns) + ");")
+    # a payload output is compared only while its channel's valid is high in both copies
+    names = {name for name, _, _ in outputs}
+    lines.append("  always @(*) if (started) begin")
+    for name, _, _ in outputs:
+        stems = [(v[:-len("valid")], v) for v in names if v.endswith("valid") and v != name]
+        matches = [(len(stem), v) for stem, v in stems if stem and name.startswith(stem)]
+        valid = max(matches)[1] if matches else None
+        guard = f"gold_{valid} && " if valid else ""
+        lines.append(f"    if ({guard}1'b1) assert (gold_{name} == gate_{name});")
+    lines.append("  end")
+    lines.append("endmodule")
+    (work / "equiv_top.sv").write_text("\n".join(lines) + "\n")
+
+
+def prove_miter(work, top, inc, extra):
+    ports = ports_of(work, top, inc, extra)
+    for copy in ("gold", "gate"):
+        text = (work / f"{copy}_src.v").read_text().replace(f"module {top} ", f"module {top}_{copy} ", 1)
+        (work / f"{copy}.v").write_text(text)
+    write_miter(work, top, ports)
+    files = "\n".join([str(work / n) for n in ("gold.v", "gate.v", "equiv_top.sv")] + extra)
+    sources = " ".join(pathlib.Path(e).name for e in extra)
+    (work / "miter.sby").write_text(MITER_SBY.format(inc=inc, sources=sources, files=files))
+    result = subprocess.run(["sby", "-f", "-d", str(work / "miter"), str(work / "miter.sby")],
+                            cwd=work, env={**os.environ, "TMPDIR": "/tmp"})
+    return result.returncode == 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("row", help="mutant id, e.g. M06")
     parser.add_argument("--extra", nargs="*", default=[], help="further RTL files the module needs")
     parser.add_argument("--depth", type=int, default=10)
+    parser.add_argument("--miter", action="store_true", help="prove equal outputs from a common reset")
     parser.add_argument("--build", type=pathlib.Path, default=pathlib.Path("/tmp/els_equiv"))
     args = parser.parse_args()
 
@@ -47,10 +133,21 @@ def main():
     work = (args.build / args.row).resolve()
     work.mkdir(parents=True, exist_ok=True)
     (work / "gold.v").write_text("\n".join(lines))
+    (work / "gold_src.v").write_text("\n".join(lines))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"].strip()
     (work / "gate.v").write_text("\n".join(lines))
+    (work / "gate_src.v").write_text("\n".join(lines))
     top = source.stem
+    if args.miter:
+        extra_paths = [str((ROOT / e).resolve()) for e in args.extra]
+        if not prove_miter(work, top, ROOT / "rtl" / "include", extra_paths):
+            print(f"{args.row}: not proved equivalent")
+            return 1
+        row["status"] = "equivalent"
+        write_table(table, rows)
+        print(f"{args.row}: proved equivalent from a common reset, row marked")
+        return 0
     extra = " ".join(str((ROOT / e).resolve()) for e in args.extra)
     (work / "job.eqy").write_text(JOB.format(inc=ROOT / "rtl" / "include", extra=extra, top=top,
                                              depth=args.depth))
