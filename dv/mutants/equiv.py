@@ -67,7 +67,7 @@ def ports_of(work, top, inc, extra):
     return [(name, info["direction"], len(info["bits"])) for name, info in module["ports"].items()]
 
 
-def write_miter(work, top, ports):
+def write_miter(work, top, ports, result_valid=None):
     """A wrapper that resets both copies in its first cycle and asserts equal outputs after it."""
     inputs = [p for p in ports if p[1] == "input"]
     outputs = [p for p in ports if p[1] == "output"]
@@ -91,6 +91,8 @@ def write_miter(work, top, ports):
         stems = [(v[:-len("valid")], v) for v in names if v.endswith("valid") and v != name]
         matches = [(len(stem), v) for stem, v in stems if stem and name.startswith(stem)]
         valid = max(matches)[1] if matches else None
+        if result_valid and name != result_valid:
+            valid = result_valid
         guard = f"gold_{valid} && " if valid else ""
         lines.append(f"    if ({guard}1'b1) assert (gold_{name} == gate_{name});")
     lines.append("  end")
@@ -98,12 +100,12 @@ def write_miter(work, top, ports):
     (work / "equiv_top.sv").write_text("\n".join(lines) + "\n")
 
 
-def prove_miter(work, top, inc, extra):
+def prove_miter(work, top, inc, extra, result_valid=None):
     ports = ports_of(work, top, inc, extra)
     for copy in ("gold", "gate"):
         text = (work / f"{copy}_src.v").read_text().replace(f"module {top} ", f"module {top}_{copy} ", 1)
         (work / f"{copy}.v").write_text(text)
-    write_miter(work, top, ports)
+    write_miter(work, top, ports, result_valid)
     files = "\n".join([str(work / n) for n in ("gold.v", "gate.v", "equiv_top.sv")] + extra)
     sources = " ".join(pathlib.Path(e).name for e in extra)
     (work / "miter.sby").write_text(MITER_SBY.format(inc=inc, sources=sources, files=files))
@@ -118,6 +120,7 @@ def main():
     parser.add_argument("--extra", nargs="*", default=[], help="further RTL files the module needs")
     parser.add_argument("--depth", type=int, default=10)
     parser.add_argument("--miter", action="store_true", help="prove equal outputs from a common reset")
+    parser.add_argument("--result-valid", help="with --miter: an output that qualifies every other one")
     parser.add_argument("--build", type=pathlib.Path, default=pathlib.Path("/tmp/els_equiv"))
     args = parser.parse_args()
 
@@ -141,7 +144,7 @@ def main():
     top = source.stem
     if args.miter:
         extra_paths = [str((ROOT / e).resolve()) for e in args.extra]
-        if not prove_miter(work, top, ROOT / "rtl" / "include", extra_paths):
+        if not prove_miter(work, top, ROOT / "rtl" / "include", extra_paths, args.result_valid):
             print(f"{args.row}: not proved equivalent")
             return 1
         row["status"] = "equivalent"
