@@ -663,12 +663,17 @@ Data starts in the first period after the latency.
   written: an odd start byte, an odd end byte, and every byte whose strobe was
   low. There is one data period per device word of the piece.
 * Reads and pattern reads: the sequencer emits one period per device word of
-  the piece. For every pause it sees in a returned word while periods are
-  still being emitted, it emits one further period, until every byte has
-  arrived, the CS# limit would be exceeded, or the RWDS timeout ends the
-  burst. A pause that shows only after the last period was emitted ends the
-  burst short. In both short cases the piece is resumed later by a new burst
-  that starts at the first missing byte. ``dq_oe`` and ``rwds_oe`` are low.
+  the piece, which is ``(A[0] + N + 1) / 2`` periods rounded down for a piece
+  of ``N`` bytes at byte offset ``A``. After that it emits further periods
+  only while at least two bytes of the burst's device words are still owed,
+  or while one is owed that belongs to the burst and the next device word
+  lies in the same page (or the burst is a device wrap). At every period
+  boundary it either emits a period or raises CS#, so it never waits with CS#
+  low, and a burst never reads past a page end. A burst also ends when the
+  next period would break the CS# limit (at most ``(CS_MAX - 1) / K`` periods,
+  rounded down) or when the RWDS timeout fires. A piece that ends short is
+  resumed later by a new burst that starts at its first missing byte.
+  ``dq_oe`` and ``rwds_oe`` are low.
 * Register write: one period right after the CA phase, with the template's
   ``REG_DATA[15:8]`` on ``dq_out[7:0]`` and ``REG_DATA[7:0]`` on
   ``dq_out[15:8]``. ``dq_oe`` is high, ``rwds_oe`` low.
@@ -685,13 +690,25 @@ the level before that window as 0. From there it takes one byte for every
 RWDS level change, comparing beat 0 of a word with beat 1 of the word before.
 A word without a change (a pause) carries no byte.
 
-The RWDS timeout counts returned words without an RWDS change. It starts at
-word ``CA + 2*LAT`` and restarts after every change. When it reaches
+The RWDS timeout counts returned words that bring no byte of the piece's own
+range. It starts at word ``CA + LAT`` in variable-latency mode without a
+refresh collision, and at word ``CA + 2*LAT`` otherwise. It restarts on every
+word that brings such a byte, so the dropped even byte of an odd start and
+bytes past the piece do not restart it. When it reaches
 ``TIMING.TIMEOUT`` words, the burst ends, the missing bytes of the
 transaction are answered SLVERR, ``ERR.TIMEOUT[ch]`` is set, and the interrupt
 is raised if enabled. The count carries across the pieces of one transaction
 that were resumed after a CS# limit cut, so a device that never drives RWDS
-always ends in a timeout (design review DR-09).
+always ends in a timeout (design review DR-09). Every other burst starts its
+count at zero, including the resume of a piece that was chained behind a cut
+or a timeout.
+
+When a read burst ends short, only the piece that was receiving takes the
+result: a timeout, or a cut with the bytes it received. Every piece chained
+behind it completes as a cut with no byte, and its transaction stays healthy.
+A piece resumes at its first missing byte. Bytes are counted in the piece's
+own range, so a piece with an odd start that is cut resumes at the first byte
+it did not return.
 
 Splitting
 ~~~~~~~~~
@@ -721,7 +738,16 @@ entry of the same direction only when all of these hold:
 * the entry depends on no older queued entry, and a chained write has no
   older overlapping read pending (DR-03);
 * neither the running op nor the entry uses a device wrap command (DR-07);
+* the candidate is the next piece of the running entry, or the first piece
+  of another entry only when the running piece is the last piece of its own
+  entry, so the pieces of one transaction run before any later transaction
+  of the same direction starts;
+* the candidate does not start on a page boundary, because the burst would
+  then cross into the next page;
 * the longer burst still obeys every split rule.
+
+An unchained op is handed to the sequencer only once the running burst has
+ended.
 
 Registers
 ---------
@@ -832,15 +858,18 @@ Global registers
      - WR_AGE
      - RW
      - 0x10
-     - writes go first once the oldest write has waited more than
-       ``WR_AGE*16`` cycles
+     - writes go first once the oldest queued write has waited more than
+       ``WR_AGE*16`` and at most ``(WR_AGE+1)*16`` cycles, counted in ticks of
+       a free-running 16-cycle counter
    * - SCHED
      - [11:8]
      - WMARK
      - RW
      - 6
-     - writes go first while the queue holds at least WMARK writes. 0
-       disables
+     - writes go first while the queue holds at least WMARK writes that
+       still have bytes to hand over. 0 disables, values above 8 never
+       trigger. Priority only picks between bursts, and reads still go when
+       no write is ready
    * - COMMIT
      - [3:0]
      - CS
