@@ -602,9 +602,10 @@ Codes change only while both CS# are high and every emitted period's word
 has returned. A probe keeps its codes until its own word has returned, so its
 data is never captured with the next code (DR-17). A probe therefore holds the
 channel for its CS# time plus the receive delay, at most 44 cycles at fixed
-latency 6 and clk/2. The default probe period is 2,200 cycles per device,
-which keeps probes under 2% of channel time and updates each edge about every
-4,400 cycles against a drift of one tap per 5,000. A probe that finds no idle
+latency 6 and clk/2. The default probe period is 2,400 cycles per device,
+which keeps probes at 1.8% of channel time and updates each edge about every
+4,800 cycles against a drift of one tap per 5,000. A period of 2,200 cycles
+would sit at exactly 2.0% with no margin (DR-33). A probe that finds no idle
 slot within a programmed starvation time takes the next burst boundary and is
 counted.
 
@@ -700,7 +701,7 @@ Budgets
    * - Re-lock after deep power-down, 4,000 cycles
      - at most 9 pattern reads per device
    * - Strobe within 2 taps, probes at most 2%
-     - one probe every 2,200 cycles at about 44 cycles
+     - one probe every 2,400 cycles at about 44 cycles
    * - Sequential 128-byte reads at least 80% of raw bandwidth
      - chaining up to the page boundary, near 95% at a 1 KB page
    * - Sparse reads, clock enables low 95%

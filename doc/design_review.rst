@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed against the customer requirements before any
 RTL was written. Each finding below was shown with a concrete failing case,
 and the design was changed as stated. A second pass over the revised plan
-added DR-15 to DR-18. Tests are named by their ``make test-NAME`` target and,
+added DR-15 to DR-18, and a review of the changes made while the RTL was
+written added DR-19 to DR-33. Tests are named by their ``make test-NAME`` target and,
 after a dot, the test case. "Not yet run" means no test exercises the case in
 this landing, usually because the unit is not built. Those entries also stand
 in the known-issues list of the verification plan.
@@ -160,7 +161,7 @@ in the known-issues list of the verification plan.
      - medium
      - codes change only while both CS# are high and every emitted word has
        returned. A probe holds its codes until its word is back, and the
-       default probe period is 2,200 cycles to stay under 2%
+       default probe period is 2,400 cycles to stay under 2% (DR-33)
      - the code-change check of the PHY model in every top-level test. The
        probe case is not yet run
    * - DR-18
@@ -172,3 +173,78 @@ in the known-issues list of the verification plan.
        at. After an enable or a table load the reference predictions are
        recomputed from those codes before any offset is applied
      - not yet run
+   * - DR-19
+     - A write held for the same-ID rule has its words in the write buffer, while a later write of another ID to the same channel is queued first and pops the held write's words
+     - high
+     - a held write is held at the AW stage, before any of its W data enters a buffer, and chunk requests leave each channel in the order of their words
+     - ``sys_port_unit.held_write_keeps_buffer_order``, ``top_review.top_held_write_data``
+   * - DR-20
+     - An INCR read contiguous with the first piece of a linear-mode wrap is chained behind it, so the wrap's second piece lands after the other read's words
+     - high
+     - a chain candidate is the next piece of the running entry, or another entry's first piece only when the running piece is its entry's last
+     - ``sched_unit.linear_wrap_order``, ``top_review.top_linear_wrap_join``
+   * - DR-21
+     - A pause late in a read leaves bytes owed after the last planned period, and waiting for the returned words would stop CK with CS# low or break the CS# limit
+     - high
+     - further periods only while bytes are owed in the burst's own page, otherwise the burst ends and the piece completes short and resumes. The timeout counts from the latency actually used
+     - ``chan_path_unit.late_pause_cut``, ``chan_path_unit.short_silent_piece_variable``, ``chan_path_unit.resume_without_progress``
+   * - DR-22
+     - A piece marked last is cut mid-word. Its partial word is pushed, and the resume pushes the same word again, so every later read of the channel is shifted
+     - high
+     - a word is pushed only when the entry owes no further byte in it. A kept word is reserved again by the next piece
+     - ``chan_path_unit.cut_last_piece_keeps_word``
+   * - DR-23
+     - A piece chained behind a cut piece clears the carried partial word of the cut entry, and a piece chained behind a timeout inherits the timeout
+     - medium
+     - only the receiving piece takes the burst's short result. Pieces chained behind it complete as a cut with no byte and keep their entries healthy
+     - ``chan_path_unit.chained_behind_cut``, ``chan_path_unit.chained_behind_timeout``, ``chan_unit.chained_cut_and_timeout``
+   * - DR-24
+     - A non-last piece that ends on a word boundary keeps the full word, so the next piece reserves fewer words than it pushes
+     - medium
+     - same push rule as DR-22
+     - ``chan_path_unit.wrap_pieces_word_aligned``
+   * - DR-25
+     - A commit sends the configuration template and is then refused, leaving the device at a latency the controller does not use
+     - medium
+     - the commit is checked first. A refused commit sends nothing and never holds the channel
+     - ``regs_unit.refused_commit_sends_nothing``
+   * - DR-26
+     - A commit that moves a region leaves XIP lines filled under the old map, which then hit with wrong data
+     - medium
+     - an applied commit that changes BASE, SIZE_LG or EN marks every XIP line stale
+     - ``regs_unit.xip_flush_on_remap``, ``xip_unit.commit_flush``
+   * - DR-27
+     - MNT sends a sleep or configuration template to a device with posted writes still queued
+     - medium
+     - MNT is refused with PSLVERR for a CS that is enabled or has a commit pending. An enabled device is reconfigured through a commit with SEND
+     - ``regs_unit.mnt_refused_on_enabled_cs``, ``top_rules.top_mnt_refused``
+   * - DR-28
+     - A write handed to the sequencer early leaves the queue, and a younger read of its bytes chains onto the running read
+     - medium
+     - an unchained op is handed over only once the running burst has ended, and the scheduler never chains onto a burst older than its last hand-off
+     - ``sched_unit.write_handoff_chain``, ``top_review.top_promoted_write``
+   * - DR-29
+     - A burst cut at ``P`` periods holds CS# low for ``P*K + 1`` cycles, one cycle over the limit
+     - low
+     - at most ``(CS_MAX - 1) / K`` periods per burst
+     - ``chan_path_unit.cs_limit_exact``
+   * - DR-30
+     - A commit with a wake pulse longer than the CS# limit lets a wake break the limit
+     - low
+     - the commit is refused when ``WAKE_PULSE >= CS_MAX``
+     - ``regs_unit.commit_refusals``, ``top_rules.top_commit_wake_timeout``
+   * - DR-31
+     - An odd-start piece is counted with its dropped byte, so its resume skips one byte
+     - low
+     - a piece runs ``(A[0] + N + 1) / 2`` periods and counts only bytes of its own range
+     - ``chan_path_unit.odd_start_pieces``
+   * - DR-32
+     - A timeout of zero has no defined outcome
+     - low
+     - the commit is refused when ``TIMEOUT`` = 0
+     - ``regs_unit.commit_refusals``, ``top_rules.top_commit_wake_timeout``
+   * - DR-33
+     - A probe period of 2,200 cycles puts probes at exactly 2.0% of channel time
+     - low
+     - default probe period 2,400 cycles (1.8%)
+     - not yet run, tracker not built

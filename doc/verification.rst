@@ -88,30 +88,39 @@ Unit tests
        collisions, odd starts and lengths, chained bursts, device wrap and
        XIP fills, RWDS pauses, CS# limit cuts, a silent device at both
        ratios, register writes and wakes, the datapath clock gate, reset in
-       mid-burst
+       mid-burst, cuts and timeouts with chained pieces behind them, random
+       cuts and pauses
    * - ``chan_path_unit``
      - sequencer, read path and write path against the op bus with a PHY
        loopback: latency at both CK ratios, variable latency, odd edges,
        chaining, device wrap, RWDS pauses, cut and resume, a silent device
-       with and without cuts, register writes and wakes, split address fields
+       with and without cuts, register writes and wakes, split address fields,
+       partial words kept across cut pieces (DR-22, DR-24), pieces chained
+       behind a cut or timeout (DR-23), late pauses and page ends (DR-21),
+       the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset
    * - ``regs_unit``
      - reset values, read-write bits and strobes, unmapped and reserved
        regions, sticky errors and interrupts, the commit sequence under
-       traffic, commit refusals at their boundaries, maintenance ops, the
-       template table, reset during a commit
+       traffic, commit refusals at their boundaries (DR-30, DR-32), a refused
+       commit that sends nothing (DR-25), MNT refused on an enabled CS
+       (DR-27), maintenance ops, the template table and its read ports in
+       reset, the XIP flush on a region change (DR-26), reset during a commit
    * - ``sched_unit``
      - odd joins, the DR-03 hazard, write promotion, write age and
        watermark, buffer-word caps, wrap chaining rules, wrap split at the
-       limit, page splits, cuts and timeouts at clk/4, random cuts, and mixed
-       random traffic against a reference model
+       limit, page splits, cuts and timeouts at clk/4, random cuts, chaining
+       order after a linear-mode wrap (DR-20), an early write hand-off
+       (DR-28), an enqueue in the cycle its blocker leaves, and mixed random
+       traffic against a reference model
    * - ``sys_port_unit``
      - INCR and WRAP of every size and length, local errors, same-ID order
        across channels and local errors, eight outstanding each way, long
-       unaligned bursts, ``pm_close`` with a write still owed data, random
-       traffic
+       unaligned bursts, ``pm_close`` with a write still owed data, a held
+       write keeping buffer order (DR-19), random traffic
    * - ``xip_unit``
      - every burst type cold and warm, critical word first, prefetch depths,
-       invalidation races, error words, four outstanding in AR order
+       invalidation races, error words, four outstanding in AR order, the
+       flush of every line by a commit that moves a region
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -168,6 +177,30 @@ Top-level tests
    * - ``traffic_bw``
      - sequential 128-byte reads at fixed latency 6 and clk/2, measured
        against 80% of raw DQ bandwidth
+   * - ``top_rules``
+     - MNT refused on an enabled CS, commits refused for a zero timeout and a
+       wake pulse over the limit, illegal bursts on both ports
+   * - ``top_review``
+     - the review cases DR-19, DR-20 and DR-28 seen from the ports
+   * - ``top_reset``
+     - reset values, reset in mid-burst and during sleep, words returned after
+       reset dropped, the first burst after reset
+   * - ``stress_ci``
+     - seven random-traffic knob sets (latency, variable latency with pauses,
+       clk/4, wrap mode with short pages, short CS# limits, heavy
+       backpressure, random settings per CS) on three run seeds
+   * - ``stress_xip_line``
+     - an XIP wrap that visits its first line twice while a system write
+       makes the line stale in between
+   * - ``stress_narrow``, ``stress_prefetch``
+     - wrap writes of 8 bytes or less, depth-2 prefetch at the end of a
+       region
+
+Seed sweeps of the stress tests (``make test-stress_random STRESS=1
+SEED=N`` and the like) are too long for CI. They were run on 34 seeds of
+random traffic, 8 corner knobs, 9 XIP-heavy seeds, 7 firmware seeds and 4
+reseeded traffic runs. Every failure came from the XIP wrap revisit case
+above.
 
 Cover points
 ~~~~~~~~~~~~
@@ -248,9 +281,31 @@ Invariants
    * - No deadlock in the queue, the matrices or the XIP lines
      - models ``sched_pipe`` and ``xip_order``, cycle watchdogs in every test
 
-The ordering, ownership and progress properties of the scheduler and
-splitter are to be proved in SymbiYosys at small sizes, each also written as
-concurrent SVA. Those proofs have not been written yet.
+``make formal`` proves scheduler properties in SymbiYosys on a harness with a
+fixed configuration, addresses below 256 and entries of at most 32 bytes.
+Each property is also an assertion of ``els_sched_chk`` in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Task
+     - Properties
+     - Result
+   * - ``prove``
+     - free entries plus allocated entries equal 8, idle means an empty
+       queue, every dependency bit names a valid older entry
+     - proved, unbounded (PDR)
+   * - ``bmc``
+     - no issue with a pending dependency, reads and writes in order,
+       nothing lost or duplicated (every piece starts at the first byte not
+       issued, never runs past its entry, never follows its completion),
+       a chain only onto the last piece of the running entry
+     - no failure to depth 24
+   * - ``cover``
+     - a chained read and write, a skip, a completed read, a read behind an
+       overlapping write, a chain onto another entry
+     - all reached by depth 25
 
 Protocol models
 ---------------
@@ -317,8 +372,7 @@ Counterexamples as test cases
      - W (word 2) is handed to the sequencer in the cycle R (words 1 to 2)
        is enqueued and R keeps W's bit (the row check fails here). With the
        check off, a younger read takes W's slot and R waits for it forever
-     - ``sched_unit.random_traffic`` reaches it at random. A directed case
-       is not written yet
+     - ``sched_unit.enqueue_as_blocker_leaves``
 
 Mutants
 -------
@@ -361,20 +415,55 @@ it elaborates, runs its test and records the status:
        clock limit. Not a kill
    * - nobaseline
      - the test fails on the unmutated tree, so the row cannot be judged
+   * - equivalent
+     - proved to behave as the original. ``dv/mutants/equiv.py`` uses eqy
+       where the change is combinational, and otherwise an output miter: both
+       copies are reset together, fed the same inputs, and every output (a
+       payload only while its valid is high) is proved equal in every cycle
+       by SymbiYosys with PDR, unbounded
+   * - waived
+     - neither killed nor proved, kept with its reason below
 
-The table is drawn once at landing and committed before any run. A unit test
-takes a few minutes per run (``xip_unit`` about 3.5 minutes), so the 30 rows
-take about an hour with two jobs.
+The table was drawn unit by unit as each unit's own tests first passed, and
+committed before each run. ``make mutants`` runs every row that is neither
+equivalent nor waived against its test, with as many jobs as there are
+cores, and fails on a survivor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Rows
+   * - killed (21)
+     - M01 to M05, M07 to M18, M20, M23, M24, M27. M10 was killed only after
+       a test of the template read ports in reset was added, and M13 only
+       after the channel checker's clock-gate assertions were added
+   * - equivalent, eqy (3)
+     - M06, M28 and M30 widen a wire or a part-select whose value is
+       truncated where it is used
+   * - equivalent, output miter (5)
+     - M21, M22, M25, M26 and M29 change only the reset value of a register
+       that is loaded before it is used
+   * - waived (1)
+     - M19 changes the reset value of the write path's wrap-size register.
+       The register is loaded with every op before the first data period,
+       so the value never reaches a pin in legal use. The miter finds a
+       difference only when the sequencer takes write data with no op
+       loaded, which ``els_wrp_chk`` forbids
 
 What was run
 ------------
 
 * ``make model``: both models pass, and every fault switch is found.
-* The mutant scripts were tried on scratch rows: a killed, a nobuild and a
-  gone row came out as such. No table row has been run.
-* The unit and top-level tests are run by ``make test``. Their results at
-  landing are recorded in the known-issues list below.
-* Coverage, formal proofs and the mutant run have not been run.
+* ``make formal``: the three scheduler tasks above.
+* ``make mutants``: all 30 rows, with the outcome above.
+* ``make test``: every unit, top-level and stress test at seed 1. The
+  failing cases are listed below and in ``dv/known_failures.txt``.
+* ``make lint`` and ``make elab`` pass. The elaboration check prints SV-258
+  warnings for registers whose blocks take the synchronized reset release
+  and for blocks on the gated datapath clock. Both are intended structures.
+* Line and branch coverage has not been run in this landing.
 
 Known issues
 ------------
@@ -383,21 +472,26 @@ Each line is an open item of this landing and its reason. A test that fails
 stays in the suite and is listed here and in ``dv/known_failures.txt``.
 
 * Training engine not built: the codes are written directly through
-  ``STROBE`` and ``DESKEW``, so DR-06, DR-08 and DR-12 are not yet run.
-* Drift tracker not built: no probes run, so DR-10, DR-11 and DR-17's probe
-  case are not yet run, and the drift acceptance target is not measured.
+  ``STROBE`` and ``DESKEW``, so DR-06, DR-08 and DR-12 are not yet run, and
+  the training time target is not measured.
+* Drift tracker not built: no probes run, so DR-10, DR-11, DR-17's probe
+  case and DR-33 are not yet run, and the drift target is not measured.
 * Drift predictor not built: ``temp_code`` is ignored and DR-18 is not yet
   run.
 * Power manager not built: ``pwr_req`` is ignored and ``pwr_ack`` stays low,
-  datapath clock gates are not driven by idle detection, enabling a CS does
-  not send the wake pulse (firmware does it through MNT), so DR-05's sleep
-  case, DR-13, DR-14's automatic wake and the sparse-load target are not yet
-  run.
+  enabling a CS does not send the wake pulse (firmware does it through MNT on
+  the disabled CS), so DR-05's sleep case, DR-13, DR-14's automatic wake and
+  the re-lock and sparse-load targets are not yet run. The channel's
+  datapath clock gate follows the channel's own activity.
 * Stored training sets and CK-ratio switching with set reload are not built:
   a ratio change is a plain commit.
-* Training, re-lock and drift acceptance targets are not measured, since
-  their units are not built.
-* SymbiYosys proofs of the scheduler and splitter are not written.
-* The enqueue-bypass counterexample of ``sched_pipe`` has no directed test
-  yet, only random coverage in ``sched_unit.random_traffic``.
-* Coverage and the mutant run have not been run in this landing.
+* The bounded scheduler property for chaining order (DR-20) holds to depth
+  24, but the case needs depth 25 or more, which was too slow to run. The
+  unit test and the checker assertion cover it in simulation.
+* Two-state random start: a register whose reset net already starts low is
+  reset only at the first clock edge, so the system port checker does not
+  judge that first edge.
+* XIP reads accepted between the APB write to ``COMMIT`` and the commit's
+  apply still decode with the old map, so firmware changes a region only with
+  no traffic to it outstanding, as the specification says.
+* Line and branch coverage with Verilator is not set up yet.
