@@ -4,6 +4,12 @@ module els_xip_buf_chk (
     input logic        rst_n,
     input logic        rg_xip_flush,
     input logic        xp_bt_old,
+    input logic        xp_bt_valid,
+    input logic        xb_bt_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [31:0] xp_bt_addr,          // line bits only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        xp_bt_last,
     input logic        xb_xrq_valid,
     input logic        ad_xrq_ready,
     input logic        ad_xrq_drop,
@@ -27,6 +33,7 @@ module els_xip_buf_chk (
     input logic [63:0] line_arrived_q,
     input logic        s1_bind,
     input logic        s1_alloc,
+    input logic        s1_rebind,
     input logic [ 2:0] s1_bind_idx,
     input logic        s2_release,
     input logic [ 2:0] s2_line,
@@ -77,12 +84,46 @@ module els_xip_buf_chk (
   // BINDING
   a_bind_not_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_bind && !s1_alloc |-> !line_stale_q[s1_bind_idx] &&
+    s1_bind && !s1_alloc && !s1_rebind |-> !line_stale_q[s1_bind_idx] &&
       line_state_q[s1_bind_idx] != LineFree);
 
   a_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_bind |-> !line_reader_q[s1_bind_idx] || (s2_release && s2_line == s1_bind_idx));
+    s1_bind && !s1_rebind |-> !line_reader_q[s1_bind_idx] ||
+      (s2_release && s2_line == s1_bind_idx));
+
+  // REVISITS
+  // The first line a burst binds is tracked here from the addresses alone. A later segment
+  // of the same burst on that line must bind the same entry, still held as a reader.
+  logic        first_seen_q;
+  logic [25:0] first_tag_q;
+  logic [ 2:0] first_idx_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_seen_q <= 1'b0;
+      first_tag_q  <= '0;
+      first_idx_q  <= '0;
+    end else if (xp_bt_valid && xb_bt_ready && xp_bt_last) begin
+      first_seen_q <= 1'b0;
+    end else if (s1_bind && !first_seen_q) begin
+      first_seen_q <= 1'b1;
+      first_tag_q  <= xp_bt_addr[31:6];
+      first_idx_q  <= s1_bind_idx;
+    end
+  end
+
+  wire revisit = s1_bind && first_seen_q && (xp_bt_addr[31:6] == first_tag_q);
+
+  a_revisit_same_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    revisit |-> s1_rebind && !s1_alloc && s1_bind_idx == first_idx_q);
+
+  a_revisit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    revisit |-> line_reader_q[first_idx_q] && line_state_q[first_idx_q] != LineFree);
+
+  a_rebind_revisit :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_bind && s1_rebind |-> revisit);
 
   a_release_bound :
   assert property (@(posedge clk) disable iff (!rst_n) s2_release |-> line_reader_q[s2_line]);
@@ -168,6 +209,9 @@ module els_xip_buf_chk (
 
   c_old_alloc :
   cover property (@(posedge clk) disable iff (!rst_n) s1_alloc && xp_bt_old);
+
+  c_stale_revisit :
+  cover property (@(posedge clk) disable iff (!rst_n) revisit && line_stale_q[first_idx_q]);
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) xb_xrq_valid && ad_xrq_ready && ad_xrq_drop);

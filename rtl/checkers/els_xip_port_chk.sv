@@ -25,7 +25,9 @@ module els_xip_port_chk (
     input logic        xb_bt_ready,
     input logic [31:0] xp_bt_addr,
     input logic        xp_bt_first,
-    input logic        xp_bt_last
+    input logic        xp_bt_last,
+    input logic        xp_bt_keep,
+    input logic        xp_bt_revisit
 );
 
   localparam logic [2:0] MaxAr = 3'd4;
@@ -44,7 +46,9 @@ module els_xip_port_chk (
   assert property (p_hold(x_rvalid, x_rready, {x_rid, x_rdata, x_rresp, x_rlast}));
 
   a_bt_hold :
-  assert property (p_hold(xp_bt_valid, xb_bt_ready, {xp_bt_addr, xp_bt_first, xp_bt_last}));
+  assert property (p_hold(
+      xp_bt_valid, xb_bt_ready, {xp_bt_addr, xp_bt_first, xp_bt_last, xp_bt_keep, xp_bt_revisit}
+  ));
 
   // ACCEPTANCE LIMITS
   a_out_max :
@@ -110,7 +114,46 @@ module els_xip_port_chk (
   a_cnt_match :
   assert property (@(posedge clk) disable iff (!rst_n) ord_cnt == xp_out_cnt_q);
 
+  // LINE REVISITS
+  // Every segment that comes back to the first line of its burst is flagged, and only those.
+  logic        walk_busy_q;
+  logic        walk_left_q;
+  logic [25:0] walk_tag_q;
+  wire         bt_fire = xp_bt_valid && xb_bt_ready;
+  wire         bt_home = (xp_bt_addr[31:6] == walk_tag_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_busy_q <= 1'b0;
+      walk_left_q <= 1'b0;
+      walk_tag_q  <= '0;
+    end else if (bt_fire) begin
+      walk_busy_q <= !xp_bt_last;
+      if (!walk_busy_q) begin
+        walk_tag_q  <= xp_bt_addr[31:6];
+        walk_left_q <= 1'b0;
+      end else if (!bt_home) begin
+        walk_left_q <= 1'b1;
+      end
+    end
+  end
+
+  a_revisit_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xp_bt_valid && xp_bt_first && walk_busy_q && walk_left_q && bt_home |-> xp_bt_revisit);
+
+  a_revisit_home :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xp_bt_valid && xp_bt_revisit |-> walk_busy_q && walk_left_q && bt_home);
+
+  a_keep_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xp_bt_valid && xp_bt_keep |-> !walk_busy_q || (!walk_left_q && bt_home));
+
   // COVER
+  c_revisit :
+  cover property (@(posedge clk) disable iff (!rst_n) xp_bt_valid && xp_bt_revisit);
+
   c_four_out :
   cover property (@(posedge clk) disable iff (!rst_n) xp_out_cnt_q == MaxAr);
 

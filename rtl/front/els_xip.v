@@ -112,6 +112,8 @@ module els_xip (
   wire xp_bt_pin;
   wire [XIP_LINE_W-1:0] xp_bt_pin_line;
   wire xp_bt_old;
+  wire xp_bt_keep;
+  wire xp_bt_revisit;
   wire xp_la_valid;
   wire [AXI_ADDR_W-1:0] xp_la_addr;
   wire [CS_IDX_W-1:0] xp_la_cs;
@@ -158,6 +160,8 @@ module els_xip (
       .xp_bt_pin     (xp_bt_pin),
       .xp_bt_pin_line(xp_bt_pin_line),
       .xp_bt_old     (xp_bt_old),
+      .xp_bt_keep    (xp_bt_keep),
+      .xp_bt_revisit (xp_bt_revisit),
       .xp_la_valid   (xp_la_valid),
       .xp_la_addr    (xp_la_addr),
       .xp_la_cs      (xp_la_cs),
@@ -189,6 +193,8 @@ module els_xip (
       .xp_bt_pin      (xp_bt_pin),
       .xp_bt_pin_line (xp_bt_pin_line),
       .xp_bt_old      (xp_bt_old),
+      .xp_bt_keep     (xp_bt_keep),
+      .xp_bt_revisit  (xp_bt_revisit),
       .xp_la_valid    (xp_la_valid),
       .xp_la_addr     (xp_la_addr),
       .xp_la_cs       (xp_la_cs),

@@ -17,6 +17,8 @@ module els_xip_buf (
     xp_bt_pin,
     xp_bt_pin_line,
     xp_bt_old,
+    xp_bt_keep,
+    xp_bt_revisit,
     xp_la_valid,
     xp_la_addr,
     xp_la_cs,
@@ -85,6 +87,8 @@ module els_xip_buf (
   input wire xp_bt_pin;  // first beat of a burst whose line was fetched ahead
   input wire [XIP_LINE_W-1:0] xp_bt_pin_line;
   input wire xp_bt_old;  // decoded before the last flush
+  input wire xp_bt_keep;  // segment line stays bound for a later visit
+  input wire xp_bt_revisit;  // segment returns to the line the burst kept
 
   // LOOKAHEAD FROM THE AR STAGE
   input wire xp_la_valid;
@@ -249,20 +253,31 @@ module els_xip_buf (
   // A demand read never binds a prefetch that the decoder may still drop; it waits for the answer
   wire s1_hold_pf = |(s1_match & line_pf_wait);
   wire s1_can_alloc = victim_ok && !req_full;
-  wire s1_go = xp_bt_valid && s2_open &&
-      (!s1_lines || !xp_bt_first || (s1_present ? !s1_hold_pf : s1_can_alloc));
+
+  // A wrap that comes back to its first line takes the line it kept, with no lookup. A write
+  // may have made that line stale since, and a refill would mix two versions in one line.
+  reg [XIP_LINE_W-1:0] kept_line_q;
+  wire s1_rebind = xp_bt_revisit;
+
+  wire s1_go = xp_bt_valid && s2_open && (!s1_lines || !xp_bt_first || s1_rebind ||
+      (s1_present ? !s1_hold_pf : s1_can_alloc));
   wire s1_bind = s1_go && s1_bind_need;
-  wire s1_alloc = s1_bind && !s1_present;
-  wire [XIP_LINE_W-1:0] s1_bind_idx = s1_present ? s1_match_idx : victim_idx;
+  wire s1_alloc = s1_bind && !s1_rebind && !s1_present;
+  wire [XIP_LINE_W-1:0] s1_bind_idx = s1_rebind ? kept_line_q :
+      s1_present ? s1_match_idx : victim_idx;
 
   assign xb_bt_ready = s1_go;
 
   reg [XIP_LINE_W-1:0] seg_line_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seg_line_q <= {XIP_LINE_W{1'b0}};
+      seg_line_q  <= {XIP_LINE_W{1'b0}};
+      kept_line_q <= {XIP_LINE_W{1'b0}};
     end else if (s1_bind) begin
       seg_line_q <= s1_bind_idx;
+      if (xp_bt_keep) begin
+        kept_line_q <= s1_bind_idx;
+      end
     end
   end
   wire [XIP_LINE_W-1:0] s1_line = xp_bt_first ? s1_bind_idx : seg_line_q;
@@ -270,6 +285,7 @@ module els_xip_buf (
   // S2: WAIT FOR THE WORD, THEN HAND IT TO THE R REGISTER
   reg [SLOT_W-1:0] s2_slot_q;
   reg s2_end_q;
+  reg s2_keep_q;
   reg [AXI_RESP_W-1:0] s2_resp_q;
   reg [XIP_ID_W-1:0] s2_id_q;
   reg s2_last_q;
@@ -279,6 +295,7 @@ module els_xip_buf (
       s2_valid_q <= 1'b0;
       s2_slot_q <= {SLOT_W{1'b0}};
       s2_end_q <= 1'b0;
+      s2_keep_q <= 1'b0;
       s2_resp_q <= RESP_OKAY;
       s2_id_q <= {XIP_ID_W{1'b0}};
       s2_last_q <= 1'b0;
@@ -287,6 +304,7 @@ module els_xip_buf (
       if (s1_go) begin
         s2_slot_q <= {s1_line, xp_bt_addr[XIP_LINE_LG-1:WORD_LG]};
         s2_end_q  <= xp_bt_end;
+        s2_keep_q <= xp_bt_keep;
         s2_resp_q <= xp_bt_resp;
         s2_id_q   <= xp_bt_id;
         s2_last_q <= xp_bt_last;
@@ -302,7 +320,7 @@ module els_xip_buf (
   assign xb_rd_last = s2_last_q;
   assign xb_rd_data = s2_lines ? line_data_q[s2_slot_q] : {AXI_DATA_W{1'b0}};
   assign xb_rd_resp = !s2_lines ? s2_resp_q : line_werr_q[s2_slot_q] ? RESP_SLVERR : RESP_OKAY;
-  wire s2_release = s2_leave && s2_lines && s2_end_q;
+  wire s2_release = s2_leave && s2_lines && s2_end_q && !s2_keep_q;
 
   // LOOKAHEAD
   // A burst whose first line is absent gets its fill request at the AR stage, so misses of

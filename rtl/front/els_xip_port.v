@@ -33,6 +33,8 @@ module els_xip_port (
     xp_bt_pin,
     xp_bt_pin_line,
     xp_bt_old,
+    xp_bt_keep,
+    xp_bt_revisit,
     xp_la_valid,
     xp_la_addr,
     xp_la_cs,
@@ -97,6 +99,8 @@ module els_xip_port (
   output wire xp_bt_pin;
   output wire [XIP_LINE_W-1:0] xp_bt_pin_line;
   output wire xp_bt_old;  // burst decoded under the address map before the last flush
+  output wire xp_bt_keep;  // segment whose line the burst visits again
+  output wire xp_bt_revisit;  // segment back on the first line of the burst
 
   // LOOKAHEAD FILL OF THE FIRST LINE
   output wire xp_la_valid;
@@ -265,6 +269,8 @@ module els_xip_port (
   reg xp_bt_first_q;
   reg xp_bt_pin_q;
   reg [XIP_LINE_W-1:0] xp_bt_pin_line_q;
+  reg xp_bt_twice_q;  // wrap that leaves its first line mid-way and comes back
+  reg [1:0] xp_bt_seg_q;  // line segments of the burst finished
 
   reg [PAGE_OFF_W-1:0] xp_beat_mask;
   always @* begin
@@ -294,6 +300,10 @@ module els_xip_port (
   wire [WMASK_W-1:0] xp_head_wmask = ({3'b000, xp_head_len[3:0]} << xp_head_size) |
       (7'h07 >> (2'd3 - xp_head_size));
 
+  // A container spans two lines at most, so only the first line can be visited twice
+  wire xp_head_twice = xp_head_wrap && xp_head_wmask[WMASK_W-1] &&
+      (xp_head_addr[XIP_LINE_LG-1:0] != {XIP_LINE_LG{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xp_bt_valid_q <= 1'b0;
@@ -308,6 +318,8 @@ module els_xip_port (
       xp_bt_first_q <= 1'b0;
       xp_bt_pin_q <= 1'b0;
       xp_bt_pin_line_q <= {XIP_LINE_W{1'b0}};
+      xp_bt_twice_q <= 1'b0;
+      xp_bt_seg_q <= 2'd0;
     end else if (xp_bt_take) begin
       xp_bt_valid_q <= xp_txn_avail;
       if (xp_txn_avail) begin
@@ -322,12 +334,17 @@ module els_xip_port (
         xp_bt_first_q <= 1'b1;
         xp_bt_pin_q <= xp_head_pin;
         xp_bt_pin_line_q <= xp_head_pin_line;
+        xp_bt_twice_q <= xp_head_twice;
+        xp_bt_seg_q <= 2'd0;
       end
     end else if (xp_bt_fire) begin
       xp_bt_addr_q  <= {xp_bt_addr_q[AXI_ADDR_W-1:PAGE_OFF_W], xp_next_off};
       xp_bt_left_q  <= xp_bt_left_q - 1'b1;
       xp_bt_first_q <= xp_next_line;
       xp_bt_pin_q   <= 1'b0;
+      if (xp_next_line) begin
+        xp_bt_seg_q <= xp_bt_seg_q + 1'b1;
+      end
     end
   end
 
@@ -360,6 +377,8 @@ module els_xip_port (
   assign xp_bt_pin = xp_bt_pin_q;
   assign xp_bt_pin_line = xp_bt_pin_line_q;
   assign xp_bt_old = (xp_old_q != {OUT_CNT_W{1'b0}});
+  assign xp_bt_keep = xp_bt_twice_q && (xp_bt_seg_q == 2'd0);
+  assign xp_bt_revisit = xp_bt_twice_q && (xp_bt_seg_q == 2'd2);
 
   // R REGISTER
   reg xp_r_valid_q;

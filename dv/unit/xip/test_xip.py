@@ -468,6 +468,38 @@ async def invalidation_races(dut):
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
+async def wrap_revisit(dut):
+    """A wrap that comes back to its first line after a write reads that line as bound."""
+    env, master = await start(dut, 13)
+    env.ready_prob = 1.0
+    base = CS0 + 0x400
+    addr = base + 0x20
+
+    # old data in both lines, then the wrap under full backpressure
+    old = bytes(env.rng.randrange(256) for _ in range(128))
+    env.invalidate(base, 128, data=old)
+    await ClockCycles(dut.clk, 4)
+    master.r_channel.set_pause_generator(itertools.repeat(True))
+    event = issue(master, addr, 15, 3, WRAP, arid=2)
+    await wait_for(dut, lambda: int(dut.x_rvalid.value), 500, "first R beat")
+
+    # new data for the whole container while the first line is held
+    new = bytes(value ^ 0xFF for value in old)
+    env.invalidate(base, 128, data=new)
+    await ClockCycles(dut.clk, 300)
+    unpause(master)
+    await event.wait()
+    await settle(env, master)
+
+    env.check()
+    record = env.ar_log[-1]
+    assert record["burst"] == WRAP and max(record["resps"]) == OKAY
+    # one fill of the first line, bound again on the way back
+    fills = [r.addr // LINE_BYTES for r in env.demand_requests(record["time"])]
+    assert fills.count(base // LINE_BYTES) == 1, [hex(r * LINE_BYTES) for r in fills]
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def victim_under_readout(dut):
     """With every other line filling, the line being read out is never the victim."""
     env, master = await start(dut, 9)

@@ -82,6 +82,15 @@ class Memory:
                 value = byte
         return value
 
+    def versions(self, addrs, ar_time):
+        """Edges whose memory state a fill may read for a read accepted at `ar_time`."""
+        edges = {ar_time}
+        for addr in addrs:
+            for written, _byte in self.history.get(addr, []):
+                if written >= ar_time:
+                    edges.add(written + 1)
+        return sorted(edges)
+
     def allowed(self, addr, ar_time):
         """Values a read accepted at edge `ar_time` may return for one byte.
 
@@ -445,7 +454,7 @@ class XipEnv:
         record = {
             "id": ident, "addr": addr, "len": length, "size": size, "burst": burst,
             "time": self.now, "resp": resp, "beats": beats, "done": None, "first": None,
-            "resps": [], "times": [], "cs": cs,
+            "resps": [], "times": [], "cs": cs, "lines": {},
         }
         self.expected.append(record)
         self.ar_log.append(record)
@@ -502,15 +511,33 @@ class XipEnv:
                 allowed = set()
                 for place in places:
                     allowed |= self.memory.allowed(place, record["time"])
+                if len(maps) == 1 and len(places) == 1:
+                    line = (word_addr + lane) // LINE_BYTES
+                    record["lines"].setdefault(line, []).append((places.pop(), byte))
                 if byte not in allowed:
                     self.errors.append(
                         f"{where}: byte 0x{word_addr + lane:08x} is 0x{byte:02x}, "
                         f"allowed {sorted(allowed)}")
                     break
         if last:
+            self._check_lines(record)
             record["done"] = self.now
             self.expected.popleft()
             self.outstanding -= 1
+
+    def _check_lines(self, record):
+        """Every byte a burst reads from one line comes from one version of that line.
+
+        A write that lands between two visits of a line in one burst must not split it:
+        the burst keeps the line it bound first.
+        """
+        for line, reads in record["lines"].items():
+            edges = self.memory.versions({place for place, _ in reads}, record["time"])
+            if not any(all(self.memory.value_at(place, edge) == byte for place, byte in reads)
+                       for edge in edges):
+                self.errors.append(
+                    f"AR 0x{record['addr']:08x}: line 0x{line * LINE_BYTES:08x} "
+                    f"mixes data from more than one version")
 
     # QUERIES
 
