@@ -6,6 +6,16 @@ module els_clk_gate (
     output wire gclk
 );
 
+`ifdef ELS_ASAP7_CELLS
+  // Synthesis for ASAP7 places the library's gate, which the flow keeps out
+  // of automatic mapping
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (en),
+      .SE  (test_en),
+      .GCLK(gclk)
+  );
+`else
   reg en_latch;
 
   // The latch is intended: it is the gate's own enable latch
@@ -20,5 +30,6 @@ module els_clk_gate (
   /* verilator lint_on LATCH */
 
   assign gclk = clk & en_latch;
+`endif
 
 endmodule
