@@ -14,6 +14,7 @@ include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(sort $(wildcard dv/tests/*/tests.mk))
 
 include tools/flow.mk
+include tools/impl.mk
 
 .PHONY: all ci lint test elab model formal mutants synth pnr help
 all: lint test elab
@@ -38,5 +39,5 @@ formal:
 	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/sched_$$task sched.sby $$task || exit 1; done
 
 help:
-	@echo "targets: lint test elab model synth pnr test-NAME"
+	@echo "targets: lint test elab model formal mutants synth synth-units pnr pnr-units eqcheck test-NAME"
 	@echo "tests: $(TESTS)"
