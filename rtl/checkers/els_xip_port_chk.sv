@@ -24,6 +24,7 @@ module els_xip_port_chk (
     input logic        xp_bt_valid,
     input logic        xb_bt_ready,
     input logic [31:0] xp_bt_addr,
+    input logic [ 1:0] xp_bt_resp,
     input logic        xp_bt_first,
     input logic        xp_bt_last,
     input logic        xp_bt_keep,
@@ -138,9 +139,11 @@ module els_xip_port_chk (
     end
   end
 
+  // An error burst reads no line, so only an OKAY burst is flagged on its return
   a_revisit_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
-    xp_bt_valid && xp_bt_first && walk_busy_q && walk_left_q && bt_home |-> xp_bt_revisit);
+    xp_bt_valid && xp_bt_first && (xp_bt_resp == 2'd0) && walk_busy_q && walk_left_q && bt_home
+    |-> xp_bt_revisit);
 
   a_revisit_home :
   assert property (@(posedge clk) disable iff (!rst_n)
