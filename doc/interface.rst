@@ -481,7 +481,9 @@ XIP port against system writes
 * An XIP read whose AR is accepted after the B of an overlapping system write
   returns the new data.
 * An XIP read accepted before that B returns, for each 64-byte line, either
-  all old or all new bytes of that line.
+  all old or all new bytes of that line. A 128-byte wrap that starts mid-line
+  visits its first line twice, and its return reads the line it bound on the
+  first visit, stale or not.
 * XIP lines are invalidated in the cycle each write chunk enters its queue,
   not when the AW is accepted. A line filled or read out at that moment is
   marked stale. It serves the XIP reads already waiting on it, is never hit

@@ -120,7 +120,8 @@ Unit tests
    * - ``xip_unit``
      - every burst type cold and warm, critical word first, prefetch depths,
        invalidation races, error words, four outstanding in AR order, the
-       flush of every line by a commit that moves a region
+       flush of every line by a commit that moves a region, a wrap that
+       returns to its first line after the line went stale
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -199,8 +200,12 @@ Top-level tests
 Seed sweeps of the stress tests (``make test-stress_random STRESS=1
 SEED=N`` and the like) are too long for CI. They were run on 34 seeds of
 random traffic, 8 corner knobs, 9 XIP-heavy seeds, 7 firmware seeds and 4
-reseeded traffic runs. Every failure came from the XIP wrap revisit case
-above.
+reseeded traffic runs. Every failure came from one design fault, the XIP wrap
+revisit case above: the return to the first line looked the line up again
+after a system write had made it stale, refilled it and mixed old and new
+bytes of one line. The XIP buffer now keeps the line held from the first
+visit and rebinds it on the return (``xip_unit.wrap_revisit``,
+``stress_xip_line``).
 
 Cover points
 ~~~~~~~~~~~~
