@@ -29,7 +29,7 @@ ci:
 
 # Every drawn mutant against the test named in its row; fails on a survivor
 mutants:
-	python3 dv/mutants/run.py --all --build $(BUILD)/mutants --jobs $(JOBS)
+	python3 -u dv/mutants/run.py --all --build $(BUILD)/mutants --jobs $(JOBS)
 
 # Formal proofs of the scheduler at small size, outside CI for now
 FORMAL_TASKS := prove bmc cover
@@ -39,5 +39,5 @@ formal:
 	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/sched_$$task sched.sby $$task || exit 1; done
 
 help:
-	@echo "targets: lint test elab model formal mutants synth synth-units pnr pnr-units eqcheck test-NAME"
+	@echo "targets: lint test elab model formal mutants synth synth-units pnr pnr-units test-NAME"
 	@echo "tests: $(TESTS)"
