@@ -131,4 +131,67 @@ localparam integer TF_USE_LAT = 112;  // latency follows the CA phase
 localparam integer TF_DATA_WR = 113;  // controller drives data after the latency
 localparam integer TF_DATA_RD = 114;  // device returns data after the latency
 localparam integer TF_REG_WR = 115;  // one register-data period right after CA
+// TRAINING
+localparam integer REASON_W = 4;
+localparam [3:0] TR_OK = 4'd0;
+localparam [3:0] TR_NO_WINDOW = 4'd1;  // no passing code in the sweep
+localparam [3:0] TR_TRUNC_LOW = 4'd2;  // a DQ window touches code 0
+localparam [3:0] TR_TRUNC_HIGH = 4'd3;  // a DQ window touches the top code
+localparam [3:0] TR_NO_CK = 4'd4;  // no neighbouring beat found for taps per CK
+localparam [3:0] TR_DESKEW_RANGE = 4'd5;
+localparam [3:0] TR_TIMEOUT = 4'd6;
+localparam [3:0] TR_NOT_READY = 4'd7;  // CS disabled or asleep
+localparam integer TAPS_CK_W = 9;
+localparam integer CMP_SHIFT_W = 2;
+localparam [1:0] CMP_SHIFT_NONE = 2'd0;
+localparam [1:0] CMP_SHIFT_NEXT = 2'd1;  // byte i against pattern byte i+1
+localparam [1:0] CMP_SHIFT_PREV = 2'd2;  // byte i against pattern byte i-1
+localparam integer PAT_TRAIN_LEN = 16;  // bytes of a training read
+localparam integer PAT_SHORT_LEN = 2;  // bytes of a probe or verify read
+
+// STORED TRAINING SETS, one per CS and CK ratio, index {cs, ratio}
+localparam integer TSET_NUM = 8;
+localparam integer TSET_IDX_W = 3;
+localparam integer DRIFT_W = 9;  // signed taps
+localparam integer TS_STROBE_LSB = 0;
+localparam integer TS_DESKEW_LSB = 8;
+localparam integer TS_EARLY_LSB = 48;
+localparam integer TS_LATE_LSB = 56;
+localparam integer TS_ALIGN_LSB = 64;
+localparam integer TS_DRIFT_LSB = 74;
+localparam integer TS_VALID = 83;
+localparam integer TSET_W = 84;
+
+// TRACKER
+localparam integer TRK_PERIOD_W = 16;
+localparam integer TRK_STARVE_W = 16;
+localparam integer TRK_CNT_W = 32;
+localparam integer EYE_W = 8;
+
+// PREDICTOR
+localparam integer TEMP_W = 10;
+localparam integer PRED_W = 16;  // Q7.8 taps
+localparam integer PRED_FRAC = 8;
+localparam integer COEF_W = 18;
+localparam integer C2_FRAC = 30;
+localparam integer C1_FRAC = 19;
+localparam integer C0_FRAC = 8;
+localparam integer SEG_NUM = 64;
+localparam integer SEG_IDX_W = 6;
+localparam integer SEG_LG_W = 4;
+localparam integer RAIL_W = 5;
+localparam integer ARAIL1_W = 6;
+localparam integer ARAIL2_W = 3;
+localparam integer CELL1_NUM = 128;
+localparam integer CELL2_NUM = 256;
+localparam integer PD_ADDR_W = 10;  // word index inside the predictor region
+
+// POWER
+localparam integer PWR_HOLD_W = 8;
+localparam integer PWR_STATE_W = 2;
+localparam [1:0] PS_AWAKE = 2'd0;
+localparam [1:0] PS_ENTER = 2'd1;
+localparam [1:0] PS_ASLEEP = 2'd2;
+localparam [1:0] PS_WAKING = 2'd3;
+localparam integer SLEEP_HS = 1;  // PWR_CTRL.MODE bit value for hybrid sleep
 /* verilator lint_on UNUSEDPARAM */

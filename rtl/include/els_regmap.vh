@@ -93,4 +93,72 @@ localparam [31:0] RST_CS_DESKEW_HI = 32'h0000_0210;
 localparam [31:0] RST_CH = 32'd10;
 localparam [31:0] RST_SCHED = 32'h0000_0610;  // 256 cycles, watermark 6
 localparam [31:0] RST_CTRL = 32'd1;
+// TRAINING, POWER AND PREDICTOR REGISTERS
+localparam [13:0] REG_TRAIN = 14'h060;
+localparam [13:0] REG_PWR_CTRL = 14'h070;
+localparam [13:0] REG_PWR_STATUS = 14'h074;
+localparam [13:0] CSR_TR_STATUS = 14'h20;
+localparam [13:0] CSR_TR_CK = 14'h24;
+localparam [13:0] CSR_TR_EYE = 14'h28;
+localparam [13:0] REG_TSET_STRIDE = 14'h010;
+localparam [13:0] REG_TRK_STRIDE = 14'h020;
+localparam [13:0] TRK_CFG = 14'h00;
+localparam [13:0] TRK_STARVE = 14'h04;
+localparam [13:0] TRK_CODES = 14'h08;
+localparam [13:0] TRK_PROBES = 14'h0C;
+localparam [13:0] TRK_FAILS = 14'h10;
+localparam [13:0] TRK_STARVED = 14'h14;
+localparam [13:0] TRK_OFFSET = 14'h18;
+localparam [13:0] REG_PRED_CTRL = 14'h1000;
+localparam [13:0] REG_PRED_OUT = 14'h1004;
+localparam [13:0] REG_PRED_CELL1 = 14'h1200;
+localparam [13:0] REG_PRED_CELL2 = 14'h1400;
+localparam [13:0] REG_PRED_SEG = 14'h1800;
+localparam [13:0] REG_PRED_END = 14'h1C00;
+
+// ERR FIELDS OF THE NEW UNITS
+localparam integer ERR_TRAIN_FAIL_LSB = 6;  // [9:6]
+localparam integer ERR_TRK_LSB = 10;  // [13:10]
+localparam integer ERR_VERIFY_LSB = 14;  // [17:14]
+localparam integer ERR_WAKE_LSB = 18;  // [21:18]
+localparam integer ERR_TRAIN_DONE_LSB = 22;  // [25:22]
+localparam integer ERR_ALL_W = 26;
+localparam integer STATUS_TRAIN_BUSY = 3;
+
+// TRAIN FIELDS
+localparam integer TRAIN_START_LSB = 0;  // [3:0]
+localparam integer TRAIN_ALL = 4;
+
+// TR_STATUS FIELDS
+localparam integer TRS_BUSY = 0;
+localparam integer TRS_DONE = 1;
+localparam integer TRS_FAIL = 2;
+localparam integer TRS_REASON_LSB = 4;  // [7:4]
+localparam integer TRS_VERIFIED = 8;
+localparam integer TRS_RETRAINED = 9;
+
+// PWR FIELDS
+localparam integer PWR_MODE_LSB = 0;  // [3:0]
+localparam integer PWR_HOLD_LSB = 8;  // [15:8]
+localparam integer PWRS_STATE_LSB = 0;  // [7:0]
+localparam integer PWRS_ACK = 8;
+localparam integer PWRS_RETRAINED_LSB = 12;  // [15:12]
+
+// TRK_CFG FIELDS
+localparam integer TRKC_PERIOD_LSB = 0;  // [15:0]
+localparam integer TRKC_MIN_EYE_LSB = 16;  // [23:16]
+localparam integer TRKC_AUTO = 24;
+localparam integer TRKC_EN = 25;
+
+// TSET WORDS AND FIELDS
+localparam integer TSW_ALIGN_LSB = 8;  // word 0 [17:8]
+localparam integer TSW_VALID = 31;  // word 0
+localparam integer TSW_EARLY_LSB = 16;  // word 2 [23:16]
+localparam integer TSW_DRIFT_LSB = 16;  // word 3 [24:16]
+
+// RESET VALUES OF THE NEW UNITS
+localparam [31:0] RST_TRK_CFG = 32'h0208_0960;  // enabled, minimum eye 8, period 2400
+localparam [31:0] RST_TRK_STARVE = 32'd8192;
+localparam [31:0] RST_PWR_CTRL = 32'h0000_1000;  // deep power-down, hold 16
+localparam [31:0] RST_PWR_STATUS = 32'h0000_00AA;  // every CS possibly asleep
 /* verilator lint_on UNUSEDPARAM */
