@@ -30,3 +30,18 @@ elab:
 # PROTOCOL MODELS, outside CI
 model:
 	bash $(ROOT)/model/run.sh $(BUILD)/model
+
+# COVERAGE: the same cocotb tests on Verilator, counting lines, branches and cover points
+COV_DIR := $(BUILD)/cov
+COV_RUN := $(ROOT)/tools/run_cocotb_cov.sh
+COV_TESTS ?= $(TESTS)
+.PHONY: coverage $(addprefix cov-,$(TESTS))
+coverage: $(addprefix cov-,$(COV_TESTS))
+	@python3 $(ROOT)/dv/summarize.py $(COV_DIR) $(COV_TESTS)
+	python3 $(ROOT)/dv/coverage_report.py $(COV_DIR)/report $(addprefix $(COV_DIR)/,$(COV_TESTS))
+
+$(addprefix cov-,$(TESTS)): cov-%:
+	@mkdir -p $(COV_DIR)/$*
+	@if PYTHONPATH=$(ROOT)/$($*_PYPATH) $(COV_RUN) $(COV_DIR)/$* $(COV_DIR)/models $($*_TOP) $($*_MODULE) $(ROOT)/$($*_FLIST) $(SEED) > $(COV_DIR)/$*.log 2>&1; \
+	  then echo pass > $(COV_DIR)/$*.verdict; else echo fail > $(COV_DIR)/$*.verdict; fi
+	@echo "== cov $*: $$(cat $(COV_DIR)/$*.verdict)"
