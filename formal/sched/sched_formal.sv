@@ -18,7 +18,9 @@ module els_sched_formal (
     rp_cpl_bytes,
     mt_valid,
     mt_kind,
-    mt_cs
+    mt_cs,
+    sc_hold,
+    sc_block
 );
 
   `include "els_defs.vh"
@@ -48,6 +50,8 @@ module els_sched_formal (
   input logic mt_valid;
   input logic [OP_KIND_W-1:0] mt_kind;
   input logic mt_cs;
+  input logic sc_hold;
+  input logic [CS_PER_CH-1:0] sc_block;
 
   // DESIGN
   logic enq_ready;
@@ -130,7 +134,9 @@ module els_sched_formal (
       .mt_len       (11'd1),
       .mt_dest      (DEST_CMP),
       .mt_strobe    (8'd0),
-      .mt_deskew    (40'd0)
+      .mt_deskew    (40'd0),
+      .sc_hold      (sc_hold),
+      .sc_block     (sc_block)
   );
 
   // RESET IN THE FIRST CYCLE ONLY
@@ -295,7 +301,7 @@ module els_sched_formal (
         assert (7'(op_off) + 7'(op_n) <= 7'(count_q[ot]));
         assert (sc_op_last == (op_off + op_n == count_q[ot]));
       end
-      assert (32'(tag_q) == 32'(done_count_q) + 32'($countones(u_dut.sc_alloc_q)));
+      assert (32'(tag_q) == 32'(done_count_q) + 32'($countones(u_dut.u_table.sc_alloc_q)));
       assert (pf_count_q <= 4'd8);
     end
   end
@@ -304,21 +310,44 @@ module els_sched_formal (
   // QUEUE COUNT
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
-      assert (32'(sc_free) + 32'($countones(u_dut.sc_alloc_q)) == QUEUE_DEPTH);
-      assert (!sc_idle || u_dut.sc_alloc_q == '0);
+      assert (32'(sc_free) + 32'($countones(u_dut.u_table.sc_alloc_q)) == QUEUE_DEPTH);
+      assert (!sc_idle || u_dut.u_table.sc_alloc_q == '0);
 `ifdef SCHED_BMC
-      assert ((u_dut.sc_valid_q & ~u_dut.sc_alloc_q) == '0);
+      assert ((u_dut.u_table.sc_valid_q & ~u_dut.u_table.sc_alloc_q) == '0);
 `endif
     end
   end
 
+  // TRAFFIC STOPS
+  // A traffic op taken while the hold or the block of its CS is seen was
+  // already shown, unchained, in the cycle before.
+  logic hold_q;
+  logic [CS_PER_CH-1:0] block_q;
+  logic shown_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q  <= 1'b0;
+      block_q <= '0;
+      shown_q <= 1'b0;
+    end else begin
+      hold_q  <= sc_hold;
+      block_q <= sc_block;
+      shown_q <= sc_op_valid && !sq_op_ready;
+    end
+  end
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q && op_traffic && (hold_q || block_q[sc_op_cs])) begin
+      assert (!sc_op_chain && shown_q);
+    end
+  end
+
   // DEPENDENCIES POINT AT VALID OLDER ENTRIES
-  wire [QUEUE_DEPTH-1:0] valid = u_dut.sc_valid_q;
+  wire [QUEUE_DEPTH-1:0] valid = u_dut.u_table.sc_valid_q;
   for (genvar g = 0; g < QUEUE_DEPTH; g++) begin : g_rows
     always_ff @(posedge clk) begin
       if (rst_n && !init_q) begin
-        assert (!valid[g] || (u_dut.sc_dep_q[g] & ~valid) == '0);
-        assert (!valid[g] || (u_dut.sc_dep_q[g] & ~u_dut.sc_older_q[g]) == '0);
+        assert (!valid[g] || (u_dut.u_table.sc_dep_q[g] & ~valid) == '0);
+        assert (!valid[g] || (u_dut.u_table.sc_dep_q[g] & ~u_dut.u_table.sc_older_q[g]) == '0);
       end
     end
   end
@@ -346,14 +375,14 @@ module els_sched_formal (
 `endif
 
   // NO ISSUE WITH A PENDING DEPENDENCY, ORDER WITHIN EACH DIRECTION
-  wire [QUEUE_IDX_W-1:0] oi = u_dut.sc_op_idx_q;
-  wire [QUEUE_DEPTH-1:0] op_older = u_dut.sc_older_q[oi];
-  wire [QUEUE_DEPTH-1:0] pend = u_dut.sc_pend;
-  wire [QUEUE_DEPTH-1:0] wr = u_dut.sc_write_q;
+  wire [QUEUE_IDX_W-1:0] oi = u_dut.u_issue.sc_op_idx_q;
+  wire [QUEUE_DEPTH-1:0] op_older = u_dut.u_table.sc_older_q[oi];
+  wire [QUEUE_DEPTH-1:0] pend = u_dut.u_table.sc_pend;
+  wire [QUEUE_DEPTH-1:0] wr = u_dut.u_table.sc_write_q;
 `ifdef SCHED_BMC
   always_ff @(posedge clk) begin
     if (rst_n && !init_q && op_traffic) begin
-      assert ((u_dut.sc_dep_q[oi] & u_dut.sc_valid_q) == '0);
+      assert ((u_dut.u_table.sc_dep_q[oi] & u_dut.u_table.sc_valid_q) == '0);
       assert (sc_op_kind == OP_WR || (op_older & pend & ~wr) == '0);
       assert (sc_op_kind != OP_WR || (op_older & pend & wr) == '0);
     end
@@ -362,28 +391,28 @@ module els_sched_formal (
   // PIPELINE INVARIANTS
   // A dependency row gains bits only when its own entry is written, so a row
   // that was clear when the entry became ready stays clear until the issue.
-  wire [QUEUE_IDX_W-1:0] pi = u_dut.sc_pk_idx_q;
-  wire [QUEUE_IDX_W-1:0] fi = u_dut.sc_f_idx_q;
-  wire fetched = u_dut.sc_busy_q & ~u_dut.sc_pk_v_q;
-  wire staged = u_dut.sc_op_v_q & ~u_dut.sc_op_mt_q;
+  wire [QUEUE_IDX_W-1:0] pi = u_dut.u_issue.sc_pk_idx_q;
+  wire [QUEUE_IDX_W-1:0] fi = u_dut.u_issue.sc_f_idx_q;
+  wire fetched = u_dut.u_issue.sc_busy_q & ~u_dut.u_issue.sc_pk_v_q;
+  wire staged = u_dut.u_issue.sc_op_v_q & ~u_dut.u_issue.sc_op_mt_q;
   for (genvar g = 0; g < QUEUE_DEPTH; g++) begin : g_ready
     always_ff @(posedge clk) begin
       if (rst_n && !init_q) begin
-        assert (!u_dut.sc_rd_rdy_q[g] || (u_dut.sc_dep_q[g] & valid) == '0);
-        assert (!u_dut.sc_wr_rdy_q[g] || (u_dut.sc_dep_q[g] & valid) == '0);
+        assert (!u_dut.u_table.sc_rd_rdy_q[g] || (u_dut.u_table.sc_dep_q[g] & valid) == '0);
+        assert (!u_dut.u_table.sc_wr_rdy_q[g] || (u_dut.u_table.sc_dep_q[g] & valid) == '0);
       end
     end
   end
   always_ff @(posedge clk) begin
     if (rst_n && !init_q) begin
-      assert (!u_dut.sc_pk_v_q || (u_dut.sc_dep_q[pi] & valid) == '0);
-      assert (!u_dut.sc_pk_v_q || u_dut.sc_alloc_q[pi]);
-      assert (!fetched || (u_dut.sc_dep_q[fi] & valid) == '0);
+      assert (!u_dut.u_issue.sc_pk_v_q || (u_dut.u_table.sc_dep_q[pi] & valid) == '0);
+      assert (!u_dut.u_issue.sc_pk_v_q || u_dut.u_table.sc_alloc_q[pi]);
+      assert (!fetched || (u_dut.u_table.sc_dep_q[fi] & valid) == '0);
       assert (!fetched || valid[fi]);
-      assert (!staged || (u_dut.sc_dep_q[oi] & valid) == '0);
+      assert (!staged || (u_dut.u_table.sc_dep_q[oi] & valid) == '0);
       assert (!staged || valid[oi]);
-      assert (!u_dut.sc_e1_v_q || !valid[u_dut.sc_e1_idx_q]);
-      assert (!u_dut.sc_e2_v_q || !valid[u_dut.sc_e2_idx_q]);
+      assert (!u_dut.u_table.sc_e1_v_q || !valid[u_dut.u_table.sc_e1_idx_q]);
+      assert (!u_dut.u_table.sc_e2_v_q || !valid[u_dut.u_table.sc_e2_idx_q]);
     end
   end
 
@@ -395,7 +424,7 @@ module els_sched_formal (
       cover (op_traffic && sc_op_chain && ot != run_tag_q);
       cover (op_traffic && sc_op_kind == OP_SKIP);
       cover (cpl_done && cpl_short == 1'b0 && done_count_q == 5'd1);
-      cover (u_dut.sc_e2_v_q && !u_dut.sc_e2_write_q && u_dut.sc_e2_dep != '0);
+      cover (u_dut.u_table.sc_e2_v_q && !u_dut.u_table.sc_e2_write_q && u_dut.u_table.sc_e2_dep != '0);
     end
   end
 `endif

@@ -143,6 +143,8 @@ class SchedModel:
         self.outstanding = []  # read-class ops awaiting completion, in issue order
         self.log = []
         self.completed = []
+        self.hold = False
+        self.block = 0
 
     # QUEUE
     def enqueue(self, write, src, tag, cs, addr, length, wrap_lg):
@@ -164,6 +166,30 @@ class SchedModel:
             if other.write != entry.write and other.overlaps(entry):
                 return other
         raise ModelError(f"{entry} not in queue")
+
+    # TRAFFIC STOPS
+    def set_stops(self, hold, block):
+        """The hold and the per-CS block as the scheduler sees them in this cycle."""
+        self.hold = bool(hold)
+        self.block = block
+
+    def stopped(self, cs):
+        return self.hold or bool((self.block >> cs) & 1)
+
+    def stuck(self):
+        """Queued entries that cannot finish while the stops stay as they are.
+
+        An entry of a stopped CS waits, and so does every later entry of its
+        direction (one head per direction) and every entry that waits for it.
+        """
+        stuck = []
+        for k, entry in enumerate(self.queue):
+            older = self.queue[:k]
+            behind = any(e in stuck and e.write == entry.write for e in older)
+            waits = any(e in stuck and e.write != entry.write and e.overlaps(entry) for e in older)
+            if (self.stopped(entry.cs) and entry.issued < entry.count) or behind or waits:
+                stuck.append(entry)
+        return stuck
 
     # OPS
     def piece_limits(self, entry, chain):
@@ -205,6 +231,9 @@ class SchedModel:
         check(blocker is None, f"{entry} issued while it waits for {blocker}")
         cfg = self.cfg[entry.cs]
         off = entry.issued
+        if self.stopped(entry.cs):
+            check(not op["chain"], f"{entry}: chained while its CS is stopped")
+            check(op.get("shown_before"), f"{entry}: op started while its CS is stopped")
 
         # fields
         exp_kind = SKIP if entry.failed else (WR if write else RD)
@@ -288,6 +317,8 @@ class SchedModel:
             return False
         entry = cands[0]
         if self.blocked(entry) is not None or entry.failed or entry.dev_wrap or b.dev_wrap:
+            return False
+        if self.stopped(entry.cs):
             return False
         if not b.may_follow(entry):
             return False

@@ -64,6 +64,8 @@ class Tb:
         self.early_close = 0  # sq_burst_open falls this many cycles before the burst ends
         self.eager = False  # takes an unchained op while sq_burst_open has been high for a cycle or more
         self.release = False
+        self.hold = 0  # driven on sc_hold
+        self.block = 0  # driven on sc_block
         self.reset_state()
 
     def reset_state(self):
@@ -85,6 +87,8 @@ class Tb:
         self.requests = []
         self.faults = 0
         self.chain_wait = 0
+        self.stops_seen = (0, 0)  # hold and block as registered by the scheduler
+        self.shown_prev = False  # an op was shown and not taken in the previous cycle
 
     # SETUP
     def drive_cfg(self):
@@ -111,7 +115,7 @@ class Tb:
         for name in ("enq_valid", "enq_write", "enq_src", "enq_tag", "enq_cs", "enq_addr",
                      "enq_len", "enq_wrap_lg", "sq_op_ready", "sq_burst_open", "rp_cpl_valid",
                      "rp_cpl_status", "rp_cpl_bytes", "mt_valid", "mt_kind", "mt_cs", "mt_tmpl",
-                     "mt_addr", "mt_len", "mt_dest", "mt_strobe", "mt_deskew"):
+                     "mt_addr", "mt_len", "mt_dest", "mt_strobe", "mt_deskew", "sc_hold", "sc_block"):
             getattr(dut, name).value = 0
         dut.sq_idle.value = 1
         dut.rb_free.value = self.rb_free
@@ -282,6 +286,12 @@ class Tb:
         check(self.cycle < self.watchdog, f"watchdog: {self.cycle} cycles, queue {self.model.queue}")
         self.step_burst()
 
+        # traffic stops, seen one cycle after they are driven
+        self.model.set_stops(*self.stops_seen)
+        dut.sc_hold.value = self.hold
+        dut.sc_block.value = self.block
+        self.stops_seen = (self.hold, self.block)
+
         # read buffer space, counting every event up to the previous edge
         dut.rb_free.value = self.rb_free
         self.rb_recent.append(self.rb_free)
@@ -326,12 +336,15 @@ class Tb:
         ready = 0
         offered_chain = bool(int(dut.sc_op_valid.value)) and bool(int(dut.sc_op_chain.value))
         self.watch_chain(offered_chain)
-        if int(dut.sc_op_valid.value):
+        shown = bool(int(dut.sc_op_valid.value))
+        if shown:
             op = self.read_op()
+            op["shown_before"] = self.shown_prev
             ready = int(self.seq_ready(op))
             if ready:
                 fire_op = op
         dut.sq_op_ready.value = ready
+        self.shown_prev = shown and not ready
 
         # completion
         if self.cpl_queue and self.cpl_queue[0][0] <= self.cycle and not (
@@ -531,7 +544,7 @@ async def enqueue_as_blocker_leaves(dut):
 
     def take_write_as_read_lands(op):
         # hand the write over exactly while the read is in its second enqueue stage
-        if int(tb.dut.sc_e2_v_q.value) and not int(tb.dut.sc_e2_write_q.value):
+        if int(tb.dut.u_table.sc_e2_v_q.value) and not int(tb.dut.u_table.sc_e2_write_q.value):
             same_cycle.append(tb.cycle)
             return True
         return False
@@ -545,7 +558,7 @@ async def enqueue_as_blocker_leaves(dut):
     tb.ready_fn = None
     await tb.tick()
     assert same_cycle == [r2.enq_cycle + 2], f"write left at {same_cycle}, read enqueued at {r2.enq_cycle}"
-    free = int(dut.sc_alloc_q.value)
+    free = int(dut.u_table.sc_alloc_q.value)
     assert not tb.ops_of(r2) and free == 0b10, f"slot 0 not free for reuse: alloc {free:#x}"
 
     # the younger write reuses the slot and waits for the read
@@ -920,3 +933,72 @@ async def reset_mid_traffic(dut):
     tb.finish()
     assert len(tb.model.completed) == 3
     assert first.enq_cycle <= tb.release_cycle + 1, "request after reset not taken at once"
+
+
+@cocotb.test()
+async def hold_stops_traffic(dut):
+    """A hold raised in a chained burst stops new and chained traffic, lets maintenance through, then resumes."""
+    tb = Tb(dut, test_seed())
+    await tb.start(age=255)
+    tb.ready_prob = 1.0
+    tb.hold_open = 40
+    stream = tb.add(*[rd(0x1000 + 64 * k, 64) for k in range(6)])
+    while not any(op["chain"] for op in tb.ops):
+        await tb.tick()
+    tb.hold = 1
+    await tb.tick()
+    held_from = len(tb.ops)
+    issued = [r.entry.issued if r.entry else 0 for r in stream]
+    late = tb.add(wr(0x3000, 32), rd(0x4000, 16, cs=1))
+    tb.add_mt(sm.REG, cs=0, tmpl=8)
+    tb.add_mt(sm.PAT, cs=1, tmpl=4, addr=0x20, length=15)
+    await tb.run(max_cycles=400, until_idle=False)
+
+    stuck = tb.model.stuck()
+    during = tb.ops[held_from:]
+    traffic = [op for op in during if not op.get("maint")]
+    assert [op["kind"] for op in during if op.get("maint")] == [sm.REG, sm.PAT], f"ops during the hold {during}"
+    assert len(traffic) <= 1 and not any(op["chain"] for op in traffic), f"traffic during the hold {traffic}"
+    assert all(r.entry in stuck for r in late), f"model expects {stuck} to wait"
+    assert any(r.entry in stuck for r in stream), "the stream had ended before the hold"
+    assert all(not tb.ops_of(r) for r in late), "traffic queued during the hold started"
+    moved = [k for k, r in enumerate(stream) if (r.entry.issued if r.entry else 0) != issued[k]]
+    assert len(moved) == len(traffic), f"entries moved during the hold: {moved}"
+
+    tb.hold = 0
+    await tb.run()
+    tb.finish()
+    assert all(r.entry.done for r in stream + late)
+
+
+@cocotb.test()
+async def block_one_cs(dut):
+    """With CS0 blocked its entries and those queued behind them wait, the rest run, and CS0 resumes on release."""
+    tb = Tb(dut, test_seed())
+    await tb.start(age=255)
+    tb.ready_prob = 1.0
+    tb.block = 0b01
+    await tb.tick()
+    reqs = tb.add(wr(0x100, 64, cs=1, name="w_cs1"), rd(0x200, 32, cs=0, name="r_cs0"),
+                  rd(0x300, 32, cs=1, name="r_cs1_behind"), wr(0x140, 16, cs=1, name="w_cs1_second"),
+                  wr(0x400, 16, cs=0, name="w_cs0"), wr(0x500, 16, cs=1, name="w_cs1_behind"),
+                  rd(0x180, 8, cs=1, name="r_cs1_behind_2"))
+    tb.add_mt(sm.REG, cs=0, tmpl=8)
+    while tb.pending_enq:
+        await tb.tick()
+    stuck = tb.model.stuck()
+    await tb.run(max_cycles=600, until_idle=False)
+
+    for r in reqs:
+        if r.entry in stuck:
+            assert not tb.ops_of(r), f"{r.name} started while blocked"
+        else:
+            assert r.entry.done, f"{r.name} did not finish while CS0 was blocked"
+    assert [r.name for r in reqs if r.entry in stuck] == ["r_cs0", "r_cs1_behind", "w_cs0", "w_cs1_behind",
+                                                          "r_cs1_behind_2"], f"model stuck set {stuck}"
+    assert any(op.get("maint") and op["cs"] == 0 for op in tb.ops), "maintenance op to CS0 did not run"
+
+    tb.block = 0
+    await tb.run()
+    tb.finish()
+    assert all(r.entry.done for r in reqs)

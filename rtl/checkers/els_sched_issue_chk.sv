@@ -1,17 +1,17 @@
-// Assertions on the channel scheduler: queue accounting, ordering, hazards, split limits and chaining.
+// Assertions on the scheduler issue side: split limits, reservations, chaining, handshakes and traffic stops.
 // Assertions sample the asynchronous reset on the clock, which is intended here
 /* verilator lint_off SYNCASYNCNET */
-module els_sched_chk (
+module els_sched_issue_chk (
     clk,
     rst_n,
     cfg_lat,
     cfg_ck_div,
     cfg_page_lg,
     cfg_cs_max,
-    enq_valid,
-    enq_ready,
-    sc_free,
+    sc_hold,
+    sc_block,
     sc_idle,
+    sc_empty,
     rb_free,
     sc_rsv_valid,
     sc_rsv_words,
@@ -28,22 +28,12 @@ module els_sched_chk (
     rp_cpl_valid,
     mt_valid,
     mt_ready,
-    sc_alloc_q,
-    sc_valid_q,
-    sc_write_q,
-    sc_pend,
-    sc_dep_q,
-    sc_older_q,
-    sc_wlg_q,
     sc_op_mt_q,
     sc_op_dwrap_q,
     sc_op_idx_q,
     sc_op_rem_q,
     sc_burst_open_q,
-    sc_issue,
-    sc_c_rewind,
     sc_c_v_q,
-    sc_ch_idx,
     sc_cf_count
 );
 
@@ -55,10 +45,10 @@ module els_sched_chk (
   input logic [CS_PER_CH-1:0] cfg_ck_div;
   input logic [CS_PER_CH*PAGE_LG_W-1:0] cfg_page_lg;
   input logic [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
-  input logic enq_valid;
-  input logic enq_ready;
-  input logic [QUEUE_CNT_W-1:0] sc_free;
+  input logic sc_hold;
+  input logic [CS_PER_CH-1:0] sc_block;
   input logic sc_idle;
+  input logic sc_empty;
   input logic [BUF_CNT_W-1:0] rb_free;
   input logic sc_rsv_valid;
   input logic [BUF_CNT_W-1:0] sc_rsv_words;
@@ -75,22 +65,12 @@ module els_sched_chk (
   input logic rp_cpl_valid;
   input logic mt_valid;
   input logic mt_ready;
-  input logic [QUEUE_DEPTH-1:0] sc_alloc_q;
-  input logic [QUEUE_DEPTH-1:0] sc_valid_q;
-  input logic [QUEUE_DEPTH-1:0] sc_write_q;
-  input logic [QUEUE_DEPTH-1:0] sc_pend;
-  input logic [QUEUE_DEPTH-1:0] sc_dep_q[0:7];
-  input logic [QUEUE_DEPTH-1:0] sc_older_q[0:7];
-  input logic [WRAP_LG_W-1:0] sc_wlg_q[0:7];
   input logic sc_op_mt_q;
   input logic sc_op_dwrap_q;
   input logic [QUEUE_IDX_W-1:0] sc_op_idx_q;
   input logic [LEN_W:0] sc_op_rem_q;
   input logic sc_burst_open_q;
-  input logic sc_issue;
-  input logic sc_c_rewind;
   input logic sc_c_v_q;
-  input logic [QUEUE_IDX_W-1:0] sc_ch_idx;
   input logic [3:0] sc_cf_count;
 
   wire fire = sc_op_valid & sq_op_ready;
@@ -108,9 +88,6 @@ module els_sched_chk (
   wire [13:0] burst_limit = (data_periods > 0) ? 14'(data_periods * 2) : 14'd2;
   wire [16:0] page_size = 17'd1 << page_lg;
   wire [16:0] page_end = {1'b0, sc_op_addr[15:0] & 16'(page_size - 1)} + 17'(count);
-  wire [2:0] wlg = sc_wlg_q[sc_op_idx_q];
-  wire [7:0] cont_size = 8'd1 << wlg;
-  wire [8:0] cont_end = {1'b0, sc_op_addr[7:0] & (cont_size - 8'd1)} + 9'(count);
   wire [11:0] words = 12'(({9'b0, sc_op_addr[2:0]} + count + 12'd7) >> 3);
 
   // BURST TRACKED BY THE CHECKER
@@ -149,33 +126,8 @@ module els_sched_chk (
   end
 
   // QUEUE ACCOUNTING
-  a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(sc_free) == 8 - $countones(sc_alloc_q));
-  a_valid_in_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) (sc_valid_q & ~sc_alloc_q) == 8'd0);
-  a_enq_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) enq_ready |-> sc_free != 4'd0);
   a_idle_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_idle |-> (sc_alloc_q == 8'd0) && !sc_op_valid);
-
-  // HAZARDS AND ORDER
-  a_no_pending_dep :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      traffic |-> (sc_dep_q[sc_op_idx_q] & sc_valid_q) == 8'd0);
-  a_dep_older :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      traffic |-> (sc_dep_q[sc_op_idx_q] & sc_valid_q & ~sc_older_q[sc_op_idx_q]) == 8'd0);
-  a_issue_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) traffic |-> sc_pend[sc_op_idx_q]);
-  a_read_order :
-  assert property (@(posedge clk) disable iff (!rst_n) traffic && !sc_write_q[sc_op_idx_q] |->
-      (sc_older_q[sc_op_idx_q] & sc_pend & ~sc_write_q) == 8'd0);
-  a_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n) traffic && sc_write_q[sc_op_idx_q] |->
-      (sc_older_q[sc_op_idx_q] & sc_pend & sc_write_q) == 8'd0);
-  a_issue_rewind_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(sc_issue && sc_c_rewind && sc_op_idx_q == sc_ch_idx));
+  assert property (@(posedge clk) disable iff (!rst_n) sc_idle |-> sc_empty && !sc_op_valid);
 
   // SPLIT LIMITS
   a_entry_end :
@@ -185,9 +137,6 @@ module els_sched_chk (
   a_page :
   assert property (@(posedge clk) disable iff (!rst_n)
       traffic && !op_wrap_cmd |-> page_end <= page_size);
-  a_container :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      traffic && !op_wrap_cmd && wlg != 3'd0 |-> cont_end <= 9'(cont_size));
   a_cs_limit :
   assert property (@(posedge clk) disable iff (!rst_n) traffic |-> used_now <= burst_limit);
   a_rsv_words :
@@ -245,6 +194,28 @@ module els_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_cpl_valid |-> 32'(sc_cf_count) > 32'(sc_c_v_q));
 
+  // TRAFFIC STOPS
+  // Only an unchained op shown before the stop was seen may still be taken.
+  logic hold_q;
+  logic [CS_PER_CH-1:0] block_q;
+  logic shown_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q  <= 1'b0;
+      block_q <= '0;
+      shown_q <= 1'b0;
+    end else begin
+      hold_q  <= sc_hold;
+      block_q <= sc_block;
+      shown_q <= sc_op_valid && !sq_op_ready;
+    end
+  end
+  wire stopped = hold_q | block_q[sc_op_cs];
+
+  a_stop_no_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_op_valid && !sc_op_mt_q && stopped |-> !sc_op_chain && shown_q);
+
   // COVER
   c_chain_read :
   cover property (@(posedge clk) disable iff (!rst_n) fire && sc_op_chain && sc_op_kind != OP_WR);
@@ -252,11 +223,13 @@ module els_sched_chk (
   cover property (@(posedge clk) disable iff (!rst_n) fire && sc_op_chain && sc_op_kind == OP_WR);
   c_skip :
   cover property (@(posedge clk) disable iff (!rst_n) fire && sc_op_kind == OP_SKIP);
-  c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) enq_valid && !enq_ready);
+  c_stop_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) traffic && hold_q);
+  c_stop_mt :
+  cover property (@(posedge clk) disable iff (!rst_n) mt_valid && mt_ready && hold_q);
   c_mt :
   cover property (@(posedge clk) disable iff (!rst_n) mt_valid && mt_ready);
 
 endmodule
 
-bind els_sched els_sched_chk u_chk (.*);
+bind els_sched_issue els_sched_issue_chk u_chk (.*);
