@@ -47,18 +47,38 @@ module els_rbuf (
   localparam [BUF_CNT_W-1:0] ZERO_COUNT = {BUF_CNT_W{1'b0}};
   localparam [BUF_CNT_W-1:0] ONE_COUNT = {{(BUF_CNT_W - 1) {1'b0}}, 1'b1};
 
-  reg [BUF_AW-1:0] rb_wr_ptr_q;
-  reg [BUF_AW-1:0] rb_rd_ptr_q;  // next RAM word to move to the output stage
-  reg [BUF_CNT_W-1:0] rb_count_q;  // words held, RAM and output stage
-  reg [BUF_CNT_W-1:0] rb_ram_count_q;  // words still in the RAM only
-  reg rb_out_valid_q;
   reg [BUF_CNT_W-1:0] rb_reserved_q;
   reg [BUF_CNT_W-1:0] rb_free_q;
 
-  // HANDSHAKES
-  wire rb_push = rp_push & (rb_count_q != FULL_COUNT);
-  wire rb_pop = sp_pop & rb_out_valid_q;
-  wire rb_ram_rd = (rb_ram_count_q != ZERO_COUNT) & (~rb_out_valid_q | rb_pop);
+  // POINTERS AND COUNTS
+  wire rb_push;
+  wire rb_pop;
+  wire rb_ram_rd;
+  wire [BUF_AW-1:0] rb_wr_ptr;
+  wire [BUF_AW-1:0] rb_rd_ptr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BUF_CNT_W-1:0] rb_count;  // used by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire rb_out_valid;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // A push when full is refused inside the control
+  els_fifo_ctrl u_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_req      (rp_push),
+      .pop_req       (sp_pop),
+      .fc_push       (rb_push),
+      .fc_pop        (rb_pop),
+      .fc_ram_rd     (rb_ram_rd),
+      .fc_wr_ptr_q   (rb_wr_ptr),
+      .fc_rd_ptr_q   (rb_rd_ptr),
+      .fc_count_q    (rb_count),
+      .fc_out_valid_q(rb_out_valid),
+      .fc_full       (),
+      .fc_empty      (rb_empty)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // SPACE ACCOUNTING
   wire [BUF_CNT_W-1:0] rb_rsv_add = sc_rsv_valid ? sc_rsv_words : ZERO_COUNT;
@@ -71,38 +91,11 @@ module els_rbuf (
   wire [BUF_CNT_W-1:0] rb_reserved_d = rb_reserved_q + rb_rsv_add - rb_rel_sub - rb_push_sub;
   wire [BUF_CNT_W-1:0] rb_free_d = rb_free_q - rb_rsv_add + rb_rel_sub + rb_pop_add;
 
-  // POINTERS AND COUNTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rb_wr_ptr_q <= {BUF_AW{1'b0}};
-      rb_rd_ptr_q <= {BUF_AW{1'b0}};
-      rb_count_q <= ZERO_COUNT;
-      rb_ram_count_q <= ZERO_COUNT;
-      rb_out_valid_q <= 1'b0;
       rb_reserved_q <= ZERO_COUNT;
       rb_free_q <= FULL_COUNT;
     end else begin
-      if (rb_push) begin
-        rb_wr_ptr_q <= rb_wr_ptr_q + 1'b1;
-      end
-      if (rb_ram_rd) begin
-        rb_rd_ptr_q <= rb_rd_ptr_q + 1'b1;
-      end
-      if (rb_push & ~rb_pop) begin
-        rb_count_q <= rb_count_q + ONE_COUNT;
-      end else if (rb_pop & ~rb_push) begin
-        rb_count_q <= rb_count_q - ONE_COUNT;
-      end
-      if (rb_push & ~rb_ram_rd) begin
-        rb_ram_count_q <= rb_ram_count_q + ONE_COUNT;
-      end else if (rb_ram_rd & ~rb_push) begin
-        rb_ram_count_q <= rb_ram_count_q - ONE_COUNT;
-      end
-      if (rb_ram_rd) begin
-        rb_out_valid_q <= 1'b1;
-      end else if (rb_pop) begin
-        rb_out_valid_q <= 1'b0;
-      end
       rb_reserved_q <= rb_reserved_d;
       rb_free_q <= rb_free_d;
     end
@@ -116,10 +109,10 @@ module els_rbuf (
   ) u_data_ram (
       .clk    (gclk),
       .wr_en  (rb_push),
-      .wr_addr(rb_wr_ptr_q),
+      .wr_addr(rb_wr_ptr),
       .wr_data(rp_push_data),
       .rd_en  (rb_ram_rd),
-      .rd_addr(rb_rd_ptr_q),
+      .rd_addr(rb_rd_ptr),
       .rd_data(rb_rd_data)
   );
 
@@ -130,16 +123,15 @@ module els_rbuf (
   ) u_err_ram (
       .clk    (gclk),
       .wr_en  (rb_push),
-      .wr_addr(rb_wr_ptr_q),
+      .wr_addr(rb_wr_ptr),
       .wr_data(rp_push_err),
       .rd_en  (rb_ram_rd),
-      .rd_addr(rb_rd_ptr_q),
+      .rd_addr(rb_rd_ptr),
       .rd_data(rb_rd_err)
   );
 
   // OUTPUTS
   assign rb_free = rb_free_q;
-  assign rb_rd_valid = rb_out_valid_q;
-  assign rb_empty = (rb_count_q == ZERO_COUNT);
+  assign rb_rd_valid = rb_out_valid;
 
 endmodule

@@ -12,9 +12,7 @@ module els_rbuf_chk (
     rb_rd_data,
     rb_rd_err,
     sp_pop,
-    rb_count_q,
-    rb_ram_count_q,
-    rb_out_valid_q,
+    rb_count,
     rb_reserved_q
 );
 
@@ -32,9 +30,7 @@ module els_rbuf_chk (
   input logic [AXI_DATA_W-1:0] rb_rd_data;
   input logic rb_rd_err;
   input logic sp_pop;
-  input logic [BUF_CNT_W-1:0] rb_count_q;
-  input logic [BUF_CNT_W-1:0] rb_ram_count_q;
-  input logic rb_out_valid_q;
+  input logic [BUF_CNT_W-1:0] rb_count;
   input logic [BUF_CNT_W-1:0] rb_reserved_q;
 
   default clocking cb @(posedge clk);
@@ -49,12 +45,12 @@ module els_rbuf_chk (
   wire [BUF_CNT_W+1:0] rsv_have = {2'b00, rb_reserved_q} + {2'b00, sc_rsv_valid ? sc_rsv_words : ZERO_COUNT};
   wire [BUF_CNT_W+1:0] rsv_take = {2'b00, rp_rel_valid ? rp_rel_words : ZERO_COUNT} +
       {{(BUF_CNT_W + 1) {1'b0}}, rp_push};
-  wire [BUF_CNT_W+1:0] held = {2'b00, rb_reserved_q} + {2'b00, rb_count_q};
+  wire [BUF_CNT_W+1:0] held = {2'b00, rb_reserved_q} + {2'b00, rb_count};
   wire [BUF_CNT_W+1:0] total = held + {2'b00, rb_free};
 
   // HANDSHAKES
   a_push_not_full :
-  assert property (rp_push |-> rb_count_q < FULL_COUNT);
+  assert property (rp_push |-> rb_count < FULL_COUNT);
   a_pop_not_empty :
   assert property (sp_pop |-> rb_rd_valid);
   a_head_stable :
@@ -73,10 +69,6 @@ module els_rbuf_chk (
   assert property (held <= FULL_SUM);
   a_free_sum :
   assert property (total == FULL_SUM);
-
-  // COUNTS
-  a_count_split :
-  assert property (rb_count_q == rb_ram_count_q + {{(BUF_CNT_W - 1) {1'b0}}, rb_out_valid_q});
 
 endmodule
 

@@ -8,10 +8,7 @@ module els_wbuf_chk (
     wb_rd_valid,
     wb_rd_data,
     wb_rd_strb,
-    wb_empty,
-    wb_count_q,
-    wb_ram_count_q,
-    wb_out_valid_q
+    wb_empty
 );
 
   `include "els_defs.vh"
@@ -25,12 +22,6 @@ module els_wbuf_chk (
   input logic [AXI_DATA_W-1:0] wb_rd_data;
   input logic [AXI_STRB_W-1:0] wb_rd_strb;
   input logic wb_empty;
-  input logic [BUF_CNT_W-1:0] wb_count_q;
-  input logic [BUF_CNT_W-1:0] wb_ram_count_q;
-  input logic wb_out_valid_q;
-
-  localparam [BUF_CNT_W-1:0] FULL_COUNT = BUF_DEPTH[BUF_CNT_W-1:0];
-  localparam [BUF_CNT_W-1:0] ZERO_COUNT = '0;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -48,13 +39,9 @@ module els_wbuf_chk (
       wb_rd_strb
   ));
 
-  // COUNTS
-  a_count_range :
-  assert property (wb_count_q <= FULL_COUNT);
-  a_count_split :
-  assert property (wb_count_q == wb_ram_count_q + {{(BUF_CNT_W - 1) {1'b0}}, wb_out_valid_q});
-  a_empty_flag :
-  assert property (wb_empty == (wb_count_q == ZERO_COUNT));
+  // FLAGS
+  a_empty_head :
+  assert property (wb_empty |-> !wb_rd_valid);
 
 endmodule
 
