@@ -1,0 +1,387 @@
+// Drift tracker of one channel, which runs the probes and reference requests of its chip selects.
+module els_trk (
+    clk,
+    rst_n,
+    ch_id,
+    cfg_en,
+    cfg_trk_en,
+    cfg_trk_auto,
+    cfg_trk_period,
+    cfg_trk_starve,
+    cfg_trk_min_eye,
+    pd_en,
+    pd_valid,
+    pd_src,
+    pd_ch,
+    pd_tag,
+    pd_code,
+    pd_value,
+    pd_reload,
+    pd_last_code,
+    dt_pd_req,
+    dt_pd_tag,
+    dt_pd_code,
+    pd_req_ready,
+    rg_code_we,
+    rg_code_strobe,
+    rg_code_deskew,
+    rg_code_valid,
+    tr_ld_valid,
+    tr_ld_cs,
+    tr_ld_strobe,
+    tr_ld_deskew,
+    tr_ld_early,
+    tr_ld_late,
+    tr_ld_align,
+    tr_ld_drift_add,
+    pm_block,
+    pm_apply,
+    ch_idle_slot,
+    ch_boundary,
+    dt_op_valid,
+    dt_op_ready,
+    dt_op_cs,
+    dt_op_strobe,
+    dt_op_deskew,
+    dt_res_valid,
+    dt_res_fail,
+    dt_strobe,
+    dt_deskew,
+    dt_valid,
+    dt_tracked,
+    dt_early,
+    dt_late,
+    dt_align,
+    dt_pending,
+    dt_drift,
+    dt_probes,
+    dt_fails,
+    dt_starved,
+    dt_err,
+    dt_retrain_req
+);
+
+  `include "els_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire ch_id;
+
+  // CONFIGURATION
+  input wire [CS_PER_CH-1:0] cfg_en;
+  input wire [CS_PER_CH-1:0] cfg_trk_en;
+  input wire [CS_PER_CH-1:0] cfg_trk_auto;
+  input wire [CS_PER_CH*TRK_PERIOD_W-1:0] cfg_trk_period;
+  input wire [CS_PER_CH*TRK_STARVE_W-1:0] cfg_trk_starve;
+  input wire [CS_PER_CH*EYE_W-1:0] cfg_trk_min_eye;
+
+  // PREDICTOR
+  input wire pd_en;
+  input wire pd_valid;
+  input wire pd_src;
+  input wire pd_ch;
+  input wire pd_tag;
+  input wire [TEMP_W-1:0] pd_code;
+  input wire [PRED_W-1:0] pd_value;
+  input wire pd_reload;
+  input wire [TEMP_W-1:0] pd_last_code;
+  output wire dt_pd_req;
+  output wire dt_pd_tag;
+  output wire [TEMP_W-1:0] dt_pd_code;
+  input wire pd_req_ready;
+
+  // CODE LOADS
+  input wire [CS_PER_CH-1:0] rg_code_we;
+  input wire [STROBE_W-1:0] rg_code_strobe;
+  input wire [DESKEW_BUS_W-1:0] rg_code_deskew;
+  input wire rg_code_valid;
+  input wire tr_ld_valid;
+  input wire tr_ld_cs;
+  input wire [STROBE_W-1:0] tr_ld_strobe;
+  input wire [DESKEW_BUS_W-1:0] tr_ld_deskew;
+  input wire [EYE_W-1:0] tr_ld_early;
+  input wire [EYE_W-1:0] tr_ld_late;
+  input wire [TEMP_W-1:0] tr_ld_align;
+  input wire [DRIFT_W-1:0] tr_ld_drift_add;  // signed taps counted into R, 0 for a plain load
+
+  // POWER MANAGER
+  input wire [CS_PER_CH-1:0] pm_block;
+  input wire [CS_PER_CH-1:0] pm_apply;
+
+  // CHANNEL ACTIVITY
+  input wire ch_idle_slot;
+  input wire ch_boundary;
+
+  // PROBE OP
+  output wire dt_op_valid;
+  input wire dt_op_ready;
+  output wire dt_op_cs;
+  output wire [STROBE_W-1:0] dt_op_strobe;
+  output wire [DESKEW_BUS_W-1:0] dt_op_deskew;
+  input wire dt_res_valid;
+  input wire dt_res_fail;
+
+  // PER-CS STATE
+  output wire [CS_PER_CH*STROBE_W-1:0] dt_strobe;
+  output wire [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
+  output wire [CS_PER_CH-1:0] dt_valid;
+  output wire [CS_PER_CH-1:0] dt_tracked;
+  output wire [CS_PER_CH*EYE_W-1:0] dt_early;
+  output wire [CS_PER_CH*EYE_W-1:0] dt_late;
+  output wire [CS_PER_CH*TEMP_W-1:0] dt_align;
+  output wire [CS_PER_CH*PRED_W-1:0] dt_pending;
+  output wire [CS_PER_CH*DRIFT_W-1:0] dt_drift;
+  output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_probes;
+  output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_fails;
+  output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_starved;
+  output wire [CS_PER_CH-1:0] dt_err;
+  output wire [CS_PER_CH-1:0] dt_retrain_req;
+
+  wire [CS_PER_CH-1:0] dt_cs_due;
+  wire [CS_PER_CH-1:0] dt_cs_starved;
+  wire [CS_PER_CH-1:0] dt_cs_side;
+  wire [CS_PER_CH-1:0] dt_cs_need_ref;
+  wire [CS_PER_CH-1:0] dt_cs_busy;
+
+  // LOAD PORTS
+  // Loads and firmware writes are registered first, so their decode does
+  // not share a cycle with the wide code updates behind it.
+  reg dt_ld_valid_q;
+  reg dt_ld_cs_q;
+  reg [STROBE_W-1:0] dt_ld_strobe_q;
+  reg [DESKEW_BUS_W-1:0] dt_ld_deskew_q;
+  reg [EYE_W-1:0] dt_ld_early_q;
+  reg [EYE_W-1:0] dt_ld_late_q;
+  reg [TEMP_W-1:0] dt_ld_align_q;
+  reg [DRIFT_W-1:0] dt_ld_drift_add_q;
+  reg [CS_PER_CH-1:0] dt_fw_we_q;
+  reg [STROBE_W-1:0] dt_fw_strobe_q;
+  reg [DESKEW_BUS_W-1:0] dt_fw_deskew_q;
+  reg dt_fw_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_ld_valid_q <= 1'b0;
+      dt_ld_cs_q <= 1'b0;
+      dt_ld_strobe_q <= {STROBE_W{1'b0}};
+      dt_ld_deskew_q <= {DESKEW_BUS_W{1'b0}};
+      dt_ld_early_q <= {EYE_W{1'b0}};
+      dt_ld_late_q <= {EYE_W{1'b0}};
+      dt_ld_align_q <= {TEMP_W{1'b0}};
+      dt_ld_drift_add_q <= {DRIFT_W{1'b0}};
+      dt_fw_we_q <= {CS_PER_CH{1'b0}};
+      dt_fw_strobe_q <= {STROBE_W{1'b0}};
+      dt_fw_deskew_q <= {DESKEW_BUS_W{1'b0}};
+      dt_fw_valid_q <= 1'b0;
+    end else begin
+      dt_ld_valid_q <= tr_ld_valid;
+      dt_fw_we_q <= rg_code_we;
+      if (tr_ld_valid) begin
+        dt_ld_cs_q <= tr_ld_cs;
+        dt_ld_strobe_q <= tr_ld_strobe;
+        dt_ld_deskew_q <= tr_ld_deskew;
+        dt_ld_early_q <= tr_ld_early;
+        dt_ld_late_q <= tr_ld_late;
+        dt_ld_align_q <= tr_ld_align;
+        dt_ld_drift_add_q <= tr_ld_drift_add;
+      end
+      if (|rg_code_we) begin
+        dt_fw_strobe_q <= rg_code_strobe;
+        dt_fw_deskew_q <= rg_code_deskew;
+        dt_fw_valid_q  <= rg_code_valid;
+      end
+    end
+  end
+
+  // LATEST PREDICTION
+  reg dt_pred_valid_q;
+  reg [PRED_W-1:0] dt_pred_value_q;
+  reg [TEMP_W-1:0] dt_pred_code_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_pred_valid_q <= 1'b0;
+      dt_pred_value_q <= {PRED_W{1'b0}};
+      dt_pred_code_q  <= {TEMP_W{1'b0}};
+    end else if (!pd_en) begin
+      dt_pred_valid_q <= 1'b0;
+    end else if (pd_valid && !pd_src) begin
+      dt_pred_valid_q <= 1'b1;
+      dt_pred_value_q <= pd_value;
+      dt_pred_code_q  <= pd_code;
+    end
+  end
+
+  // REFERENCE REQUESTS
+  // The code is read from the selected CS while the request waits, so a load
+  // in that time is carried by the same request.
+  reg dt_req_q;
+  reg dt_req_tag_q;
+  reg dt_req_last_q;  // CS granted last, the other one goes first
+  wire dt_req_pick = dt_cs_need_ref[1] & (~dt_cs_need_ref[0] | ~dt_req_last_q);
+  wire dt_req_grant = dt_req_q & pd_req_ready & pd_en;
+  wire [CS_PER_CH-1:0] dt_ref_grant = {dt_req_grant & dt_req_tag_q, dt_req_grant & ~dt_req_tag_q};
+  wire dt_answer = pd_valid & pd_src & (pd_ch == ch_id) & pd_en;
+  wire [CS_PER_CH-1:0] dt_ref_answer = {dt_answer & pd_tag, dt_answer & ~pd_tag};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_req_q <= 1'b0;
+      dt_req_tag_q <= 1'b0;
+      dt_req_last_q <= 1'b1;
+    end else if (!pd_en || dt_req_grant) begin
+      dt_req_q <= 1'b0;
+      if (dt_req_grant) begin
+        dt_req_last_q <= dt_req_tag_q;
+      end
+    end else if (!dt_req_q && (|dt_cs_need_ref)) begin
+      dt_req_q <= 1'b1;
+      dt_req_tag_q <= dt_req_pick;
+    end
+  end
+
+  // PROBE SELECTION
+  // A due probe goes out in an idle slot, or at once when it has starved, in
+  // which case the arbiter places it at the next burst boundary. A probe whose
+  // CS is blocked before the arbiter takes it is withdrawn, and the CS waits
+  // for its next due point.
+  reg dt_op_valid_q;
+  reg dt_op_cs_q;
+  reg dt_op_side_q;
+  reg dt_op_starved_q;
+  reg [STROBE_W-1:0] dt_op_strobe_q;
+  reg [DESKEW_BUS_W-1:0] dt_op_deskew_q;
+  reg dt_res_wait_q;
+  reg dt_res_stale_q;
+  reg dt_probe_last_q;
+  wire [CS_PER_CH-1:0] dt_ready_cs = dt_cs_due & ~dt_cs_busy &
+      (dt_cs_starved | {CS_PER_CH{ch_idle_slot}});
+  wire dt_probe_free = ~dt_op_valid_q & ~dt_res_wait_q;
+  wire dt_probe_pick = dt_ready_cs[1] & (~dt_ready_cs[0] | ~dt_probe_last_q);
+  wire dt_take = dt_probe_free & (|dt_ready_cs);
+  wire [CS_PER_CH-1:0] dt_probe_take = {dt_take & dt_probe_pick, dt_take & ~dt_probe_pick};
+  wire dt_issue = dt_op_valid_q & dt_op_ready;
+  wire dt_withdraw = dt_op_valid_q & ~dt_op_ready & pm_block[dt_op_cs_q];
+  wire [CS_PER_CH-1:0] dt_probe_issue = {dt_issue & dt_op_cs_q, dt_issue & ~dt_op_cs_q};
+  wire dt_result = dt_res_valid & dt_res_wait_q;
+  wire [CS_PER_CH-1:0] dt_res_done = {dt_result & dt_op_cs_q, dt_result & ~dt_op_cs_q};
+  wire [CS_PER_CH-1:0] dt_ld_cs = {dt_ld_valid_q & dt_ld_cs_q, dt_ld_valid_q & ~dt_ld_cs_q};
+  wire [CS_PER_CH-1:0] dt_reload_cs = dt_ld_cs | dt_fw_we_q;
+  wire dt_probe_reloaded = dt_reload_cs[dt_op_cs_q] & (dt_op_valid_q | dt_res_wait_q);
+  wire [STROBE_W-1:0] dt_pick_early = dt_early[dt_probe_pick*EYE_W+:EYE_W];
+  wire [STROBE_W-1:0] dt_pick_late = dt_late[dt_probe_pick*EYE_W+:EYE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_op_valid_q <= 1'b0;
+      dt_op_cs_q <= 1'b0;
+      dt_op_side_q <= 1'b0;
+      dt_op_starved_q <= 1'b0;
+      dt_op_strobe_q <= {STROBE_W{1'b0}};
+      dt_op_deskew_q <= {DESKEW_BUS_W{1'b0}};
+      dt_res_wait_q <= 1'b0;
+      dt_res_stale_q <= 1'b0;
+      dt_probe_last_q <= 1'b1;
+    end else begin
+      if (dt_take) begin
+        dt_op_valid_q <= 1'b1;
+        dt_op_cs_q <= dt_probe_pick;
+        dt_op_side_q <= dt_cs_side[dt_probe_pick];
+        dt_op_starved_q <= ~ch_idle_slot;
+        dt_op_strobe_q <= dt_cs_side[dt_probe_pick] ? dt_pick_late : dt_pick_early;
+        dt_op_deskew_q <= dt_deskew[dt_probe_pick*DESKEW_BUS_W+:DESKEW_BUS_W];
+        dt_probe_last_q <= dt_probe_pick;
+      end else if (dt_issue | dt_withdraw) begin
+        dt_op_valid_q <= 1'b0;
+      end
+      if (dt_issue) begin
+        dt_res_wait_q <= 1'b1;
+      end else if (dt_result) begin
+        dt_res_wait_q <= 1'b0;
+      end
+      // A reload in the cycle of the take is missed by the codes just taken
+      if (dt_take) begin
+        dt_res_stale_q <= dt_reload_cs[dt_probe_pick];
+      end else if (dt_probe_reloaded) begin
+        dt_res_stale_q <= 1'b1;
+      end
+    end
+  end
+
+  // CHIP SELECTS
+  genvar cs;
+  generate
+    for (cs = 0; cs < CS_PER_CH; cs = cs + 1) begin : g_cs
+      els_trk_cs u_cs (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .cfg_en         (cfg_en[cs]),
+          .cfg_trk_en     (cfg_trk_en[cs]),
+          .cfg_trk_auto   (cfg_trk_auto[cs]),
+          .cfg_trk_period (cfg_trk_period[cs*TRK_PERIOD_W+:TRK_PERIOD_W]),
+          .cfg_trk_starve (cfg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W]),
+          .cfg_trk_min_eye(cfg_trk_min_eye[cs*EYE_W+:EYE_W]),
+          .pm_block       (pm_block[cs]),
+          .pm_apply       (pm_apply[cs]),
+          .pd_en          (pd_en),
+          .pd_reload      (pd_reload),
+          .pd_last_code   (pd_last_code),
+          .pred_valid     (dt_pred_valid_q),
+          .pred_value     (dt_pred_value_q),
+          .pred_code      (dt_pred_code_q),
+          .ref_grant      (dt_ref_grant[cs]),
+          .ref_answer     (dt_ref_answer[cs]),
+          .ref_value      (pd_value),
+          .ld_valid       (dt_ld_cs[cs]),
+          .ld_strobe      (dt_ld_strobe_q),
+          .ld_deskew      (dt_ld_deskew_q),
+          .ld_early       (dt_ld_early_q),
+          .ld_late        (dt_ld_late_q),
+          .ld_align       (dt_ld_align_q),
+          .ld_drift_add   (dt_ld_drift_add_q),
+          .fw_we          (dt_fw_we_q[cs]),
+          .fw_strobe      (dt_fw_strobe_q),
+          .fw_deskew      (dt_fw_deskew_q),
+          .fw_valid       (dt_fw_valid_q),
+          .boundary       (ch_boundary),
+          .res_any        (dt_result),
+          .probe_take     (dt_probe_take[cs]),
+          .probe_starved  (dt_op_starved_q),
+          .probe_issue    (dt_probe_issue[cs]),
+          .res_done       (dt_res_done[cs]),
+          .res_stale      (dt_res_stale_q | dt_probe_reloaded),
+          .res_side       (dt_op_side_q),
+          .res_fail       (dt_res_fail),
+          .cs_due         (dt_cs_due[cs]),
+          .cs_starved     (dt_cs_starved[cs]),
+          .cs_side        (dt_cs_side[cs]),
+          .cs_need_ref    (dt_cs_need_ref[cs]),
+          .cs_busy        (dt_cs_busy[cs]),
+          .cs_strobe      (dt_strobe[cs*STROBE_W+:STROBE_W]),
+          .cs_deskew      (dt_deskew[cs*DESKEW_BUS_W+:DESKEW_BUS_W]),
+          .cs_valid       (dt_valid[cs]),
+          .cs_tracked     (dt_tracked[cs]),
+          .cs_early       (dt_early[cs*EYE_W+:EYE_W]),
+          .cs_late        (dt_late[cs*EYE_W+:EYE_W]),
+          .cs_align       (dt_align[cs*TEMP_W+:TEMP_W]),
+          .cs_pending     (dt_pending[cs*PRED_W+:PRED_W]),
+          .cs_drift       (dt_drift[cs*DRIFT_W+:DRIFT_W]),
+          .cs_probes      (dt_probes[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_fails       (dt_fails[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_starve_count(dt_starved[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_err         (dt_err[cs]),
+          .cs_retrain     (dt_retrain_req[cs])
+      );
+    end
+  endgenerate
+
+  // OUTPUTS
+  assign dt_pd_req = dt_req_q & pd_en;
+  assign dt_pd_tag = dt_req_tag_q;
+  assign dt_pd_code = dt_align[dt_req_tag_q*TEMP_W+:TEMP_W];
+  assign dt_op_valid = dt_op_valid_q;
+  assign dt_op_cs = dt_op_cs_q;
+  assign dt_op_strobe = dt_op_strobe_q;
+  assign dt_op_deskew = dt_op_deskew_q;
+
+endmodule
