@@ -3,6 +3,8 @@ module els_chan (
     clk,
     rst_n,
     dft_cg_enable,
+    ch_id,
+    cfg_en,
     cfg_var_lat,
     cfg_lat,
     cfg_wrap_mode,
@@ -13,12 +15,12 @@ module els_chan (
     cfg_hmin,
     cfg_timeout,
     cfg_wake_pulse,
-    cfg_strobe,
-    cfg_deskew,
     cfg_rxdly,
     cfg_wr_age,
     cfg_wr_wmark,
     cfg_pattern,
+    cfg_gate_hold,
+    ch_gate_en,
     ch_tt_idx,
     tt_entry,
     enq_valid,
@@ -51,6 +53,78 @@ module els_chan (
     mt_cs,
     mt_tmpl,
     mt_done,
+    rg_tr_start,
+    tr_busy,
+    tr_done,
+    tr_fail,
+    tr_cs,
+    tr_reason,
+    tr_verified,
+    tr_retrained,
+    tr_taps_ck,
+    tr_early,
+    tr_late,
+    tr_centre,
+    tr_rxdly_we,
+    tr_rxdly,
+    cm_sw_req,
+    cm_sw_cs,
+    cm_sw_old_ratio,
+    cm_sw_new_ratio,
+    tr_sw_done,
+    pm_vf_req,
+    tr_vf_done,
+    tr_vf_fail,
+    tr_vf_bad,
+    tr_ts_we,
+    tr_ts_idx,
+    tr_ts_wdata,
+    tr_ts_ridx,
+    ts_rdata,
+    cfg_trk_period,
+    cfg_trk_starve,
+    cfg_trk_min_eye,
+    cfg_trk_auto,
+    cfg_trk_en,
+    rg_code_we,
+    rg_code_strobe,
+    rg_code_deskew,
+    rg_code_valid,
+    dt_strobe,
+    dt_deskew,
+    dt_valid,
+    dt_early,
+    dt_late,
+    dt_tracked,
+    dt_pending,
+    dt_drift,
+    dt_probes,
+    dt_fails,
+    dt_starved,
+    dt_err,
+    pd_en,
+    pd_valid,
+    pd_src,
+    pd_ch,
+    pd_tag,
+    pd_code,
+    pd_value,
+    pd_reload,
+    pd_last_code,
+    dt_pd_req,
+    dt_pd_tag,
+    dt_pd_code,
+    pd_req_ready,
+    pm_block,
+    pm_op_valid,
+    pm_op_ready,
+    pm_op_kind,
+    pm_op_cs,
+    pm_op_tmpl,
+    pm_op_done,
+    pm_apply,
+    pm_hold,
+    pm_close,
     timeout_evt,
     phy_ck_en,
     phy_ck_div,
@@ -71,8 +145,10 @@ module els_chan (
   input wire clk;
   input wire rst_n;
   input wire dft_cg_enable;
+  input wire ch_id;
 
   // ACTIVE CONFIGURATION OF THE TWO CS
+  input wire [CS_PER_CH-1:0] cfg_en;
   input wire [CS_PER_CH-1:0] cfg_var_lat;
   input wire [CS_PER_CH*LAT_W-1:0] cfg_lat;
   input wire [CS_PER_CH-1:0] cfg_wrap_mode;
@@ -83,8 +159,6 @@ module els_chan (
   input wire [CS_PER_CH*CS_HMIN_W-1:0] cfg_hmin;
   input wire [CS_PER_CH*TIMEOUT_W-1:0] cfg_timeout;
   input wire [CS_PER_CH*WAKE_PULSE_W-1:0] cfg_wake_pulse;
-  input wire [CS_PER_CH*STROBE_W-1:0] cfg_strobe;
-  input wire [CS_PER_CH*DESKEW_BUS_W-1:0] cfg_deskew;
   /* verilator lint_off UNUSEDSIGNAL */
   // The sequencer counts returned words, so the receive delay is not needed in this channel
   input wire [RXDLY_W-1:0] cfg_rxdly;
@@ -92,6 +166,8 @@ module els_chan (
   input wire [AGE_W-1:0] cfg_wr_age;
   input wire [QUEUE_CNT_W-1:0] cfg_wr_wmark;
   input wire [127:0] cfg_pattern;
+  input wire [PWR_HOLD_W-1:0] cfg_gate_hold;
+  output wire ch_gate_en;
 
   // TEMPLATE TABLE READ
   output wire [TMPL_IDX_W-1:0] ch_tt_idx;
@@ -138,6 +214,90 @@ module els_chan (
   output wire mt_done;
   output wire timeout_evt;
 
+  // TRAINING
+  input wire [CS_PER_CH-1:0] rg_tr_start;
+  output wire [CS_PER_CH-1:0] tr_busy;
+  output wire tr_done;
+  output wire tr_fail;
+  output wire tr_cs;
+  output wire [REASON_W-1:0] tr_reason;
+  output wire tr_verified;
+  output wire tr_retrained;
+  output wire [TAPS_CK_W-1:0] tr_taps_ck;
+  output wire [EYE_W-1:0] tr_early;
+  output wire [EYE_W-1:0] tr_late;
+  output wire [EYE_W-1:0] tr_centre;
+  output wire tr_rxdly_we;
+  output wire [RXDLY_W-1:0] tr_rxdly;
+
+  // RATIO SWITCH AND WAKE VERIFY
+  input wire cm_sw_req;
+  input wire cm_sw_cs;
+  input wire cm_sw_old_ratio;
+  input wire cm_sw_new_ratio;
+  output wire tr_sw_done;
+  input wire [CS_PER_CH-1:0] pm_vf_req;
+  output wire [CS_PER_CH-1:0] tr_vf_done;
+  output wire tr_vf_fail;
+  output wire tr_vf_bad;
+
+  // STORED SETS OF THIS CHANNEL
+  output wire tr_ts_we;
+  output wire [1:0] tr_ts_idx;
+  output wire [TSET_W-1:0] tr_ts_wdata;
+  output wire [1:0] tr_ts_ridx;
+  input wire [TSET_W-1:0] ts_rdata;
+
+  // TRACKER
+  input wire [CS_PER_CH*TRK_PERIOD_W-1:0] cfg_trk_period;
+  input wire [CS_PER_CH*TRK_STARVE_W-1:0] cfg_trk_starve;
+  input wire [CS_PER_CH*EYE_W-1:0] cfg_trk_min_eye;
+  input wire [CS_PER_CH-1:0] cfg_trk_auto;
+  input wire [CS_PER_CH-1:0] cfg_trk_en;
+  input wire [CS_PER_CH-1:0] rg_code_we;
+  input wire [STROBE_W-1:0] rg_code_strobe;
+  input wire [DESKEW_BUS_W-1:0] rg_code_deskew;
+  input wire rg_code_valid;
+  output wire [CS_PER_CH*STROBE_W-1:0] dt_strobe;
+  output wire [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
+  output wire [CS_PER_CH-1:0] dt_valid;
+  output wire [CS_PER_CH*EYE_W-1:0] dt_early;
+  output wire [CS_PER_CH*EYE_W-1:0] dt_late;
+  output wire [CS_PER_CH-1:0] dt_tracked;
+  output wire [CS_PER_CH*PRED_W-1:0] dt_pending;
+  output wire [CS_PER_CH*DRIFT_W-1:0] dt_drift;
+  output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_probes;
+  output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_fails;
+  output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_starved;
+  output wire [CS_PER_CH-1:0] dt_err;
+
+  // PREDICTOR
+  input wire pd_en;
+  input wire pd_valid;
+  input wire pd_src;
+  input wire pd_ch;
+  input wire pd_tag;
+  input wire [TEMP_W-1:0] pd_code;
+  input wire [PRED_W-1:0] pd_value;
+  input wire pd_reload;
+  input wire [TEMP_W-1:0] pd_last_code;
+  output wire dt_pd_req;
+  output wire dt_pd_tag;
+  output wire [TEMP_W-1:0] dt_pd_code;
+  input wire pd_req_ready;
+
+  // POWER MANAGER
+  input wire [CS_PER_CH-1:0] pm_block;
+  input wire pm_op_valid;
+  output wire pm_op_ready;
+  input wire [OP_KIND_W-1:0] pm_op_kind;
+  input wire pm_op_cs;
+  input wire [TMPL_IDX_W-1:0] pm_op_tmpl;
+  output wire pm_op_done;
+  input wire [CS_PER_CH-1:0] pm_apply;
+  input wire pm_hold;
+  input wire pm_close;  // sleep entry or exit in progress, no tracker probes
+
   // PHY
   output wire phy_ck_en;
   output wire phy_ck_div;
@@ -152,8 +312,7 @@ module els_chan (
   output wire [STROBE_W-1:0] phy_strobe_code;
   output wire [DESKEW_BUS_W-1:0] phy_deskew_code;
 
-  localparam integer HOLD_W = 5;
-  localparam [HOLD_W-1:0] GATE_HOLD = 5'd16;  // cycles the datapath clock stays on after activity
+  localparam [PWR_HOLD_W-1:0] GATE_HOLD_RESET = 8'd16;  // PWR_CTRL.HOLD reset value
   localparam integer PER_W = 13;
   localparam integer CA_PER_W = 3;
   localparam integer DESC_POS_W = 8;
@@ -229,11 +388,8 @@ module els_chan (
   wire rp_cpl_valid;
   wire [CPL_W-1:0] rp_cpl_status;
   wire [LEN_W+1-1:0] rp_cpl_bytes;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The compare result has no consumer until the training engine lands
   wire rp_cmp_valid;
   wire [DQ_BITS-1:0] rp_cmp_fail;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // WRITE PATH
   wire sq_wp_take;
@@ -247,22 +403,69 @@ module els_chan (
 
   // MAINTENANCE SLOT
   wire sc_mt_ready;
-  reg ch_mt_pend_q;
-  reg ch_mt_done_q;
+  wire ma_valid;
+  wire [OP_KIND_W-1:0] ma_kind;
+  wire ma_cs;
+  wire [TMPL_IDX_W-1:0] ma_tmpl;
+  wire [LEN_W-1:0] ma_len;
+  wire [DEST_W-1:0] ma_dest;
+  wire [STROBE_W-1:0] ma_strobe;
+  wire [DESKEW_BUS_W-1:0] ma_deskew;
+  wire ma_busy;
+
+  // TRAINING AND TRACKER
+  wire tr_op_valid;
+  wire tr_op_ready;
+  wire tr_op_cs;
+  wire tr_op_short;
+  wire [STROBE_W-1:0] tr_op_strobe;
+  wire [DESKEW_BUS_W-1:0] tr_op_deskew;
+  wire [CMP_SHIFT_W-1:0] tr_cmp_shift;
+  wire [CS_PER_CH-1:0] tr_ck_force;
+  wire [CS_PER_CH-1:0] tr_ck_ratio;
+  wire tr_res_valid;
+  wire [DQ_BITS-1:0] tr_res_fail;
+  wire tr_res_timeout;
+  wire tr_hold;
+  wire tr_lock;
+  wire [CS_PER_CH-1:0] tr_block;
+  wire tr_ld_valid;
+  wire tr_ld_cs;
+  wire [STROBE_W-1:0] tr_ld_strobe;
+  wire [DESKEW_BUS_W-1:0] tr_ld_deskew;
+  wire [EYE_W-1:0] tr_ld_early;
+  wire [EYE_W-1:0] tr_ld_late;
+  wire [TEMP_W-1:0] tr_ld_align;
+  wire [DRIFT_W-1:0] tr_ld_drift_add;
+  wire [CS_PER_CH-1:0] tr_apply;
+  wire [CS_PER_CH-1:0] tr_invalidate;
+  wire [CS_PER_CH-1:0] dt_ref_busy;
+  wire [CS_PER_CH-1:0] dt_ref_answer;
+  wire [CS_PER_CH*TEMP_W-1:0] dt_align;
+  wire [CS_PER_CH-1:0] dt_retrain_req;
+  wire dt_op_valid;
+  wire dt_op_ready;
+  wire dt_op_cs;
+  wire [STROBE_W-1:0] dt_op_strobe;
+  wire [DESKEW_BUS_W-1:0] dt_op_deskew;
+  wire dt_res_valid;
+  wire dt_res_fail;
+  reg ch_cs_high_q;
 
   // DATAPATH CLOCK GATE
+  // A compare or completion pulse keeps the clock one more cycle, so its flop clears.
   wire gclk;
-  reg [HOLD_W-1:0] ch_hold_q;
+  reg [PWR_HOLD_W-1:0] ch_hold_q;
   wire ch_active = !sc_idle || !sq_idle || !rp_drained || !wp_idle || wb_push || !wb_empty ||
-      !rb_empty || rb_pop || mt_valid || phy_rx_valid;
-  wire ch_gate_en = ch_active || (ch_hold_q != {HOLD_W{1'b0}});
+      !rb_empty || rb_pop || ma_valid || phy_rx_valid || rp_cpl_valid;
+  assign ch_gate_en = ch_active || (ch_hold_q != {PWR_HOLD_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ch_hold_q <= GATE_HOLD;
+      ch_hold_q <= GATE_HOLD_RESET;
     end else if (ch_active) begin
-      ch_hold_q <= GATE_HOLD;
-    end else if (ch_hold_q != {HOLD_W{1'b0}}) begin
+      ch_hold_q <= cfg_gate_hold;
+    end else if (ch_hold_q != {PWR_HOLD_W{1'b0}}) begin
       ch_hold_q <= ch_hold_q - 1'b1;
     end
   end
@@ -284,8 +487,8 @@ module els_chan (
       .cfg_ck_div   (cfg_ck_div),
       .cfg_page_lg  (cfg_page_lg),
       .cfg_cs_max   (cfg_cs_max),
-      .cfg_strobe   (cfg_strobe),
-      .cfg_deskew   (cfg_deskew),
+      .cfg_strobe   (dt_strobe),
+      .cfg_deskew   (dt_deskew),
       .cfg_wr_age   (cfg_wr_age),
       .cfg_wr_wmark (cfg_wr_wmark),
       .enq_valid    (enq_valid),
@@ -322,16 +525,18 @@ module els_chan (
       .rp_cpl_valid (rp_cpl_valid),
       .rp_cpl_status(rp_cpl_status),
       .rp_cpl_bytes (rp_cpl_bytes),
-      .mt_valid     (mt_valid),
+      .sc_hold      (pm_hold || tr_hold),
+      .sc_block     (pm_block | tr_block),
+      .mt_valid     (ma_valid),
       .mt_ready     (sc_mt_ready),
-      .mt_kind      (mt_kind),
-      .mt_cs        (mt_cs),
-      .mt_tmpl      (mt_tmpl),
+      .mt_kind      (ma_kind),
+      .mt_cs        (ma_cs),
+      .mt_tmpl      (ma_tmpl),
       .mt_addr      ({DEV_ADDR_W{1'b0}}),
-      .mt_len       ({LEN_W{1'b0}}),
-      .mt_dest      (DEST_NONE),
-      .mt_strobe    (cfg_strobe[mt_cs*STROBE_W+:STROBE_W]),
-      .mt_deskew    (cfg_deskew[mt_cs*DESKEW_BUS_W+:DESKEW_BUS_W])
+      .mt_len       (ma_len),
+      .mt_dest      (ma_dest),
+      .mt_strobe    (ma_strobe),
+      .mt_deskew    (ma_deskew)
   );
 
   // BUFFERS
@@ -375,7 +580,7 @@ module els_chan (
       .rst_n          (rst_n),
       .cfg_var_lat    (cfg_var_lat),
       .cfg_lat        (cfg_lat),
-      .cfg_ck_div     (cfg_ck_div),
+      .cfg_ck_div     ((cfg_ck_div & ~tr_ck_force) | (tr_ck_ratio & tr_ck_force)),
       .cfg_wrap_lg    (cfg_wrap_lg),
       .cfg_page_lg    (cfg_page_lg),
       .cfg_cs_max     (cfg_cs_max),
@@ -449,6 +654,7 @@ module els_chan (
       .clk            (gclk),
       .rst_n          (rst_n),
       .cfg_pattern    (cfg_pattern),
+      .tr_cmp_shift   (tr_cmp_shift),
       .sq_rp_push     (sq_rp_push),
       .sq_desc_kind   (sq_desc_kind),
       .sq_desc_dest   (sq_desc_dest),
@@ -514,24 +720,302 @@ module els_chan (
       .wp_pop         (wp_pop)
   );
 
-  // MAINTENANCE ADAPTER
+  // MAINTENANCE SLOT ARBITER
+  els_mnt_arb u_mnt_arb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pm_block      (pm_block),
+      .tr_lock       (tr_lock),
+      .dt_strobe     (dt_strobe),
+      .dt_deskew     (dt_deskew),
+      .pm_op_valid   (pm_op_valid),
+      .pm_op_ready   (pm_op_ready),
+      .pm_op_kind    (pm_op_kind),
+      .pm_op_cs      (pm_op_cs),
+      .pm_op_tmpl    (pm_op_tmpl),
+      .pm_op_done    (pm_op_done),
+      .tr_op_valid   (tr_op_valid),
+      .tr_op_ready   (tr_op_ready),
+      .tr_op_cs      (tr_op_cs),
+      .tr_op_short   (tr_op_short),
+      .tr_op_strobe  (tr_op_strobe),
+      .tr_op_deskew  (tr_op_deskew),
+      .tr_res_valid  (tr_res_valid),
+      .tr_res_fail   (tr_res_fail),
+      .tr_res_timeout(tr_res_timeout),
+      .mt_valid      (mt_valid),
+      .mt_ready      (mt_ready),
+      .mt_kind       (mt_kind),
+      .mt_cs         (mt_cs),
+      .mt_tmpl       (mt_tmpl),
+      .mt_done       (mt_done),
+      .dt_op_valid   (dt_op_valid),
+      .dt_op_ready   (dt_op_ready),
+      .dt_op_cs      (dt_op_cs),
+      .dt_op_strobe  (dt_op_strobe),
+      .dt_op_deskew  (dt_op_deskew),
+      .dt_res_valid  (dt_res_valid),
+      .dt_res_fail   (dt_res_fail),
+      .ma_valid      (ma_valid),
+      .sc_mt_ready   (sc_mt_ready),
+      .ma_kind       (ma_kind),
+      .ma_cs         (ma_cs),
+      .ma_tmpl       (ma_tmpl),
+      .ma_len        (ma_len),
+      .ma_dest       (ma_dest),
+      .ma_strobe     (ma_strobe),
+      .ma_deskew     (ma_deskew),
+      .ma_busy       (ma_busy),
+      .sq_mt_end     (sq_mt_end),
+      .rp_cmp_valid  (rp_cmp_valid),
+      .rp_cmp_fail   (rp_cmp_fail),
+      .rp_cpl_status (rp_cpl_status)
+  );
+
+  // TRAINING ENGINE
+  wire sq_pat_start = sc_op_valid && sq_op_ready && (sc_op_kind == OP_PAT);
+
+  els_train u_train (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_en         (cfg_en),
+      .cfg_ck_div     (cfg_ck_div),
+      .rg_tr_start    (rg_tr_start),
+      .dt_retrain_req (dt_retrain_req),
+      .cm_sw_req      (cm_sw_req),
+      .cm_sw_cs       (cm_sw_cs),
+      .cm_sw_old_ratio(cm_sw_old_ratio),
+      .cm_sw_new_ratio(cm_sw_new_ratio),
+      .tr_sw_done     (tr_sw_done),
+      .pm_vf_req      (pm_vf_req),
+      .tr_vf_done     (tr_vf_done),
+      .tr_vf_fail     (tr_vf_fail),
+      .tr_vf_bad      (tr_vf_bad),
+      .pm_block       (pm_block),
+      .pm_hold        (pm_hold),
+      .pd_en          (pd_en),
+      .pd_last_code   (pd_last_code),
+      .dt_ref_busy    (dt_ref_busy),
+      .dt_ref_answer  (dt_ref_answer),
+      .dt_strobe      (dt_strobe),
+      .dt_deskew      (dt_deskew),
+      .dt_valid       (dt_valid),
+      .dt_early       (dt_early),
+      .dt_late        (dt_late),
+      .dt_align       (dt_align),
+      .dt_drift       (dt_drift),
+      .dt_pending     (dt_pending),
+      .tr_ts_we       (tr_ts_we),
+      .tr_ts_idx      (tr_ts_idx),
+      .tr_ts_wdata    (tr_ts_wdata),
+      .tr_ts_ridx     (tr_ts_ridx),
+      .ts_rdata       (ts_rdata),
+      .tr_ld_valid    (tr_ld_valid),
+      .tr_ld_cs       (tr_ld_cs),
+      .tr_ld_strobe   (tr_ld_strobe),
+      .tr_ld_deskew   (tr_ld_deskew),
+      .tr_ld_early    (tr_ld_early),
+      .tr_ld_late     (tr_ld_late),
+      .tr_ld_align    (tr_ld_align),
+      .tr_ld_drift_add(tr_ld_drift_add),
+      .tr_apply       (tr_apply),
+      .tr_invalidate  (tr_invalidate),
+      .tr_op_valid    (tr_op_valid),
+      .tr_op_ready    (tr_op_ready),
+      .tr_op_cs       (tr_op_cs),
+      .tr_op_short    (tr_op_short),
+      .tr_op_strobe   (tr_op_strobe),
+      .tr_op_deskew   (tr_op_deskew),
+      .tr_cmp_shift   (tr_cmp_shift),
+      .tr_ck_force    (tr_ck_force),
+      .tr_ck_ratio    (tr_ck_ratio),
+      .tr_res_valid   (tr_res_valid),
+      .tr_res_fail    (tr_res_fail),
+      .tr_res_timeout (tr_res_timeout),
+      .sq_pat_start   (sq_pat_start),
+      .phy_ck_en      (phy_ck_en),
+      .phy_rx_valid   (phy_rx_valid),
+      .tr_hold        (tr_hold),
+      .tr_lock        (tr_lock),
+      .tr_block       (tr_block),
+      .tr_busy        (tr_busy),
+      .tr_done        (tr_done),
+      .tr_fail        (tr_fail),
+      .tr_cs          (tr_cs),
+      .tr_reason      (tr_reason),
+      .tr_verified    (tr_verified),
+      .tr_retrained   (tr_retrained),
+      .tr_taps_ck     (tr_taps_ck),
+      .tr_early       (tr_early),
+      .tr_late        (tr_late),
+      .tr_centre      (tr_centre),
+      .tr_rxdly_we    (tr_rxdly_we),
+      .tr_rxdly       (tr_rxdly)
+  );
+
+  // DRIFT TRACKER
+  // A burst boundary is the cycle both CS# are high again after a burst.
+  wire ch_cs_high = &phy_cs_n;
+  wire ch_boundary = ch_cs_high && !ch_cs_high_q;
+  wire ch_idle_slot = sc_idle && !ma_busy && !mt_valid && !pm_op_valid && !tr_busy[0] &&
+      !tr_busy[1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ch_mt_pend_q <= 1'b0;
-      ch_mt_done_q <= 1'b0;
+      ch_cs_high_q <= 1'b1;
     end else begin
-      ch_mt_done_q <= ch_mt_pend_q && sq_mt_end;
-      if (mt_valid && sc_mt_ready) begin
-        ch_mt_pend_q <= 1'b1;
-      end else if (sq_mt_end) begin
-        ch_mt_pend_q <= 1'b0;
+      ch_cs_high_q <= ch_cs_high;
+    end
+  end
+
+  // REFERENCE REQUESTS IN FLIGHT
+  // A request counts from the cycle it is raised to three cycles after its answer, by when
+  // the tracker shows the pending offset the answer gives.
+  integer k;
+  reg [CS_PER_CH-1:0] ch_ref_out_q;
+  reg [2*CS_PER_CH-1:0] ch_ref_tail_q;
+  wire ch_ref_grant = dt_pd_req && pd_req_ready;
+  wire ch_ref_reply = pd_en && pd_valid && pd_src && (pd_ch == ch_id);
+  assign dt_ref_answer = ch_ref_reply ? (pd_tag ? 2'b10 : 2'b01) : 2'b00;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_ref_out_q  <= {CS_PER_CH{1'b0}};
+      ch_ref_tail_q <= {(2 * CS_PER_CH) {1'b0}};
+    end else begin
+      for (k = 0; k < CS_PER_CH; k = k + 1) begin
+        if (dt_ref_answer[k] || !pd_en) begin
+          ch_ref_out_q[k] <= 1'b0;
+        end else if (ch_ref_grant && (dt_pd_tag == k[0])) begin
+          ch_ref_out_q[k] <= 1'b1;
+        end
+        if (dt_ref_answer[k]) begin
+          ch_ref_tail_q[2*k+:2] <= 2'd3;
+        end else if (ch_ref_tail_q[2*k+:2] != 2'd0) begin
+          ch_ref_tail_q[2*k+:2] <= ch_ref_tail_q[2*k+:2] - 1'b1;
+        end
       end
     end
   end
 
-  assign mt_ready = sc_mt_ready;
-  assign mt_done = ch_mt_done_q;
-  assign timeout_evt = rp_timeout;
+  wire [CS_PER_CH-1:0] ch_ref_asking = dt_pd_req ? (dt_pd_tag ? 2'b10 : 2'b01) : 2'b00;
+  wire [CS_PER_CH-1:0] ch_ref_tail = {ch_ref_tail_q[3:2] != 2'd0, ch_ref_tail_q[1:0] != 2'd0};
+  assign dt_ref_busy = ch_ref_asking | ch_ref_out_q | ch_ref_tail;
+
+  // LIVE VALID CLEAR
+  // A CS left unusable by training gets VALID 0 through the tracker's firmware code load,
+  // carrying the CS's own live codes. A register write goes first, and one to the same CS
+  // replaces the clear. The tracker applies the load one cycle after taking it, so a
+  // predicted tap taken in that cycle would be undone. That tap shows as a strobe change in
+  // the next cycle, and the load is then sent again with the moved strobe.
+  reg [CS_PER_CH-1:0] ch_inval_q;
+  reg ch_inval_sent_q;
+  reg ch_inval_cs_q;
+  reg [STROBE_W-1:0] ch_inval_strobe_q;
+  wire ch_inval_retry = ch_inval_sent_q && !(|rg_code_we) &&
+      (dt_strobe[ch_inval_cs_q*STROBE_W+:STROBE_W] != ch_inval_strobe_q);
+  wire ch_inval_go = ch_inval_retry || ((|ch_inval_q) && !(|rg_code_we));
+  wire ch_inval_cs = ch_inval_retry ? ch_inval_cs_q : !ch_inval_q[0];
+  wire [CS_PER_CH-1:0] ch_code_we = ch_inval_go ? (ch_inval_cs ? 2'b10 : 2'b01) : rg_code_we;
+  wire [STROBE_W-1:0] ch_code_strobe = ch_inval_go ?
+      dt_strobe[ch_inval_cs*STROBE_W+:STROBE_W] : rg_code_strobe;
+  wire [DESKEW_BUS_W-1:0] ch_code_deskew = ch_inval_go ?
+      dt_deskew[ch_inval_cs*DESKEW_BUS_W+:DESKEW_BUS_W] : rg_code_deskew;
+  wire ch_code_valid = ch_inval_go ? 1'b0 : rg_code_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_inval_q <= {CS_PER_CH{1'b0}};
+      ch_inval_sent_q <= 1'b0;
+      ch_inval_cs_q <= 1'b0;
+      ch_inval_strobe_q <= {STROBE_W{1'b0}};
+    end else begin
+      ch_inval_q <= (ch_inval_q | tr_invalidate) & ~rg_code_we &
+          ~((ch_inval_go && !ch_inval_retry) ? (ch_inval_cs ? 2'b10 : 2'b01) : 2'b00);
+      ch_inval_sent_q <= ch_inval_go && !ch_inval_retry;
+      if (ch_inval_go) begin
+        ch_inval_cs_q <= ch_inval_cs;
+        ch_inval_strobe_q <= ch_code_strobe;
+      end
+    end
+  end
+
+  els_trk u_trk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ch_id          (ch_id),
+      .cfg_en         (cfg_en),
+      .cfg_trk_en     (cfg_trk_en),
+      .cfg_trk_auto   (cfg_trk_auto),
+      .cfg_trk_period (cfg_trk_period),
+      .cfg_trk_starve (cfg_trk_starve),
+      .cfg_trk_min_eye(cfg_trk_min_eye),
+      .pd_en          (pd_en),
+      .pd_valid       (pd_valid),
+      .pd_src         (pd_src),
+      .pd_ch          (pd_ch),
+      .pd_tag         (pd_tag),
+      .pd_code        (pd_code),
+      .pd_value       (pd_value),
+      .pd_reload      (pd_reload),
+      .pd_last_code   (pd_last_code),
+      .dt_pd_req      (dt_pd_req),
+      .dt_pd_tag      (dt_pd_tag),
+      .dt_pd_code     (dt_pd_code),
+      .pd_req_ready   (pd_req_ready),
+      .rg_code_we     (ch_code_we),
+      .rg_code_strobe (ch_code_strobe),
+      .rg_code_deskew (ch_code_deskew),
+      .rg_code_valid  (ch_code_valid),
+      .tr_ld_valid    (tr_ld_valid),
+      .tr_ld_cs       (tr_ld_cs),
+      .tr_ld_strobe   (tr_ld_strobe),
+      .tr_ld_deskew   (tr_ld_deskew),
+      .tr_ld_early    (tr_ld_early),
+      .tr_ld_late     (tr_ld_late),
+      .tr_ld_align    (tr_ld_align),
+      .tr_ld_drift_add(tr_ld_drift_add),
+      .pm_block       (pm_block | {CS_PER_CH{pm_close}}),
+      .pm_apply       (pm_apply | tr_apply),
+      .ch_idle_slot   (ch_idle_slot),
+      .ch_boundary    (ch_boundary),
+      .dt_op_valid    (dt_op_valid),
+      .dt_op_ready    (dt_op_ready),
+      .dt_op_cs       (dt_op_cs),
+      .dt_op_strobe   (dt_op_strobe),
+      .dt_op_deskew   (dt_op_deskew),
+      .dt_res_valid   (dt_res_valid),
+      .dt_res_fail    (dt_res_fail),
+      .dt_strobe      (dt_strobe),
+      .dt_deskew      (dt_deskew),
+      .dt_valid       (dt_valid),
+      .dt_tracked     (dt_tracked),
+      .dt_early       (dt_early),
+      .dt_late        (dt_late),
+      .dt_align       (dt_align),
+      .dt_pending     (dt_pending),
+      .dt_drift       (dt_drift),
+      .dt_probes      (dt_probes),
+      .dt_fails       (dt_fails),
+      .dt_starved     (dt_starved),
+      .dt_err         (dt_err),
+      .dt_retrain_req (dt_retrain_req)
+  );
+
+  // TRAFFIC TIMEOUT
+  // A pattern read reports its timeout to its requester, so ERR.TIMEOUT counts traffic only. A
+  // burst opens only after the read path has drained, so the kind of the last accepted op is
+  // the kind of the burst that timed out.
+  reg ch_pat_burst_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_pat_burst_q <= 1'b0;
+    end else if (sc_op_valid && sq_op_ready) begin
+      ch_pat_burst_q <= (sc_op_kind == OP_PAT);
+    end
+  end
+
+  assign timeout_evt = rp_timeout && !ch_pat_burst_q;
   assign ch_idle = sc_idle;
 
 endmodule

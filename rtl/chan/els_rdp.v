@@ -3,6 +3,7 @@ module els_rdp (
     clk,
     rst_n,
     cfg_pattern,
+    tr_cmp_shift,
     sq_rp_push,
     sq_desc_kind,
     sq_desc_dest,
@@ -64,6 +65,7 @@ module els_rdp (
   input wire clk;
   input wire rst_n;
   input wire [127:0] cfg_pattern;
+  input wire [CMP_SHIFT_W-1:0] tr_cmp_shift;  // taken with each op
 
   // OP DESCRIPTORS
   input wire sq_rp_push;
@@ -349,6 +351,7 @@ module els_rdp (
   reg [BUF_CNT_W-1:0] rp_rsv_q;
   reg [WRAP_LG_W-1:0] rp_wrap_lg_q;
   reg [3:0] rp_pat_q;  // pattern byte of the next op byte
+  reg [CMP_SHIFT_W-1:0] rp_shift_q;
   reg [CNT_W-1:0] rp_left_q;  // bytes of the op still to place
   reg [CNT_W-1:0] rp_rcvd_q;  // bytes of the op received from the device
   reg [BUF_CNT_W-1:0] rp_pushed_q;
@@ -419,9 +422,16 @@ module els_rdp (
   wire [BUF_CNT_W-1:0] pushed_next = rp_pushed_q + {{(BUF_CNT_W - 1) {1'b0}}, word_out};
   wire [CPL_W-1:0] cpl_status = op_fin ? CPL_OK : (settle_cut ? CPL_CUT : CPL_TIMEOUT);
 
-  // pattern bytes, byte i of the op against pattern byte i mod 16
+  // pattern bytes, byte i of the op against pattern byte (i + shift) mod 16
+  // A shifted compare skips the byte whose neighbour lies outside the op, because that beat was
+  // never clocked and carries no pattern byte.
   wire [7:0] pat_byte = cfg_pattern[rp_pat_q*8+:8];
-  wire [DQ_BITS-1:0] fail_next = rp_fail_q | ((use_byte) ? (byte_data ^ pat_byte) : 8'd0);
+  wire cmp_edge = ((rp_shift_q == CMP_SHIFT_NEXT) && final_byte) ||
+      ((rp_shift_q == CMP_SHIFT_PREV) && (rp_rcvd_q == {CNT_W{1'b0}}));
+  wire [DQ_BITS-1:0] fail_next = rp_fail_q |
+      ((use_byte && !cmp_edge) ? (byte_data ^ pat_byte) : 8'd0);
+  wire [3:0] pat_start = (tr_cmp_shift == CMP_SHIFT_NEXT) ? 4'd1 :
+      ((tr_cmp_shift == CMP_SHIFT_PREV) ? 4'd15 : 4'd0);
 
   wire load = !op_empty && (!rp_flush_q || head_chain) && ((rp_state_q == OS_IDLE) || cpl);
   assign op_pop = load;
@@ -465,6 +475,7 @@ module els_rdp (
       rp_rsv_q <= {BUF_CNT_W{1'b0}};
       rp_wrap_lg_q <= {WRAP_LG_W{1'b0}};
       rp_pat_q <= 4'd0;
+      rp_shift_q <= CMP_SHIFT_NONE;
       rp_left_q <= {CNT_W{1'b0}};
       rp_rcvd_q <= {CNT_W{1'b0}};
       rp_skip_q <= 1'b0;
@@ -511,7 +522,8 @@ module els_rdp (
         rp_last_q <= head_last;
         rp_rsv_q <= head_rsv;
         rp_wrap_lg_q <= head_wrap_lg;
-        rp_pat_q <= 4'd0;
+        rp_pat_q <= pat_start;
+        rp_shift_q <= tr_cmp_shift;
         rp_left_q <= {1'b0, head_len} + 1'b1;
         rp_rcvd_q <= {CNT_W{1'b0}};
         rp_skip_q <= head_pos[0] && (head_kind != OP_SKIP);

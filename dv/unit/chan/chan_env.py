@@ -25,6 +25,36 @@ class CsConfig:
             setattr(self, key, value)
 
 
+# Inputs of the channel that the traffic tests leave at rest: tracking off, no training,
+# no predictor or power-manager activity, both CS enabled
+IDLE_INPUTS = {
+    "ch_id": 0, "cfg_en": 3, "cfg_gate_hold": 16, "rg_tr_start": 0, "cm_sw_req": 0,
+    "cm_sw_cs": 0, "cm_sw_old_ratio": 0, "cm_sw_new_ratio": 0, "pm_vf_req": 0, "ts_rdata": 0,
+    "cfg_trk_period": 0, "cfg_trk_starve": 0, "cfg_trk_min_eye": 0, "cfg_trk_auto": 0,
+    "cfg_trk_en": 0, "rg_code_we": 0, "rg_code_strobe": 0, "rg_code_deskew": 0,
+    "rg_code_valid": 0, "pd_en": 0, "pd_valid": 0, "pd_src": 0, "pd_ch": 0, "pd_tag": 0,
+    "pd_code": 0, "pd_value": 0, "pd_reload": 0, "pd_last_code": 0, "pd_req_ready": 1,
+    "pm_block": 0, "pm_op_valid": 0, "pm_op_kind": 0, "pm_op_cs": 0, "pm_op_tmpl": 0,
+    "pm_apply": 0, "pm_hold": 0, "pm_close": 0,
+}
+
+
+def drive_idle_inputs(dut):
+    for name, value in IDLE_INPUTS.items():
+        getattr(dut, name).value = value
+
+
+async def load_codes(dut, cs, strobe, deskew, valid=1):
+    """Firmware load of one CS's live codes into the tracker, one cycle wide."""
+    await FallingEdge(dut.clk)
+    dut.rg_code_we.value = 1 << cs
+    dut.rg_code_strobe.value = strobe
+    dut.rg_code_deskew.value = deskew
+    dut.rg_code_valid.value = valid
+    await FallingEdge(dut.clk)
+    dut.rg_code_we.value = 0
+
+
 def pack(values, width):
     out = 0
     for i, v in enumerate(values):

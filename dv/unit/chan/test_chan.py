@@ -3,7 +3,7 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
-from chan_env import BaseEnv, check_entry_words, pack
+from chan_env import BaseEnv, check_entry_words, drive_idle_inputs, load_codes, pack
 from chan_model import (CMD_REG_WR, CPL_CUT, CPL_OK, CPL_TIMEOUT, OP_REG, OP_WAKE, TMPL_REG,
                         byte_order, bytes_at_cut, cut_periods, default_templates,
                         expected_read_words, template, write_words)
@@ -48,8 +48,6 @@ class ChanEnv(BaseEnv):
         dut = self.dut
         dut.cfg_wrap_mode.value = pack([self.wrap_mode] * 2, 1)
         dut.cfg_page_lg.value = pack([self.page_lg] * 2, 4)
-        dut.cfg_strobe.value = pack([c.strobe for c in self.cfg], 8)
-        dut.cfg_deskew.value = pack([c.deskew for c in self.cfg], 40)
         dut.cfg_rxdly.value = 10
         dut.cfg_wr_age.value = 4
         dut.cfg_wr_wmark.value = 0
@@ -57,6 +55,7 @@ class ChanEnv(BaseEnv):
     async def start(self):
         dut = self.dut
         self.start_clock()
+        drive_idle_inputs(dut)
         self.apply_cfg()
         for name in ("enq_valid", "wb_push", "rb_pop", "mt_valid", "phy_rx_valid",
                      "dft_cg_enable"):
@@ -73,6 +72,9 @@ class ChanEnv(BaseEnv):
         dut.rst_n.value = 0
         await self.wait_cycles(4)
         dut.rst_n.value = 1
+        # live codes come from the tracker, loaded as firmware would before any traffic
+        for cs, c in enumerate(self.cfg):
+            await load_codes(dut, cs, c.strobe, c.deskew)
         self.model = [bytearray(d.mem) for d in self.phy.devices]
         cocotb.start_soon(self.loop())
 
@@ -408,6 +410,30 @@ async def datapath_clock_gate(dut):
         toggles += int(dut.gclk.value)
     dut.dft_cg_enable.value = 0
     assert toggles >= 3, "test enable does not open the gate"
+
+
+@cocotb.test()
+async def datapath_clock_gate_hold(dut):
+    # the idle hold follows PWR_CTRL.HOLD, counted the same way as the default of 16 above
+    env = await start_env(dut, 44)
+    for hold in (5, 0, 40):
+        dut.cfg_gate_hold.value = hold
+        env.read(Entry(1, 0x400 + 64 * hold, 24))
+        last_active = None
+        fell = None
+        for cycle in range(500):
+            await FallingEdge(dut.clk)
+            await Timer(1, unit="ns")
+            if int(dut.ch_active.value):
+                last_active = cycle
+                fell = None
+            elif fell is None and not int(dut.ch_gate_en.value):
+                fell = cycle
+        env.check_reads()
+        assert last_active is not None and fell is not None, "datapath clock never gated"
+        assert fell - last_active == hold + 1, \
+            f"hold {hold}: gate fell {fell - last_active} cycles after the last activity"
+    dut.cfg_gate_hold.value = 16
 
 
 @cocotb.test()

@@ -49,7 +49,7 @@ class PathEnv(BaseEnv):
         dut = self.dut
         self.start_clock()
         self.apply_cfg()
-        for name in ("sc_op_valid", "wb_rd_valid", "phy_rx_valid", "tt_wr"):
+        for name in ("sc_op_valid", "wb_rd_valid", "phy_rx_valid", "tt_wr", "tr_cmp_shift"):
             getattr(dut, name).value = 0
         dut.phy_rwds_in.value = 0
         dut.phy_dq_in.value = 0
@@ -514,6 +514,42 @@ async def pattern_compare(dut):
         assert env.cpls[before][0] == CPL_OK
         assert env.cmps[-1] == expect, f"fail vector {env.cmps[-1]:#x}, expected {expect:#x}"
     assert not env.pushes, "a pattern read reached the read buffer"
+    env.check_phy()
+
+
+@cocotb.test()
+async def pattern_compare_shift(dut):
+    # The device stream is the pattern moved by one beat. A shifted compare skips the byte whose
+    # neighbour lies outside the op, so a bad byte there goes unseen and any other is caught.
+    env = await start_env(dut, 25)
+    dev = env.phy.devices[0]
+    cases = (
+        (1, +1, None, 0), (1, +1, (15, 0xFF), 0), (1, +1, (3, 0x21), 0x21),
+        (2, -1, None, 0), (2, -1, (0, 0xFF), 0), (2, -1, (14, 0x80), 0x80),
+        (0, +1, None, None),
+    )
+    for shift, move, flip, expect in cases:
+        stream = bytearray(env.pattern[(i + move) % 16] for i in range(16))
+        if flip:
+            stream[flip[0]] ^= flip[1]
+        dev.pattern = bytes(stream)
+        dut.tr_cmp_shift.value = shift
+        before = len(env.cpls)
+        env.ops.append({"kind": OP_PAT, "cs": 0, "tmpl": TMPL_PAT_RD, "addr": 0, "len": 15,
+                        "dest": DEST_CMP, "first": 1, "last": 1})
+        await env.wait_cpls(before + 1)
+        await env.wait_cycles(2)
+        assert env.cpls[before][0] == CPL_OK
+        if expect is None:
+            # unshifted compare of a moved stream fails on every DQ that toggles
+            want = 0
+            for i in range(16):
+                want |= stream[i] ^ env.pattern[i]
+            assert env.cmps[-1] == want, f"fail vector {env.cmps[-1]:#x}, expected {want:#x}"
+        else:
+            assert env.cmps[-1] == expect, \
+                f"shift {shift} flip {flip}: fail vector {env.cmps[-1]:#x}, expected {expect:#x}"
+    dut.tr_cmp_shift.value = 0
     env.check_phy()
 
 

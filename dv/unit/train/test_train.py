@@ -1,0 +1,825 @@
+import math
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, Timer
+
+from model import psram_phy as pm
+from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, TIMEOUT, TR_OK,
+                       TRUNC_HIGH, TRUNC_LOW, TrainEnv, all_pass, common_window, expected_deskew,
+                       expected_outcome, narrowest_window, sample_beat, set_fields, set_record)
+
+BUDGET_CYCLES = 40000
+BUDGET_READS = 220
+VERIFY_READS = 9
+# The model's random zone reaches 2 taps past each window edge. A read landing there can pass,
+# which widens a measured window by up to 2 taps on one side and moves its centre by one, on top
+# of half a tap of code rounding.
+CENTRE_TOL = 1.5
+# Eye positions are sums of real tap values, so a sample exactly on the bound can land a few ulps past it
+ROUNDING = 1e-9
+TAPS_CK_TOL = 4
+
+
+def check_centred(env, cs, tol=CENTRE_TOL):
+    """Every DQ sample of the CS's live codes lies within ``tol`` taps of its eye centre."""
+    live = env.live(cs)
+    eye = env.phy.devices[cs].eye
+    ck_div = env.cfg[cs].ck_div
+    worst = 0.0
+    for bit in range(8):
+        position = eye.position(bit, live["strobe"], live["deskew"][bit], ck_div, env.phy.cycle)
+        worst = max(worst, abs(position))
+        assert abs(position) <= tol + ROUNDING, \
+            f"DQ{bit}: sample {position:+.2f} taps from its eye centre with strobe " \
+            f"{live['strobe']} deskew {live['deskew'][bit]}"
+    return worst
+
+
+def check_taps_ck(env, end):
+    expect = 2 * env.phy.devices[0].eye.beat_taps(0)
+    assert abs(end.taps_ck - expect) <= TAPS_CK_TOL, \
+        f"taps per CK {end.taps_ck}, the model has {expect:.1f}"
+
+
+def check_stored(env, cs, index, align=0):
+    """The last write of set ``index`` holds the live codes with VALID set."""
+    writes = [w for w in env.set_writes if w[1] == index]
+    assert writes, f"set {index} never written"
+    record = set_fields(writes[-1][2])
+    live = env.live(cs)
+    assert record["valid"] == 1
+    for key in ("strobe", "deskew", "early", "late"):
+        assert record[key] == live[key], f"set {index} {key} {record[key]}, live {live[key]}"
+    assert record["drift"] == 0 and record["align"] == align, \
+        f"set {index} DRIFT {record['drift']} ALIGN {record['align']:#x}"
+    return record
+
+
+SENSOR_CODE = 0x2A7
+
+
+def check_edges(env, cs, exact=False):
+    """Edge estimates lie half the narrowest DQ window either side of the strobe.
+
+    Noise passes widen a measured window by up to 2 taps on each side, so without ``exact`` the
+    half width may exceed the noise-free one by 2.
+    """
+    live = env.live(cs)
+    half = narrowest_window(env.phy.devices[cs].eye, env.cfg[cs].ck_div) // 2
+    low, high = live["strobe"] - live["early"], live["late"] - live["strobe"]
+    assert low == high, f"edges {live['early']}..{live['late']} not centred on {live['strobe']}"
+    assert half <= high <= half + (0 if exact else 2), \
+        f"half eye {high} taps, the narrowest DQ window gives {half}"
+
+
+async def full_training(dut, seed, taps, ck_div=0, cs=0, var_lat=0, lat=6, rx_delay=None,
+                        refresh_prob=None, shift=None, eye_kwargs=None):
+    cfg = [dict(ck_div=ck_div, var_lat=var_lat, lat=lat)] * 2
+    env = TrainEnv(dut, seed, tap_ps=float(taps), rx_delay=rx_delay, cfg=cfg,
+                   eye_kwargs=eye_kwargs)
+    if refresh_prob is not None:
+        for device in env.phy.devices:
+            device.refresh_prob = refresh_prob
+    eye = env.phy.devices[cs].eye
+    if shift is not None:
+        eye.step_taps = shift(eye)
+    assert expected_outcome(eye, ck_div) == TR_OK, "the drawn eye cannot be trained"
+    await env.start()
+    dut.pd_last_code.value = SENSOR_CODE
+    end, cycles, since = await env.train(cs)
+    reads = env.pattern_bursts(since)
+    dut._log.info(f"training at {taps:.1f} ps, clk/{2 * (1 + ck_div)}: {cycles} cycles, "
+                  f"{len(reads)} pattern reads, taps per CK {end.taps_ck}")
+    assert end.ok and end.reason == TR_OK and end.cs == cs, f"training failed, reason {end.reason}"
+    assert end.retrained == 0 and end.verified == 0
+    worst = check_centred(env, cs)
+    dut._log.info(f"worst DQ sample {worst:.2f} taps from its eye centre")
+    check_taps_ck(env, end)
+    assert env.rxdly_writes and env.rxdly_writes[-1] == env.phy.rx_delay, \
+        f"RX_DELAY {env.rxdly_writes}, the PHY returns after {env.phy.rx_delay} cycles"
+    check_stored(env, cs, 2 * cs + ck_div, align=SENSOR_CODE)
+    early, late = common_window(eye, ck_div)
+    assert abs(end.early - early) <= 2 and abs(end.late - late) <= 2, \
+        f"common window {end.early}..{end.late}, the model has {early}..{late}"
+    live = env.live(cs)
+    assert end.centre == live["strobe"] and live["valid"] == 1
+    assert live["early"] < live["strobe"] < live["late"]
+    check_edges(env, cs)
+    assert len(reads) <= BUDGET_READS, f"{len(reads)} pattern reads"
+    assert all(b["data_periods"] == 8 for b in reads), "a training read is not 16 bytes"
+    assert cycles <= BUDGET_CYCLES, f"training took {cycles} cycles"
+    env.check_phy()
+    return env, end
+
+
+@cocotb.test()
+async def full_training_28ps(dut):
+    await full_training(dut, 1, 28)
+
+
+@cocotb.test()
+async def full_training_40ps(dut):
+    await full_training(dut, 2, 40, rx_delay=9)
+
+
+@cocotb.test()
+async def full_training_52ps(dut):
+    await full_training(dut, 3, 52, rx_delay=4)
+
+
+@cocotb.test()
+async def full_training_latency_16(dut):
+    await full_training(dut, 4, 31, lat=16)
+
+
+@cocotb.test()
+async def full_training_clk4(dut):
+    await full_training(dut, 5, 44, ck_div=1, cs=1, lat=8)
+
+
+@cocotb.test()
+async def full_training_previous_beat(dut):
+    # At 28 ps the next beat's window ends past code 255 once the eye sits late, so taps per CK
+    # comes from the early edges of the intended and the previous beat.
+    def late(eye):
+        return 175 - sum(eye.centre_code(bit, 0, 0) for bit in range(8)) / 8
+    env, end = await full_training(dut, 7, 28, shift=late)
+    eye = env.phy.devices[0].eye
+    next_beat = [code for code in range(256) if any(
+        sample_beat(eye, bit, code, 16, 0) == 1 for bit in range(8))]
+    assert next_beat[-1] == 255, "the next beat fits, so this case does not reach the fallback"
+
+
+@cocotb.test()
+async def train_both_cs(dut):
+    # two requests in one write run in CS order, and each CS reads busy until its own end
+    cfg = [dict(ck_div=0), dict(ck_div=1)]
+    env = TrainEnv(dut, 8, tap_ps=42.0, cfg=cfg)
+    await env.start()
+    await FallingEdge(dut.clk)
+    dut.rg_tr_start.value = 3
+    await FallingEdge(dut.clk)
+    dut.rg_tr_start.value = 0
+    first, second = await env.wait_end(2)
+    assert first.ok and first.cs == 0 and second.ok and second.cs == 1
+    assert int(dut.tr_busy.value) == 0
+    await env.wait_cycles(8)
+    for cs in range(2):
+        check_centred(env, cs)
+    assert [w[1] for w in env.set_writes] == [0, 3], "sets written to the wrong index"
+    env.check_phy()
+
+
+@cocotb.test()
+async def full_training_variable_latency(dut):
+    env, _ = await full_training(dut, 6, 37, var_lat=1, lat=7, refresh_prob=0.5)
+    collided = [b for b in env.phy.bursts if b["long_latency"]]
+    assert collided, "no refresh collision during training"
+
+
+async def failing_training(dut, seed, expect, taps=40, ck_div=0, shift=None, eye_kwargs=None,
+                           setup=None):
+    """A training that must fail with ``expect`` and leave the live codes and every set alone."""
+    cfg = [dict(ck_div=ck_div)] * 2
+    env = TrainEnv(dut, seed, tap_ps=float(taps), cfg=cfg, eye_kwargs=eye_kwargs)
+    eye = env.phy.devices[0].eye
+    if shift is not None:
+        eye.step_taps = shift(eye)
+    if setup:
+        setup(env)
+    if expect != TIMEOUT and expect != NOT_READY:
+        assert expected_outcome(eye, ck_div) == expect, \
+            f"the model eye gives reason {expected_outcome(eye, ck_div)}"
+    await env.start()
+    deskew = [14, 15, 16, 17, 18, 19, 20, 21]
+    await env.load_codes(0, 97, deskew)
+    stored = set_record(97, deskew, 80, 114, align=5)
+    env.sets[ck_div] = stored
+    before = env.live(0)
+    end, cycles, since = await env.train(0)
+    dut._log.info(f"failed training: reason {end.reason} after {cycles} cycles, "
+                  f"{len(env.pattern_bursts(since))} pattern reads")
+    assert not end.ok and end.reason == expect, f"reason {end.reason}, expected {expect}"
+    await env.wait_cycles(20)
+    assert env.live(0) == before, "live codes changed by a failed training"
+    assert env.sets[ck_div] == stored and not env.set_writes, "a failed training wrote a set"
+    env.check_phy()
+    return env, end, since
+
+
+def centre_code(eye, ck_div, pick):
+    return pick(eye.centre_code(bit, ck_div, 0) for bit in range(8))
+
+
+@cocotb.test()
+async def truncated_low(dut):
+    # the lowest DQ centre at code 2, so its window covers code 0
+    await failing_training(dut, 11, TRUNC_LOW,
+                           shift=lambda eye: -(centre_code(eye, 0, min) - 2))
+
+
+@cocotb.test()
+async def truncated_high(dut):
+    # the highest DQ centre at code 252, so its window covers code 255
+    await failing_training(dut, 12, TRUNC_HIGH, taps=45,
+                           shift=lambda eye: 252 - centre_code(eye, 0, max))
+
+
+@cocotb.test()
+async def truncated_high_clk4(dut):
+    await failing_training(dut, 13, TRUNC_HIGH, taps=36, ck_div=1,
+                           shift=lambda eye: 250 - centre_code(eye, 1, max))
+
+
+@cocotb.test()
+async def no_common_window(dut):
+    skew = [-30, -30, 0, 0, 0, 0, 30, 30]
+    await failing_training(dut, 14, NO_WINDOW, taps=52,
+                           eye_kwargs=[dict(skew=skew, eye_frac=0.3), {}])
+
+
+@cocotb.test()
+async def deskew_out_of_range(dut):
+    skew = [-26, -20, 0, 0, 0, 0, 20, 26]
+    await failing_training(dut, 15, DESKEW_RANGE, taps=40, ck_div=1,
+                           eye_kwargs=[dict(skew=skew, eye_frac=0.8), {}])
+
+
+@cocotb.test()
+async def no_taps_per_ck(dut):
+    # an eye so narrow that no DQ ever passes
+    await failing_training(dut, 16, NO_CK, eye_kwargs=[dict(eye_frac=0.0, edge_noise=0.0), {}])
+
+
+@cocotb.test()
+async def rwds_timeout(dut):
+    def silent(env):
+        env.phy.devices[0].no_rwds = True
+    await failing_training(dut, 17, TIMEOUT, setup=silent)
+
+
+@cocotb.test()
+async def not_ready(dut):
+    def disabled(env):
+        env.cfg[0].en = 0
+    env, _, since = await failing_training(dut, 18, NOT_READY, setup=disabled)
+    assert not env.pattern_bursts(since), "a disabled CS got pattern reads"
+
+
+# SHORT VERIFY
+async def wake_verify(env, cs):
+    dut = env.dut
+    before = len(env.ends)
+    since = env.phy.cycle
+    await FallingEdge(dut.clk)
+    dut.pm_vf_req.value = 1 << cs
+    while not env.vf_done:
+        await FallingEdge(dut.clk)
+    dut.pm_vf_req.value = 0
+    await env.wait_cycles(4)
+    done, fail, bad = env.vf_done.pop(0)
+    assert done == 1 << cs
+    assert len(env.ends) == before + 1
+    return env.ends[-1], fail, bad, env.pattern_bursts(since)
+
+
+# The verify tests run without the random zone at the window edges, so that a read at a given
+# code passes or fails as the model's window says and each case has one expected outcome.
+QUIET = [dict(edge_noise=0.0), dict(edge_noise=0.0)]
+
+
+@cocotb.test()
+async def wake_verify_pass(dut):
+    env, _ = await full_training(dut, 21, 40, eye_kwargs=QUIET)
+    codes = env.live(0)
+    end, fail, bad, reads = await wake_verify(env, 0)
+    assert end.ok and end.verified == 1 and end.retrained == 0 and not fail and not bad
+    assert len(reads) <= VERIFY_READS and all(b["data_periods"] == 1 for b in reads), \
+        f"{len(reads)} verify reads, data periods {[b['data_periods'] for b in reads]}"
+    assert env.live(0) == codes, "a verify that passed on both sides moved the codes"
+    env.check_phy()
+
+
+def first_passing(eye, codes, start, step, span, ck_div, cycle):
+    """First code from ``start`` in steps of ``step`` (at most ``span`` of them) that passes."""
+    for distance in range(1, span + 1):
+        code = start + step * distance
+        if 0 <= code <= 255 and all_pass(eye, code, codes["deskew"], ck_div, cycle):
+            return distance
+    return None
+
+
+async def verify_shift(dut, seed, move):
+    """Move the eye by ``move`` taps and check the verify shifts edges and strobe together."""
+    env, _ = await full_training(dut, seed, 40, eye_kwargs=[dict(edge_noise=0.0, eye_frac=0.8),
+                                                            {}])
+    codes = env.live(0)
+    drift = env.drift(0)
+    eye = env.phy.devices[0].eye
+    eye.step_taps += move
+    cycle = env.phy.cycle
+    assert all_pass(eye, codes["strobe"], codes["deskew"], 0, cycle), \
+        "the centre fails after the move, so this case does not reach the search"
+    # the side that fails is searched inward from its edge estimate over 32 taps
+    if move > 0:
+        assert not all_pass(eye, codes["early"] + 2, codes["deskew"], 0, cycle)
+        distance = first_passing(eye, codes, codes["early"], 1, 32, 0, cycle)
+        expect = distance
+    else:
+        assert not all_pass(eye, codes["late"] - 2, codes["deskew"], 0, cycle)
+        distance = first_passing(eye, codes, codes["late"], -1, 32, 0, cycle)
+        expect = -distance
+    assert distance is not None and distance > 8, "the shift fits the old 8-tap search"
+    before = len(env.loads)
+    end, fail, bad, reads = await wake_verify(env, 0)
+    live = env.live(0)
+    dut._log.info(f"verify: eye moved {move}, strobe {codes['strobe']} -> {live['strobe']}, "
+                  f"{len(reads)} reads")
+    assert end.ok and end.verified == 1 and not fail, "verify did not pass"
+    assert len(reads) <= VERIFY_READS, f"{len(reads)} verify reads"
+    for key in ("strobe", "early", "late"):
+        assert live[key] == codes[key] + expect, \
+            f"{key} {codes[key]} -> {live[key]}, expected a shift of {expect}"
+    assert live["deskew"] == codes["deskew"]
+    load = env.loads[before]
+    assert load["drift_add"] == expect, f"load adds {load['drift_add']} to R, expected {expect}"
+    assert env.drift(0) == drift + expect, f"R {drift} -> {env.drift(0)}, expected +{expect}"
+    check_centred(env, 0, tol=CENTRE_TOL + 1)
+    env.check_phy()
+
+
+@cocotb.test()
+async def wake_verify_shifts_late(dut):
+    await verify_shift(dut, 22, 14)
+
+
+@cocotb.test()
+async def wake_verify_shifts_early(dut):
+    await verify_shift(dut, 24, -14)
+
+
+@cocotb.test()
+async def wake_verify_retrains(dut):
+    env, _ = await full_training(dut, 23, 40)
+    old = env.live(0)
+    drift = env.drift(0)
+    env.phy.devices[0].eye.step_taps += 40
+    before = len(env.loads)
+    end, fail, bad, reads = await wake_verify(env, 0)
+    assert end.ok and end.retrained == 1 and end.verified == 0, "no retraining after the verify"
+    assert fail == 1 and bad == 0
+    assert len(reads) > VERIFY_READS, "no full training after the failed verify"
+    check_centred(env, 0)
+    # the retraining replaced a valid strobe, so its move counts into R
+    new = env.live(0)
+    move = new["strobe"] - old["strobe"]
+    assert env.loads[before]["drift_add"] == move
+    assert env.drift(0) == drift + move, f"R {drift} -> {env.drift(0)}, strobe moved {move}"
+    assert set_fields(env.sets[0])["drift"] == env.drift(0) & 0x1FF, \
+        "the set written by the retraining does not hold R after the move"
+    env.check_phy()
+
+
+# RATIO SWITCH
+async def switch(env, cs, old, new):
+    dut = env.dut
+    env.cfg[cs].ck_div = new
+    env.apply_cfg()
+    before = len(env.ends)
+    since = env.phy.cycle
+    await FallingEdge(dut.clk)
+    dut.cm_sw_cs.value = cs
+    dut.cm_sw_old_ratio.value = old
+    dut.cm_sw_new_ratio.value = new
+    dut.cm_sw_req.value = 1
+    done = env.sw_done
+    while env.sw_done == done:
+        await FallingEdge(dut.clk)
+    dut.cm_sw_req.value = 0
+    await env.wait_cycles(4)
+    assert len(env.ends) == before + 1
+    return env.ends[-1], env.pattern_bursts(since)
+
+
+@cocotb.test()
+async def ratio_switch_and_back(dut):
+    env, _ = await full_training(dut, 31, 34, eye_kwargs=QUIET)
+    at_half = env.live(0)
+
+    # no valid set at clk/4, so the switch trains there
+    end, reads = await switch(env, 0, 0, 1)
+    assert end.ok and end.retrained == 1, "switch to a ratio without a set did not train"
+    check_centred(env, 0)
+    back = set_fields(env.sets[0])
+    assert back["valid"] == 1 and back["strobe"] == at_half["strobe"] \
+        and back["deskew"] == at_half["deskew"], "codes of clk/2 not written back"
+    assert back["align"] == SENSOR_CODE, "write-back ALIGN is not the current sensor code"
+    check_stored(env, 0, 1, align=SENSOR_CODE)
+    at_quarter = env.live(0)
+
+    # both sets valid from here, so the switch back only loads and verifies
+    end, reads = await switch(env, 0, 1, 0)
+    assert end.ok and end.verified == 1 and end.retrained == 0, "switch back retrained"
+    assert len(reads) <= VERIFY_READS, f"{len(reads)} pattern reads for a set load"
+    assert env.live(0) == at_half, "set of clk/2 not loaded as stored"
+    check_centred(env, 0)
+    assert set_fields(env.sets[1])["strobe"] == at_quarter["strobe"]
+    env.check_phy()
+
+
+@cocotb.test()
+async def ratio_switch_drift(dut):
+    # A set stored with DRIFT -3 while the live drift is 0 loads 3 taps later than stored
+    env, _ = await full_training(dut, 32, 40, eye_kwargs=QUIET)
+    await switch(env, 0, 0, 1)
+    stored = set_fields(env.sets[0])
+    env.sets[0] = set_record(stored["strobe"], stored["deskew"], stored["early"], stored["late"],
+                             align=0x155, drift=-3)
+    before = len(env.loads)
+    end, reads = await switch(env, 0, 1, 0)
+    load = env.loads[before]
+    assert load == dict(cs=0, strobe=stored["strobe"] + 3, deskew=stored["deskew"],
+                        early=stored["early"] + 3, late=stored["late"] + 3, align=0x155,
+                        drift_add=0), \
+        f"set load {load}, stored {stored}"
+    assert end.ok and end.retrained == 0, "the moved set did not verify"
+    env.check_phy()
+
+
+@cocotb.test()
+async def training_holds_traffic(dut):
+    # CS 1 keeps the default eye, so its traffic reads right with the reset codes
+    env = TrainEnv(dut, 41, eye=["strict", "default"], tap_ps=38.0)
+    await env.start()
+    await env.load_codes(1, 0, [16] * 8)
+    # queue a read of the other CS while the training runs
+    train = cocotb.start_soon(env.train(0))
+    await env.wait_cycles(300)
+    await FallingEdge(dut.clk)
+    dut.enq_valid.value = 1
+    dut.enq_write.value = 0
+    dut.enq_cs.value = 1
+    dut.enq_addr.value = 0x100
+    dut.enq_len.value = 31
+    while True:
+        await Timer(1, unit="ns")
+        ready = int(dut.enq_ready.value)
+        await FallingEdge(dut.clk)
+        if ready:
+            break
+    dut.enq_valid.value = 0
+    end, _, since = await train
+    assert end.ok
+    await env.wait_cycles(600)
+    pattern = env.pattern_bursts(since)
+    traffic = [b for b in env.phy.bursts if b["cmd"] == pm.CMD_RD and b["start"] >= since]
+    assert len(traffic) == 1, f"{len(traffic)} traffic bursts"
+    assert traffic[0]["start"] > pattern[-1]["end"], "traffic ran while the training held the channel"
+    device = env.phy.devices[1]
+    expect = [int.from_bytes(device.read_bytes(0x100 + 8 * k, 8), "little") for k in range(4)]
+    assert env.rb_words == expect, "traffic read after training returned wrong data"
+    env.check_phy()
+
+
+# RANDOM DRAWS
+def random_training(index):
+    async def run(dut):
+        rng = random.Random(1000 + index)
+        taps = rng.uniform(28.0, 52.0)
+        ck_div = rng.randrange(2)
+        var_lat = rng.randrange(2)
+        lat = rng.randint(3, 16)
+        await full_training(dut, 1000 + index, taps, ck_div=ck_div, cs=rng.randrange(2),
+                            var_lat=var_lat, lat=lat, refresh_prob=0.3)
+    run.__name__ = run.__qualname__ = f"random_training_{index}"
+    return cocotb.test()(run)
+
+
+for _index in range(8):
+    globals()[f"random_training_{_index}"] = random_training(_index)
+
+
+# INTERPLAY WITH PROBES AND SLEEP
+@cocotb.test()
+async def training_stops_probes(dut):
+    env, _ = await full_training(dut, 51, 40)
+    dut.cfg_trk_period.value = 150 | (150 << 16)
+    dut.cfg_trk_starve.value = 8192 | (8192 << 16)
+    dut.cfg_trk_min_eye.value = 4 | (4 << 8)
+    await env.wait_cycles(4)
+    dut.cfg_trk_en.value = 3
+    await env.wait_cycles(1500)
+    assert [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD and b["data_periods"] == 1], \
+        "the tracker sent no probe, so this case checks nothing"
+    end, cycles, since = await env.train(0)
+    assert end.ok, f"training with tracking on failed, reason {end.reason}"
+    reads = env.pattern_bursts(since)
+    training = [b for b in reads if b["data_periods"] == 8]
+    inside = [b for b in reads if b["data_periods"] == 1
+              and training[0]["start"] < b["start"] < training[-1]["end"]]
+    assert not inside, f"{len(inside)} probes ran inside the training"
+    await env.wait_cycles(1500)
+    after = [b for b in env.pattern_bursts(since) if b["data_periods"] == 1
+             and b["start"] > training[-1]["end"]]
+    assert after, "probes did not resume after the training"
+    dut.cfg_trk_en.value = 0
+    env.check_phy()
+
+
+@cocotb.test()
+async def training_waits_for_wake(dut):
+    env = TrainEnv(dut, 52, tap_ps=45.0)
+    await env.start()
+    dut.pm_hold.value = 1
+    dut.pm_block.value = 1
+    await env.pulse("rg_tr_start", 1)
+    await env.wait_cycles(800)
+    assert not env.ends and not env.phy.bursts, "training ran while its CS was asleep"
+    assert int(dut.tr_busy.value) & 1, "the queued request does not read busy"
+    dut.pm_block.value = 0
+    await env.wait_cycles(200)
+    assert not env.phy.bursts, "training ran before the wake ended"
+    dut.pm_hold.value = 0
+    first, = await env.wait_end(1)
+    assert first.ok and first.cs == 0
+    env.check_phy()
+
+
+# EDGE ESTIMATES AND DESKEW
+@cocotb.test()
+async def edges_from_narrowest_dq(dut):
+    # Without the random zone the measured windows are the model's own, so the half eye is exact
+    skew = [-9, -4, 0, 3, 5, 8, -2, 9]
+    env, _ = await full_training(dut, 61, 36, eye_kwargs=[dict(edge_noise=0.0, skew=skew), {}])
+    eye = env.phy.devices[0].eye
+    check_edges(env, 0, exact=True)
+    early, late = common_window(eye, 0)
+    live = env.live(0)
+    assert live["late"] - live["early"] > late - early + 8, \
+        "edge estimates no wider than the common window at deskew 16"
+
+
+@cocotb.test()
+async def confirm_sweep_clamped(dut):
+    # DQ0 and DQ7 skewed so far apart that their deskew codes land 2 taps from either end
+    skew = [14, 0, 0, 0, 0, 0, 0, -14]
+    eye_kwargs = [dict(edge_noise=0.0, skew=skew), {}]
+    env = TrainEnv(dut, 62, tap_ps=40.0, eye_kwargs=eye_kwargs)
+    eye = env.phy.devices[0].eye
+    assert expected_outcome(eye, 0) == TR_OK
+    deskew, centre = expected_deskew(eye, 0)
+    assert deskew[0] <= 3 and deskew[7] >= 28, f"deskew {deskew} not near the range ends"
+    await env.start()
+    end, _, since = await env.train(0)
+    assert end.ok, f"training failed, reason {end.reason}"
+    reads = [b for b in env.pattern_bursts(since) if b["data_periods"] == 8]
+    # the confirming sweep is the last 13 reads, all at the common centre
+    confirm = reads[-13:]
+    assert all(b["codes"][0] == centre for b in confirm), "confirm reads not at the common centre"
+    for bit in (0, 7):
+        low, high = max(0, deskew[bit] - 6), min(31, deskew[bit] + 6)
+        codes = sorted({(b["codes"][1] >> (5 * bit)) & 0x1F for b in confirm})
+        assert all(low <= code <= high for code in codes), \
+            f"DQ{bit} confirm codes {codes} outside {low}..{high}"
+    check_centred(env, 0)
+    env.check_phy()
+
+
+# ALIGN, RATIO AND SET INDEX TAKEN AT THE START
+@cocotb.test()
+async def align_at_step3(dut):
+    # CS 0 runs at clk/4, so step 3 starts with the first read at clk/4 on the PHY
+    cfg = [dict(ck_div=1), dict(ck_div=1)]
+    env = TrainEnv(dut, 63, tap_ps=44.0, cfg=cfg)
+    await env.start()
+    dut.pd_last_code.value = 0x011
+    train = cocotb.start_soon(env.train(0))
+    while not env.phy.bursts:
+        await FallingEdge(dut.clk)
+    dut.pd_last_code.value = 0x122
+    while not (int(dut.phy_ck_div.value) and not int(dut.phy_cs_n.value) & 1):
+        await FallingEdge(dut.clk)
+    dut.pd_last_code.value = 0x233
+    end, _, _ = await train
+    assert end.ok
+    record = check_stored(env, 0, 1, align=0x122)
+    assert env.loads[-1]["align"] == 0x122, "the tracker got another ALIGN than the set"
+    assert record["strobe"] == env.live(0)["strobe"]
+    env.check_phy()
+
+
+@cocotb.test()
+async def training_keeps_ratio(dut):
+    # A ratio change during the training reaches neither its reads nor the set index
+    cfg = [dict(ck_div=1), dict(ck_div=1)]
+    env = TrainEnv(dut, 64, tap_ps=40.0, cfg=cfg)
+    await env.start()
+    train = cocotb.start_soon(env.train(0))
+    while not (int(dut.phy_ck_div.value) and not int(dut.phy_cs_n.value) & 1):
+        await FallingEdge(dut.clk)
+    changed = env.phy.cycle
+    env.cfg[0].ck_div = 0
+    env.apply_cfg()
+    end, _, _ = await train
+    assert end.ok
+    later = [b for b in env.pattern_bursts(changed) if b["start"] > changed]
+    assert later and all(b["ck_div"] == 1 for b in later), "reads left clk/4 after the change"
+    assert [w[1] for w in env.set_writes] == [1], "the set of the ratio at the start not written"
+    env.check_phy()
+
+
+@cocotb.test()
+async def busy_while_queued(dut):
+    env = TrainEnv(dut, 65, tap_ps=40.0)
+    await env.start()
+    train = cocotb.start_soon(env.train(0))
+    await env.wait_cycles(200)
+
+    # a wake verify of CS 1 waits behind the training and reads busy all along
+    dut.pm_vf_req.value = 2
+    await env.wait_cycles(2)
+    mark = len(env.busy)
+    while not env.vf_done:
+        await FallingEdge(dut.clk)
+    dut.pm_vf_req.value = 0
+    assert all(busy & 2 for busy in env.busy[mark:-1]), "CS 1 not busy while its verify waited"
+    done, fail, bad = env.vf_done.pop(0)
+    assert done == 2 and not fail and not bad
+    end, _, _ = await train
+    assert end.ok and end.cs == 0
+    await env.wait_cycles(4)
+    assert int(dut.tr_busy.value) == 0
+
+    # a ratio switch of CS 1 reads busy from its request to its end
+    env.cfg[1].ck_div = 1
+    env.apply_cfg()
+    await FallingEdge(dut.clk)
+    dut.cm_sw_cs.value = 1
+    dut.cm_sw_old_ratio.value = 0
+    dut.cm_sw_new_ratio.value = 1
+    dut.cm_sw_req.value = 1
+    await env.wait_cycles(2)
+    mark = len(env.busy)
+    done = env.sw_done
+    while env.sw_done == done:
+        await FallingEdge(dut.clk)
+    dut.cm_sw_req.value = 0
+    assert all(busy & 2 for busy in env.busy[mark:-1]), "CS 1 not busy during its switch"
+    await env.wait_cycles(4)
+    assert int(dut.tr_busy.value) == 0
+    env.check_phy()
+
+
+@cocotb.test()
+async def wake_without_codes(dut):
+    # nothing to verify on a CS that never had valid codes, and no training result either
+    env = TrainEnv(dut, 66, tap_ps=40.0)
+    await env.start()
+    await FallingEdge(dut.clk)
+    dut.pm_vf_req.value = 1
+    while not env.vf_done:
+        await FallingEdge(dut.clk)
+    dut.pm_vf_req.value = 0
+    await env.wait_cycles(4)
+    assert env.vf_done == [(1, 0, 0)], f"wake verify ended with {env.vf_done}"
+    assert not env.ends and not env.phy.bursts
+
+
+# MAINTENANCE SLOT AND SLEEP
+@cocotb.test()
+async def not_ready_while_asleep(dut):
+    # a disabled CS answers NOT_READY at once, even while the power manager blocks it
+    env = TrainEnv(dut, 67, tap_ps=40.0, cfg=[dict(en=0), {}])
+    await env.start()
+    dut.pm_hold.value = 1
+    dut.pm_block.value = 3
+    await env.pulse("rg_tr_start", 1)
+    first, = await env.wait_end(1, limit=20)
+    assert not first.ok and first.reason == NOT_READY and first.cs == 0
+    assert not env.phy.bursts
+
+
+async def wake_op(env, port, cs):
+    """Raise a wake op of ``cs`` on the MNT (``mt``) or power manager (``pm_op``) port."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    getattr(dut, f"{port}_kind").value = OP_WAKE
+    getattr(dut, f"{port}_cs").value = cs
+    getattr(dut, f"{port}_tmpl").value = 0
+    getattr(dut, f"{port}_valid").value = 1
+
+
+async def granted(env, port, limit):
+    """Cycles until the op on ``port`` is taken, or None; drops the request when taken."""
+    dut = env.dut
+    ready = dut.mt_ready if port == "mt" else dut.pm_op_ready
+    for count in range(limit):
+        await Timer(1, unit="ns")
+        taken = int(ready.value)
+        await FallingEdge(dut.clk)
+        if taken:
+            getattr(dut, f"{port}_valid").value = 0
+            return count
+    return None
+
+
+@cocotb.test()
+async def blocked_cs_not_granted(dut):
+    env = TrainEnv(dut, 68, eye=["default", "default"], tap_ps=40.0)
+    await env.start()
+    await env.load_codes(0, 0, [16] * 8)
+
+    # an MNT op of a blocked CS waits, an op of the power manager goes
+    dut.pm_block.value = 2
+    await wake_op(env, "mt", 1)
+    assert await granted(env, "mt", 300) is None, "MNT op granted to a blocked CS"
+    await wake_op(env, "pm_op", 1)
+    assert await granted(env, "pm_op", 50) is not None, "power manager op not granted"
+    await env.wait_cycles(200)
+    assert [b["cs"] for b in env.phy.bursts] == [1], "the wake pulse did not reach CS 1"
+    dut.pm_block.value = 0
+    assert await granted(env, "mt", 300) is not None, "MNT op not granted after the block"
+
+    # an op already offered while a burst runs is withdrawn when its CS gets blocked
+    await FallingEdge(dut.clk)
+    dut.enq_valid.value = 1
+    dut.enq_write.value = 0
+    dut.enq_cs.value = 0
+    dut.enq_addr.value = 0x200
+    dut.enq_len.value = 63
+    await FallingEdge(dut.clk)
+    dut.enq_valid.value = 0
+    while int(dut.phy_cs_n.value) & 1:
+        await FallingEdge(dut.clk)
+    await wake_op(env, "mt", 1)
+    await env.wait_cycles(3)
+    assert not int(dut.phy_cs_n.value) & 1, "the burst ended before the block, so no offer waited"
+    dut.pm_block.value = 2
+    assert await granted(env, "mt", 400) is None, "an offered MNT op went to a blocked CS"
+    dut.pm_block.value = 0
+    assert await granted(env, "mt", 300) is not None
+    await env.wait_cycles(200)
+    env.check_phy()
+
+
+# UNUSABLE CS AFTER A FAILED RETRAINING
+@cocotb.test()
+async def switch_retrain_fail_clears_valid(dut):
+    env, _ = await full_training(dut, 71, 40, eye_kwargs=QUIET)
+    loaded = set_record(100, [16] * 8, 90, 110, align=0x40)
+    env.sets[1] = loaded
+    env.phy.devices[0].no_rwds = True
+    end, reads = await switch(env, 0, 0, 1)
+    assert not end.ok and end.reason == TIMEOUT and end.retrained == 1
+    live = env.live(0)
+    assert live["valid"] == 0, "live VALID still set after verify and training failed"
+    assert live["strobe"] == 100 and live["deskew"] == [16] * 8, "live codes changed"
+    writes = [w for w in env.set_writes if w[1] == 1]
+    assert writes and writes[-1][2] == loaded & ~(1 << 83), \
+        "the loaded set did not get VALID 0 with its other fields kept"
+    assert set_fields(env.sets[0])["valid"] == 1, "the set written back lost VALID"
+
+
+@cocotb.test()
+async def wake_retrain_fail_clears_valid(dut):
+    env, _ = await full_training(dut, 72, 40, eye_kwargs=QUIET)
+    codes = env.live(0)
+    stored = list(env.sets)
+    env.phy.devices[0].no_rwds = True
+    end, fail, bad, reads = await wake_verify(env, 0)
+    assert not end.ok and end.reason == TIMEOUT and end.retrained == 1
+    assert fail == 1 and bad == 1, "the wake did not report the CS unusable"
+    live = env.live(0)
+    assert live["valid"] == 0, "live VALID still set after verify and training failed"
+    assert live["strobe"] == codes["strobe"] and live["deskew"] == codes["deskew"]
+    assert env.sets == stored, "a wake without a set load wrote a set"
+
+
+# PENDING OFFSET BEFORE THE WRITE-BACK
+@cocotb.test()
+async def switch_applies_pending(dut):
+    env = TrainEnv(dut, 73, tap_ps=40.0, eye_kwargs=QUIET)
+    await env.start()
+    cocotb.start_soon(env.predictor())
+    dut.pd_en.value = 1
+    dut.pd_last_code.value = SENSOR_CODE
+    end, _, _ = await env.train(0)
+    assert end.ok
+    await env.wait_cycles(40)
+    assert env.ref_requests, "the load did not ask for the reference of ALIGN"
+    # the reference answered 0, so a prediction of 5 taps leaves 5 taps pending
+    await env.predict(0x300, 5)
+    await env.wait_cycles(8)
+    assert env.pending(0) == 5, f"pending {env.pending(0)}, expected 5"
+    codes = env.live(0)
+    drift = env.drift(0)
+    end, _ = await switch(env, 0, 0, 1)
+    back = [w for w in env.set_writes if w[1] == 0][-1]
+    record = set_fields(back[2])
+    for key in ("strobe", "early", "late"):
+        assert record[key] == codes[key] + 5, \
+            f"write-back {key} {record[key]}, live {codes[key]} plus 5 pending taps expected"
+    assert record["deskew"] == codes["deskew"] and record["valid"] == 1
+    assert record["drift"] == drift & 0x1FF, "predicted moves counted into DRIFT"
+    env.check_phy()

@@ -1,0 +1,780 @@
+// Training sweeps of one CS: taps per CK, strobe edges per DQ, deskew and its confirming sweep.
+module els_train_sweep (
+    clk,
+    rst_n,
+    sw_start,
+    sw_step1,
+    sw_ck_done,
+    sw_rd_valid,
+    sw_rd_ready,
+    sw_rd_strobe,
+    sw_rd_deskew,
+    sw_rd_shift,
+    tr_res_valid,
+    tr_res_fail,
+    tr_res_timeout,
+    sw_done,
+    sw_ok,
+    sw_reason,
+    sw_strobe,
+    sw_deskew,
+    sw_early,
+    sw_late,
+    sw_com_early,
+    sw_com_late,
+    sw_taps_ck
+);
+
+  `include "els_defs.vh"
+
+  localparam integer STATE_W = 5;
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_READ = 5'd1;
+  localparam [4:0] ST_WAIT = 5'd2;
+  localparam [4:0] ST_BIS = 5'd3;
+  localparam [4:0] ST_BIS_EVAL = 5'd4;
+  localparam [4:0] ST_CK_COARSE = 5'd5;  // intended beat, step 4 upwards
+  localparam [4:0] ST_CK_LATE = 5'd6;
+  localparam [4:0] ST_CK_NEXT = 5'd7;  // next beat upwards
+  localparam [4:0] ST_CK_NEXT_EDGE = 5'd8;
+  localparam [4:0] ST_CK_FALLBACK = 5'd9;
+  localparam [4:0] ST_CK_EARLY = 5'd10;
+  localparam [4:0] ST_CK_PREV = 5'd11;  // previous beat downwards
+  localparam [4:0] ST_CK_PREV_EDGE = 5'd12;
+  localparam [4:0] ST_CK_END = 5'd13;
+  localparam [4:0] ST_EYE_COARSE = 5'd14;
+  localparam [4:0] ST_EYE_CHECK = 5'd15;
+  localparam [4:0] ST_EYE_REDUCE = 5'd16;
+  localparam [4:0] ST_EARLY_START = 5'd17;
+  localparam [4:0] ST_EARLY_FINE = 5'd18;
+  localparam [4:0] ST_LATE_START = 5'd19;
+  localparam [4:0] ST_LATE_FINE = 5'd20;
+  localparam [4:0] ST_COMMON = 5'd21;
+  localparam [4:0] ST_CENTRES = 5'd22;
+  localparam [4:0] ST_DESKEW = 5'd23;
+  localparam [4:0] ST_CONFIRM = 5'd24;
+  localparam [4:0] ST_CORRECT = 5'd25;
+  localparam [4:0] ST_EDGES = 5'd26;
+  localparam [4:0] ST_FAIL = 5'd27;
+  localparam [4:0] ST_DONE = 5'd28;
+  localparam [4:0] ST_RANGES = 5'd29;
+
+  localparam integer CODE_W = STROBE_W;
+  localparam integer SUM_W = CODE_W + 1;
+  localparam integer DIFF_W = CODE_W + 2;  // signed deskew before the range check
+  localparam integer K_W = 4;  // signed offset of the confirming sweep
+  localparam [CODE_W-1:0] CODE_TOP = {CODE_W{1'b1}};
+  localparam [CODE_W-1:0] CK_STEP = 8'd4;
+  localparam signed [K_W-1:0] K_FIRST = -4'sd6;
+  localparam signed [K_W-1:0] K_LAST = 4'sd6;
+  localparam [DESKEW_BUS_W-1:0] DESKEW_ALL_HOME = {DQ_BITS{DESKEW_HOME}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire sw_start;
+  output wire sw_step1;  // reads run at clk/2
+  output wire sw_ck_done;
+
+  // PATTERN READS
+  output wire sw_rd_valid;
+  input wire sw_rd_ready;
+  output wire [STROBE_W-1:0] sw_rd_strobe;
+  output wire [DESKEW_BUS_W-1:0] sw_rd_deskew;
+  output wire [CMP_SHIFT_W-1:0] sw_rd_shift;
+  input wire tr_res_valid;
+  input wire [DQ_BITS-1:0] tr_res_fail;
+  input wire tr_res_timeout;
+
+  // RESULTS
+  output wire sw_done;
+  output wire sw_ok;
+  output wire [REASON_W-1:0] sw_reason;
+  output wire [STROBE_W-1:0] sw_strobe;
+  output wire [DESKEW_BUS_W-1:0] sw_deskew;
+  output wire [EYE_W-1:0] sw_early;
+  output wire [EYE_W-1:0] sw_late;
+  output wire [EYE_W-1:0] sw_com_early;
+  output wire [EYE_W-1:0] sw_com_late;
+  output wire [TAPS_CK_W-1:0] sw_taps_ck;
+
+  integer i;
+  integer j;
+  integer m;
+  integer n;
+
+  reg [STATE_W-1:0] sw_state_q;
+  reg [STATE_W-1:0] sw_eval_q;  // state that takes the next read result
+  reg [STATE_W-1:0] sw_ret_q;  // state after a bisection
+  reg [REASON_W-1:0] sw_reason_q;
+  reg sw_done_q;
+  reg sw_ck_done_q;
+  reg sw_step1_q;
+
+  reg [CODE_W-1:0] sw_code_q;
+  reg [CMP_SHIFT_W-1:0] sw_shift_q;
+  reg [DQ_BITS-1:0] sw_pass_q;
+
+  // STEP 1 STATE
+  reg sw_seen_q;
+  reg [CODE_W-1:0] sw_first_pass_q;
+  reg [CODE_W-1:0] sw_before_first_q;  // coarse code read just before the first pass
+  reg [CODE_W-1:0] sw_last_pass_q;
+  reg [CODE_W-1:0] sw_lo_q;
+  reg [CODE_W-1:0] sw_hi_q;
+  reg sw_find_first_q;  // bisection for the first passing code, else the last
+  reg sw_miss_q;  // the last coarse read of a neighbouring beat failed
+  reg [CODE_W-1:0] sw_edge_q;
+  reg [CODE_W-1:0] sw_tpb_q;  // taps per beat at clk/2
+
+  // STEP 3 STATE, ONE ENTRY PER DQ
+  reg [CODE_W-1:0] sw_step_q;
+  reg [CODE_W-1:0] sw_step_less_q;  // coarse step minus one
+  reg [DQ_BITS-1:0] sw_found_q;
+  reg [DQ_BITS-1:0] sw_held_q;  // passed at two coarse codes in a row
+  reg [DQ_BITS-1:0] sw_closed_q;
+  reg [DQ_BITS-1:0] sw_efound_q;
+  reg [DQ_BITS-1:0] sw_lclosed_q;
+  reg sw_high_q;
+  reg [CODE_W-1:0] sw_dq_first_q[0:DQ_BITS-1];
+  reg [CODE_W-1:0] sw_dq_last_q[0:DQ_BITS-1];
+  reg [CODE_W-1:0] sw_dq_early_q[0:DQ_BITS-1];
+  reg [CODE_W-1:0] sw_dq_late_q[0:DQ_BITS-1];
+  reg [2:0] sw_index_q;
+  reg [CODE_W-1:0] sw_min_first_q;
+  reg [CODE_W-1:0] sw_max_first_q;
+  reg [CODE_W-1:0] sw_min_last_q;
+  reg [CODE_W-1:0] sw_max_last_q;
+  reg [CODE_W-1:0] sw_end_q;
+  reg [CODE_W-1:0] sw_early_from_q;
+  reg [CODE_W-1:0] sw_early_to_q;
+  reg [CODE_W-1:0] sw_late_from_q;
+  reg [CODE_W-1:0] sw_late_to_q;
+
+  // STEP 4 STATE
+  reg [CODE_W-1:0] sw_com_early_q;
+  reg [CODE_W-1:0] sw_com_late_q;
+  reg [CODE_W-1:0] sw_min_width_q;  // narrowest per-DQ window
+  reg [CODE_W-1:0] sw_centre_q;
+  reg [SUM_W-1:0] sw_base_q;
+  reg [CODE_W-1:0] sw_dq_centre_q[0:DQ_BITS-1];
+  reg [DESKEW_W-1:0] sw_dq_deskew_q[0:DQ_BITS-1];
+  reg signed [K_W-1:0] sw_k_q;
+  reg [DQ_BITS-1:0] sw_kfound_q;
+  reg signed [K_W-1:0] sw_kfirst_q[0:DQ_BITS-1];
+  reg signed [K_W-1:0] sw_klast_q[0:DQ_BITS-1];
+  reg [CODE_W-1:0] sw_early_q;
+  reg [CODE_W-1:0] sw_late_q;
+
+  // READ RESULT
+  wire any_pass = |sw_pass_q;
+
+  // COARSE STEPS
+  wire [SUM_W-1:0] up_ck = {1'b0, sw_code_q} + {1'b0, CK_STEP};
+  wire [CODE_W-1:0] next_up_ck = up_ck[CODE_W] ? CODE_TOP : up_ck[CODE_W-1:0];
+  wire [CODE_W-1:0] next_down_ck = (sw_code_q < CK_STEP) ? {CODE_W{1'b0}} : (sw_code_q - CK_STEP);
+  wire [SUM_W-1:0] up_eye = {1'b0, sw_code_q} + {1'b0, sw_step_q};
+  wire [CODE_W-1:0] next_up_eye = up_eye[CODE_W] ? CODE_TOP : up_eye[CODE_W-1:0];
+  wire at_top = (sw_code_q == CODE_TOP);
+  wire at_zero = (sw_code_q == {CODE_W{1'b0}});
+  wire [SUM_W-1:0] edge_up = {1'b0, sw_edge_q} + {1'b0, CK_STEP};
+
+  // BISECTION
+  wire [CODE_W-1:0] bis_gap = sw_hi_q - sw_lo_q;
+  wire [CODE_W-1:0] bis_mid = sw_lo_q + (bis_gap >> 1);
+  wire bis_end = (bis_gap <= 8'd1);
+
+  // PER-DQ UPDATES OF THE EYE SWEEP
+  // A DQ passes at random near the late edge of the previous beat's window and near the early
+  // edge of the next one. Such a pass covers one coarse code at most, so a window counts only
+  // from its second coarse pass, and a lone pass is forgotten at the next failing read. The
+  // fine early search only takes codes within one coarse step below the first coarse pass.
+  reg [DQ_BITS-1:0] closed_next;
+  reg [DQ_BITS-1:0] lclosed_next;
+  reg [DQ_BITS-1:0] efound_next;
+  reg [DQ_BITS-1:0] found_next;
+  reg [DQ_BITS-1:0] held_next;
+  reg [DQ_BITS-1:0] near_first;
+  reg [DQ_BITS-1:0] first_zero;  // the window starts at code 0
+  reg [SUM_W-1:0] early_reach;
+  always @(*) begin
+    for (i = 0; i < DQ_BITS; i = i + 1) begin
+      first_zero[i] = (sw_dq_first_q[i] == {CODE_W{1'b0}});
+      held_next[i] = sw_held_q[i] || (sw_found_q[i] && sw_pass_q[i]);
+      found_next[i] = sw_pass_q[i] || (sw_found_q[i] && sw_held_q[i]);
+      closed_next[i] = sw_closed_q[i] || (sw_held_q[i] && !sw_pass_q[i]);
+      early_reach = {1'b0, sw_code_q} + {1'b0, sw_step_less_q};
+      near_first[i] = (early_reach >= {1'b0, sw_dq_first_q[i]});
+      efound_next[i] = sw_efound_q[i] ||
+          (sw_pass_q[i] && (sw_code_q < sw_dq_first_q[i]) && near_first[i]);
+      lclosed_next[i] = sw_lclosed_q[i] || ((sw_code_q > sw_dq_last_q[i]) && !sw_pass_q[i]);
+    end
+  end
+
+  // FINE RANGES
+  wire [CODE_W-1:0] early_from = sw_min_first_q - sw_step_less_q;
+  wire [CODE_W-1:0] early_to = sw_max_first_q - 1'b1;
+  wire [SUM_W-1:0] late_reach = {1'b0, sw_max_last_q} + {1'b0, sw_step_less_q};
+  wire [CODE_W-1:0] late_to = (late_reach >= {1'b0, CODE_TOP}) ? (CODE_TOP - 1'b1) :
+      late_reach[CODE_W-1:0];
+  wire [CODE_W-1:0] half_eye = (sw_com_late_q - sw_com_early_q) >> 1;
+  wire [CODE_W-1:0] common_centre = sw_com_early_q + half_eye;
+  wire [CODE_W-1:0] dq_width = sw_dq_late_q[sw_index_q] - sw_dq_early_q[sw_index_q];
+
+  // EDGE ESTIMATES
+  wire [CODE_W-1:0] half_width = sw_min_width_q >> 1;
+  wire [SUM_W-1:0] late_reach_edge = {1'b0, sw_centre_q} + {1'b0, half_width};
+  wire [CODE_W-1:0] edge_early = (half_width > sw_centre_q) ? {CODE_W{1'b0}} :
+      (sw_centre_q - half_width);
+  wire [CODE_W-1:0] edge_late = late_reach_edge[CODE_W] ? CODE_TOP : late_reach_edge[CODE_W-1:0];
+
+  // DESKEW AND ITS CONFIRMING SWEEP
+  reg signed [DIFF_W-1:0] deskew_calc[0:DQ_BITS-1];
+  reg [DQ_BITS-1:0] deskew_bad;
+  reg [DQ_BITS-1:0] k_ok;
+  reg [DESKEW_BUS_W-1:0] k_bus;
+  // An offset counts only when its mirror also fits the deskew range, so a range cut at 0 or 31
+  // does not pull the midpoint away from the code under test.
+  wire signed [DESKEW_W+1:0] k_wide = $signed({{(DESKEW_W - K_W + 2) {sw_k_q[K_W-1]}}, sw_k_q});
+  reg signed [DESKEW_W+1:0] k_code;
+  reg signed [DESKEW_W+1:0] k_mirror;
+  reg signed [K_W:0] k_sum;
+  reg [DESKEW_W-1:0] k_mid[0:DQ_BITS-1];  // floor of the mean of the passing range
+  always @(*) begin
+    k_bus = {DESKEW_BUS_W{1'b0}};
+    for (j = 0; j < DQ_BITS; j = j + 1) begin
+      deskew_calc[j] = $signed({1'b0, sw_base_q}) - $signed({2'b00, sw_dq_centre_q[j]});
+      deskew_bad[j] = (deskew_calc[j] < 0) || (deskew_calc[j] > 31);
+      k_code = $signed({2'b00, sw_dq_deskew_q[j]}) + k_wide;
+      k_mirror = $signed({2'b00, sw_dq_deskew_q[j]}) - k_wide;
+      k_ok[j] = (k_code >= 0) && (k_code <= 31) && (k_mirror >= 0) && (k_mirror <= 31);
+      k_bus[j*DESKEW_W+:DESKEW_W] = k_ok[j] ? k_code[DESKEW_W-1:0] : sw_dq_deskew_q[j];
+      k_sum = sw_kfirst_q[j] + sw_klast_q[j];
+      k_mid[j] = {k_sum[K_W], k_sum[K_W:1]};
+    end
+  end
+
+  // CONTROL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_state_q <= ST_IDLE;
+      sw_eval_q <= ST_IDLE;
+      sw_ret_q <= ST_IDLE;
+      sw_reason_q <= TR_OK;
+      sw_done_q <= 1'b0;
+      sw_ck_done_q <= 1'b0;
+      sw_step1_q <= 1'b0;
+      sw_code_q <= {CODE_W{1'b0}};
+      sw_shift_q <= CMP_SHIFT_NONE;
+      sw_pass_q <= {DQ_BITS{1'b0}};
+      sw_seen_q <= 1'b0;
+      sw_first_pass_q <= {CODE_W{1'b0}};
+      sw_before_first_q <= {CODE_W{1'b0}};
+      sw_last_pass_q <= {CODE_W{1'b0}};
+      sw_lo_q <= {CODE_W{1'b0}};
+      sw_hi_q <= {CODE_W{1'b0}};
+      sw_find_first_q <= 1'b0;
+      sw_miss_q <= 1'b0;
+      sw_edge_q <= {CODE_W{1'b0}};
+      sw_tpb_q <= {CODE_W{1'b0}};
+      sw_step_q <= {CODE_W{1'b0}};
+      sw_step_less_q <= {CODE_W{1'b0}};
+      sw_found_q <= {DQ_BITS{1'b0}};
+      sw_held_q <= {DQ_BITS{1'b0}};
+      sw_closed_q <= {DQ_BITS{1'b0}};
+      sw_efound_q <= {DQ_BITS{1'b0}};
+      sw_lclosed_q <= {DQ_BITS{1'b0}};
+      sw_high_q <= 1'b0;
+      sw_index_q <= 3'd0;
+      sw_min_first_q <= {CODE_W{1'b0}};
+      sw_max_first_q <= {CODE_W{1'b0}};
+      sw_min_last_q <= {CODE_W{1'b0}};
+      sw_max_last_q <= {CODE_W{1'b0}};
+      sw_end_q <= {CODE_W{1'b0}};
+      sw_early_from_q <= {CODE_W{1'b0}};
+      sw_early_to_q <= {CODE_W{1'b0}};
+      sw_late_from_q <= {CODE_W{1'b0}};
+      sw_late_to_q <= {CODE_W{1'b0}};
+      sw_com_early_q <= {CODE_W{1'b0}};
+      sw_com_late_q <= {CODE_W{1'b0}};
+      sw_min_width_q <= {CODE_W{1'b0}};
+      sw_centre_q <= {CODE_W{1'b0}};
+      sw_base_q <= {SUM_W{1'b0}};
+      sw_k_q <= K_FIRST;
+      sw_kfound_q <= {DQ_BITS{1'b0}};
+      sw_early_q <= {CODE_W{1'b0}};
+      sw_late_q <= {CODE_W{1'b0}};
+      for (m = 0; m < DQ_BITS; m = m + 1) begin
+        sw_dq_first_q[m] <= {CODE_W{1'b0}};
+        sw_dq_last_q[m] <= {CODE_W{1'b0}};
+        sw_dq_early_q[m] <= {CODE_W{1'b0}};
+        sw_dq_late_q[m] <= {CODE_W{1'b0}};
+        sw_dq_centre_q[m] <= {CODE_W{1'b0}};
+        sw_dq_deskew_q[m] <= DESKEW_HOME;
+        sw_kfirst_q[m] <= {K_W{1'b0}};
+        sw_klast_q[m] <= {K_W{1'b0}};
+      end
+    end else begin
+      sw_done_q <= 1'b0;
+      sw_ck_done_q <= 1'b0;
+
+      case (sw_state_q)
+        ST_IDLE: begin
+          if (sw_start) begin
+            sw_step1_q <= 1'b1;
+            sw_code_q  <= {CODE_W{1'b0}};
+            sw_shift_q <= CMP_SHIFT_NONE;
+            sw_seen_q  <= 1'b0;
+            sw_eval_q  <= ST_CK_COARSE;
+            sw_state_q <= ST_READ;
+          end
+        end
+
+        // READ AND RESULT
+        ST_READ: begin
+          if (sw_rd_ready) begin
+            sw_state_q <= ST_WAIT;
+          end
+        end
+        ST_WAIT: begin
+          if (tr_res_valid) begin
+            sw_pass_q <= ~tr_res_fail;
+            if (tr_res_timeout) begin
+              sw_reason_q <= TR_TIMEOUT;
+              sw_state_q  <= ST_FAIL;
+            end else begin
+              sw_state_q <= sw_eval_q;
+            end
+          end
+        end
+
+        // BISECTION ON ANY PASSING DQ
+        ST_BIS: begin
+          if (bis_end) begin
+            sw_edge_q  <= sw_find_first_q ? sw_hi_q : sw_lo_q;
+            sw_state_q <= sw_ret_q;
+          end else begin
+            sw_code_q  <= bis_mid;
+            sw_eval_q  <= ST_BIS_EVAL;
+            sw_state_q <= ST_READ;
+          end
+        end
+        ST_BIS_EVAL: begin
+          if (any_pass != sw_find_first_q) begin
+            sw_lo_q <= sw_code_q;
+          end else begin
+            sw_hi_q <= sw_code_q;
+          end
+          sw_state_q <= ST_BIS;
+        end
+
+        // STEP 1, LATE EDGE OF THE INTENDED BEAT
+        ST_CK_COARSE: begin
+          if (any_pass) begin
+            sw_seen_q <= 1'b1;
+            sw_last_pass_q <= sw_code_q;
+            if (!sw_seen_q) begin
+              sw_first_pass_q <= sw_code_q;
+            end
+          end
+          if (!any_pass && sw_seen_q) begin
+            sw_lo_q <= sw_last_pass_q;
+            sw_hi_q <= sw_code_q;
+            sw_find_first_q <= 1'b0;
+            sw_ret_q <= ST_CK_LATE;
+            sw_state_q <= ST_BIS;
+          end else begin
+            if (!any_pass) begin
+              sw_before_first_q <= sw_code_q;
+            end
+            if (at_top) begin
+              sw_state_q <= ST_CK_FALLBACK;
+            end else begin
+              sw_code_q  <= next_up_ck;
+              sw_state_q <= ST_READ;
+            end
+          end
+        end
+        ST_CK_LATE: begin
+          sw_tpb_q   <= sw_edge_q;
+          sw_seen_q  <= 1'b0;
+          sw_miss_q  <= 1'b0;
+          sw_shift_q <= CMP_SHIFT_NEXT;
+          sw_code_q  <= edge_up[CODE_W-1:0];
+          sw_eval_q  <= ST_CK_NEXT;
+          sw_state_q <= edge_up[CODE_W] ? ST_CK_FALLBACK : ST_READ;
+        end
+
+        // STEP 1, LATE EDGE OF THE NEXT BEAT
+        // Near the late edge of the previous beat's window a DQ can sample the intended beat,
+        // far below the intended window. The next beat then fails right above that pass, so a
+        // failing first read sends the sweep back to shift 0 above the false window.
+        // Every DQ can also miss for two taps at the early edge of the next beat's window, all
+        // together when their skews are equal. That window therefore ends only at two failing
+        // reads in a row, and sw_hi_q keeps the first of them.
+        ST_CK_NEXT: begin
+          sw_miss_q <= !any_pass;
+          if (any_pass) begin
+            sw_seen_q <= 1'b1;
+            sw_last_pass_q <= sw_code_q;
+          end else if (!sw_miss_q) begin
+            sw_hi_q <= sw_code_q;
+          end
+          if (!any_pass && !sw_seen_q) begin
+            sw_shift_q <= CMP_SHIFT_NONE;
+            sw_eval_q  <= ST_CK_COARSE;
+            sw_state_q <= ST_READ;
+          end else if (!any_pass && (sw_miss_q || at_top)) begin
+            sw_lo_q <= sw_last_pass_q;
+            sw_hi_q <= sw_miss_q ? sw_hi_q : sw_code_q;
+            sw_find_first_q <= 1'b0;
+            sw_ret_q <= ST_CK_NEXT_EDGE;
+            sw_state_q <= ST_BIS;
+          end else if (at_top) begin
+            sw_state_q <= ST_CK_FALLBACK;
+          end else begin
+            sw_code_q  <= next_up_ck;
+            sw_state_q <= ST_READ;
+          end
+        end
+        ST_CK_NEXT_EDGE: begin
+          sw_tpb_q   <= sw_edge_q - sw_tpb_q;
+          sw_state_q <= ST_CK_END;
+        end
+
+        // STEP 1, EARLY EDGES WHEN THE NEXT BEAT LIES PAST THE TOP CODE
+        ST_CK_FALLBACK: begin
+          sw_shift_q <= CMP_SHIFT_NONE;
+          if (!sw_seen_q && (sw_shift_q == CMP_SHIFT_NONE)) begin
+            sw_reason_q <= TR_NO_CK;
+            sw_state_q  <= ST_FAIL;
+          end else if (sw_first_pass_q == {CODE_W{1'b0}}) begin
+            sw_reason_q <= TR_NO_CK;
+            sw_state_q  <= ST_FAIL;
+          end else begin
+            sw_lo_q <= sw_before_first_q;
+            sw_hi_q <= sw_first_pass_q;
+            sw_find_first_q <= 1'b1;
+            sw_ret_q <= ST_CK_EARLY;
+            sw_state_q <= ST_BIS;
+          end
+        end
+        ST_CK_EARLY: begin
+          sw_tpb_q   <= sw_edge_q;
+          sw_seen_q  <= 1'b0;
+          sw_miss_q  <= 1'b0;
+          sw_shift_q <= CMP_SHIFT_PREV;
+          sw_code_q  <= sw_edge_q - CK_STEP;
+          sw_eval_q  <= ST_CK_PREV;
+          if (sw_edge_q < CK_STEP) begin
+            sw_reason_q <= TR_NO_CK;
+            sw_state_q  <= ST_FAIL;
+          end else begin
+            sw_state_q <= ST_READ;
+          end
+        end
+        // As for the next beat, the window ends at two failing reads in a row, and sw_lo_q
+        // keeps the first of them.
+        ST_CK_PREV: begin
+          sw_miss_q <= !any_pass;
+          if (any_pass) begin
+            sw_seen_q <= 1'b1;
+            sw_last_pass_q <= sw_code_q;
+          end else if (!sw_miss_q) begin
+            sw_lo_q <= sw_code_q;
+          end
+          if (!any_pass && sw_seen_q && (sw_miss_q || at_zero)) begin
+            sw_lo_q <= sw_miss_q ? sw_lo_q : sw_code_q;
+            sw_hi_q <= sw_last_pass_q;
+            sw_find_first_q <= 1'b1;
+            sw_ret_q <= ST_CK_PREV_EDGE;
+            sw_state_q <= ST_BIS;
+          end else if ((!any_pass && sw_miss_q) || at_zero) begin
+            sw_reason_q <= TR_NO_CK;
+            sw_state_q  <= ST_FAIL;
+          end else begin
+            sw_code_q  <= next_down_ck;
+            sw_state_q <= ST_READ;
+          end
+        end
+        ST_CK_PREV_EDGE: begin
+          sw_tpb_q   <= sw_tpb_q - sw_edge_q;
+          sw_state_q <= ST_CK_END;
+        end
+
+        // STEP 3, COARSE SWEEP AT THE OWN RATIO
+        ST_CK_END: begin
+          sw_step1_q   <= 1'b0;
+          sw_ck_done_q <= 1'b1;
+          if (sw_tpb_q < 8'd8) begin
+            sw_step_q <= 8'd1;
+            sw_step_less_q <= 8'd0;
+          end else begin
+            sw_step_q <= sw_tpb_q >> 3;
+            sw_step_less_q <= (sw_tpb_q >> 3) - 1'b1;
+          end
+          sw_found_q  <= {DQ_BITS{1'b0}};
+          sw_held_q   <= {DQ_BITS{1'b0}};
+          sw_closed_q <= {DQ_BITS{1'b0}};
+          sw_high_q   <= 1'b0;
+          sw_shift_q  <= CMP_SHIFT_NONE;
+          sw_code_q   <= {CODE_W{1'b0}};
+          sw_eval_q   <= ST_EYE_COARSE;
+          sw_state_q  <= (sw_tpb_q == {CODE_W{1'b0}}) ? ST_FAIL : ST_READ;
+          if (sw_tpb_q == {CODE_W{1'b0}}) begin
+            sw_reason_q <= TR_NO_CK;
+          end
+        end
+        ST_EYE_COARSE: begin
+          for (m = 0; m < DQ_BITS; m = m + 1) begin
+            if (sw_pass_q[m] && !sw_closed_q[m]) begin
+              sw_dq_last_q[m] <= sw_code_q;
+              if (!sw_found_q[m]) begin
+                sw_dq_first_q[m] <= sw_code_q;
+              end
+            end
+          end
+          sw_found_q  <= found_next;
+          sw_held_q   <= held_next;
+          sw_closed_q <= closed_next;
+          if (at_top || (&closed_next)) begin
+            sw_high_q  <= at_top && any_pass;
+            sw_state_q <= ST_EYE_CHECK;
+          end else begin
+            sw_code_q  <= next_up_eye;
+            sw_state_q <= ST_READ;
+          end
+        end
+        ST_EYE_CHECK: begin
+          sw_index_q <= 3'd0;
+          sw_min_first_q <= CODE_TOP;
+          sw_max_first_q <= {CODE_W{1'b0}};
+          sw_min_last_q <= CODE_TOP;
+          sw_max_last_q <= {CODE_W{1'b0}};
+          sw_efound_q <= {DQ_BITS{1'b0}};
+          sw_lclosed_q <= {DQ_BITS{1'b0}};
+          for (m = 0; m < DQ_BITS; m = m + 1) begin
+            sw_dq_early_q[m] <= sw_dq_first_q[m];
+            sw_dq_late_q[m]  <= sw_dq_last_q[m];
+          end
+          if (sw_found_q == {DQ_BITS{1'b0}}) begin
+            sw_reason_q <= TR_NO_WINDOW;
+            sw_state_q  <= ST_FAIL;
+          end else if (|(sw_held_q & first_zero)) begin
+            sw_reason_q <= TR_TRUNC_LOW;
+            sw_state_q  <= ST_FAIL;
+          end else if (sw_high_q) begin
+            sw_reason_q <= TR_TRUNC_HIGH;
+            sw_state_q  <= ST_FAIL;
+          end else if (!(&sw_found_q)) begin
+            sw_reason_q <= TR_NO_WINDOW;
+            sw_state_q  <= ST_FAIL;
+          end else begin
+            sw_state_q <= ST_EYE_REDUCE;
+          end
+        end
+
+        // One DQ per cycle keeps the reductions to a compare per stage
+        ST_EYE_REDUCE: begin
+          if (sw_dq_first_q[sw_index_q] < sw_min_first_q) begin
+            sw_min_first_q <= sw_dq_first_q[sw_index_q];
+          end
+          if (sw_dq_first_q[sw_index_q] > sw_max_first_q) begin
+            sw_max_first_q <= sw_dq_first_q[sw_index_q];
+          end
+          if (sw_dq_last_q[sw_index_q] < sw_min_last_q) begin
+            sw_min_last_q <= sw_dq_last_q[sw_index_q];
+          end
+          if (sw_dq_last_q[sw_index_q] > sw_max_last_q) begin
+            sw_max_last_q <= sw_dq_last_q[sw_index_q];
+          end
+          sw_index_q <= sw_index_q + 1'b1;
+          if (sw_index_q == 3'd7) begin
+            sw_state_q <= ST_RANGES;
+          end
+        end
+        ST_RANGES: begin
+          sw_early_from_q <= early_from;
+          sw_early_to_q <= early_to;
+          sw_late_from_q <= sw_min_last_q + 1'b1;
+          sw_late_to_q <= late_to;
+          sw_state_q <= ST_EARLY_START;
+        end
+
+        // STEP 3, STEP-1 SEARCH BELOW EACH FIRST COARSE PASS
+        ST_EARLY_START: begin
+          sw_code_q  <= sw_early_from_q;
+          sw_end_q   <= sw_early_to_q;
+          sw_eval_q  <= ST_EARLY_FINE;
+          sw_state_q <= (sw_early_from_q > sw_early_to_q) ? ST_LATE_START : ST_READ;
+        end
+        ST_EARLY_FINE: begin
+          for (m = 0; m < DQ_BITS; m = m + 1) begin
+            if (efound_next[m] && !sw_efound_q[m]) begin
+              sw_dq_early_q[m] <= sw_code_q;
+            end
+          end
+          sw_efound_q <= efound_next;
+          if ((sw_code_q == sw_end_q) || (&efound_next)) begin
+            sw_state_q <= ST_LATE_START;
+          end else begin
+            sw_code_q  <= sw_code_q + 1'b1;
+            sw_state_q <= ST_READ;
+          end
+        end
+
+        // STEP 3, STEP-1 SEARCH ABOVE EACH LAST COARSE PASS
+        ST_LATE_START: begin
+          sw_code_q <= sw_late_from_q;
+          sw_end_q <= sw_late_to_q;
+          sw_eval_q <= ST_LATE_FINE;
+          sw_state_q <= (sw_late_from_q > sw_late_to_q) ? ST_COMMON : ST_READ;
+          sw_index_q <= 3'd0;
+          sw_com_early_q <= {CODE_W{1'b0}};
+          sw_com_late_q <= CODE_TOP;
+          sw_min_width_q <= CODE_TOP;
+        end
+        ST_LATE_FINE: begin
+          for (m = 0; m < DQ_BITS; m = m + 1) begin
+            if (!lclosed_next[m] && (sw_code_q > sw_dq_last_q[m])) begin
+              sw_dq_late_q[m] <= sw_code_q;
+            end
+          end
+          sw_lclosed_q <= lclosed_next;
+          if ((sw_code_q == sw_end_q) || (&lclosed_next)) begin
+            sw_state_q <= ST_COMMON;
+          end else begin
+            sw_code_q  <= sw_code_q + 1'b1;
+            sw_state_q <= ST_READ;
+          end
+        end
+
+        // STEP 3, COMMON WINDOW
+        ST_COMMON: begin
+          if (sw_dq_early_q[sw_index_q] > sw_com_early_q) begin
+            sw_com_early_q <= sw_dq_early_q[sw_index_q];
+          end
+          if (sw_dq_late_q[sw_index_q] < sw_com_late_q) begin
+            sw_com_late_q <= sw_dq_late_q[sw_index_q];
+          end
+          if (dq_width < sw_min_width_q) begin
+            sw_min_width_q <= dq_width;
+          end
+          sw_index_q <= sw_index_q + 1'b1;
+          if (sw_index_q == 3'd7) begin
+            sw_state_q <= ST_CENTRES;
+          end
+        end
+
+        // STEP 4, CENTRES AND DESKEW
+        // The edges were taken at deskew 16, so the common centre is already the strobe that
+        // leaves every deskew code 16 above its deskew-0 value.
+        ST_CENTRES: begin
+          sw_centre_q <= common_centre;
+          sw_base_q   <= {1'b0, common_centre} + {{(SUM_W - DESKEW_W) {1'b0}}, DESKEW_HOME};
+          for (m = 0; m < DQ_BITS; m = m + 1) begin
+            sw_dq_centre_q[m] <= sw_dq_early_q[m] + ((sw_dq_late_q[m] - sw_dq_early_q[m]) >> 1);
+          end
+          if (sw_com_early_q > sw_com_late_q) begin
+            sw_reason_q <= TR_NO_WINDOW;
+            sw_state_q  <= ST_FAIL;
+          end else begin
+            sw_state_q <= ST_DESKEW;
+          end
+        end
+        ST_DESKEW: begin
+          for (m = 0; m < DQ_BITS; m = m + 1) begin
+            sw_dq_deskew_q[m] <= deskew_calc[m][DESKEW_W-1:0];
+          end
+          sw_k_q <= K_FIRST;
+          sw_kfound_q <= {DQ_BITS{1'b0}};
+          sw_eval_q <= ST_CONFIRM;
+          if (|deskew_bad) begin
+            sw_reason_q <= TR_DESKEW_RANGE;
+            sw_state_q  <= ST_FAIL;
+          end else begin
+            sw_state_q <= ST_READ;
+          end
+        end
+        ST_CONFIRM: begin
+          for (m = 0; m < DQ_BITS; m = m + 1) begin
+            if (sw_pass_q[m] && k_ok[m]) begin
+              sw_klast_q[m] <= sw_k_q;
+              if (!sw_kfound_q[m]) begin
+                sw_kfirst_q[m] <= sw_k_q;
+              end
+            end
+          end
+          sw_kfound_q <= sw_kfound_q | (sw_pass_q & k_ok);
+          if (sw_k_q == K_LAST) begin
+            sw_state_q <= ST_CORRECT;
+          end else begin
+            sw_k_q <= sw_k_q + 1'b1;
+            sw_state_q <= ST_READ;
+          end
+        end
+        ST_CORRECT: begin
+          for (m = 0; m < DQ_BITS; m = m + 1) begin
+            sw_dq_deskew_q[m] <= sw_dq_deskew_q[m] + k_mid[m];
+          end
+          if (!(&sw_kfound_q)) begin
+            sw_reason_q <= TR_DESKEW_RANGE;
+            sw_state_q  <= ST_FAIL;
+          end else begin
+            sw_state_q <= ST_EDGES;
+          end
+        end
+
+        // STEP 5, EDGE ESTIMATES AROUND THE STROBE
+        // Every DQ is centred on the strobe after deskew, so the narrowest DQ window bounds
+        // the eye, not the common window taken at deskew 16.
+        ST_EDGES: begin
+          sw_early_q  <= edge_early;
+          sw_late_q   <= edge_late;
+          sw_reason_q <= TR_OK;
+          sw_state_q  <= ST_DONE;
+        end
+
+        ST_FAIL: begin
+          sw_step1_q <= 1'b0;
+          sw_done_q  <= 1'b1;
+          sw_state_q <= ST_IDLE;
+        end
+        ST_DONE: begin
+          sw_done_q  <= 1'b1;
+          sw_state_q <= ST_IDLE;
+        end
+        default: sw_state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // READ CODES
+  wire confirm = (sw_eval_q == ST_CONFIRM);
+
+  assign sw_rd_valid = (sw_state_q == ST_READ);
+  assign sw_rd_strobe = confirm ? sw_centre_q : sw_code_q;
+  assign sw_rd_deskew = confirm ? k_bus : DESKEW_ALL_HOME;
+  assign sw_rd_shift = sw_shift_q;
+  assign sw_step1 = sw_step1_q;
+  assign sw_ck_done = sw_ck_done_q;
+
+  // RESULTS
+  reg [DESKEW_BUS_W-1:0] deskew_bus;
+  always @(*) begin
+    for (n = 0; n < DQ_BITS; n = n + 1) begin
+      deskew_bus[n*DESKEW_W+:DESKEW_W] = sw_dq_deskew_q[n];
+    end
+  end
+
+  assign sw_done = sw_done_q;
+  assign sw_ok = (sw_reason_q == TR_OK);
+  assign sw_reason = sw_reason_q;
+  assign sw_strobe = sw_centre_q;
+  assign sw_deskew = deskew_bus;
+  assign sw_early = sw_early_q;
+  assign sw_late = sw_late_q;
+  assign sw_com_early = sw_com_early_q;
+  assign sw_com_late = sw_com_late_q;
+  assign sw_taps_ck = {sw_tpb_q, 1'b0};
+
+endmodule

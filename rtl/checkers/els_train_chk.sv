@@ -1,0 +1,131 @@
+// Assertions for the training engine.
+module els_train_chk (
+    clk,
+    rst_n,
+    tr_op_valid,
+    tr_op_ready,
+    tr_op_cs,
+    tr_op_short,
+    tr_op_strobe,
+    tr_op_deskew,
+    tr_cmp_shift,
+    tr_ck_force,
+    tr_ck_ratio,
+    tr_res_valid,
+    tr_hold,
+    tr_done,
+    tr_fail,
+    tr_reason,
+    tr_ld_valid,
+    tr_ld_strobe,
+    tr_ld_early,
+    tr_ld_late,
+    tr_ts_we,
+    tr_vf_done,
+    tr_sw_done,
+    tr_busy,
+    tr_invalidate
+);
+
+  `include "els_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic tr_op_valid;
+  input logic tr_op_ready;
+  input logic tr_op_cs;
+  input logic tr_op_short;
+  input logic [STROBE_W-1:0] tr_op_strobe;
+  input logic [DESKEW_BUS_W-1:0] tr_op_deskew;
+  input logic [CMP_SHIFT_W-1:0] tr_cmp_shift;
+  input logic [CS_PER_CH-1:0] tr_ck_force;
+  input logic [CS_PER_CH-1:0] tr_ck_ratio;
+  input logic tr_res_valid;
+  input logic tr_hold;
+  input logic tr_done;
+  input logic tr_fail;
+  input logic [REASON_W-1:0] tr_reason;
+  input logic tr_ld_valid;
+  input logic [STROBE_W-1:0] tr_ld_strobe;
+  input logic [EYE_W-1:0] tr_ld_early;
+  input logic [EYE_W-1:0] tr_ld_late;
+  input logic tr_ts_we;
+  input logic [CS_PER_CH-1:0] tr_vf_done;
+  input logic tr_sw_done;
+  input logic [CS_PER_CH-1:0] tr_busy;
+  input logic [CS_PER_CH-1:0] tr_invalidate;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // READ IN FLIGHT
+  logic in_flight_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= 1'b0;
+    end else if (tr_op_valid && tr_op_ready) begin
+      in_flight_q <= 1'b1;
+    end else if (tr_res_valid) begin
+      in_flight_q <= 1'b0;
+    end
+  end
+
+  // READ REQUESTS
+  a_request_held :
+  assert property (tr_op_valid && !tr_op_ready |=> tr_op_valid && $stable(
+      {tr_op_cs, tr_op_short, tr_op_strobe, tr_op_deskew, tr_cmp_shift, tr_ck_force, tr_ck_ratio}
+  ));
+  a_one_read :
+  assert property (tr_op_valid |-> !in_flight_q);
+  a_result_expected :
+  assert property (tr_res_valid |-> in_flight_q);
+  a_read_setup_stable :
+  assert property (in_flight_q |-> $stable(
+      tr_cmp_shift
+  ) && $stable(
+      tr_ck_force
+  ) && $stable(
+      tr_ck_ratio
+  ));
+  a_read_cs_forced :
+  assert property (tr_op_valid |-> tr_ck_force[tr_op_cs]);
+  a_read_cs_busy :
+  assert property (tr_op_valid |-> tr_busy[tr_op_cs]);
+  a_reads_hold_traffic :
+  assert property (tr_op_valid || in_flight_q |-> tr_hold);
+  a_force_one_cs :
+  assert property ($onehot0(tr_ck_force));
+
+  // OUTCOMES
+  a_done_or_fail :
+  assert property (!(tr_done && tr_fail));
+  a_done_reason :
+  assert property (tr_done |-> tr_reason == TR_OK);
+  a_fail_reason :
+  assert property (tr_fail |-> tr_reason != TR_OK);
+  a_load_ordered :
+  assert property (tr_ld_valid |-> (tr_ld_early <= tr_ld_strobe) && (tr_ld_strobe <= tr_ld_late));
+  a_no_load_in_flight :
+  assert property (tr_ld_valid || tr_ts_we |-> !in_flight_q);
+  a_one_wake_done :
+  assert property ($onehot0(tr_vf_done));
+  a_switch_done_ends :
+  assert property (tr_sw_done |-> tr_done || tr_fail);
+  a_invalidate_one_cs :
+  assert property ($onehot0(tr_invalidate));
+  a_invalidate_fails :
+  assert property (|tr_invalidate |=> tr_fail);
+  a_invalidate_no_load :
+  assert property (|tr_invalidate |-> !tr_ld_valid);
+
+  c_fail :
+  cover property (tr_fail);
+  c_switch :
+  cover property (tr_sw_done);
+  c_invalidate :
+  cover property (|tr_invalidate);
+
+endmodule
+
+bind els_train els_train_chk u_chk (.*);
