@@ -34,6 +34,7 @@ module els_sys_port_chk (
     input logic        s_rvalid,
     input logic        s_rready,
     input logic        pm_close,
+    input logic        sp_idle,
     input logic        sp_rrq_valid,
     input logic        ad_rrq_ready,
     input logic [ 1:0] sp_rrq_cs,
@@ -204,6 +205,48 @@ module els_sys_port_chk (
     fail_count++;
     $error("%m");
   end
+
+  // IDLE
+  int  w_owed;
+  wire wlast_hs = s_wvalid && s_wready && s_wlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_owed <= 0;
+    end else begin
+      w_owed <= w_owed + int'(aw_hs) - int'(wlast_hs);
+    end
+  end
+
+  wire nothing_open = (rd_out == 0) && (wr_out == 0) && (w_owed == 0);
+
+  a_idle_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |=> !sp_idle)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_idle_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |=> !sp_idle)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_idle_nothing_open :
+  assert property (@(posedge clk) disable iff (!rst_n) sp_idle |-> nothing_open)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_idle_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) nothing_open |-> sp_idle)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
+  c_idle_rises :
+  cover property (@(posedge clk) disable iff (!rst_n) !sp_idle ##1 sp_idle);
 
   // WRITE BUFFER WORDS BEFORE THEIR CHUNK
   // Per channel, every chunk request finds all of its words already pushed and not yet claimed

@@ -3,6 +3,9 @@ module els_xip_buf_chk (
     input logic        clk,
     input logic        rst_n,
     input logic        rg_xip_flush,
+    input logic [ 7:0] cfg_gate_hold,
+    input logic        xb_gate_en,
+    input logic        xb_fill_idle,
     input logic        xp_bt_old,
     input logic        xp_bt_valid,
     input logic        xb_bt_ready,
@@ -51,6 +54,7 @@ module els_xip_buf_chk (
   localparam logic [1:0] LineAlloc = 2'd1;
   localparam logic [1:0] LineFill = 2'd2;
   localparam logic [1:0] LineValid = 2'd3;
+  localparam int QuietMax = 512;  // past the largest hold
 
   // REQUEST HANDSHAKE
   property p_hold(valid, ready, payload);
@@ -197,7 +201,70 @@ module els_xip_buf_chk (
         |=> line_state_q[i] == LineFree);
   end
 
+  // FILL IDLE
+  logic [7:0] line_busy;
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      line_busy[i] = (line_state_q[i] == LineAlloc) || (line_state_q[i] == LineFill);
+    end
+  end
+
+  a_fill_idle_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xb_fill_idle |-> line_busy == 8'd0 && !xb_xrq_valid);
+
+  a_fill_idle_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_busy == 8'd0 && !xb_xrq_valid |-> xb_fill_idle);
+
+  a_fill_idle_after_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_any |=> !xb_fill_idle);
+
+  // LINE STORE CLOCK GATE
+  logic gate_was_on_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_was_on_q <= 1'b0;
+    end else begin
+      gate_was_on_q <= xb_gate_en;
+    end
+  end
+
+  a_fill_gate_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |rp_xw_valid |-> xb_gate_en && gate_was_on_q);
+
+  // Cycles since a line was last allocated or filling, and the hold in force in that cycle
+  int unsigned quiet_q;
+  logic [7:0] quiet_hold_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= QuietMax;
+      quiet_hold_q <= '0;
+    end else if (|line_busy) begin
+      quiet_q <= 1;
+      quiet_hold_q <= cfg_gate_hold;
+    end else if (quiet_q < QuietMax) begin
+      quiet_q <= quiet_q + 1;
+    end
+  end
+
+  // The registered enable stays up for the hold plus one cycle after the last busy cycle
+  a_gate_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quiet_q <= int'(quiet_hold_q) + 1 |-> xb_gate_en);
+
+  a_gate_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quiet_q > int'(quiet_hold_q) + 1 |-> !xb_gate_en);
+
   // COVER
+  c_gate_closes :
+  cover property (@(posedge clk) disable iff (!rst_n) xb_gate_en ##1 !xb_gate_en);
+
+  c_gate_busy_in_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) |line_busy && quiet_q > 1 && xb_gate_en);
+
   c_stale_read :
   cover property (@(posedge clk) disable iff (!rst_n) |(line_stale_q & line_reader_q));
 

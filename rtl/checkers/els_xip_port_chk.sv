@@ -16,6 +16,7 @@ module els_xip_port_chk (
     input logic        x_rvalid,
     input logic        x_rready,
     input logic        pm_close,
+    input logic        xp_ar_idle,
     input logic        xp_up_q,
     input logic [ 2:0] xp_out_cnt_q,
     input logic [ 2:0] xp_old_q,
@@ -114,6 +115,16 @@ module els_xip_port_chk (
 
   a_cnt_match :
   assert property (@(posedge clk) disable iff (!rst_n) ord_cnt == xp_out_cnt_q);
+
+  // IDLE
+  a_idle_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |=> !xp_ar_idle);
+
+  a_idle_none_open :
+  assert property (@(posedge clk) disable iff (!rst_n) xp_ar_idle |-> ord_cnt == 0);
+
+  a_idle_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) ord_cnt == 0 |-> xp_ar_idle);
 
   // LINE REVISITS
   // Every segment that comes back to the first line of its burst is flagged, and only those.

@@ -32,6 +32,7 @@ module els_sys_port (
     s_rvalid,
     s_rready,
     pm_close,
+    sp_idle,
     sp_arl_addr,
     ad_arl_hit,
     ad_arl_ok,
@@ -108,8 +109,9 @@ module els_sys_port (
   output wire s_rvalid;
   input wire s_rready;
 
-  // POWER MANAGER CLOSES AW AND AR
+  // POWER MANAGER CLOSES AW AND AR, THEN WAITS FOR IDLE
   input wire pm_close;
+  output wire sp_idle;  // nothing accepted is still owed data or a response
 
   // READ ADDRESS LOOKUP, COMBINATIONAL ANSWER
   output wire [AXI_ADDR_W-1:0] sp_arl_addr;
@@ -178,6 +180,7 @@ module els_sys_port (
   reg sp_ar_open_q;
   reg sp_aw_open_q;
   reg sp_w_open_q;
+  reg sp_idle_q;
 
   wire sp_ar_hs;
   wire sp_aw_hs;
@@ -192,6 +195,11 @@ module els_sys_port (
   wire [OUT_W-1:0] sp_w_owed_d = sp_w_owed_q + {{(OUT_W - 1) {1'b0}}, sp_aw_hs} -
       {{(OUT_W - 1) {1'b0}}, sp_wlast_hs};
 
+  // Idle is registered from the next counts, so it is low in the cycle after an AW or AR
+  // handshake. It resets high, which is correct because nothing is outstanding after reset.
+  wire sp_idle_d = (sp_rd_total_d == {OUT_W{1'b0}}) && (sp_wr_total_d == {OUT_W{1'b0}}) &&
+      (sp_w_owed_d == {OUT_W{1'b0}});
+
   // Ready flops open one cycle after reset and close at eight outstanding
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,6 +209,7 @@ module els_sys_port (
       sp_ar_open_q  <= 1'b0;
       sp_aw_open_q  <= 1'b0;
       sp_w_open_q   <= 1'b0;
+      sp_idle_q     <= 1'b1;
     end else begin
       sp_rd_total_q <= sp_rd_total_d;
       sp_wr_total_q <= sp_wr_total_d;
@@ -208,8 +217,11 @@ module els_sys_port (
       sp_ar_open_q  <= (sp_rd_total_d != OUT_MAX);
       sp_aw_open_q  <= (sp_wr_total_d != OUT_MAX);
       sp_w_open_q   <= (sp_w_owed_d != {OUT_W{1'b0}});
+      sp_idle_q     <= sp_idle_d;
     end
   end
+
+  assign sp_idle = sp_idle_q;
 
   // ====================================================================
   // READ ADDRESS

@@ -2,6 +2,8 @@
 module els_xip (
     clk,
     rst_n,
+    dft_cg_enable,
+    cfg_gate_hold,
     x_arid,
     x_araddr,
     x_arlen,
@@ -16,6 +18,7 @@ module els_xip (
     x_rvalid,
     x_rready,
     pm_close,
+    xp_idle,
     pf_depth,
     rg_xip_flush,
     xp_xl_addr,
@@ -44,6 +47,8 @@ module els_xip (
 
   input wire clk;
   input wire rst_n;
+  input wire dft_cg_enable;
+  input wire [PWR_HOLD_W-1:0] cfg_gate_hold;
 
   // AXI AR
   input wire [XIP_ID_W-1:0] x_arid;
@@ -62,8 +67,9 @@ module els_xip (
   output wire x_rvalid;
   input wire x_rready;
 
-  // POWER MANAGER CLOSES AR AND PREFETCH
+  // POWER MANAGER CLOSES AR AND PREFETCH, THEN WAITS FOR IDLE
   input wire pm_close;
+  output wire xp_idle;  // no read outstanding and no line fill pending
   input wire [PF_DEPTH_W-1:0] pf_depth;
 
   // COMMIT MOVED THE ADDRESS MAP
@@ -125,6 +131,8 @@ module els_xip (
   wire [AXI_DATA_W-1:0] xb_rd_data;
   wire [AXI_RESP_W-1:0] xb_rd_resp;
   wire xb_rd_last;
+  wire xp_ar_idle;
+  wire xb_fill_idle;
 
   els_xip_port u_port (
       .clk           (clk),
@@ -143,6 +151,7 @@ module els_xip (
       .x_rvalid      (x_rvalid),
       .x_rready      (x_rready),
       .pm_close      (pm_close),
+      .xp_ar_idle    (xp_ar_idle),
       .rg_xip_flush  (rg_xip_flush),
       .xp_xl_addr    (xp_xl_addr),
       .ad_xl_hit     (ad_xl_hit),
@@ -178,7 +187,10 @@ module els_xip (
   els_xip_buf u_buf (
       .clk            (clk),
       .rst_n          (rst_n),
+      .dft_cg_enable  (dft_cg_enable),
+      .cfg_gate_hold  (cfg_gate_hold),
       .pm_close       (pm_close),
+      .xb_fill_idle   (xb_fill_idle),
       .pf_depth       (pf_depth),
       .rg_xip_flush   (rg_xip_flush),
       .xp_bt_valid    (xp_bt_valid),
@@ -223,5 +235,10 @@ module els_xip (
       .rp_xw_data     (rp_xw_data),
       .rp_xw_err      (rp_xw_err)
   );
+
+  // IDLE
+  // A prefetch walk still running is not counted, because the close cancels it before it
+  // allocates a line.
+  assign xp_idle = xp_ar_idle && xb_fill_idle;
 
 endmodule

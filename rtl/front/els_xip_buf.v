@@ -2,7 +2,10 @@
 module els_xip_buf (
     clk,
     rst_n,
+    dft_cg_enable,
+    cfg_gate_hold,
     pm_close,
+    xb_fill_idle,
     pf_depth,
     rg_xip_flush,
     xp_bt_valid,
@@ -67,7 +70,10 @@ module els_xip_buf (
 
   input wire clk;
   input wire rst_n;
+  input wire dft_cg_enable;
+  input wire [PWR_HOLD_W-1:0] cfg_gate_hold;  // cycles the line store clock stays on after use
   input wire pm_close;
+  output wire xb_fill_idle;  // no fill requested or on its way
   input wire [PF_DEPTH_W-1:0] pf_depth;
   input wire rg_xip_flush;  // address map moved, every line goes stale
 
@@ -454,7 +460,45 @@ module els_xip_buf (
     end
   end
 
-  always @(posedge clk) begin
+  // LINE STORE CLOCK GATE
+  // Only the store writes need the clock. A line is allocated before its fill request leaves,
+  // so the registered enable is up well before the first fill word of any line.
+  reg [XIP_LINES-1:0] line_filling;
+  always @* begin
+    for (i = 0; i < XIP_LINES; i = i + 1) begin
+      line_filling[i] = (line_state_q[i] == LINE_ALLOC) || (line_state_q[i] == LINE_FILL);
+    end
+  end
+
+  wire xb_gate_use = |line_filling;
+  assign xb_fill_idle = req_empty && !xb_gate_use;
+  reg [PWR_HOLD_W-1:0] xb_gate_hold_q;
+  reg xb_gate_en_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xb_gate_hold_q <= {PWR_HOLD_W{1'b0}};
+      xb_gate_en_q   <= 1'b0;
+    end else begin
+      xb_gate_en_q <= xb_gate_use || (xb_gate_hold_q != {PWR_HOLD_W{1'b0}});
+      if (xb_gate_use) begin
+        xb_gate_hold_q <= cfg_gate_hold;
+      end else if (xb_gate_hold_q != {PWR_HOLD_W{1'b0}}) begin
+        xb_gate_hold_q <= xb_gate_hold_q - 1'b1;
+      end
+    end
+  end
+
+  wire xb_gate_en = xb_gate_en_q;
+  wire xb_gclk;
+
+  els_clk_gate u_store_gate (
+      .clk    (clk),
+      .en     (xb_gate_en),
+      .test_en(dft_cg_enable),
+      .gclk   (xb_gclk)
+  );
+
+  always @(posedge xb_gclk) begin
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
       if (rp_xw_valid[ch]) begin
         line_data_q[{

@@ -16,6 +16,7 @@ module els_xip_port (
     x_rvalid,
     x_rready,
     pm_close,
+    xp_ar_idle,
     rg_xip_flush,
     xp_xl_addr,
     ad_xl_hit,
@@ -78,6 +79,7 @@ module els_xip_port (
   input wire x_rready;
 
   input wire pm_close;
+  output wire xp_ar_idle;  // every accepted AR has had its last R beat
   input wire rg_xip_flush;
 
   // ADDRESS LOOKUP
@@ -129,20 +131,25 @@ module els_xip_port (
 
   // OUTSTANDING COUNT
   reg [OUT_CNT_W-1:0] xp_out_cnt_q;
+  reg xp_ar_idle_q;
   wire xp_ar_fire = x_arvalid && x_arready;
   wire xp_r_done = x_rvalid && x_rready && x_rlast;
+  wire [OUT_CNT_W-1:0] xp_out_cnt_d = xp_out_cnt_q + {{(OUT_CNT_W - 1) {1'b0}}, xp_ar_fire} -
+      {{(OUT_CNT_W - 1) {1'b0}}, xp_r_done};
 
+  // Idle follows the next count, so it is low in the cycle after an AR handshake
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xp_out_cnt_q <= {OUT_CNT_W{1'b0}};
-    end else if (xp_ar_fire && !xp_r_done) begin
-      xp_out_cnt_q <= xp_out_cnt_q + 1'b1;
-    end else if (xp_r_done && !xp_ar_fire) begin
-      xp_out_cnt_q <= xp_out_cnt_q - 1'b1;
+      xp_ar_idle_q <= 1'b1;
+    end else begin
+      xp_out_cnt_q <= xp_out_cnt_d;
+      xp_ar_idle_q <= (xp_out_cnt_d == {OUT_CNT_W{1'b0}});
     end
   end
 
-  assign x_arready = xp_up_q && !pm_close && (xp_out_cnt_q < MAX_AR[OUT_CNT_W-1:0]);
+  assign x_arready  = xp_up_q && !pm_close && (xp_out_cnt_q < MAX_AR[OUT_CNT_W-1:0]);
+  assign xp_ar_idle = xp_ar_idle_q;
 
   // AR REGISTER
   reg xp_ar_valid_q;

@@ -26,6 +26,7 @@ from sys_port_model import (
     SLVERR,
     WORD,
     Burst,
+    OpenTransactions,
     Region,
     RegionTable,
     WriteBurst,
@@ -136,6 +137,11 @@ class SysPortEnv:
         self.r_cycles = []
         self.w_cycles = []
         self.r_cur = None
+        # Idle output against the model: handshakes and idle changes by cycle
+        self.open = OpenTransactions()
+        self.handshakes = []
+        self.idle_log = []
+        self.idle_misses = 0
 
     def fail(self, msg):
         self.errors.append(msg)
@@ -464,6 +470,29 @@ class SysPortEnv:
         self.wb_fifo[ch].append((data, strb, owner))
         self.push_log.append((self.cycle, ch, owner))
 
+    def _check_idle(self):
+        """sp_idle in this cycle against the model after the previous edge."""
+        seen = int(self.dut.sp_idle.value)
+        expected = int(self.open.idle())
+        if not self.idle_log or self.idle_log[-1][1] != seen:
+            self.idle_log.append((self.cycle, seen))
+        if seen != expected:
+            self.idle_misses += 1
+            if self.idle_misses <= 5:
+                self.fail(f"cycle {self.cycle}: sp_idle {seen}, expected {expected} "
+                          f"({self.open.reads} reads, {self.open.writes} writes, "
+                          f"{self.open.data_owed} W owed)")
+
+    def _log_handshakes(self, ar, aw, wlast, rlast, b):
+        """Record the handshakes of the coming edge and move the model over it."""
+        for kind, fired in (("ar", ar), ("aw", aw), ("wlast", wlast), ("rlast", rlast), ("b", b)):
+            if fired:
+                self.handshakes.append((self.cycle, kind))
+        self.open.edge(ar=ar, aw=aw, wlast=wlast, rlast=rlast, b=b)
+
+    def handshake_cycles(self, kind, since=0):
+        return [cycle for cycle, name in self.handshakes[since:] if name == kind]
+
     async def _device_loop(self):
         d = self.dut
         rng = self.rng
@@ -509,14 +538,22 @@ class SysPortEnv:
             await ReadOnly()
             if self.in_reset or not int(d.rst_n.value):
                 continue
-            if int(d.s_rvalid.value) and int(d.s_rready.value):
+            self._check_idle()
+            r_hs = int(d.s_rvalid.value) and int(d.s_rready.value)
+            w_hs = int(d.s_wvalid.value) and int(d.s_wready.value)
+            ar_hs = int(d.s_arvalid.value) and int(d.s_arready.value)
+            aw_hs = int(d.s_awvalid.value) and int(d.s_awready.value)
+            b_hs = int(d.s_bvalid.value) and int(d.s_bready.value)
+            if r_hs:
                 self.r_cycles.append(self.cycle)
-            if int(d.s_wvalid.value) and int(d.s_wready.value):
+            if w_hs:
                 self.w_cycles.append(self.cycle)
-            if int(d.s_arvalid.value) and int(d.s_arready.value):
+            if ar_hs:
                 self.ar_count += 1
-            if int(d.s_awvalid.value) and int(d.s_awready.value):
+            if aw_hs:
                 self.aw_count += 1
+            self._log_handshakes(ar_hs, aw_hs, w_hs and int(d.s_wlast.value),
+                                 r_hs and int(d.s_rlast.value), b_hs)
             if int(d.sp_rrq_valid.value) and int(d.ad_rrq_ready.value):
                 self._on_rrq(
                     int(d.sp_rrq_cs.value),

@@ -202,3 +202,27 @@ class WriteBurst(Burst):
         for addr, (byte, written) in self.byte_map().items():
             if written:
                 memory[addr] = byte
+
+
+class OpenTransactions:
+    """Accepted work the port still owes, which decides its idle output.
+
+    A read is open from its AR handshake to its last R beat and a write from its AW handshake
+    to its B. W data is owed from the AW handshake to the WLAST beat, and W data taken ahead
+    of its AW counts as owed too. Counts move at the clock edge of each handshake, so the
+    port reads idle in the cycle after the edge that left nothing open.
+    """
+
+    def __init__(self):
+        self.reads = 0
+        self.writes = 0
+        self.data_owed = 0
+
+    def edge(self, ar=False, aw=False, wlast=False, rlast=False, b=False):
+        """Apply the handshakes sampled at one clock edge."""
+        self.reads += int(ar) - int(rlast)
+        self.writes += int(aw) - int(b)
+        self.data_owed += int(aw) - int(wlast)
+
+    def idle(self):
+        return self.reads == 0 and self.writes == 0 and self.data_owed == 0

@@ -469,3 +469,80 @@ async def reset_in_traffic(dut):
     await env.reset(2)
     env.set_backpressure(0.3)
     await random_phase(env, 30, [0x09000, 0x19000])
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def idle_follows_transactions(dut):
+    """sp_idle falls after each AR or AW and rises after the last R beat or B, as the model says."""
+    env = await start(dut, 23)
+    await env.cycles(4)
+    assert env.idle_log[-1][1] == 1, "port not idle after reset"
+
+    # A read held in the read buffer
+    env.rb_hold = True
+    mark, hs_mark = len(env.idle_log), len(env.handshakes)
+    read = env.send_read(Burst(1, 0x01000, 3, 3, BURST_INCR))
+    await env.cycles(40)
+    ar = env.handshake_cycles("ar", hs_mark)
+    assert len(ar) == 1 and env.idle_log[mark:] == [(ar[0] + 1, 0)], env.idle_log[mark:]
+    env.rb_hold = False
+    await wait_done(env, [read])
+    await env.cycles(4)
+    rlast = env.handshake_cycles("rlast", hs_mark)
+    assert env.idle_log[mark:] == [(ar[0] + 1, 0), (rlast[0] + 1, 1)], env.idle_log[mark:]
+
+    # A write whose data comes late, then its B held
+    env.b.pause = True
+    mark, hs_mark = len(env.idle_log), len(env.handshakes)
+    wb = env.make_write(2, 0x11000, 7, 3, BURST_INCR)
+    write = env.send_write(wb, send_data=False)
+    await env.cycles(30)
+    aw = env.handshake_cycles("aw", hs_mark)
+    assert len(aw) == 1 and env.idle_log[mark:] == [(aw[0] + 1, 0)], env.idle_log[mark:]
+    env.send_wdata(wb)
+    await env.cycles(60)
+    assert env.handshake_cycles("wlast", hs_mark) and not write.done.is_set()
+    assert env.idle_log[mark:] == [(aw[0] + 1, 0)], "idle before B"
+    env.b.pause = False
+    await wait_done(env, [write])
+    await env.cycles(4)
+    b = env.handshake_cycles("b", hs_mark)
+    assert env.idle_log[mark:] == [(aw[0] + 1, 0), (b[0] + 1, 1)], env.idle_log[mark:]
+
+    # A read and a write that overlap: idle rises after the later of the two
+    env.rb_hold = True
+    mark, hs_mark = len(env.idle_log), len(env.handshakes)
+    read = env.send_read(Burst(3, 0x01100, 7, 3, BURST_INCR))
+    write = env.send_write(env.make_write(4, 0x01200, 1, 3, BURST_INCR))
+    await wait_done(env, [write])
+    await env.cycles(10)
+    assert env.idle_log[-1][1] == 0, "idle with a read open"
+    env.rb_hold = False
+    await wait_done(env, [read])
+    await env.cycles(4)
+    first = min(env.handshake_cycles("ar", hs_mark) + env.handshake_cycles("aw", hs_mark))
+    rlast = env.handshake_cycles("rlast", hs_mark)
+    assert env.idle_log[mark:] == [(first + 1, 0), (rlast[0] + 1, 1)], env.idle_log[mark:]
+
+    # Local errors answer without the device and still make the port busy in between
+    mark, hs_mark = len(env.idle_log), len(env.handshakes)
+    read = env.send_read(Burst(5, UNMAPPED, 3, 3, BURST_INCR))
+    await wait_done(env, [read])
+    write = env.send_write(env.make_write(6, 0x00400, 0, 3, BURST_FIXED))
+    await wait_done(env, [write])
+    await env.cycles(4)
+    expected = [(env.handshake_cycles("ar", hs_mark)[0] + 1, 0),
+                (env.handshake_cycles("rlast", hs_mark)[0] + 1, 1),
+                (env.handshake_cycles("aw", hs_mark)[0] + 1, 0),
+                (env.handshake_cycles("b", hs_mark)[0] + 1, 1)]
+    assert env.idle_log[mark:] == expected, env.idle_log[mark:]
+
+    # Random traffic with backpressure, every cycle checked against the model
+    env.set_backpressure(0.3)
+    env.p_rb_fill = 0.5
+    env.p_wb_ready = 0.6
+    mark = len(env.idle_log)
+    await random_phase(env, 40, [0x0B000, 0x1B000, 0x22000])
+    rises = [c for c, value in env.idle_log[mark:] if value]
+    assert len(rises) >= 2, f"idle rose {len(rises)} times"
+    assert env.idle_misses == 0

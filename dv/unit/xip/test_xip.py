@@ -849,3 +849,92 @@ async def random_traffic(dut):
     assert any(r.prefetch for r in env.requests)
     assert env.error_words, "no error word was injected"
     env.check()
+
+
+# IDLE FOR THE POWER MANAGER
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def idle_follows_reads(dut):
+    """xp_idle falls after each AR and rises once the last R beat and every line fill are done."""
+    env, master = await start(dut, 14)
+    env.ready_prob = 1.0
+    env.first_delay = (20, 20)
+    env.word_gap = (0, 0)
+    dut.cfg_gate_hold.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert env.idle_log[-1][1] == 1, "port not idle after reset"
+
+    # a miss, then the same line as a hit
+    for hit in (False, True):
+        before = len(env.requests)
+        mark = len(env.idle_log)
+        record = await read(env, master, CS0 + 0x100, 7, 3, INCR, arid=1)
+        rise = record["done"] + 1
+        if hit:
+            assert len(env.requests) == before, "second read missed"
+        else:
+            rise = max(rise, env.activity.fill_end + 2)
+        assert env.idle_log[mark:] == [(record["time"] + 1, 0), (rise, 1)], env.idle_log[mark:]
+
+    # one beat of a miss: the rest of its line still arrives after the last beat
+    env.word_gap = (8, 8)
+    mark = len(env.idle_log)
+    record = await read(env, master, CS2 + 0x200, 0, 3, INCR, arid=2)
+    await ClockCycles(dut.clk, 100)
+    end = env.activity.fill_end
+    assert end > record["done"], "line complete before its first beat was read"
+    assert env.idle_log[mark:] == [(record["time"] + 1, 0), (end + 2, 1)], env.idle_log[mark:]
+
+    # a prefetch held by the decoder keeps the port busy until the close drops it
+    env.word_gap = (0, 0)
+    dut.cfg_gate_hold.value = 3
+    dut.pf_depth.value = 1
+    env.hold_prefetch = True
+    mark = len(env.idle_log)
+    record = await read(env, master, CS2 + 0x400, 7, 3, INCR, arid=3)
+    await ClockCycles(dut.clk, 40)
+    assert int(dut.xb_xrq_valid.value) and int(dut.xb_xrq_prefetch.value), "no prefetch waiting"
+    assert env.idle_log[mark:] == [(record["time"] + 1, 0)], "idle with a prefetch waiting"
+    await FallingEdge(dut.clk)
+    dut.pm_close.value = 1
+    env.closed = True
+    env.hold_prefetch = False
+    await ClockCycles(dut.clk, 20)
+    dropped = env.prefetch_requests()[-1]
+    assert dropped.dropped and dropped.addr == CS2 + 0x440
+    assert env.idle_log[mark:] == [(record["time"] + 1, 0), (dropped.time + 1, 1)], \
+        env.idle_log[mark:]
+    dut.pm_close.value = 0
+    env.closed = False
+    dut.pf_depth.value = 0
+
+    # overlapping reads on both channels under backpressure, every edge against the model
+    env.ready_prob = 0.6
+    env.first_delay = (2, 12)
+    env.word_gap = (0, 3)
+    dut.cfg_gate_hold.value = 16
+    master.r_channel.set_pause_generator(iter(lambda: env.rng.random() < 0.3, None))
+    mark = len(env.idle_log)
+    for step in range(40):
+        base = CS0 if step % 2 else CS2
+        issue(master, base + env.rng.randrange(0, 0x1F00) // 8 * 8, env.rng.randrange(8), 3,
+              INCR, arid=env.rng.randrange(16))
+        await ClockCycles(dut.clk, env.rng.choice((0, 1, 30, 120)))
+    await settle(env, master)
+    unpause(master)
+    await ClockCycles(dut.clk, 40)
+    rises = [edge for edge, value in env.idle_log[mark:] if value]
+    assert len(rises) >= 3, f"idle rose {len(rises)} times"
+    assert env.idle_misses == 0
+    env.check()
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def prefetch_two_ahead(dut):
+    """One demand read at depth 2 prefetches the next two lines, in address order."""
+    env, master = await start(dut, 12, pf_depth=2)
+    line = CS2 + 0x1C00
+    since = env.now
+    await read(env, master, line, 7, 3, INCR, arid=1)
+    await ClockCycles(dut.clk, 200)
+    assert [r.addr for r in env.prefetch_requests(since)] == [line + LINE_BYTES, line + 2 * LINE_BYTES]

@@ -141,6 +141,39 @@ def burst_error(addr, length, size, burst):
     return None
 
 
+class PortActivity:
+    """Work that keeps the XIP port from reading idle to the power manager.
+
+    The port is busy while an accepted AR has not had its last R beat, while a fill request
+    waits for the decoder, and while a line is being filled. A line leaves its fill state at
+    the edge after its last word is written. Every term counts as it stands after a clock edge,
+    so the port reads idle in the cycle after the edge that ended the last of them.
+    """
+
+    def __init__(self):
+        self.reads = 0
+        self.fills = 0  # taken by the decoder, words still to come
+        self.fill_end = None  # edge of the last word of the latest finished fill
+
+    def ar_accepted(self):
+        self.reads += 1
+
+    def read_done(self):
+        self.reads -= 1
+
+    def fill_taken(self):
+        self.fills += 1
+
+    def fill_finished(self, edge):
+        self.fills -= 1
+        self.fill_end = edge if self.fill_end is None else max(self.fill_end, edge)
+
+    def idle(self, edge, request_waiting):
+        """Idle output sampled at `edge`, given the request valid of the same cycle."""
+        filling = self.fills > 0 or (self.fill_end is not None and self.fill_end >= edge - 1)
+        return self.reads == 0 and not request_waiting and not filling
+
+
 class Fill:
     def __init__(self, line, channel, words, accept_time, prefetch, addr):
         self.line = line
@@ -203,6 +236,10 @@ class XipEnv:
         self.outstanding = 0
         self.max_outstanding = 0
         self.in_reset = False
+        # idle output against the model, with its changes by edge
+        self.activity = PortActivity()
+        self.idle_log = []
+        self.idle_misses = 0
 
     # DRIVERS, ALL AT THE FALLING EDGE
 
@@ -225,6 +262,8 @@ class XipEnv:
         dut.pm_close.value = 0
         dut.pf_depth.value = 0
         dut.rg_xip_flush.value = 0
+        dut.cfg_gate_hold.value = 16
+        dut.dft_cg_enable.value = 0
 
     def reset_state(self):
         """Forget everything in flight, as the design does on reset."""
@@ -233,6 +272,7 @@ class XipEnv:
         self.pending_inv.clear()
         self.expected.clear()
         self.outstanding = 0
+        self.activity = PortActivity()
 
     async def drive(self):
         dut = self.dut
@@ -368,6 +408,7 @@ class XipEnv:
                 delay = self.rng.randint(*self.word_gap)
             words.append((index, value, err, delay))
         self.channels[channel].append(Fill(line, channel, words, edge, prefetch, addr))
+        self.activity.fill_taken()
 
     def _next_word(self, channel, edge):
         queue = self.channels[channel]
@@ -386,6 +427,7 @@ class XipEnv:
             fill.next_time = edge + 1 + fill.words[0][3]
         else:
             queue.popleft()
+            self.activity.fill_finished(edge)
         return fill.line, index, value, err
 
     def line_snapshot(self):
@@ -429,10 +471,26 @@ class XipEnv:
             self.now += 1
             if not int(dut.rst_n.value):
                 continue
+            self._check_idle()
             if int(dut.x_arvalid.value) and int(dut.x_arready.value):
                 self._accept_ar()
             if int(dut.x_rvalid.value) and int(dut.x_rready.value):
                 self._check_beat()
+
+    def _check_idle(self):
+        """xp_idle before this edge against the model after the previous one."""
+        dut = self.dut
+        seen = int(dut.xp_idle.value)
+        expected = int(self.activity.idle(self.now, bool(int(dut.xb_xrq_valid.value))))
+        if not self.idle_log or self.idle_log[-1][1] != seen:
+            self.idle_log.append((self.now, seen))
+        if seen != expected:
+            self.idle_misses += 1
+            if self.idle_misses <= 5:
+                self.errors.append(
+                    f"edge {self.now}: xp_idle {seen}, expected {expected} "
+                    f"({self.activity.reads} reads, {self.activity.fills} fills, "
+                    f"last fill word at {self.activity.fill_end})")
 
     def _accept_ar(self):
         dut = self.dut
@@ -459,6 +517,7 @@ class XipEnv:
         self.expected.append(record)
         self.ar_log.append(record)
         self.outstanding += 1
+        self.activity.ar_accepted()
         self.max_outstanding = max(self.max_outstanding, self.outstanding)
         if self.outstanding > 4:
             self.errors.append(f"{self.outstanding} ARs accepted at edge {self.now}")
@@ -524,6 +583,7 @@ class XipEnv:
             record["done"] = self.now
             self.expected.popleft()
             self.outstanding -= 1
+            self.activity.read_done()
 
     def _check_lines(self, record):
         """Every byte a burst reads from one line comes from one version of that line.
