@@ -15,6 +15,9 @@
 #define ELS_REG_CH1         0x02Cu
 #define ELS_REG_CH(ch)      (ELS_REG_CH0 + 4u * (ch))
 #define ELS_REG_PATTERN(n)  (0x040u + 4u * (n)) /* n = 0..3, byte 0 in bits [7:0] of word 0 */
+#define ELS_REG_TRAIN       0x060u
+#define ELS_REG_PWR_CTRL    0x070u
+#define ELS_REG_PWR_STATUS  0x074u
 #define ELS_ID_VALUE        0x454C5301u
 
 /* PER-CS REGISTERS */
@@ -28,14 +31,41 @@
 #define ELS_CSR_STROBE      0x14u
 #define ELS_CSR_DESKEW_LO   0x18u
 #define ELS_CSR_DESKEW_HI   0x1Cu
+#define ELS_CSR_TR_STATUS   0x20u
+#define ELS_CSR_TR_CK       0x24u
+#define ELS_CSR_TR_EYE      0x28u
 #define ELS_REG_CS(cs, reg) (ELS_CS_BASE_ADDR + ELS_CS_STRIDE * (cs) + (reg))
 
 /* TABLES */
 #define ELS_REG_TMPL_BASE   0x400u
 #define ELS_REG_TMPL(entry, word) (ELS_REG_TMPL_BASE + 16u * (entry) + 4u * (word))
-#define ELS_REG_TSET_BASE   0x800u  /* reserved, reads 0 */
-#define ELS_REG_TRK_BASE    0xC00u  /* reserved, reads 0 */
-#define ELS_REG_PRED_BASE   0x1000u /* reserved to 0x1FFF, reads 0 */
+#define ELS_REG_TSET_BASE   0x800u
+#define ELS_TSET_STRIDE     0x010u
+#define ELS_TSET_INDEX(cs, ratio) (2u * (cs) + (ratio))
+#define ELS_REG_TSET(index, word) (ELS_REG_TSET_BASE + ELS_TSET_STRIDE * (index) + 4u * (word))
+#define ELS_REG_TRK_BASE    0xC00u
+#define ELS_TRK_STRIDE      0x020u
+#define ELS_TRK_CFG         0x00u
+#define ELS_TRK_STARVE      0x04u
+#define ELS_TRK_CODES       0x08u
+#define ELS_TRK_PROBES      0x0Cu
+#define ELS_TRK_FAILS       0x10u
+#define ELS_TRK_STARVED     0x14u
+#define ELS_TRK_OFFSET      0x18u
+#define ELS_REG_TRK(cs, reg) (ELS_REG_TRK_BASE + ELS_TRK_STRIDE * (cs) + (reg))
+#define ELS_REG_PRED_BASE   0x1000u
+#define ELS_REG_PRED_CTRL   0x1000u
+#define ELS_REG_PRED_OUT    0x1004u
+#define ELS_REG_PRED_CELL1  0x1200u
+#define ELS_REG_PRED_CELL2  0x1400u
+#define ELS_REG_PRED_SEG    0x1800u
+#define ELS_REG_PRED_END    0x1C00u /* tables end, exclusive */
+#define ELS_REG_CELL1(i)    (ELS_REG_PRED_CELL1 + 4u * (i))  /* i = 0..127 */
+#define ELS_REG_CELL2(j)    (ELS_REG_PRED_CELL2 + 4u * (j))  /* j = 8 * RAIL + X[2:0] */
+#define ELS_REG_SEG_C0(k)   (ELS_REG_PRED_SEG + 16u * (k))   /* k = 0..63 */
+#define ELS_REG_SEG_C1(k)   (ELS_REG_PRED_SEG + 16u * (k) + 4u)
+#define ELS_REG_SEG_C2(k)   (ELS_REG_PRED_SEG + 16u * (k) + 8u)
+#define ELS_REG_SEG_LG(k)   (ELS_REG_PRED_SEG + 16u * (k) + 12u)
 
 /* CTRL */
 #define ELS_CTRL_PF_DEPTH_SHIFT 0
@@ -54,11 +84,96 @@
 /* STATUS */
 #define ELS_STATUS_IDLE(ch)     (1u << (ch))
 #define ELS_STATUS_MNT_BUSY     (1u << 2)
+#define ELS_STATUS_TRAIN_BUSY   (1u << 3)
 
 /* ERR, IRQ_EN, IRQ */
 #define ELS_ERR_TIMEOUT(ch)     (1u << (ch))
 #define ELS_ERR_REFUSED(cs)     (1u << (2 + (cs)))
-#define ELS_ERR_MASK            0x3Fu
+#define ELS_ERR_TRAIN_FAIL(cs)  (1u << (6 + (cs)))
+#define ELS_ERR_TRK(cs)         (1u << (10 + (cs)))
+#define ELS_ERR_VERIFY_FAIL(cs) (1u << (14 + (cs)))
+#define ELS_ERR_WAKE(cs)        (1u << (18 + (cs)))
+#define ELS_ERR_TRAIN_DONE(cs)  (1u << (22 + (cs))) /* an event, not an error */
+#define ELS_ERR_MASK            0x03FFFFFFu
+
+/* TRAIN */
+#define ELS_TRAIN_START(cs)     (1u << (cs)) /* reads 1 until that training ends */
+#define ELS_TRAIN_ALL           (1u << 4)
+
+/* TR_STATUS, TR_CK, TR_EYE */
+#define ELS_TRS_BUSY            (1u << 0)
+#define ELS_TRS_DONE            (1u << 1)
+#define ELS_TRS_FAIL            (1u << 2)
+#define ELS_TRS_REASON_SHIFT    4
+#define ELS_TRS_REASON_MASK     (0xFu << ELS_TRS_REASON_SHIFT)
+#define ELS_TRS_VERIFIED        (1u << 8)
+#define ELS_TRS_RETRAINED       (1u << 9)
+#define ELS_TR_OK               0u
+#define ELS_TR_NO_WINDOW        1u
+#define ELS_TR_TRUNC_LOW        2u
+#define ELS_TR_TRUNC_HIGH       3u
+#define ELS_TR_NO_CK            4u
+#define ELS_TR_DESKEW_RANGE     5u
+#define ELS_TR_TIMEOUT          6u
+#define ELS_TR_NOT_READY        7u
+#define ELS_TR_CK_MASK          0x1FFu
+#define ELS_TR_EYE_EARLY_SHIFT  0
+#define ELS_TR_EYE_LATE_SHIFT   8
+#define ELS_TR_EYE_CENTRE_SHIFT 16
+
+/* PWR_CTRL, PWR_STATUS */
+#define ELS_PWR_MODE_SHIFT      0  /* per CS: 0 deep power-down, 1 hybrid sleep */
+#define ELS_PWR_MODE_HS(cs)     (1u << (ELS_PWR_MODE_SHIFT + (cs)))
+#define ELS_PWR_HOLD_SHIFT      8  /* clock-gate idle hold in cycles */
+#define ELS_PWR_HOLD_MASK       (0xFFu << ELS_PWR_HOLD_SHIFT)
+#define ELS_PWRS_STATE_SHIFT    0
+#define ELS_PWRS_STATE(status, cs) (((status) >> (ELS_PWRS_STATE_SHIFT + 2u * (cs))) & 0x3u)
+#define ELS_PWR_AWAKE           0u
+#define ELS_PWR_ENTERING        1u
+#define ELS_PWR_ASLEEP          2u
+#define ELS_PWR_WAKING          3u
+#define ELS_PWRS_ACK            (1u << 8)
+#define ELS_PWRS_RETRAINED_SHIFT 12
+#define ELS_PWRS_RETRAINED(cs)  (1u << (ELS_PWRS_RETRAINED_SHIFT + (cs)))
+
+/* TSET words: 0 STROBE, ALIGN, VALID; 1 DQ0..DQ5; 2 DQ6, DQ7, EARLY; 3 LATE, DRIFT */
+#define ELS_TSW_ALIGN_SHIFT     8
+#define ELS_TSW_ALIGN_MASK      (0x3FFu << ELS_TSW_ALIGN_SHIFT)
+#define ELS_TSW_VALID           (1u << 31)
+#define ELS_TSW_EARLY_SHIFT     16
+#define ELS_TSW_EARLY_MASK      (0xFFu << ELS_TSW_EARLY_SHIFT)
+#define ELS_TSW_LATE_MASK       0xFFu
+#define ELS_TSW_DRIFT_SHIFT     16 /* signed, 9 bits */
+#define ELS_TSW_DRIFT_MASK      (0x1FFu << ELS_TSW_DRIFT_SHIFT)
+
+/* TRK_CFG, TRK_STARVE, TRK_CODES, TRK_OFFSET */
+#define ELS_TRKC_PERIOD_SHIFT   0
+#define ELS_TRKC_PERIOD_MASK    (0xFFFFu << ELS_TRKC_PERIOD_SHIFT)
+#define ELS_TRKC_MIN_EYE_SHIFT  16
+#define ELS_TRKC_MIN_EYE_MASK   (0xFFu << ELS_TRKC_MIN_EYE_SHIFT)
+#define ELS_TRKC_AUTO           (1u << 24)
+#define ELS_TRKC_EN             (1u << 25)
+#define ELS_TRK_STARVE_MASK     0xFFFFu
+#define ELS_TRK_CODES_EARLY_SHIFT 0
+#define ELS_TRK_CODES_LATE_SHIFT  8
+#define ELS_TRK_CODES_LIVE_SHIFT  16
+#define ELS_TRK_CODES_TRACKED   (1u << 24)
+#define ELS_TRK_PENDING_MASK    0xFFFFu /* signed taps */
+#define ELS_TRK_DRIFT_SHIFT     16      /* signed, 9 bits */
+#define ELS_TRK_DRIFT_MASK      (0x1FFu << ELS_TRK_DRIFT_SHIFT)
+
+/* PRED_CTRL, PRED_OUT, tables (written whole, only while PRED_CTRL.EN = 0) */
+#define ELS_PRED_EN             (1u << 0)
+#define ELS_PRED_OUT_VALUE_MASK 0xFFFFu /* Q7.8 taps, signed */
+#define ELS_PRED_OUT_CODE_SHIFT 16
+#define ELS_PRED_OUT_CODE_MASK  (0x3FFu << ELS_PRED_OUT_CODE_SHIFT)
+#define ELS_PRED_OUT_VALID      (1u << 31)
+#define ELS_CELL1_RAIL_MASK     0x1Fu
+#define ELS_CELL1_ARAIL_SHIFT   8
+#define ELS_CELL1_ARAIL_MASK    (0x3Fu << ELS_CELL1_ARAIL_SHIFT)
+#define ELS_CELL2_ARAIL_MASK    0x7u
+#define ELS_SEG_COEF_MASK       0x3FFFFu /* C0 2^-8, C1 2^-19, C2 2^-30 taps, signed */
+#define ELS_SEG_LG_MASK         0xFu
 
 /* MNT */
 #define ELS_MNT_CS_SHIFT        0
@@ -150,5 +265,9 @@
 #define ELS_RST_CS_WAKE_TIME    50000u
 #define ELS_RST_CS_DESKEW_LO    0x21084210u
 #define ELS_RST_CS_DESKEW_HI    0x00000210u
+#define ELS_RST_TRK_CFG         0x02080960u
+#define ELS_RST_TRK_STARVE      256u
+#define ELS_RST_PWR_CTRL        0x00001000u
+#define ELS_RST_PWR_STATUS      0x000000AAu
 
 #endif

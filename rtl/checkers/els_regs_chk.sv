@@ -27,7 +27,18 @@ module els_regs_chk (
     rg_pending,
     rg_refused,
     rg_mnt_busy,
-    rg_mnt_cs
+    rg_mnt_cs,
+    rg_pd_en,
+    rg_pd_re,
+    rg_pd_we,
+    rg_code_we,
+    rg_tr_start,
+    tr_busy,
+    cm_wake_req,
+    cm_wake_verify,
+    cm_sw_req,
+    pm_close,
+    pm_ack
 );
 
   `include "els_defs.vh"
@@ -58,6 +69,17 @@ module els_regs_chk (
   input logic [NUM_CS-1:0] rg_refused;
   input logic rg_mnt_busy;
   input logic [CS_IDX_W-1:0] rg_mnt_cs;
+  input logic rg_pd_en;
+  input logic rg_pd_re;
+  input logic rg_pd_we;
+  input logic [NUM_CS-1:0] rg_code_we;
+  input logic [NUM_CS-1:0] rg_tr_start;
+  input logic [NUM_CS-1:0] tr_busy;
+  input logic [NUM_CS-1:0] cm_wake_req;
+  input logic [NUM_CS-1:0] cm_wake_verify;
+  input logic [NUM_CH-1:0] cm_sw_req;
+  input logic pm_close;
+  input logic pm_ack;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -97,7 +119,9 @@ module els_regs_chk (
   a_no_transfer_in_reset :
   assert property (!rg_live_q |-> !pready);
   a_read_one_wait :
-  assert property (psel && !penable && !pwrite |=> !pready ##1 pready);
+  assert property (psel && !penable && !pwrite && !rg_pd_re |=> !pready ##1 pready);
+  a_table_read_two_waits :
+  assert property (psel && !penable && !pwrite && rg_pd_re |=> !pready ##1 !pready ##1 pready);
 
   // MAINTENANCE PORT
   a_mt_one_channel :
@@ -148,6 +172,44 @@ module els_regs_chk (
   always_ff @(posedge clk) pending_past <= rg_pending;
   a_mnt_start_free :
   assert property ($rose(rg_mnt_busy) |-> !pending_past[rg_mnt_cs]);
+
+  // PREDICTOR TABLES ONLY WHILE THE PREDICTOR IS OFF
+  a_pd_table_idle :
+  assert property (rg_pd_re || rg_pd_we |-> !rg_pd_en);
+  a_pd_one_access :
+  assert property (!(rg_pd_re && rg_pd_we));
+
+  // ONE FIRMWARE CODE LOAD AT A TIME, TRAINING ONLY FOR AN ENABLED CS
+  a_code_one :
+  assert property ($onehot0(rg_code_we));
+  a_train_enabled :
+  assert property ((rg_tr_start & ~rg_cs_en) == 0);
+
+  // WAKE AND SWITCH STEPS OF A COMMIT RUN UNDER ITS HOLD
+  a_wake_one :
+  assert property ($onehot0(cm_wake_req));
+  a_switch_one :
+  assert property ($onehot0(cm_sw_req));
+  a_switch_held :
+  assert property ((cm_sw_req & ~rg_hold) == 0);
+  generate
+    for (cs = 0; cs < NUM_CS; cs = cs + 1) begin : g_step
+      a_wake_held :
+      assert property (cm_wake_req[cs] |-> rg_hold[cs/CS_PER_CH]);
+      a_wake_before_enable :
+      assert property (cm_wake_req[cs] && !cm_wake_verify[cs] |-> !rg_cs_en[cs]);
+      a_verify_after_enable :
+      assert property (cm_wake_verify[cs] |-> cm_wake_req[cs] && rg_cs_en[cs]);
+      c_verify :
+      cover property (cm_wake_verify[cs]);
+      a_apply_not_training :
+      assert property (rg_apply[cs] |-> !tr_busy[cs] && !pm_close && !pm_ack);
+      c_wake :
+      cover property (cm_wake_req[cs]);
+    end
+  endgenerate
+  c_switch :
+  cover property (cm_sw_req != 0);
 
 endmodule
 

@@ -1,4 +1,4 @@
-// Commit engine and maintenance-op port of the register block.
+// Commit engine, with its wake, verify and ratio-switch steps, and maintenance-op port of the register block.
 module els_regs_commit (
     clk,
     rst_n,
@@ -9,6 +9,22 @@ module els_regs_commit (
     cm_send,
     cs_shadow_cfg,
     cs_active_map,
+    cs_active_ck_div,
+    cs_tr_busy,
+    pm_close,
+    pm_ack,
+    pm_state,
+    cs_live_valid,
+    cm_wake_req,
+    cm_wake_verify,
+    pm_wake_done,
+    cm_sw_req,
+    cm_sw_cs,
+    cm_sw_old_ratio,
+    cm_sw_new_ratio,
+    tr_sw_done,
+    ts_valid,
+    cm_sw_checked,
     cm_apply,
     cm_apply_cfg,
     cm_refused,
@@ -44,15 +60,19 @@ module els_regs_commit (
   localparam integer MAP_W = BASE_W + SIZE_LG_W + 1;  // BASE, SIZE_LG, EN
 
   // COMMIT STATES
-  localparam integer CM_STATE_W = 3;
-  localparam [CM_STATE_W-1:0] CM_IDLE = 3'd0;
-  localparam [CM_STATE_W-1:0] CM_CHK1 = 3'd1;
-  localparam [CM_STATE_W-1:0] CM_CHK2 = 3'd2;
-  localparam [CM_STATE_W-1:0] CM_CHK3 = 3'd3;
-  localparam [CM_STATE_W-1:0] CM_HOLD = 3'd4;
-  localparam [CM_STATE_W-1:0] CM_DRAIN = 3'd5;
-  localparam [CM_STATE_W-1:0] CM_SEND = 3'd6;
-  localparam [CM_STATE_W-1:0] CM_APPLY = 3'd7;
+  localparam integer CM_STATE_W = 4;
+  localparam [CM_STATE_W-1:0] CM_IDLE = 4'd0;
+  localparam [CM_STATE_W-1:0] CM_CHK1 = 4'd1;
+  localparam [CM_STATE_W-1:0] CM_CHK2 = 4'd2;
+  localparam [CM_STATE_W-1:0] CM_CHK3 = 4'd3;
+  localparam [CM_STATE_W-1:0] CM_HOLD = 4'd4;
+  localparam [CM_STATE_W-1:0] CM_DRAIN = 4'd5;
+  localparam [CM_STATE_W-1:0] CM_SEND = 4'd6;
+  localparam [CM_STATE_W-1:0] CM_APPLY = 4'd7;
+  localparam [CM_STATE_W-1:0] CM_WAIT = 4'd8;
+  localparam [CM_STATE_W-1:0] CM_WAKE = 4'd9;
+  localparam [CM_STATE_W-1:0] CM_SWITCH = 4'd10;
+  localparam [CM_STATE_W-1:0] CM_CHECK = 4'd11;
 
   // MAINTENANCE PORT STATES
   localparam integer MT_STATE_W = 2;
@@ -81,10 +101,32 @@ module els_regs_commit (
   // SHADOW IN, ACTIVE OUT
   input wire [NUM_CS*CFG_VEC_W-1:0] cs_shadow_cfg;
   input wire [NUM_CS*MAP_W-1:0] cs_active_map;
+  input wire [NUM_CS-1:0] cs_active_ck_div;
   output wire [NUM_CS-1:0] cm_apply;
   output wire [CFG_VEC_W-1:0] cm_apply_cfg;
   output wire [NUM_CS-1:0] cm_refused;
   output wire cm_remap;  // this apply moves the CS region or turns it on or off
+
+  // TRAINING AND POWER STATE
+  input wire [NUM_CS-1:0] cs_tr_busy;  // training or verify running or queued
+  input wire pm_close;
+  input wire pm_ack;
+  input wire [NUM_CS*PWR_STATE_W-1:0] pm_state;
+
+  // WAKE AND VERIFY ON ENABLE
+  input wire [NUM_CS-1:0] cs_live_valid;
+  output wire [NUM_CS-1:0] cm_wake_req;
+  output wire [NUM_CS-1:0] cm_wake_verify;
+  input wire [NUM_CS-1:0] pm_wake_done;
+
+  // RATIO SWITCH PER CHANNEL
+  output wire [NUM_CH-1:0] cm_sw_req;
+  output wire [NUM_CH-1:0] cm_sw_cs;
+  output wire [NUM_CH-1:0] cm_sw_old_ratio;
+  output wire [NUM_CH-1:0] cm_sw_new_ratio;
+  input wire [NUM_CH-1:0] tr_sw_done;
+  input wire [TSET_NUM-1:0] ts_valid;
+  output wire [NUM_CS-1:0] cm_sw_checked;  // the running switch verifies a stored set
 
   // MNT REGISTER
   input wire mn_wr_en;
@@ -119,6 +161,10 @@ module els_regs_commit (
   reg [PERIOD_W-1:0] cm_room_q;
   reg [NUM_CH-1:0] cm_hold_q;
   reg cm_remap_q;
+  reg cm_switch_q;  // the apply changes the ratio of a CS that stays enabled
+  reg cm_enable_q;  // the apply turns the CS on
+  reg cm_sw_set_q;  // the set of the new ratio was VALID when the switch started
+  reg cm_old_ratio_q;
 
   reg [MT_STATE_W-1:0] mt_state_q;
   reg mt_owner_cm_q;  // op belongs to the commit engine
@@ -166,6 +212,24 @@ module els_regs_commit (
     cm_cfg_q[CFG_OFS+CFG_EN]
   };
   wire [MAP_W-1:0] cm_map_old = cs_active_map[cm_cs_q*MAP_W+:MAP_W];
+  wire cm_new_en = cm_cfg_q[CFG_OFS+CFG_EN];
+  wire cm_old_en = cm_map_old[0];
+  wire cm_old_ck_div = cs_active_ck_div[cm_cs_q];
+  wire [PWR_STATE_W-1:0] cm_pm_state = pm_state[cm_cs_q*PWR_STATE_W+:PWR_STATE_W];
+
+  // The CS is taken only while it neither trains nor sleeps, and a sleep cycle runs from
+  // pm_close rising to pwr_ack falling. A wake time after an MNT wake is not waited for,
+  // because the power manager holds every op of the CS until it has passed.
+  wire cm_cs_free = ~cs_tr_busy[cm_cs_q] & ~pm_close & ~pm_ack;
+  wire cm_need_wake = cm_new_en & ~cm_old_en & (cm_pm_state == PS_ASLEEP);
+
+  // A ratio switch also waits out a wake or entry of its CS, since its verify needs the device
+  wire cm_cs_ready = cm_cs_free & (~cm_switch_q |
+      ((cm_pm_state != PS_ENTER) & (cm_pm_state != PS_WAKING)));
+
+  // Valid codes of a CS being enabled are verified before its first traffic op. A switch
+  // verifies anyway, so it takes the place of this check.
+  wire cm_need_check = cm_enable_q & ~cm_switch_q & cs_live_valid[cm_cs_q];
 
   // The rules are checked on a snapshot before the channel is held, so a refused
   // commit neither stalls traffic nor sends the configuration template. The
@@ -193,9 +257,12 @@ module els_regs_commit (
   wire mt_fin = ((mt_state_q == MT_ISSUE) & ch_mt_ready[mt_ch_q] | (mt_state_q == MT_WAIT)) &
       ch_mt_done[mt_ch_q];
   wire cm_refuse = (cm_state_q == CM_CHK3) & ~cm_ok_s3;
-  wire cm_do_apply = (cm_state_q == CM_APPLY) & ch_idle[cm_ch];
+  wire cm_do_apply = (cm_state_q == CM_APPLY) & ch_idle[cm_ch] & cm_cs_free;
+  wire cm_sw_done = (cm_state_q == CM_SWITCH) & tr_sw_done[cm_ch];
+  wire cm_check_done = (cm_state_q == CM_CHECK) & pm_wake_done[cm_cs_q];
+  wire cm_finish = (cm_do_apply & ~cm_switch_q & ~cm_need_check) | cm_sw_done | cm_check_done;
   wire [NUM_CS-1:0] cm_cs_onehot = {{(NUM_CS - 1) {1'b0}}, 1'b1} << cm_cs_q;
-  wire [NUM_CS-1:0] cm_clear = (cm_refuse | cm_do_apply) ? cm_cs_onehot : {NUM_CS{1'b0}};
+  wire [NUM_CS-1:0] cm_clear = (cm_refuse | cm_finish) ? cm_cs_onehot : {NUM_CS{1'b0}};
   wire [NUM_CS-1:0] cm_set = cm_wr_en ? cm_wr_cs : {NUM_CS{1'b0}};
 
   // COMMIT ENGINE
@@ -214,6 +281,10 @@ module els_regs_commit (
       cm_room_q <= {PERIOD_W{1'b0}};
       cm_hold_q <= {NUM_CH{1'b0}};
       cm_remap_q <= 1'b0;
+      cm_switch_q <= 1'b0;
+      cm_enable_q <= 1'b0;
+      cm_sw_set_q <= 1'b0;
+      cm_old_ratio_q <= 1'b0;
     end else begin
       cm_pending_q <= (cm_pending_q & ~cm_clear) | cm_set;
       cm_send_q <= (cm_send_q & ~cm_clear) | (cm_set & cm_wr_send);
@@ -232,6 +303,10 @@ module els_regs_commit (
           cm_overhead_q <= cm_overhead_s1;
           cm_range_ok_q <= cm_range_ok_s1;
           cm_remap_q <= (cm_map_new != cm_map_old);
+          // Firmware-written codes are taken as they are, so only tracked codes switch sets
+          cm_switch_q <= cm_new_en & (cm_ck_div != cm_old_ck_div) & cs_live_valid[cm_cs_q];
+          cm_enable_q <= cm_new_en & ~cm_old_en;
+          cm_old_ratio_q <= cm_old_ck_div;
           cm_state_q <= CM_CHK2;
         end
         CM_CHK2: begin
@@ -240,17 +315,27 @@ module els_regs_commit (
           cm_state_q <= CM_CHK3;
         end
         CM_CHK3: begin
-          if (cm_ok_s3) begin
+          cm_state_q <= cm_ok_s3 ? CM_WAIT : CM_IDLE;
+        end
+        CM_WAIT: begin
+          if (cm_cs_ready) begin
             cm_hold_q[cm_ch] <= 1'b1;
             cm_state_q <= CM_HOLD;
-          end else begin
-            cm_state_q <= CM_IDLE;
           end
         end
         // One cycle for the hold to reach the queue before idle is trusted
         CM_HOLD: cm_state_q <= CM_DRAIN;
         CM_DRAIN: begin
           if (ch_idle[cm_ch] && mt_idle) begin
+            if (cm_need_wake) begin
+              cm_state_q <= CM_WAKE;
+            end else begin
+              cm_state_q <= cm_cs_send_q ? CM_SEND : CM_APPLY;
+            end
+          end
+        end
+        CM_WAKE: begin
+          if (pm_wake_done[cm_cs_q]) begin
             cm_state_q <= cm_cs_send_q ? CM_SEND : CM_APPLY;
           end
         end
@@ -260,7 +345,26 @@ module els_regs_commit (
           end
         end
         CM_APPLY: begin
-          if (ch_idle[cm_ch]) begin
+          if (cm_do_apply) begin
+            if (cm_switch_q) begin
+              cm_sw_set_q <= ts_valid[{cm_cs_q, cm_ck_div}];
+              cm_state_q  <= CM_SWITCH;
+            end else if (cm_need_check) begin
+              cm_state_q <= CM_CHECK;
+            end else begin
+              cm_hold_q  <= {NUM_CH{1'b0}};
+              cm_state_q <= CM_IDLE;
+            end
+          end
+        end
+        CM_SWITCH: begin
+          if (tr_sw_done[cm_ch]) begin
+            cm_hold_q  <= {NUM_CH{1'b0}};
+            cm_state_q <= CM_IDLE;
+          end
+        end
+        CM_CHECK: begin
+          if (pm_wake_done[cm_cs_q]) begin
             cm_hold_q  <= {NUM_CH{1'b0}};
             cm_state_q <= CM_IDLE;
           end
@@ -351,6 +455,15 @@ module els_regs_commit (
   assign cm_refused = cm_refuse ? cm_cs_onehot : {NUM_CS{1'b0}};
   assign cm_remap = cm_do_apply & cm_remap_q;
   assign rg_hold = cm_hold_q;
+  assign cm_wake_req = ((cm_state_q == CM_WAKE) || (cm_state_q == CM_CHECK)) ? cm_cs_onehot :
+      {NUM_CS{1'b0}};
+  assign cm_wake_verify = (cm_state_q == CM_CHECK) ? cm_cs_onehot : {NUM_CS{1'b0}};
+  assign cm_sw_req = (cm_state_q == CM_SWITCH) ? ({{(NUM_CH - 1) {1'b0}}, 1'b1} << cm_ch) :
+      {NUM_CH{1'b0}};
+  assign cm_sw_cs = {NUM_CH{cm_cs_q[0]}};
+  assign cm_sw_checked = ((cm_state_q == CM_SWITCH) && cm_sw_set_q) ? cm_cs_onehot : {NUM_CS{1'b0}};
+  assign cm_sw_old_ratio = {NUM_CH{cm_old_ratio_q}};
+  assign cm_sw_new_ratio = {NUM_CH{cm_ck_div}};
 
   assign mn_cs = mn_cs_q;
   assign mn_kind = mn_kind_q;

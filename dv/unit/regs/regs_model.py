@@ -6,15 +6,20 @@ ID_VALUE = 0x454C5301
 GLOBAL_RW = {
     0x004: ("CTRL", 0x00000003, 0x00000001),
     0x008: ("SCHED", 0x00000FFF, 0x00000610),
-    0x018: ("IRQ_EN", 0x0000003F, 0x00000000),
+    0x018: ("IRQ_EN", 0x03FFFFFF, 0x00000000),
     0x028: ("CH0", 0x0000001F, 10),
     0x02C: ("CH1", 0x0000001F, 10),
+    0x070: ("PWR_CTRL", 0x0000FF0F, 0x00001000),
     0x040: ("PATTERN0", 0xFFFFFFFF, 0),
     0x044: ("PATTERN1", 0xFFFFFFFF, 0),
     0x048: ("PATTERN2", 0xFFFFFFFF, 0),
     0x04C: ("PATTERN3", 0xFFFFFFFF, 0),
 }
 ID, COMMIT, STATUS, ERR, IRQ_EN, IRQ, MNT = 0x000, 0x00C, 0x010, 0x014, 0x018, 0x01C, 0x020
+TRAIN, PWR_CTRL, PWR_STATUS = 0x060, 0x070, 0x074
+ERR_MASK = 0x03FFFFFF
+ERR_TRAIN_FAIL, ERR_TRK, ERR_VERIFY, ERR_WAKE, ERR_TRAIN_DONE = 6, 10, 14, 18, 22
+NOT_READY = 7
 
 # Per-CS registers at 0x100 + 0x40 * cs: offset -> (name, writable mask, reset, shadowed)
 CS_BASE_ADDR = 0x100
@@ -30,9 +35,25 @@ CS_REGS = {
     0x1C: ("DESKEW_HI", 0x000003FF, 0x00000210, False),
 }
 SHADOWED = [ofs for ofs, reg in CS_REGS.items() if reg[3]]
+LIVE = (0x14, 0x18, 0x1C)
+TR_STATUS, TR_CK, TR_EYE = 0x20, 0x24, 0x28
+CS_RO = (TR_STATUS, TR_CK, TR_EYE)
+DESKEW_HOME = 0x8421084210  # every DQ at 16
 
 TMPL_BASE, TMPL_WORDS = 0x400, 64
-RSVD_LO, RSVD_HI = 0x800, 0x2000
+
+# Stored sets: 8 sets of four words, writable bits per word
+TSET_BASE, TSET_NUM = 0x800, 8
+TSET_MASKS = (0x8003FFFF, 0x3FFFFFFF, 0x00FF03FF, 0x01FF00FF)
+
+# Tracker blocks at 0xC00 + 0x20 * cs
+TRK_BASE, TRK_STRIDE = 0xC00, 0x20
+TRK_CFG, TRK_STARVE, TRK_CODES, TRK_PROBES, TRK_FAILS, TRK_STARVED, TRK_OFFSET = range(0, 0x1C, 4)
+TRK_RW = {TRK_CFG: (0x03FFFFFF, 0x02080960), TRK_STARVE: (0x0000FFFF, 256)}
+
+# Predictor region
+PRED_CTRL, PRED_OUT = 0x1000, 0x1004
+PRED_TAB_LO, PRED_TAB_HI = 0x1200, 0x1C00
 
 OP_REG, OP_WAKE = 3, 4
 CA_PERIODS_MAX, TAIL_PERIODS = 4, 1
@@ -96,22 +117,83 @@ class RegModel:
         self.mnt = 0  # cs [1:0], kind [6:4], tmpl [11:8]
         self.mnt_busy = False
         self.ch_idle = 0
+        self.live = [{"strobe": 0, "deskew": DESKEW_HOME, "valid": 0} for _ in range(NUM_CS)]
+        self.trs = [{"done": 0, "fail": 0, "reason": 0, "verified": 0, "retrained": 0,
+                     "taps": 0, "eye": 0} for _ in range(NUM_CS)]
+        self.tr_busy = 0
+        self.train = 0
+        self.tset = [[0] * 4 for _ in range(TSET_NUM)]
+        self.trk_rw = [{ofs: reg[1] for ofs, reg in TRK_RW.items()} for _ in range(NUM_CS)]
+        self.trk_ro = [{TRK_CODES: 0, TRK_PROBES: 0, TRK_FAILS: 0, TRK_STARVED: 0, TRK_OFFSET: 0}
+                       for _ in range(NUM_CS)]
+        self.pred_en = 0
+        self.pred_out = 0
+        self.pred_tab = {}
+        self.pm_state = 0xAA
+        self.pm_ack = 0
+        self.pm_retrained = 0
 
     # ADDRESS CLASSES
     @staticmethod
     def decode(addr):
         addr &= 0x3FFC
-        if addr in (ID, COMMIT, STATUS, ERR, IRQ, MNT) or addr in GLOBAL_RW:
+        if addr in (ID, COMMIT, STATUS, ERR, IRQ, MNT, TRAIN, PWR_STATUS) or addr in GLOBAL_RW:
             return ("global", addr)
         if CS_BASE_ADDR <= addr < CS_BASE_ADDR + NUM_CS * CS_STRIDE:
             cs, ofs = divmod(addr - CS_BASE_ADDR, CS_STRIDE)
-            if ofs in CS_REGS:
+            if ofs in CS_REGS or ofs in CS_RO:
                 return ("cs", (cs, ofs))
         if TMPL_BASE <= addr < TMPL_BASE + 4 * TMPL_WORDS:
             return ("tmpl", (addr - TMPL_BASE) // 4)
-        if RSVD_LO <= addr < RSVD_HI:
-            return ("rsvd", addr)
+        if TSET_BASE <= addr < TSET_BASE + 16 * TSET_NUM:
+            return ("tset", divmod((addr - TSET_BASE) // 4, 4))
+        if TRK_BASE <= addr < TRK_BASE + NUM_CS * TRK_STRIDE:
+            cs, ofs = divmod(addr - TRK_BASE, TRK_STRIDE)
+            if ofs <= TRK_OFFSET:
+                return ("trk", (cs, ofs))
+        if addr in (PRED_CTRL, PRED_OUT):
+            return ("pred", addr)
+        if PRED_TAB_LO <= addr < PRED_TAB_HI:
+            return ("ptab", addr)
         return ("unmapped", addr)
+
+    # LIVE CODES AS THE REGISTERS SHOW THEM
+    def live_word(self, cs, ofs):
+        live = self.live[cs]
+        if ofs == 0x14:
+            return live["valid"] << 31 | live["strobe"]
+        if ofs == 0x18:
+            return live["deskew"] & 0x3FFFFFFF
+        return live["deskew"] >> 30
+
+    def tr_word(self, cs, ofs):
+        s = self.trs[cs]
+        if ofs == TR_STATUS:
+            return (self.tr_busy >> cs & 1 | s["done"] << 1 | s["fail"] << 2 | s["reason"] << 4
+                    | s["verified"] << 8 | s["retrained"] << 9)
+        return s["taps"] if ofs == TR_CK else s["eye"]
+
+    # TRAINING EVENTS
+    def tr_outcome(self, cs, ok, reason=0, verified=0, retrained=0, taps=0, eye=0, checked=False):
+        """One training or verify end of a CS, as the channel reports it. ``checked`` marks the
+        outcome of a ratio switch that verified a VALID stored set."""
+        s = self.trs[cs]
+        s.update(done=int(ok), fail=int(not ok), reason=0 if ok else reason, verified=verified,
+                 retrained=retrained)
+        if ok and not verified:
+            s["taps"], s["eye"] = taps, eye
+            self.err |= 1 << (ERR_TRAIN_DONE + cs)
+        if not ok:
+            self.err |= 1 << (ERR_TRAIN_FAIL + cs)
+        if retrained and checked:
+            self.err |= 1 << (ERR_VERIFY + cs)
+            if not ok:
+                self.err |= 1 << (ERR_WAKE + cs)
+        if not verified:
+            self.train &= ~(1 << cs)
+
+    def pd_out(self, value, code):
+        self.pred_out = 1 << 31 | (code & 0x3FF) << 16 | (value & 0xFFFF)
 
     def irq_status(self):
         return self.err & self.glob[IRQ_EN]
@@ -121,19 +203,40 @@ class RegModel:
         kind, where = self.decode(addr)
         if kind == "unmapped":
             return 0, True
-        if kind == "rsvd":
-            return 0, False
         if kind == "tmpl":
             return self.tmpl[where], False
+        if kind == "tset":
+            return self.tset[where[0]][where[1]], False
+        if kind == "trk":
+            cs, ofs = where
+            if ofs in TRK_RW:
+                return self.trk_rw[cs][ofs], False
+            if ofs == TRK_CODES:
+                return self.trk_ro[cs][ofs] & ~0xFF0000 | self.live[cs]["strobe"] << 16, False
+            return self.trk_ro[cs][ofs], False
+        if kind == "pred":
+            return (self.pred_en if where == PRED_CTRL else self.pred_out), False
+        if kind == "ptab":
+            if self.pred_en:
+                return 0, True
+            return self.pred_tab.get(where, 0), False
         if kind == "cs":
             cs, ofs = where
+            if ofs in LIVE:
+                return self.live_word(cs, ofs), False
+            if ofs in CS_RO:
+                return self.tr_word(cs, ofs), False
             return self.shadow[cs][ofs], False
+        if where == TRAIN:
+            return self.train, False
+        if where == PWR_STATUS:
+            return self.pm_state | self.pm_ack << 8 | self.pm_retrained << 12, False
         if where == ID:
             return ID_VALUE, False
         if where == COMMIT:
             return self.pending | self.send << 8, False
         if where == STATUS:
-            return self.ch_idle | int(self.mnt_busy) << 2, False
+            return self.ch_idle | int(self.mnt_busy) << 2 | int(self.tr_busy != 0) << 3, False
         if where == ERR:
             return self.err, False
         if where == IRQ:
@@ -148,22 +251,66 @@ class RegModel:
         lane = lanes(strb)
         if kind == "unmapped":
             return True, None
-        if kind == "rsvd":
-            return False, None
         if kind == "tmpl":
             self.tmpl[where] = (self.tmpl[where] & ~lane) | (data & lane)
             return False, None
+        if kind == "tset":
+            index, word = where
+            mask = TSET_MASKS[word] & lane
+            self.tset[index][word] = (self.tset[index][word] & ~mask) | (data & mask)
+            return False, None
+        if kind == "trk":
+            cs, ofs = where
+            if ofs in TRK_RW:
+                mask = TRK_RW[ofs][0] & lane
+                self.trk_rw[cs][ofs] = (self.trk_rw[cs][ofs] & ~mask) | (data & mask)
+            return False, None
+        if kind == "pred":
+            if where == PRED_CTRL and strb & 1:
+                self.pred_en = data & 1
+            return False, None
+        if kind == "ptab":
+            if self.pred_en or strb != 0xF:
+                return True, None
+            self.pred_tab[where] = data
+            return False, ("ptab", where)
         if kind == "cs":
             cs, ofs = where
+            if ofs in CS_RO:
+                return False, None
             mask = CS_REGS[ofs][1] & lane
+            if ofs in LIVE:
+                if strb == 0:
+                    return False, None
+                word = (self.live_word(cs, ofs) & ~mask) | (data & mask)
+                live = self.live[cs]
+                if ofs == 0x14:
+                    live["strobe"], live["valid"] = word & 0xFF, word >> 31
+                elif ofs == 0x18:
+                    live["deskew"] = live["deskew"] & ~0x3FFFFFFF | word
+                else:
+                    live["deskew"] = live["deskew"] & 0x3FFFFFFF | word << 30
+                return False, ("code", cs)
             self.shadow[cs][ofs] = (self.shadow[cs][ofs] & ~mask) | (data & mask)
             return False, None
+        if where == TRAIN:
+            if not strb & 1:
+                return False, None
+            en = sum((self.active[cs][0x04] & 1) << cs for cs in range(NUM_CS))
+            req = data & 0xF | (0xF if data >> 4 & 1 else 0) & en
+            start, refuse = req & en, req & ~en
+            self.train |= start
+            for cs in range(NUM_CS):
+                if refuse >> cs & 1:
+                    self.trs[cs].update(done=0, fail=1, reason=NOT_READY, verified=0, retrained=0)
+                    self.err |= 1 << (ERR_TRAIN_FAIL + cs)
+            return False, ("train", start)
         if where in GLOBAL_RW:
             mask = GLOBAL_RW[where][1] & lane
             self.glob[where] = (self.glob[where] & ~mask) | (data & mask)
             return False, None
         if where == ERR:
-            self.err &= ~(data & lane & 0x3F)
+            self.err &= ~(data & lane & ERR_MASK)
             return False, None
         if where == COMMIT:
             if strb & 1:
@@ -213,16 +360,17 @@ class RegModel:
         return f
 
     def live_outputs(self, cs):
-        s = self.shadow[cs]
-        return {
-            "strobe": s[0x14] & 0xFF,
-            "valid": s[0x14] >> 31 & 1,
-            "deskew": (s[0x1C] & 0x3FF) << 30 | (s[0x18] & 0x3FFFFFFF),
-        }
+        return dict(self.live[cs])
 
-    def mapped_addresses(self):
-        addrs = [ID, COMMIT, STATUS, ERR, IRQ, MNT] + sorted(GLOBAL_RW)
+    def mapped_addresses(self, tables=True):
+        addrs = [ID, COMMIT, STATUS, ERR, IRQ, MNT, TRAIN, PWR_STATUS] + sorted(GLOBAL_RW)
         for cs in range(NUM_CS):
-            addrs += [CS_BASE_ADDR + cs * CS_STRIDE + ofs for ofs in CS_REGS]
+            addrs += [CS_BASE_ADDR + cs * CS_STRIDE + ofs for ofs in list(CS_REGS) + list(CS_RO)]
         addrs += [TMPL_BASE + 4 * i for i in range(TMPL_WORDS)]
+        addrs += [TSET_BASE + 4 * i for i in range(4 * TSET_NUM)]
+        for cs in range(NUM_CS):
+            addrs += [TRK_BASE + cs * TRK_STRIDE + ofs for ofs in range(0, TRK_OFFSET + 4, 4)]
+        addrs += [PRED_CTRL, PRED_OUT]
+        if tables:
+            addrs += list(range(PRED_TAB_LO, PRED_TAB_HI, 4))
         return addrs

@@ -1,4 +1,5 @@
-"""Register block tests: map, access rules, errors, commit sequence, maintenance ops and templates."""
+"""Register block tests: map, access rules, errors, commit sequence, maintenance ops, templates,
+training status, stored sets, tracker, predictor and power registers."""
 import pathlib
 import random
 import re
@@ -31,10 +32,23 @@ ACTIVE_PORTS = {
     "wake_time": ("rg_cs_wake_time", 24),
 }
 MAP_FIELDS = ("base", "size_lg", "en")  # a change of these flushes the XIP lines
+WAKE_FIELDS = ("wake_pulse", "wake_time")  # show the committed values while a wake runs
 LIVE_PORTS = {
-    "strobe": ("rg_cs_strobe", 8),
-    "valid": ("rg_cs_valid", 1),
-    "deskew": ("rg_cs_deskew", 40),
+    "strobe": ("dt_strobe", 8),
+    "valid": ("dt_valid", 1),
+    "deskew": ("dt_deskew", 40),
+}
+
+# Inputs from the channels, trackers, power manager and predictor, all idle at start
+IDLE_INPUTS = {
+    "tb_move_we": 0, "tb_move_strobe": 0, "dt_tracked": 0, "dt_early": 0, "dt_late": 0,
+    "dt_pending": 0, "dt_drift": 0, "dt_probes": 0, "dt_fails": 0, "dt_starved": 0, "dt_err": 0,
+    "tr_busy": 0, "tr_done": 0, "tr_fail": 0, "tr_cs": 0, "tr_reason": 0, "tr_verified": 0,
+    "tr_retrained": 0, "tr_taps_ck": 0, "tr_early": 0, "tr_late": 0, "tr_centre": 0,
+    "tr_rxdly_we": 0, "tr_rxdly": 0, "tr_ts_we": 0, "tr_ts_idx": 0, "tr_ts_wdata": 0,
+    "tr_ts_ridx": 0, "tr_sw_done": 0, "pm_close": 0, "pm_ack": 0, "pm_state": 0xAA,
+    "pm_retrained": 0, "pm_vf_fail_evt": 0, "pm_wake_err_evt": 0, "pm_wake_done": 0,
+    "pd_valid": 0, "pd_src": 0, "pd_code": 0, "pd_value": 0,
 }
 
 
@@ -61,12 +75,92 @@ class Channels:
         self.mt_log = []  # (accept cycle, done cycle, ch, kind, local cs, tmpl)
         self.trace = []  # per cycle: hold bits, idle bits, active signature per CS
         self.violations = []
+        self.pm_state = 0xAA  # power state per CS, as the power manager would show it
+        self.wake_delay = (3, 30)
+        self.wake_log = []  # (request cycle, done cycle, cs, wake pulse, wake time, verify)
+        self.wake_state = {}
+        self.switch_delay = (2, 40)
+        self.switch_log = []  # (request cycle, done cycle, ch, local cs, old ratio, new ratio, hold)
+        self.switch_state = [None, None]
+        self.switch_outcome = None  # (ok, retrained, model update) reported with the next switch's end
+        self.outcome_driven = False
 
     def idle(self, ch):
         return self.cycle >= self.busy_until[ch]
 
     def signature(self, cs):
-        return tuple(field(self.dut, port, cs, width) for port, width in ACTIVE_PORTS.values())
+        return tuple(field(self.dut, port, cs, width) for name, (port, width) in ACTIVE_PORTS.items()
+                     if name not in WAKE_FIELDS)
+
+    def power_and_switch(self):
+        """Answer wake requests after a delay, marking the CS awake, and switch requests."""
+        dut, rng = self.dut, self.rng
+        wake_req = int(dut.cm_wake_req.value)
+        wake_verify = int(dut.cm_wake_verify.value)
+        wake_done = 0
+        for cs in range(rm.NUM_CS):
+            state = self.wake_state.get(cs)
+            if wake_req >> cs & 1 and state is None:
+                self.wake_state[cs] = state = {
+                    "start": self.cycle, "wait": rng.randint(*self.wake_delay),
+                    "pulse": field(dut, "rg_cs_wake_pulse", cs, 16),
+                    "time": field(dut, "rg_cs_wake_time", cs, 24), "verify": wake_verify >> cs & 1}
+                if not state["verify"]:
+                    self.pm_state = self.pm_state & ~(3 << 2 * cs) | 3 << 2 * cs
+            if state is None:
+                continue
+            if not wake_req >> cs & 1 or (wake_verify >> cs & 1) != state["verify"]:
+                self.violations.append(f"cycle {self.cycle}: cm_wake_req[{cs}] dropped or changed")
+                del self.wake_state[cs]
+            elif state["wait"] == 0:
+                wake_done |= 1 << cs
+                self.pm_state &= ~(3 << 2 * cs)
+                self.wake_log.append((state["start"], self.cycle, cs, state["pulse"], state["time"],
+                                      state["verify"]))
+                del self.wake_state[cs]
+            else:
+                state["wait"] -= 1
+        dut.pm_wake_done.value = wake_done
+        dut.pm_state.value = self.pm_state
+
+        sw_req = int(dut.cm_sw_req.value)
+        hold = int(dut.rg_hold.value)
+        sw_done = 0
+        if self.outcome_driven:
+            dut.tr_done.value = 0
+            dut.tr_fail.value = 0
+            dut.tr_retrained.value = 0
+            self.outcome_driven = False
+        for ch in range(NUM_CH):
+            state = self.switch_state[ch]
+            if sw_req >> ch & 1 and state is None:
+                state = self.switch_state[ch] = {
+                    "start": self.cycle, "wait": rng.randint(*self.switch_delay),
+                    "op": (ch, field(dut, "cm_sw_cs", ch, 1), field(dut, "cm_sw_old_ratio", ch, 1),
+                           field(dut, "cm_sw_new_ratio", ch, 1)), "held": True}
+            if state is None:
+                continue
+            state["held"] &= bool(hold >> ch & 1)
+            if not sw_req >> ch & 1:
+                self.violations.append(f"cycle {self.cycle}: cm_sw_req[{ch}] dropped")
+                self.switch_state[ch] = None
+            elif state["wait"] == 0:
+                sw_done |= 1 << ch
+                self.switch_log.append((state["start"], self.cycle) + state["op"] + (state["held"],))
+                self.switch_state[ch] = None
+                if self.switch_outcome is not None:
+                    ok, retrained, update = self.switch_outcome
+                    update()
+                    dut.tr_cs.value = state["op"][1] << ch
+                    dut.tr_done.value = int(ok) << ch
+                    dut.tr_fail.value = int(not ok) << ch
+                    dut.tr_retrained.value = retrained << ch
+                    dut.tr_reason.value = 0 if ok else 1 << 4 * ch
+                    self.switch_outcome = None
+                    self.outcome_driven = True
+            else:
+                state["wait"] -= 1
+        dut.tr_sw_done.value = sw_done
 
     async def run(self):
         dut, rng = self.dut, self.rng
@@ -107,6 +201,7 @@ class Channels:
                     else:
                         state["wait"] -= 1
             idle = sum(int(self.idle(ch)) << ch for ch in range(NUM_CH))
+            self.power_and_switch()
             dut.ch_mt_ready.value = ready
             dut.ch_mt_done.value = done
             dut.ch_idle.value = idle
@@ -133,6 +228,8 @@ class Env:
         dut.ch_mt_ready.value = 0
         dut.ch_mt_done.value = 0
         dut.ch_timeout_evt.value = 0
+        for name, value in IDLE_INPUTS.items():
+            getattr(dut, name).value = value
         cocotb.start_soon(self.watchdog(watchdog_cycles))
         await self.reset()
         cocotb.start_soon(self.chans.run())
@@ -152,6 +249,7 @@ class Env:
         self.dut.rst_n.value = 1
         self.model.reset()
         self.model.ch_idle = 0b11
+        self.chans.pm_state = 0xAA
 
     def active_map(self):
         return tuple(field(self.dut, ACTIVE_PORTS[name][0], cs, ACTIVE_PORTS[name][1])
@@ -180,6 +278,7 @@ class Env:
         raise AssertionError(f"watchdog: test still running after {cycles} cycles")
 
     async def read_check(self, addr):
+        self.model.pm_state = self.chans.pm_state
         expect, err = self.model.read(addr)
         got = await self.apb.read(addr, error_expected=err)
         assert got == expect, f"read 0x{addr:04x}: 0x{got:08x}, expected 0x{expect:08x}"
@@ -208,6 +307,16 @@ class Env:
         assert int(dut.rg_ch_rxdly.value) == (glob[0x02C] & 0x1F) << 5 | (glob[0x028] & 0x1F)
         pattern = sum(glob[0x040 + 4 * i] << (32 * i) for i in range(4))
         assert int(dut.rg_pattern.value) == pattern
+        assert int(dut.rg_pwr_mode.value) == glob[0x070] & 0xF
+        assert int(dut.rg_pwr_hold.value) == glob[0x070] >> 8 & 0xFF
+        assert int(dut.rg_pd_en.value) == model.pred_en
+        for cs in range(rm.NUM_CS):
+            cfg, starve = model.trk_rw[cs][rm.TRK_CFG], model.trk_rw[cs][rm.TRK_STARVE]
+            assert field(dut, "rg_trk_period", cs, 16) == cfg & 0xFFFF
+            assert field(dut, "rg_trk_min_eye", cs, 8) == cfg >> 16 & 0xFF
+            assert field(dut, "rg_trk_auto", cs, 1) == cfg >> 24 & 1
+            assert field(dut, "rg_trk_en", cs, 1) == cfg >> 25 & 1
+            assert field(dut, "rg_trk_starve", cs, 16) == starve
 
     async def wait_commit_done(self, limit=2000):
         for _ in range(limit):
@@ -231,6 +340,14 @@ def random_valid_cfg(rng, enable=True):
     wake = rng.randint(1, cs_max - 1)
     assert rm.commit_allowed(cfg, timing, wake)
     return cfg, timing, wake
+
+
+def valid_cfg_at(rng, ck_div, enable=True):
+    """A valid CFG, TIMING and WAKE_PULSE set with the given CK ratio."""
+    while True:
+        cfg, timing, wake = random_valid_cfg(rng, enable=enable)
+        if cfg >> 3 & 1 == ck_div:
+            return cfg, timing, wake
 
 
 # TESTS
@@ -271,14 +388,15 @@ async def read_write_strobes(dut):
 
 
 @cocotb.test()
-async def unmapped_and_reserved(dut):
-    """PSLVERR outside the map, silent zeros in the reserved regions."""
+async def unmapped_offsets(dut):
+    """PSLVERR at every gap of the map, including those of the set, tracker and predictor regions."""
     env = Env(dut, 13)
     await env.start(20000)
-    unmapped = [0x024, 0x030, 0x03C, 0x050, 0x0FC, 0x120, 0x13C, 0x160, 0x1FC, 0x200, 0x3FC,
-                0x500, 0x7FC, 0x2000, 0x2ABC, 0x3FFC]
-    reserved = [0x800, 0x804, 0xC00, 0x1000, 0x1FFC]
-    for addr in unmapped + reserved:
+    unmapped = [0x024, 0x030, 0x03C, 0x050, 0x05C, 0x064, 0x06C, 0x078, 0x0FC, 0x12C, 0x13C,
+                0x16C, 0x1FC, 0x200, 0x3FC, 0x500, 0x7FC, 0x880, 0xBFC, 0xC1C, 0xC3C, 0xC7C,
+                0xC80, 0xFFC, 0x1008, 0x11FC, 0x1C00, 0x1FFC, 0x2000, 0x2ABC, 0x3FFC]
+    for addr in unmapped:
+        assert env.model.decode(addr)[0] == "unmapped", hex(addr)
         await env.write(addr, 0xA5A5A5A5)
         await env.read_check(addr)
     for addr in env.model.mapped_addresses():
@@ -354,8 +472,18 @@ async def run_commit(env, cs, cfg, timing, send, busy_cycles, wake_pulse, base=N
 
     chans.busy_until[ch] = chans.cycle + busy_cycles
     mt_before = len(chans.mt_log)
+    wake_before = len(chans.wake_log)
+    switch_before = len(chans.switch_log)
     flush_before = len(env.flushes)
     map_before = map_of(model, cs)
+    old = model.active_outputs(cs)
+    new_en, new_ck_div = cfg & 1, cfg >> 3 & 1
+    expect_wake = bool(new_en and not old["en"] and (chans.pm_state >> 2 * cs & 3) == 2)
+    tracked = field(env.dut, "dt_tracked", cs, 1)
+    expect_switch = bool(new_en and new_ck_div != old["ck_div"] and model.live[cs]["valid"] and tracked)
+    expect_check = bool(new_en and not old["en"] and model.live[cs]["valid"] and tracked
+                        and not expect_switch)
+    shadow = model.shadow[cs]
     start = chans.cycle
     await env.write(rm.COMMIT, 1 << cs | (1 << (8 + cs) if send else 0))
     await env.wait_commit_done()
@@ -374,11 +502,35 @@ async def run_commit(env, cs, cfg, timing, send, busy_cycles, wake_pulse, base=N
     changes = [i for i in range(1, len(trace)) if trace[i][3][cs] != trace[i - 1][3][cs]]
     held = [t[0] for t in trace if t[1] >> ch & 1]
     ops = chans.mt_log[mt_before:]
+    checks = [w for w in chans.wake_log[wake_before:] if w[5]]
+    wakes = [w for w in chans.wake_log[wake_before:] if not w[5]]
+    switches = chans.switch_log[switch_before:]
     if not applied:
         assert not changes, f"CS{cs}: refused commit changed the active outputs"
         assert not ops, f"CS{cs}: refused commit sent a maintenance op"
         assert not held, f"CS{cs}: refused commit held channel {ch}"
+        assert not wakes and not switches and not checks, f"CS{cs}: refused commit woke or switched"
         return False
+    if expect_wake:
+        assert len(wakes) == 1 and wakes[0][2] == cs, f"CS{cs}: wakes {wakes}"
+        assert wakes[0][3:5] == (shadow[0x0C] & 0xFFFF, shadow[0x10] & 0xFFFFFF), \
+            f"CS{cs}: wake used {wakes[0][3:5]}, not the committed values"
+        assert all(t[1] >> ch & 1 for t in trace if wakes[0][0] <= t[0] <= wakes[0][1]), \
+            "woke without the hold"
+        assert (chans.pm_state >> 2 * cs & 3) == 0
+    else:
+        assert not wakes, f"CS{cs}: unexpected wake {wakes}"
+    if expect_check:
+        assert len(checks) == 1 and checks[0][2] == cs, f"CS{cs}: verifies {checks}"
+        assert all(t[1] >> ch & 1 for t in trace if checks[0][0] <= t[0] <= checks[0][1]), \
+            "verified without the hold"
+    else:
+        assert not checks, f"CS{cs}: unexpected verify {checks}"
+    if expect_switch:
+        assert len(switches) == 1, f"CS{cs}: switches {switches}"
+        assert switches[0][2:] == (ch, cs & 1, old["ck_div"], new_ck_div, True), switches[0]
+    else:
+        assert not switches, f"CS{cs}: unexpected switch {switches}"
     assert held, "commit never held the channel"
     if changes:
         assert len(changes) == 1, f"CS{cs}: active outputs changed {len(changes)} times"
@@ -387,6 +539,12 @@ async def run_commit(env, cs, cfg, timing, send, busy_cycles, wake_pulse, base=N
         assert prev[2] >> ch & 1, "applied while the channel was busy"
         assert prev[0] >= start + busy_cycles, "applied before the channel drained"
         apply_cycle = prev[0]
+        if wakes:
+            assert apply_cycle > wakes[0][1], "applied before the wake ended"
+        if switches:
+            assert switches[0][0] > apply_cycle, "switch started before the apply"
+        if checks:
+            assert checks[0][0] > apply_cycle, "verify started before the apply"
     else:
         assert trace[0][3][cs] == trace[-1][3][cs]
         apply_cycle = None
@@ -395,6 +553,8 @@ async def run_commit(env, cs, cfg, timing, send, busy_cycles, wake_pulse, base=N
         accepted, done, op_ch, kind, local_cs, tmpl = ops[0]
         assert (op_ch, kind, local_cs, tmpl) == (ch, rm.OP_REG, cs & 1, 8 + cs), ops[0]
         assert accepted >= start + busy_cycles, "configuration op sent before the drain"
+        if wakes:
+            assert accepted > wakes[0][1], "configuration op sent before the wake ended"
         if apply_cycle is not None:
             assert apply_cycle > done, "applied before the configuration op ended"
     else:
@@ -852,9 +1012,582 @@ async def header_matches_map(dut):
         "RST_CS_WAKE_PULSE": "ELS_RST_CS_WAKE_PULSE", "RST_CS_WAKE_TIME": "ELS_RST_CS_WAKE_TIME",
         "RST_CS_DESKEW_LO": "ELS_RST_CS_DESKEW_LO", "RST_CS_DESKEW_HI": "ELS_RST_CS_DESKEW_HI",
         "RST_CH": "ELS_RST_CH", "RST_SCHED": "ELS_RST_SCHED", "RST_CTRL": "ELS_RST_CTRL",
+        "REG_TRAIN": "ELS_REG_TRAIN", "REG_PWR_CTRL": "ELS_REG_PWR_CTRL",
+        "REG_PWR_STATUS": "ELS_REG_PWR_STATUS", "CSR_TR_STATUS": "ELS_CSR_TR_STATUS",
+        "CSR_TR_CK": "ELS_CSR_TR_CK", "CSR_TR_EYE": "ELS_CSR_TR_EYE",
+        "REG_TSET_STRIDE": "ELS_TSET_STRIDE", "REG_TRK_STRIDE": "ELS_TRK_STRIDE",
+        "TRK_CFG": "ELS_TRK_CFG", "TRK_STARVE": "ELS_TRK_STARVE", "TRK_CODES": "ELS_TRK_CODES",
+        "TRK_PROBES": "ELS_TRK_PROBES", "TRK_FAILS": "ELS_TRK_FAILS",
+        "TRK_STARVED": "ELS_TRK_STARVED", "TRK_OFFSET": "ELS_TRK_OFFSET",
+        "REG_PRED_CTRL": "ELS_REG_PRED_CTRL", "REG_PRED_OUT": "ELS_REG_PRED_OUT",
+        "REG_PRED_CELL1": "ELS_REG_PRED_CELL1", "REG_PRED_CELL2": "ELS_REG_PRED_CELL2",
+        "REG_PRED_SEG": "ELS_REG_PRED_SEG", "REG_PRED_END": "ELS_REG_PRED_END",
+        "TRS_REASON_LSB": "ELS_TRS_REASON_SHIFT", "PWR_HOLD_LSB": "ELS_PWR_HOLD_SHIFT",
+        "PWR_MODE_LSB": "ELS_PWR_MODE_SHIFT", "PWRS_STATE_LSB": "ELS_PWRS_STATE_SHIFT",
+        "PWRS_RETRAINED_LSB": "ELS_PWRS_RETRAINED_SHIFT", "TSW_ALIGN_LSB": "ELS_TSW_ALIGN_SHIFT",
+        "TSW_EARLY_LSB": "ELS_TSW_EARLY_SHIFT", "TSW_DRIFT_LSB": "ELS_TSW_DRIFT_SHIFT",
+        "TRKC_PERIOD_LSB": "ELS_TRKC_PERIOD_SHIFT", "TRKC_MIN_EYE_LSB": "ELS_TRKC_MIN_EYE_SHIFT",
+        "RST_TRK_CFG": "ELS_RST_TRK_CFG", "RST_TRK_STARVE": "ELS_RST_TRK_STARVE",
+        "RST_PWR_CTRL": "ELS_RST_PWR_CTRL", "RST_PWR_STATUS": "ELS_RST_PWR_STATUS",
     }
     for vh_name, sw_name in pairs.items():
         assert rtl[vh_name] == sw[sw_name], f"{vh_name} {rtl[vh_name]:#x} != {sw_name} {sw[sw_name]:#x}"
     # and the register model agrees with both
     assert rm.GLOBAL_RW[0x004][2] == rtl["RST_CTRL"] and rm.GLOBAL_RW[0x008][2] == rtl["RST_SCHED"]
     assert rm.CS_REGS[0x04][2] == rtl["RST_CS_CFG"] and rm.CS_REGS[0x08][2] == rtl["RST_CS_TIMING"]
+    assert rm.TRK_RW[rm.TRK_CFG][1] == rtl["RST_TRK_CFG"] and rm.GLOBAL_RW[0x070][2] == rtl["RST_PWR_CTRL"]
+    # single-bit fields as masks
+    bits = {"STATUS_TRAIN_BUSY": "ELS_STATUS_TRAIN_BUSY", "TRAIN_ALL": "ELS_TRAIN_ALL",
+            "TRS_BUSY": "ELS_TRS_BUSY", "TRS_DONE": "ELS_TRS_DONE", "TRS_FAIL": "ELS_TRS_FAIL",
+            "TRS_VERIFIED": "ELS_TRS_VERIFIED", "TRS_RETRAINED": "ELS_TRS_RETRAINED",
+            "PWRS_ACK": "ELS_PWRS_ACK", "TSW_VALID": "ELS_TSW_VALID", "TRKC_AUTO": "ELS_TRKC_AUTO",
+            "TRKC_EN": "ELS_TRKC_EN"}
+    masks = {m.group(1): int(m.group(2)) for m in
+             re.finditer(r"#define\s+(ELS_\w+)\s+\(1u << (\d+)\)", hdr)}
+    for vh_name, sw_name in bits.items():
+        assert 1 << rtl[vh_name] == 1 << masks[sw_name], f"{vh_name} {rtl[vh_name]} != {sw_name}"
+    # per-CS ERR fields
+    for vh_name, sw_name in (("ERR_TRAIN_FAIL_LSB", "ELS_ERR_TRAIN_FAIL"), ("ERR_TRK_LSB", "ELS_ERR_TRK"),
+                             ("ERR_VERIFY_LSB", "ELS_ERR_VERIFY_FAIL"), ("ERR_WAKE_LSB", "ELS_ERR_WAKE"),
+                             ("ERR_TRAIN_DONE_LSB", "ELS_ERR_TRAIN_DONE")):
+        match = re.search(rf"#define\s+{sw_name}\(cs\)\s+\(1u << \((\d+) \+ \(cs\)\)\)", hdr)
+        assert match and int(match.group(1)) == rtl[vh_name], f"{sw_name} against {vh_name}"
+    assert sw["ELS_ERR_MASK"] == (1 << rtl["ERR_ALL_W"]) - 1
+
+
+# NEW UNITS
+
+def set_field(dut, port, index, width, value):
+    """Drive one field of a packed per-CS or per-channel input."""
+    mask = ((1 << width) - 1) << (index * width)
+    handle = getattr(dut, port)
+    handle.value = (int(handle.value) & ~mask) | ((value << (index * width)) & mask)
+
+
+async def pulse(dut, **signals):
+    """Drive inputs for exactly one cycle, then return them to zero."""
+    await FallingEdge(dut.clk)
+    for name, value in signals.items():
+        getattr(dut, name).value = value
+    await FallingEdge(dut.clk)
+    for name in signals:
+        getattr(dut, name).value = 0
+
+
+async def enable_cs(env, mask):
+    """Commit every CS in mask enabled, at clk/2, through the normal drain."""
+    for cs in range(rm.NUM_CS):
+        if mask >> cs & 1:
+            cfg, timing, wake = valid_cfg_at(env.rng, 0)
+            assert await run_commit(env, cs, cfg, timing, send=False, busy_cycles=2,
+                                    wake_pulse=wake)
+
+
+@cocotb.test()
+async def live_codes(dut):
+    """STROBE and DESKEW read the live codes and a write loads all of them, keeping a tracker move."""
+    env = Env(dut, 31)
+    await env.start(40000)
+    rng, model = env.rng, env.model
+    loads = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            we = int(dut.rg_code_we.value)
+            if we:
+                loads.append((we, int(dut.rg_code_strobe.value), int(dut.rg_code_deskew.value),
+                              int(dut.rg_code_valid.value)))
+
+    cocotb.start_soon(watch())
+    for cs in range(rm.NUM_CS):
+        for ofs in rm.LIVE:
+            await env.read_check(cs_addr(cs, ofs))
+    for _ in range(120):
+        cs = rng.randrange(rm.NUM_CS)
+        ofs = rng.choice(rm.LIVE)
+        strb = rng.randint(0, 15)
+        before = len(loads)
+        await env.write(cs_addr(cs, ofs), rng.getrandbits(32), strb=strb)
+        got = loads[before:]
+        if strb == 0:
+            assert not got, f"PSTRB 0 loaded codes {got}"
+        else:
+            live = model.live[cs]
+            assert got == [(1 << cs, live["strobe"], live["deskew"], live["valid"])], got
+        await env.read_check(cs_addr(cs, rng.choice(rm.LIVE)))
+        # a tracker move between writes is kept by a later DESKEW write
+        if rng.random() < 0.4:
+            moved = rng.getrandbits(8)
+            await pulse(dut, tb_move_we=1 << cs, tb_move_strobe=moved)
+            model.live[cs]["strobe"] = moved
+            await env.write(cs_addr(cs, 0x18), rng.getrandbits(32))
+            await env.read_check(cs_addr(cs, 0x14))
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+
+
+@cocotb.test()
+async def training_status(dut):
+    """TRAIN starts, NOT_READY for a disabled CS, outcomes in TR_STATUS, TR_CK, TR_EYE, ERR and IRQ."""
+    env = Env(dut, 32)
+    await env.start(120000)
+    rng, model = env.rng, env.model
+    starts = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            value = int(dut.rg_tr_start.value)
+            if value:
+                starts.append(value)
+
+    cocotb.start_soon(watch())
+
+    # nothing enabled: every start fails at once with NOT_READY and sends nothing
+    await env.write(rm.TRAIN, 0x1F)
+    await env.read_check(rm.TRAIN)
+    await env.read_check(rm.ERR)
+    for cs in range(rm.NUM_CS):
+        await env.read_check(cs_addr(cs, rm.TR_STATUS))
+        assert model.trs[cs]["reason"] == rm.NOT_READY
+    assert not starts, starts
+    await env.write(rm.ERR, rm.ERR_MASK)
+
+    await enable_cs(env, 0b1011)
+    # ALL starts only the enabled CS, START of a disabled one fails alone
+    await env.write(rm.TRAIN, 1 << 4)
+    assert starts == [0b1011], starts
+    await env.read_check(rm.TRAIN)
+    starts.clear()
+    await env.write(rm.TRAIN, 0b0110)
+    assert starts == [0b0010], starts
+    await env.read_check(rm.TRAIN)
+    await env.read_check(rm.ERR)
+    await env.read_check(cs_addr(2, rm.TR_STATUS))
+    # no strobe on byte 0, no start
+    await env.write(rm.TRAIN, 0xF, strb=0x2)
+    assert starts == [0b0010], starts
+
+    # busy bits per CS and in STATUS
+    for busy in (0b0001, 0b1000, 0b0000):
+        dut.tr_busy.value = busy
+        model.tr_busy = busy
+        await env.read_check(rm.STATUS)
+        await env.read_check(cs_addr(3, rm.TR_STATUS))
+        await env.read_check(cs_addr(0, rm.TR_STATUS))
+
+    async def outcome(cs, ok, reason=0, verified=0, retrained=0):
+        ch, local = cs // 2, cs & 1
+        taps, early, late = rng.getrandbits(9), rng.getrandbits(8), rng.getrandbits(8)
+        centre = (early + late) // 2
+        await FallingEdge(dut.clk)
+        set_field(dut, "tr_cs", ch, 1, local)
+        set_field(dut, "tr_reason", ch, 4, reason)
+        set_field(dut, "tr_verified", ch, 1, verified)
+        set_field(dut, "tr_retrained", ch, 1, retrained)
+        set_field(dut, "tr_taps_ck", ch, 9, taps)
+        set_field(dut, "tr_early", ch, 8, early)
+        set_field(dut, "tr_late", ch, 8, late)
+        set_field(dut, "tr_centre", ch, 8, centre)
+        set_field(dut, "tr_done" if ok else "tr_fail", ch, 1, 1)
+        await FallingEdge(dut.clk)
+        set_field(dut, "tr_done" if ok else "tr_fail", ch, 1, 0)
+        model.tr_outcome(cs, ok, reason, verified, retrained, taps, early | late << 8 | centre << 16)
+
+    cases = [(1, True, 0, 0, 0), (0, False, 3, 0, 0), (3, True, 0, 1, 0), (3, True, 0, 0, 1),
+             (1, False, 6, 0, 1), (0, True, 0, 0, 0), (2, False, 5, 0, 0)]
+    for cs, ok, reason, verified, retrained in cases + [
+            (rng.randrange(4), rng.random() < 0.6, rng.randint(1, 7), 0, rng.getrandbits(1))
+            for _ in range(20)]:
+        if ok:
+            reason = 0
+        await outcome(cs, ok, reason, verified, retrained)
+        for addr in (cs_addr(cs, rm.TR_STATUS), cs_addr(cs, rm.TR_CK), cs_addr(cs, rm.TR_EYE),
+                     rm.TRAIN, rm.ERR):
+            await env.read_check(addr)
+    # both channels report in the same cycle
+    await FallingEdge(dut.clk)
+    dut.tr_cs.value = 0b10
+    dut.tr_done.value = 0b01
+    dut.tr_fail.value = 0b10
+    dut.tr_reason.value = 0x10
+    dut.tr_verified.value = 0
+    dut.tr_retrained.value = 0
+    await FallingEdge(dut.clk)
+    dut.tr_done.value = 0
+    dut.tr_fail.value = 0
+    model.tr_outcome(0, True, taps=int(dut.tr_taps_ck.value) & 0x1FF,
+                     eye=int(dut.tr_early.value) & 0xFF | (int(dut.tr_late.value) & 0xFF) << 8
+                     | (int(dut.tr_centre.value) & 0xFF) << 16)
+    model.tr_outcome(3, False, 1)
+    for addr in [cs_addr(c, r) for c in (0, 3) for r in rm.CS_RO] + [rm.ERR]:
+        await env.read_check(addr)
+    # IRQ on the new bits
+    await env.write(rm.IRQ_EN, 1 << rm.ERR_TRAIN_DONE)
+    await env.read_check(rm.IRQ)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.irq.value) == 1
+    await env.write(rm.ERR, rm.ERR_MASK)
+    await env.read_check(rm.ERR)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.irq.value) == 0
+
+    # receive delay written by training wins a clash with APB
+    await env.write(0x028, 3)
+    await pulse(dut, tr_rxdly_we=0b10, tr_rxdly=21 << 5)
+    model.glob[0x02C] = 21
+    await env.read_check(0x02C)
+    env.apb.write_nowait(0x028, 12)
+    await FallingEdge(dut.clk)
+    while not (int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value)):
+        await FallingEdge(dut.clk)
+    dut.tr_rxdly_we.value = 0b01
+    dut.tr_rxdly.value = 7
+    await FallingEdge(dut.clk)
+    dut.tr_rxdly_we.value = 0
+    await env.apb.wait()
+    model.glob[0x028] = 7
+    await env.read_check(0x028)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+
+
+def tset_words(record):
+    """Register words of one stored-set record (TSET_W = 84 bits)."""
+    strobe, deskew = record & 0xFF, record >> 8 & (1 << 40) - 1
+    early, late = record >> 48 & 0xFF, record >> 56 & 0xFF
+    align, drift, valid = record >> 64 & 0x3FF, record >> 74 & 0x1FF, record >> 83 & 1
+    return [strobe | align << 8 | valid << 31, deskew & 0x3FFFFFFF,
+            deskew >> 30 | early << 16, late | drift << 16]
+
+
+@cocotb.test()
+async def stored_sets(dut):
+    """Sets through APB with strobes, hardware writes and reads per channel, and the write clash."""
+    env = Env(dut, 33)
+    await env.start(60000)
+    rng, model = env.rng, env.model
+    for index in range(rm.TSET_NUM):
+        for word in range(4):
+            await env.read_check(rm.TSET_BASE + 16 * index + 4 * word)
+    for _ in range(150):
+        addr = rm.TSET_BASE + 4 * rng.randrange(4 * rm.TSET_NUM)
+        await env.write(addr, rng.getrandbits(32), strb=rng.randint(0, 15))
+        await env.read_check(rm.TSET_BASE + 4 * rng.randrange(4 * rm.TSET_NUM))
+
+    def check_ports():
+        for ch in range(NUM_CH):
+            index = 4 * ch + field(dut, "tr_ts_ridx", ch, 2)
+            words = tset_words(field(dut, "ts_rdata", ch, 84))
+            assert words == model.tset[index], f"channel {ch} set {index}: {words}"
+
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+        dut.tr_ts_ridx.value = rng.getrandbits(4)
+        await FallingEdge(dut.clk)
+        check_ports()  # combinational read of the addressed set
+        ch, local = rng.randrange(NUM_CH), rng.randrange(4)
+        record = rng.getrandbits(84)
+        clash = rng.random() < 0.3
+        set_field(dut, "tr_ts_idx", ch, 2, local)
+        set_field(dut, "tr_ts_wdata", ch, 84, record)
+        if clash:
+            # the APB access phase of a write to the same set lands in the hardware write cycle
+            addr = rm.TSET_BASE + 16 * (4 * ch + local) + 4 * rng.randrange(4)
+            env.apb.write_nowait(addr, rng.getrandbits(32))
+            while not (int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value)):
+                await FallingEdge(dut.clk)
+        set_field(dut, "tr_ts_we", ch, 1, 1)
+        await FallingEdge(dut.clk)
+        dut.tr_ts_we.value = 0
+        if clash:
+            await env.apb.wait()
+        model.tset[4 * ch + local] = tset_words(record)
+        for word in range(4):
+            await env.read_check(rm.TSET_BASE + 16 * (4 * ch + local) + 4 * word)
+        check_ports()
+
+
+@cocotb.test()
+async def tracker_registers(dut):
+    """TRK_CFG and TRK_STARVE drive the trackers, the read-only words show the trackers' state."""
+    env = Env(dut, 34)
+    await env.start(60000)
+    rng, model = env.rng, env.model
+    rw = [rm.TRK_BASE + cs * rm.TRK_STRIDE + ofs for cs in range(rm.NUM_CS)
+          for ofs in (rm.TRK_CFG, rm.TRK_STARVE)]
+    for addr in rw:
+        await env.read_check(addr)
+    for _ in range(80):
+        await env.write(rng.choice(rw), rng.getrandbits(32), strb=rng.randint(0, 15))
+        await env.read_check(rng.choice(rw))
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+    for _ in range(20):
+        values = {}
+        for name, width in (("dt_tracked", 1), ("dt_early", 8), ("dt_late", 8), ("dt_pending", 16),
+                            ("dt_drift", 9), ("dt_probes", 32), ("dt_fails", 32),
+                            ("dt_starved", 32)):
+            values[name] = [rng.getrandbits(width) for _ in range(rm.NUM_CS)]
+            getattr(dut, name).value = sum(v << (i * width) for i, v in enumerate(values[name]))
+        live = [rng.getrandbits(8) for _ in range(rm.NUM_CS)]
+        for cs in range(rm.NUM_CS):
+            await pulse(dut, tb_move_we=1 << cs, tb_move_strobe=live[cs])
+            model.live[cs]["strobe"] = live[cs]
+            v = {name: values[name][cs] for name in values}
+            model.trk_ro[cs] = {
+                rm.TRK_CODES: v["dt_early"] | v["dt_late"] << 8 | live[cs] << 16 | v["dt_tracked"] << 24,
+                rm.TRK_PROBES: v["dt_probes"], rm.TRK_FAILS: v["dt_fails"],
+                rm.TRK_STARVED: v["dt_starved"], rm.TRK_OFFSET: v["dt_pending"] | v["dt_drift"] << 16}
+        for cs in range(rm.NUM_CS):
+            for ofs in range(rm.TRK_CODES, rm.TRK_OFFSET + 4, 4):
+                addr = rm.TRK_BASE + cs * rm.TRK_STRIDE + ofs
+                await env.write(addr, rng.getrandbits(32))  # read-only, ignored
+                await env.read_check(addr)
+    # tracker errors are sticky per CS
+    await pulse(dut, dt_err=0b0101)
+    model.err |= 0b0101 << rm.ERR_TRK
+    await env.read_check(rm.ERR)
+    await env.write(rm.ERR, 1 << rm.ERR_TRK)
+    await env.read_check(rm.ERR)
+
+
+@cocotb.test()
+async def predictor_registers(dut):
+    """PRED_CTRL, PRED_OUT, table accesses with two wait states, and the table errors."""
+    env = Env(dut, 35)
+    await env.start(80000)
+    rng, model = env.rng, env.model
+    await env.read_check(rm.PRED_CTRL)
+    await env.read_check(rm.PRED_OUT)
+    tables = list(range(rm.PRED_TAB_LO, rm.PRED_TAB_HI, 4))
+    picks = rng.sample(tables, 120) + [rm.PRED_TAB_LO, rm.PRED_TAB_HI - 4, 0x13FC, 0x1400, 0x17FC, 0x1800]
+    for addr in picks:
+        await env.write(addr, rng.getrandbits(32))
+    for addr in picks:
+        await env.read_check(addr)
+    # partial strobes are refused and leave the entry alone
+    for addr in picks[:10]:
+        await env.write(addr, rng.getrandbits(32), strb=rng.choice([0, 1, 3, 7, 8, 0xE]))
+        await env.read_check(addr)
+
+    # a table read completes in the third access cycle
+    async def access_cycles(addr, err=False):
+        await FallingEdge(dut.clk)
+        env.apb.read_nowait(addr, error_expected=err)
+        while not int(dut.s_apb_psel.value):
+            await FallingEdge(dut.clk)
+        cycles = 0
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.s_apb_penable.value):
+                cycles += 1
+                if int(dut.s_apb_pready.value):
+                    break
+        await env.apb.wait()
+        return cycles
+
+    assert await access_cycles(picks[0]) == 3
+    assert await access_cycles(rm.PRED_CTRL) == 2
+    assert await access_cycles(0x1008, err=True) == 2
+
+    # sensor predictions show in PRED_OUT, answers to tracker requests do not
+    for _ in range(10):
+        value, code, src = rng.getrandbits(16), rng.getrandbits(10), rng.getrandbits(1)
+        await pulse(dut, pd_valid=1, pd_src=src, pd_code=code, pd_value=value)
+        if not src:
+            model.pd_out(value, code)
+        await env.read_check(rm.PRED_OUT)
+
+    # enabled: every table access is an error, control and output still answer
+    await env.write(rm.PRED_CTRL, 1)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+    for addr in picks[:20]:
+        await env.write(addr, rng.getrandbits(32))
+        await env.read_check(addr)
+    assert await access_cycles(picks[0], err=True) == 2
+    await env.read_check(rm.PRED_CTRL)
+    await env.write(rm.PRED_CTRL, 0)
+    for addr in picks:
+        await env.read_check(addr)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+
+
+@cocotb.test()
+async def power_registers(dut):
+    """PWR_CTRL drives modes and hold, PWR_STATUS shows the manager, its events set ERR bits."""
+    env = Env(dut, 36)
+    await env.start(40000)
+    rng, model = env.rng, env.model
+    await env.read_check(rm.PWR_CTRL)
+    await env.read_check(rm.PWR_STATUS)
+    for _ in range(30):
+        await env.write(rm.PWR_CTRL, rng.getrandbits(32), strb=rng.randint(0, 15))
+        await env.read_check(rm.PWR_CTRL)
+        await FallingEdge(dut.clk)
+        env.check_outputs()
+    for _ in range(20):
+        state, ack, retrained = rng.getrandbits(8), rng.getrandbits(1), rng.getrandbits(4)
+        env.chans.pm_state = state
+        dut.pm_ack.value = ack
+        dut.pm_retrained.value = retrained
+        model.pm_ack, model.pm_retrained = ack, retrained
+        await FallingEdge(dut.clk)
+        await env.read_check(rm.PWR_STATUS)
+    dut.pm_ack.value = 0
+    model.pm_ack = 0
+    env.chans.pm_state = 0
+    await pulse(dut, pm_vf_fail_evt=0b0010, pm_wake_err_evt=0b1000)
+    model.err |= 0b0010 << rm.ERR_VERIFY | 0b1000 << rm.ERR_WAKE
+    await env.read_check(rm.ERR)
+    await env.write(rm.IRQ_EN, 1 << (rm.ERR_WAKE + 3))
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.irq.value) == 1
+    await env.write(rm.ERR, rm.ERR_MASK)
+    await env.read_check(rm.ERR)
+
+
+@cocotb.test()
+async def commit_wake_and_switch(dut):
+    """An enable from state 2 wakes first with the committed times, a ratio change switches under
+    the hold, and a commit waits for its CS's training and for a sleep cycle to end."""
+    env = Env(dut, 37)
+    await env.start(200000)
+    rng, chans, model = env.rng, env.chans, env.model
+    env.chans.traffic = True
+
+    async def commit(cs, enable, ck_div):
+        cfg, timing, wake = valid_cfg_at(rng, ck_div, enable)
+        return await run_commit(env, cs, cfg, timing, send=bool(rng.getrandbits(1)),
+                                busy_cycles=rng.randint(0, 30), wake_pulse=wake)
+
+    # CS 1, 2 and 3 hold valid live codes. Those of CS 2 and 3 count as tracked, so enabling
+    # them without a switch verifies them, while the firmware codes of CS 1 are taken as they are.
+    for cs in (1, 2, 3):
+        await env.write(cs_addr(cs, 0x14), 1 << 31 | rng.getrandbits(8))
+    dut.dt_tracked.value = 0b1100
+
+    # every CS: enable at clk/4 wakes, then ratio changes; only the tracked CS 2 and 3 switch sets
+    for cs in range(rm.NUM_CS):
+        assert await commit(cs, True, 1)
+        assert await commit(cs, True, 0)
+        assert await commit(cs, True, 0)  # no change, no switch
+        assert await commit(cs, False, 0)  # disabled afterwards, no switch
+        assert await commit(cs, True, 1)  # awake already, so only the switch
+    assert len([w for w in chans.wake_log if not w[5]]) == rm.NUM_CS, chans.wake_log
+    assert len([w for w in chans.wake_log if w[5]]) == 0, chans.wake_log  # no enable verified
+    # enable at the same ratio: CS 2 and 3 verify, CS 0 has no valid codes, CS 1 no tracked ones
+    for cs in range(rm.NUM_CS):
+        assert await commit(cs, False, 1)
+        assert await commit(cs, True, 1)
+    assert [w[2] for w in chans.wake_log if w[5]] == [2, 3], chans.wake_log
+    assert [w[2] * 2 + w[3] for w in chans.switch_log] == [2, 2, 2, 3, 3, 3], chans.switch_log
+
+    # a commit waits while its CS trains, but not for the other CS of the channel
+    for busy_cs, commit_cs, waits in ((1, 1, True), (0, 1, False)):
+        cfg, timing, wake = valid_cfg_at(rng, model.active[commit_cs][0x04] >> 3 & 1)
+        for ofs, value in ((0x04, cfg), (0x08, timing), (0x0C, wake)):
+            await env.write(cs_addr(commit_cs, ofs), value)
+        dut.tr_busy.value = 1 << busy_cs
+        model.tr_busy = 1 << busy_cs
+        await env.write(rm.COMMIT, 1 << commit_cs)
+        for _ in range(60):
+            await FallingEdge(dut.clk)
+        held = int(dut.rg_hold.value) >> (commit_cs // 2) & 1
+        pending = await env.apb.read(rm.COMMIT) >> commit_cs & 1
+        assert bool(pending) == waits, f"CS{commit_cs} pending={pending} with CS{busy_cs} training"
+        if waits:
+            assert not held, "commit held the channel while its CS trained"
+        dut.tr_busy.value = 0
+        model.tr_busy = 0
+        await env.wait_commit_done()
+        assert model.commit_cs(commit_cs)
+
+    # a failed switch reports a failed verify only when it verified a VALID stored set
+    for set_valid in (True, False):
+        new_ck_div = 1 - (model.active[3][0x04] >> 3 & 1)
+        index = 2 * 3 + new_ck_div
+        await env.write(rm.TSET_BASE + 16 * index, int(set_valid) << 31)
+        model.tset[index][0] = int(set_valid) << 31
+        await env.write(rm.ERR, rm.ERR_MASK)
+        model.err = 0
+        chans.switch_outcome = (False, 1, lambda checked=set_valid: model.tr_outcome(
+            3, False, reason=1, retrained=1, checked=checked))
+        cfg, timing, wake = valid_cfg_at(rng, new_ck_div)
+        assert await run_commit(env, 3, cfg, timing, send=False, busy_cycles=3, wake_pulse=wake)
+        assert chans.switch_outcome is None, "the switch outcome was not reported"
+        await env.read_check(rm.ERR)
+        await env.read_check(cs_addr(3, rm.TR_STATUS))
+
+    # a training queued by TRAIN holds a commit of its CS back until that training ends
+    await env.write(rm.TRAIN, 1 << 0)
+    cfg, timing, wake = valid_cfg_at(rng, model.active[0][0x04] >> 3 & 1)
+    for ofs, value in ((0x04, cfg), (0x08, timing), (0x0C, wake)):
+        await env.write(cs_addr(0, ofs), value)
+    await env.write(rm.COMMIT, 1 << 0)
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+    assert await env.apb.read(rm.COMMIT) & 1, "commit ran with a training queued"
+    await pulse(dut, tr_done=0b01, tr_cs=0)
+    model.tr_outcome(0, True, taps=0, eye=0)
+    await env.wait_commit_done()
+    assert model.commit_cs(0)
+
+    # a ratio switch waits while its CS is entering sleep or waking, a plain commit does not
+    dut.dt_tracked.value = 0b1110
+    for ck_div in (1 - (model.active[1][0x04] >> 3 & 1), model.active[1][0x04] >> 3 & 1):
+        switch = ck_div != model.active[1][0x04] >> 3 & 1
+        cfg, timing, wake = valid_cfg_at(rng, ck_div)
+        for ofs, value in ((0x04, cfg), (0x08, timing), (0x0C, wake)):
+            await env.write(cs_addr(1, ofs), value)
+        chans.pm_state = chans.pm_state & ~(3 << 2) | 3 << 2
+        await env.write(rm.COMMIT, 1 << 1)
+        for _ in range(60):
+            await FallingEdge(dut.clk)
+        pending = await env.apb.read(rm.COMMIT) >> 1 & 1
+        assert bool(pending) == switch, f"ratio change {switch}: pending={pending} while waking"
+        chans.pm_state &= ~(3 << 2)
+        await env.wait_commit_done()
+        assert model.commit_cs(1)
+
+    # no commit starts in a sleep cycle, and one holding its channel applies after it
+    for phase in ("close", "ack"):
+        cfg, timing, wake = valid_cfg_at(rng, model.active[2][0x04] >> 3 & 1)
+        for ofs, value in ((0x04, cfg), (0x08, timing), (0x0C, wake)):
+            await env.write(cs_addr(2, ofs), value)
+        getattr(dut, "pm_" + phase).value = 1
+        await env.write(rm.COMMIT, 1 << 2)
+        for _ in range(60):
+            await FallingEdge(dut.clk)
+        assert await env.apb.read(rm.COMMIT) >> 2 & 1, f"commit ran during pm_{phase}"
+        assert not int(dut.rg_hold.value) & 2, "commit held its channel in a sleep cycle"
+        getattr(dut, "pm_" + phase).value = 0
+        await env.wait_commit_done()
+        assert model.commit_cs(2)
+    # a commit already draining keeps its hold through a sleep cycle and applies after it
+    cfg, timing, wake = valid_cfg_at(rng, model.active[3][0x04] >> 3 & 1)
+    for ofs, value in ((0x04, cfg), (0x08, timing), (0x0C, wake)):
+        await env.write(cs_addr(3, ofs), value)
+    env.set_idle(0b01)
+    await env.write(rm.COMMIT, 1 << 3)
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+    assert int(dut.rg_hold.value) & 2, "commit did not hold channel 1"
+    dut.pm_close.value = 1
+    env.set_idle(0b11)
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+    assert await env.apb.read(rm.COMMIT) >> 3 & 1, "commit applied during a sleep cycle"
+    assert int(dut.rg_hold.value) & 2, "commit dropped its hold in a sleep cycle"
+    dut.pm_close.value = 0
+    await env.wait_commit_done()
+    assert model.commit_cs(3)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+    assert not chans.violations, chans.violations
