@@ -13,12 +13,12 @@ this document disagree, this document decides which one is fixed. The
 microarchitecture is described in the architecture note, and the reasons for
 several rules below are in the design review.
 
-This landing builds the data path: both AXI ports, the XIP buffer, the
-decoder, the channel queues with splitting and chaining, the buffers, the
-sequencer, the read and write paths and the register block. Training, drift
-tracking, the predictor and the power manager are specified in the
-architecture note and are not built yet. Each section says which of its rules
-wait for those units.
+Besides the data path (both AXI ports, the XIP buffer, the decoder, the
+channel queues, the sequencer, the read and write paths and the register
+block), each channel trains its devices, keeps a stored set of codes per device
+and CK ratio, and tracks the data eye with probes. A drift predictor turns
+sensor codes into tap offsets, and a power manager puts the devices to sleep
+and wakes them on ``pwr_req``.
 
 Ports
 -----
@@ -56,12 +56,11 @@ Clock, reset and miscellaneous
    * - ``pwr_ack``
      - out
      - 1
-     - power acknowledge. Held low in this landing
+     - power acknowledge
    * - ``temp_code``
      - in
      - 10
-     - temperature sensor code, sampled when ``temp_valid`` is high. Unused
-       in this landing
+     - temperature sensor code, sampled when ``temp_valid`` is high
    * - ``temp_valid``
      - in
      - 1
@@ -243,7 +242,8 @@ APB4 port
      - out
      - 1
      - high in the first access cycle of a write and in the second access
-       cycle of a read (one wait state on reads)
+       cycle of a read (one wait state on reads). A read of the predictor
+       tables takes two wait states
    * - ``apb_pslverr``
      - out
      - 1
@@ -517,11 +517,14 @@ Maintenance operations and commits
   channel and never inside one. Traffic of the other CS of the channel waits
   for it and is otherwise unaffected. An enabled device is reconfigured
   through a commit with ``COMMIT.SEND``, which drains the queue first.
-* A commit is one step per channel (design review DR-15). The channel stops
-  taking entries, the decoder holds new entries for it, the queue drains
-  until the channel is idle, the configuration template is sent if the commit
-  asked for it, and then the shadow values become active for the committed
-  CS. Traffic held during the commit resumes after it.
+* A commit is one step per channel (design review DR-15). Once its CS is
+  neither training nor inside a sleep cycle, the channel stops taking
+  entries, the decoder holds new entries for it and the queue drains until
+  the channel is idle. A commit that enables a CS in power state 2 (possibly
+  asleep) then has the power manager wake it. The configuration template is
+  sent if the commit asked for it, the shadow values become active for the
+  committed CS, and a commit that changes the CK ratio runs the ratio switch
+  before it ends. Traffic held during the commit resumes after it.
 * Every entry that was in the queue when the commit began runs with the old
   settings. Every transaction accepted after the APB write to ``COMMIT`` runs
   with the new device settings, or the old ones if the commit is refused. Its
@@ -537,8 +540,46 @@ Maintenance operations and commits
   transaction accepted before that write but not yet queued (a read behind
   its ID, a write still waiting for data) may run with either.
 * A commit holds both CS of its channel, also when only one CS is committed.
-* Writes to ``STROBE`` and ``DESKEW`` take effect at the next burst of that
-  CS. A running burst keeps its codes.
+* Live codes change only between bursts. Every burst takes the codes of its
+  CS when it starts, whether firmware, training, a stored-set load or the
+  tracker changed them last, and a running burst keeps its codes.
+
+Training, sleep, commits and maintenance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Power-manager ops, training and verify reads, ``MNT`` ops and tracker probes
+share one maintenance slot per channel, granted in that order of priority. A
+maintenance op runs between bursts and is never placed inside one.
+
+* Training requested while writes are queued and the XIP port is mid-burst.
+  The training waits for the running burst and every piece chained to it. No
+  new traffic op of that channel starts while it runs, and the queued traffic
+  of both CS waits behind it and resumes in its normal order afterwards. The
+  XIP burst completes with correct data, and every queued write reaches its
+  device exactly once and in queue order. The other channel is not affected.
+* Training and sleep. A training that runs or is queued when ``pwr_req``
+  rises finishes before the entry starts. A training requested from
+  ``pwr_req`` rising until ``pwr_ack`` falls waits until the wake has ended
+  and then runs.
+* ``MNT`` and training never meet on one CS, because ``MNT`` takes only a
+  disabled CS and a training start for a disabled CS fails with NOT_READY.
+  An ``MNT`` op on the other CS of the channel waits for the slot and may run
+  between two pattern reads of the training.
+* Commit and training. A commit waits until its CS has no training or verify
+  running or queued before it holds the channel, and it applies only in a
+  cycle in which that still holds. A training requested while a commit holds
+  the channel still runs, because the hold stops traffic and not maintenance,
+  and the commit applies after it ends. Training of the other CS of the
+  channel does not delay the commit.
+* Commit and sleep. A commit does not start during a sleep cycle, from
+  ``pwr_req`` rising until ``pwr_ack`` falls. A commit that already holds its
+  channel when ``pwr_req`` rises keeps the hold, the entry and the wake run
+  around it, and it applies once ``pwr_ack`` has fallen. A commit that
+  switches the ratio of a CS also waits while that CS is entering sleep or
+  waking.
+* Tracker probes run only in an idle slot, or at a burst boundary once a
+  probe has starved, and never while a training, verify or ``MNT`` op runs on
+  the channel or its CS is asleep.
 
 Reset
 -----
@@ -563,12 +604,20 @@ delay the channel allows for. The
 device contents of a write that was accepted but had not completed on the
 device are undefined afterwards. All other device contents are kept.
 
-After reset every register holds its reset value, every CS is disabled, and
-every CS must be treated as possibly asleep, because the controller cannot
-know the device state. The power manager will act on this: enabling a CS will
-first send the wake pulse and wait the full wake time (design review DR-14).
-It is not built in this landing, so firmware wakes a device itself through
-``MNT`` (``OP_WAKE``) and waits ``WAKE_TIME`` before enabling the CS.
+After reset every register holds its reset value and every CS is disabled.
+``PWR_STATUS`` shows every CS as possibly asleep (state 2), because the
+controller cannot know the device state. A commit that enables a CS in state 2
+first has the power manager send the wake pulse and wait the full wake time,
+both taken from the values being committed, and only then sends the
+configuration template and applies (design review DR-14). The state becomes 0
+(awake), so firmware needs no wake of its own before enabling a device. When
+the live codes are VALID and TRACKED at that point, a short verify follows the
+apply as for any enable (see Commit). An
+``OP_WAKE`` through ``MNT`` on a disabled CS also marks it awake once its
+active ``WAKE_TIME`` has passed after the pulse, and a later enable then sends
+no second pulse. Every op to the CS is held until then. A commit with
+``COMMIT.SEND`` that enables the CS during that time therefore completes only
+after it, and traffic to the CS waits in its queue.
 
 PHY behaviour of a burst
 ------------------------
@@ -639,7 +688,7 @@ The template is chosen as follows:
    * - Write with a device wrap command
      - 3 (WRAP_WR)
      - same
-   * - Pattern read (training, probe, verify; not built yet)
+   * - Pattern read (training, probe, verify)
      - 4 (PAT_RD)
      - as given by the requester
    * - Register write through ``MNT``
@@ -751,19 +800,414 @@ entry of the same direction only when all of these hold:
 An unchained op is handed to the sequencer only once the running burst has
 ended.
 
+Training
+--------
+
+A training finds the codes of one CS. Each channel trains one CS at a time,
+and the two channels train in parallel. The training takes its channel
+between bursts as described under the ordering rules. Every read is a pattern
+read (template 4) of 16 bytes at device word 0 whose data goes to the
+comparator, so no user data is touched. The expected bytes are PATTERN0 to 3.
+With a compare shift of 0, byte ``i`` of the read is checked against pattern
+byte ``i``. A shift of +1 checks it against pattern byte ``(i + 1) mod 16``
+and a shift of -1 against ``(i - 1) mod 16``. Each read carries its own
+codes, and the live codes of the CS do not change until the training ends.
+A training latches the ratio of its CS, and so the stored set it will write,
+when it starts.
+
+A training is started by ``TRAIN.START[c]`` or by ``TRAIN.ALL``, which starts
+every CS whose active ``EN`` is 1. Requests queue per CS and run in CS order.
+A start for a disabled CS fails at once with NOT_READY and nothing is sent. A
+request for a CS that is not awake (``PWR_STATUS`` state other than 0) waits
+until its wake has ended. Traffic to a CS that trains waits in its queue and
+is not refused. A CS whose ``STROBE.VALID`` is 0 still answers SLVERR, and a
+successful training sets VALID. Variable-latency devices are trained like any
+other, and a refresh collision only lengthens a read.
+
+A 16-byte pattern read must fit under the CS# limit, so training needs
+``CS_MAX >= (CA + 2*LAT + 8 + 6) * K`` cycles, with CA the CA periods of
+template 4 and K the period length. A training read that the CS# limit cuts
+counts as a failing read.
+
+Steps
+~~~~~
+
+1. Taps per CK. Always at clk/2, whatever the ratio of the CS, with every
+   deskew code at 16. The strobe is swept in steps of 4 and then in steps of
+   1 at each edge, to find the pass window of the intended beat (shift 0)
+   and that of a neighbouring beat (shift +1, or -1 when the +1 window lies
+   out of range). Taps per beat is the distance between the two window
+   centres, and taps per CK is twice that. The clk/4 value is four times taps
+   per beat.
+2. Round trip. The cycles from the ``ck_en`` of the first CA period of a
+   pattern read to the ``rx_valid`` of its first returned word are written to
+   ``CHn.RX_DELAY`` when they are measured. A later failure of the same
+   training does not restore the old value.
+3. Strobe. At the ratio of the CS, with every deskew code at 16, a coarse
+   sweep over codes 0 to 255 at a step of ``max(1, taps_per_beat / 8)`` is
+   followed by step-1 searches around both edges. The sensor code seen last
+   with ``temp_valid`` when this step starts (0 before any) becomes the
+   alignment code of the training. The per-DQ fail vector
+   gives every DQ its own early and late edge, the first and the last passing
+   code of its window of the intended beat. The common window runs from the
+   largest early edge to the smallest late edge.
+4. Deskew (design review DR-06). The strobe becomes the common centre, with
+   no offset, because step 3 swept with every deskew code at 16 already. DQ
+   ``i`` gets ``deskew_i = 16 + centre - centre_i``, where
+   ``centre_i = (early_i + late_i) / 2`` rounded down. All eight deskew codes
+   are then swept together, ``deskew_i + k`` for ``k`` from -6 to +6 with the
+   strobe fixed and every swept code clamped to 0 to 31. Each DQ's code
+   becomes ``deskew_i`` plus the midpoint of the values of ``k`` that were
+   tested and passed for that DQ.
+5. Results. The live codes of the CS (strobe S, eight deskew codes, VALID =
+   1) are loaded, together with its edge estimates for the tracker,
+   ``E = S - w / 2`` and ``L = S + w / 2`` (rounded down), where ``w`` is the
+   narrowest per-DQ window ``late_i - early_i``. ``TR_CK``, ``TR_EYE`` and
+   ``TR_STATUS`` are updated. The stored set of the CS at the ratio latched at
+   the start takes the codes and edges, VALID = 1, ALIGN = the alignment code
+   of step 3 and DRIFT = the current drift term R of the CS. A training that
+   replaces VALID live codes adds the strobe change (new S - old S) into R.
+
+A full training of one device at clk/2 takes at most 40,000 cycles from the
+``TRAIN`` write to ``TR_STATUS.DONE``, at every tap size from 28 to 52 ps, and
+at most 260 pattern reads.
+
+Outcome
+~~~~~~~
+
+On success ``TR_STATUS.DONE`` and ``ERR.TRAIN_DONE[c]`` are set. On a failure
+the live codes, the edge estimates and the stored set keep their previous
+values, and ``TR_STATUS.FAIL``, ``TR_STATUS.REASON`` and
+``ERR.TRAIN_FAIL[c]`` are set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Reason
+     - Name
+     - Cause
+   * - 0
+     - none
+     - success
+   * - 1
+     - NO_WINDOW
+     - no DQ passes anywhere in the strobe sweep, or the common window is
+       empty
+   * - 2
+     - TRUNC_LOW
+     - a DQ window touches code 0
+   * - 3
+     - TRUNC_HIGH
+     - a DQ window touches code 255
+   * - 4
+     - NO_CK
+     - taps per CK not found in step 1
+   * - 5
+     - DESKEW_RANGE
+     - a deskew code outside 0 to 31 or a strobe above 255 in step 4, or a DQ
+       with no passing ``k``
+   * - 6
+     - TIMEOUT
+     - an RWDS timeout in any read of the training
+   * - 7
+     - NOT_READY
+     - the CS was disabled when the request was taken
+
+Short verify
+------------
+
+A short verify checks codes that were loaded without a training, after a ratio
+switch, a wake or an enable. It takes at most 9 pattern reads per device, each
+of one data period (2 bytes, both beats compared).
+
+1. A read at the live strobe (the centre).
+2. A read at ``E + 2`` and one at ``L - 2``, the edge estimates moved two taps
+   inward.
+3. If exactly one side fails, a binary search of 5 reads over the 32 taps from
+   that side's read point towards the other edge finds the first passing
+   code. Its distance from the read point is the displacement of the eye. E,
+   L and S all move by it, and the move counts into the drift term R.
+
+The verify fails when the centre fails, when both sides fail, when the search
+finds no passing code, or when the moved strobe has fewer than 4 taps to
+either edge. A passed verify sets ``TR_STATUS.VERIFIED``. A failed verify runs
+a full training of the CS and sets ``TR_STATUS.RETRAINED``. Each update of
+``TR_STATUS`` clears the other of these two bits. A verify whose retraining
+also fails sets ``ERR.TRAIN_FAIL[c]`` like any failed training, clears the
+live VALID of the CS (its traffic then gets SLVERR) and the VALID of the
+stored set that had been loaded, and sets ``ERR.WAKE_ERR[c]``.
+
+Stored training sets and ratio switching
+----------------------------------------
+
+Eight stored sets hold codes per CS and CK ratio, at index ``2*cs + ratio``
+(ratio 0 for clk/2, 1 for clk/4). Each holds the strobe and deskew codes, the
+early and late edge estimates, VALID, ALIGN (the sensor code at which the
+codes were aligned) and DRIFT. Firmware can read and write them to save and
+restore a training.
+
+Each CS keeps a signed drift term R in taps. Since reset it sums every
+live-strobe move made by the tracker's edge loops, every displacement found by
+a short verify, and the strobe change of every training that replaced VALID
+codes. Moves from predicted offsets are not counted. When the hardware writes
+a set, at a training or at the write-back of a switch, DRIFT takes the current
+R.
+
+A commit whose CS is enabled afterwards, whose live codes are VALID and
+TRACKED, and whose ``CFG.CK_DIV`` differs from the active one switches the
+ratio. This covers a ratio change of an enabled CS and an enable that also
+changes the ratio. Codes written by firmware are taken as they are, so a
+ratio change of a CS with firmware codes is a plain commit. After the drain and the apply,
+while the channel is still held, the switch runs these steps:
+
+1. The whole pending predicted offset of the CS is applied. The live codes and
+   edges are then written back into the set of the old ratio, with ALIGN = the
+   current sensor code, DRIFT = R, and VALID = 1 only if the live codes were
+   VALID.
+2. If the set of the new ratio is VALID, its codes are loaded. The live strobe
+   becomes ``STROBE + (R - DRIFT)`` clamped to 0 to 255, the edge estimates
+   move by the same amount, the deskew codes come from the set, and the
+   alignment code of the CS becomes the set's ALIGN. The tracker then asks the
+   predictor for the reference prediction of ALIGN, and the predicted change
+   since ALIGN becomes a pending offset, which is applied at once. A short
+   verify follows.
+3. If that set is not VALID, or the verify fails, a full training runs at the
+   new ratio. If that training fails too, the live VALID of the CS is cleared,
+   because codes of the old ratio do not hold at the new one, and traffic to
+   the CS gets SLVERR until a training succeeds.
+
+``TR_STATUS.VERIFIED`` or ``TR_STATUS.RETRAINED`` tells which path was taken.
+A switch to a set that is not VALID runs a plain training, which leaves both
+bits at 0 and sets neither ``ERR.VERIFY_FAIL[c]`` nor ``ERR.WAKE_ERR[c]``.
+The commit ends, and ``COMMIT.CS[c]`` reads 0, only after the switch. Switching
+back and forth with both sets VALID never retrains unless a verify fails.
+
+A write of a set by firmware and a write by the hardware to the same set in
+the same cycle leave the hardware's values.
+
+R restarts at 0 after a reset, and nothing adjusts a restored DRIFT. Firmware
+that saves sets and restores them after a reset therefore writes
+``DRIFT = saved DRIFT - saved R``, using the ``TRK_OFFSET.DRIFT`` it read
+together with the sets.
+
+Drift tracker
+-------------
+
+Each CS has an early edge estimate E, a late edge estimate L, the live strobe
+S and a TRACKED flag. A successful training or a set load sets TRACKED, and a
+firmware write of the live codes clears it, since firmware codes are taken as
+they are. Tracking runs for a CS while it is enabled, VALID, TRACKED and
+awake, with ``TRK_CFG.EN`` = 1 and ``TRK_CFG.PERIOD`` other than 0.
+
+Probes
+~~~~~~
+
+A probe is a pattern read of one data period (2 bytes) with the live deskew
+codes of the CS and the strobe at E (early probe) or at L (late probe). Early
+and late probes alternate, one every ``PERIOD`` cycles per CS. The due times
+lie on a free-running grid of ``PERIOD`` cycles, so a late probe does not push
+the next one back. A probe runs only in an idle slot, in which the queue is
+empty and no burst, training, verify or maintenance op runs. A probe that has
+waited ``STARVE`` cycles without an idle slot takes the next burst boundary
+instead, and ``TRK_STARVED`` counts it. A probe passes when every DQ passes on
+both beats. It keeps both CS# high and the codes unchanged until its word has
+returned. A probe is withdrawn when the power manager starts to hold its CS,
+and the result of a probe is dropped when the codes of its CS were loaded
+after it was issued.
+
+Edge loops
+~~~~~~~~~~
+
+Each edge X (E or L) keeps its probed code (0 to 255), a fraction ``f`` (0 to
+7, in eighths of a tap) and a rate ``r`` (eighths of a tap per result, -10 to
++10). Its position is ``X + (f - 4) / 8`` taps. A probe result of that edge
+updates it in three steps:
+
+* the direction ``d`` is +1 for an early probe that fails or a late probe that
+  passes, and -1 otherwise;
+* ``r`` becomes ``r + d``, limited to -10 to +10;
+* with ``P = 8*X + f + 8*d + r``, X becomes ``floor(P / 8)`` and ``f`` becomes
+  ``P mod 8``. Below 0 the edge saturates at X = 0, ``f`` = 4, and above 2047
+  at X = 255, ``f`` = 4.
+
+The rate lets an edge follow a steady drift faster than one tap per result
+while a single result still moves it by about one tap. A training, a set load
+or a firmware write of the codes sets ``f`` = 4 and ``r`` = 0 on both edges.
+Predicted offsets, a whole-offset apply at wake and a verify shift move X by
+whole taps and keep ``f`` and ``r``.
+
+* After each edge update, with ``T = 8*(E + L) + f_E + f_L``, S moves one tap
+  up when ``T > 16*(S + 1)`` and one tap down when ``T < 16*S``. S therefore
+  moves only when it is more than half a tap from the midpoint of the two edge
+  positions. These moves count into R. When S holds and a pending predicted
+  offset is due at the same result, the offset step is taken instead, so the
+  live code moves by at most one tap per update.
+* When ``L - E`` is below ``TRK_CFG.MIN_EYE``, ``ERR.TRK_ERR[c]`` is set. With
+  ``TRK_CFG.AUTO_RETRAIN`` = 1 a training of the CS is requested, once for
+  each such event.
+
+Predicted offsets
+~~~~~~~~~~~~~~~~~
+
+Each CS keeps a reference prediction REF (Q7.8). While the predictor is
+enabled, every new prediction P gives each CS a pending offset of
+``round(P - REF)`` taps. At every burst boundary of the channel, and at every
+probe result, a pending offset other than 0 moves E, L and S one tap towards
+it (S clamped to 0 to 255) and REF one tap (256) in the same direction. A wake
+applies the whole pending offset at once. The alignment code of a CS is the
+sensor code of the last prediction whose offset has been fully applied, or the
+code of its training.
+
+When the predictor is enabled (``PRED_CTRL.EN`` going from 0 to 1), every
+tracker sets REF of each CS to the prediction of its alignment code before any
+offset is applied, so a trained strobe never moves by itself (design review
+DR-18). After any such request for a reference the pending offset of that CS
+stays 0 until the answer has arrived, and it is then computed from the latest
+prediction. A firmware write of the live codes zeroes the pending offset and
+sets REF to the latest prediction. While the predictor is disabled there is no
+pending offset.
+
+Drift predictor
+---------------
+
+The predictor maps the 10-bit sensor code X (``temp_code``, taken when
+``temp_valid`` is high) to a tap offset. ``temp_valid`` is a one-cycle strobe
+for each new sensor code. A sensor code is always taken in its own cycle, and
+its prediction is broadcast exactly 9 cycles after ``temp_valid`` while the
+predictor stays enabled, so no reading waits or is replaced. Tracker requests
+for a reference prediction are accepted in cycles without a sensor code, the
+two channels taking turns. The code range is cut into at
+most 64 segments whose widths are powers of two and which start on a multiple
+of their width.
+
+The segment index comes from two table cells. Cell 1 (128 entries, addressed
+by ``X[9:3]``) gives RAIL (5 bits) and ARAIL1 (6 bits). Cell 2 (256 entries,
+addressed by ``{RAIL, X[2:0]}``) gives ARAIL2 (3 bits). The index is
+``ARAIL1 + ARAIL2`` modulo 64. Each segment entry holds LG (log2 of its width,
+0 to 10) and the coefficients C0, C1 and C2. The offset inside the segment is
+``d = X & ((1 << LG) - 1)``.
+
+Coefficients are 18-bit two's complement numbers with these scales:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Coefficient
+     - Value
+   * - C2
+     - ``C2 * 2^-30`` taps per code squared
+   * - C1
+     - ``C1 * 2^-19`` taps per code
+   * - C0
+     - ``C0 * 2^-8`` taps
+
+The evaluation uses Horner's form, with ``rnd(a, n) = (a + 2^(n-1)) >> n``
+and an arithmetic shift:
+
+.. code-block:: text
+
+   t = C2 * d                      exact
+   u = sat18(C1 + rnd(t, 11))
+   v = u * d                       exact
+   y = sat16(C0 + rnd(v, 11))      Q7.8, signed 16 bits
+
+``sat18`` and ``sat16`` saturate to the signed range. Wherever no saturation
+occurs, ``y`` is within one unit of the last place (``2^-8`` tap) of the
+float64 value of ``C2*2^-30*d^2 + C1*2^-19*d + C0*2^-8``. A prediction reaches
+the trackers at most 16 cycles after its ``temp_valid``.
+
+The tables are written and read through APB only while the predictor is
+disabled (``PRED_CTRL.EN`` = 0).
+
+Power manager
+-------------
+
+``pwr_req`` is synchronized by two flops and answered by ``pwr_ack`` in a
+four-phase handshake.
+
+Entry
+~~~~~
+
+When ``pwr_req`` rises:
+
+* ``sys_awready`` and ``xip_arready`` fall at once. ``sys_arready`` falls
+  once every accepted write has all its data (design review DR-16). W, R and
+  B keep flowing.
+* Prefetch and tracker probes stop. The entry starts only when no training,
+  verify or ratio switch runs or waits on either channel.
+* When both channels are idle (queues empty, nothing outstanding), each
+  enabled CS gets the sleep template chosen by ``PWR_CTRL.MODE[c]`` as a
+  register-write op, template 5 for deep power-down (0) or template 6 for
+  hybrid sleep (1).
+* ``pwr_ack`` rises when every entry op has ended.
+
+From the start of its entry op to the end of its wake time every op to that
+CS is held back, probes, training, verify and ``MNT`` ops included. Only the
+power manager's own ops reach it.
+
+Exit
+~~~~
+
+When ``pwr_req`` falls after ``pwr_ack`` has risen, the two channels wake in
+parallel. The enabled CS of a channel get their wake pulses (``WAKE_PULSE``
+cycles with CS# low and no CK) back to back, with the CS# high minimum
+between them, and their wake times (``WAKE_TIME`` cycles) then run together.
+Each CS then has its whole pending predicted offset applied and is verified
+with a short verify, one after the other. No configuration template is sent at
+wake, because the device keeps its configuration register in both sleep
+modes. A failed verify runs a full training and sets
+``PWR_STATUS.RETRAINED[c]`` and ``ERR.VERIFY_FAIL[c]``. A CS that is still
+unusable after that training sets ``ERR.WAKE_ERR[c]``. ``pwr_ack`` falls when
+every CS has finished, and the ports accept again.
+
+Crossings
+~~~~~~~~~
+
+* ``pwr_req`` falls before ``pwr_ack`` has risen: the entry completes,
+  ``pwr_ack`` rises, and the exit follows.
+* ``pwr_req`` rises again before ``pwr_ack`` has fallen: the exit completes
+  and ``pwr_ack`` falls before a new entry starts.
+* A training that runs or waits when ``pwr_req`` rises ends before the entry
+  ops. A training requested during the sleep cycle runs after the wake.
+* A commit is not started during a sleep cycle, as given under the ordering
+  rules.
+
+Hybrid sleep keeps the device contents. Deep power-down loses them, and a
+device woken from it returns unknown data for every address until it is
+written again. Both keep the device's configuration register.
+
+Clock gates
+~~~~~~~~~~~
+
+Each channel datapath, the XIP line store and the predictor pipeline has its
+own clock gate. An enable is high from one cycle before its datapath is used
+until ``PWR_CTRL.HOLD`` cycles after its last use (16 by default). CK runs
+only while a CS# is low.
+
 Registers
 ---------
 
-APB4, 32-bit. Reads take one wait state, writes none. ``PSLVERR`` is given
-for an address outside the mapped and reserved ranges below, for a write to
-``MNT`` while it is busy, with a KIND other than OP_REG or OP_WAKE, or for a
-CS that is enabled or has a commit pending. An erroneous read returns zero and an erroneous
-write changes nothing. A write updates only the bytes whose ``PSTRB`` bit is
-set. Writes to read-only fields are ignored.
+APB4, 32-bit. Reads take one wait state, except reads of the predictor
+tables, which take two. Writes take none. ``PSLVERR`` is given in these cases:
+
+* an address outside the map below;
+* a write to ``MNT`` while it is busy, with a KIND other than OP_REG or
+  OP_WAKE, or for a CS that is enabled or has a commit pending;
+* any access to the predictor tables (0x1200 to 0x1BFF) while
+  ``PRED_CTRL.EN`` is 1;
+* a write to the predictor tables whose ``PSTRB`` is not 0xF, because their
+  entries are written whole.
+
+An erroneous read returns zero and an erroneous write changes nothing. A
+write updates only the bytes whose ``PSTRB`` bit is set. Writes to read-only
+fields are ignored.
 
 Access types: RW read-write, RO read-only, W1C write one to clear, W1S write
 one to set, SH a shadowed read-write field (reads return the shadow, which
-becomes active on a commit), LIVE a read-write field that takes effect at the
+becomes active on a commit), LIVE a read-write field that reads the value in
+use, which the hardware may also change, and whose write takes effect at the
 next burst.
 
 Map
@@ -809,26 +1253,35 @@ Map
    * - 0x040 to 0x04C
      - PATTERN0 to 3
      - 16-byte training pattern
+   * - 0x060
+     - TRAIN
+     - training requests
+   * - 0x070
+     - PWR_CTRL
+     - sleep modes and clock-gate hold
+   * - 0x074
+     - PWR_STATUS
+     - power state per CS
    * - 0x100 + 0x40*cs
      - CS registers
-     - eight registers per CS, cs = 0 to 3
+     - eleven registers per CS, cs = 0 to 3
    * - 0x400 to 0x4FF
      - TMPL
      - template table, 16 entries of four words
-   * - 0x800 to 0xBFF
+   * - 0x800 + 0x10*n
      - TSET
-     - reserved for stored training sets, reads 0
-   * - 0xC00 to 0xFFF
+     - stored training sets, n = 2*cs + ratio = 0 to 7
+   * - 0xC00 + 0x20*cs
      - TRK
-     - reserved for tracker settings and counters, reads 0
-   * - 0x1000 to 0x1FFF
+     - tracker settings and counters, cs = 0 to 3
+   * - 0x1000 to 0x1BFF
      - PRED
-     - reserved for predictor tables, reads 0
+     - predictor control, status and tables
 
-Every other address, including 0x024, 0x030 to 0x03C, 0x050 to 0x0FF, offsets
-0x20 to 0x3C of each CS block, 0x200 to 0x3FF, 0x500 to 0x7FF and 0x2000 to
-0x3FFF, is unmapped. The reserved regions read zero, ignore writes and answer
-OKAY until their units land.
+Every other address is unmapped, including 0x024, 0x030 to 0x03C, 0x050 to
+0x05C, 0x064 to 0x06C, 0x078 to 0x0FF, offsets 0x2C to 0x3C of each CS block,
+0x200 to 0x3FF, 0x500 to 0x7FF, 0x880 to 0xBFF, offset 0x1C of each TRK block,
+0xC80 to 0xFFF, 0x1008 to 0x11FF, 0x1C00 to 0x1FFF and 0x2000 to 0x3FFF.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -897,6 +1350,12 @@ Global registers
      - RO
      - 0
      - a maintenance operation is pending or running
+   * - STATUS
+     - [3]
+     - TRAIN_BUSY
+     - RO
+     - 0
+     - a training or a short verify runs on some channel
    * - ERR
      - [1:0]
      - TIMEOUT
@@ -909,14 +1368,45 @@ Global registers
      - W1C
      - 0
      - commit refused, per CS
+   * - ERR
+     - [9:6]
+     - TRAIN_FAIL
+     - W1C
+     - 0
+     - a training failed, per CS
+   * - ERR
+     - [13:10]
+     - TRK_ERR
+     - W1C
+     - 0
+     - tracked eye below ``TRK_CFG.MIN_EYE``, per CS
+   * - ERR
+     - [17:14]
+     - VERIFY_FAIL
+     - W1C
+     - 0
+     - a switch or wake verify failed, per CS
+   * - ERR
+     - [21:18]
+     - WAKE_ERR
+     - W1C
+     - 0
+     - a verify and its retraining both failed, so the CS lost its VALID codes
+   * - ERR
+     - [25:22]
+     - TRAIN_DONE
+     - W1C
+     - 0
+     - a full training ended successfully, per CS. This is an event, not an
+       error, and a passed verify does not set it
    * - IRQ_EN
-     - [5:0]
+     - [25:0]
      - EN
      - RW
      - 0
      - interrupt enable per ERR bit
    * - IRQ
-     - [5:0]
+     - [25:0]
      - PEND
      - RO
      - 0
@@ -952,15 +1442,60 @@ Global registers
      - RX_DELAY
      - RW
      - 10
-     - receive delay of the channel's PHY in cycles, kept for training.
-       The channel does not use it in this landing, because the sequencer
-       counts returned words against emitted periods instead
+     - receive delay of the channel's PHY in cycles, written by training
+       step 2. The sequencer counts returned words against emitted periods
+       and does not need it. When a training writes it in the same cycle as
+       APB, the training's value is kept
    * - PATTERN0 to 3
      - [31:0]
      - BYTES
      - RW
      - 0
      - training pattern, byte ``i`` in PATTERN[i/4] bits [8*(i%4)+7:8*(i%4)]
+   * - TRAIN
+     - [3:0]
+     - START
+     - W1S
+     - 0
+     - train CS ``c``. Reads 1 from the write until that training ends. A
+       start for a disabled CS fails at once and does not set the bit
+   * - TRAIN
+     - [4]
+     - ALL
+     - W1S
+     - 0
+     - train every CS whose active ``EN`` is 1. Reads 0
+   * - PWR_CTRL
+     - [3:0]
+     - MODE
+     - RW
+     - 0
+     - sleep mode per CS, 0 deep power-down, 1 hybrid sleep
+   * - PWR_CTRL
+     - [15:8]
+     - HOLD
+     - RW
+     - 16
+     - clock-gate idle hold in cycles, 0 to 255
+   * - PWR_STATUS
+     - [7:0]
+     - STATE
+     - RO
+     - 0xAA
+     - power state of CS ``c`` in bits [2c+1:2c]. 0 awake, 1 entering sleep,
+       2 asleep or possibly asleep, 3 waking
+   * - PWR_STATUS
+     - [8]
+     - ACK
+     - RO
+     - 0
+     - the level of ``pwr_ack``
+   * - PWR_STATUS
+     - [15:12]
+     - RETRAINED
+     - RO
+     - 0
+     - the last wake verify of the CS failed and a training ran
 
 Unlisted bits are reserved, read zero and ignore writes. The IDLE reset value
 holds once reset has ended.
@@ -969,7 +1504,10 @@ Per-CS registers
 ~~~~~~~~~~~~~~~~
 
 At 0x100 + 0x40 * cs. BASE, CFG, TIMING, WAKE_PULSE and WAKE_TIME are
-shadowed. STROBE and the two DESKEW registers are live codes.
+shadowed. STROBE and the two DESKEW registers read the live codes, which
+training, set loads and the tracker also change. A write to any of the three
+loads all nine codes and VALID of the CS at once, taking the bytes not
+written from the live values of that cycle, and clears TRACKED.
 
 .. list-table::
    :header-rows: 1
@@ -1089,9 +1627,281 @@ shadowed. STROBE and the two DESKEW registers are live codes.
      - LIVE
      - 16 each
      - DQ6 in [4:0], DQ7 in [9:5]
+   * - TR_STATUS (+0x20)
+     - [0]
+     - BUSY
+     - RO
+     - 0
+     - a training or short verify of the CS runs
+   * - TR_STATUS
+     - [1]
+     - DONE
+     - RO
+     - 0
+     - the last training or verify ended successfully
+   * - TR_STATUS
+     - [2]
+     - FAIL
+     - RO
+     - 0
+     - the last training failed
+   * - TR_STATUS
+     - [7:4]
+     - REASON
+     - RO
+     - 0
+     - reason code of that failure, 0 after a success
+   * - TR_STATUS
+     - [8]
+     - VERIFIED
+     - RO
+     - 0
+     - the last update came from a passed short verify
+   * - TR_STATUS
+     - [9]
+     - RETRAINED
+     - RO
+     - 0
+     - the last update came from a training run after a failed verify
+   * - TR_CK (+0x24)
+     - [8:0]
+     - TAPS_PER_CK
+     - RO
+     - 0
+     - CK period in taps measured at clk/2 by the last successful training
+   * - TR_EYE (+0x28)
+     - [7:0]
+     - EARLY
+     - RO
+     - 0
+     - start of the common window of the last successful training
+   * - TR_EYE
+     - [15:8]
+     - LATE
+     - RO
+     - 0
+     - end of that window
+   * - TR_EYE
+     - [23:16]
+     - CENTRE
+     - RO
+     - 0
+     - its centre
 
 The reset values of the whole registers are CFG 0x000A0A60, TIMING
 0x00202535, DESKEW_LO 0x21084210 and DESKEW_HI 0x00000210.
+
+``TR_STATUS`` keeps the outcome of the last training or verify of the CS.
+Every outcome rewrites DONE, FAIL, REASON, VERIFIED and RETRAINED together,
+and ``TR_CK`` and ``TR_EYE`` change only on a successful full training.
+
+Stored training sets
+~~~~~~~~~~~~~~~~~~~~
+
+Set ``n = 2*cs + ratio`` is at 0x800 + 0x10*n. Every field is RW and resets
+to 0, so every set starts with VALID = 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 14 62
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - +0x0
+     - [7:0]
+     - STROBE
+     - strobe code
+   * - +0x0
+     - [17:8]
+     - ALIGN
+     - sensor code at which the codes were aligned
+   * - +0x0
+     - [31]
+     - VALID
+     - the set holds usable codes
+   * - +0x4
+     - [29:0]
+     - DQ0 to DQ5
+     - deskew code of DQ[i] in bits [5i+4:5i]
+   * - +0x8
+     - [9:0]
+     - DQ6, DQ7
+     - deskew codes, DQ6 in [4:0]
+   * - +0x8
+     - [23:16]
+     - EARLY
+     - early edge estimate
+   * - +0xC
+     - [7:0]
+     - LATE
+     - late edge estimate
+   * - +0xC
+     - [24:16]
+     - DRIFT
+     - drift term R at the time the set was written, signed taps
+
+Tracker registers
+~~~~~~~~~~~~~~~~~
+
+At 0xC00 + 0x20 * cs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 8 10 40
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - TRK_CFG (+0x00)
+     - [15:0]
+     - PERIOD
+     - RW
+     - 2400
+     - probe period in cycles, 0 stops probing
+   * - TRK_CFG
+     - [23:16]
+     - MIN_EYE
+     - RW
+     - 8
+     - minimum tracked eye width ``L - E`` in taps
+   * - TRK_CFG
+     - [24]
+     - AUTO_RETRAIN
+     - RW
+     - 0
+     - request a training on a tracker error
+   * - TRK_CFG
+     - [25]
+     - EN
+     - RW
+     - 1
+     - tracking enabled
+   * - TRK_STARVE (+0x04)
+     - [15:0]
+     - STARVE
+     - RW
+     - 256
+     - cycles a due probe waits for an idle slot
+   * - TRK_CODES (+0x08)
+     - [7:0]
+     - EARLY
+     - RO
+     - 0
+     - early edge estimate E
+   * - TRK_CODES
+     - [15:8]
+     - LATE
+     - RO
+     - 0
+     - late edge estimate L
+   * - TRK_CODES
+     - [23:16]
+     - LIVE
+     - RO
+     - 0
+     - live strobe S, the same as ``STROBE.CODE``
+   * - TRK_CODES
+     - [24]
+     - TRACKED
+     - RO
+     - 0
+     - the live codes come from training or a set load
+   * - TRK_PROBES (+0x0C)
+     - [31:0]
+     - COUNT
+     - RO
+     - 0
+     - probes run, wrapping
+   * - TRK_FAILS (+0x10)
+     - [31:0]
+     - COUNT
+     - RO
+     - 0
+     - probes that failed
+   * - TRK_STARVED (+0x14)
+     - [31:0]
+     - COUNT
+     - RO
+     - 0
+     - probes that took a burst boundary
+   * - TRK_OFFSET (+0x18)
+     - [15:0]
+     - PENDING
+     - RO
+     - 0
+     - pending predicted offset in taps, signed
+   * - TRK_OFFSET
+     - [24:16]
+     - DRIFT
+     - RO
+     - 0
+     - drift term R, signed taps
+
+The reset value of the whole ``TRK_CFG`` is 0x02080960.
+
+Predictor registers
+~~~~~~~~~~~~~~~~~~~
+
+The tables are RAM. A reset does not clear them, they keep their contents
+across a reset, and after power-up they are undefined until firmware loads
+them. Cell 2 entry ``j`` is addressed by
+``j = 8*RAIL + X[2:0]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 22 8 38
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Meaning
+   * - 0x1000
+     - PRED_CTRL
+     - [0] EN
+     - RW
+     - predictor enabled, reset 0
+   * - 0x1004
+     - PRED_OUT
+     - [15:0] VALUE, [25:16] CODE, [31] VALID
+     - RO
+     - last prediction from a sensor code, in Q7.8, and that code. VALID is
+       set by the first prediction after reset
+   * - 0x1200 + 4*i
+     - CELL1[i], i = 0 to 127
+     - [4:0] RAIL, [13:8] ARAIL
+     - RW
+     - cell 1
+   * - 0x1400 + 4*j
+     - CELL2[j], j = 0 to 255
+     - [2:0] ARAIL
+     - RW
+     - cell 2
+   * - 0x1800 + 16*k
+     - SEG_C0[k], k = 0 to 63
+     - [17:0]
+     - RW
+     - C0 of segment ``k``
+   * - 0x1804 + 16*k
+     - SEG_C1[k]
+     - [17:0]
+     - RW
+     - C1
+   * - 0x1808 + 16*k
+     - SEG_C2[k]
+     - [17:0]
+     - RW
+     - C2
+   * - 0x180C + 16*k
+     - SEG_LG[k]
+     - [3:0]
+     - RW
+     - LG, 0 to 10
 
 Commit
 ~~~~~~
@@ -1110,8 +1920,32 @@ these holds:
 * ``WAKE_PULSE >= CS_MAX``, because a wake pulse holds CS# low too.
 
 A refused commit sends nothing, leaves the active values unchanged and sets
-``ERR.REFUSED[c]``. Commits pending for both CS of one channel are taken one
-CS at a time, each with its own drain. A commit of a CS with ``EN`` = 0 in the shadow disables
+``ERR.REFUSED[c]``. An accepted commit runs in this order, and its
+``COMMIT.CS[c]`` bit reads 1 until the last step has ended:
+
+1. wait until CS ``c`` has no training or verify running or queued and no
+   sleep cycle is in progress (from ``pwr_req`` rising until ``pwr_ack``
+   falls), and for a ratio switch until the CS is neither entering sleep nor
+   waking;
+2. hold the channel and drain it;
+3. if the commit enables a disabled CS that ``PWR_STATUS`` shows in state 2,
+   wake it with the committed ``WAKE_PULSE`` and ``WAKE_TIME``;
+4. send template 8 + c if ``COMMIT.SEND[c]`` was set;
+5. apply the shadow values, in a cycle in which the channel is idle, the CS
+   is not training and no sleep cycle is in progress;
+6. run the ratio switch if the CS is enabled afterwards, its live codes are
+   VALID and TRACKED, and ``CK_DIV`` changed. Otherwise, if the commit enables the CS and its live codes are
+   VALID and TRACKED, have the power manager apply the pending predicted
+   offset and run a short verify, with a training if it fails, exactly as at
+   a wake;
+7. release the hold.
+
+Codes written by firmware are not verified at an enable, because they carry
+no edge estimates and firmware codes are taken as they are. Codes from a
+training or a set load (TRACKED) are.
+
+Commits pending for both CS of one channel are taken one CS at a time, each
+with its own drain. A commit of a CS with ``EN`` = 0 in the shadow disables
 the CS, and later traffic to its region gets SLVERR.
 
 Maintenance operations

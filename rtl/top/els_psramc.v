@@ -81,13 +81,11 @@ module els_psramc (
 
     output wire irq,
 
-    // Power manager and predictor are not built yet, so these inputs have no load
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Power handshake and temperature sensor
     input  wire       pwr_req,
     output wire       pwr_ack,
     input  wire [9:0] temp_code,
     input  wire       temp_valid,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input wire dft_cg_enable,
 
@@ -135,7 +133,6 @@ module els_psramc (
   wire [NUM_CS*BASE_W-1:0] rg_cs_base;
   wire [NUM_CS*SIZE_LG_W-1:0] rg_cs_size_lg;
   wire [NUM_CS-1:0] rg_cs_en;
-  wire [NUM_CS-1:0] rg_cs_valid;
   wire [NUM_CS-1:0] rg_cs_var_lat;
   wire [NUM_CS*LAT_W-1:0] rg_cs_lat;
   wire [NUM_CS-1:0] rg_cs_wrap_mode;
@@ -146,12 +143,7 @@ module els_psramc (
   wire [NUM_CS*CS_HMIN_W-1:0] rg_cs_hmin;
   wire [NUM_CS*TIMEOUT_W-1:0] rg_cs_timeout;
   wire [NUM_CS*WAKE_PULSE_W-1:0] rg_cs_wake_pulse;
-  // Wake times wait for the power manager
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_CS*WAKE_TIME_W-1:0] rg_cs_wake_time;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [NUM_CS*STROBE_W-1:0] rg_cs_strobe;
-  wire [NUM_CS*DESKEW_BUS_W-1:0] rg_cs_deskew;
   wire [NUM_CH*RXDLY_W-1:0] rg_ch_rxdly;
   wire [PF_DEPTH_W-1:0] rg_pf_depth;
   wire [AGE_W-1:0] rg_wr_age;
@@ -164,6 +156,105 @@ module els_psramc (
   wire [NUM_CH-1:0] rg_mt_cs;
   wire [NUM_CH*TMPL_IDX_W-1:0] rg_mt_tmpl;
   wire [NUM_CH*TMPL_ENTRY_W-1:0] rg_tt_entry;
+  wire [NUM_CS-1:0] rg_code_we;
+  wire [STROBE_W-1:0] rg_code_strobe;
+  wire [DESKEW_BUS_W-1:0] rg_code_deskew;
+  wire rg_code_valid;
+  wire [NUM_CS*TRK_PERIOD_W-1:0] rg_trk_period;
+  wire [NUM_CS*TRK_STARVE_W-1:0] rg_trk_starve;
+  wire [NUM_CS*EYE_W-1:0] rg_trk_min_eye;
+  wire [NUM_CS-1:0] rg_trk_auto;
+  wire [NUM_CS-1:0] rg_trk_en;
+  wire [NUM_CS-1:0] rg_tr_start;
+  wire [NUM_CH-1:0] cm_sw_req;
+  wire [NUM_CH-1:0] cm_sw_cs;
+  wire [NUM_CH-1:0] cm_sw_old_ratio;
+  wire [NUM_CH-1:0] cm_sw_new_ratio;
+  wire [NUM_CS-1:0] cm_wake_req;
+  wire [NUM_CS-1:0] cm_wake_verify;
+  wire [NUM_CS-1:0] rg_pwr_mode;
+  wire [PWR_HOLD_W-1:0] rg_pwr_hold;
+  wire rg_pd_en;
+  wire rg_pd_we;
+  wire rg_pd_re;
+  wire [PD_ADDR_W-1:0] rg_pd_addr;
+  wire [APB_DATA_W-1:0] rg_pd_wdata;
+
+  // TRAINING, PER CS AND PER CHANNEL
+  wire [NUM_CS-1:0] tr_busy;
+  wire [NUM_CH-1:0] tr_done;
+  wire [NUM_CH-1:0] tr_fail;
+  wire [NUM_CH-1:0] tr_cs;
+  wire [NUM_CH*REASON_W-1:0] tr_reason;
+  wire [NUM_CH-1:0] tr_verified;
+  wire [NUM_CH-1:0] tr_retrained;
+  wire [NUM_CH*TAPS_CK_W-1:0] tr_taps_ck;
+  wire [NUM_CH*EYE_W-1:0] tr_early;
+  wire [NUM_CH*EYE_W-1:0] tr_late;
+  wire [NUM_CH*EYE_W-1:0] tr_centre;
+  wire [NUM_CH-1:0] tr_rxdly_we;
+  wire [NUM_CH*RXDLY_W-1:0] tr_rxdly;
+  wire [NUM_CH-1:0] tr_sw_done;
+  wire [NUM_CS-1:0] tr_vf_done;
+  wire [NUM_CH-1:0] tr_vf_fail_ch;
+  wire [NUM_CH-1:0] tr_vf_bad_ch;
+  wire [NUM_CH-1:0] tr_ts_we;
+  wire [NUM_CH*2-1:0] tr_ts_idx;
+  wire [NUM_CH*TSET_W-1:0] tr_ts_wdata;
+  wire [NUM_CH*2-1:0] tr_ts_ridx;
+  wire [NUM_CH*TSET_W-1:0] ts_rdata;
+
+  // TRACKERS, PER CS
+  wire [NUM_CS*STROBE_W-1:0] dt_strobe;
+  wire [NUM_CS*DESKEW_BUS_W-1:0] dt_deskew;
+  wire [NUM_CS-1:0] dt_valid;
+  wire [NUM_CS*EYE_W-1:0] dt_early;
+  wire [NUM_CS*EYE_W-1:0] dt_late;
+  wire [NUM_CS-1:0] dt_tracked;
+  wire [NUM_CS*PRED_W-1:0] dt_pending;
+  wire [NUM_CS*DRIFT_W-1:0] dt_drift;
+  wire [NUM_CS*TRK_CNT_W-1:0] dt_probes;
+  wire [NUM_CS*TRK_CNT_W-1:0] dt_fails;
+  wire [NUM_CS*TRK_CNT_W-1:0] dt_starved;
+  wire [NUM_CS-1:0] dt_err;
+  wire [NUM_CH-1:0] dt_pd_req;
+  wire [NUM_CH-1:0] dt_pd_tag;
+  wire [NUM_CH*TEMP_W-1:0] dt_pd_code;
+
+  // PREDICTOR BROADCAST
+  wire [APB_DATA_W-1:0] pd_rdata;
+  wire [NUM_CH-1:0] pd_req_ready;
+  wire pd_valid;
+  wire pd_src;
+  wire pd_ch;
+  wire pd_tag;
+  wire [TEMP_W-1:0] pd_code;
+  wire [PRED_W-1:0] pd_value;
+  wire pd_reload;
+  wire [TEMP_W-1:0] pd_last_code;
+  // Observed by the testbench only, like the gate enable beside it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pd_last_valid;
+  wire pd_gate_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // POWER MANAGER
+  wire pm_close;
+  wire [NUM_CH-1:0] pm_hold;
+  wire [NUM_CS-1:0] pm_block;
+  wire [NUM_CH-1:0] pm_op_valid;
+  wire [NUM_CH-1:0] pm_op_ready;
+  wire [NUM_CH*OP_KIND_W-1:0] pm_op_kind;
+  wire [NUM_CH-1:0] pm_op_cs;
+  wire [NUM_CH*TMPL_IDX_W-1:0] pm_op_tmpl;
+  wire [NUM_CH-1:0] pm_op_done;
+  wire [NUM_CS-1:0] pm_apply;
+  wire [NUM_CS-1:0] pm_vf_req;
+  wire [NUM_CS-1:0] pm_wake_done;
+  wire [NUM_CS*PWR_STATE_W-1:0] pm_state;
+  wire [NUM_CS-1:0] pm_retrained;
+  wire [NUM_CS-1:0] pm_vf_fail_evt;
+  wire [NUM_CS-1:0] pm_wake_err_evt;
 
   // CHANNEL STATUS
   wire [NUM_CH-1:0] ch_idle;
@@ -239,9 +330,9 @@ module els_psramc (
   wire [NUM_CH*AXI_DATA_W-1:0] ch_xw_data;
   wire [NUM_CH-1:0] ch_xw_err;
 
-  // No power manager yet, so the ports never close and pwr_req is not acknowledged
-  wire pm_close = 1'b0;
-  assign pwr_ack = 1'b0;
+  // PORTS DRAINED, FOR THE SLEEP ENTRY
+  wire sp_idle;
+  wire xp_idle;
 
   // SYSTEM PORT
   els_sys_port u_sys_port (
@@ -277,6 +368,7 @@ module els_psramc (
       .s_rvalid      (sys_rvalid),
       .s_rready      (sys_rready),
       .pm_close      (pm_close),
+      .sp_idle       (sp_idle),
       .sp_arl_addr   (sp_arl_addr),
       .ad_arl_hit    (ad_arl_hit),
       .ad_arl_ok     (ad_arl_ok),
@@ -313,6 +405,8 @@ module els_psramc (
   els_xip u_xip (
       .clk            (clk),
       .rst_n          (rst_n_sync),
+      .dft_cg_enable  (dft_cg_enable),
+      .cfg_gate_hold  (rg_pwr_hold),
       .x_arid         (xip_arid),
       .x_araddr       (xip_araddr),
       .x_arlen        (xip_arlen),
@@ -327,6 +421,7 @@ module els_psramc (
       .x_rvalid       (xip_rvalid),
       .x_rready       (xip_rready),
       .pm_close       (pm_close),
+      .xp_idle        (xp_idle),
       .pf_depth       (rg_pf_depth),
       .rg_xip_flush   (rg_xip_flush),
       .xp_xl_addr     (xp_xl_addr),
@@ -358,7 +453,7 @@ module els_psramc (
       .rg_cs_base     (rg_cs_base),
       .rg_cs_size_lg  (rg_cs_size_lg),
       .rg_cs_en       (rg_cs_en),
-      .rg_cs_valid    (rg_cs_valid),
+      .rg_cs_valid    (dt_valid),
       .rg_hold        (rg_hold),
       .pm_close       (pm_close),
       .sp_arl_addr    (sp_arl_addr),
@@ -426,7 +521,6 @@ module els_psramc (
       .rg_cs_base      (rg_cs_base),
       .rg_cs_size_lg   (rg_cs_size_lg),
       .rg_cs_en        (rg_cs_en),
-      .rg_cs_valid     (rg_cs_valid),
       .rg_cs_var_lat   (rg_cs_var_lat),
       .rg_cs_lat       (rg_cs_lat),
       .rg_cs_wrap_mode (rg_cs_wrap_mode),
@@ -438,8 +532,6 @@ module els_psramc (
       .rg_cs_timeout   (rg_cs_timeout),
       .rg_cs_wake_pulse(rg_cs_wake_pulse),
       .rg_cs_wake_time (rg_cs_wake_time),
-      .rg_cs_strobe    (rg_cs_strobe),
-      .rg_cs_deskew    (rg_cs_deskew),
       .rg_ch_rxdly     (rg_ch_rxdly),
       .rg_pf_depth     (rg_pf_depth),
       .rg_wr_age       (rg_wr_age),
@@ -456,7 +548,148 @@ module els_psramc (
       .ch_mt_done      (ch_mt_done),
       .ch_timeout_evt  (ch_timeout_evt),
       .ch_tt_idx       (ch_tt_idx),
-      .rg_tt_entry     (rg_tt_entry)
+      .rg_tt_entry     (rg_tt_entry),
+      .dt_strobe       (dt_strobe),
+      .dt_deskew       (dt_deskew),
+      .dt_valid        (dt_valid),
+      .dt_tracked      (dt_tracked),
+      .dt_early        (dt_early),
+      .dt_late         (dt_late),
+      .dt_pending      (dt_pending),
+      .dt_drift        (dt_drift),
+      .dt_probes       (dt_probes),
+      .dt_fails        (dt_fails),
+      .dt_starved      (dt_starved),
+      .dt_err          (dt_err),
+      .rg_code_we      (rg_code_we),
+      .rg_code_strobe  (rg_code_strobe),
+      .rg_code_deskew  (rg_code_deskew),
+      .rg_code_valid   (rg_code_valid),
+      .rg_trk_period   (rg_trk_period),
+      .rg_trk_starve   (rg_trk_starve),
+      .rg_trk_min_eye  (rg_trk_min_eye),
+      .rg_trk_auto     (rg_trk_auto),
+      .rg_trk_en       (rg_trk_en),
+      .rg_tr_start     (rg_tr_start),
+      .tr_busy         (tr_busy),
+      .tr_done         (tr_done),
+      .tr_fail         (tr_fail),
+      .tr_cs           (tr_cs),
+      .tr_reason       (tr_reason),
+      .tr_verified     (tr_verified),
+      .tr_retrained    (tr_retrained),
+      .tr_taps_ck      (tr_taps_ck),
+      .tr_early        (tr_early),
+      .tr_late         (tr_late),
+      .tr_centre       (tr_centre),
+      .tr_rxdly_we     (tr_rxdly_we),
+      .tr_rxdly        (tr_rxdly),
+      .tr_ts_we        (tr_ts_we),
+      .tr_ts_idx       (tr_ts_idx),
+      .tr_ts_wdata     (tr_ts_wdata),
+      .tr_ts_ridx      (tr_ts_ridx),
+      .ts_rdata        (ts_rdata),
+      .cm_sw_req       (cm_sw_req),
+      .cm_sw_cs        (cm_sw_cs),
+      .cm_sw_old_ratio (cm_sw_old_ratio),
+      .cm_sw_new_ratio (cm_sw_new_ratio),
+      .tr_sw_done      (tr_sw_done),
+      .rg_pwr_mode     (rg_pwr_mode),
+      .rg_pwr_hold     (rg_pwr_hold),
+      .pm_close        (pm_close),
+      .pm_ack          (pwr_ack),
+      .pm_state        (pm_state),
+      .pm_retrained    (pm_retrained),
+      .pm_vf_fail_evt  (pm_vf_fail_evt),
+      .pm_wake_err_evt (pm_wake_err_evt),
+      .cm_wake_req     (cm_wake_req),
+      .cm_wake_verify  (cm_wake_verify),
+      .pm_wake_done    (pm_wake_done),
+      .rg_pd_en        (rg_pd_en),
+      .rg_pd_we        (rg_pd_we),
+      .rg_pd_re        (rg_pd_re),
+      .rg_pd_addr      (rg_pd_addr),
+      .rg_pd_wdata     (rg_pd_wdata),
+      .pd_rdata        (pd_rdata),
+      .pd_valid        (pd_valid),
+      .pd_src          (pd_src),
+      .pd_code         (pd_code),
+      .pd_value        (pd_value)
+  );
+
+  // DRIFT PREDICTOR
+  els_pred u_pred (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .dft_cg_enable(dft_cg_enable),
+      .cfg_gate_hold(rg_pwr_hold),
+      .temp_code    (temp_code),
+      .temp_valid   (temp_valid),
+      .rg_pd_en     (rg_pd_en),
+      .rg_pd_we     (rg_pd_we),
+      .rg_pd_re     (rg_pd_re),
+      .rg_pd_addr   (rg_pd_addr),
+      .rg_pd_wdata  (rg_pd_wdata),
+      .pd_rdata     (pd_rdata),
+      .dt_pd_req    (dt_pd_req),
+      .dt_pd_tag    (dt_pd_tag),
+      .dt_pd_code   (dt_pd_code),
+      .pd_req_ready (pd_req_ready),
+      .pd_valid     (pd_valid),
+      .pd_src       (pd_src),
+      .pd_ch        (pd_ch),
+      .pd_tag       (pd_tag),
+      .pd_code      (pd_code),
+      .pd_value     (pd_value),
+      .pd_reload    (pd_reload),
+      .pd_last_code (pd_last_code),
+      .pd_last_valid(pd_last_valid),
+      .pd_gate_en   (pd_gate_en)
+  );
+
+  // POWER MANAGER
+  // A verify outcome is read only with its own done pulse, so the channel's flags serve both CS
+  wire [NUM_CS-1:0] tr_vf_fail = {{CS_PER_CH{tr_vf_fail_ch[1]}}, {CS_PER_CH{tr_vf_fail_ch[0]}}};
+  wire [NUM_CS-1:0] tr_vf_bad = {{CS_PER_CH{tr_vf_bad_ch[1]}}, {CS_PER_CH{tr_vf_bad_ch[0]}}};
+
+  els_pwr u_pwr (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .pwr_req        (pwr_req),
+      .pwr_ack        (pwr_ack),
+      .rg_pwr_mode    (rg_pwr_mode),
+      .rg_cs_en       (rg_cs_en),
+      .rg_cs_wake_time(rg_cs_wake_time),
+      .sp_idle        (sp_idle),
+      .xp_idle        (xp_idle),
+      .ch_idle        (ch_idle),
+      .tr_busy        (tr_busy),
+      .pm_close       (pm_close),
+      .pm_hold        (pm_hold),
+      .pm_block       (pm_block),
+      .pm_op_valid    (pm_op_valid),
+      .pm_op_ready    (pm_op_ready),
+      .pm_op_kind     (pm_op_kind),
+      .pm_op_cs       (pm_op_cs),
+      .pm_op_tmpl     (pm_op_tmpl),
+      .pm_op_done     (pm_op_done),
+      .pm_apply       (pm_apply),
+      .pm_vf_req      (pm_vf_req),
+      .tr_vf_done     (tr_vf_done),
+      .tr_vf_fail     (tr_vf_fail),
+      .tr_vf_bad      (tr_vf_bad),
+      .cm_wake_req    (cm_wake_req),
+      .cm_wake_verify (cm_wake_verify),
+      .pm_wake_done   (pm_wake_done),
+      .rg_mt_valid    (rg_mt_valid),
+      .ch_mt_ready    (ch_mt_ready),
+      .rg_mt_kind     (rg_mt_kind),
+      .rg_mt_cs       (rg_mt_cs),
+      .ch_mt_done     (ch_mt_done),
+      .pm_state       (pm_state),
+      .pm_retrained   (pm_retrained),
+      .pm_vf_fail_evt (pm_vf_fail_evt),
+      .pm_wake_err_evt(pm_wake_err_evt)
   );
 
   // PHY BUSES, ONE SLICE PER CHANNEL
@@ -474,77 +707,292 @@ module els_psramc (
   wire [NUM_CH*DESKEW_BUS_W-1:0] phy_deskew_code;
 
   // CHANNELS
-  genvar ch;
-  generate
-    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_chan
-      els_chan u_chan (
-          .clk            (clk),
-          .rst_n          (rst_n_sync),
-          .dft_cg_enable  (dft_cg_enable),
-          .cfg_var_lat    (rg_cs_var_lat[ch*CS_PER_CH+:CS_PER_CH]),
-          .cfg_lat        (rg_cs_lat[ch*CS_PER_CH*LAT_W+:CS_PER_CH*LAT_W]),
-          .cfg_wrap_mode  (rg_cs_wrap_mode[ch*CS_PER_CH+:CS_PER_CH]),
-          .cfg_wrap_lg    (rg_cs_wrap_lg[ch*CS_PER_CH*WRAP_LG_W+:CS_PER_CH*WRAP_LG_W]),
-          .cfg_ck_div     (rg_cs_ck_div[ch*CS_PER_CH+:CS_PER_CH]),
-          .cfg_page_lg    (rg_cs_page_lg[ch*CS_PER_CH*PAGE_LG_W+:CS_PER_CH*PAGE_LG_W]),
-          .cfg_cs_max     (rg_cs_cs_max[ch*CS_PER_CH*CS_MAX_W+:CS_PER_CH*CS_MAX_W]),
-          .cfg_hmin       (rg_cs_hmin[ch*CS_PER_CH*CS_HMIN_W+:CS_PER_CH*CS_HMIN_W]),
-          .cfg_timeout    (rg_cs_timeout[ch*CS_PER_CH*TIMEOUT_W+:CS_PER_CH*TIMEOUT_W]),
-          .cfg_wake_pulse (rg_cs_wake_pulse[ch*CS_PER_CH*WAKE_PULSE_W+:CS_PER_CH*WAKE_PULSE_W]),
-          .cfg_strobe     (rg_cs_strobe[ch*CS_PER_CH*STROBE_W+:CS_PER_CH*STROBE_W]),
-          .cfg_deskew     (rg_cs_deskew[ch*CS_PER_CH*DESKEW_BUS_W+:CS_PER_CH*DESKEW_BUS_W]),
-          .cfg_rxdly      (rg_ch_rxdly[ch*RXDLY_W+:RXDLY_W]),
-          .cfg_wr_age     (rg_wr_age),
-          .cfg_wr_wmark   (rg_wr_wmark),
-          .cfg_pattern    (rg_pattern),
-          .ch_tt_idx      (ch_tt_idx[ch*TMPL_IDX_W+:TMPL_IDX_W]),
-          .tt_entry       (rg_tt_entry[ch*TMPL_ENTRY_W+:TMPL_ENTRY_W]),
-          .enq_valid      (ad_enq_valid[ch]),
-          .enq_ready      (ch_enq_ready[ch]),
-          .enq_write      (ad_enq_write[ch]),
-          .enq_src        (ad_enq_src[ch*SRC_W+:SRC_W]),
-          .enq_tag        (ad_enq_tag[ch*TAG_W+:TAG_W]),
-          .enq_cs         (ad_enq_cs[ch]),
-          .enq_addr       (ad_enq_addr[ch*DEV_ADDR_W+:DEV_ADDR_W]),
-          .enq_len        (ad_enq_len[ch*LEN_W+:LEN_W]),
-          .enq_wrap_lg    (ad_enq_wrap_lg[ch*WRAP_LG_W+:WRAP_LG_W]),
-          .ch_free        (ch_free[ch*QUEUE_CNT_W+:QUEUE_CNT_W]),
-          .ch_idle        (ch_idle[ch]),
-          .wb_push        (sp_wb_push[ch]),
-          .wb_data        (sp_wb_data),
-          .wb_strb        (sp_wb_strb),
-          .wb_ready       (ch_wb_ready[ch]),
-          .rb_valid       (ch_rb_valid[ch]),
-          .rb_data        (ch_rb_data[ch*AXI_DATA_W+:AXI_DATA_W]),
-          .rb_err         (ch_rb_err[ch]),
-          .rb_pop         (sp_rb_pop[ch]),
-          .xw_valid       (ch_xw_valid[ch]),
-          .xw_line        (ch_xw_line[ch*XIP_LINE_W+:XIP_LINE_W]),
-          .xw_word        (ch_xw_word[ch*XIP_WORD_W+:XIP_WORD_W]),
-          .xw_data        (ch_xw_data[ch*AXI_DATA_W+:AXI_DATA_W]),
-          .xw_err         (ch_xw_err[ch]),
-          .mt_valid       (rg_mt_valid[ch]),
-          .mt_ready       (ch_mt_ready[ch]),
-          .mt_kind        (rg_mt_kind[ch*OP_KIND_W+:OP_KIND_W]),
-          .mt_cs          (rg_mt_cs[ch]),
-          .mt_tmpl        (rg_mt_tmpl[ch*TMPL_IDX_W+:TMPL_IDX_W]),
-          .mt_done        (ch_mt_done[ch]),
-          .timeout_evt    (ch_timeout_evt[ch]),
-          .phy_ck_en      (phy_ck_en[ch]),
-          .phy_ck_div     (phy_ck_div[ch]),
-          .phy_cs_n       (phy_cs_n[ch*CS_PER_CH+:CS_PER_CH]),
-          .phy_dq_out     (phy_dq_out[ch*PHY_DQ_W+:PHY_DQ_W]),
-          .phy_dq_oe      (phy_dq_oe[ch]),
-          .phy_rwds_out   (phy_rwds_out[ch*PHY_RWDS_W+:PHY_RWDS_W]),
-          .phy_rwds_oe    (phy_rwds_oe[ch]),
-          .phy_rx_valid   (phy_rx_valid[ch]),
-          .phy_rwds_in    (phy_rwds_in[ch*PHY_RWDS_W+:PHY_RWDS_W]),
-          .phy_dq_in      (phy_dq_in[ch*PHY_DQ_W+:PHY_DQ_W]),
-          .phy_strobe_code(phy_strobe_code[ch*STROBE_W+:STROBE_W]),
-          .phy_deskew_code(phy_deskew_code[ch*DESKEW_BUS_W+:DESKEW_BUS_W])
-      );
-    end
-  endgenerate
+  // The gate enables are observed by the testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_CH-1:0] ch_gate_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  els_chan u_chan0 (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .dft_cg_enable  (dft_cg_enable),
+      .ch_id          (1'b0),
+      .cfg_en         (rg_cs_en[1:0]),
+      .cfg_var_lat    (rg_cs_var_lat[1:0]),
+      .cfg_lat        (rg_cs_lat[0+:CS_PER_CH*LAT_W]),
+      .cfg_wrap_mode  (rg_cs_wrap_mode[1:0]),
+      .cfg_wrap_lg    (rg_cs_wrap_lg[0+:CS_PER_CH*WRAP_LG_W]),
+      .cfg_ck_div     (rg_cs_ck_div[1:0]),
+      .cfg_page_lg    (rg_cs_page_lg[0+:CS_PER_CH*PAGE_LG_W]),
+      .cfg_cs_max     (rg_cs_cs_max[0+:CS_PER_CH*CS_MAX_W]),
+      .cfg_hmin       (rg_cs_hmin[0+:CS_PER_CH*CS_HMIN_W]),
+      .cfg_timeout    (rg_cs_timeout[0+:CS_PER_CH*TIMEOUT_W]),
+      .cfg_wake_pulse (rg_cs_wake_pulse[0+:CS_PER_CH*WAKE_PULSE_W]),
+      .cfg_rxdly      (rg_ch_rxdly[0+:RXDLY_W]),
+      .cfg_wr_age     (rg_wr_age),
+      .cfg_wr_wmark   (rg_wr_wmark),
+      .cfg_pattern    (rg_pattern),
+      .cfg_gate_hold  (rg_pwr_hold),
+      .ch_gate_en     (ch_gate_en[0]),
+      .ch_tt_idx      (ch_tt_idx[0+:TMPL_IDX_W]),
+      .tt_entry       (rg_tt_entry[0+:TMPL_ENTRY_W]),
+      .enq_valid      (ad_enq_valid[0]),
+      .enq_ready      (ch_enq_ready[0]),
+      .enq_write      (ad_enq_write[0]),
+      .enq_src        (ad_enq_src[0+:SRC_W]),
+      .enq_tag        (ad_enq_tag[0+:TAG_W]),
+      .enq_cs         (ad_enq_cs[0]),
+      .enq_addr       (ad_enq_addr[0+:DEV_ADDR_W]),
+      .enq_len        (ad_enq_len[0+:LEN_W]),
+      .enq_wrap_lg    (ad_enq_wrap_lg[0+:WRAP_LG_W]),
+      .ch_free        (ch_free[0+:QUEUE_CNT_W]),
+      .ch_idle        (ch_idle[0]),
+      .wb_push        (sp_wb_push[0]),
+      .wb_data        (sp_wb_data),
+      .wb_strb        (sp_wb_strb),
+      .wb_ready       (ch_wb_ready[0]),
+      .rb_valid       (ch_rb_valid[0]),
+      .rb_data        (ch_rb_data[0+:AXI_DATA_W]),
+      .rb_err         (ch_rb_err[0]),
+      .rb_pop         (sp_rb_pop[0]),
+      .xw_valid       (ch_xw_valid[0]),
+      .xw_line        (ch_xw_line[0+:XIP_LINE_W]),
+      .xw_word        (ch_xw_word[0+:XIP_WORD_W]),
+      .xw_data        (ch_xw_data[0+:AXI_DATA_W]),
+      .xw_err         (ch_xw_err[0]),
+      .mt_valid       (rg_mt_valid[0]),
+      .mt_ready       (ch_mt_ready[0]),
+      .mt_kind        (rg_mt_kind[0+:OP_KIND_W]),
+      .mt_cs          (rg_mt_cs[0]),
+      .mt_tmpl        (rg_mt_tmpl[0+:TMPL_IDX_W]),
+      .mt_done        (ch_mt_done[0]),
+      .rg_tr_start    (rg_tr_start[1:0]),
+      .tr_busy        (tr_busy[1:0]),
+      .tr_done        (tr_done[0]),
+      .tr_fail        (tr_fail[0]),
+      .tr_cs          (tr_cs[0]),
+      .tr_reason      (tr_reason[0+:REASON_W]),
+      .tr_verified    (tr_verified[0]),
+      .tr_retrained   (tr_retrained[0]),
+      .tr_taps_ck     (tr_taps_ck[0+:TAPS_CK_W]),
+      .tr_early       (tr_early[0+:EYE_W]),
+      .tr_late        (tr_late[0+:EYE_W]),
+      .tr_centre      (tr_centre[0+:EYE_W]),
+      .tr_rxdly_we    (tr_rxdly_we[0]),
+      .tr_rxdly       (tr_rxdly[0+:RXDLY_W]),
+      .cm_sw_req      (cm_sw_req[0]),
+      .cm_sw_cs       (cm_sw_cs[0]),
+      .cm_sw_old_ratio(cm_sw_old_ratio[0]),
+      .cm_sw_new_ratio(cm_sw_new_ratio[0]),
+      .tr_sw_done     (tr_sw_done[0]),
+      .pm_vf_req      (pm_vf_req[1:0]),
+      .tr_vf_done     (tr_vf_done[1:0]),
+      .tr_vf_fail     (tr_vf_fail_ch[0]),
+      .tr_vf_bad      (tr_vf_bad_ch[0]),
+      .tr_ts_we       (tr_ts_we[0]),
+      .tr_ts_idx      (tr_ts_idx[1:0]),
+      .tr_ts_wdata    (tr_ts_wdata[0+:TSET_W]),
+      .tr_ts_ridx     (tr_ts_ridx[1:0]),
+      .ts_rdata       (ts_rdata[0+:TSET_W]),
+      .cfg_trk_period (rg_trk_period[0+:CS_PER_CH*TRK_PERIOD_W]),
+      .cfg_trk_starve (rg_trk_starve[0+:CS_PER_CH*TRK_STARVE_W]),
+      .cfg_trk_min_eye(rg_trk_min_eye[0+:CS_PER_CH*EYE_W]),
+      .cfg_trk_auto   (rg_trk_auto[1:0]),
+      .cfg_trk_en     (rg_trk_en[1:0]),
+      .rg_code_we     (rg_code_we[1:0]),
+      .rg_code_strobe (rg_code_strobe),
+      .rg_code_deskew (rg_code_deskew),
+      .rg_code_valid  (rg_code_valid),
+      .dt_strobe      (dt_strobe[0+:CS_PER_CH*STROBE_W]),
+      .dt_deskew      (dt_deskew[0+:CS_PER_CH*DESKEW_BUS_W]),
+      .dt_valid       (dt_valid[1:0]),
+      .dt_early       (dt_early[0+:CS_PER_CH*EYE_W]),
+      .dt_late        (dt_late[0+:CS_PER_CH*EYE_W]),
+      .dt_tracked     (dt_tracked[1:0]),
+      .dt_pending     (dt_pending[0+:CS_PER_CH*PRED_W]),
+      .dt_drift       (dt_drift[0+:CS_PER_CH*DRIFT_W]),
+      .dt_probes      (dt_probes[0+:CS_PER_CH*TRK_CNT_W]),
+      .dt_fails       (dt_fails[0+:CS_PER_CH*TRK_CNT_W]),
+      .dt_starved     (dt_starved[0+:CS_PER_CH*TRK_CNT_W]),
+      .dt_err         (dt_err[1:0]),
+      .pd_en          (rg_pd_en),
+      .pd_valid       (pd_valid),
+      .pd_src         (pd_src),
+      .pd_ch          (pd_ch),
+      .pd_tag         (pd_tag),
+      .pd_code        (pd_code),
+      .pd_value       (pd_value),
+      .pd_reload      (pd_reload),
+      .pd_last_code   (pd_last_code),
+      .dt_pd_req      (dt_pd_req[0]),
+      .dt_pd_tag      (dt_pd_tag[0]),
+      .dt_pd_code     (dt_pd_code[0+:TEMP_W]),
+      .pd_req_ready   (pd_req_ready[0]),
+      .pm_block       (pm_block[1:0]),
+      .pm_op_valid    (pm_op_valid[0]),
+      .pm_op_ready    (pm_op_ready[0]),
+      .pm_op_kind     (pm_op_kind[0+:OP_KIND_W]),
+      .pm_op_cs       (pm_op_cs[0]),
+      .pm_op_tmpl     (pm_op_tmpl[0+:TMPL_IDX_W]),
+      .pm_op_done     (pm_op_done[0]),
+      .pm_apply       (pm_apply[1:0]),
+      .pm_hold        (pm_hold[0]),
+      .pm_close       (pm_close),
+      .timeout_evt    (ch_timeout_evt[0]),
+      .phy_ck_en      (phy_ck_en[0]),
+      .phy_ck_div     (phy_ck_div[0]),
+      .phy_cs_n       (phy_cs_n[0+:CS_PER_CH]),
+      .phy_dq_out     (phy_dq_out[0+:PHY_DQ_W]),
+      .phy_dq_oe      (phy_dq_oe[0]),
+      .phy_rwds_out   (phy_rwds_out[0+:PHY_RWDS_W]),
+      .phy_rwds_oe    (phy_rwds_oe[0]),
+      .phy_rx_valid   (phy_rx_valid[0]),
+      .phy_rwds_in    (phy_rwds_in[0+:PHY_RWDS_W]),
+      .phy_dq_in      (phy_dq_in[0+:PHY_DQ_W]),
+      .phy_strobe_code(phy_strobe_code[0+:STROBE_W]),
+      .phy_deskew_code(phy_deskew_code[0+:DESKEW_BUS_W])
+  );
+
+  els_chan u_chan1 (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .dft_cg_enable  (dft_cg_enable),
+      .ch_id          (1'b1),
+      .cfg_en         (rg_cs_en[3:2]),
+      .cfg_var_lat    (rg_cs_var_lat[3:2]),
+      .cfg_lat        (rg_cs_lat[1*CS_PER_CH*LAT_W+:CS_PER_CH*LAT_W]),
+      .cfg_wrap_mode  (rg_cs_wrap_mode[3:2]),
+      .cfg_wrap_lg    (rg_cs_wrap_lg[1*CS_PER_CH*WRAP_LG_W+:CS_PER_CH*WRAP_LG_W]),
+      .cfg_ck_div     (rg_cs_ck_div[3:2]),
+      .cfg_page_lg    (rg_cs_page_lg[1*CS_PER_CH*PAGE_LG_W+:CS_PER_CH*PAGE_LG_W]),
+      .cfg_cs_max     (rg_cs_cs_max[1*CS_PER_CH*CS_MAX_W+:CS_PER_CH*CS_MAX_W]),
+      .cfg_hmin       (rg_cs_hmin[1*CS_PER_CH*CS_HMIN_W+:CS_PER_CH*CS_HMIN_W]),
+      .cfg_timeout    (rg_cs_timeout[1*CS_PER_CH*TIMEOUT_W+:CS_PER_CH*TIMEOUT_W]),
+      .cfg_wake_pulse (rg_cs_wake_pulse[1*CS_PER_CH*WAKE_PULSE_W+:CS_PER_CH*WAKE_PULSE_W]),
+      .cfg_rxdly      (rg_ch_rxdly[1*RXDLY_W+:RXDLY_W]),
+      .cfg_wr_age     (rg_wr_age),
+      .cfg_wr_wmark   (rg_wr_wmark),
+      .cfg_pattern    (rg_pattern),
+      .cfg_gate_hold  (rg_pwr_hold),
+      .ch_gate_en     (ch_gate_en[1]),
+      .ch_tt_idx      (ch_tt_idx[1*TMPL_IDX_W+:TMPL_IDX_W]),
+      .tt_entry       (rg_tt_entry[1*TMPL_ENTRY_W+:TMPL_ENTRY_W]),
+      .enq_valid      (ad_enq_valid[1]),
+      .enq_ready      (ch_enq_ready[1]),
+      .enq_write      (ad_enq_write[1]),
+      .enq_src        (ad_enq_src[1*SRC_W+:SRC_W]),
+      .enq_tag        (ad_enq_tag[1*TAG_W+:TAG_W]),
+      .enq_cs         (ad_enq_cs[1]),
+      .enq_addr       (ad_enq_addr[1*DEV_ADDR_W+:DEV_ADDR_W]),
+      .enq_len        (ad_enq_len[1*LEN_W+:LEN_W]),
+      .enq_wrap_lg    (ad_enq_wrap_lg[1*WRAP_LG_W+:WRAP_LG_W]),
+      .ch_free        (ch_free[1*QUEUE_CNT_W+:QUEUE_CNT_W]),
+      .ch_idle        (ch_idle[1]),
+      .wb_push        (sp_wb_push[1]),
+      .wb_data        (sp_wb_data),
+      .wb_strb        (sp_wb_strb),
+      .wb_ready       (ch_wb_ready[1]),
+      .rb_valid       (ch_rb_valid[1]),
+      .rb_data        (ch_rb_data[1*AXI_DATA_W+:AXI_DATA_W]),
+      .rb_err         (ch_rb_err[1]),
+      .rb_pop         (sp_rb_pop[1]),
+      .xw_valid       (ch_xw_valid[1]),
+      .xw_line        (ch_xw_line[1*XIP_LINE_W+:XIP_LINE_W]),
+      .xw_word        (ch_xw_word[1*XIP_WORD_W+:XIP_WORD_W]),
+      .xw_data        (ch_xw_data[1*AXI_DATA_W+:AXI_DATA_W]),
+      .xw_err         (ch_xw_err[1]),
+      .mt_valid       (rg_mt_valid[1]),
+      .mt_ready       (ch_mt_ready[1]),
+      .mt_kind        (rg_mt_kind[1*OP_KIND_W+:OP_KIND_W]),
+      .mt_cs          (rg_mt_cs[1]),
+      .mt_tmpl        (rg_mt_tmpl[1*TMPL_IDX_W+:TMPL_IDX_W]),
+      .mt_done        (ch_mt_done[1]),
+      .rg_tr_start    (rg_tr_start[3:2]),
+      .tr_busy        (tr_busy[3:2]),
+      .tr_done        (tr_done[1]),
+      .tr_fail        (tr_fail[1]),
+      .tr_cs          (tr_cs[1]),
+      .tr_reason      (tr_reason[1*REASON_W+:REASON_W]),
+      .tr_verified    (tr_verified[1]),
+      .tr_retrained   (tr_retrained[1]),
+      .tr_taps_ck     (tr_taps_ck[1*TAPS_CK_W+:TAPS_CK_W]),
+      .tr_early       (tr_early[1*EYE_W+:EYE_W]),
+      .tr_late        (tr_late[1*EYE_W+:EYE_W]),
+      .tr_centre      (tr_centre[1*EYE_W+:EYE_W]),
+      .tr_rxdly_we    (tr_rxdly_we[1]),
+      .tr_rxdly       (tr_rxdly[1*RXDLY_W+:RXDLY_W]),
+      .cm_sw_req      (cm_sw_req[1]),
+      .cm_sw_cs       (cm_sw_cs[1]),
+      .cm_sw_old_ratio(cm_sw_old_ratio[1]),
+      .cm_sw_new_ratio(cm_sw_new_ratio[1]),
+      .tr_sw_done     (tr_sw_done[1]),
+      .pm_vf_req      (pm_vf_req[3:2]),
+      .tr_vf_done     (tr_vf_done[3:2]),
+      .tr_vf_fail     (tr_vf_fail_ch[1]),
+      .tr_vf_bad      (tr_vf_bad_ch[1]),
+      .tr_ts_we       (tr_ts_we[1]),
+      .tr_ts_idx      (tr_ts_idx[3:2]),
+      .tr_ts_wdata    (tr_ts_wdata[1*TSET_W+:TSET_W]),
+      .tr_ts_ridx     (tr_ts_ridx[3:2]),
+      .ts_rdata       (ts_rdata[1*TSET_W+:TSET_W]),
+      .cfg_trk_period (rg_trk_period[1*CS_PER_CH*TRK_PERIOD_W+:CS_PER_CH*TRK_PERIOD_W]),
+      .cfg_trk_starve (rg_trk_starve[1*CS_PER_CH*TRK_STARVE_W+:CS_PER_CH*TRK_STARVE_W]),
+      .cfg_trk_min_eye(rg_trk_min_eye[1*CS_PER_CH*EYE_W+:CS_PER_CH*EYE_W]),
+      .cfg_trk_auto   (rg_trk_auto[3:2]),
+      .cfg_trk_en     (rg_trk_en[3:2]),
+      .rg_code_we     (rg_code_we[3:2]),
+      .rg_code_strobe (rg_code_strobe),
+      .rg_code_deskew (rg_code_deskew),
+      .rg_code_valid  (rg_code_valid),
+      .dt_strobe      (dt_strobe[1*CS_PER_CH*STROBE_W+:CS_PER_CH*STROBE_W]),
+      .dt_deskew      (dt_deskew[1*CS_PER_CH*DESKEW_BUS_W+:CS_PER_CH*DESKEW_BUS_W]),
+      .dt_valid       (dt_valid[3:2]),
+      .dt_early       (dt_early[1*CS_PER_CH*EYE_W+:CS_PER_CH*EYE_W]),
+      .dt_late        (dt_late[1*CS_PER_CH*EYE_W+:CS_PER_CH*EYE_W]),
+      .dt_tracked     (dt_tracked[3:2]),
+      .dt_pending     (dt_pending[1*CS_PER_CH*PRED_W+:CS_PER_CH*PRED_W]),
+      .dt_drift       (dt_drift[1*CS_PER_CH*DRIFT_W+:CS_PER_CH*DRIFT_W]),
+      .dt_probes      (dt_probes[1*CS_PER_CH*TRK_CNT_W+:CS_PER_CH*TRK_CNT_W]),
+      .dt_fails       (dt_fails[1*CS_PER_CH*TRK_CNT_W+:CS_PER_CH*TRK_CNT_W]),
+      .dt_starved     (dt_starved[1*CS_PER_CH*TRK_CNT_W+:CS_PER_CH*TRK_CNT_W]),
+      .dt_err         (dt_err[3:2]),
+      .pd_en          (rg_pd_en),
+      .pd_valid       (pd_valid),
+      .pd_src         (pd_src),
+      .pd_ch          (pd_ch),
+      .pd_tag         (pd_tag),
+      .pd_code        (pd_code),
+      .pd_value       (pd_value),
+      .pd_reload      (pd_reload),
+      .pd_last_code   (pd_last_code),
+      .dt_pd_req      (dt_pd_req[1]),
+      .dt_pd_tag      (dt_pd_tag[1]),
+      .dt_pd_code     (dt_pd_code[1*TEMP_W+:TEMP_W]),
+      .pd_req_ready   (pd_req_ready[1]),
+      .pm_block       (pm_block[3:2]),
+      .pm_op_valid    (pm_op_valid[1]),
+      .pm_op_ready    (pm_op_ready[1]),
+      .pm_op_kind     (pm_op_kind[1*OP_KIND_W+:OP_KIND_W]),
+      .pm_op_cs       (pm_op_cs[1]),
+      .pm_op_tmpl     (pm_op_tmpl[1*TMPL_IDX_W+:TMPL_IDX_W]),
+      .pm_op_done     (pm_op_done[1]),
+      .pm_apply       (pm_apply[3:2]),
+      .pm_hold        (pm_hold[1]),
+      .pm_close       (pm_close),
+      .timeout_evt    (ch_timeout_evt[1]),
+      .phy_ck_en      (phy_ck_en[1]),
+      .phy_ck_div     (phy_ck_div[1]),
+      .phy_cs_n       (phy_cs_n[1*CS_PER_CH+:CS_PER_CH]),
+      .phy_dq_out     (phy_dq_out[1*PHY_DQ_W+:PHY_DQ_W]),
+      .phy_dq_oe      (phy_dq_oe[1]),
+      .phy_rwds_out   (phy_rwds_out[1*PHY_RWDS_W+:PHY_RWDS_W]),
+      .phy_rwds_oe    (phy_rwds_oe[1]),
+      .phy_rx_valid   (phy_rx_valid[1]),
+      .phy_rwds_in    (phy_rwds_in[1*PHY_RWDS_W+:PHY_RWDS_W]),
+      .phy_dq_in      (phy_dq_in[1*PHY_DQ_W+:PHY_DQ_W]),
+      .phy_strobe_code(phy_strobe_code[1*STROBE_W+:STROBE_W]),
+      .phy_deskew_code(phy_deskew_code[1*DESKEW_BUS_W+:DESKEW_BUS_W])
+  );
 
   // PHY PINS
   assign phy0_ck_en = phy_ck_en[0];
