@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Run the mutants of mutants.tsv, each on its own copy of the tree, and record the outcome.
 
-Statuses: killed (the test failed, a watchdog time-out included), survived,
+A row whose line has moved follows the same text to its new file and line
+first, keeping its status (see draw.py). Statuses: killed (the test failed, a watchdog time-out included), survived,
 nobuild (the mutated RTL does not elaborate, not a kill), gone (the line no
 longer holds the old text), error (the simulation ended without results),
 timeout (wall-clock limit of this script, not a kill), nobaseline (the test
@@ -21,7 +22,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 sys.path.insert(0, str(HERE))
 sys.dont_write_bytecode = True
-from draw import read_table, write_table  # noqa: E402
+from draw import follow, read_filelist, read_table, write_table  # noqa: E402
 
 SKIP = shutil.ignore_patterns(".git", "build", "__pycache__", "sim_build", "*.pyc", "results.xml")
 
@@ -117,6 +118,12 @@ def main():
     args = parser.parse_args()
 
     rows = read_table(args.table)
+    design = [p for p in read_filelist(ROOT / "rtl" / "els_psramc.f") if p.suffix == ".v"]
+    moved = follow(rows, design)
+    for row in moved:
+        print(f"{row['id']} follows its line to {row['file']}:{row['line']}")
+    if moved:
+        write_table(args.table, rows)
     if args.ids:
         todo = [row for row in rows if row["id"] in args.ids]
     elif args.all:
