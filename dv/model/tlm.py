@@ -263,6 +263,8 @@ class ControllerModel:
         self.devices = [DeviceState() for _ in range(NUM_CS)]
         self.rwds_fault = [False] * NUM_CS
         self.strict_wake = False
+        self.forget_on_dpd = False  # bytes not written since a deep power-down are unknown
+        self.lost = [False] * NUM_CS  # the device went through deep power-down
         self.initial = [dict() for _ in range(NUM_CS)]  # offset -> int, frozenset or UNDEFINED
         self.history = [dict() for _ in range(NUM_CS)]  # offset -> [HistoryEntry]
         self.writes = {}
@@ -280,9 +282,14 @@ class ControllerModel:
         self.cfg[cs].valid = valid
 
     def lose_contents(self, cs):
-        """Deep power-down: every byte of the device returns to its never-written contents."""
+        """Deep power-down: every byte of the device returns to its never-written contents.
+
+        With ``forget_on_dpd`` those contents are unknown, and a read of a byte is
+        checked again only once a write to it has completed.
+        """
         self.initial[cs] = {}
         self.history[cs] = {}
+        self.lost[cs] = True
 
     # ADDRESS DECODE
     def decode(self, addr):
@@ -338,6 +345,8 @@ class ControllerModel:
     def initial_value(self, cs, offset):
         initial = self.initial[cs].get(offset)
         if initial is UNDEFINED:
+            return None
+        if initial is None and self.lost[cs] and self.forget_on_dpd:
             return None
         if initial is None and self.fill is not None:
             return self.fill(cs, offset)

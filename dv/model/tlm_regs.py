@@ -1,47 +1,109 @@
+import copy
+
 # MAP
 ID_VALUE = 0x454C_5301
+NUM_CS = 4
+FULL = 0xFFFF_FFFF
+ADDRESS_MASK = 0x3FFC
+
+COMMIT = 0x00C
+STATUS = 0x010
+ERR = 0x014
+IRQ_EN = 0x018
+IRQ = 0x01C
+MNT = 0x020
+TRAIN = 0x060
+PWR_CTRL = 0x070
+PWR_STATUS = 0x074
+
 CS_BLOCK = 0x100
 CS_STRIDE = 0x40
 TMPL_BASE = 0x400
 TMPL_END = 0x500
-RESERVED_RANGES = ((0x800, 0x2000),)  # training sets, tracker and predictor, read zero until their units land
+TSET_BASE = 0x800
+TSET_STRIDE = 0x10
+TSET_END = 0x880
+TRK_BASE = 0xC00
+TRK_STRIDE = 0x20
+TRK_END = 0xC80
+PRED_CTRL = 0x1000
+PRED_OUT = 0x1004
+CELL1_BASE = 0x1200
+CELL2_BASE = 0x1400
+SEG_BASE = 0x1800
+TABLE_END = 0x1C00
 
-# global registers: offset -> (name, writable mask, reset, kind)
+# global registers: offset -> (name, field bits, reset, access)
 GLOBALS = {
-    0x000: ("ID", 0, ID_VALUE, "ro"),
+    0x000: ("ID", FULL, ID_VALUE, "ro"),
     0x004: ("CTRL", 0x3, 0x1, "rw"),
     0x008: ("SCHED", 0xFFF, 0x610, "rw"),
-    0x00C: ("COMMIT", 0xF0F, 0, "pending"),
-    0x010: ("STATUS", 0, 0x3, "volatile"),
-    0x014: ("ERR", 0x3F, 0, "volatile"),
-    0x018: ("IRQ_EN", 0x3F, 0, "rw"),
-    0x01C: ("IRQ", 0, 0, "volatile"),
-    0x020: ("MNT", 0xF73, 0, "mnt"),
+    COMMIT: ("COMMIT", 0xF0F, 0, "w1s"),
+    STATUS: ("STATUS", 0xF, 0x3, "ro"),
+    ERR: ("ERR", 0x03FF_FFFF, 0, "w1c"),
+    IRQ_EN: ("IRQ_EN", 0x03FF_FFFF, 0, "rw"),
+    IRQ: ("IRQ", 0x03FF_FFFF, 0, "ro"),
+    MNT: ("MNT", 0x8000_0F73, 0, "mnt"),
     0x028: ("CH0", 0x1F, 10, "rw"),
     0x02C: ("CH1", 0x1F, 10, "rw"),
-    0x040: ("PATTERN0", 0xFFFF_FFFF, 0, "rw"),
-    0x044: ("PATTERN1", 0xFFFF_FFFF, 0, "rw"),
-    0x048: ("PATTERN2", 0xFFFF_FFFF, 0, "rw"),
-    0x04C: ("PATTERN3", 0xFFFF_FFFF, 0, "rw"),
+    0x040: ("PATTERN0", FULL, 0, "rw"),
+    0x044: ("PATTERN1", FULL, 0, "rw"),
+    0x048: ("PATTERN2", FULL, 0, "rw"),
+    0x04C: ("PATTERN3", FULL, 0, "rw"),
+    TRAIN: ("TRAIN", 0x1F, 0, "w1s"),
+    PWR_CTRL: ("PWR_CTRL", 0xFF0F, 0x1000, "rw"),
+    PWR_STATUS: ("PWR_STATUS", 0xF1FF, 0xAA, "ro"),
 }
 
-# per-CS registers: offset inside the block -> (name, writable mask, reset)
+# per-CS registers: offset inside the block -> (name, field bits, reset, access)
 PER_CS = {
-    0x00: ("BASE", 0xFFFF_F000, 0),
-    0x04: ("CFG", 0xF_FFFF, 0x000A_0A60),
-    0x08: ("TIMING", 0xFF_FFFF, 0x0020_2535),
-    0x0C: ("WAKE_PULSE", 0xFFFF, 100),
-    0x10: ("WAKE_TIME", 0xFF_FFFF, 50000),
-    0x14: ("STROBE", 0x8000_00FF, 0),
-    0x18: ("DESKEW_LO", 0x3FFF_FFFF, 0x2108_4210),
-    0x1C: ("DESKEW_HI", 0x3FF, 0x0000_0210),
+    0x00: ("BASE", 0xFFFF_F000, 0, "rw"),
+    0x04: ("CFG", 0xF_FFFF, 0x000A_0A60, "rw"),
+    0x08: ("TIMING", 0xFF_FFFF, 0x0020_2535, "rw"),
+    0x0C: ("WAKE_PULSE", 0xFFFF, 100, "rw"),
+    0x10: ("WAKE_TIME", 0xFF_FFFF, 50000, "rw"),
+    0x14: ("STROBE", 0x8000_00FF, 0, "live"),
+    0x18: ("DESKEW_LO", 0x3FFF_FFFF, 0x2108_4210, "live"),
+    0x1C: ("DESKEW_HI", 0x3FF, 0x0000_0210, "live"),
+    0x20: ("TR_STATUS", 0x3F7, 0, "trained"),
+    0x24: ("TR_CK", 0x1FF, 0, "trained"),
+    0x28: ("TR_EYE", 0xFF_FFFF, 0, "trained"),
 }
+STROBE, TR_STATUS = 0x14, 0x20
 
-# template words: bits [95:90] and [127:116] of an entry are reserved
-TMPL_WORD_MASK = (0xFFFF_FFFF, 0xFFFF_FFFF, 0x03FF_FFFF, 0x000F_FFFF)
+# stored set words, every field RW and reset to zero
+TSET_FIELDS = (0x8003_FFFF, 0x3FFF_FFFF, 0x00FF_03FF, 0x01FF_00FF)
+
+# tracker registers: offset inside the block -> (name, field bits, reset, access)
+TRK = {
+    0x00: ("TRK_CFG", 0x03FF_FFFF, 0x0208_0960, "rw"),
+    0x04: ("TRK_STARVE", 0xFFFF, 256, "rw"),
+    0x08: ("TRK_CODES", 0x01FF_FFFF, 0, "codes"),
+    0x0C: ("TRK_PROBES", FULL, 0, "trained"),
+    0x10: ("TRK_FAILS", FULL, 0, "trained"),
+    0x14: ("TRK_STARVED", FULL, 0, "trained"),
+    0x18: ("TRK_OFFSET", 0x01FF_FFFF, 0, "offset"),
+}
+TRK_CODES_EDGES = 0xFFFF
+TRK_CODES_LIVE_LSB = 16
+TRK_CODES_TRACKED = 1 << 24
+TRK_OFFSET_PENDING = 0xFFFF
+
+PRED_FIELDS = {PRED_CTRL: (0x1, 0, "rw"), PRED_OUT: (0x83FF_FFFF, 0, "pred_out")}
+PRED_OUT_VALID = 1 << 31
+
+# ERR bits
+ERR_TIMEOUT = 0x3
+ERR_REFUSED_LSB = 2
+ERR_TRAIN_FAIL_LSB = 6
+ERR_PER_CS_LSBS = (6, 10, 14, 18, 22)  # TRAIN_FAIL, TRK_ERR, VERIFY_FAIL, WAKE_ERR, TRAIN_DONE
+
+TR_NOT_READY = 0x74  # FAIL with reason 7, every other bit clear
 
 MNT_KIND_REG = 3
 MNT_KIND_WAKE = 4
+MNT_WRITABLE = 0xF73
+MNT_BUSY = 1 << 31
 
 
 def strobe_mask(strb):
@@ -52,107 +114,290 @@ def strobe_mask(strb):
     return mask
 
 
+def table_fields(address):
+    if address < CELL2_BASE:
+        return 0x3F1F
+    if address < SEG_BASE:
+        return 0x7
+    return 0xF if address & 0xC == 0xC else 0x3_FFFF
+
+
+def training_bits(cs):
+    return sum(1 << (lsb + cs) for lsb in ERR_PER_CS_LSBS)
+
+
 class RegisterModel:
     """Expected APB behaviour of the register block, without its timing.
 
-    Fields that hardware changes on its own (pending commits, status, errors,
-    MNT busy) are accepted with any value; every other field is exact.
+    Every field has a value and a mask of the bits that are known. Bits that
+    hardware may have changed on its own since the model last knew them read
+    as any value, and reserved bits must always read zero.
     """
 
     def __init__(self):
+        # The predictor tables are RAM, so a reset keeps them and power-up leaves them unknown.
+        self.table = {}
+        self.table_known = {}
         self.reset()
 
     def reset(self):
         self.values = {}
-        for offset, (_name, _mask, reset, _kind) in GLOBALS.items():
+        self.known = {}
+        for offset, (_name, _fields, reset, _kind) in GLOBALS.items():
             self.values[offset] = reset
-        for cs in range(4):
-            for offset, (_name, _mask, reset) in PER_CS.items():
+        for cs in range(NUM_CS):
+            for offset, (_name, fields, reset, _kind) in PER_CS.items():
                 self.values[CS_BLOCK + CS_STRIDE * cs + offset] = reset
+                self.known[CS_BLOCK + CS_STRIDE * cs + offset] = fields
+            for offset, (_name, _fields, reset, _kind) in TRK.items():
+                self.values[TRK_BASE + TRK_STRIDE * cs + offset] = reset
         for address in range(TMPL_BASE, TMPL_END, 4):
             self.values[address] = 0
+        for address in range(TSET_BASE, TSET_END, 4):
+            self.values[address] = 0
+        for address, (_fields, reset, _kind) in PRED_FIELDS.items():
+            self.values[address] = reset
+
+        # HARDWARE ACTIVITY SEEN SO FAR
+        self.err = 0
+        self.err_loose = 0
         self.mnt_may_be_busy = False
+        self.channel_used = False
+        self.trained = [False] * NUM_CS
+        self.committed = [False] * NUM_CS
+        self.power_touched = [False] * NUM_CS
+        self.pred_used = False
+
+    # ADDRESS DECODE
+    def addresses(self):
+        """Every mapped word address, in address order."""
+        tables = list(range(CELL1_BASE, TABLE_END, 4))
+        return sorted(self.values) + tables
 
     @staticmethod
-    def _reserved(address):
-        return any(low <= address < high for low, high in RESERVED_RANGES)
-
-    def _field(self, address):
-        """(writable mask, kind) of a mapped address, or None when unmapped."""
+    def decode(address):
+        """(access, field bits, cs) of a word address, or None when unmapped."""
+        address &= ADDRESS_MASK
         if address in GLOBALS:
-            _name, mask, _reset, kind = GLOBALS[address]
-            return mask, kind
-        if CS_BLOCK <= address < CS_BLOCK + 4 * CS_STRIDE:
-            offset = (address - CS_BLOCK) % CS_STRIDE
+            _name, fields, _reset, kind = GLOBALS[address]
+            return kind, fields, None
+        if CS_BLOCK <= address < CS_BLOCK + NUM_CS * CS_STRIDE:
+            cs, offset = divmod(address - CS_BLOCK, CS_STRIDE)
             if offset in PER_CS:
-                return PER_CS[offset][1], "rw"
+                _name, fields, _reset, kind = PER_CS[offset]
+                return kind, fields, cs
             return None
         if TMPL_BASE <= address < TMPL_END:
-            return TMPL_WORD_MASK[(address >> 2) & 3], "rw"
+            return "rw", FULL, None
+        if TSET_BASE <= address < TSET_END:
+            return "tset", TSET_FIELDS[(address >> 2) & 3], (address - TSET_BASE) // TSET_STRIDE // 2
+        if TRK_BASE <= address < TRK_END:
+            cs, offset = divmod(address - TRK_BASE, TRK_STRIDE)
+            if offset in TRK:
+                _name, fields, _reset, kind = TRK[offset]
+                return kind, fields, cs
+            return None
+        if address in PRED_FIELDS:
+            fields, _reset, kind = PRED_FIELDS[address]
+            return kind, fields, None
+        if CELL1_BASE <= address < TABLE_END:
+            return "table", table_fields(address), None
         return None
+
+    def pred_enabled(self):
+        return bool(self.values[PRED_CTRL] & 1)
+
+    def codes_moving(self, cs):
+        """Hardware may move the live codes of ``cs`` (training, tracker, predicted offsets)."""
+        return self.trained[cs] or self.pred_enabled()
+
+    def _pending_commit(self, cs):
+        return bool((self.values[COMMIT] >> cs) & 1)
+
+    # WRITES
+    def expect_write(self, address, data, strb, enabled=()):
+        """Allowed PSLVERR values of a write, without applying it."""
+        return copy.deepcopy(self).write(address, data, strb, 0, enabled)
 
     def write(self, address, data, strb, slverr, enabled=()):
         """Apply one APB write answered with slverr; returns the allowed PSLVERR values.
 
         enabled lists the CSs whose active configuration has EN set.
         """
-        address &= 0x3FFC
-        if self._reserved(address):
-            return {0}
-        field = self._field(address)
-        if field is None:
+        address &= ADDRESS_MASK
+        decoded = self.decode(address)
+        if decoded is None:
             return {1}
-        mask, kind = field
+        kind, fields, cs = decoded
         lanes = strobe_mask(strb)
-        if kind == "mnt":
-            if not strb:
-                return {0}
-            value = (self.values[address] & ~lanes) | (data & lanes)
-            kind_field = (value >> 4) & 7
-            cs = value & 3
-            if kind_field not in (MNT_KIND_REG, MNT_KIND_WAKE) or cs in enabled:
+        written = data & lanes & fields
+
+        if kind == "table":
+            if self.pred_enabled() or strb != 0xF:
                 return {1}
-            commit_pending = (self.values[0x00C] >> cs) & 1
-            allowed = {0, 1} if self.mnt_may_be_busy or commit_pending else {0}
-            if not slverr:
-                self.values[address] = value & mask
-                self.mnt_may_be_busy = True
-            return allowed
-        if kind in ("ro", "volatile"):
+            self.table[address] = data & fields
+            self.table_known[address] = fields
             return {0}
-        if kind == "pending":
-            self.values[address] |= data & lanes & mask
+        if kind == "mnt":
+            return self._write_mnt(address, data, strb, lanes, slverr, enabled)
+        if kind in ("ro", "trained", "codes", "offset", "pred_out"):
             return {0}
-        self.values[address] = (self.values[address] & ~(lanes & mask)) | (data & lanes & mask)
+
+        if kind == "w1c":
+            self.err &= ~written
+            return {0}
+        if address == COMMIT:
+            requested = written & 0xF
+            send = (written >> 8) & requested
+            self.values[COMMIT] |= requested | (send << 8)
+            for index in range(NUM_CS):
+                if (requested >> index) & 1:
+                    self._commit_seen(index)
+            return {0}
+        if address == TRAIN:
+            self._train(written, enabled)
+            return {0}
+
+        self.values[address] = (self.values[address] & ~(lanes & fields)) | written
+        if kind == "live":
+            self.known[address] |= lanes & fields
+        if address == PRED_CTRL and self.pred_enabled():
+            # Predicted offsets can move every CS's live codes from now on.
+            self.pred_used = True
+            for index in range(NUM_CS):
+                for offset in (0x14, 0x18, 0x1C):
+                    self.known[CS_BLOCK + CS_STRIDE * index + offset] = 0
         return {0}
 
+    def _write_mnt(self, address, data, strb, lanes, slverr, enabled):
+        if not strb:
+            return {0, 1} if self.mnt_may_be_busy else {0}
+        value = (self.values[address] & ~lanes) | (data & lanes)
+        kind_field = (value >> 4) & 7
+        cs = value & 3
+        if kind_field not in (MNT_KIND_REG, MNT_KIND_WAKE) or cs in enabled:
+            return {1}
+        allowed = {0, 1} if self.mnt_may_be_busy or self._pending_commit(cs) else {0}
+        if not slverr:
+            self.values[address] = value & MNT_WRITABLE
+            self.mnt_may_be_busy = True
+            self.channel_used = True
+            self.power_touched[cs] = True
+        return allowed
+
+    def _commit_seen(self, cs):
+        # Sleep cycles and tracker events of an enabled CS are not seen here, so its
+        # training and verify bits may be set by hardware from its first commit on.
+        self.committed[cs] = True
+        self.power_touched[cs] = True
+        self.channel_used = True
+        self.err_loose |= ERR_TIMEOUT | (1 << (ERR_REFUSED_LSB + cs)) | training_bits(cs)
+
+    def _train(self, written, enabled):
+        start = written & 0xF
+        every = (written >> 4) & 1
+        for cs in range(NUM_CS):
+            surely_disabled = cs not in enabled and not self._pending_commit(cs)
+            if (start >> cs) & 1 and surely_disabled:
+                self.values[CS_BLOCK + CS_STRIDE * cs + TR_STATUS] = TR_NOT_READY
+                self.err |= 1 << (ERR_TRAIN_FAIL_LSB + cs)
+            elif (start >> cs) & 1 or (every and not surely_disabled):
+                self.trained[cs] = True
+                self.err_loose |= training_bits(cs)
+
+    # READS
     def read(self, address):
         """Expected (allowed PSLVERR values, value, mask of bits that must match)."""
-        address &= 0x3FFC
-        if self._reserved(address):
-            return {0}, 0, 0xFFFF_FFFF
-        field = self._field(address)
-        if field is None:
-            return {1}, 0, 0xFFFF_FFFF
-        mask, kind = field
-        if kind == "volatile":
-            return {0}, 0, 0
-        if kind == "pending":
-            return {0}, 0, ~self.values[address] & 0xFFFF_FFFF
+        address &= ADDRESS_MASK
+        decoded = self.decode(address)
+        if decoded is None:
+            return {1}, 0, FULL
+        kind, fields, cs = decoded
+        if kind == "table" and self.pred_enabled():
+            return {1}, 0, FULL
+        value, known = self._expected(address, kind, fields, cs)
+        return {0}, value & fields, (known & fields) | (~fields & FULL)
+
+    def _expected(self, address, kind, fields, cs):
+        """(value, mask of known field bits) of a mapped address."""
+        if kind == "table":
+            return self.table.get(address, 0), self.table_known.get(address, 0)
+        if kind == "live":
+            return self.values[address], 0 if self.codes_moving(cs) else self.known[address]
+        if kind in ("trained", "tset"):
+            return self.values.get(address, 0), 0 if self.trained[cs] else fields
+        if kind == "codes":
+            return self._trk_codes(cs)
+        if kind == "offset":
+            known = 0 if self.trained[cs] else fields
+            if self.pred_enabled():
+                known &= ~TRK_OFFSET_PENDING
+            return 0, known
+        if kind == "pred_out":
+            return 0, 0 if self.pred_used else PRED_OUT_VALID
+        if kind == "w1c":
+            return self.err, ~self.err_loose
         if kind == "mnt":
-            return {0}, self.values[address], 0x7FFF_FFFF
-        if TMPL_BASE <= address < TMPL_END:
-            # the specification leaves the read value of reserved template bits open
-            return {0}, self.values[address], mask
-        return {0}, self.values[address], 0xFFFF_FFFF
+            return self.values[address], ~MNT_BUSY if self.mnt_may_be_busy else FULL
+        if address == COMMIT:
+            return 0, ~self.values[address]
+        if address == STATUS:
+            return self._status()
+        if address == IRQ:
+            enables = self.values[IRQ_EN]
+            return self.err & enables, ~enables | ~self.err_loose
+        if address == TRAIN:
+            loose = sum(1 << cs for cs in range(NUM_CS) if self.trained[cs])
+            return 0, ~loose
+        if address == PWR_STATUS:
+            return self._power_status()
+        return self.values[address], FULL
+
+    def _status(self):
+        known = FULL
+        if self.channel_used:
+            known &= ~0x3
+        if self.mnt_may_be_busy:
+            known &= ~0x4
+        if any(self.trained) or any(self.committed):
+            known &= ~0x8
+        return GLOBALS[STATUS][2], known
+
+    def _power_status(self):
+        known = FULL
+        for cs in range(NUM_CS):
+            if self.power_touched[cs]:
+                known &= ~(0x3 << (2 * cs))
+            if self.committed[cs]:
+                known &= ~(1 << (12 + cs))
+        if any(self.committed):
+            known &= ~(1 << 8)
+        return GLOBALS[PWR_STATUS][2], known
+
+    def _trk_codes(self, cs):
+        strobe = CS_BLOCK + CS_STRIDE * cs + STROBE
+        value = (self.values[strobe] & 0xFF) << TRK_CODES_LIVE_LSB
+        known = 0 if self.codes_moving(cs) else (self.known[strobe] & 0xFF) << TRK_CODES_LIVE_LSB
+        if not self.trained[cs]:
+            known |= TRK_CODES_TRACKED
+            if not self.pred_used:
+                known |= TRK_CODES_EDGES
+        return value, known
 
     def observed(self, address, value):
-        """Learn from a read what the hardware cleared on its own."""
-        address &= 0x3FFC
-        if address == 0x00C:
+        """Learn from a read what the hardware changed on its own."""
+        address &= ADDRESS_MASK
+        if address == COMMIT:
             self.values[address] &= value
-        elif address == 0x020 and not (value >> 31) & 1:
+        elif address == MNT and not value & MNT_BUSY:
             self.mnt_may_be_busy = False
+        elif address == STATUS and not (value >> 2) & 1:
+            self.mnt_may_be_busy = False
+        decoded = self.decode(address)
+        if decoded and decoded[0] == "live" and not self.codes_moving(decoded[2]):
+            fields = decoded[1]
+            self.values[address] = value & fields
+            self.known[address] = fields
 
     def cs_fields(self, cs):
         """The shadow configuration of one CS, as CsConfig fields."""

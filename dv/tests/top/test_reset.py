@@ -175,12 +175,14 @@ async def top_reset_first_burst(dut):
     mirror.write(0x40, data)
     await env.wait_idle()
 
-    # SHORTEST FIRMWARE PATH: READ TEMPLATE, EN, VALID, COMMIT
+    # SHORTEST FIRMWARE PATH: READ TEMPLATE, EN, VALID, WAKE TIME, COMMIT
+    # The enabling commit wakes the device first, so the device's own wake time is programmed
     await env.reset()
     released = env.phy[0].cycle - 4
     await env.write_template(rm.TMPL_RD, project_templates()[rm.TMPL_RD])
     cfg = CsConfig(cs=0, base=0, size_lg=0)
     await env.write_reg("CS_CFG", cfg.cfg_word(), 0)
+    await env.write_reg("CS_WAKE_TIME", env.device(0).wake_time, 0)
     await env.write_reg("CS_STROBE", 1 << rm.STROBE_VALID, 0)
     await env.write_reg("COMMIT", 1 << rm.COMMIT_CS_LSB)
     while (await env.read_reg("COMMIT")) & 1 << rm.COMMIT_CS_LSB:

@@ -296,33 +296,68 @@ async def firmware_power_down(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def registers_read_back(dut):
     bench = TrafficBench(dut, seed=16)
-    await bench.start(watchdog=60_000, regions={})
+    await bench.start(watchdog=100_000, regions={})
     env = bench.env
     regs = bench.sb.regs
     rng = bench.rng
 
-    mapped = sorted(regs.values)
-    unmapped = [0x024, 0x030, 0x03C, 0x050, 0x0FC, 0x120, 0x13C, 0x17C, 0x200, 0x3FC, 0x500, 0x7FC, 0x2000, 0x3FFC]
-    reserved = [0x800, 0xBFC, 0xC00, 0x1000, 0x1FFC]
-    quiet = {0x00C, 0x014, 0x020}  # COMMIT, ERR and MNT start or clear things
+    mapped = regs.addresses()
+    per_cs_holes = [0x100 + 0x40 * cs + offset for cs in range(4) for offset in range(0x2C, 0x40, 4)]
+    unmapped = per_cs_holes + [
+        0x024, 0x030, 0x03C, 0x050, 0x05C, 0x064, 0x06C, 0x078, 0x0FC, 0x200, 0x3FC, 0x500, 0x7FC,
+        0x880, 0xBFC, 0xC1C, 0xC3C, 0xC7C, 0xC80, 0xFFC, 0x1008, 0x11FC, 0x1C00, 0x1FFC, 0x2000, 0x3FFC,
+    ]
+    quiet = {0x00C, 0x020}  # COMMIT and MNT start channel work
+    tables = [address for address in mapped if address >= 0x1200]
 
+    # The scoreboard takes each transfer from the port monitor a cycle late, so every
+    # access waits two cycles before the model is asked about the next one.
     async def read(address):
         allowed, _value, _mask = regs.read(address)
-        return await env.read_addr(address, error=allowed == {1})
+        value = await env.read_addr(address, error=allowed == {1})
+        await ClockCycles(dut.clk, 2)
+        return value
 
     async def write(address, value, strb=0xF):
-        await env.apb.write(address, value, strb=strb, error_expected=regs._field(address & 0x3FFC) is None and not regs._reserved(address))
+        allowed = regs.expect_write(address, value, strb)
+        await env.apb.write(address, value, strb=strb, error_expected=allowed == {1})
+        await ClockCycles(dut.clk, 2)
 
-    # reset values, then random values under random strobes
-    for address in mapped + unmapped + reserved:
-        await read(address)
+    # RESET VALUES
+    # The tables are RAM and read as X until they are loaded, so they are read only after.
+    for address in mapped + unmapped:
+        if address not in tables:
+            await read(address)
+    bench.check("reset values")
+    for address in tables:
+        await write(address, rng.getrandbits(32))
+
+    # RANDOM VALUES UNDER RANDOM STROBES
+    # PRED_CTRL goes last in each round, so the tables are written while the predictor is off.
     for _round in range(2):
-        for address in mapped + reserved + unmapped:
-            if address not in quiet:
-                await write(address, rng.getrandbits(32), rng.randrange(16))
-        for address in mapped + reserved + unmapped:
+        await write(0x1000, 0)
+        order = [address for address in mapped + unmapped if address not in quiet and address != 0x1000]
+        for address in order + [0x1000]:
+            await write(address, rng.getrandbits(32), rng.randrange(16))
+        for address in mapped + unmapped:
             await read(address)
     bench.check("read back")
+
+    # PREDICTOR TABLES
+    # Entries are written whole, and only while the predictor is off.
+    await write(0x1000, 0)
+    for address in rng.sample(tables, 24):
+        await write(address, rng.getrandbits(32))
+        await write(address, rng.getrandbits(32), rng.choice([0x0, 0x1, 0x3, 0x7, 0xE]))
+        await read(address)
+    await write(0x1000, 1)
+    for address in rng.sample(tables, 24):
+        await read(address)
+        await write(address, rng.getrandbits(32))
+    await write(0x1000, 0)
+    for address in tables:
+        await read(address)
+    bench.check("predictor tables")
 
     # MNT refuses every kind but register write and wake
     for kind in (0, 1, 2, 5, 6, 7):

@@ -29,11 +29,8 @@ async def reset_now(bench, cycles=5):
 
 
 async def bring_up(bench):
-    """Firmware after a reset: templates, a wake pulse per device, then the CS configuration."""
+    """Firmware after a reset: templates, then the CS configuration, whose commit wakes each device."""
     await bench.env.load_templates()
-    for cs in REGIONS:
-        await bench.env.wake(cs, wait=False)
-    await ClockCycles(bench.dut.clk, max(bench.env.device(cs).wake_time for cs in REGIONS) + 10)
     for cs, base in REGIONS.items():
         await bench.configure(cs, base=base)
 
