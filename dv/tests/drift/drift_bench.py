@@ -1,0 +1,489 @@
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge
+from cocotbext.axi import AxiResp
+
+from env import regmap as rm
+from env.els_env import ElsEnv, WatchdogTimeout, test_seed
+from env.mirror import Mirror
+from pred import pred_table as pt
+
+MB = 1 << 20
+WINDOW = 100_000  # cycles of traffic the drift target is measured over
+DRIFT_PERIOD = 5_000  # cycles per tap of drift
+STROBE_LIMIT = 2  # taps from the eye centre
+PROBE_SHARE_MAX = 0.02
+TRAIN_CYCLES = 45_000  # per device, the training budget with some margin for the polling
+SENSOR_PERIOD = 500
+CODE_START = 512
+PRED_ERROR = 1.0 / 32
+PERIOD_DEFAULT = 2400
+
+# Runs start from training. With DRIFT_START=sets they load the model's centre codes as a stored
+# set instead, through a ratio switch, for runs where training is not available.
+START_BY = os.environ.get("DRIFT_START", "train")
+
+TRK_LIVE_LSB = 16  # TRK_CODES fields above EARLY and LATE
+TRK_TRACKED = 24
+PWR_STATE_ASLEEP = 2
+
+
+def signed(value, width):
+    return pt.from_field(value, width)
+
+
+def eye_curve(code):
+    """Eye shift in taps against the sensor code, the same curve the predictor is loaded with."""
+    code = np.asarray(code, dtype=np.float64)
+    return (code - CODE_START) / 20 + 1.5e-5 * (code - CODE_START) ** 2
+
+
+class Sensor:
+    """Temperature sensor: one reading every ``period`` cycles, and the eyes follow the code it reports."""
+
+    def __init__(self, env, code=CODE_START, period=SENSOR_PERIOD):
+        self.env = env
+        self.code = code
+        self.period = period
+        self.reported = None
+        self.readings = 0
+        self._task = None
+
+    def start(self):
+        self.env.dut.temp_valid.value = 0
+        self._task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            code = int(self.code)
+            if code != self.reported:
+                for phy in self.env.phy:
+                    for device in phy.devices:
+                        device.eye.set_temperature(code)
+            self.reported = code
+            self.readings += 1
+            dut.temp_code.value = code
+            dut.temp_valid.value = 1
+            await FallingEdge(dut.clk)
+            dut.temp_valid.value = 0
+            await ClockCycles(dut.clk, self.period - 1, rising=False)
+
+    async def reading(self):
+        """Wait until the current code has been reported and predicted."""
+        target = self.readings + 1
+        while self.readings < target:
+            await ClockCycles(self.env.dut.clk, 8)
+        await ClockCycles(self.env.dut.clk, 32)
+
+
+class DriftTraffic:
+    """Random reads and writes from both ports on every tracked device, checked against the mirror.
+
+    Each CS has a read-write area of blocks, where a block never has a write in flight together
+    with any other access, and a read-only area that is never written and serves XIP reads.
+    """
+
+    BLOCK = 256
+    BLOCKS = 32
+    RO_OFFSET = 0x8000
+    RO_BYTES = 0x4000
+
+    def __init__(self, bench, css, gap=(20, 200), in_flight=4, xip_share=0.3, write_share=0.35, lengths=None):
+        self.bench = bench
+        self.env = bench.env
+        self.rng = random.Random(f"drift-traffic:{bench.seed}:{css}")
+        self.css = list(css)
+        self.gap = gap
+        self.in_flight_max = in_flight
+        self.xip_share = xip_share
+        self.write_share = write_share
+        self.lengths = lengths or (2, 8, 16, 32, 64, 100, 128, 256)
+        self.in_flight = 0
+        self.busy = {}  # (cs, block) -> "w" or number of reads in flight
+        self.counts = dict(write=0, read=0, xip=0)
+        self.dropped = 0  # transactions flushed by a reset
+        self.errors = []
+
+    def base(self, cs):
+        return self.env.cs_cfg[cs].base
+
+    def _length(self, limit):
+        return min(self.rng.choice(self.lengths), limit)
+
+    def _free_block(self, for_write):
+        for _ in range(8):
+            key = (self.rng.choice(self.css), self.rng.randrange(self.BLOCKS))
+            state = self.busy.get(key)
+            if state is None or (not for_write and state != "w"):
+                return key
+        return None
+
+    async def _write(self, key):
+        cs, block = key
+        length = self._length(self.BLOCK)
+        address = self.base(cs) + block * self.BLOCK + self.rng.randrange(self.BLOCK - length + 1)
+        data = bytes(self.rng.randrange(256) for _ in range(length))
+        self.bench.mirror.write(address, data)
+        result = await self.env.sys.write(address, data, awid=self.rng.randrange(8))
+        if result is None:
+            self.dropped += 1
+        elif result.resp != AxiResp.OKAY:
+            self.errors.append(f"write of {length} bytes at {address:#x} answered {result.resp}")
+        self.counts["write"] += 1
+
+    async def _read(self, key, port):
+        if key is None:
+            cs = self.rng.choice(self.css)
+            length = self._length(self.RO_BYTES)
+            address = self.base(cs) + self.RO_OFFSET + self.rng.randrange(self.RO_BYTES - length + 1)
+            if (address & 0xFFF) + length > 0x1000:
+                address = (address & ~0xFFF) + 0x1000 - length
+        else:
+            cs, block = key
+            length = self._length(self.BLOCK)
+            address = self.base(cs) + block * self.BLOCK + self.rng.randrange(self.BLOCK - length + 1)
+        expected = self.bench.mirror.expect(address, length)
+        if port == "xip":
+            result = await self.env.xip.read(address, length, arid=self.rng.randrange(16))
+        else:
+            result = await self.env.sys.read(address, length, arid=self.rng.randrange(8))
+        self.counts["xip" if port == "xip" else "read"] += 1
+        if result is None:
+            self.dropped += 1
+        elif result.resp != AxiResp.OKAY:
+            self.errors.append(f"{port} read of {length} bytes at {address:#x} answered {result.resp}")
+        elif result.data != expected:
+            wrong = sum(a != b for a, b in zip(result.data, expected))
+            first = next(k for k, (a, b) in enumerate(zip(result.data, expected)) if a != b)
+            self.errors.append(f"cycle {self.bench.cycle}: {port} read at {address:#x}: {wrong} of {length} bytes "
+                               f"wrong, first at +{first}: {result.data[first]:#04x} against {expected[first]:#04x}")
+
+    async def _run_one(self):
+        roll = self.rng.random()
+        key = None
+        try:
+            if roll < self.write_share:
+                key = self._free_block(True)
+                if key is None:
+                    return
+                self.busy[key] = "w"
+                await self._write(key)
+            elif roll < self.write_share + self.xip_share:
+                await self._read(None, "xip")
+            elif self.rng.random() < 0.5:
+                key = self._free_block(False)
+                if key is None:
+                    return
+                self.busy[key] = self.busy.get(key, 0) + 1
+                await self._read(key, "sys")
+            else:
+                await self._read(None, "sys")
+        finally:
+            self.in_flight -= 1
+            if key is not None:
+                state = self.busy.pop(key)
+                if state != "w" and state > 1:
+                    self.busy[key] = state - 1
+
+    async def run(self, until_cycle):
+        clk = self.env.dut.clk
+        while self.bench.cycle < until_cycle:
+            if self.in_flight < self.in_flight_max:
+                self.in_flight += 1
+                cocotb.start_soon(self._run_one())
+            await ClockCycles(clk, self.rng.randint(*self.gap))
+
+    async def drain(self, limit=30_000):
+        waited = 0
+        while self.in_flight:
+            if waited > limit:
+                raise WatchdogTimeout(f"{self.in_flight} transactions still open {limit} cycles after the traffic stopped")
+            await ClockCycles(self.env.dut.clk, 16)
+            waited += 16
+
+
+class DriftBench:
+    """One els_psramc with strict eyes that follow the sensor curve, a sensor, and the tracking set-up."""
+
+    def __init__(self, dut, css, ck_div=0, var_lat=0, flush_on_reset=True):
+        self.dut = dut
+        self.seed = test_seed()
+        self.css = list(css)
+        self.log = dut._log
+        self.rng = random.Random(f"drift:{self.seed}")
+        self.env = ElsEnv(dut, seed=self.seed, eye="strict")
+        for phy in self.env.phy:
+            phy.flush_on_reset = flush_on_reset
+            for device in phy.devices:
+                device.eye.temp_curve = eye_curve
+        self.fields = dict(ck_div=ck_div, var_lat=var_lat, lat=6, size_lg=8)
+        self.sensor = Sensor(self.env)
+        self.table = pt.PredTable.from_function(eye_curve, PRED_ERROR)
+        self.mirror = None
+        self.train_cycles = None
+
+    @property
+    def cycle(self):
+        return self.env.phy[0].cycle
+
+    def channels(self):
+        return sorted({cs >> 1 for cs in self.css})
+
+    # BRING-UP
+    async def start(self, watchdog):
+        env = self.env
+        await env.start()
+        env.start_watchdog(watchdog)
+        self.sensor.start()
+        for phy in env.phy:
+            phy.check_probe_return = True
+        await env.load_templates()
+        await env.load_pattern()
+        for cs in self.css:
+            if START_BY == "sets":
+                # Disabled at the other ratio, so that enabling it later switches the ratio and loads a set
+                fields = {**self.fields, "ck_div": 1 - self.fields["ck_div"]}
+                await env.configure_cs(cs, base=cs * MB, valid=0, enable=0, **fields)
+            else:
+                await env.configure_cs(cs, base=cs * MB, valid=0, **self.fields)
+        self.mirror = Mirror(env)
+
+    async def read(self, address):
+        return await self.env.read_addr(address)
+
+    async def write(self, address, value, error=False):
+        await self.env.write_addr(address, value, error=error)
+
+    async def track(self):
+        """Bring every CS to trained, tracked codes."""
+        if START_BY == "sets":
+            await self.load_sets()
+        else:
+            await self.train()
+        for cs in self.css:
+            codes = await self.env.read_reg("TRK_CODES", cs)
+            assert codes >> TRK_TRACKED & 1, f"CS{cs}: TRK_CODES {codes:#x} does not show TRACKED after {START_BY}"
+            strobe = await self.env.read_reg("CS_STROBE", cs)
+            assert strobe >> rm.STROBE_VALID & 1, f"CS{cs}: STROBE {strobe:#x} is not VALID after {START_BY}"
+            self.env.cs_cfg[cs].valid = 1
+            deskew = await self.deskew(cs)
+            self.log.info("CS%d: live strobe %d, deskew %s, eye centre %.1f, edges %d and %d", cs, strobe & 0xFF,
+                          deskew, self.centre(cs, deskew), codes & 0xFF, codes >> 8 & 0xFF)
+
+    async def deskew(self, cs):
+        packed = await self.env.read_reg("CS_DESKEW_LO", cs) | (await self.env.read_reg("CS_DESKEW_HI", cs)) << 30
+        return [packed >> (5 * bit) & 0x1F for bit in range(8)]
+
+    async def strobe(self, cs):
+        return await self.env.read_reg("CS_STROBE", cs) & 0xFF
+
+    def centre(self, cs, deskew):
+        """Strobe code of the model's eye centre for these deskew codes."""
+        phy = self.env.phy[cs >> 1]
+        return self.env.device(cs).eye.centre_strobe(deskew, self.env.cs_cfg[cs].ck_div, phy.cycle)
+
+    async def train(self):
+        env = self.env
+        await env.write_reg("ERR", (1 << rm.ERR_W) - 1)
+        start = self.cycle
+        await env.write_reg("TRAIN", 1 << rm.TRAIN_ALL)
+        per_channel = max(sum(1 for cs in self.css if cs >> 1 == ch) for ch in self.channels())
+        limit = start + TRAIN_CYCLES * per_channel
+
+        # A commit that enabled a CS at clk/4 may have trained it already, so TR_STATUS can show
+        # DONE before this training starts. TRAIN.START tells when every queued training has ended.
+        mask = sum(1 << cs for cs in self.css) << rm.TRAIN_START_LSB
+        while (await env.read_reg("TRAIN")) & mask:
+            if self.cycle > limit:
+                raise WatchdogTimeout(f"training not finished {self.cycle - start} cycles after TRAIN.ALL")
+            await ClockCycles(self.dut.clk, 100)
+        for cs in self.css:
+            status = await env.read_reg("CS_TR_STATUS", cs)
+            assert not status >> rm.TR_FAIL & 1, \
+                f"CS{cs}: training failed, reason {rm.REASON_NAMES[status >> rm.TR_REASON_LSB & 7]}"
+            assert status >> rm.TR_DONE & 1, f"CS{cs}: TR_STATUS {status:#x} shows no finished training"
+        self.train_cycles = self.cycle - start
+        self.log.info("TRAIN.ALL finished %d cycles after the write", self.train_cycles)
+
+    async def load_sets(self):
+        """Stored sets with the model's centre codes, loaded by a commit that switches the CK ratio."""
+        env = self.env
+        for cs in self.css:
+            cfg = env.cs_cfg[cs]
+            ratio = self.fields["ck_div"]
+            eye = env.device(cs).eye
+            centres = [eye.centre_code(bit, ratio, self.cycle) for bit in range(8)]
+            strobe = round((max(centres) + min(centres)) / 2)
+            deskew = [round(16 + strobe - centre) for centre in centres]
+            ratio = self.fields["ck_div"]
+            half = int(eye.half_width(ratio))
+            words = rm.tset_words(strobe, deskew, max(0, strobe - half), min(255, strobe + half), self.sensor.code)
+            for word, value in enumerate(words):
+                await self.write(rm.tset_addr(cs, ratio, word), value)
+            await env.configure_cs(cs, send=False, base=cfg.base, valid=1, strobe=strobe, deskew=deskew,
+                                   **self.fields)
+
+    async def set_tracking(self, css=None, starve=8192, **fields):
+        for cs in css or self.css:
+            await self.env.write_reg("TRK_STARVE", starve, cs)
+            await self.env.write_reg("TRK_CFG", rm.trk_cfg(**fields), cs)
+
+    async def load_predictor(self, table=None, enable=True):
+        table = table or self.table
+        await self.env.write_reg("PRED_CTRL", 0)
+        for address, value in table.register_writes():
+            await self.write(address, value)
+        if enable:
+            await self.env.write_reg("PRED_CTRL", 1 << rm.PRED_EN)
+
+    # MEASUREMENTS
+    async def counters(self):
+        result = {}
+        for cs in self.css:
+            result[cs] = dict(probes=await self.env.read_reg("TRK_PROBES", cs),
+                              fails=await self.env.read_reg("TRK_FAILS", cs),
+                              starved=await self.env.read_reg("TRK_STARVED", cs),
+                              codes=await self.env.read_reg("TRK_CODES", cs),
+                              offset=await self.env.read_reg("TRK_OFFSET", cs))
+        return result
+
+    def probe_bursts(self, first, last):
+        """Pattern-read bursts per channel that started in [first, last)."""
+        return {ch: [b for b in self.env.phy[ch].bursts if b["kind"] == "pattern" and first <= b["start"] < last]
+                for ch in self.channels()}
+
+    async def run_window(self, traffic, scenario=None, drift=True, cycles=WINDOW):
+        """Traffic for ``cycles`` cycles with the strobe check on; returns the figures of the window."""
+        env = self.env
+        before = await self.counters()
+        start = self.cycle
+        for phy in env.phy:
+            phy.strobe_limit = STROBE_LIMIT
+            phy.strobe_defer = True
+            phy.strobe_worst = {}
+            phy.strobe_checked = 0
+            phy.strobe_misses = []
+            for device in phy.devices:
+                if drift:
+                    device.eye.drift_period = DRIFT_PERIOD
+                    device.eye.drift_start = start
+                    device.eye.drift_sign = 1
+        task = cocotb.start_soon(scenario(start, start + cycles)) if scenario else None
+        await traffic.run(start + cycles)
+        end = self.cycle
+        if task is not None:
+            task.cancel()
+        await traffic.drain()
+        # B is posted, so the last writes may still be queued when their responses are in
+        await self.env.wait_idle()
+        after = await self.counters()
+        counted = self.cycle
+        for phy in env.phy:
+            phy.strobe_limit = None
+            phy.strobe_defer = False
+
+        figures = dict(cycles=end - start, probe_share={}, worst={}, counters={},
+                       checked=sum(phy.strobe_checked for phy in env.phy),
+                       misses=[text for phy in env.phy for text in phy.strobe_misses])
+        figures["busy"] = {}
+        for ch, probes in self.probe_bursts(start, end).items():
+            figures["probe_share"][ch] = sum(b["low_cycles"] for b in probes) / (end - start)
+            busy = sum(b["low_cycles"] for b in env.phy[ch].bursts if start <= b["start"] < end)
+            figures["busy"][ch] = busy / (end - start)
+        bursts = self.probe_bursts(start, counted)
+        for cs in self.css:
+            figures["worst"][cs] = env.phy[cs >> 1].strobe_worst.get(cs, 0.0)
+            figures["counters"][cs] = {key: after[cs][key] - before[cs][key] for key in ("probes", "fails", "starved")}
+            figures["counters"][cs]["pattern_bursts"] = sum(1 for b in bursts[cs >> 1] if b["cs"] == cs)
+        self.report(figures, traffic)
+        return figures
+
+    def report(self, figures, traffic):
+        log = self.log
+        log.info("window of %d cycles: %d writes, %d system reads, %d XIP reads, %d sensor readings, code now %d",
+                 figures["cycles"], traffic.counts["write"], traffic.counts["read"], traffic.counts["xip"],
+                 self.sensor.readings, self.sensor.code)
+        for ch, share in figures["probe_share"].items():
+            log.info("channel %d: probes took %.2f%% of channel time (CS# low of pattern reads), all bursts %.1f%%",
+                     ch, 100 * share, 100 * figures["busy"][ch])
+        log.info("%d read and write bursts measured, %d of them more than %d taps from the eye centre",
+                 figures["checked"], len(figures["misses"]), STROBE_LIMIT)
+        for text in figures["misses"][:5]:
+            log.info("  %s", text)
+        for cs in self.css:
+            count = figures["counters"][cs]
+            log.info("CS%d: worst strobe distance %+.2f taps, %d probes (%d pattern bursts), %d failed, %d starved",
+                     cs, figures["worst"][cs], count["probes"], count["pattern_bursts"], count["fails"], count["starved"])
+
+    def check(self, figures, traffic, share_limit=PROBE_SHARE_MAX):
+        """The drift target: no miscompare, strobe within the limit (checked per burst by the PHY model), probe share."""
+        self.env.check_models()
+        assert not traffic.errors, f"{len(traffic.errors)} read or write errors, first: {traffic.errors[0]}"
+        misses = figures["misses"]
+        assert not misses, f"{len(misses)} of {figures['checked']} bursts with the strobe off centre, first: {misses[0]}"
+        assert not traffic.dropped, f"{traffic.dropped} transactions dropped"
+        self.mirror.check_logs(ordered=False)
+        for cs in self.css:
+            count = figures["counters"][cs]
+            assert count["probes"] > 0, f"CS{cs}: no probe ran in the window"
+            assert abs(count["probes"] - count["pattern_bursts"]) <= 1, \
+                f"CS{cs}: TRK_PROBES counted {count['probes']}, the PHY saw {count['pattern_bursts']} pattern reads"
+        if share_limit is not None:
+            for ch, share in figures["probe_share"].items():
+                assert share <= share_limit, f"channel {ch}: probes took {100 * share:.2f}% of channel time"
+
+
+# SENSOR SCENARIOS
+def random_steps(bench, low=CODE_START - 50, high=CODE_START + 160, every=(3_000, 8_000), size=(4, 12)):
+    """The sensor code steps up or down by a few codes at random times."""
+    async def scenario(start, end):
+        rng = random.Random(f"steps:{bench.seed}")
+        while True:
+            await ClockCycles(bench.dut.clk, rng.randint(*every))
+            step = rng.randint(*size) * rng.choice((-1, 1))
+            code = bench.sensor.code + step
+            if not low <= code <= high:
+                code = bench.sensor.code - step
+            bench.sensor.code = code
+    return scenario
+
+
+def ramp_with_steps(bench, taps_per_cycle=1.0 / DRIFT_PERIOD, every=(3_000, 8_000), size=(4, 12)):
+    """A temperature ramp that moves the eye one tap every 5,000 cycles, plus random steps of the code."""
+    curve = eye_curve(np.arange(pt.CODES))
+
+    async def scenario(start, end):
+        rng = random.Random(f"ramp:{bench.seed}")
+        base = float(eye_curve(bench.sensor.code))
+        offset = 0
+        next_step = start + rng.randint(*every)
+        while True:
+            await ClockCycles(bench.dut.clk, 50)
+            cycle = bench.cycle
+            if cycle >= next_step:
+                step = rng.randint(*size) * rng.choice((-1, 1))
+                offset = offset + step if abs(offset + step) <= 40 else offset - step
+                next_step = cycle + rng.randint(*every)
+            target = base + (cycle - start) * taps_per_cycle
+            ramp_code = int(np.argmin(np.abs(curve - target)))
+            bench.sensor.code = int(np.clip(ramp_code + offset, 0, pt.CODES - 1))
+    return scenario
+
+
+async def run_target(dut, css, scenario, period=PERIOD_DEFAULT, drift=True, share_limit=PROBE_SHARE_MAX, **fields):
+    """Train, load the predictor, then the 100,000-cycle drift window with its checks; returns the figures."""
+    bench = DriftBench(dut, css, **fields)
+    devices_per_channel = max(sum(1 for cs in css if cs >> 1 == ch) for ch in (0, 1))
+    await bench.start(watchdog=TRAIN_CYCLES * devices_per_channel + WINDOW + 60_000)
+    await bench.track()
+    await bench.set_tracking(period=period)
+    await bench.load_predictor()
+    traffic = DriftTraffic(bench, css)
+    figures = await bench.run_window(traffic, scenario(bench), drift=drift)
+    bench.check(figures, traffic, share_limit)
+    return figures
