@@ -954,11 +954,14 @@ codes. Moves from predicted offsets are not counted. When the hardware writes
 a set, at a training or at the write-back of a switch, DRIFT takes the current
 R.
 
-A commit whose CS is enabled afterwards, whose live codes are VALID and
-TRACKED, and whose ``CFG.CK_DIV`` differs from the active one switches the
-ratio. This covers a ratio change of an enabled CS and an enable that also
-changes the ratio. Codes written by firmware are taken as they are, so a
-ratio change of a CS with firmware codes is a plain commit. After the drain and the apply,
+A commit whose CS is enabled afterwards and whose ``CFG.CK_DIV`` differs from
+the active one switches the ratio when the live codes are VALID and TRACKED
+or the stored set of the new ratio is VALID. This covers a ratio change of an
+enabled CS and an enable that also changes the ratio. Codes written by
+firmware are taken as they are, so a ratio change of a CS with firmware codes
+and no VALID set at the new ratio is a plain commit, and firmware trains the
+CS through ``TRAIN`` when it wants trained codes. A set that firmware has
+restored is used by the next switch onto its ratio. After the drain and the apply,
 while the channel is still held, the switch runs these steps:
 
 1. The whole pending predicted offset of the CS is applied. The live codes and
@@ -1933,8 +1936,9 @@ A refused commit sends nothing, leaves the active values unchanged and sets
 4. send template 8 + c if ``COMMIT.SEND[c]`` was set;
 5. apply the shadow values, in a cycle in which the channel is idle, the CS
    is not training and no sleep cycle is in progress;
-6. run the ratio switch if the CS is enabled afterwards, its live codes are
-   VALID and TRACKED, and ``CK_DIV`` changed. Otherwise, if the commit enables the CS and its live codes are
+6. run the ratio switch if the CS is enabled afterwards, ``CK_DIV`` changed,
+   and its live codes are VALID and TRACKED or the set of the new ratio is
+   VALID. Otherwise, if the commit enables the CS and its live codes are
    VALID and TRACKED, have the power manager apply the pending predicted
    offset and run a short verify, with a training if it fails, exactly as at
    a wake;

@@ -303,8 +303,10 @@ module els_regs_commit (
           cm_overhead_q <= cm_overhead_s1;
           cm_range_ok_q <= cm_range_ok_s1;
           cm_remap_q <= (cm_map_new != cm_map_old);
-          // Firmware-written codes are taken as they are, so only tracked codes switch sets
-          cm_switch_q <= cm_new_en & (cm_ck_div != cm_old_ck_div) & cs_live_valid[cm_cs_q];
+          // Firmware-written codes are taken as they are, so a ratio change switches sets only
+          // from tracked codes or onto a VALID set of the new ratio
+          cm_switch_q <= cm_new_en & (cm_ck_div != cm_old_ck_div) &
+              (cs_live_valid[cm_cs_q] | ts_valid[{cm_cs_q, cm_ck_div}]);
           cm_enable_q <= cm_new_en & ~cm_old_en;
           cm_old_ratio_q <= cm_old_ck_div;
           cm_state_q <= CM_CHK2;

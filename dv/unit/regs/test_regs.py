@@ -480,7 +480,9 @@ async def run_commit(env, cs, cfg, timing, send, busy_cycles, wake_pulse, base=N
     new_en, new_ck_div = cfg & 1, cfg >> 3 & 1
     expect_wake = bool(new_en and not old["en"] and (chans.pm_state >> 2 * cs & 3) == 2)
     tracked = field(env.dut, "dt_tracked", cs, 1)
-    expect_switch = bool(new_en and new_ck_div != old["ck_div"] and model.live[cs]["valid"] and tracked)
+    set_valid = bool(model.tset[2 * cs + new_ck_div][0] >> 31 & 1)
+    expect_switch = bool(new_en and new_ck_div != old["ck_div"]
+                         and ((model.live[cs]["valid"] and tracked) or set_valid))
     expect_check = bool(new_en and not old["en"] and model.live[cs]["valid"] and tracked
                         and not expect_switch)
     shadow = model.shadow[cs]
