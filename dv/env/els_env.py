@@ -346,20 +346,18 @@ class ElsEnv:
     async def configure_cs(self, cs, send=True, commit=True, expect_refused=False, wake=False, **fields):
         """Write every shadow register of ``cs`` from a :class:`CsConfig` and commit it.
 
-        With ``wake`` a wake pulse is sent through MNT first and the device's wake
-        time is let pass, as firmware must do after reset. MNT is refused for an
-        enabled CS, so a CS that the harness knows as enabled is disabled by a
-        commit first.
+        With ``wake`` a CS that the harness knows as enabled is disabled by a commit
+        first. The enabling commit then wakes the device itself when the power
+        manager holds it as possibly asleep, as after reset, with the committed
+        wake pulse and wake time.
 
         With ``send`` the CFG template (8 + cs) is rewritten with the matching device
         CFG value and the commit sends it to the device before the new settings apply.
         The PHY model is told the CS# limit once the commit has been accepted.
         """
         cfg = CsConfig(cs=cs, **fields)
-        if wake:
-            if self.enabled(cs):
-                await self.disable_cs(cs)
-            await self.wake(cs)
+        if wake and self.enabled(cs):
+            await self.disable_cs(cs)
         await self.write_reg("CS_BASE", rm.cs_base(cfg.base), cs)
         await self.write_reg("CS_CFG", cfg.cfg_word(), cs)
         await self.write_reg("CS_TIMING", cfg.timing_word(), cs)

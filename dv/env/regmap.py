@@ -22,6 +22,11 @@ GLOBAL = {
     "PATTERN1": 0x044,
     "PATTERN2": 0x048,
     "PATTERN3": 0x04C,
+    "TRAIN": 0x060,
+    "PWR_CTRL": 0x070,
+    "PWR_STATUS": 0x074,
+    "PRED_CTRL": 0x1000,
+    "PRED_OUT": 0x1004,
 }
 ID_VALUE = 0x454C_5301
 
@@ -37,6 +42,21 @@ PER_CS = {
     "CS_STROBE": 0x14,
     "CS_DESKEW_LO": 0x18,
     "CS_DESKEW_HI": 0x1C,
+    "CS_TR_STATUS": 0x20,
+    "CS_TR_CK": 0x24,
+    "CS_TR_EYE": 0x28,
+}
+
+# TRACKER REGISTERS, at REG_TRK_BASE + cs * REG_TRK_STRIDE + offset
+REG_TRK_STRIDE = 0x020
+TRK = {
+    "TRK_CFG": 0x00,
+    "TRK_STARVE": 0x04,
+    "TRK_CODES": 0x08,
+    "TRK_PROBES": 0x0C,
+    "TRK_FAILS": 0x10,
+    "TRK_STARVED": 0x14,
+    "TRK_OFFSET": 0x18,
 }
 
 # TABLES
@@ -53,14 +73,23 @@ COMMIT_CS_LSB = 0
 COMMIT_SEND_LSB = 8
 ERR_TIMEOUT_LSB = 0
 ERR_REFUSED_LSB = 2
-ERR_W = 6
+ERR_TRAIN_FAIL_LSB = 6
+ERR_TRK_ERR_LSB = 10
+ERR_VERIFY_FAIL_LSB = 14
+ERR_WAKE_ERR_LSB = 18
+ERR_TRAIN_DONE_LSB = 22
+ERR_W = 26
 STATUS_IDLE_LSB = 0
 STATUS_MNT_BUSY = 2
+STATUS_TRAIN_BUSY = 3
+TRAIN_START_LSB = 0
+TRAIN_ALL = 4
 MNT_CS_LSB = 0
 MNT_KIND_LSB = 4
 MNT_TMPL_LSB = 8
 MNT_BUSY = 31
 CH_RXDLY_LSB = 0
+CH_RXDLY_MASK = 0x1F
 
 CFG_EN = 0
 CFG_VAR_LAT = 1
@@ -77,6 +106,50 @@ TIM_TIMEOUT_LSB = 16
 
 STROBE_VALID = 31
 
+TR_BUSY = 0
+TR_DONE = 1
+TR_FAIL = 2
+TR_REASON_LSB = 4
+TR_VERIFIED = 8
+TR_RETRAINED = 9
+TR_CK_MASK = 0x1FF
+TR_EYE_EARLY_LSB = 0
+TR_EYE_LATE_LSB = 8
+TR_EYE_CENTRE_LSB = 16
+
+# TRAINING FAILURE REASONS
+REASON_NONE = 0
+REASON_NO_WINDOW = 1
+REASON_TRUNC_LOW = 2
+REASON_TRUNC_HIGH = 3
+REASON_NO_CK = 4
+REASON_DESKEW_RANGE = 5
+REASON_TIMEOUT = 6
+REASON_NOT_READY = 7
+REASON_NAMES = ("NONE", "NO_WINDOW", "TRUNC_LOW", "TRUNC_HIGH", "NO_CK", "DESKEW_RANGE", "TIMEOUT", "NOT_READY")
+
+# STORED TRAINING SETS, one of four words per (CS, ratio)
+TSET_SETS = 8
+TSET_STRIDE = 0x10
+TS_STROBE_LSB = 0  # word 0
+TS_ALIGN_LSB = 8
+TS_VALID = 31
+TS_EARLY_LSB = 16  # word 2, above DQ6 and DQ7
+TS_LATE_LSB = 0  # word 3
+TS_DRIFT_LSB = 16
+TS_DRIFT_W = 9
+
+TRK_PERIOD_LSB = 0
+TRK_MIN_EYE_LSB = 16
+TRK_AUTO_RETRAIN = 24
+TRK_EN = 25
+TRK_PENDING_LSB = 0
+TRK_DRIFT_LSB = 16
+
+PWR_MODE_LSB = 0
+PWR_HOLD_LSB = 8
+PRED_EN = 0
+
 # RESET VALUES
 RESET = {
     "ID": ID_VALUE,
@@ -90,6 +163,14 @@ RESET = {
     "CS_WAKE_TIME": 50000,
     "CS_DESKEW_LO": 0x2108_4210,
     "CS_DESKEW_HI": 0x0000_0210,
+    "TRAIN": 0,
+    "PWR_CTRL": 0x0000_1000,
+    "PWR_STATUS": 0x0000_00AA,
+    "CS_TR_STATUS": 0,
+    "CS_TR_CK": 0,
+    "CS_TR_EYE": 0,
+    "TRK_CFG": 0x0208_0960,
+    "TRK_STARVE": 256,
 }
 
 # OP KINDS
@@ -141,6 +222,10 @@ def reg_addr(name, cs=None):
         if cs is None or not 0 <= cs < NUM_CS:
             raise ValueError(f"{name} needs a CS index 0 to {NUM_CS - 1}")
         return REG_CS_BASE + cs * REG_CS_STRIDE + PER_CS[name]
+    if name in TRK:
+        if cs is None or not 0 <= cs < NUM_CS:
+            raise ValueError(f"{name} needs a CS index 0 to {NUM_CS - 1}")
+        return REG_TRK_BASE + cs * REG_TRK_STRIDE + TRK[name]
     raise KeyError(f"unknown register {name}")
 
 
@@ -206,3 +291,74 @@ def template(ca=0, beats=6, lo_pos=0, lo_w=0, hi_pos=0, hi_w=0, reg_data=0,
 
 def template_words(entry):
     return [(entry >> (32 * k)) & 0xFFFF_FFFF for k in range(4)]
+
+
+def tset_index(cs, ratio):
+    return 2 * cs + ratio
+
+
+def tset_addr(cs, ratio, word):
+    """APB address of word ``word`` (0 to 3) of the stored set of (``cs``, ``ratio``)."""
+    return REG_TSET_BASE + TSET_STRIDE * tset_index(cs, ratio) + 4 * word
+
+
+def tset_words(strobe=0, deskew=(0,) * 8, early=0, late=0, align=0, drift=0, valid=1):
+    """The four words of a stored set. ``drift`` is signed, in taps."""
+    packed = 0
+    for index, code in enumerate(deskew):
+        packed |= (code & 0x1F) << (5 * index)
+    return [
+        (strobe & 0xFF) << TS_STROBE_LSB | (align & 0x3FF) << TS_ALIGN_LSB | (valid & 1) << TS_VALID,
+        packed & 0x3FFF_FFFF,
+        packed >> 30 | (early & 0xFF) << TS_EARLY_LSB,
+        (late & 0xFF) << TS_LATE_LSB | (drift & 0x1FF) << TS_DRIFT_LSB,
+    ]
+
+
+def tset_fields(words):
+    """Fields of a stored set from its four words."""
+    packed = (words[1] & 0x3FFF_FFFF) | (words[2] & 0x3FF) << 30
+    drift = (words[3] >> TS_DRIFT_LSB) & 0x1FF
+    return dict(
+        strobe=(words[0] >> TS_STROBE_LSB) & 0xFF,
+        align=(words[0] >> TS_ALIGN_LSB) & 0x3FF,
+        valid=(words[0] >> TS_VALID) & 1,
+        deskew=[(packed >> (5 * index)) & 0x1F for index in range(8)],
+        early=(words[2] >> TS_EARLY_LSB) & 0xFF,
+        late=(words[3] >> TS_LATE_LSB) & 0xFF,
+        drift=drift - (1 << TS_DRIFT_W) if drift >> (TS_DRIFT_W - 1) else drift,
+    )
+
+
+# Bits a stored set keeps; the others read zero
+TSET_WORD_MASK = (0x8003_FFFF, 0x3FFF_FFFF, 0x00FF_03FF, 0x01FF_00FF)
+
+
+def tr_status_fields(value):
+    return dict(
+        busy=(value >> TR_BUSY) & 1,
+        done=(value >> TR_DONE) & 1,
+        fail=(value >> TR_FAIL) & 1,
+        reason=(value >> TR_REASON_LSB) & 0xF,
+        verified=(value >> TR_VERIFIED) & 1,
+        retrained=(value >> TR_RETRAINED) & 1,
+    )
+
+
+def tr_eye_fields(value):
+    return dict(early=(value >> TR_EYE_EARLY_LSB) & 0xFF, late=(value >> TR_EYE_LATE_LSB) & 0xFF,
+                centre=(value >> TR_EYE_CENTRE_LSB) & 0xFF)
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) & 1 else value
+
+
+def trk_drift(offset):
+    """Drift term R in taps from a TRK_OFFSET value."""
+    return signed((offset >> TRK_DRIFT_LSB) & 0x1FF, TS_DRIFT_W)
+
+
+def trk_cfg(period=2400, min_eye=8, auto_retrain=0, en=1):
+    return ((period & 0xFFFF) << TRK_PERIOD_LSB | (min_eye & 0xFF) << TRK_MIN_EYE_LSB
+            | (auto_retrain & 1) << TRK_AUTO_RETRAIN | (en & 1) << TRK_EN)

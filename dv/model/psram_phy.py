@@ -101,6 +101,7 @@ class Eye:
             tap_ps = TAP_NOMINAL_PS * (1.0 + rng.uniform(-TAP_SPREAD, TAP_SPREAD))
         self.tap_ps = tap_ps
         self.eye_frac = eye_frac
+        self.default_insertion = insertion is None  # follows the tap size
         if insertion is None:
             insertion = DESKEW_HOME + 0.75 * self.beat_taps(0)
         self.insertion = insertion
@@ -108,7 +109,9 @@ class Eye:
         self.edge_noise = edge_noise
         self.drift_period = drift_period  # cycles per tap, 0 for none
         self.drift_sign = drift_sign
+        self.drift_start = 0  # PHY cycle at which the drift starts counting
         self.temp_taps_per_code = temp_taps_per_code
+        self.temp_curve = None  # eye shift in taps as a function of the code, instead of the coefficient
         self.temp_code = None
         self.temp_ref = None
         self.sensor_taps = 0.0
@@ -139,12 +142,15 @@ class Eye:
         if self.temp_ref is None:
             self.temp_ref = code
         self.temp_code = code
-        self.sensor_taps = (code - self.temp_ref) * self.temp_taps_per_code
+        if self.temp_curve is not None:
+            self.sensor_taps = float(self.temp_curve(code) - self.temp_curve(self.temp_ref))
+        else:
+            self.sensor_taps = (code - self.temp_ref) * self.temp_taps_per_code
 
     def offset(self, cycle):
         drift = 0.0
-        if self.drift_period:
-            drift = self.drift_sign * (cycle // self.drift_period)
+        if self.drift_period and cycle >= self.drift_start:
+            drift = self.drift_sign * ((cycle - self.drift_start) // self.drift_period)
         return drift + self.sensor_taps + self.step_taps
 
     def position(self, bit, strobe, deskew, ck_div, cycle):
@@ -157,12 +163,53 @@ class Eye:
         beat = self.beat_taps(ck_div)
         return beat / 2 + self.skew[bit] + self.offset(cycle) + deskew - self.insertion
 
+    def centre_strobe(self, deskew, ck_div, cycle):
+        """Strobe code at the centre of the common window of all DQs with these deskew codes."""
+        centres = [self.centre_code(bit, ck_div, cycle, deskew[bit]) for bit in range(8)]
+        return (max(centres) + min(centres)) / 2
+
     def half_width(self, ck_div):
         return self.eye_frac * self.beat_taps(ck_div) / 2
 
     def in_eye(self, strobe, deskew, ck_div, cycle):
         half = self.half_width(ck_div)
         return all(abs(self.position(i, strobe, deskew[i], ck_div, cycle)) <= half for i in range(8))
+
+    def set_tap(self, tap_ps):
+        """Give the delay line a fixed tap size (28 to 52 ps), as a corner run needs."""
+        if not TAP_NOMINAL_PS * (1 - TAP_SPREAD) - 1e-9 <= tap_ps <= TAP_NOMINAL_PS * (1 + TAP_SPREAD) + 1e-9:
+            raise ValueError(f"tap size {tap_ps} ps outside 28 to 52 ps")
+        self.tap_ps = float(tap_ps)
+        if self.default_insertion:
+            self.insertion = DESKEW_HOME + 0.75 * self.beat_taps(0)
+
+    def window(self, bit, ck_div, cycle, deskew=DESKEW_HOME):
+        """First and last strobe code (real-valued) of the bit's intended-beat window."""
+        centre = self.centre_code(bit, ck_div, cycle, deskew)
+        half = self.half_width(ck_div)
+        return centre - half, centre + half
+
+    def truncate(self, edge, ck_div, cycle=0, overshoot=6.0):
+        """Move the insertion offset so that at ``ck_div`` the window of the DQ nearest ``edge``
+        ("low" for code 0, "high" for code 255) runs ``overshoot`` taps past that code at deskew 16.
+
+        The overshoot is kept above the noisy zone, so the end code itself always passes.
+        """
+        if overshoot <= self.edge_noise:
+            raise ValueError("overshoot must exceed the noisy edge zone")
+        if edge == "low":
+            lowest = min(self.window(bit, ck_div, cycle)[0] for bit in range(8))
+            self.insertion += lowest + overshoot
+        elif edge == "high":
+            highest = max(self.window(bit, ck_div, cycle)[1] for bit in range(8))
+            self.insertion += highest - 255 - overshoot
+        else:
+            raise ValueError(f"edge must be low or high, not {edge}")
+        self.default_insertion = False
+
+    def centre_errors(self, strobe, deskew, ck_div, cycle):
+        """Sample position of every DQ against its own eye centre, in taps (positive is late)."""
+        return [self.position(i, strobe, deskew[i], ck_div, cycle) for i in range(8)]
 
     def pick(self, position, ck_div):
         """Beat offset whose value the sample takes, relative to the intended beat."""
@@ -205,6 +252,7 @@ class Burst:
         self.bytes_read = 0
         self.bytes_written = 0
         self.ck_div = None
+        self.codes = None  # (strobe, deskew bus) at the first period
         self.wake = False
         self.timing_flagged = False
         self.access_flagged = False
@@ -214,7 +262,7 @@ class Burst:
                     periods=self.periods, cmd=self.cmd, kind=self.kind, word_addr=self.word_addr,
                     long_latency=self.long_latency, data_start=self.data_start,
                     data_periods=self.data_periods, bytes_read=self.bytes_read,
-                    bytes_written=self.bytes_written, ck_div=self.ck_div)
+                    bytes_written=self.bytes_written, ck_div=self.ck_div, codes=self.codes)
 
 
 class PsramDevice:
@@ -229,10 +277,15 @@ class PsramDevice:
       RWDS pause, and its length range in beats.
     * ``no_rwds``: fault mode in which RWDS never toggles on reads.
     * ``pulse_min``, ``wake_time``: wake pulse width and wake time in cycles.
+    * ``dpd_unknown``: after a deep power-down every byte not written since reads as a
+      random value, so no read of it can be checked against older contents.
+    * ``collide_after_wake``: the first burst with CK after each wake meets a refresh
+      collision (counted in ``wake_collisions``).
     * ``eye``: the read eye of this device (:class:`Eye`).
 
     ``write_log`` holds every byte written to memory as ``(byte address, value)`` in
-    arrival order; ``reg_log`` holds ``(cycle, register, value)``.
+    arrival order; ``reg_log`` holds ``(cycle, register, value)``; ``power_log`` holds
+    ``(cycle, state)`` at every power state change.
     """
 
     def __init__(self, phy, cs, rng, size_lg=23):
@@ -253,6 +306,13 @@ class PsramDevice:
         self.no_rwds = False
         self.pulse_min = 64
         self.wake_time = 1000
+        self.dpd_unknown = False  # bytes lost in deep power-down read random until written
+        self.collide_after_wake = False  # force a collision on the first access after a wake
+        self.wake_collisions = 0
+        self.lost = False
+        self.power_log = []  # (cycle, state) at every power state change
+        self._lost_rng = random.Random(f"lost{cs}")
+        self._collide_next = False
         self.write_log = []
         self.reg_log = []
         self.burst = None
@@ -262,6 +322,8 @@ class PsramDevice:
     def peek(self, addr):
         addr %= self.size
         value = self.mem.get(addr)
+        if value is None and self.lost and self.dpd_unknown:
+            return self._lost_rng.randrange(256)
         return fill_byte(self.cs, addr, self.epoch) if value is None else value
 
     def read_bytes(self, addr, length):
@@ -307,6 +369,8 @@ class PsramDevice:
             if self.asleep and burst.low_cycles >= self.pulse_min:
                 self.state = "waking"
                 self.wake_at = cycle + self.wake_time
+                self.power_log.append((cycle, "waking"))
+                self._collide_next = self.collide_after_wake
         elif burst.periods < CA_PERIODS:
             self.fail(f"CS# rose after {burst.periods} CA periods")
         elif burst.kind == "reg" and burst.periods == CA_PERIODS:
@@ -316,13 +380,19 @@ class PsramDevice:
             if self.pending_pwr == PWR_DPD:
                 self.mem.clear()
                 self.epoch += 1
-                self.cfg = CFG_POWER_UP
+                self.lost = True
             self.pending_pwr = 0
+            self.power_log.append((cycle, self.state))
         return burst
 
-    def check_access(self, cycle):
+    def tick(self, cycle):
+        """Power state at the start of a cycle: the wake time ends exactly at ``wake_at``."""
         if self.state == "waking" and cycle >= self.wake_at:
             self.state = "awake"
+            self.power_log.append((self.wake_at, "awake"))
+
+    def check_access(self, cycle):
+        self.tick(cycle)
         if self.burst.access_flagged or self.state == "awake":
             return
         self.burst.access_flagged = True
@@ -339,6 +409,10 @@ class PsramDevice:
         beats = (dq_out & 0xFF, dq_out >> 8)
 
         # CA
+        if index == 0 and self._collide_next:
+            self._collide_next = False
+            self.wake_collisions += 1
+            burst.long_latency = True
         if index < CA_PERIODS:
             if not dq_oe:
                 self.fail(f"CA period {index} without dq_oe")
@@ -561,6 +635,13 @@ class PsramPhy:
         self._was_in_reset = False
         self.raise_on_error = True
         self.strict_timing = True
+        self.strobe_limit = None  # taps from the eye centre allowed at read and write bursts, None for no check
+        self.strobe_worst = {}  # global CS -> largest strobe distance from the eye centre at a read or write burst
+        self.strobe_checked = 0  # read and write bursts measured
+        self.strobe_misses = []  # bursts past strobe_limit
+        self.strobe_defer = False  # keep misses for the test instead of failing at the first
+        self.check_probe_return = False  # no CS# fall while a word of the last pattern read is pending
+        self._probe_seq = None
         self.errors = []
         self.reset_value_errors = []
         self.bursts = []
@@ -653,6 +734,7 @@ class PsramPhy:
             self._ck_div_prev = None
             if self.flush_on_reset:
                 self._pending.clear()
+                self._probe_seq = None
         else:
             quiet = cs_n == 3 and self._cs_prev == 3 and not self._pending
             if self._codes_prev is not None and codes != self._codes_prev and not quiet:
@@ -685,6 +767,7 @@ class PsramPhy:
             self.fail("both CS# low")
         for local in range(2):
             device = self.devices[local]
+            device.tick(cycle)
             low = not (cs_n >> local) & 1
             was_low = not (self._cs_prev >> local) & 1
             if low and not was_low:
@@ -698,6 +781,8 @@ class PsramPhy:
                         self.fail(f"CS{device.cs} fell {quiet} cycles after reset ended, "
                                   f"at least {self.reset_quiet} expected")
                     self._release = None
+                if self.check_probe_return and self._probe_seq is not None and not in_reset:
+                    self.fail(f"CS{device.cs} fell before the word of the last pattern read returned")
                 device.begin(cycle)
                 if ck_en and self.strict_timing and not in_reset:
                     self.fail(f"CS{device.cs} fell in the cycle of its first ck_en")
@@ -713,7 +798,12 @@ class PsramPhy:
             elif was_low:
                 if cycle < self._period_end and not in_reset:
                     self.fail(f"CS{device.cs} rose inside a CK period")
-                self.bursts.append(device.finish(cycle).summary())
+                finished = device.finish(cycle)
+                if finished.kind == "pattern":
+                    self._probe_seq = self._seq - 1
+                if finished.kind in ("read", "write") and not in_reset:
+                    self._check_strobe(device, finished)
+                self.bursts.append(finished.summary())
                 self._high_since = cycle
                 self._high_limit = self.cs_hmin[local]
         self._cs_prev = cs_n
@@ -726,11 +816,30 @@ class PsramPhy:
         # RETURNED WORD
         if self._pending and self._pending[0].due <= cycle:
             word = self._pending.popleft()
+            if self._probe_seq is not None and word.seq >= self._probe_seq:
+                self._probe_seq = None
             self.returned += 1
             rwds, dq = self._sample(word, strobe, deskew, cycle)
             self._drive(1, rwds, dq)
         else:
             self._drive(0, 0, 0)
+
+    def _check_strobe(self, device, burst):
+        """Distance of the burst's strobe code from the eye centre, at the cycle the burst started."""
+        if burst.ck_div is None or burst.codes is None or None in burst.codes:
+            return
+        strobe, deskew_bus = burst.codes
+        deskew = [(deskew_bus >> (5 * i)) & 0x1F for i in range(8)]
+        distance = strobe - device.eye.centre_strobe(deskew, burst.ck_div, burst.start)
+        self.strobe_checked += 1
+        if abs(distance) > abs(self.strobe_worst.get(device.cs, 0.0)):
+            self.strobe_worst[device.cs] = distance
+        if self.strobe_limit is not None and abs(distance) > self.strobe_limit:
+            text = (f"CS{device.cs} {burst.kind} burst at cycle {burst.start}: strobe {strobe} is "
+                    f"{distance:+.2f} taps from the eye centre, limit {self.strobe_limit}")
+            self.strobe_misses.append(text)
+            if not self.strobe_defer:
+                self.fail(text)
 
     def _check_burst_timing(self, device, burst, cycle, ck_en):
         if burst.timing_flagged:
@@ -757,6 +866,7 @@ class PsramPhy:
         burst = device.burst
         if burst.ck_div is None:
             burst.ck_div = ck_div
+            burst.codes = (self.pin["strobe_code"].read(), self.pin["deskew_code"].read())
         pin = self.pin
         dq_out = pin["dq_out"].read() or 0
         dq_oe = pin["dq_oe"].read() or 0
@@ -818,3 +928,42 @@ class PsramPhy:
                                  f"expected {want[1]:#04x} at {want[0]:#x}")
         if len(log) != len(expected):
             raise ModelError(f"CS{cs}: device saw {len(log)} byte writes, expected {len(expected)}")
+
+    def set_tap(self, tap_ps):
+        """Fix the tap size of the channel's delay lines, shared by both devices."""
+        for device in self.devices:
+            device.eye.set_tap(tap_ps)
+
+    def pattern_reads(self, cs, first=0):
+        """Summaries of the pattern-read bursts of ``cs`` from burst index ``first`` on."""
+        return [burst for burst in self.bursts[first:] if burst["cs"] == cs and burst["cmd"] == CMD_PAT_RD]
+
+    def live_codes(self, cs):
+        """Codes and ratio of the last read or write burst of ``cs``, which carry its live codes."""
+        for burst in reversed(self.bursts):
+            if burst["cs"] == cs and burst["kind"] in ("read", "write") and burst["codes"] is not None:
+                strobe, bus = burst["codes"]
+                return strobe, [(bus >> (5 * bit)) & 0x1F for bit in range(8)], burst["ck_div"]
+        raise ModelError(f"CS{cs}: no read or write burst seen yet, so its live codes are unknown")
+
+    def check_centred(self, cs, tolerance=None, codes=None):
+        """Raise unless every DQ of ``cs`` samples within ``tolerance`` taps of its eye centre.
+
+        The default tolerance is one tap plus half the noisy zone, because an edge found
+        inside that zone moves the centre a trainer computes by up to half of it.
+        ``codes`` is (strobe, deskew list, ck_div). By default the codes of the CS's last read
+        or write burst are taken, so a test runs one access after training before the check.
+        Returns the eight sample positions.
+        """
+        eye = self.device(cs).eye
+        if tolerance is None:
+            tolerance = 1.0 + eye.edge_noise / 2
+        strobe, deskew, ck_div = codes if codes is not None else self.live_codes(cs)
+        errors = eye.centre_errors(strobe, deskew, ck_div, self.cycle)
+        worst = max(range(8), key=lambda bit: abs(errors[bit]))
+        if abs(errors[worst]) > tolerance:
+            raise ModelError(f"CS{cs}: DQ{worst} samples {errors[worst]:+.2f} taps from its eye centre "
+                             f"with strobe {strobe}, deskew {deskew}, ck_div {ck_div} "
+                             f"(every DQ: {' '.join(f'{error:+.1f}' for error in errors)}), "
+                             f"tolerance {tolerance}")
+        return errors
