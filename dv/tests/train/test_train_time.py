@@ -1,0 +1,41 @@
+import cocotb
+from cocotbext.axi import AxiResp
+
+from train_bench import MB, TRAIN_BUDGET, TrainBench, tap_plusarg
+
+REGIONS = {0: dict(base=0 * MB), 2: dict(base=2 * MB)}
+
+
+@cocotb.test()
+async def train_time(dut):
+    """Full training of one device per channel at clk/2 on strict eyes, timed against the budget."""
+    tap_ps = tap_plusarg()
+    target = f"test-train_time_{tap_ps:.0f}"
+    bench = await TrainBench.create(dut, REGIONS, tap_ps=tap_ps)
+    env = bench.env
+    for cs in REGIONS:
+        eye = bench.eye(cs)
+        dut._log.info("CS%d eye: tap %.0f ps, insertion %.1f, skew %s", cs, eye.tap_ps, eye.insertion, eye.skew)
+
+    # UNTRAINED CS ANSWER SLVERR
+    result = await env.sys.read(REGIONS[0]["base"] + 0x100, 16)
+    assert result.resp == AxiResp.SLVERR, f"a read of an untrained CS was answered {result.resp}"
+
+    # BOTH CHANNELS IN PARALLEL
+    results = await bench.train(0b0101)
+    for cs, outcome in results.items():
+        dut._log.info("%s: CS%d trained in %d cycles (first irq after %s), %d pattern reads, budget %d",
+                      target, cs, outcome.cycles, outcome.irq_cycles, len(outcome.pattern_reads), TRAIN_BUDGET)
+    for cs, outcome in results.items():
+        bench.expect_done(outcome, ck_div=0)
+        assert outcome.cycles <= TRAIN_BUDGET, \
+            f"CS{cs}: training took {outcome.cycles} cycles at {tap_ps:.0f} ps, budget {TRAIN_BUDGET}"
+        await bench.expect_centred(cs)
+    spans = [(outcome.pattern_reads[0]["start"], outcome.pattern_reads[-1]["end"]) for outcome in results.values()]
+    assert spans[0][0] < spans[1][1] and spans[1][0] < spans[0][1], f"the channels did not train in parallel: {spans}"
+
+    # RANDOM TRAFFIC ON THE TRAINED CODES
+    await bench.traffic(list(REGIONS), operations=40)
+    for cs in REGIONS:
+        await bench.expect_centred(cs)
+    await bench.finish()

@@ -1,0 +1,424 @@
+import math
+import random
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.axi import AxiResp
+
+from env import regmap as rm
+from env.els_env import ElsEnv, WatchdogTimeout, test_seed
+from env.mirror import Mirror
+from model import psram_phy as pm
+
+MB = 1 << 20
+TRAIN_BUDGET = 40_000  # cycles from the START write to DONE, one device at clk/2
+TRAIN_READS_MAX = 260
+VERIFY_READS_MAX = 9
+TAPS_CK_TOLERANCE = 4  # two window centres of one tap each, doubled
+EDGE_TOLERANCE = 2  # the noisy zone outside each window
+TRAIN_LIMIT = 150_000  # polling gives up here, well past any budget
+SENSOR_CODE = 512  # the harness holds temp_valid high with this code
+
+
+class TrainingTimeout(WatchdogTimeout):
+    """A training did not end within its polling limit."""
+
+
+def tap_plusarg(default=40.0):
+    """Tap size in ps from the +TAP_PS plusarg of the make target."""
+    return float(cocotb.plusargs.get("TAP_PS", default))
+
+
+def strict_eyes(overrides=None):
+    """One strict eye per CS, drawn from the run seed, with ``overrides`` (CS -> Eye fields) applied.
+
+    A tap size is passed so that the eye's own random stream, which draws the noisy edges,
+    runs exactly as in the eyes the harness draws itself.
+    """
+    seed = test_seed()
+    return [pm.Eye.strict(random.Random(f"eye{cs}:{seed}"), tap_ps=pm.TAP_NOMINAL_PS, **(overrides or {}).get(cs, {}))
+            for cs in range(rm.NUM_CS)]
+
+
+def unpack_deskew(low, high):
+    packed = (low & 0x3FFF_FFFF) | (high & 0x3FF) << 30
+    return [(packed >> (5 * bit)) & 0x1F for bit in range(8)]
+
+
+@dataclass
+class TrainResult:
+    cs: int
+    cycles: int  # from the TRAIN write to the poll that saw the event
+    irq_cycles: int  # from the TRAIN write to irq, or None
+    status: dict
+    taps_ck: int
+    eye: dict
+    strobe: int
+    valid: int
+    deskew: list
+    rx_delay: int
+    sets: dict  # ratio -> stored set fields
+    pattern_reads: list
+    drift: int = 0  # drift term R after the training
+    before: dict = None  # R, strobe and VALID before it
+
+    @property
+    def codes(self):
+        return self.strobe, list(self.deskew)
+
+
+@dataclass
+class SwitchResult:
+    cs: int
+    cycles: int
+    status: dict
+    strobe: int
+    deskew: list
+    sets: dict
+    pattern_reads: list
+    mark: int  # burst index of the channel's PHY at the commit
+    drift_before: int
+    drift: int
+    err: int  # ERR after the commit, with the CS's training events cleared before it
+    ratio: int
+
+    @property
+    def full_reads(self):
+        """Pattern reads longer than one data period, which only a full training issues."""
+        return [burst for burst in self.pattern_reads if burst["bytes_read"] > 2]
+
+
+def aligned_codes(bench, cs, ck_div):
+    """Model codes that centre every DQ at ``ck_div``, and the strobe range that keeps all of them in the eye."""
+    eye = bench.eye(cs)
+    cycle = bench.cycle
+    centres = [eye.centre_code(bit, ck_div, cycle) for bit in range(8)]
+    strobe = round((max(centres) + min(centres)) / 2)
+    deskew = [round(16 + strobe - centre) for centre in centres]
+    positions = eye.centre_errors(strobe, deskew, ck_div, cycle)
+    half = eye.half_width(ck_div)
+    early = strobe + math.ceil(max(-half - p for p in positions))
+    late = strobe + math.floor(min(half - p for p in positions))
+    return strobe, deskew, early, late
+
+
+class TrainBench:
+    """Harness, mirror and training helpers for the top-level training tests."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.log = env.log
+        self.mirror = Mirror(env)
+        self.rng = random.Random(f"train:{env.seed}")
+        self.bases = {}
+        self.before = {}
+
+    @classmethod
+    async def create(cls, dut, regions, tap_ps=40.0, eye="strict", watchdog=400_000, **env_args):
+        """Start the harness with every eye at a fixed tap size (one value, or one per channel)
+        and configure ``regions`` (CS -> :class:`env.els_env.CsConfig` fields, untrained by default).
+        """
+        env = ElsEnv(dut, seed=test_seed(), eye=eye, **env_args)
+        taps = tap_ps if isinstance(tap_ps, (list, tuple)) else [tap_ps] * rm.NUM_CH
+        for phy, tap in zip(env.phy, taps):
+            phy.set_tap(tap)
+        await env.start()
+        env.start_watchdog(watchdog)
+        await env.load_templates()
+        await env.load_pattern()
+        bench = cls(env)
+        for cs, fields in regions.items():
+            await bench.configure(cs, **fields)
+        return bench
+
+    @property
+    def cycle(self):
+        return self.env.phy[0].cycle
+
+    def eye(self, cs):
+        return self.env.device(cs).eye
+
+    # CONFIGURATION
+    async def configure(self, cs, tracking=False, limit=TRAIN_LIMIT, **fields):
+        """Write every shadow register of ``cs``, the tracker enable and the live codes, then commit with SEND.
+
+        Tracking is off unless asked for, so that no probe moves a code or adds a pattern read.
+        Enabling a CS at clk/4 changes its ratio and therefore trains it inside the commit,
+        which is why the commit is polled much longer than usual.
+        """
+        env = self.env
+        fields.setdefault("valid", 0)
+        cfg = await env.configure_cs(cs, commit=False, **fields)
+        await env.write_reg("TRK_CFG", rm.trk_cfg(en=int(tracking)), cs)
+        await env.commit(1 << cs, 1 << cs, limit=limit)
+        env.cs_cfg[cs] = cfg
+        env.phy[cfg.channel].set_cs_max(cfg.local, cfg.cs_max)
+        env.phy[cfg.channel].set_cs_hmin(cfg.local, cfg.hmin)
+        self.bases[cs] = cfg.base
+        return cfg
+
+    async def switch(self, cs, ck_div, limit=TRAIN_LIMIT):
+        """Commit a new CK ratio for ``cs`` and collect what the commit did."""
+        env = self.env
+        cfg = env.cs_cfg[cs]
+        phy = env.phy[cfg.channel]
+        cfg.ck_div = ck_div
+        mark = len(phy.bursts)
+        drift_before = await self.drift(cs)
+        await env.write_reg("ERR", 1 << (rm.ERR_TRAIN_DONE_LSB + cs) | 1 << (rm.ERR_TRAIN_FAIL_LSB + cs)
+                            | 1 << (rm.ERR_VERIFY_FAIL_LSB + cs) | 1 << (rm.ERR_WAKE_ERR_LSB + cs))
+        await env.write_reg("CS_CFG", cfg.cfg_word(), cs)
+        start = self.cycle
+        await env.commit(1 << cs, limit=limit)
+        cycles = self.cycle - start
+        status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", cs))
+        strobe, _, deskew = await self.live_codes(cs)
+        sets = {ratio: await self.read_set(cs, ratio) for ratio in (0, 1)}
+        return SwitchResult(cs, cycles, status, strobe, deskew, sets, phy.pattern_reads(cs, mark), mark,
+                            drift_before, await self.drift(cs), await env.read_reg("ERR"), ck_div)
+
+    async def live_codes(self, cs):
+        env = self.env
+        strobe = await env.read_reg("CS_STROBE", cs)
+        deskew = unpack_deskew(await env.read_reg("CS_DESKEW_LO", cs), await env.read_reg("CS_DESKEW_HI", cs))
+        return strobe & 0xFF, strobe >> rm.STROBE_VALID & 1, deskew
+
+    async def read_set(self, cs, ratio):
+        words = [await self.env.read_addr(rm.tset_addr(cs, ratio, word)) for word in range(4)]
+        fields = rm.tset_fields(words)
+        fields["words"] = words
+        return fields
+
+    async def write_set(self, cs, ratio, **fields):
+        for word, value in enumerate(rm.tset_words(**fields)):
+            await self.env.write_addr(rm.tset_addr(cs, ratio, word), value)
+
+    # TRAINING
+    async def train(self, mask, limit=TRAIN_LIMIT, pending=True):
+        """Start training of every CS in ``mask`` with one TRAIN write and poll ERR until each has ended.
+
+        With ``pending`` the START bits must read 1 right after the write.
+        """
+        await self.arm(mask)
+        run = await self.start_training(mask, pending, busy=pending)
+        return await self.wait_training(run, limit)
+
+    async def arm(self, mask):
+        """Clear the training events of ``mask``, enable them as interrupts, and note the drift term,
+        strobe and VALID of each CS, so that the TRAIN write can follow a traffic event closely.
+        """
+        self.before = {}
+        for cs in range(rm.NUM_CS):
+            if mask >> cs & 1:
+                strobe, valid, _ = await self.live_codes(cs)
+                self.before[cs] = dict(drift=await self.drift(cs), strobe=strobe, valid=valid)
+        events = mask << rm.ERR_TRAIN_DONE_LSB | mask << rm.ERR_TRAIN_FAIL_LSB
+        await self.env.write_reg("ERR", events)
+        await self.env.write_reg("IRQ_EN", events)
+        # irq follows IRQ_EN through registers, a few cycles after the APB write returns
+        for _ in range(8):
+            if not int(self.dut.irq.value):
+                break
+            await ClockCycles(self.dut.clk, 1)
+        if int(self.dut.irq.value):
+            err, pending = await self.env.read_reg("ERR"), await self.env.read_reg("IRQ")
+            raise AssertionError(f"irq high with only the cleared training events {events:#x} enabled, "
+                                 f"ERR {err:#x}, IRQ {pending:#x}")
+
+    async def start_training(self, mask, pending=True, busy=True):
+        """Write TRAIN and start watching ``irq``, whose rise is a second measure of the training time.
+
+        With ``busy`` the training must show as running right away, which holds when its channel is idle.
+        """
+        env = self.env
+        run = dict(mask=mask, marks=[len(phy.bursts) for phy in env.phy], irq=[], before=self.before)
+
+        async def watch_irq():
+            while not int(self.dut.irq.value):
+                await RisingEdge(self.dut.clk)
+            run["irq"].append(self.cycle)
+
+        run["watcher"] = cocotb.start_soon(watch_irq())
+        await env.write_reg("TRAIN", mask << rm.TRAIN_START_LSB)
+        run["start"] = self.cycle
+        if pending:
+            started = (await env.read_reg("TRAIN")) >> rm.TRAIN_START_LSB & mask
+            assert started == mask, f"TRAIN.START reads {started:#x} right after a write of {mask:#x}"
+        if busy:
+            status = await env.read_reg("STATUS")
+            assert status >> rm.STATUS_TRAIN_BUSY & 1, f"STATUS {status:#x}: TRAIN_BUSY clear while training runs"
+            first = min(cs for cs in range(rm.NUM_CS) if mask >> cs & 1)
+            state = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", first))
+            assert state["busy"], f"CS{first}: TR_STATUS {state} while its training runs"
+        return run
+
+    async def wait_training(self, run, limit=TRAIN_LIMIT):
+        env = self.env
+        mask, start, watcher = run["mask"], run["start"], run["watcher"]
+        ends = {}
+        wanted = [cs for cs in range(rm.NUM_CS) if mask >> cs & 1]
+        while len(ends) < len(wanted):
+            err = await env.read_reg("ERR")
+            now = self.cycle
+            for cs in wanted:
+                ended = (err >> (rm.ERR_TRAIN_DONE_LSB + cs) | err >> (rm.ERR_TRAIN_FAIL_LSB + cs)) & 1
+                if ended and cs not in ends:
+                    ends[cs] = now - start
+            if now - start > limit:
+                if not watcher.done():
+                    watcher.cancel()
+                missing = [cs for cs in wanted if cs not in ends]
+                raise TrainingTimeout(f"training of CS {missing} has not ended after {limit} cycles")
+        if not run["irq"]:
+            await RisingEdge(self.dut.clk)
+        if not watcher.done():
+            watcher.cancel()
+        assert int(self.dut.irq.value), "irq low although a training event is pending and enabled"
+        irq_cycles = run["irq"][0] - start if run["irq"] else None
+
+        left = (await env.read_reg("TRAIN")) >> rm.TRAIN_START_LSB & mask
+        assert not left, f"TRAIN.START still reads {left:#x} after every training ended"
+        results = {cs: await self.result(cs, ends[cs], irq_cycles, run["marks"][cs >> 1]) for cs in wanted}
+        for cs, outcome in results.items():
+            outcome.before = run["before"].get(cs)
+        return results
+
+    async def result(self, cs, cycles=None, irq_cycles=None, mark=0):
+        env = self.env
+        status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", cs))
+        taps_ck = (await env.read_reg("CS_TR_CK", cs)) & rm.TR_CK_MASK
+        eye = rm.tr_eye_fields(await env.read_reg("CS_TR_EYE", cs))
+        strobe, valid, deskew = await self.live_codes(cs)
+        rx_delay = (await env.read_reg(f"CH{cs >> 1}")) & rm.CH_RXDLY_MASK
+        sets = {ratio: await self.read_set(cs, ratio) for ratio in (0, 1)}
+        reads = env.phy[cs >> 1].pattern_reads(cs, mark)
+        return TrainResult(cs, cycles, irq_cycles, status, taps_ck, eye, strobe, valid, deskew, rx_delay,
+                           sets, reads, await self.drift(cs))
+
+    async def drift(self, cs):
+        return rm.trk_drift(await self.env.read_reg("TRK_OFFSET", cs))
+
+    # EXPECTED RESULTS
+    def model_dq_window(self, cs, ck_div, bit):
+        """First and last passing strobe code of one DQ at deskew 16."""
+        low, high = self.eye(cs).window(bit, ck_div, self.cycle)
+        return math.ceil(low), math.floor(high)
+
+    def model_window(self, cs, ck_div):
+        """Common pass window of the eight DQs at deskew 16, as integer strobe codes."""
+        eye = self.eye(cs)
+        cycle = self.cycle
+        low = max(eye.window(bit, ck_div, cycle)[0] for bit in range(8))
+        high = min(eye.window(bit, ck_div, cycle)[1] for bit in range(8))
+        return math.ceil(low), math.floor(high)
+
+    def expect_done(self, result, ck_div):
+        """Check a successful training of one CS against the PHY model and the stored-set rules."""
+        cs = result.cs
+        status = result.status
+        assert status["done"] and not status["fail"] and not status["busy"] and status["reason"] == rm.REASON_NONE, \
+            f"CS{cs}: TR_STATUS {status} after training, reason {rm.REASON_NAMES[status['reason']]}"
+        assert result.valid, f"CS{cs}: STROBE.VALID is clear after a successful training"
+        assert len(result.pattern_reads) <= TRAIN_READS_MAX, \
+            f"CS{cs}: {len(result.pattern_reads)} pattern reads, at most {TRAIN_READS_MAX} allowed"
+        assert all(burst["bytes_read"] >= 16 for burst in result.pattern_reads[:1]), \
+            f"CS{cs}: the first training read is not a 16-byte pattern read"
+
+        phy = self.env.phy[cs >> 1]
+        assert result.rx_delay == phy.rx_delay, \
+            f"CS{cs}: CH{cs >> 1}.RX_DELAY is {result.rx_delay}, the PHY returns words after {phy.rx_delay} cycles"
+        taps_ck = 2 * self.eye(cs).beat_taps(0)
+        assert abs(result.taps_ck - taps_ck) <= TAPS_CK_TOLERANCE, \
+            f"CS{cs}: TR_CK {result.taps_ck}, the model's CK at clk/2 is {taps_ck:.1f} taps"
+
+        early, late = self.model_window(cs, ck_div)
+        seen = result.eye
+        assert abs(seen["early"] - early) <= EDGE_TOLERANCE and abs(seen["late"] - late) <= EDGE_TOLERANCE, \
+            f"CS{cs}: TR_EYE {seen}, the model's common window is {early} to {late}"
+        assert abs(seen["centre"] - (seen["early"] + seen["late"]) // 2) <= 1, f"CS{cs}: TR_EYE centre {seen}"
+
+        stored = result.sets[ck_div]
+        assert stored["valid"], f"CS{cs}: the set of ratio {ck_div} is not VALID after training"
+        assert (stored["strobe"], stored["deskew"]) == (result.strobe, result.deskew), \
+            f"CS{cs}: set of ratio {ck_div} holds {stored['strobe']} {stored['deskew']}, " \
+            f"live codes are {result.strobe} {result.deskew}"
+
+        # Edge estimates come from the narrowest per-DQ window, which the noisy zone can widen on both sides
+        narrowest = min(self.model_dq_window(cs, ck_div, bit)[1] - self.model_dq_window(cs, ck_div, bit)[0]
+                        for bit in range(8))
+        low, high = narrowest // 2, (narrowest + 2 * EDGE_TOLERANCE) // 2
+        assert result.strobe - high <= stored["early"] <= result.strobe - low and \
+            result.strobe + low <= stored["late"] <= result.strobe + high, \
+            f"CS{cs}: set edges {stored['early']} and {stored['late']} around strobe {result.strobe}, " \
+            f"the model's narrowest DQ window is {narrowest} taps"
+        assert stored["align"] == SENSOR_CODE, f"CS{cs}: set ALIGN {stored['align']}, sensor code {SENSOR_CODE}"
+
+        # A training that replaces VALID codes adds its strobe change to the drift term
+        before = result.before
+        if before is not None:
+            moved = result.strobe - before["strobe"] if before["valid"] else 0
+            assert result.drift - before["drift"] == moved, \
+                f"CS{cs}: drift term went from {before['drift']} to {result.drift}, the training moved a " \
+                f"{'VALID' if before['valid'] else 'not VALID'} strobe from {before['strobe']} to {result.strobe}"
+        assert stored["drift"] == result.drift, f"CS{cs}: set DRIFT {stored['drift']}, drift term {result.drift}"
+
+    def expect_fail(self, result, reason):
+        cs = result.cs
+        status = result.status
+        assert status["fail"] and not status["done"] and not status["busy"], f"CS{cs}: TR_STATUS {status}"
+        assert status["reason"] == reason, \
+            f"CS{cs}: reason {rm.REASON_NAMES[status['reason']]}, expected {rm.REASON_NAMES[reason]}"
+
+    async def expect_centred(self, cs, tolerance=None):
+        """One read with the live codes, then every DQ's sample against its eye centre."""
+        address = self.bases[cs] + 0x7F00 + self.rng.randrange(64)
+        result = await self.env.sys.read(address, 32, arid=cs)
+        assert result.resp == AxiResp.OKAY, f"CS{cs}: read after training answered {result.resp}"
+        assert result.data == self.mirror.expect(address, 32), f"CS{cs}: read at {address:#x} after training"
+        errors = self.env.phy[cs >> 1].check_centred(cs, tolerance)
+        self.log.info("CS%d samples against eye centres: %s", cs, " ".join(f"{error:+.2f}" for error in errors))
+        return errors
+
+    def expect_in_eye(self, cs, margin=3.0):
+        """Every DQ of ``cs`` samples at least ``margin`` taps inside its window with the last live codes."""
+        phy = self.env.phy[cs >> 1]
+        strobe, deskew, ck_div = phy.live_codes(cs)
+        half = self.eye(cs).half_width(ck_div)
+        return phy.check_centred(cs, half - margin, (strobe, deskew, ck_div))
+
+    # TRAFFIC
+    async def traffic(self, regions, operations=40, max_length=256, xip=True):
+        """Random system writes and reads and XIP reads, one CS per operation in each batch, checked
+        against the mirror. ``regions`` lists the CS to use.
+        """
+        env, rng, mirror = self.env, self.rng, self.mirror
+        kinds = ("write", "write", "read", "xip") if xip else ("write", "read")
+        for _ in range(operations):
+            batch = rng.sample(list(regions), rng.randint(1, len(regions)))
+            tasks = []
+            for cs in batch:
+                address = self.bases[cs] + rng.randrange(0x7000)
+                length = rng.randint(1, max_length)
+                kind = rng.choice(kinds)
+                if kind == "write":
+                    data = bytes(rng.randrange(256) for _ in range(length))
+                    tasks.append((kind, address, data, cocotb.start_soon(env.sys.write(address, data, awid=cs))))
+                elif kind == "read":
+                    tasks.append((kind, address, length, cocotb.start_soon(env.sys.read(address, length, arid=cs))))
+                else:
+                    tasks.append((kind, address, length, cocotb.start_soon(env.xip.read(address, length, arid=cs))))
+            for kind, address, payload, task in tasks:
+                result = await task
+                assert result.resp == AxiResp.OKAY, f"{kind} at {address:#x} answered {result.resp}"
+                if kind == "write":
+                    mirror.write(address, payload)
+                else:
+                    assert result.data == mirror.expect(address, payload), \
+                        f"{kind} of {payload} bytes at {address:#x} returned wrong data"
+
+    async def finish(self):
+        await self.env.wait_idle()
+        self.mirror.check_logs()
+        self.env.check_models()
