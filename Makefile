@@ -16,22 +16,23 @@ include $(sort $(wildcard dv/tests/*/tests.mk))
 include tools/flow.mk
 include tools/impl.mk
 
-.PHONY: all ci lint test elab model formal mutants synth pnr help
+.PHONY: all ci lint test elab model formal mutants coverage synth pnr help
 all: lint test elab
 
-# What CI runs: lint, elaboration check, every test, and the mutants of units whose tests pass
+# What CI runs: lint, elaboration check, every test, the scheduler proofs and every mutant
 JOBS ?= $(shell nproc)
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) -j$(JOBS) test
+	$(MAKE) formal
 	$(MAKE) mutants
 
 # Every drawn mutant against the test named in its row; fails on a survivor
 mutants:
 	python3 -u dv/mutants/run.py --all --build $(BUILD)/mutants --jobs $(JOBS)
 
-# Formal proofs of the scheduler at small size, outside CI for now
+# Formal proofs of the scheduler at small size
 FORMAL_TASKS := prove bmc cover
 formal:
 	@mkdir -p $(BUILD)/formal
@@ -39,5 +40,5 @@ formal:
 	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/sched_$$task sched.sby $$task || exit 1; done
 
 help:
-	@echo "targets: lint test elab model formal mutants synth synth-units pnr pnr-units test-NAME"
+	@echo "targets: lint test elab model formal mutants coverage synth synth-units pnr pnr-units test-NAME cov-NAME"
 	@echo "tests: $(TESTS)"
