@@ -4,14 +4,13 @@ Elsinore-PSRAMC microarchitecture
 The block turns AXI4 bursts from two ports into byte ranges, queues them per
 channel, cuts them into pieces that respect the device's limits and runs each
 piece as one CS# assertion driven by a firmware-programmed command template.
-Everything runs on ``clk`` at 333 MHz. The reset is released through
-``els_rst_sync``, and every unit sees the synchronized reset.
+Each channel trains, tracks and verifies the read codes of its two devices,
+and a power manager answers the SoC sleep handshake. Everything runs on
+``clk`` at 333 MHz. The reset is released through ``els_rst_sync``, and every
+unit sees the synchronized reset.
 
 This note describes how the design is built. What is seen at the ports and
 registers, and every number a test needs, is in the interface specification.
-This landing builds the front end, both channels and the register block. The
-training engine, drift tracker, predictor and power manager are specified
-here only, in the sections marked so.
 
 .. code-block:: text
 
@@ -19,25 +18,27 @@ here only, in the sections marked so.
                                       ^ invalidate    v
    SYS AXI4 --> els_sys_port ------------------> els_addr_dec --> els_chan 0 --> PHY 0
                 ^ W words, R words, B                         --> els_chan 1 --> PHY 1
-   APB4 -----> els_regs (els_regs_cs, els_regs_commit, els_tmpl) --> config, templates, MNT
+   APB4 -----> els_regs (els_regs_cs, els_regs_commit, els_tmpl, els_tset, els_regs_trk)
+   temp_code --> els_pred ------------------------------------> prediction to both trackers
+   pwr_req ----> els_pwr -----> closes, holds and blocks, sleep and wake ops per channel
 
-   els_chan:  els_sched (queue, matrices, els_split) --> op --> els_seq --> PHY out
+   els_chan:  els_sched (els_sched_table, els_sched_issue, els_split) --> op --> els_seq --> PHY out
               els_wbuf --> els_wrp --> els_seq            PHY in --> els_rdp --> els_rbuf
                                                                          +--> XIP line
-   not built: els_train, els_trk, els_pred, els_pwr
+              els_mnt_arb <-- els_pwr ops, els_train, MNT, els_trk probes
+              els_train (els_train_sweep, els_train_verify), els_trk (els_trk_cs x2)
 
 Units
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 9 8 55 12
+   :widths: 18 10 8 64
 
    * - Module
      - Prefix
      - Count
      - Job
-     - State
    * - els_sys_port
      - sp\_
      - 1
@@ -45,77 +46,77 @@ Units
        holds, W packing and routing (els_sys_wpack), write chunk requests and
        B (els_sys_wreq), R merge with the local error path (els_sys_rmerge),
        register slices (els_sys_slice)
-     - built
    * - els_xip
      - xp\_, xb\_
      - 1
      - wrapper of els_xip_port (AR, lookup, beat walk, R) and els_xip_buf
-       (eight 64-byte lines, fills, prefetch, invalidation)
-     - built
+       (eight 64-byte lines, fills, prefetch, invalidation, line store
+       clock gate)
    * - els_addr_dec
      - ad\_
      - 1
      - three combinational region lookups (els_addr_dec_lookup), enqueue
        arbitration into both channel queues, invalidation strobe
-     - built
    * - els_regs
      - rg\_, tt\_
      - 1
      - APB4 slave, per-CS shadow and active registers (els_regs_cs), commit
-       and maintenance engine (els_regs_commit), template table (els_tmpl)
-     - built
+       and maintenance engine (els_regs_commit), template table (els_tmpl),
+       stored training sets (els_tset), tracker region (els_regs_trk)
+   * - els_pred
+     - pd\_
+     - 1
+     - drift predictor: segment index encoder (els_pred_sie), segment table
+       and evaluator (els_pred_eval), request arbitration, pipeline clock gate
+   * - els_pwr
+     - pm\_
+     - 1
+     - SoC handshake, port closing and channel holds, one power state per CS
+       (els_pwr_cs), sleep and wake ops, wake verify turns
    * - els_chan
      - ch\_
      - 2
      - wrapper of the channel units and its datapath clock gate
-     - built
    * - els_sched
      - sc\_, sl\_
      - 2
-     - eight-entry queue, age and dependency matrices, read priority,
-       chaining, maintenance slot, piece splitter (els_split)
-     - built
+     - wrapper of the entry table (els_sched_table) and the issue side
+       (els_sched_issue, with the piece splitter els_split)
+   * - els_mnt_arb
+     - ma\_
+     - 2
+     - the channel's maintenance slot, shared by power manager, training,
+       MNT and tracker probes
    * - els_seq
      - sq\_
      - 2
      - template CA, latency count, data phase, CS# and CK, CS# limit cut
-     - built
    * - els_rdp
      - rp\_
      - 2
      - RWDS-following capture, word assembly, steering, timeout,
        completions, pattern compare
-     - built
    * - els_wrp
      - wp\_
      - 2
      - write-buffer prefetch, per-period bytes and masks
-     - built
    * - els_wbuf, els_rbuf
      - wb\_, rb\_
      - 2 each
-     - 128-word write and read FIFOs behind ``els_ram_1r1w``
-     - built
+     - 128-word write and read FIFOs behind ``els_ram_1r1w``, both run by
+       ``els_fifo_ctrl``
    * - els_train
      - tr\_
      - 2
-     - the four training steps and the short wake verify
-     - specified
+     - request queue and jobs (training, ratio switch, wake verify), round
+       trip, stored-set writes, with the sweeps (els_train_sweep) and the
+       short verify (els_train_verify)
    * - els_trk
      - dt\_
      - 2
-     - live codes per CS, idle-slot probes, edge loops
-     - specified
-   * - els_pred
-     - pd\_
-     - 1
-     - piecewise second-order function generator
-     - specified
-   * - els_pwr
-     - pm\_
-     - 1
-     - clock gates, sleep and wake, req/ack
-     - specified
+     - probe selection and reference requests of the channel, with the state
+       of each CS (els_trk_cs): edge loops, live codes, drift term,
+       predicted offset, probe timer and counters
 
 What passes between units
 -------------------------
@@ -191,9 +192,35 @@ combinational answers in the same cycle.
      - rdp, rbuf
      - words reserved for a piece but never pushed
    * - ``mt_*``
-     - regs, sched
-     - maintenance op (kind, cs, template). ``mt_done`` pulses once CS#
-       has risen
+     - regs, arbiter
+     - MNT op (kind, cs, template). ``mt_done`` pulses once CS# has risen
+   * - ``pm_op_*``, ``tr_op_*``, ``dt_op_*``
+     - power manager, training, tracker to arbiter
+     - one maintenance request each: a register-write or wake op, or a
+       pattern read with its own codes (``tr_op_short`` for a 2-byte read).
+       Pattern results come back on ``tr_res_*`` and ``dt_res_*``
+   * - ``ma_*``
+     - arbiter, sched
+     - the granted maintenance op, taken between bursts
+   * - ``pd_valid``, ``pd_src``, ``pd_ch``, ``pd_tag``, ``pd_value``
+     - predictor, trackers
+     - one broadcast per evaluation: a sensor prediction, or the answer to
+       the reference request of channel ``pd_ch``, CS ``pd_tag``
+   * - ``dt_pd_req``, ``dt_pd_code``
+     - tracker, predictor
+     - reference request for one sensor code
+   * - ``pm_close``, ``pm_hold``, ``pm_block``
+     - power manager, ports, decoder, channels
+     - ports and prefetch closed, channel traffic held, every op to a CS
+       held back
+   * - ``tr_ts_*``, ``ts_rdata``
+     - training, stored sets
+     - whole-set write, and a combinational read of one of the channel's
+       four sets (``tr_ts_ridx``)
+   * - ``tr_ld_*``, ``tr_apply``
+     - training, tracker
+     - load of live codes, edges, alignment code and drift term, and the
+       request to apply the whole pending offset
    * - ``rg_hold``, ``ch_idle``
      - regs, decoder and chan
      - commit drain: hold the channel's sources, channel idle
@@ -373,8 +400,9 @@ invalidation strobe is raised in the cycle a write chunk is accepted by its
 queue, which is also the cycle its dependency row is written. A fill accepted
 in an earlier cycle is therefore older than the write and its line is marked
 stale, and a fill accepted later reads new data. ``rg_hold`` stops every
-source of a channel during a commit. The power manager will close the XIP
-prefetch and tracker sources with ``pm_close``.
+source of a channel during a commit. From the start of a sleep cycle
+``pm_close`` stops new prefetches in the XIP buffer and makes the decoder
+drop any that is offered, and the trackers treat it as a block of every CS.
 
 Buffers and credits
 -------------------
@@ -403,11 +431,21 @@ Buffers and credits
      - a fill owns its line, so fill words are never refused
 
 The read buffer keeps a free count in words, from which the scheduler's
-reservations are taken. The reservation for a piece counts each buffer word the piece touches, including a
-word that the previous piece of the same entry left partial. That previous
-piece released the word unused, and the rdp carries the partial word over.
-Counting in bytes would let an unaligned 1 KB piece need 129 words (design
-review DR-04).
+reservations are taken. The reservation for a piece counts each buffer word
+the piece touches, including a word that the previous piece of the same
+entry left partial. That previous piece released the word unused, and the
+rdp carries the partial word over. Counting in bytes would let an unaligned
+1 KB piece need 129 words (design review DR-04).
+
+Both buffers share ``els_fifo_ctrl`` for pointers, counts and the head
+stage. The output register of the RAM is the head stage, so a RAM read is
+issued only when that stage is empty or being popped. The control keeps two
+counts: ``fc_count_q`` holds every word in the buffer, head stage included,
+and sets full and empty, while a second count holds the words still in the
+RAM and decides the next read. A push is taken only when not full and a pop
+only with the head stage valid, so neither handshake can overflow or
+underflow the buffer. The read buffer adds its reservation counts around
+this control.
 
 Splitting
 ---------
@@ -459,7 +497,62 @@ than ``WR_AGE*16`` cycles or the queue holds at least ``WMARK`` writes. A read
 blocked by its dependency row lets the writes go, which promotes the write it
 waits for. A new read burst that is not chained starts only when every read
 piece of earlier bursts has completed, so completions arrive in issue order.
-The maintenance slot is taken between bursts when the queue grants it.
+Between bursts a maintenance request goes ahead of both directions.
+
+Scheduler modules
+~~~~~~~~~~~~~~~~~
+
+``els_sched`` only wires two modules together. ``els_sched_table`` owns the
+entries, and ``els_sched_issue`` owns everything from the pick to the op
+register, with ``els_split`` inside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Module
+     - Stage
+     - Work
+   * - els_sched_table
+     - enqueue 1
+     - take the decoder's entry into a free slot
+   * - els_sched_table
+     - enqueue 2
+     - byte range, wrap container and command kind, hazards against the
+       entries that stay, age and dependency rows written
+   * - els_sched_table
+     - ready
+     - registered ready bits. Only the oldest pending read and the oldest
+       pending write can be ready
+   * - els_sched_issue
+     - pick
+     - maintenance first between bursts, then reads unless writes have
+       priority. An open burst takes only a chained piece of its own
+       direction
+   * - els_sched_issue
+     - fetch
+     - fields and progress of the picked entry, chain conditions
+   * - els_sched_issue
+     - split
+     - ``els_split``, a few cycles, one add or compare per stage
+   * - els_sched_issue
+     - op register
+     - the op with its reservation and codes, offered to the sequencer
+
+One piece is in flight from pick to issue, and the pick skips the cycle after
+an issue or a rewind, so the registered ready bits and the entry fields never
+lag the queue state. A completion that changes an entry drops any piece
+computed from the old state. A completion FIFO of eight records (read, skip
+and pattern ops in issue order) matches each completion to its entry.
+
+``sc_hold`` (commit, sleep or training) and ``sc_block`` (one CS) are taken
+through a flop and act one cycle after they rise. A held or blocked CS keeps
+its entries, and the entries of its direction behind them wait with them. An
+op already offered to the sequencer stays, because the handshake does not
+allow it back. An op not yet offered gives way to a chain candidate, a
+maintenance request or a rewind. The per-CS burst limit of a configuration
+that a commit would refuse still allows one data period, so the queue never
+stalls on it.
 
 Sequencer
 ---------
@@ -520,7 +613,7 @@ Registers and commit
 --------------------
 
 ``els_regs_cs`` holds the shadow and active copies of each CS's
-configuration and its live codes. ``els_regs_commit`` runs one commit at a
+configuration, and the live codes are read from the trackers. ``els_regs_commit`` runs one commit at a
 time per channel: raise ``rg_hold``, wait for ``ch_idle``, check the shadow
 values (refuse on a bad LAT, WRAP_LG, PAGE_LG, a CS# maximum with ``D < 1`` or
 a timeout above ``D``), send template ``8 + cs`` through the maintenance slot
@@ -528,6 +621,13 @@ when SEND was set, copy shadow to active and drop ``rg_hold``. Doing the whole
 commit as one step keeps acknowledged posted writes and the device's own
 configuration in step with the controller's (design review DR-15). The
 template table is a flop array read by each channel with a one-cycle latency.
+
+A commit starts only when its CS has no training, verify or switch queued or
+running and no sleep cycle is under way, and it applies only in a cycle in
+which that still holds. Enabling a CS that may be asleep hands the wake to
+the power manager before the apply. A commit that changes the ratio of a CS
+with tracked codes runs the training engine's ratio switch while the channel
+is still held, and ends when the switch ends.
 
 Model-checking decisions
 ------------------------
@@ -551,138 +651,334 @@ in Murphi before their RTL. Decisions taken while writing the models:
 * A write that depends on an older read waits for that read's completion,
   not only its issue, which costs one return delay but needs no extra state.
 
-Not built yet
--------------
+Maintenance slot
+----------------
 
-The rest of this note is the specification of the units of later landings.
-Their register regions are reserved and read zero.
+Each channel has one maintenance slot, run by ``els_mnt_arb``. The power
+manager, the training engine, MNT and the tracker each raise a request, and
+the arbiter grants them in that order of priority. It then offers the op to
+the scheduler, which takes it between two bursts and never inside one. Only
+one maintenance op is in flight at a time, so a compare result or an op end
+always belongs to the owner of the slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Owner
+     - Op
+     - Codes and length
+   * - power manager
+     - register write (sleep template) or wake pulse
+     - live codes of the CS, no data
+   * - training
+     - pattern read, template 4, destination CMP
+     - the read's own codes, 16 bytes, or 2 bytes for a verify read
+   * - MNT
+     - register write or wake, as written
+     - live codes of the CS, no data
+   * - tracker
+     - pattern read, template 4, destination CMP
+     - the probe's codes, 2 bytes
+
+The arbiter moves from idle to offer to run. A requester whose CS is blocked
+by the power manager keeps its request up and is taken after the wake, while
+the power manager's own ops are never blocked. Probes are not eligible while
+the training engine holds the channel (``tr_lock``). An offer is withdrawn
+when its owner drops the request or the CS is blocked before the scheduler
+takes it. A pattern read cut at the CS# limit compared only part of its
+bytes, so the arbiter reports every DQ as failed.
 
 Training
-~~~~~~~~
+--------
 
-The training engine takes its channel between bursts through the
-maintenance slot. Queued traffic waits and resumes afterwards. Every read is a
-pattern read (``OP_PAT``, template 4, destination CMP), so no user data is
-touched.
+``els_train`` runs one job at a time per channel: a full training, a ratio
+switch or a wake verify. Wake verifies go first, then a ratio switch, then
+queued trainings in CS order. A training of an enabled CS waits while the CS
+is asleep or a sleep cycle holds the channel. One for a disabled CS is taken
+at once and ends with NOT_READY. While a job runs, ``tr_hold`` stops new
+traffic of the channel, ``tr_lock`` keeps probes out, and a ratio switch
+blocks its CS. The training reads reach the PHY through the maintenance slot.
 
-1. Taps per CK. At clk/2, with every deskew code at 16, sweep the strobe over
-   pattern reads in steps of 4, then 1, and find two successive beat
-   boundaries of the same polarity that lie wholly inside the range. Taps per
-   CK is twice their distance, and the clk/4 value is twice the clk/2 value.
-2. Round trip. The cycles from the period that ends the latency to the first
-   returned RWDS change give the receive delay, which is written to
+The sweeps of a full training are in ``els_train_sweep``. Every read result
+is the per-DQ fail vector of one pattern read.
+
+1. Taps per CK, at clk/2 with every deskew code at 16. A step-4 sweep
+   upwards finds the intended beat's window (shift 0), and bisection on
+   "any DQ passes" finds its edges. The next beat (shift +1) is then found
+   upwards, or the previous beat (shift -1) downwards when the next one lies
+   past code 255.
+2. Round trip, measured by ``els_train`` on every training read from its
+   first CA period to its first returned word, and written to
    ``CH.RX_DELAY``.
-3. Strobe. A coarse sweep at a step derived from taps per CK, then step-1
-   searches at both edges. The per-DQ fail vector gives every DQ its own
-   early and late edge in the same sweep. A window that touches code 0 or
-   255 is a failure and is never centred.
-4. Deskew. The strobe is set 16 taps past the centre of the common eye and
-   each DQ gets deskew ``16 + common centre - own centre``. All eight codes
-   are swept together around each DQ's edges to confirm its centre to one
-   tap. A DQ that needs more than the deskew range fails (DR-06).
+3. Strobe, at the CS's own ratio. A coarse sweep over codes 0 to 255 at a
+   step of ``max(1, taps_per_beat / 8)`` gives each DQ a first and last
+   pass, then step-1 searches below each first pass and above each last pass
+   give every DQ its own edges. The common window is reduced one DQ per
+   cycle, so each stage holds one compare. Step 3 starts in the cycle step 1
+   ends, and the last sensor code seen then becomes ALIGN.
+4. Deskew. The strobe is the common centre and each DQ gets
+   ``16 + centre - centre_i``, then the confirming sweep moves all eight
+   codes together by ``k`` from -6 to +6.
+5. Edge estimates. The narrowest per-DQ window, centred on the strobe, gives
+   E and L, because after deskew every DQ is centred on the strobe.
 
-Results go to the live codes and to the stored set of that device and
-frequency point, together with the sensor code at training time. A full
-training takes at most 220 pattern reads of about 100 cycles at 166 MHz.
+The choices below are ours and go beyond the specification:
+
+* In step 1 the random zone at the late edge of the previous beat can pass a
+  DQ at shift 0 far below the intended window. The next beat then fails just
+  above it, so a failing first read at shift +1 sends the sweep back to
+  shift 0 above the false window.
+* Every DQ can miss for two taps at the early edge of the next beat's window,
+  all together when their skews are equal. That window therefore ends only at
+  two failing reads in a row, and the first of them is kept as its edge.
+* In the confirming sweep an offset counts only when its mirror also fits the
+  deskew range, so a range cut at 0 or 31 does not pull the midpoint away
+  from the code under test.
+* The tracker adds the strobe move of a training into R. The stored set takes
+  R after that move, so a later load of the set does not count it twice.
+
+After a training, ``els_train`` loads the live codes and edges into the
+tracker, writes the stored set of the ratio latched at the start and updates
+``TR_STATUS``. The tracker takes a load or an apply request through two
+flops, so every wait on its answer lasts at least 4 cycles and ends after 63
+cycles whatever the tracker shows.
+
+Short verify
+~~~~~~~~~~~~
+
+``els_train_verify`` reads at the centre, then at ``E + 2`` and ``L - 2``.
+When exactly one side fails, a binary search of 5 reads over 32 taps from
+that side's read point finds the first passing code. Its distance is taken as
+the displacement of the whole window, which moves E, L and S. One more read
+at the moved centre confirms it, and the moved strobe must keep 4 taps to
+either edge. This gives at most 9 reads. A wake of a CS without valid codes
+has nothing to verify and reports no result.
+
+Stored sets and ratio switching
+-------------------------------
+
+``els_tset`` holds the eight sets as flops in the register block. APB
+accesses one 32-bit word at a time, with the writable bits masked per word.
+Each channel reads one of its four sets combinationally and writes a whole
+set in one cycle. When APB and a channel write the same set in the same
+cycle, the channel's write wins, because it follows a measurement.
+
+A ratio switch is a job of ``els_train`` that runs while the commit holds the
+channel:
+
+1. Apply the whole pending offset and wait for the tracker.
+2. Write the live codes and edges back into the set of the old ratio.
+3. Read the set of the new ratio. If it is VALID, move its strobe and edges
+   by ``R - DRIFT``, clamp them to 0 to 255 and load them with the set's
+   deskew codes and ALIGN.
+4. Wait until the tracker has the reference prediction of ALIGN, apply the
+   pending offset, and run the short verify.
+5. Run a full training when the set is not VALID or the verify fails. When
+   that training fails too, clear the live VALID of the CS and the VALID of a
+   set that was loaded.
+
+The drift term R is a signed 9-bit count of taps per CS, kept by the
+tracker. A load adds its drift term into R, saturating at the range.
 
 Drift tracker
-~~~~~~~~~~~~~
+-------------
 
-Each channel keeps per CS an early-edge and a late-edge estimate and the live
-strobe code, which follows their midpoint. One probe runs at a time, in an
-idle slot (queue empty, no burst). A probe is a pattern read at one edge
-estimate, alternating early and late, with CS# low for CA, latency and one
-data period only. Each edge has its own up/down loop: a pass moves the
-estimate one tap outward and a fail one tap inward, so a failing probe is
-normal. The live code moves by at most one tap per update, only between
-bursts. A tracker error is raised when the tracked eye narrows below a
-programmed minimum (DR-11).
+``els_trk`` serves both CS of a channel. Each CS has an ``els_trk_cs`` that
+holds E, L, the live strobe S and deskew codes, VALID, TRACKED, R, the
+reference prediction REF, the probe timer and the counters. The per-CS module
+makes at most one code update per cycle, in this order of priority:
 
-Codes change only while both CS# are high and every emitted period's word
-has returned. A probe keeps its codes until its own word has returned, so its
-data is never captured with the next code (DR-17). A probe therefore holds the
-channel for its CS# time plus the receive delay, at most 44 cycles at fixed
-latency 6 and clk/2. The default probe period is 2,400 cycles per device,
-which keeps probes at 1.8% of channel time and updates each edge about every
-4,800 cycles against a drift of one tap per 5,000. A period of 2,200 cycles
-would sit at exactly 2.0% with no margin (DR-33). A probe that finds no idle
-slot within a programmed starvation time takes the next burst boundary and is
-counted.
+1. a load from training or a firmware write of the live codes;
+2. the whole pending offset (wake and switch);
+3. the edge loop of a probe result;
+4. the follow step of that result;
+5. one tap of the pending offset at a burst boundary.
 
-The tracker region (0xC00) will hold per device the probe period, the
-starvation time, the minimum eye width and the automatic-retrain enable, and
-read-only early, late and live codes and event counters.
+Loads and firmware writes are registered before they are decoded, so their
+decode does not share a cycle with the wide code updates behind them.
+
+Edge loops
+~~~~~~~~~~
+
+We built each edge as a second-order loop, because a plain one-tap loop lags
+a steady drift of about one tap per probe of that edge. Edge positions carry
+3 fraction bits (eighth taps). A probe result adds its direction to the rate
+of its edge, limited to plus or minus 10 (1.25 taps per result), and then
+moves the edge one tap that way plus the rate. E and L saturate at 0 and 255.
+
+After the edge moves, S follows the midpoint of the two edge positions,
+fractions included, one tap at a time and only when it is more than half a
+tap away. Rounding the midpoint to a code first would add up to half a tap
+of bias. A probe result moves S once, towards the midpoint when it is off
+centre and otherwise by a pending predicted tap. The midpoint wins because
+burst boundaries take pending taps far more often than probes come.
+``ERR.TRK_ERR`` is raised once per event when ``L - E`` falls below
+``MIN_EYE``, together with a retraining request when ``AUTO_RETRAIN`` is
+set.
+
+Note that the interface specification still describes one-tap edge steps
+and gives the offset step priority over the midpoint at a probe result. The
+reference model of ``trk_unit`` follows the behaviour above.
+
+Probes
+~~~~~~
+
+Due points lie on a free-running grid of ``PERIOD`` cycles that runs on
+through sleep, so neither a late probe nor a blocked one shifts the next. A
+point that falls while a probe is still due is absorbed by it. A due probe is
+taken in an idle slot, or at once when it has starved, and the arbiter then
+places it at the next burst boundary. The two CS take turns when both are
+due. A probe whose CS is blocked before the arbiter takes it is withdrawn,
+and the CS waits for its next due point. A load or firmware write while the
+probe waits or runs, including one in the cycle it is taken, makes its result
+stale, and that result only counts. The sequencer changes codes only with
+both CS# high and every returned word in, so a probe's word is never captured
+with the next code (DR-17). Events are registered before the 32-bit
+counter increments, which keeps the increments off the paths from the
+channel's handshakes.
+
+Predicted offsets
+~~~~~~~~~~~~~~~~~
+
+The tracker keeps the latest sensor prediction of the predictor. The pending
+offset of a CS is ``P - REF`` rounded half up to whole taps, and it is zero
+while the predictor is disabled or the reference is being requested. A load
+asks for the reference of its alignment code. A firmware write takes the
+latest prediction as reference, or asks for the reference of the last sensor
+code when there is none yet. Each channel has one request out at a time, and
+its two CS take turns. An answer is matched by channel and CS, and it is
+dropped when a reload or a firmware write has made it stale. The alignment
+code advances once a prediction has nothing left to apply.
 
 Drift predictor
-~~~~~~~~~~~~~~~
+---------------
 
-The predictor follows *Numerical Function Generators Using Edge-Valued Binary
-Decision Diagrams*, sections III and IV. It maps the 10-bit sensor code ``X``
-to a signed tap offset in Q7.8 (16 bits, two's complement, 8 fraction bits).
+``els_pred`` follows *Numerical Function Generators Using Edge-Valued Binary
+Decision Diagrams*, sections III and IV. The tables are computed offline
+(``dv/pred/pred_table.py`` for the testbench) and loaded through APB. The
+segment index encoder ``els_pred_sie`` is the two-cell LUT cascade with an
+arail adder (the EV form of section IV-A), and ``els_pred_eval`` holds the
+segment table and evaluates the second-order polynomial in Horner form.
 
-* Segmentation: up to 64 power-of-two-wide segments of the code range,
-  computed offline by firmware or the testbench and loaded as tables.
-* Index encoder, a two-cell LUT cascade with an adder (EV form). Cell 1 takes
-  ``X[9:3]`` (128 entries) and gives a 5-bit rail and a 6-bit arail. Cell 2
-  takes ``{rail, X[2:0]}`` (256 entries) and gives a 3-bit arail. The segment
-  index is the sum of the two arails. Every dyadic split of an 8-code block
-  is one of 26 patterns, so 5 rail bits suffice.
-* Per segment: ``lgw`` (log2 of its width, 0 to 10), and coefficients C2,
-  C1 and C0, each 18-bit signed, with 24, 16 and 8 fraction bits.
-* ``d = X - S`` is formed by masking: ``d = X & ((1 << lgw) - 1)``, since a
-  segment starts on a multiple of its width. No subtractor.
-* Evaluation in Horner form, with at most one 18x18 multiply per stage:
-  ``t = ((C2 * d) >>> 8) + C1`` saturated to 18 bits, then
-  ``y = ((t * d) >>> 8) + C0`` saturated to Q7.8. The shifts are arithmetic
-  (floor). The NumPy reference uses the same integer steps and is compared
-  within 1 ULP.
-* Cells and coefficients are written through APB while the predictor is
-  disabled. An access to the tables while it is enabled answers PSLVERR.
+The segment table is four arrays (LG, C2, C1, C0) of 64 entries rather than
+one wide word, so each coefficient register can be written alone. C1 and C0
+are read in the stage before they are used. Coefficients are 18-bit signed
+with scales C2 * 2^-30, C1 * 2^-19 and C0 * 2^-8. Both products drop 11
+fraction bits with rounding, which is done by adding the highest dropped bit
+as the carry-in of the following adder. The segment offset ``d`` is ``X`` with
+the bits at and above LG cleared, since a segment starts on a multiple of its
+width. An LG above 10 keeps every bit.
 
-Every live code and every stored set keeps the sensor code it was aligned
-at, not the prediction. When the predictor is enabled or a table is loaded,
-the reference prediction of each is recomputed from that code before any
-offset is applied, so enabling the predictor never moves a trained strobe
-(DR-18). Each new prediction then gives every device a pending offset, the new
-prediction minus the reference, which the tracker applies one tap per burst
-boundary during traffic and all at once at wake.
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
 
-The predictor region (0x1000) will hold the enable and status word, cell 1,
-cell 2 and the segment table.
+   * - Stage
+     - Work
+   * - take
+     - arbitration in the cycle of ``temp_valid`` or a tracker request
+   * - s0
+     - cell 1 read at ``X[9:3]``
+   * - s1
+     - cell 2 read at ``{RAIL, X[2:0]}``
+   * - s2
+     - index = ARAIL1 + ARAIL2, modulo 64
+   * - s3
+     - LG and C2 read at the index
+   * - s4
+     - ``d`` masked, ``t = C2 * d``, C1 read
+   * - s5
+     - ``u = sat18(C1 + rnd(t, 11))``
+   * - s6
+     - ``v = u * d``, C0 read
+   * - s7
+     - ``y = sat16(C0 + rnd(v, 11))``
+   * - s8
+     - broadcast on ``pd_valid``
 
-Power management
-~~~~~~~~~~~~~~~~
+A prediction therefore reaches the trackers 9 cycles after its
+``temp_valid``. A sensor code is taken in its own cycle, so every reading is
+evaluated with the same latency and none is lost to a collision. The
+channels' reference requests use the cycles without a reading and take turns.
+Sensor predictions also update ``PRED_OUT``. Every stage is dropped while the
+predictor is disabled, so no answer from before a disable reaches the
+trackers after the next enable, and ``pd_reload`` pulses once on each enable.
+The tables are accessed through APB only while the predictor is disabled.
 
-* Clock gates (``els_clk_gate``) cover each channel's datapath, the XIP line
-  store and the predictor pipeline. An enable rises one cycle before its
-  datapath is needed and falls after an idle hold of 16 cycles by default.
-  Queues, handshakes, timers and registers stay on the free clock.
-* Built in this landing: the channel's datapath gate (read path, write path
-  and the RAM side of both buffers). Its enable is high while the queue holds
-  an entry, an op runs, returned words are outstanding, a buffer holds data
-  or is pushed or popped, or a maintenance op waits, and for 16 cycles after.
-  The channel checker asserts the first three of these.
-* ``pwr_req`` rising: AWREADY falls at once. ARREADY falls only once every
-  accepted write has all its W data, so a master that sends W after a read
-  can finish (DR-16). W, R and B keep flowing. The decoder closes to prefetch
-  and tracker requests, the queues drain, each enabled device gets the deep
-  power-down or hybrid-sleep template chosen in a register, and ``pwr_ack``
-  rises. From the start of an entry sequence to the end of the wake time the
-  channel refuses every op to that CS.
-* ``pwr_req`` falling: each device gets its wake pulse and wake time, its
-  codes are set to the live code plus the predicted change since sleep, and
-  the training engine runs the short verify: centre, early and late reads,
-  then a binary search over 8 taps on a failing side, at most 9 reads
-  (DR-13). If that fails, a full training runs and a status bit is set.
-  Then ``pwr_ack`` falls and the ports accept again.
-* A CK-ratio switch is handled like a wake: the new point's stored set is
-  loaded with the device's drift term and verified before traffic (DR-08).
-* After reset every CS is treated as possibly asleep, and enabling a CS sends
-  the wake pulse and waits the full wake time first (DR-14).
+The pipeline runs on its own gated clock. Each stage needs a gated edge at the
+end of the next cycle, so the enable flop is set just in time and the hold
+counts from the last edge used.
 
-Stored training sets (0x800) will hold per device and frequency point the
-strobe and deskew codes, a valid bit, the sensor code at alignment and the
-drift term, readable and writable so firmware can restore them.
+Power manager
+-------------
+
+``els_pwr`` synchronizes ``pwr_req`` through ``els_sync2`` and steps through
+five phases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Phase
+     - Action
+   * - RUN
+     - normal operation
+   * - DRAIN
+     - ``pm_close`` high: AW and XIP AR closed, AR closed once every accepted
+       write has its data (DR-16), prefetch and probes stopped. Waits for
+       both ports and channels idle and no training, verify or switch
+       queued or running
+   * - ENTER
+     - ``pm_hold`` high on both channels, ``pwr_ack`` not yet high. Each
+       enabled and awake CS gets its sleep template from ``PWR_CTRL.MODE``
+   * - SLEEP
+     - ``pwr_ack`` high, waiting for ``pwr_req`` to fall
+   * - EXIT
+     - wake pulses, wake times, whole pending offsets and short verifies,
+       with ``pwr_ack`` still high. Then back to RUN, which drops
+       ``pwr_ack``, or to DRAIN when ``pwr_req`` has risen again
+
+Idle is trusted only when it has been seen in two cycles in a row with the
+ports already closed, because a transfer accepted in the last open cycle
+reaches the idle inputs one cycle late.
+
+Each CS has an ``els_pwr_cs`` with the states AWAKE, UNKNOWN, ENTER, SLEEP,
+WAKE_OP, WAKE_TIME, APPLY, VF_WAIT and VF_RUN. A CS leaves reset in UNKNOWN
+(``PWR_STATUS`` state 2). It is not blocked there, and a handshake sleep
+leaves it alone. ``pm_block`` of a CS is high from its entry op until its wake
+time has ended, and the CS records why it woke:
+
+* handshake exit: apply the pending offset and verify an enabled CS;
+* a commit enabling a CS in UNKNOWN: pulse and wake time with the committed
+  values, then AWAKE, and the commit applies;
+* a commit enabling a CS with valid live codes: after the wake, if one is
+  needed, the pending offset is applied and a short verify runs before the
+  commit is answered;
+* an MNT wake: the wake time starts when the op has ended, and a new MNT
+  pulse restarts it.
+
+Each channel has one op port. Its two CS take turns, lower CS first, and the
+second CS's op is issued in the cycle the first one's ends, so the wake pulses
+go out back to back with the channel's CS# high time between them. The
+training engine verifies one CS per channel at a time, and the second CS is
+granted in the cycle the first one's verify ends.
+
+Clock gates
+~~~~~~~~~~~
+
+Three kinds of gate (``els_clk_gate``) are built, each with its own hold
+counter loaded from ``PWR_CTRL.HOLD`` while the datapath is in use:
+
+* the channel datapath in ``els_chan`` (read path, write path and the RAM
+  side of both buffers). It is in use while the queue holds an entry, an op
+  runs, returned words are outstanding, a buffer holds data or is pushed or
+  popped, a maintenance op waits, or a compare or completion pulse is out.
+  The pulse keeps the clock one more cycle, so its flop clears;
+* the XIP line store in ``els_xip_buf``, in use while a line fills;
+* the predictor pipeline in ``els_pred``, as above.
+
+Queues, handshakes, timers and registers stay on the free clock.
 
 Budgets
 -------
@@ -697,9 +993,11 @@ Budgets
      - one 32-bit add or one 18x18 multiply per stage, hazards computed at
        enqueue, APB read data registered
    * - Full training, 40,000 cycles
-     - at most 220 pattern reads of about 100 cycles
+     - at most 260 pattern reads of about 100 cycles
    * - Re-lock after deep power-down, 4,000 cycles
      - at most 9 pattern reads per device
+   * - Prediction within 16 cycles of ``temp_valid``
+     - a 9-cycle pipeline, sensor codes never wait
    * - Strobe within 2 taps, probes at most 2%
      - one probe every 2,400 cycles at about 44 cycles
    * - Sequential 128-byte reads at least 80% of raw bandwidth

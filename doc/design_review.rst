@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed against the customer requirements before any
 RTL was written. Each finding below was shown with a concrete failing case,
 and the design was changed as stated. A second pass over the revised plan
-added DR-15 to DR-18, and a review of the changes made while the RTL was
-written added DR-19 to DR-33. Tests are named by their ``make test-NAME`` target and,
+added DR-15 to DR-18, a review of the changes made while the RTL was
+written added DR-19 to DR-33, and a review of the plan for training, stored
+sets, tracking, prediction and power management added DR-34 to DR-53. Tests are named by their ``make test-NAME`` target and,
 after a dot, the test case. "Not yet run" means no test exercises the case in
 this landing, usually because the unit is not built. Those entries also stand
 in the known-issues list of the verification plan.
@@ -66,16 +67,19 @@ in the known-issues list of the verification plan.
      - high
      - only AWREADY and ARREADY fall, the decoder closes to internal sources
        and the channel refuses ops to a sleeping CS
-     - ``sys_port_unit.close_with_partial_write`` and
-       ``addr_dec_unit.arbitration_random`` for the closing rules. The sleep
-       case is not yet run
+     - ``sys_port_unit.close_with_partial_write``,
+       ``addr_dec_unit.arbitration_random``,
+       ``pwr_entry.partial_write_at_request``,
+       ``pwr_entry.request_after_prefetching_hit``
    * - DR-06
      - Deskew can only move a sample earlier, so every DQ passes at deskew 0
        and every window touches code 0, which counts as a failure
      - high
-     - per-DQ edges from the strobe sweep, strobe 16 taps past the common
-       centre, deskew ``16 + common - own`` and a confirming sweep
-     - not yet run
+     - per-DQ edges from the strobe sweep, deskew ``16 + common - own`` and
+       a confirming sweep. The strobe sits at the common centre, because the
+       sweep runs at deskew 16 (DR-34)
+     - ``train_unit``, every full training checks each DQ at its eye centre,
+       ``train_modes.train_skew_limits``, ``train_fail.train_deskew_range``
    * - DR-07
      - In wrap mode, an INCR read of 0x000 to 0x047 is chained with a WRAP
        read at 0x048. The device continues linearly and the wrap's last
@@ -91,7 +95,7 @@ in the known-issues list of the verification plan.
      - high
      - a per-device drift term added to any loaded set, live codes written
        back to the set being left, and a short verify after the switch
-     - not yet run
+     - ``train_tset.tset_dr08``, ``train_tset.tset_switch``
    * - DR-09
      - clk/4, latency 16, a 1 us CS# maximum and a 64-period timeout. A
        silent device is cut at the limit with no byte, and the splitter
@@ -108,35 +112,40 @@ in the known-issues list of the verification plan.
      - one probe at a time holding CS# for CA, latency and one data period.
        The target is measured on one device per channel at clk/2, and other
        configurations are reported
-     - not yet run
+     - ``drift_fixed.drift_fixed_latency``,
+       ``drift_variable.drift_variable_latency`` (probe share measured),
+       ``drift_clk4.drift_quarter_clock`` (reported, a known issue)
    * - DR-11
      - A tracker that probes at a guard band around the centre lets the
        strobe sit 3 taps off, or fails both probes together
      - medium
-     - one up/down loop per edge, strobe at the midpoint, pending offsets
-       applied at every burst boundary
-     - not yet run
+     - one loop per edge, strobe at the midpoint, pending offsets applied at
+       every burst boundary
+     - ``trk_unit.edge_loops``, ``trk_unit.steady_drift``,
+       ``drift_fixed.drift_fixed_latency``
    * - DR-12
      - With a 35 ps nominal tap, 256 taps do not hold two beat boundaries at
        166 MHz at the short corner
      - medium
      - 40 ps nominal tap, boundaries of the same polarity wholly in range,
        and the model's insertion offset range stated
-     - not yet run
+     - ``train_time`` at 28, 40 and 52 ps, ``train_step1_unit``,
+       ``train_modes.train_low_window``
    * - DR-13
      - Re-lock of two devices at latency 16 with up to 20 verify reads each
        takes 3,920 of the 4,000 cycles
      - medium
-     - binary search over 8 taps, at most 9 reads per device
-     - not yet run
+     - binary search, at most 9 reads per device, and both wake timers of a
+       channel run together (DR-39)
+     - ``pwr_relock`` at 28, 40 and 52 ps, ``pwr_unit.parallel_wake_relock``
    * - DR-14
      - After a reset during deep power-down the first access drives CS#
        and CK on a sleeping device
      - medium
      - every CS is treated as possibly asleep after reset, and enabling it
        sends the wake pulse and waits the wake time
-     - firmware's wake through MNT in ``traffic_reset.reset_in_mid_traffic``
-       and ``top_mnt.top_mnt_reg_wake``. The automatic wake is not yet run
+     - ``pwr_reset.reset_in_deep_power_down``, ``top_reset.top_reset_sleep``,
+       ``traffic_reset.reset_in_mid_traffic``, ``pwr_unit``
    * - DR-15
      - Firmware changes a CS's latency and writes the device register while
        acknowledged posted writes are still queued. They run with a latency
@@ -162,8 +171,8 @@ in the known-issues list of the verification plan.
      - codes change only while both CS# are high and every emitted word has
        returned. A probe holds its codes until its word is back, and the
        default probe period is 2,400 cycles to stay under 2% (DR-33)
-     - the code-change check of the PHY model in every top-level test. The
-       probe case is not yet run
+     - the code-change check of the PHY model in every top-level test, and
+       its probe-return check in the drift tests
    * - DR-18
      - Enabling the predictor, or loading new tables, changes the prediction
        from which the pending offset is taken, so a freshly trained strobe
@@ -172,7 +181,7 @@ in the known-issues list of the verification plan.
      - every live code and stored set keeps the sensor code it was aligned
        at. After an enable or a table load the reference predictions are
        recomputed from those codes before any offset is applied
-     - not yet run
+     - ``drift_rules.drift_enable_keeps_strobe``, ``trk_unit.reference_wait``
    * - DR-19
      - A write held for the same-ID rule has its words in the write buffer, while a later write of another ID to the same channel is queued first and pops the held write's words
      - high
@@ -247,4 +256,104 @@ in the known-issues list of the verification plan.
      - A probe period of 2,200 cycles puts probes at exactly 2.0% of channel time
      - low
      - default probe period 2,400 cycles (1.8%)
-     - not yet run, tracker not built
+     - ``drift_fixed.drift_fixed_latency`` measures 1.25% and 1.22%
+   * - DR-34
+     - Training step 4 sets the strobe 16 taps past the common centre, but step 3 already swept at deskew 16, so every DQ is sampled 12 to 16 taps late and training reports success
+     - high
+     - strobe at the common centre, deskew ``16 + common - own``
+     - ``train_unit`` full trainings, ``train_time``
+   * - DR-35
+     - A probe, training read or commit verify granted for a CS under the power manager's block holds the single maintenance slot, so the wake op of the other CS never runs and ``pwr_ack`` never falls
+     - high
+     - the arbiter never grants a blocked requester except the power manager, a due probe is withdrawn, training and ratio commits wait for the wake, and sleep entry waits for every training, verify or switch
+     - ``train_unit.blocked_cs_not_granted``, ``trk_unit.withdrawn_probe``, ``pwr_unit.entry_waits_for_training``, ``pwr_entry.request_with_training_running``
+   * - DR-36
+     - A wake verify fails and its retraining fails too, yet the old codes stay VALID and reads return wrong bytes with OKAY
+     - high
+     - the live VALID and the VALID of the loaded set are cleared, and WAKE_ERR is set
+     - ``train_unit.wake_retrain_fail_clears_valid``, ``train_unit.switch_retrain_fail_clears_valid``, ``train_tset.tset_retrain_fails``
+   * - DR-37
+     - A CS disabled for a long time and enabled again uses drifted codes without any check
+     - high
+     - an enable of a CS with tracked VALID codes applies the pending offset and runs the short verify first
+     - ``pwr_unit.enable_with_verify``, ``regs_unit.commit_wake_and_switch``
+   * - DR-38
+     - Probes that wait for idle slots move each edge less than one tap per 5,000 cycles, so the strobe falls behind the drift
+     - high
+     - probe due times on a fixed grid, a starvation default of 256 cycles, and edge loops that carry a rate so a steady drift is followed faster than one tap per result
+     - ``trk_unit.probe_grid``, ``trk_unit.steady_drift``, ``drift_fixed.drift_fixed_latency``, ``drift_variable.drift_variable_latency``
+   * - DR-39
+     - The two devices of a channel wake one after the other, so the second wake time falls inside the first device's re-lock budget
+     - high
+     - both wake pulses back to back, both wake timers together, then both verifies
+     - ``pwr_unit.parallel_wake_relock``, ``pwr_relock``
+   * - DR-40
+     - The verify corrects one edge only and searches 8 taps, so a drift of 10 taps during a long wake time always retrains
+     - medium
+     - a binary search over 32 taps that shifts both edges and the strobe, counted into the drift term
+     - ``train_unit.wake_verify_shifts_late``, ``train_unit.wake_verify_shifts_early``
+   * - DR-41
+     - A short pattern read with no RWDS toggle never completes
+     - medium
+     - none needed: every read, pattern reads included, ends on the RWDS timeout, and a pattern read's timeout fails its training or probe without setting ERR.TIMEOUT
+     - ``train_fail.train_timeout``
+   * - DR-42
+     - The edge estimates come from the common window measured before deskew, so the tracked eye starts narrower than MIN_EYE and retrains without end
+     - medium
+     - the edges start at the strobe plus and minus half the narrowest per-DQ window
+     - ``train_unit.edges_from_narrowest_dq``
+   * - DR-43
+     - A CS# maximum just above the commit's floor cuts every 16-byte training read
+     - medium
+     - a cut training read counts as a failing read, and the specification states the CS# maximum training needs
+     - not run; the rule stands in the specification
+   * - DR-44
+     - A probe result that moves an edge and takes a pending predicted step moves the strobe two taps
+     - medium
+     - one move per update: either the midpoint follow or the pending step
+     - ``trk_unit.result_moves_once``, assertion ``a_tap_per_update``
+   * - DR-45
+     - A sensor step in the middle of training stores codes under the wrong alignment code
+     - medium
+     - the alignment code is taken when step 1 ends, before the strobe sweep
+     - ``train_unit.align_at_step3``
+   * - DR-46
+     - A ratio commit taken while the same CS trains mixes the two ratios in one sweep
+     - medium
+     - training latches its ratio, and a commit of a training CS waits
+     - ``train_unit.training_keeps_ratio``, ``regs_unit.commit_wake_and_switch``
+   * - DR-47
+     - A sensor valid held high takes every predictor slot, so reference requests are never answered
+     - medium
+     - ``temp_valid`` is a one-cycle strobe, a sensor code takes its own cycle and requests use the free cycles
+     - ``pred_rtl_unit.sensor_first``, ``pred_unit.pred_arbitration``
+   * - DR-48
+     - A prediction arriving between a load and its reference answer is taken against the old reference
+     - low
+     - the pending offset stays 0 until the answer
+     - ``trk_unit.reference_wait``
+   * - DR-49
+     - The write-back at a ratio switch drops a pending offset not yet applied
+     - low
+     - the whole pending offset is applied before the write-back
+     - ``train_unit.switch_applies_pending``
+   * - DR-50
+     - A probe in flight when firmware writes the codes moves the new code
+     - low
+     - a probe result is dropped after a reload, and a firmware write takes the latest prediction as its reference
+     - ``trk_unit.reload_at_take``, ``trk_unit.firmware_reference``
+   * - DR-51
+     - Sets restored by firmware after a reset carry a drift term relative to a drift accumulator that restarted at 0
+     - low
+     - firmware writes the saved DRIFT minus the saved accumulator, as the specification states
+     - not run; a firmware rule
+   * - DR-52
+     - A full training needs up to 251 pattern reads, not the 220 of the budget
+     - low
+     - budget of 260 reads, and the neighbouring beat searched only where it can be
+     - ``train_time`` counts the reads
+   * - DR-53
+     - Confirm-sweep deskew codes below 0 wrap to 30 or 31 and shift the midpoint
+     - low
+     - a swept offset counts only while both of its codes stay in 0 to 31
+     - ``train_unit.confirm_sweep_clamped``

@@ -208,9 +208,13 @@ Power states
 ------------
 
 A device powers up awake. After a PWR write it enters deep power-down or
-hybrid sleep when CS# rises. Deep power-down loses the memory contents
-(they read as the fill above with the next ``e``) and returns CFG to its
-power-up value. Hybrid sleep keeps both.
+hybrid sleep when CS# rises. Hybrid sleep keeps the memory contents and CFG.
+Deep power-down loses the contents, which then read as the fill above with
+the next ``e``. With ``dpd_unknown`` set, every byte not written since reads
+as a random value instead, so no test can check it against older contents.
+The model also returns CFG to its power-up value at a deep power-down. The
+interface specification has the device keep CFG in both modes, so the two
+agree only while CFG holds its power-up value.
 
 A CS# low pulse with no ``ck_en``, at least ``pulse_min`` cycles long, wakes a
 sleeping device. The device is usable ``wake_time`` cycles after the cycle
@@ -221,6 +225,13 @@ a wake time of 1200 cycles and a wake pulse of 80 cycles. Because a commit is
 refused unless ``WAKE_PULSE`` is below ``CS_MAX``, the pulse is cut to
 ``CS_MAX - 1`` cycles under a shorter CS# limit. A test that wakes a device
 must therefore keep ``CS_MAX`` above 65 cycles.
+
+The first period with CK of a burst is checked against the power state once
+per burst. A sleeping device, or one whose wake time has not ended, fails the
+test with the state or the cycles still to go. With ``collide_after_wake``
+set, the first burst with CK after each wake meets a refresh collision, and
+``wake_collisions`` counts these. Every state
+change is appended to ``power_log`` as ``(cycle, state)``.
 
 Read eye
 --------
@@ -295,6 +306,34 @@ training and tracking. Before drift, the whole eye of every DQ lies between
 strobe codes 5 and 219 at both CK ratios for every draw, with all deskew codes
 at 0 or at 16.
 
+Placing eyes
+~~~~~~~~~~~~
+
+A test can place an eye instead of drawing it:
+
+* ``Eye.strict(rng, **fields)`` takes any field as given, for example
+  ``skew`` at plus and minus 12 taps, a narrower ``eye_frac`` or a fixed
+  ``insertion`` for an eye low in the code range.
+* ``PsramPhy.set_tap(ps)`` fixes the tap size of both eyes of a channel, for
+  the 28, 40 and 52 ps corners. A size outside 28 to 52 ps raises
+  ``ValueError``. A default eye keeps its insertion offset at
+  ``16 + 0.75 * B`` for the new size.
+* ``Eye.truncate(edge, ck_div, cycle, overshoot)`` moves the insertion
+  offset so that, at deskew 16, the window of the DQ nearest code 0
+  (``"low"``) or code 255 (``"high"``) runs ``overshoot`` taps past that code
+  (6 by default). The overshoot must exceed the random zone, so the end code
+  itself always passes and a trainer sees a window truncated at the end of
+  the range.
+
+Drift and temperature
+~~~~~~~~~~~~~~~~~~~~~
+
+Drift counts from ``Eye.drift_start``, the PHY cycle at which it starts.
+``Eye.set_temperature(code)`` gives the eye the sensor code, and the first
+code it sees becomes ``code0``. With ``Eye.temp_curve`` set, the sensor term
+is ``curve(code) - curve(code0)`` instead of the linear coefficient, so a test
+can drive the eye with the same curve it loads into the predictor.
+
 Checks
 ------
 
@@ -349,6 +388,19 @@ While ``rst_n`` is low the model also expects ``ck_div``, ``dq_oe`` and
 ``rwds_oe`` low, strobe code 0 and every deskew code 16. A difference there is
 kept in ``reset_value_errors`` instead of failing the test at once, and the
 reset tests check that list.
+
+Two further checks are off by default and are turned on by the tests that
+need them:
+
+* Strobe distance. At the end of every read and write burst outside reset,
+  the model takes the burst's strobe code and the centre of the common
+  window of all DQs with the burst's deskew codes, at the cycle the burst
+  started. ``strobe_worst`` keeps the largest distance per CS and
+  ``strobe_checked`` counts the bursts. With ``strobe_limit`` set, a burst
+  farther than the limit fails the test, or is kept in ``strobe_misses``
+  when ``strobe_defer`` is set.
+* Probe return. With ``check_probe_return`` set, a CS# fall while the word of
+  the last pattern read is still to be returned is a violation.
 
 Every write reaching its device exactly once and in order is checked against
 the write log. A test compares each device's log with the byte writes it
@@ -410,12 +462,38 @@ Knobs and measurements
    * - ``Eye.temp_taps_per_code``
      - 1/16
      - eye shift per sensor code
+   * - ``Eye.temp_curve``
+     - none
+     - eye shift in taps as a function of the sensor code
+   * - ``Eye.drift_start``
+     - 0
+     - cycle at which drift starts
+   * - ``PsramDevice.dpd_unknown``
+     - off
+     - bytes lost in deep power-down read random values
+   * - ``PsramDevice.collide_after_wake``
+     - off
+     - collision on the first access after each wake
+   * - ``PsramPhy.strobe_limit``, ``strobe_defer``
+     - none, off
+     - strobe distance check in taps, and keep misses instead of failing
+   * - ``PsramPhy.check_probe_return``
+     - off
+     - no CS# fall while a pattern-read word is pending
 
 Each PHY keeps the counters ``cycles``, ``ck_periods``, ``data_periods``,
 ``cs_low_cycles`` and ``ck_en_cycles`` and one summary per burst (CS, start
 and end cycle, CS# low cycles, periods, command, word address, collision,
 data periods, bytes read and written). The harness takes differences of
 these around a stretch of traffic (``snapshot`` and ``since``).
+
+Three helpers serve the training and drift tests. ``pattern_reads(cs)``
+returns the pattern-read bursts of a CS. ``live_codes(cs)`` returns the codes
+and ratio of its last read or write burst, which carry its live codes.
+``check_centred(cs)`` fails unless every DQ samples within a tolerance of its
+eye centre with those codes. The default tolerance is one tap plus half the
+random zone, because an edge found inside that zone moves the centre a
+trainer computes by up to half of it.
 
 Harness
 -------
@@ -462,3 +540,81 @@ write logs in order. With ``ordered=False`` only the order of the writes to
 each byte counts, for tests whose writes do not overlap and may reach the
 device in any order. ``incr_range`` gives the byte range of an INCR burst as
 cocotbext-axi issues it, which ends with the last whole beat.
+
+Device state in the transaction-level model
+-------------------------------------------
+
+The transaction-level model (``dv/model/tlm.py``) keeps its own power state
+per device, built from the bursts its monitor sees on the PHY, so its checks
+do not depend on the device model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Entered by
+   * - active
+     - power-up
+   * - unknown
+     - reset of the controller, from active, because the controller cannot
+       know the device state
+   * - deep power-down, hybrid sleep
+     - a register write of 1 or 2 to PWR
+   * - waking
+     - a CS# pulse without CK on a sleeping device, or on an unknown one
+       with ``strict_wake``. The device is ready at the CS# rise plus its
+       wake time
+
+A burst with CK to a sleeping device, to a waking one before it is ready, or
+with ``strict_wake`` to an unknown one is an error. A deep power-down returns
+every byte of the device to its never-written contents. With
+``forget_on_dpd`` those contents are unknown, and a read of a byte is checked
+again only once a write to it has completed.
+
+Predictor tables
+----------------
+
+``dv/pred/pred_table.py`` computes the predictor tables for a curve of tap
+offsets against the 10-bit sensor code, given as a NumPy expression of ``x``
+or as a file of 1,024 values, and an acceptable error in taps. It writes the
+APB address and value of every cell word and of all 64 segment entries, with
+unused segments zeroed. The tests use its ``PredTable`` class directly.
+
+Segmentation follows *Numerical Function Generators Using Edge-Valued Binary
+Decision Diagrams*, section III, by recursive halving from the whole range.
+Each segment gets a degree-2 Chebyshev least-squares fit over its codes,
+converted to powers of ``d``. A segment of one code is a constant and one of
+two codes a line. The segment is kept when the largest error on its codes is
+within the acceptable error and its rounded coefficients fit the 18-bit
+formats with no saturation of either Horner sum for any ``d`` in it.
+Otherwise it is halved. We measure the error on the codes rather than bound
+it from the derivative, since every code is known. More than 64 segments, or
+a single code that still does not fit, is an error.
+
+Rounding the coefficients costs at most ``2^-9 + 2^-10 + 2^-11`` taps at the
+widest ``d``, and the evaluation may add one ULP (``2^-8`` taps). The tests
+allow the curve error plus this sum.
+
+The cascade follows section IV. For each block of eight codes the generator
+lists the positions at which a new segment starts, and each distinct pattern
+gets a rail, rail 0 being the unsplit block. Cell 1 holds the block's rail and
+the index of the segment of its first code. Cell 2 holds, per rail and code
+in the block, the index offset from that first segment. More than 32 patterns
+is an error. The constructor then checks that the cascade gives the segment
+of every code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - ``PredTable`` method
+     - Result
+   * - ``segment_index(x)``
+     - segment of each code through the two cells and the modulo-64 sum
+   * - ``fixed(x)``
+     - Q7.8 output of the integer Horner steps, bit for bit
+   * - ``reference(x)``
+     - float64 value of the rounded coefficients, in taps
+   * - ``register_writes()``
+     - ``(address, value)`` of every table word

@@ -10,13 +10,17 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
                                                              v
  SYS AXI4 (RW) --> els_sys_port ---------------------> els_addr_dec --+--> els_chan 0 --> PHY 0
                    ^ R merge, B, W packing                            +--> els_chan 1 --> PHY 1
- APB4 ----------> els_regs (shadowed config, commit, templates, status, irq)
+ APB4 ----------> els_regs (shadowed config, commit, templates, stored sets, status, irq)
+ temp_code -----> els_pred (EV LUT cascade, Horner) --> predicted offsets to both channels
+ pwr_req/ack <--> els_pwr (sleep entry, wake, verify, clock gates)
 
  els_chan: els_sched (queue, hazards, chaining, els_split) --> els_seq --> PHY out
-           els_wbuf --> els_wrp --> PHY out      PHY in --> els_rdp --> els_rbuf / XIP line
+           els_wbuf --> els_wrp --> PHY out      PHY in --> els_rdp --> els_rbuf / XIP line / compare
+           els_train (training, short verify) and els_trk (probes, live codes) share
+           the maintenance slot through els_mnt_arb
 ```
 
-## Features that work now
+## Features
 
 - System port: INCR and WRAP bursts of every length and size, narrow and unaligned transfers,
   3-bit IDs, 8 reads and 8 writes outstanding, same-ID order across channels, posted writes that
@@ -28,43 +32,56 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   read chaining, device wrap commands with wrap resume.
 - Template-driven sequencer with fixed and variable latency (refresh collisions), CK at clk/2 or
   clk/4, CS# limit cut, RWDS pauses, RWDS timeout with SLVERR, register writes and wake pulses.
-- APB4 registers with shadowed per-CS configuration and a draining commit that checks the
-  settings first, template table, live strobe and deskew codes, maintenance operations on
-  disabled devices, sticky errors and an interrupt.
-
-Not built yet: read training, drift tracking, the drift predictor and the power manager
-(`pwr_req` is not acknowledged). Their registers are reserved. See the known-issues list in
-`doc/verification.rst`.
+- Read training in four steps (taps per CK, round trip, strobe sweep, per-DQ deskew), truncated
+  windows reported as failures, a short verify of at most 9 reads, stored training sets per CS and
+  CK ratio with a drift term, and ratio switches that reload a set instead of retraining.
+- Drift tracking with idle-slot probes at alternating edges, rate-aided edge loops and one-tap
+  moves between bursts. Drift prediction from the 10-bit sensor code with a two-cell EV LUT
+  cascade segment index and a second-order Horner evaluator, loaded by firmware.
+- Power management: datapath, XIP line-store and predictor clock gates with a programmable hold,
+  a four-phase `pwr_req`/`pwr_ack` handshake, deep power-down or hybrid sleep per CS, wake with
+  predicted codes and a short verify, and a wake before the first access after reset.
+- APB4 registers with shadowed per-CS configuration, a draining commit, template table, training
+  control and results, stored sets, tracker and predictor tables, power control, sticky errors
+  and an interrupt.
 
 ## Measured results
+
+Figures come from `make test` at seed 1 unless a target is named.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Sequential 128-byte reads, fixed latency 6, CK at clk/2 | 95.2% (channel 0) and 95.3% (channel 1) of raw DQ bandwidth | at least 80% | `make test-traffic_bw` |
-| Unit, top-level and stress tests at seed 1 | see `doc/verification.rst` for the count and the known failures | every test passes | `make test` |
-| One-line RTL mutants | 30 drawn: 21 killed, 8 proved equivalent, 1 waived | no survivor | `make mutants` |
+| Full training of one device at clk/2 (166 MHz CK), worst CS | 9,708 cycles at 28 ps, 8,292 at 40 ps, 7,662 at 52 ps | at most 40,000 | `make test-train_time_28`, `_40`, `_52` |
+| Re-lock after deep power-down, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 1,556 / 1,556 / 1,556 cycles at 28 / 40 / 52 ps; `pwr_req` fall to `pwr_ack` fall 2,947 cycles | at most 4,000 | `make test-pwr_relock` |
+| Strobe against eye centre, 100,000 cycles of random traffic, one device per channel, clk/2, fixed latency 6 | worst -1.84 taps, probes 1.25% and 1.22% of channel time | within 2 taps, probes at most 2% | `make test-drift_fixed` |
+| Same, variable latency | worst +1.76 taps, probes 1.01% and 0.91% | within 2 taps, at most 2% | `make test-drift_variable` |
+| Drift seen by the sensor, probe period 9,600, two devices per channel | worst 2.75 taps, probes 0.66% and 0.73% (a known issue) | within 2 taps | `make test-drift_sensor` |
+| Two devices per channel, clk/4 | worst 6.57 taps, probes 2.73% and 3.77% (a known issue) | within 2 taps, probes reported | `make test-drift_clk4` |
+| Sparse load, one 32-byte read every 20,000 cycles, 200,000 cycles, two tracked devices per channel | clock enables low: channel 0 94.31%, channel 1 94.62% (a known issue), XIP line store 100%, predictor 100% | at least 95% | `make test-pwr_sparse` |
+| Predictor over all 1,024 codes | within 0.73 ULP of NumPy; within the segmentation's acceptable error against the generated curves | 1 ULP | `make test-pred_unit` |
+| Unit, top-level and stress tests at seed 1 | 323 passed, 0 failed; 3 further cases fail as listed known issues | every test passes | `make test` |
+| One-line RTL mutants | 50 drawn: 41 killed, 7 proved equivalent, 2 waived | no survivor, at most two waived | `make mutants` |
 | Scheduler properties | counts and dependency rows proved unbounded, ordering and nothing lost or duplicated to depth 24 | proved at small size | `make formal` |
 | Protocol models | both pass, each planted fault found | pass | `make model` |
 
-The training, re-lock, drift and sparse-load targets are not measured yet, because the units
-they depend on are not built.
+The failing cases and missed targets are listed, with their reasons, in the known-issues list of
+`doc/verification.rst`.
 
 ### Implementation on ASAP7 at 333 MHz (3.0 ns), slow corner RVT libraries
 
-The read and write buffers are built from flops. The register-file macro can be selected
-(`SYNTH_DEFINES=ELS_RAM_MACRO`), but the router leaves DRC errors at its pins (see
+The read and write buffers and the predictor tables are built from flops. The register-file macro
+can be selected (`SYNTH_DEFINES=ELS_RAM_MACRO`), but the router leaves DRC errors at its pins (see
 `doc/verification.rst`).
 
 | Block | Cells | Area (um2) | Worst setup slack | Measured by |
 |---|---|---|---|---|
-| `els_psramc`, synthesis | 204,440 | 31,130 | +63 ps | `make synth` |
-| `els_psramc`, routed, WC / BC | | | setup +289 / +760 ps, hold +41 / +9 ps, no DRC, equivalent to RTL | `make pnr`, run on an earlier RTL of this landing, before the last channel, scheduler and XIP fixes |
+| `els_psramc`, synthesis | 256,686 | 38,916 | +28.5 ps (an APB input path); worst register-to-register path +314.7 ps | `make synth` |
 
-Every unit (`els_sys_port`, `els_xip`, `els_addr_dec`, `els_regs`, `els_sched`, `els_seq`,
-`els_rdp`, `els_wrp`, `els_wbuf`, `els_rbuf`, `els_chan`) was also placed and routed alone with
-`make pnr-units`: every net routed, no DRC, positive setup and hold slack at WC and BC, and each
-routed netlist proved equivalent to its RTL. That run used the RTL before the last XIP fix.
-Both layout runs need `FLOW_HOME` to point at OpenROAD-flow-scripts.
+`make pnr` and `make pnr-units` were not run on this RTL. Their last runs, on the RTL before the
+training, tracking, prediction and power units, routed the whole design and every unit clean
+with positive setup and hold slack at WC and BC, each proved equivalent to its RTL. Both layout
+runs need `FLOW_HOME` to point at OpenROAD-flow-scripts.
 
 ## Using it
 
@@ -73,9 +90,10 @@ make lint      # Verilator -Wall and slang on the shipped file list
 make test      # every unit and top-level cocotb test, summarized as "N passed, N failed"
 make elab      # elaboration check: no latch, loop, undriven or multiply driven net
 make model     # Murphi protocol models (outside CI)
-make formal    # SymbiYosys proofs of the scheduler (outside CI)
+make formal    # SymbiYosys proofs of the scheduler
 make mutants   # one-line RTL faults against the tests that should catch them
-make ci        # what CI runs: lint, elab, test and mutants
+make coverage  # the same tests on Verilator with line, branch and cover-point counts (outside CI)
+make ci        # what CI runs: lint, elab, test, formal and mutants
 ```
 
 `bash .ci/run` installs the Python packages of `dv/requirements.txt` into `build/venv` and runs
