@@ -172,12 +172,14 @@ class Env:
                 self.errors[cs] += err >> cs & 1
                 self.retrains[cs] += retrain >> cs & 1
 
-            # Reference requests
-            if int(dut.dt_pd_req.value) and rng.random() < self.req_ready_rate:
+            # Reference requests, taken only while the predictor is enabled, as the predictor does
+            if int(dut.dt_pd_req.value) and int(dut.pd_en.value) and rng.random() < self.req_ready_rate:
                 dut.pd_req_ready.value = 1
                 code = int(dut.dt_pd_code.value)
                 self.pred_out.append((self.cycle + PRED_LATENCY, 1, 0, int(dut.dt_pd_tag.value), code,
                                       tap_value(code)))
+                requests = sum(1 for answer in self.pred_out if answer[1] == 1 and answer[2] == 0)
+                assert requests <= CS_COUNT, f"cycle {self.cycle}: {requests} reference requests in flight"
 
             # Probe
             op_valid = int(dut.dt_op_valid.value)
@@ -299,7 +301,7 @@ async def drift_eyes(env, steps, interval, moves):
         env.eye = [(lo + move, hi + move) for (lo, hi), move in zip(env.eye, moves)]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def edge_loops(dut):
     """Both edges of both CS follow drifting eyes through idle-slot probes; the strobe stays centred."""
     env, rng = await start(dut, 21)
@@ -317,7 +319,7 @@ async def edge_loops(dut):
     assert env.compares > 100
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def steady_drift(dut):
     """Eyes drifting 4 taps per 3 probes of each edge, faster than a one-tap loop can follow: the edge rates
     take up the drift, and once they have settled the strobe stays within two taps of the centre."""
@@ -343,7 +345,7 @@ async def steady_drift(dut):
     assert env.compares > 100
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def probe_period(dut):
     """With idle slots only, the probes of one CS come exactly one period apart, alternating sides."""
     env, rng = await start(dut, 22, period=(97, 0))
@@ -358,7 +360,7 @@ async def probe_period(dut):
     assert not [t for t in env.takes if t[1] == 1], "probe with a period of zero"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def probes_take_turns(dut):
     """Both CS due together with a slow arbiter: one probe at a time, each on its own codes."""
     env, rng = await start(dut, 28, period=(64, 64))
@@ -373,7 +375,7 @@ async def probes_take_turns(dut):
     assert min(counts) >= 20, f"takes per CS {counts}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def min_eye_errors(dut):
     """A narrow eye raises one error per event; automatic retraining follows only where enabled."""
     env, rng = await start(dut, 23, period=(40, 50), min_eye=(8, 8), auto=(1, 0))
@@ -390,7 +392,7 @@ async def min_eye_errors(dut):
     assert env.retrains == [env.errors[0], 0], f"retrain requests {env.retrains}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def probe_stops(dut):
     """No probe for a CS that is blocked, disabled, untracked, or with tracking off."""
     env, rng = await start(dut, 24, period=(60, 70))
@@ -430,7 +432,7 @@ async def probe_stops(dut):
     assert 1 in got, "no probe after a load"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def starved_probes(dut):
     """Without idle slots a due probe goes out once it has waited the starvation time, and is counted."""
     env, rng = await start(dut, 25, period=(200, 260), starve=(300, 500))
@@ -449,7 +451,7 @@ async def starved_probes(dut):
         assert takes and all(b - a >= starve for a, b in zip(takes, takes[1:]))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def predicted_offsets(dut):
     """Reference on enable and after loads, pending offsets one tap per update, whole offset on apply."""
     env, rng = await start(dut, 26, period=(300, 350))
@@ -515,7 +517,7 @@ async def predicted_offsets(dut):
     await env.quiet()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def stale_probe_result(dut):
     """A load while a probe is in flight keeps the loaded codes; the result only counts."""
     env, rng = await start(dut, 27, period=(50, 0))
@@ -530,7 +532,7 @@ async def stale_probe_result(dut):
     await env.quiet()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def probe_grid(dut):
     """Starved probes keep the PERIOD grid, also when a take lands on a due point and across a block."""
     period = 100
@@ -569,7 +571,7 @@ async def probe_grid(dut):
     assert not env.withdrawn
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def withdrawn_probe(dut):
     """A probe waiting for the arbiter is withdrawn when its CS is blocked; it is neither run nor counted."""
     env, rng = await start(dut, 30, period=(60, 0))
@@ -601,7 +603,7 @@ async def withdrawn_probe(dut):
     assert env.model.cs[0].probes == field(dut, "dt_probes", 0, 32)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def result_moves_once(dut):
     """With the strobe off centre and a pending offset, each probe result moves the strobe by one tap only."""
     env, rng = await start(dut, 31, period=(40, 0))
@@ -619,7 +621,7 @@ async def result_moves_once(dut):
     assert env.model.pending(0) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def reference_wait(dut):
     """After a load the pending offset stays zero until the reference arrives, then uses the latest prediction."""
     env, rng = await start(dut, 32, period=(300, 300))
@@ -655,7 +657,7 @@ async def reference_wait(dut):
     assert env.model.pending(0) == want == field(dut, "dt_pending", 0, 16, signed=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def firmware_reference(dut):
     """A firmware write starts with no offset against the latest prediction; later predictions move it."""
     env, rng = await start(dut, 33, period=(200, 0))
@@ -702,7 +704,7 @@ async def firmware_reference(dut):
     assert field(dut, "dt_strobe", 1, 8) == 90 + ((tap_value(300) - tap_value(380) + 128) >> 8)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def reload_at_take(dut):
     """A load in the cycle the probe is taken leaves the probe on the old codes, so its result is dropped."""
     rng = random.Random(34)
@@ -764,7 +766,7 @@ async def reload_at_take(dut):
     assert got == (want.strobe, want.early, want.late, want.probes, want.fails) == (150, 130, 170, 1, 0), got
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def load_drift_term(dut):
     """A load adds its signed drift term to R, saturating, on top of the moves of the edge loops."""
     env, rng = await start(dut, 35, period=(50, 60))
