@@ -663,8 +663,14 @@ survivor.
 
    * - Outcome
      - Rows
-   * - killed (41)
-     - M01 to M05, M07 to M18, M20, M23, M24, M27, M31 to M50. M10 was
+   * - gone (1)
+     - M14, whose line left ``els_chan`` when the channel's maintenance
+       adapter was replaced by ``els_mnt_arb``. Killed until then
+   * - killed (40)
+     - M01 to M05, M07 to M13, M15 to M18, M20, M23, M24, M27, M31 to M50.
+       M50 was killed only after the tracker's testbench checked that at
+       most one reference request per CS is in flight; before that its
+       fault made the testbench run without end, a wall-clock time-out M10 was
        killed only after a test of the template read ports in reset was
        added, M13 only after the channel checker's clock-gate assertions
        were added, and M41 only after ``xip_unit.prefetch_two_ahead`` was

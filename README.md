@@ -61,7 +61,7 @@ Figures come from `make test` at seed 1 unless a target is named.
 | Sparse load, one 32-byte read every 20,000 cycles, 200,000 cycles, two tracked devices per channel | clock enables low: channel 0 94.31%, channel 1 94.62% (a known issue), XIP line store 100%, predictor 100% | at least 95% | `make test-pwr_sparse` |
 | Predictor over all 1,024 codes | within 0.73 ULP of NumPy; within the segmentation's acceptable error against the generated curves | 1 ULP | `make test-pred_unit` |
 | Unit, top-level and stress tests at seed 1 | 323 passed, 0 failed; 3 further cases fail as listed known issues | every test passes | `make test` |
-| One-line RTL mutants | 50 drawn: 41 killed, 7 proved equivalent, 2 waived | no survivor, at most two waived | `make mutants` |
+| One-line RTL mutants | 50 drawn: 40 killed, 7 proved equivalent, 2 waived, 1 gone with its line | no survivor, at most two waived | `make mutants` |
 | Scheduler properties | counts and dependency rows proved unbounded, ordering and nothing lost or duplicated to depth 24 | proved at small size | `make formal` |
 | Protocol models | both pass, each planted fault found | pass | `make model` |
 
