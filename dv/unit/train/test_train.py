@@ -120,7 +120,7 @@ async def full_training_28ps(dut):
 
 @cocotb.test()
 async def full_training_40ps(dut):
-    await full_training(dut, 2, 40, rx_delay=9)
+    await full_training(dut, 2, 40, rx_delay=10)
 
 
 @cocotb.test()
