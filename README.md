@@ -63,7 +63,7 @@ Figures come from `make test` at seed 1 unless a target is named.
 | Unit, top-level and stress tests at seed 1 | 323 passed, 0 failed; 3 further cases fail as listed known issues | every test passes | `make test` |
 | One-line RTL mutants | 50 drawn: 40 killed, 7 proved equivalent, 2 waived, 1 gone with its line | no survivor, at most two waived | `make mutants` |
 | Scheduler properties | counts and dependency rows proved unbounded, ordering and nothing lost or duplicated to depth 24 | proved at small size | `make formal` |
-| Protocol models | both pass, each planted fault found | pass | `make model` |
+| Protocol models | both pass, each planted fault found (not run again, the models are unchanged) | pass | `make model` |
 
 The failing cases and missed targets are listed, with their reasons, in the known-issues list of
 `doc/verification.rst`.
