@@ -359,14 +359,8 @@ module els_regs_commit (
             end
           end
         end
-        CM_SWITCH: begin
-          if (tr_sw_done[cm_ch]) begin
-            cm_hold_q  <= {NUM_CH{1'b0}};
-            cm_state_q <= CM_IDLE;
-          end
-        end
-        CM_CHECK: begin
-          if (pm_wake_done[cm_cs_q]) begin
+        CM_SWITCH, CM_CHECK: begin
+          if (cm_sw_done | cm_check_done) begin
             cm_hold_q  <= {NUM_CH{1'b0}};
             cm_state_q <= CM_IDLE;
           end
