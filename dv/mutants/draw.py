@@ -609,6 +609,8 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     parser.add_argument("--seed", default="1")
     parser.add_argument("--per-unit", type=int, default=2)
+    parser.add_argument("--per-file", type=int, default=0,
+                        help="draw up to this many rows for each file instead of each unit")
     parser.add_argument("--logic", choices=("any", "data", "control"), default="any",
                         help="draw rows of this class only, counting only them against --per-unit")
     parser.add_argument("--units", nargs="*", help="draw for these units only")
@@ -638,11 +640,22 @@ def main():
             continue
         by_unit.setdefault(unit, (test, []))[1].append(path)
 
+    # a group is a unit, or with --per-file one file of a unit
+    groups = []
+    for unit in sorted(by_unit):
+        test, paths = by_unit[unit]
+        if args.per_file:
+            groups += [(unit, test, [path], display_path(path)) for path in sorted(paths)]
+        else:
+            groups.append((unit, test, paths, unit))
+
     new_rows = []
     with tempfile.TemporaryDirectory(dir=os.environ.get("TMPDIR", "/tmp")) as folder:
-        for unit in sorted(by_unit):
-            test, paths = by_unit[unit]
-            have = [row for row in rows if row["unit"] == unit]
+        for unit, test, paths, group in groups:
+            if args.per_file:
+                have = [row for row in rows if row["file"] == group]
+            else:
+                have = [row for row in rows if row["unit"] == unit]
             # a class draw counts only the rows of that class that the draw would make today
             counted = have if args.logic == "any" else [
                 r for r in have if r["logic"] == args.logic and r["operator"] != "stick_reset"
@@ -656,8 +669,9 @@ def main():
             # a reset value is flipped only where nothing else can be drawn
             if any(not c[5] for c in pool):
                 pool = [c for c in pool if not c[5]]
-            want = args.per_unit - len(counted)
-            classes = [r["logic"] for r in have]
+            want = (args.per_file or args.per_unit) - len(counted)
+            # the classes alternate within the unit, also when its files are drawn one by one
+            classes = [r["logic"] for r in rows + new_rows if r["unit"] == unit]
             draw = 0
             while want > 0 and pool:
                 if args.logic != "any":
@@ -669,7 +683,7 @@ def main():
                     if args.logic != "any":
                         break
                     choices = pool
-                key = shuf_pick([c[0] for c in choices], args.seed, f"{unit}:{len(have) + draw}", folder)
+                key = shuf_pick([c[0] for c in choices], args.seed, f"{group}:{len(have) + draw}", folder)
                 entry = next(c for c in choices if c[0] == key)
                 pool.remove(entry)
                 _key, shown, number, old, news, _reset_only = entry
@@ -686,7 +700,7 @@ def main():
                 want -= 1
                 draw += 1
             if want > 0:
-                print(f"unit {unit}: {want} {args.logic} rows short", file=sys.stderr)
+                print(f"{group}: {want} {args.logic} rows short", file=sys.stderr)
 
     for row in new_rows:
         print("\t".join(str(row[c]) for c in COLUMNS))
