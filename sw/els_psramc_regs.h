@@ -267,7 +267,7 @@
 #define ELS_RST_CS_DESKEW_HI    0x00000210u
 #define ELS_RST_TRK_CFG         0x02080960u
 #define ELS_RST_TRK_STARVE      256u
-#define ELS_RST_PWR_CTRL        0x00001000u
+#define ELS_RST_PWR_CTRL        0x00000400u
 #define ELS_RST_PWR_STATUS      0x000000AAu
 
 #endif

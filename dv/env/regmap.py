@@ -164,7 +164,7 @@ RESET = {
     "CS_DESKEW_LO": 0x2108_4210,
     "CS_DESKEW_HI": 0x0000_0210,
     "TRAIN": 0,
-    "PWR_CTRL": 0x0000_1000,
+    "PWR_CTRL": 0x0000_0400,
     "PWR_STATUS": 0x0000_00AA,
     "CS_TR_STATUS": 0,
     "CS_TR_CK": 0,

@@ -141,6 +141,7 @@ module els_chan (
 );
 
   `include "els_defs.vh"
+  `include "els_regmap.vh"
 
   input wire clk;
   input wire rst_n;
@@ -312,7 +313,7 @@ module els_chan (
   output wire [STROBE_W-1:0] phy_strobe_code;
   output wire [DESKEW_BUS_W-1:0] phy_deskew_code;
 
-  localparam [PWR_HOLD_W-1:0] GATE_HOLD_RESET = 8'd16;  // PWR_CTRL.HOLD reset value
+  localparam [PWR_HOLD_W-1:0] GATE_HOLD_RESET = RST_PWR_CTRL[PWR_HOLD_LSB+:PWR_HOLD_W];
   localparam integer PER_W = 13;
   localparam integer CA_PER_W = 3;
   localparam integer DESC_POS_W = 8;
@@ -453,11 +454,13 @@ module els_chan (
   reg ch_cs_high_q;
 
   // DATAPATH CLOCK GATE
-  // A compare or completion pulse keeps the clock one more cycle, so its flop clears.
+  // A compare or completion pulse keeps the clock one more cycle, so its flop clears. A
+  // maintenance op that waits does not open the gate: the scheduler goes busy in the cycle
+  // after it takes the op, and the sequencer pushes the op's descriptor a cycle later still.
   wire gclk;
   reg [PWR_HOLD_W-1:0] ch_hold_q;
   wire ch_active = !sc_idle || !sq_idle || !rp_drained || !wp_idle || wb_push || !wb_empty ||
-      !rb_empty || rb_pop || ma_valid || phy_rx_valid || rp_cpl_valid;
+      !rb_empty || rb_pop || phy_rx_valid || rp_cpl_valid;
   assign ch_gate_en = ch_active || (ch_hold_q != {PWR_HOLD_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin

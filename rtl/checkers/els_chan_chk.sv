@@ -7,6 +7,8 @@ module els_chan_chk (
     rp_drained,
     wb_push,
     rb_pop,
+    sq_rp_push,
+    sq_wp_push,
     ch_gate_en
 );
 
@@ -17,6 +19,8 @@ module els_chan_chk (
   input logic rp_drained;
   input logic wb_push;
   input logic rb_pop;
+  input logic sq_rp_push;
+  input logic sq_wp_push;
   input logic ch_gate_en;
 
   default clocking cb @(posedge clk);
@@ -30,6 +34,10 @@ module els_chan_chk (
   assert property (!sq_idle || !rp_drained |-> ch_gate_en);
   a_gate_buffers :
   assert property (wb_push || rb_pop |-> ch_gate_en);
+
+  // GATE OPEN A CYCLE BEFORE A DESCRIPTOR PUSH
+  a_gate_ahead :
+  assert property (sq_rp_push || sq_wp_push |-> $past(ch_gate_en));
 
 endmodule
 

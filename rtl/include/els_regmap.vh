@@ -159,6 +159,6 @@ localparam integer TSW_DRIFT_LSB = 16;  // word 3 [24:16]
 // RESET VALUES OF THE NEW UNITS
 localparam [31:0] RST_TRK_CFG = 32'h0208_0960;  // enabled, minimum eye 8, period 2400
 localparam [31:0] RST_TRK_STARVE = 32'd256;
-localparam [31:0] RST_PWR_CTRL = 32'h0000_1000;  // deep power-down, hold 16
+localparam [31:0] RST_PWR_CTRL = 32'h0000_0400;  // deep power-down, hold 4
 localparam [31:0] RST_PWR_STATUS = 32'h0000_00AA;  // every CS possibly asleep
 /* verilator lint_on UNUSEDPARAM */

@@ -10,7 +10,7 @@ from model import tlm
 from traffic.bench import REGIONS, UNMAPPED, RandomTraffic, TrafficBench
 
 # POWER AND PREDICTOR FIELDS
-PWR_HOLD_RESET = 16
+PWR_HOLD_RESET = 4
 PWR_ACK = 8
 PWR_RETRAINED_LSB = 12
 PWR_STATUS_RESET = 0xAA
