@@ -1,8 +1,19 @@
 """Fail unless a cocotb results file exists, names at least one test and has no failure."""
+import os
+import pathlib
 import sys
 import xml.etree.ElementTree as ET
 
 results, log = sys.argv[1], sys.argv[2]
+
+# Seed and tree of this run, for the mutant baselines (see dv/mutants/run.py)
+stamp = pathlib.Path(results).parent / "run.id"
+tree = os.environ.get("ELS_TREE_ID", "")
+if tree:
+    stamp.write_text(f"seed={os.environ.get('COCOTB_RANDOM_SEED', '')} tree={tree}\n")
+elif stamp.exists():
+    stamp.unlink()
+
 try:
     root = ET.parse(results).getroot()
 except (OSError, ET.ParseError) as err:

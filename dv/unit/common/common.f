@@ -1,0 +1,2 @@
++incdir+../../../rtl/include
+../../../rtl/common/els_rst_sync.v
