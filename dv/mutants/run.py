@@ -7,15 +7,22 @@ nobuild (the mutated RTL does not elaborate, not a kill), gone (the line no
 longer holds the old text), error (the simulation ended without results),
 timeout (wall-clock limit of this script, not a kill), nobaseline (the test
 fails on the unmutated tree, so the mutant cannot be judged).
+
+A row's test is a make test (NAME) or one case of it (NAME.CASE). A run stops
+at its first failing case, since one failure decides the verdict.
 """
 
 import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
+import select
 import shutil
 import subprocess
 import sys
+import threading
+import time
 import xml.etree.ElementTree as ET
 
 HERE = pathlib.Path(__file__).resolve().parent
@@ -23,6 +30,7 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(HERE))
 sys.dont_write_bytecode = True
 from draw import follow, read_filelist, read_table, write_table  # noqa: E402
+from tree_id import tree_id  # noqa: E402
 
 SKIP = shutil.ignore_patterns(".git", "build", "__pycache__", "sim_build", "*.pyc", "results.xml")
 
@@ -42,29 +50,65 @@ def elaborates(tree, log):
     return result.returncode == 0
 
 
-def run_test(tree, test, out, seed, limit):
-    """'pass', 'fail', 'error' or 'timeout' for one make test in ``tree``."""
-    out.mkdir(parents=True, exist_ok=True)
-    env = dict(os.environ, TMPDIR="/tmp")
+def results_of(folder, case=""):
+    """'pass', 'fail' or 'error' from the results of one test run, and its seconds of test time."""
     try:
-        with open(out / "make.log", "w") as stream:
-            subprocess.run(["make", "-C", str(tree), f"test-{test}", f"BUILD={out}", f"SEED={seed}"],
-                           stdout=stream, stderr=subprocess.STDOUT, env=env, timeout=limit)
-    except subprocess.TimeoutExpired:
-        return "timeout"
-    results = out / "test" / test / "results.xml"
-    try:
-        cases = ET.parse(results).getroot().findall(".//testcase")
+        cases = ET.parse(folder / "results.xml").getroot().findall(".//testcase")
     except (OSError, ET.ParseError):
-        return "error"
+        return "error", 0.0
+    if case:
+        cases = [c for c in cases if c.get("name") == case]
     if not cases:
-        return "error"
-    failed = any(case.find(tag) is not None for case in cases for tag in ("failure", "error"))
+        return "error", 0.0
+    seconds = sum(float(c.get("time", 0)) for c in cases)
+    failed = any(c.find(tag) is not None for c in cases for tag in ("failure", "error"))
     # a checker assertion shows only in the simulator's exit status
-    status = out / "test" / test / "sim.status"
+    status = folder / "sim.status"
     if status.exists() and status.read_text().strip() != "0":
         failed = True
-    return "fail" if failed else "pass"
+    return ("fail" if failed else "pass"), seconds
+
+
+def run_test(tree, test, out, seed, limit):
+    """'pass', 'fail', 'error' or 'timeout' for one make test or case in ``tree``, and its test time."""
+    name, _, case = test.partition(".")
+    out.mkdir(parents=True, exist_ok=True)
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    env.update(TMPDIR="/tmp", COCOTB_MAX_FAILURES="1", ELS_TREE_ID="")
+    if case:
+        env["COCOTB_TEST_FILTER"] = rf"\.{case}$"
+    try:
+        with open(out / "make.log", "w") as stream:
+            subprocess.run(["make", "-C", str(tree), f"test-{name}", f"BUILD={out}", f"SEED={seed}"],
+                           stdout=stream, stderr=subprocess.STDOUT, env=env, timeout=limit)
+    except subprocess.TimeoutExpired:
+        return "timeout", 0.0
+    outcome, seconds = results_of(out / "test" / name)
+    if case and outcome != "error" and results_of(out / "test" / name, case)[0] == "error":
+        return "error", 0.0
+    return outcome, seconds
+
+
+def reused(test, folder, seed, tree):
+    """make test's verdict and test time for ``test``, or None unless it ran on this seed and tree.
+
+    A case of a test always runs its own baseline, because make test ran it among the others.
+    """
+    if folder is None or "." in test:
+        return None
+    verdict = folder / f"{test}.verdict"
+    stamp = folder / test / "run.id"
+    if not verdict.exists() or not stamp.exists():
+        return None
+    if stamp.read_text().split() != [f"seed={seed}", f"tree={tree}"]:
+        return None
+    # the verdict is written after the stamp of the same run
+    if verdict.stat().st_mtime < stamp.stat().st_mtime:
+        return None
+    outcome, seconds = results_of(folder / test)
+    if outcome == "error" or outcome != verdict.read_text().strip():
+        return None
+    return outcome, seconds
 
 
 def apply(tree, row):
@@ -82,10 +126,69 @@ def apply(tree, row):
     return True
 
 
+class Slots:
+    """Job slots: the one make gave this script, and tokens of make's jobserver when there is one.
+
+    Without a jobserver only --jobs limits the runs. A token goes back exactly as it was read.
+    """
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.reader = self.writer = None
+        flags = os.environ.get("MAKEFLAGS", "")
+        fifo = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        pipe = re.search(r"--jobserver-auth=(\d+),(\d+)", flags)
+        try:
+            if fifo:
+                self.reader = self.writer = os.open(fifo.group(1), os.O_RDWR | os.O_NONBLOCK)
+            elif pipe:
+                self.reader, self.writer = int(pipe.group(1)), int(pipe.group(2))
+                os.fstat(self.reader)
+                os.fstat(self.writer)
+        except OSError:
+            self.reader = self.writer = None
+
+    def _take_own(self):
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return True
+            return False
+
+    def acquire(self):
+        if self._take_own():
+            return "own"
+        if self.reader is None:
+            return "free"
+        # wait for a token, or for this script's own slot to come free
+        while True:
+            ready, _, _ = select.select([self.reader], [], [], 0.5)
+            if ready:
+                try:
+                    token = os.read(self.reader, 1)
+                    if token:
+                        return token
+                except BlockingIOError:
+                    pass
+            if self._take_own():
+                return "own"
+
+    def release(self, token):
+        if token == "own":
+            with self.lock:
+                self.own_free = True
+        elif token != "free":
+            os.write(self.writer, token)
+
+
 def baseline(test, build, seed, limit):
     tree = build / "baseline" / test / "tree"
     copy_tree(tree)
-    return run_test(tree, test, build / "baseline" / test / "out", seed, limit)
+    try:
+        return run_test(tree, test, build / "baseline" / test / "out", seed, limit)
+    finally:
+        shutil.rmtree(tree, ignore_errors=True)
 
 
 def judge(row, build, seed, limit, keep, check_elab):
@@ -97,7 +200,7 @@ def judge(row, build, seed, limit, keep, check_elab):
             return "gone"
         if check_elab and not elaborates(tree, work / "elab.log"):
             return "nobuild"
-        outcome = run_test(tree, row["test"], work / "out", seed, limit)
+        outcome, _ = run_test(tree, row["test"], work / "out", seed, limit)
         return {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
     finally:
         if not keep:
@@ -109,6 +212,8 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=HERE / "mutants.tsv")
     parser.add_argument("--build", type=pathlib.Path,
                         default=pathlib.Path(os.environ.get("BUILD", "/tmp/els_build")) / "mutants")
+    parser.add_argument("--tests", type=pathlib.Path,
+                        help="make test's result folder, whose verdicts serve as baselines")
     parser.add_argument("--ids", nargs="*", help="rows to run (default: every row not yet judged)")
     parser.add_argument("--all", action="store_true", help="run every row again")
     parser.add_argument("--seed", default="1")
@@ -136,35 +241,74 @@ def main():
         return 0
     build = args.build.resolve()
     build.mkdir(parents=True, exist_ok=True)
-    jobs = max(1, args.jobs)
+    slots = Slots()
+
+    def in_slot(task, *task_args):
+        token = slots.acquire()
+        try:
+            return task(*task_args)
+        finally:
+            slots.release(token)
 
     # a mutant is judged only against a test that passes on the unmutated tree
     copy_tree(build / "baseline" / "elab")
     check_elab = elaborates(build / "baseline" / "elab", build / "baseline" / "elab.log")
+    shutil.rmtree(build / "baseline" / "elab", ignore_errors=True)
     if not check_elab:
         print("the unmutated design does not elaborate, so build errors show as errors")
     tests = sorted({row["test"] for row in todo})
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        base = dict(zip(tests, pool.map(lambda t: baseline(t, build, args.seed, args.timeout), tests)))
-    for test, outcome in base.items():
-        print(f"baseline {test}: {outcome}")
+    tree = tree_id()
+    base = {}
+    for test in tests:
+        found = reused(test, args.tests, args.seed, tree)
+        if found:
+            base[test] = found
+            print(f"baseline {test}: {found[0]} (make test, {found[1]:.0f} s)")
+    missing = [t for t in tests if t not in base]
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        runs = pool.map(lambda t: in_slot(baseline, t, build, args.seed, args.timeout), missing)
+        for test, found in zip(missing, runs):
+            base[test] = found
+            print(f"baseline {test}: {found[0]} ({found[1]:.0f} s)")
+
+    # longest first: a row's time from its last run in this folder, else its test's time
+    def expected(row):
+        record = build / row["id"] / "seconds"
+        if record.exists():
+            return float(record.read_text())
+        return base[row["test"]][1]
+
+    todo.sort(key=lambda row: (-expected(row), row["id"]))
 
     def one(row):
-        if base[row["test"]] != "pass":
-            return row, "nobaseline"
-        return row, judge(row, build, args.seed, args.timeout, args.keep, check_elab)
+        if base[row["test"]][0] != "pass":
+            return row, "nobaseline", 0.0
+        started = time.monotonic()
+        status = judge(row, build, args.seed, args.timeout, args.keep, check_elab)
+        seconds = time.monotonic() - started
+        (build / row["id"]).mkdir(parents=True, exist_ok=True)
+        (build / row["id"] / "seconds").write_text(f"{seconds:.0f}\n")
+        return row, status, seconds
 
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        for row, status in pool.map(one, todo):
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        futures = [pool.submit(in_slot, one, row) for row in todo]
+        for future in concurrent.futures.as_completed(futures):
+            row, status, seconds = future.result()
             row["status"] = status
-            print(f"{row['id']} {row['unit']:10s} {row['file']}:{row['line']} {row['test']}: {status}")
+            print(f"{row['id']} {row['unit']:10s} {row['file']}:{row['line']} {row['test']}: {status} "
+                  f"({seconds:.0f} s)")
             write_table(args.table, rows)
 
     counts = {}
     for row in rows:
         counts[row["status"]] = counts.get(row["status"], 0) + 1
     print(", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
-    return 1 if counts.get("survived") else 0
+    # a row that could not be judged fails the run as a survivor does
+    unsettled = [row["id"] for row in todo
+                 if row["status"] in ("survived", "error", "timeout", "nobaseline", "drawn")]
+    if unsettled:
+        print("not killed, proved or waived: " + " ".join(unsettled))
+    return 1 if unsettled else 0
 
 
 if __name__ == "__main__":

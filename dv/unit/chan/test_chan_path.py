@@ -32,8 +32,9 @@ class Entry:
 class PathEnv(BaseEnv):
     """Presents ops on the scheduler side of the sequencer and models both buffers."""
 
-    def __init__(self, dut, seed, **kw):
-        super().__init__(dut, seed, **kw)
+    # The longest case ends near 9,700 cycles, so a hung path fails at 25,000
+    def __init__(self, dut, seed, watchdog=25000, **kw):
+        super().__init__(dut, seed, watchdog=watchdog, **kw)
         self.ops = deque()
         self.wbuf = deque()
         self.cpls = []
