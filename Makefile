@@ -13,32 +13,83 @@ TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(sort $(wildcard dv/tests/*/tests.mk))
 
+# Every test result is stamped with this fingerprint of the tree, so that the mutants can take
+# make test's verdicts as their baselines
+ifneq ($(filter all test test-% ci ci-runs,$(or $(MAKECMDGOALS),all)),)
+ifeq ($(origin ELS_TREE_ID),undefined)
+ELS_TREE_ID := $(shell python3 $(ROOT)/dv/mutants/tree_id.py)
+endif
+export ELS_TREE_ID
+endif
+
 include tools/flow.mk
 include tools/impl.mk
 
-.PHONY: all ci lint test elab model formal mutants coverage synth pnr help
+.PHONY: all ci ci-runs ci-mutants lint test elab model formal formal-tasks mutants coverage synth pnr help
 all: lint test elab
 
-# What CI runs: lint, elaboration check, every test, the scheduler proofs and every mutant
+# CI
+# Every step shares one pool of jobs, so proofs, mutants and coverage fill the cores beside the
+# tests. The longest tests start first, the mutants start once the tests named in their rows have
+# run, and -k lets every step finish and report before a failure fails the whole.
 JOBS ?= $(shell nproc)
+LONG_TESTS := train_unit pwr_reset pwr_entry stress_ci traffic_random
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) -j$(JOBS) test
-	$(MAKE) formal
-	$(MAKE) mutants
+	$(MAKE) -k -j$(JOBS) ci-runs
 
-# Every drawn mutant against the test named in its row; fails on a survivor
+ci-runs: lint elab $(addprefix test-,$(filter $(LONG_TESTS),$(TESTS))) ci-mutants formal-tasks test coverage
+
+# MUTANTS
+# A row names a test (NAME) or one case of it (NAME.CASE). The + hands make's job slots to run.py.
+MUTANT_TESTS := $(shell awk -F'\t' 'NR > 1 && $$10 != "equivalent" && $$10 != "waived" \
+  { sub(/\..*/, "", $$9); print $$9 }' dv/mutants/mutants.tsv | sort -u)
+MUTANTS_RUN = python3 -u dv/mutants/run.py --all --build $(BUILD)/mutants --tests $(TEST_DIR) \
+  --seed $(SEED) --jobs $(JOBS)
+
 mutants:
-	python3 -u dv/mutants/run.py --all --build $(BUILD)/mutants --jobs $(JOBS)
+	+$(MUTANTS_RUN)
 
-# Formal proofs of the scheduler at small size
-FORMAL_TASKS := prove bmc cover
+ci-mutants: $(addprefix test-,$(MUTANT_TESTS))
+	+$(MUTANTS_RUN)
+
+# FORMAL
+# One target per task of every formal/BLOCK/*.sby, named formal-BLOCK-TASK. A file not named after
+# its folder adds its own name to the block, and a file without tasks runs as formal-BLOCK.
+FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
+FORMAL_DIR = $(abspath $(BUILD))/formal
+formal_folder = $(lastword $(subst /, ,$(dir $(1))))
+formal_block = $(call formal_folder,$(1))$(if $(filter-out $(call formal_folder,$(1)),$(basename $(notdir $(1)))),-$(basename $(notdir $(1))))
+
+ifneq ($(filter formal-% ci-runs,$(MAKECMDGOALS)),)
+FORMAL_JOBS := $(foreach f,$(FORMAL_SBY),\
+  $(foreach t,$(or $(shell cd $(dir $(f)) && sby --dumptasks $(notdir $(f))),-),$(f):$(t)))
+endif
+
+# $(1) target, $(2) .sby file, $(3) run folder under $(FORMAL_DIR), $(4) task
+define formal_rule
+.PHONY: $(1)
+$(1):
+	@mkdir -p $(FORMAL_DIR)
+	@cd $(dir $(2)) && if TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$(3) $(notdir $(2)) $(4) \
+	  > $(FORMAL_DIR)/$(3).log 2>&1 && grep -q '^PASS' $(FORMAL_DIR)/$(3)/status; \
+	  then echo "== $(1): pass"; \
+	  else echo "== $(1): $$$$(cat $(FORMAL_DIR)/$(3)/status 2>/dev/null || echo error)"; \
+	  tail -n 20 $(FORMAL_DIR)/$(3).log; exit 1; fi
+endef
+
+formal_task = $(lastword $(subst :, ,$(1)))
+formal_file = $(firstword $(subst :, ,$(1)))
+formal_name = $(call formal_block,$(call formal_file,$(1)))$(if $(filter-out -,$(call formal_task,$(1))),-$(call formal_task,$(1)))
+FORMAL_TARGETS := $(foreach j,$(FORMAL_JOBS),formal-$(call formal_name,$(j)))
+$(foreach j,$(FORMAL_JOBS),$(eval $(call formal_rule,formal-$(call formal_name,$(j)),$(call formal_file,$(j)),$(subst -,_,$(call formal_name,$(j))),$(filter-out -,$(call formal_task,$(j))))))
+
+# Fails when no task is found, and when any task fails or ends undecided
 formal:
-	@mkdir -p $(BUILD)/formal
-	cd formal/sched && for task in $(FORMAL_TASKS); do \
-	  TMPDIR=/tmp sby -f -d $(BUILD)/formal/sched_$$task sched.sby $$task || exit 1; done
+	$(MAKE) -j$(JOBS) formal-tasks
+
+formal-tasks: $(FORMAL_TARGETS)
+	@test -n "$(FORMAL_TARGETS)" || { echo "no formal task found under formal/"; exit 1; }
 
 help:
-	@echo "targets: lint test elab model formal mutants coverage synth synth-units pnr pnr-units test-NAME cov-NAME"
+	@echo "targets: lint test elab model formal mutants coverage synth synth-units pnr pnr-units ci test-NAME cov-NAME formal-BLOCK-TASK"
 	@echo "tests: $(TESTS)"
