@@ -35,8 +35,12 @@ chan/els_seq.v
 chan/els_rdp.v
 chan/els_wrp.v
 chan/els_mnt_arb.v
+chan/els_train_edge.v
+chan/els_train_read.v
 chan/els_train_sweep.v
 chan/els_train_verify.v
+chan/els_train_load.v
+chan/els_train_meas.v
 chan/els_train.v
 chan/els_trk_cs.v
 chan/els_trk.v

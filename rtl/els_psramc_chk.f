@@ -17,6 +17,9 @@ checkers/els_split_chk.sv
 checkers/els_chan_chk.sv
 checkers/els_mnt_arb_chk.sv
 checkers/els_train_chk.sv
+checkers/els_train_edge_chk.sv
+checkers/els_train_read_chk.sv
+checkers/els_train_load_chk.sv
 checkers/els_trk_cs_chk.sv
 checkers/els_trk_chk.sv
 checkers/els_pred_chk.sv

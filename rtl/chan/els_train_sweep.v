@@ -5,12 +5,11 @@ module els_train_sweep (
     sw_start,
     sw_step1,
     sw_ck_done,
-    sw_rd_valid,
-    sw_rd_ready,
+    sw_rd_req,
     sw_rd_strobe,
     sw_rd_deskew,
     sw_rd_shift,
-    tr_res_valid,
+    sw_rd_done,
     tr_res_fail,
     tr_res_timeout,
     sw_done,
@@ -30,36 +29,34 @@ module els_train_sweep (
   localparam integer STATE_W = 5;
   localparam [4:0] ST_IDLE = 5'd0;
   localparam [4:0] ST_READ = 5'd1;
-  localparam [4:0] ST_WAIT = 5'd2;
-  localparam [4:0] ST_BIS = 5'd3;
-  localparam [4:0] ST_BIS_EVAL = 5'd4;
-  localparam [4:0] ST_CK_COARSE = 5'd5;  // intended beat, step 4 upwards
-  localparam [4:0] ST_CK_LATE = 5'd6;
-  localparam [4:0] ST_CK_NEXT = 5'd7;  // next beat upwards
-  localparam [4:0] ST_CK_NEXT_EDGE = 5'd8;
-  localparam [4:0] ST_CK_FALLBACK = 5'd9;
-  localparam [4:0] ST_CK_EARLY = 5'd10;
-  localparam [4:0] ST_CK_PREV = 5'd11;  // previous beat downwards
-  localparam [4:0] ST_CK_PREV_EDGE = 5'd12;
-  localparam [4:0] ST_CK_END = 5'd13;
-  localparam [4:0] ST_EYE_COARSE = 5'd14;
-  localparam [4:0] ST_EYE_CHECK = 5'd15;
-  localparam [4:0] ST_EYE_REDUCE = 5'd16;
-  localparam [4:0] ST_EARLY_START = 5'd17;
-  localparam [4:0] ST_EARLY_FINE = 5'd18;
-  localparam [4:0] ST_LATE_START = 5'd19;
-  localparam [4:0] ST_LATE_FINE = 5'd20;
-  localparam [4:0] ST_COMMON = 5'd21;
-  localparam [4:0] ST_CENTRES = 5'd22;
-  localparam [4:0] ST_DESKEW = 5'd23;
-  localparam [4:0] ST_CONFIRM = 5'd24;
-  localparam [4:0] ST_CORRECT = 5'd25;
-  localparam [4:0] ST_EDGES = 5'd26;
-  localparam [4:0] ST_FAIL = 5'd27;
-  localparam [4:0] ST_DONE = 5'd28;
-  localparam [4:0] ST_RANGES = 5'd29;
+  localparam [4:0] ST_BIS = 5'd2;
+  localparam [4:0] ST_BIS_EVAL = 5'd3;
+  localparam [4:0] ST_CK_COARSE = 5'd4;  // intended beat, step 4 upwards
+  localparam [4:0] ST_CK_LATE = 5'd5;
+  localparam [4:0] ST_CK_NEXT = 5'd6;  // next beat upwards
+  localparam [4:0] ST_CK_NEXT_EDGE = 5'd7;
+  localparam [4:0] ST_CK_FALLBACK = 5'd8;
+  localparam [4:0] ST_CK_EARLY = 5'd9;
+  localparam [4:0] ST_CK_PREV = 5'd10;  // previous beat downwards
+  localparam [4:0] ST_CK_PREV_EDGE = 5'd11;
+  localparam [4:0] ST_CK_END = 5'd12;
+  localparam [4:0] ST_EYE_COARSE = 5'd13;
+  localparam [4:0] ST_EYE_CHECK = 5'd14;
+  localparam [4:0] ST_EYE_REDUCE = 5'd15;
+  localparam [4:0] ST_RANGES = 5'd16;
+  localparam [4:0] ST_EDGE_START = 5'd17;
+  localparam [4:0] ST_EDGE_FINE = 5'd18;
+  localparam [4:0] ST_COMMON = 5'd19;
+  localparam [4:0] ST_CENTRES = 5'd20;
+  localparam [4:0] ST_DESKEW = 5'd21;
+  localparam [4:0] ST_CONFIRM = 5'd22;
+  localparam [4:0] ST_CORRECT = 5'd23;
+  localparam [4:0] ST_EDGES = 5'd24;
+  localparam [4:0] ST_FAIL = 5'd25;
+  localparam [4:0] ST_DONE = 5'd26;
 
   localparam integer CODE_W = STROBE_W;
+  localparam integer BUS_W = DQ_BITS * CODE_W;
   localparam integer SUM_W = CODE_W + 1;
   localparam integer DIFF_W = CODE_W + 2;  // signed deskew before the range check
   localparam integer K_W = 4;  // signed offset of the confirming sweep
@@ -76,12 +73,11 @@ module els_train_sweep (
   output wire sw_ck_done;
 
   // PATTERN READS
-  output wire sw_rd_valid;
-  input wire sw_rd_ready;
+  output wire sw_rd_req;  // held from the read until its result
   output wire [STROBE_W-1:0] sw_rd_strobe;
   output wire [DESKEW_BUS_W-1:0] sw_rd_deskew;
   output wire [CMP_SHIFT_W-1:0] sw_rd_shift;
-  input wire tr_res_valid;
+  input wire sw_rd_done;
   input wire [DQ_BITS-1:0] tr_res_fail;
   input wire tr_res_timeout;
 
@@ -132,13 +128,10 @@ module els_train_sweep (
   reg [DQ_BITS-1:0] sw_found_q;
   reg [DQ_BITS-1:0] sw_held_q;  // passed at two coarse codes in a row
   reg [DQ_BITS-1:0] sw_closed_q;
-  reg [DQ_BITS-1:0] sw_efound_q;
-  reg [DQ_BITS-1:0] sw_lclosed_q;
   reg sw_high_q;
+  reg sw_late_side_q;  // the step-1 search runs above the last coarse passes
   reg [CODE_W-1:0] sw_dq_first_q[0:DQ_BITS-1];
   reg [CODE_W-1:0] sw_dq_last_q[0:DQ_BITS-1];
-  reg [CODE_W-1:0] sw_dq_early_q[0:DQ_BITS-1];
-  reg [CODE_W-1:0] sw_dq_late_q[0:DQ_BITS-1];
   reg [2:0] sw_index_q;
   reg [CODE_W-1:0] sw_min_first_q;
   reg [CODE_W-1:0] sw_max_first_q;
@@ -186,29 +179,67 @@ module els_train_sweep (
   // PER-DQ UPDATES OF THE EYE SWEEP
   // A DQ passes at random near the late edge of the previous beat's window and near the early
   // edge of the next one. Such a pass covers one coarse code at most, so a window counts only
-  // from its second coarse pass, and a lone pass is forgotten at the next failing read. The
-  // fine early search only takes codes within one coarse step below the first coarse pass.
+  // from its second coarse pass, and a lone pass is forgotten at the next failing read.
   reg [DQ_BITS-1:0] closed_next;
-  reg [DQ_BITS-1:0] lclosed_next;
-  reg [DQ_BITS-1:0] efound_next;
   reg [DQ_BITS-1:0] found_next;
   reg [DQ_BITS-1:0] held_next;
-  reg [DQ_BITS-1:0] near_first;
   reg [DQ_BITS-1:0] first_zero;  // the window starts at code 0
-  reg [SUM_W-1:0] early_reach;
+  reg [BUS_W-1:0] first_bus;
+  reg [BUS_W-1:0] last_bus;
   always @(*) begin
     for (i = 0; i < DQ_BITS; i = i + 1) begin
       first_zero[i] = (sw_dq_first_q[i] == {CODE_W{1'b0}});
       held_next[i] = sw_held_q[i] || (sw_found_q[i] && sw_pass_q[i]);
       found_next[i] = sw_pass_q[i] || (sw_found_q[i] && sw_held_q[i]);
       closed_next[i] = sw_closed_q[i] || (sw_held_q[i] && !sw_pass_q[i]);
-      early_reach = {1'b0, sw_code_q} + {1'b0, sw_step_less_q};
-      near_first[i] = (early_reach >= {1'b0, sw_dq_first_q[i]});
-      efound_next[i] = sw_efound_q[i] ||
-          (sw_pass_q[i] && (sw_code_q < sw_dq_first_q[i]) && near_first[i]);
-      lclosed_next[i] = sw_lclosed_q[i] || ((sw_code_q > sw_dq_last_q[i]) && !sw_pass_q[i]);
+      first_bus[i*CODE_W+:CODE_W] = sw_dq_first_q[i];
+      last_bus[i*CODE_W+:CODE_W] = sw_dq_last_q[i];
     end
   end
+
+  // STEP-1 EDGE SEARCHES
+  wire [BUS_W-1:0] early_bus;
+  wire [BUS_W-1:0] late_bus;
+  wire early_all;
+  wire late_all;
+  wire edge_init = (sw_state_q == ST_EYE_CHECK);
+  wire edge_fine = (sw_state_q == ST_EDGE_FINE);
+
+  els_train_edge #(
+      .LATE(0)
+  ) u_early (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eg_init    (edge_init),
+      .eg_coarse  (first_bus),
+      .eg_reach   (sw_step_less_q),
+      .eg_take    (edge_fine && !sw_late_side_q),
+      .eg_code    (sw_code_q),
+      .eg_pass    (sw_pass_q),
+      .eg_edge    (early_bus),
+      .eg_all_done(early_all)
+  );
+
+  els_train_edge #(
+      .LATE(1)
+  ) u_late (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eg_init    (edge_init),
+      .eg_coarse  (last_bus),
+      .eg_reach   (sw_step_less_q),
+      .eg_take    (edge_fine && sw_late_side_q),
+      .eg_code    (sw_code_q),
+      .eg_pass    (sw_pass_q),
+      .eg_edge    (late_bus),
+      .eg_all_done(late_all)
+  );
+
+  wire side_all = sw_late_side_q ? late_all : early_all;
+  wire [CODE_W-1:0] side_from = sw_late_side_q ? sw_late_from_q : sw_early_from_q;
+  wire [CODE_W-1:0] side_to = sw_late_side_q ? sw_late_to_q : sw_early_to_q;
+  wire [CODE_W-1:0] index_early = early_bus[sw_index_q*CODE_W+:CODE_W];
+  wire [CODE_W-1:0] index_late = late_bus[sw_index_q*CODE_W+:CODE_W];
 
   // FINE RANGES
   wire [CODE_W-1:0] early_from = sw_min_first_q - sw_step_less_q;
@@ -218,7 +249,7 @@ module els_train_sweep (
       late_reach[CODE_W-1:0];
   wire [CODE_W-1:0] half_eye = (sw_com_late_q - sw_com_early_q) >> 1;
   wire [CODE_W-1:0] common_centre = sw_com_early_q + half_eye;
-  wire [CODE_W-1:0] dq_width = sw_dq_late_q[sw_index_q] - sw_dq_early_q[sw_index_q];
+  wire [CODE_W-1:0] dq_width = index_late - index_early;
 
   // EDGE ESTIMATES
   wire [CODE_W-1:0] half_width = sw_min_width_q >> 1;
@@ -281,9 +312,8 @@ module els_train_sweep (
       sw_found_q <= {DQ_BITS{1'b0}};
       sw_held_q <= {DQ_BITS{1'b0}};
       sw_closed_q <= {DQ_BITS{1'b0}};
-      sw_efound_q <= {DQ_BITS{1'b0}};
-      sw_lclosed_q <= {DQ_BITS{1'b0}};
       sw_high_q <= 1'b0;
+      sw_late_side_q <= 1'b0;
       sw_index_q <= 3'd0;
       sw_min_first_q <= {CODE_W{1'b0}};
       sw_max_first_q <= {CODE_W{1'b0}};
@@ -306,8 +336,6 @@ module els_train_sweep (
       for (m = 0; m < DQ_BITS; m = m + 1) begin
         sw_dq_first_q[m] <= {CODE_W{1'b0}};
         sw_dq_last_q[m] <= {CODE_W{1'b0}};
-        sw_dq_early_q[m] <= {CODE_W{1'b0}};
-        sw_dq_late_q[m] <= {CODE_W{1'b0}};
         sw_dq_centre_q[m] <= {CODE_W{1'b0}};
         sw_dq_deskew_q[m] <= DESKEW_HOME;
         sw_kfirst_q[m] <= {K_W{1'b0}};
@@ -331,12 +359,7 @@ module els_train_sweep (
 
         // READ AND RESULT
         ST_READ: begin
-          if (sw_rd_ready) begin
-            sw_state_q <= ST_WAIT;
-          end
-        end
-        ST_WAIT: begin
-          if (tr_res_valid) begin
+          if (sw_rd_done) begin
             sw_pass_q <= ~tr_res_fail;
             if (tr_res_timeout) begin
               sw_reason_q <= TR_TIMEOUT;
@@ -550,12 +573,6 @@ module els_train_sweep (
           sw_max_first_q <= {CODE_W{1'b0}};
           sw_min_last_q <= CODE_TOP;
           sw_max_last_q <= {CODE_W{1'b0}};
-          sw_efound_q <= {DQ_BITS{1'b0}};
-          sw_lclosed_q <= {DQ_BITS{1'b0}};
-          for (m = 0; m < DQ_BITS; m = m + 1) begin
-            sw_dq_early_q[m] <= sw_dq_first_q[m];
-            sw_dq_late_q[m]  <= sw_dq_last_q[m];
-          end
           if (sw_found_q == {DQ_BITS{1'b0}}) begin
             sw_reason_q <= TR_NO_WINDOW;
             sw_state_q  <= ST_FAIL;
@@ -597,51 +614,31 @@ module els_train_sweep (
           sw_early_to_q <= early_to;
           sw_late_from_q <= sw_min_last_q + 1'b1;
           sw_late_to_q <= late_to;
-          sw_state_q <= ST_EARLY_START;
+          sw_late_side_q <= 1'b0;
+          sw_state_q <= ST_EDGE_START;
         end
 
-        // STEP 3, STEP-1 SEARCH BELOW EACH FIRST COARSE PASS
-        ST_EARLY_START: begin
-          sw_code_q  <= sw_early_from_q;
-          sw_end_q   <= sw_early_to_q;
-          sw_eval_q  <= ST_EARLY_FINE;
-          sw_state_q <= (sw_early_from_q > sw_early_to_q) ? ST_LATE_START : ST_READ;
-        end
-        ST_EARLY_FINE: begin
-          for (m = 0; m < DQ_BITS; m = m + 1) begin
-            if (efound_next[m] && !sw_efound_q[m]) begin
-              sw_dq_early_q[m] <= sw_code_q;
-            end
-          end
-          sw_efound_q <= efound_next;
-          if ((sw_code_q == sw_end_q) || (&efound_next)) begin
-            sw_state_q <= ST_LATE_START;
-          end else begin
-            sw_code_q  <= sw_code_q + 1'b1;
-            sw_state_q <= ST_READ;
-          end
-        end
-
-        // STEP 3, STEP-1 SEARCH ABOVE EACH LAST COARSE PASS
-        ST_LATE_START: begin
-          sw_code_q <= sw_late_from_q;
-          sw_end_q <= sw_late_to_q;
-          sw_eval_q <= ST_LATE_FINE;
-          sw_state_q <= (sw_late_from_q > sw_late_to_q) ? ST_COMMON : ST_READ;
+        // STEP 3, STEP-1 SEARCHES BELOW EACH FIRST AND ABOVE EACH LAST COARSE PASS
+        ST_EDGE_START: begin
+          sw_code_q <= side_from;
+          sw_end_q <= side_to;
+          sw_eval_q <= ST_EDGE_FINE;
           sw_index_q <= 3'd0;
           sw_com_early_q <= {CODE_W{1'b0}};
           sw_com_late_q <= CODE_TOP;
           sw_min_width_q <= CODE_TOP;
-        end
-        ST_LATE_FINE: begin
-          for (m = 0; m < DQ_BITS; m = m + 1) begin
-            if (!lclosed_next[m] && (sw_code_q > sw_dq_last_q[m])) begin
-              sw_dq_late_q[m] <= sw_code_q;
-            end
-          end
-          sw_lclosed_q <= lclosed_next;
-          if ((sw_code_q == sw_end_q) || (&lclosed_next)) begin
+          if (side_from <= side_to) begin
+            sw_state_q <= ST_READ;
+          end else if (sw_late_side_q) begin
             sw_state_q <= ST_COMMON;
+          end else begin
+            sw_late_side_q <= 1'b1;
+          end
+        end
+        ST_EDGE_FINE: begin
+          if ((sw_code_q == sw_end_q) || side_all) begin
+            sw_late_side_q <= 1'b1;
+            sw_state_q <= sw_late_side_q ? ST_COMMON : ST_EDGE_START;
           end else begin
             sw_code_q  <= sw_code_q + 1'b1;
             sw_state_q <= ST_READ;
@@ -650,11 +647,11 @@ module els_train_sweep (
 
         // STEP 3, COMMON WINDOW
         ST_COMMON: begin
-          if (sw_dq_early_q[sw_index_q] > sw_com_early_q) begin
-            sw_com_early_q <= sw_dq_early_q[sw_index_q];
+          if (index_early > sw_com_early_q) begin
+            sw_com_early_q <= index_early;
           end
-          if (sw_dq_late_q[sw_index_q] < sw_com_late_q) begin
-            sw_com_late_q <= sw_dq_late_q[sw_index_q];
+          if (index_late < sw_com_late_q) begin
+            sw_com_late_q <= index_late;
           end
           if (dq_width < sw_min_width_q) begin
             sw_min_width_q <= dq_width;
@@ -672,7 +669,8 @@ module els_train_sweep (
           sw_centre_q <= common_centre;
           sw_base_q   <= {1'b0, common_centre} + {{(SUM_W - DESKEW_W) {1'b0}}, DESKEW_HOME};
           for (m = 0; m < DQ_BITS; m = m + 1) begin
-            sw_dq_centre_q[m] <= sw_dq_early_q[m] + ((sw_dq_late_q[m] - sw_dq_early_q[m]) >> 1);
+            sw_dq_centre_q[m] <= early_bus[m*CODE_W+:CODE_W] +
+                ((late_bus[m*CODE_W+:CODE_W] - early_bus[m*CODE_W+:CODE_W]) >> 1);
           end
           if (sw_com_early_q > sw_com_late_q) begin
             sw_reason_q <= TR_NO_WINDOW;
@@ -751,7 +749,7 @@ module els_train_sweep (
   // READ CODES
   wire confirm = (sw_eval_q == ST_CONFIRM);
 
-  assign sw_rd_valid = (sw_state_q == ST_READ);
+  assign sw_rd_req = (sw_state_q == ST_READ);
   assign sw_rd_strobe = confirm ? sw_centre_q : sw_code_q;
   assign sw_rd_deskew = confirm ? k_bus : DESKEW_ALL_HOME;
   assign sw_rd_shift = sw_shift_q;

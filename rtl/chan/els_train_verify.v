@@ -6,10 +6,9 @@ module els_train_verify (
     vf_strobe,
     vf_early,
     vf_late,
-    vf_rd_valid,
-    vf_rd_ready,
+    vf_rd_req,
     vf_rd_strobe,
-    tr_res_valid,
+    vf_rd_done,
     tr_res_fail,
     tr_res_timeout,
     vf_done,
@@ -26,24 +25,23 @@ module els_train_verify (
   localparam integer STATE_W = 4;
   localparam [3:0] VS_IDLE = 4'd0;
   localparam [3:0] VS_READ = 4'd1;
-  localparam [3:0] VS_WAIT = 4'd2;
-  localparam [3:0] VS_CENTRE = 4'd3;
-  localparam [3:0] VS_EARLY = 4'd4;
-  localparam [3:0] VS_LATE = 4'd5;
-  localparam [3:0] VS_SEARCH = 4'd6;
-  localparam [3:0] VS_SEARCH_EVAL = 4'd7;
-  localparam [3:0] VS_SHIFT = 4'd8;
-  localparam [3:0] VS_CONFIRM = 4'd9;
-  localparam [3:0] VS_MID = 4'd10;
-  localparam [3:0] VS_CHECK = 4'd11;
-  localparam [3:0] VS_END = 4'd12;
+  localparam [3:0] VS_CENTRE = 4'd2;
+  localparam [3:0] VS_EARLY = 4'd3;
+  localparam [3:0] VS_LATE = 4'd4;
+  localparam [3:0] VS_SEARCH = 4'd5;
+  localparam [3:0] VS_SEARCH_EVAL = 4'd6;
+  localparam [3:0] VS_SHIFT = 4'd7;
+  localparam [3:0] VS_CONFIRM = 4'd8;
+  localparam [3:0] VS_MARGIN = 4'd9;
+  localparam [3:0] VS_CHECK = 4'd10;
+  localparam [3:0] VS_END = 4'd11;
 
   localparam integer CODE_W = STROBE_W;
   localparam integer WIDE_W = CODE_W + 2;  // signed room for codes moved past either end
   localparam integer DIST_W = 6;  // search offset from the edge estimate, 0 to 32
   localparam [DIST_W-1:0] SEARCH_SPAN = 6'd32;
   localparam signed [WIDE_W-1:0] INNER = 10'sd2;  // side points two taps inside the edges
-  localparam signed [WIDE_W-1:0] MARGIN = 10'sd4;  // taps required between midpoint and edge
+  localparam signed [WIDE_W-1:0] MARGIN = 10'sd4;  // taps required between strobe and edge
 
   input wire clk;
   input wire rst_n;
@@ -53,10 +51,9 @@ module els_train_verify (
   input wire [EYE_W-1:0] vf_late;
 
   // PATTERN READS
-  output wire vf_rd_valid;
-  input wire vf_rd_ready;
+  output wire vf_rd_req;  // held from the read until its result
   output wire [STROBE_W-1:0] vf_rd_strobe;
-  input wire tr_res_valid;
+  input wire vf_rd_done;
   input wire [DQ_BITS-1:0] tr_res_fail;
   input wire tr_res_timeout;
 
@@ -81,7 +78,8 @@ module els_train_verify (
   reg vf_late_side_q;  // the search runs inward from the late edge
   reg [DIST_W-1:0] vf_lo_q;
   reg [DIST_W-1:0] vf_hi_q;
-  reg [CODE_W-1:0] vf_mid_q;
+  reg signed [WIDE_W-1:0] vf_below_q;  // strobe minus early edge
+  reg signed [WIDE_W-1:0] vf_above_q;  // late edge minus strobe
   reg signed [DRIFT_W-1:0] vf_shift_q;
   reg vf_moved_q;
   reg vf_pass_q;
@@ -102,7 +100,6 @@ module els_train_verify (
       {{(WIDE_W - DRIFT_W) {vf_shift_q[DRIFT_W-1]}}, vf_shift_q}
   );
   wire signed [WIDE_W-1:0] strobe_wide = $signed({2'b00, vf_strobe_q});
-  wire signed [WIDE_W-1:0] mid_wide = $signed({2'b00, vf_mid_q});
 
   function automatic [CODE_W-1:0] clamp;
     input signed [WIDE_W-1:0] value;
@@ -116,8 +113,6 @@ module els_train_verify (
       end
     end
   endfunction
-
-  wire signed [WIDE_W-1:0] edge_mid = early_wide + ((late_wide - early_wide) >>> 1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,7 +128,8 @@ module els_train_verify (
       vf_late_side_q <= 1'b0;
       vf_lo_q <= {DIST_W{1'b0}};
       vf_hi_q <= {DIST_W{1'b0}};
-      vf_mid_q <= {CODE_W{1'b0}};
+      vf_below_q <= {WIDE_W{1'b0}};
+      vf_above_q <= {WIDE_W{1'b0}};
       vf_shift_q <= {DRIFT_W{1'b0}};
       vf_moved_q <= 1'b0;
       vf_pass_q <= 1'b0;
@@ -154,12 +150,7 @@ module els_train_verify (
           end
         end
         VS_READ: begin
-          if (vf_rd_ready) begin
-            vf_state_q <= VS_WAIT;
-          end
-        end
-        VS_WAIT: begin
-          if (tr_res_valid) begin
+          if (vf_rd_done) begin
             vf_ok_q <= !(|tr_res_fail) && !tr_res_timeout;
             vf_state_q <= vf_eval_q;
           end
@@ -186,7 +177,7 @@ module els_train_verify (
             vf_centre_ok_q <= 1'b0;
             vf_state_q <= VS_CHECK;
           end else if (vf_ok_q && vf_early_ok_q) begin
-            vf_state_q <= VS_MID;
+            vf_state_q <= VS_MARGIN;
           end else begin
             vf_moved_q <= 1'b1;
             vf_state_q <= VS_SEARCH;
@@ -225,16 +216,17 @@ module els_train_verify (
         end
         VS_CONFIRM: begin
           vf_centre_ok_q <= vf_ok_q;
-          vf_state_q <= VS_MID;
+          vf_state_q <= VS_MARGIN;
         end
 
-        VS_MID: begin
-          vf_mid_q   <= clamp(edge_mid);
+        // MARGINS OF THE STROBE TO BOTH EDGES
+        VS_MARGIN: begin
+          vf_below_q <= strobe_wide - early_wide;
+          vf_above_q <= late_wide - strobe_wide;
           vf_state_q <= VS_CHECK;
         end
         VS_CHECK: begin
-          vf_pass_q <= vf_centre_ok_q && ((mid_wide - early_wide) >= MARGIN) &&
-              ((late_wide - mid_wide) >= MARGIN);
+          vf_pass_q  <= vf_centre_ok_q && (vf_below_q >= MARGIN) && (vf_above_q >= MARGIN);
           vf_state_q <= VS_END;
         end
         VS_END: begin
@@ -246,7 +238,7 @@ module els_train_verify (
     end
   end
 
-  assign vf_rd_valid = (vf_state_q == VS_READ);
+  assign vf_rd_req = (vf_state_q == VS_READ);
   assign vf_rd_strobe = vf_code_q;
   assign vf_done = vf_done_q;
   assign vf_pass = vf_pass_q;

@@ -7,7 +7,8 @@ from cocotb.triggers import FallingEdge, Timer
 from model import psram_phy as pm
 from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, TIMEOUT, TR_OK,
                        TRUNC_HIGH, TRUNC_LOW, TrainEnv, all_pass, common_window, expected_deskew,
-                       expected_outcome, narrowest_window, sample_beat, set_fields, set_record)
+                       expected_outcome, narrowest_window, sample_beat, set_fields, set_record,
+                       signed)
 
 BUDGET_CYCLES = 40000
 BUDGET_READS = 220
@@ -378,6 +379,76 @@ async def wake_verify_retrains(dut):
     assert env.drift(0) == drift + move, f"R {drift} -> {env.drift(0)}, strobe moved {move}"
     assert set_fields(env.sets[0])["drift"] == env.drift(0) & 0x1FF, \
         "the set written by the retraining does not hold R after the move"
+    env.check_phy()
+
+
+def side_reads(codes, move=0):
+    """Strobe codes of the centre read and both side reads of a verify, in that order."""
+    return [codes["strobe"] + move, codes["early"] + move + 2, codes["late"] + move - 2]
+
+
+@cocotb.test()
+async def wake_verify_after_applied_offset(dut):
+    """A wake whose predicted offset matches the eye's move reads only the centre and both sides."""
+    move = 6
+    env = TrainEnv(dut, 75, tap_ps=40.0, eye_kwargs=QUIET)
+    await env.start()
+    cocotb.start_soon(env.predictor())
+    dut.pd_en.value = 1
+    dut.pd_last_code.value = SENSOR_CODE
+    end, _, _ = await env.train(0)
+    assert end.ok
+    await env.wait_cycles(40)
+    assert env.ref_requests, "the load did not ask for the reference of ALIGN"
+    codes = env.live(0)
+    drift = env.drift(0)
+    before = len(env.loads)
+
+    # the eye moves by the predicted amount while the device sleeps
+    env.phy.devices[0].eye.step_taps += move
+    await env.predict(0x300, move)
+    await env.wait_cycles(8)
+    assert env.pending(0) == move, f"pending {env.pending(0)}, expected {move}"
+
+    # the wake applies the whole pending offset, then verifies
+    await env.pulse("pm_apply", 1)
+    end, fail, bad, reads = await wake_verify(env, 0)
+    strobes = [b["codes"][0] for b in reads]
+    dut._log.info(f"verify after a {move}-tap prediction: reads at {strobes}")
+    assert end.ok and end.verified == 1 and end.retrained == 0 and not fail and not bad
+    assert strobes == side_reads(codes, move), \
+        f"verify read at {strobes}, expected the centre and both sides at {side_reads(codes, move)}"
+    assert all(b["data_periods"] == 1 for b in reads)
+    live = env.live(0)
+    for key in ("strobe", "early", "late"):
+        assert live[key] == codes[key] + move, f"{key} {codes[key]} -> {live[key]}"
+    assert len(env.loads) == before, "a verify that found no displacement loaded codes"
+    assert env.drift(0) == drift, "the predicted move counted into R"
+    env.check_phy()
+
+
+@cocotb.test()
+async def switch_verify_strobe_margin(dut):
+    """A loaded strobe 3 taps above its early edge estimate fails the verify although every read passes."""
+    env, _ = await full_training(dut, 33, 40, eye_kwargs=QUIET)
+    await switch(env, 0, 0, 1)
+    stored = set_fields(env.sets[0])
+    early = stored["strobe"] - 3
+    assert stored["late"] - stored["strobe"] >= 6, "the late edge is too close for this case"
+    env.sets[0] = set_record(stored["strobe"], stored["deskew"], early, stored["late"],
+                             align=stored["align"], drift=signed(stored["drift"], 9))
+    codes = dict(strobe=stored["strobe"], early=early, late=stored["late"])
+    eye = env.phy.devices[0].eye
+    cycle = env.phy.cycle
+    for code in side_reads(codes):
+        assert all_pass(eye, code, stored["deskew"], 0, cycle), f"read at {code} fails"
+    end, reads = await switch(env, 0, 1, 0)
+    strobes = [b["codes"][0] for b in reads[:3]]
+    assert strobes == side_reads(codes), f"verify read at {strobes}, expected {side_reads(codes)}"
+    assert end.ok and end.retrained == 1 and end.verified == 0, \
+        "a strobe with fewer than 4 taps to its early edge passed the verify"
+    assert len(reads) > VERIFY_READS, "no full training after the failed verify"
+    check_centred(env, 0)
     env.check_phy()
 
 

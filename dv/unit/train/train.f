@@ -32,3 +32,10 @@
 ../../../rtl/checkers/els_trk_chk.sv
 ../../../rtl/checkers/els_trk_cs_chk.sv
 ../../../rtl/checkers/els_chan_chk.sv
+../../../rtl/chan/els_train_edge.v
+../../../rtl/chan/els_train_read.v
+../../../rtl/chan/els_train_load.v
+../../../rtl/checkers/els_train_edge_chk.sv
+../../../rtl/checkers/els_train_read_chk.sv
+../../../rtl/checkers/els_train_load_chk.sv
+../../../rtl/chan/els_train_meas.v
