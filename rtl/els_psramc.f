@@ -20,6 +20,9 @@ front/els_tmpl.v
 front/els_regs_cs.v
 front/els_regs_commit.v
 front/els_regs_trk.v
+front/els_regs_glb.v
+front/els_regs_apb.v
+front/els_regs_tab.v
 front/els_regs.v
 front/els_tset.v
 front/els_pwr_cs.v

@@ -5,6 +5,7 @@ checkers/els_xip_buf_chk.sv
 checkers/els_xip_chk.sv
 checkers/els_addr_dec_chk.sv
 checkers/els_regs_chk.sv
+checkers/els_regs_apb_chk.sv
 checkers/els_fifo_ctrl_chk.sv
 checkers/els_wbuf_chk.sv
 checkers/els_rbuf_chk.sv

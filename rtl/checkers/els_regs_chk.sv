@@ -11,7 +11,6 @@ module els_regs_chk (
     pwdata,
     pstrb,
     pready,
-    rg_live_q,
     rg_hold,
     ch_idle,
     rg_apply,
@@ -52,7 +51,6 @@ module els_regs_chk (
   input logic [APB_DATA_W-1:0] pwdata;
   input logic [3:0] pstrb;
   input logic pready;
-  input logic rg_live_q;
   input logic [NUM_CH-1:0] rg_hold;
   input logic [NUM_CH-1:0] ch_idle;
   input logic [NUM_CS-1:0] rg_apply;
@@ -92,8 +90,6 @@ module els_regs_chk (
   assert property (psel && !penable |=> psel && penable);
   a_enable_after_setup :
   assert property ($rose(penable) |-> $past(psel && !penable));
-  a_access_ends :
-  assert property (psel && penable && pready |=> !penable);
   a_setup_stable :
   assert property (psel && !penable |=> $stable(
       paddr
@@ -114,14 +110,6 @@ module els_regs_chk (
   ) && $stable(
       pstrb
   ));
-  a_write_no_wait :
-  assert property (psel && penable && pwrite && rg_live_q |-> pready);
-  a_no_transfer_in_reset :
-  assert property (!rg_live_q |-> !pready);
-  a_read_one_wait :
-  assert property (psel && !penable && !pwrite && !rg_pd_re |=> !pready ##1 pready);
-  a_table_read_two_waits :
-  assert property (psel && !penable && !pwrite && rg_pd_re |=> !pready ##1 !pready ##1 pready);
 
   // MAINTENANCE PORT
   a_mt_one_channel :

@@ -1,0 +1,112 @@
+// APB4 slave timing of the register block: write strobe, read wait states, read data and PSLVERR.
+module els_regs_apb (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    prdata,
+    pready,
+    pslverr,
+    ap_mapped,
+    ap_refuse,
+    ap_tab_err,
+    ap_tab_rd,
+    ap_rd_data,
+    pd_rdata,
+    ap_wr,
+    ap_wr_err,
+    ap_tab_re
+);
+
+  `include "els_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  output wire [APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  // DECODE OF THE ADDRESSED REGISTER
+  input wire ap_mapped;
+  input wire ap_refuse;  // the addressed register refuses this write
+  input wire ap_tab_err;  // predictor table access not allowed now
+  input wire ap_tab_rd;  // predictor table read
+  input wire [APB_DATA_W-1:0] ap_rd_data;
+  input wire [APB_DATA_W-1:0] pd_rdata;  // two cycles after ap_tab_re, held
+
+  // STROBES
+  output wire ap_wr;
+  output wire ap_wr_err;
+  output wire ap_tab_re;
+
+  reg ap_rd_done_q;  // read data registered, access completes this cycle
+  reg [APB_DATA_W-1:0] ap_prdata_q;
+  reg ap_rd_err_q;
+  reg ap_wr_err_q;
+  reg ap_live_q;  // out of reset, so the port may complete transfers
+  reg ap_tab_rd1_q;  // predictor table read in flight
+  reg ap_tab_rd2_q;
+
+  wire ap_setup = psel & ~penable;
+  wire ap_access = psel & penable;
+
+  // Predictor tables sit in RAM with two cycles of read latency, so their read is
+  // started in the setup phase and completes with two wait states.
+  wire ap_tab_re_s = ap_setup & ap_tab_rd;
+  wire ap_rd_start = ap_access & ~pwrite & ~ap_rd_done_q & ~ap_tab_rd;
+
+  // READ DATA, ONE WAIT STATE, TWO FOR THE PREDICTOR TABLES
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_rd_done_q <= 1'b0;
+      ap_prdata_q  <= {APB_DATA_W{1'b0}};
+      ap_rd_err_q  <= 1'b0;
+      ap_tab_rd1_q <= 1'b0;
+      ap_tab_rd2_q <= 1'b0;
+    end else begin
+      ap_tab_rd1_q <= ap_tab_re_s;
+      ap_tab_rd2_q <= ap_tab_rd1_q;
+      ap_rd_done_q <= ap_rd_start | ap_tab_rd2_q;
+      if (ap_rd_start) begin
+        ap_prdata_q <= (ap_mapped & ~ap_tab_err) ? ap_rd_data : {APB_DATA_W{1'b0}};
+        ap_rd_err_q <= ~ap_mapped | ap_tab_err;
+      end else if (ap_tab_rd2_q) begin
+        ap_prdata_q <= pd_rdata;
+        ap_rd_err_q <= 1'b0;
+      end
+    end
+  end
+
+  // Address and data are stable from the setup phase, so the write error is
+  // decided there and PSLVERR leaves a flop in the access phase.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_wr_err_q <= 1'b0;
+    end else if (ap_setup) begin
+      ap_wr_err_q <= ~ap_mapped | ap_refuse | ap_tab_err;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_live_q <= 1'b0;
+    end else begin
+      ap_live_q <= 1'b1;
+    end
+  end
+
+  // OUTPUTS
+  assign prdata = ap_prdata_q;
+  assign pready = (pwrite & ap_live_q) | ap_rd_done_q;
+  assign pslverr = pwrite ? (ap_access & ap_wr_err_q) : (ap_rd_done_q & ap_rd_err_q);
+  assign ap_wr = ap_access & pwrite & ap_live_q;
+  assign ap_wr_err = ap_wr_err_q;
+  assign ap_tab_re = ap_tab_re_s;
+
+endmodule

@@ -1,0 +1,388 @@
+// Single registers of the register block: global page, error and interrupt, training start and predictor control.
+module els_regs_glb (
+    clk,
+    rst_n,
+    gl_wr_en,
+    gl_addr,
+    gl_wr_data,
+    gl_wr_strb,
+    gl_hit,
+    gl_rd_data,
+    gl_wr_err,
+    gl_commit_wr,
+    gl_mnt_start,
+    gl_mnt_refuse,
+    gl_mnt_next_cs,
+    gl_mnt_next_kind,
+    gl_mnt_next_tmpl,
+    gl_mnt_cs,
+    gl_mnt_kind,
+    gl_mnt_tmpl,
+    gl_mnt_busy,
+    gl_pending,
+    gl_send,
+    ch_idle,
+    rg_cs_en,
+    rg_tr_start,
+    gl_tr_refuse,
+    gl_train,
+    gl_tr_done,
+    gl_tr_fail,
+    gl_tr_verified,
+    gl_tr_retrained,
+    gl_sw_checked,
+    gl_refused,
+    tr_busy,
+    tr_rxdly_we,
+    tr_rxdly,
+    dt_err,
+    ch_timeout_evt,
+    pm_ack,
+    pm_state,
+    pm_retrained,
+    pm_vf_fail_evt,
+    pm_wake_err_evt,
+    pd_valid,
+    pd_src,
+    pd_code,
+    pd_value,
+    irq,
+    rg_ch_rxdly,
+    rg_pf_depth,
+    rg_wr_age,
+    rg_wr_wmark,
+    rg_pattern,
+    rg_pwr_mode,
+    rg_pwr_hold,
+    rg_pd_en
+);
+
+  `include "els_defs.vh"
+  `include "els_regmap.vh"
+
+  localparam integer PATTERN_WORDS = 4;
+
+  // WRITABLE BITS
+  localparam [31:0] MASK_CTRL = 32'h0000_0003;
+  localparam [31:0] MASK_SCHED = 32'h0000_0FFF;
+  localparam [31:0] MASK_IRQ_EN = 32'h03FF_FFFF;
+  localparam [31:0] MASK_CH = 32'h0000_001F;
+  localparam [31:0] MASK_PWR_CTRL = 32'h0000_FF0F;
+  localparam [31:0] MASK_PD_CTRL = 32'h0000_0001;
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB ACCESS
+  input wire gl_wr_en;  // access phase of a write, out of reset
+  input wire [APB_ADDR_W-1:2] gl_addr;  // word address
+  input wire [APB_DATA_W-1:0] gl_wr_data;
+  input wire [3:0] gl_wr_strb;
+  output wire gl_hit;
+  output reg [APB_DATA_W-1:0] gl_rd_data;
+  input wire gl_wr_err;  // the write was refused in its setup phase
+
+  // COMMIT AND MAINTENANCE OP WRITES
+  output wire gl_commit_wr;
+  output wire gl_mnt_start;
+  output wire gl_mnt_refuse;
+  output wire [CS_IDX_W-1:0] gl_mnt_next_cs;
+  output wire [OP_KIND_W-1:0] gl_mnt_next_kind;
+  output wire [TMPL_IDX_W-1:0] gl_mnt_next_tmpl;
+  input wire [CS_IDX_W-1:0] gl_mnt_cs;
+  input wire [OP_KIND_W-1:0] gl_mnt_kind;
+  input wire [TMPL_IDX_W-1:0] gl_mnt_tmpl;
+  input wire gl_mnt_busy;
+  input wire [NUM_CS-1:0] gl_pending;
+  input wire [NUM_CS-1:0] gl_send;
+  input wire [NUM_CH-1:0] ch_idle;
+
+  // TRAINING REQUESTS AND OUTCOMES PER CS
+  input wire [NUM_CS-1:0] rg_cs_en;
+  output wire [NUM_CS-1:0] rg_tr_start;
+  output wire [NUM_CS-1:0] gl_tr_refuse;  // start for a disabled CS
+  output wire [NUM_CS-1:0] gl_train;  // TRAIN.START, until that training ends
+  input wire [NUM_CS-1:0] gl_tr_done;
+  input wire [NUM_CS-1:0] gl_tr_fail;
+  input wire [NUM_CS-1:0] gl_tr_verified;
+  input wire [NUM_CS-1:0] gl_tr_retrained;
+  input wire [NUM_CS-1:0] gl_sw_checked;  // the switch of the CS verified a stored set
+  input wire [NUM_CS-1:0] gl_refused;
+  input wire [NUM_CS-1:0] tr_busy;
+  input wire [NUM_CH-1:0] tr_rxdly_we;
+  input wire [NUM_CH*RXDLY_W-1:0] tr_rxdly;
+
+  // EVENTS
+  input wire [NUM_CS-1:0] dt_err;
+  input wire [NUM_CH-1:0] ch_timeout_evt;
+  input wire pm_ack;
+  input wire [NUM_CS*PWR_STATE_W-1:0] pm_state;
+  input wire [NUM_CS-1:0] pm_retrained;
+  input wire [NUM_CS-1:0] pm_vf_fail_evt;
+  input wire [NUM_CS-1:0] pm_wake_err_evt;
+
+  // LAST PREDICTION
+  input wire pd_valid;
+  input wire pd_src;
+  input wire [TEMP_W-1:0] pd_code;
+  input wire [PRED_W-1:0] pd_value;
+
+  // SETTINGS
+  output wire irq;
+  output wire [NUM_CH*RXDLY_W-1:0] rg_ch_rxdly;
+  output wire [PF_DEPTH_W-1:0] rg_pf_depth;
+  output wire [AGE_W-1:0] rg_wr_age;
+  output wire [QUEUE_CNT_W-1:0] rg_wr_wmark;
+  output wire [127:0] rg_pattern;
+  output wire [NUM_CS-1:0] rg_pwr_mode;
+  output wire [PWR_HOLD_W-1:0] rg_pwr_hold;
+  output wire rg_pd_en;
+
+  // ADDRESS DECODE
+  wire [7:0] gl_offset = {gl_addr[7:2], 2'b00};
+  wire gl_page = (gl_addr[APB_ADDR_W-1:8] == REG_ID[APB_ADDR_W-1:8]);
+
+  wire gl_sel_id = gl_page & (gl_offset == REG_ID[7:0]);
+  wire gl_sel_ctrl = gl_page & (gl_offset == REG_CTRL[7:0]);
+  wire gl_sel_sched = gl_page & (gl_offset == REG_SCHED[7:0]);
+  wire gl_sel_status = gl_page & (gl_offset == REG_STATUS[7:0]);
+  wire gl_sel_err = gl_page & (gl_offset == REG_ERR[7:0]);
+  wire gl_sel_irq_en = gl_page & (gl_offset == REG_IRQ_EN[7:0]);
+  wire gl_sel_irq = gl_page & (gl_offset == REG_IRQ[7:0]);
+  wire gl_sel_ch0 = gl_page & (gl_offset == REG_CH0[7:0]);
+  wire gl_sel_ch1 = gl_page & (gl_offset == REG_CH1[7:0]);
+  wire gl_sel_pattern = gl_page & (gl_offset[7:4] == REG_PATTERN[7:4]);
+  wire gl_sel_train = gl_page & (gl_offset == REG_TRAIN[7:0]);
+  wire gl_sel_pwr_ctrl = gl_page & (gl_offset == REG_PWR_CTRL[7:0]);
+  wire gl_sel_pwr_status = gl_page & (gl_offset == REG_PWR_STATUS[7:0]);
+  wire gl_sel_pd_ctrl = (gl_addr[APB_ADDR_W-1:2] == REG_PRED_CTRL[APB_ADDR_W-1:2]);
+  wire gl_sel_pd_out = (gl_addr[APB_ADDR_W-1:2] == REG_PRED_OUT[APB_ADDR_W-1:2]);
+  wire gl_sel_commit = gl_page & (gl_offset == REG_COMMIT[7:0]);
+  wire gl_sel_mnt = gl_page & (gl_offset == REG_MNT[7:0]);
+  assign gl_hit = gl_sel_id | gl_sel_ctrl | gl_sel_sched | gl_sel_commit | gl_sel_status |
+      gl_sel_err | gl_sel_irq_en | gl_sel_irq | gl_sel_mnt | gl_sel_ch0 | gl_sel_ch1 |
+      gl_sel_pattern | gl_sel_train | gl_sel_pwr_ctrl | gl_sel_pwr_status | gl_sel_pd_ctrl |
+      gl_sel_pd_out;
+
+  reg [APB_DATA_W-1:0] gl_ctrl_q;
+  reg [APB_DATA_W-1:0] gl_sched_q;
+  reg [APB_DATA_W-1:0] gl_irq_en_q;
+  reg [APB_DATA_W-1:0] gl_ch0_q;
+  reg [APB_DATA_W-1:0] gl_ch1_q;
+  reg [APB_DATA_W-1:0] gl_pwr_ctrl_q;
+  reg [APB_DATA_W-1:0] gl_pd_ctrl_q;
+  reg [PATTERN_WORDS*APB_DATA_W-1:0] gl_pattern_q;
+  reg [ERR_ALL_W-1:0] gl_err_q;
+  reg gl_irq_q;
+  reg [NUM_CS-1:0] gl_train_q;
+  reg [PRED_W-1:0] gl_pd_out_value_q;
+  reg [TEMP_W-1:0] gl_pd_out_code_q;
+  reg gl_pd_out_valid_q;
+
+  wire [APB_DATA_W-1:0] gl_lanes = {
+    {8{gl_wr_strb[3]}}, {8{gl_wr_strb[2]}}, {8{gl_wr_strb[1]}}, {8{gl_wr_strb[0]}}
+  };
+
+  function [APB_DATA_W-1:0] merge;
+    input [APB_DATA_W-1:0] old_value;
+    input [APB_DATA_W-1:0] new_value;
+    input [APB_DATA_W-1:0] lanes;
+    input [APB_DATA_W-1:0] mask;
+    begin
+      merge = (old_value & ~(lanes & mask)) | (new_value & lanes & mask);
+    end
+  endfunction
+
+  // MAINTENANCE OP REGISTER
+  reg [APB_DATA_W-1:0] gl_mnt_word;
+  always @(*) begin
+    gl_mnt_word = {APB_DATA_W{1'b0}};
+    gl_mnt_word[MNT_CS_LSB+:CS_IDX_W] = gl_mnt_cs;
+    gl_mnt_word[MNT_KIND_LSB+:OP_KIND_W] = gl_mnt_kind;
+    gl_mnt_word[MNT_TMPL_LSB+:TMPL_IDX_W] = gl_mnt_tmpl;
+    gl_mnt_word[MNT_BUSY] = gl_mnt_busy;
+  end
+
+  assign gl_mnt_next_cs   = gl_wr_strb[0] ? gl_wr_data[MNT_CS_LSB+:CS_IDX_W] : gl_mnt_cs;
+  assign gl_mnt_next_kind = gl_wr_strb[0] ? gl_wr_data[MNT_KIND_LSB+:OP_KIND_W] : gl_mnt_kind;
+  assign gl_mnt_next_tmpl = gl_wr_strb[1] ? gl_wr_data[MNT_TMPL_LSB+:TMPL_IDX_W] : gl_mnt_tmpl;
+  wire gl_mnt_kind_ok = (gl_mnt_next_kind == OP_REG) | (gl_mnt_next_kind == OP_WAKE);
+
+  // An enabled CS may have traffic queued, so its device is reconfigured through a
+  // commit, which drains first. A pending commit counts as enabled, because it can
+  // apply between the setup and access phases of this write.
+  wire gl_mnt_cs_open = ~rg_cs_en[gl_mnt_next_cs] & ~gl_pending[gl_mnt_next_cs];
+
+  // An MNT write while busy, naming another op kind, or for an enabled CS is refused
+  assign gl_mnt_refuse = gl_sel_mnt &
+      (gl_mnt_busy | ((|gl_wr_strb) & ~(gl_mnt_kind_ok & gl_mnt_cs_open)));
+  assign gl_mnt_start = gl_wr_en & gl_sel_mnt & ~gl_wr_err & (|gl_wr_strb);
+  assign gl_commit_wr = gl_wr_en & gl_sel_commit & gl_wr_strb[0];
+
+  // TRAINING REQUESTS
+  wire gl_train_wr = gl_wr_en & gl_sel_train & gl_wr_strb[0];
+  wire [NUM_CS-1:0] gl_train_req = gl_train_wr ? (gl_wr_data[TRAIN_START_LSB+:NUM_CS] |
+      {NUM_CS{gl_wr_data[TRAIN_ALL]}} & rg_cs_en) : {NUM_CS{1'b0}};
+  assign rg_tr_start  = gl_train_req & rg_cs_en;
+  assign gl_tr_refuse = gl_train_req & ~rg_cs_en;
+
+  // A passed verify is not the end of a requested training
+  wire [NUM_CS-1:0] gl_train_clr = (gl_tr_done | gl_tr_fail) & ~gl_tr_verified;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gl_train_q <= {NUM_CS{1'b0}};
+    end else begin
+      gl_train_q <= (gl_train_q & ~gl_train_clr) | rg_tr_start;
+    end
+  end
+
+  // ERROR STATUS, SET WINS OVER CLEAR
+  // A switch to a set that was not VALID trains without a verify, so only a switch that
+  // verified a stored set reports a failed verify here. Wake verifies report through the
+  // power manager.
+  wire [NUM_CS-1:0] gl_sw_retrained = gl_tr_retrained & gl_sw_checked;
+  wire [NUM_CS-1:0] gl_verify_fail = ((gl_tr_done | gl_tr_fail) & gl_sw_retrained) | pm_vf_fail_evt;
+  wire [NUM_CS-1:0] gl_train_ok = gl_tr_done & ~gl_tr_verified;
+  wire [NUM_CS-1:0] gl_unusable = (gl_tr_fail & gl_sw_retrained) | pm_wake_err_evt;
+  wire [ERR_ALL_W-1:0] gl_err_set = {
+    gl_train_ok,
+    gl_unusable,
+    gl_verify_fail,
+    dt_err,
+    gl_tr_fail | gl_tr_refuse,
+    gl_refused,
+    ch_timeout_evt
+  };
+  wire [ERR_ALL_W-1:0] gl_err_clr = (gl_wr_en & gl_sel_err) ?
+      (gl_wr_data[ERR_ALL_W-1:0] & gl_lanes[ERR_ALL_W-1:0]) : {ERR_ALL_W{1'b0}};
+  wire [ERR_ALL_W-1:0] gl_irq_status = gl_err_q & gl_irq_en_q[ERR_ALL_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gl_err_q <= {ERR_ALL_W{1'b0}};
+      gl_irq_q <= 1'b0;
+    end else begin
+      gl_err_q <= (gl_err_q & ~gl_err_clr) | gl_err_set;
+      gl_irq_q <= |gl_irq_status;
+    end
+  end
+
+  // REGISTER WRITES
+  integer word;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gl_ctrl_q <= RST_CTRL;
+      gl_sched_q <= RST_SCHED;
+      gl_irq_en_q <= 32'h0000_0000;
+      gl_pwr_ctrl_q <= RST_PWR_CTRL;
+      gl_pd_ctrl_q <= 32'h0000_0000;
+      gl_pattern_q <= {(PATTERN_WORDS * APB_DATA_W) {1'b0}};
+    end else if (gl_wr_en) begin
+      if (gl_sel_ctrl) gl_ctrl_q <= merge(gl_ctrl_q, gl_wr_data, gl_lanes, MASK_CTRL);
+      if (gl_sel_sched) gl_sched_q <= merge(gl_sched_q, gl_wr_data, gl_lanes, MASK_SCHED);
+      if (gl_sel_irq_en) gl_irq_en_q <= merge(gl_irq_en_q, gl_wr_data, gl_lanes, MASK_IRQ_EN);
+      if (gl_sel_pwr_ctrl)
+        gl_pwr_ctrl_q <= merge(gl_pwr_ctrl_q, gl_wr_data, gl_lanes, MASK_PWR_CTRL);
+      if (gl_sel_pd_ctrl) gl_pd_ctrl_q <= merge(gl_pd_ctrl_q, gl_wr_data, gl_lanes, MASK_PD_CTRL);
+      for (word = 0; word < PATTERN_WORDS; word = word + 1) begin
+        if (gl_sel_pattern && (gl_offset[3:2] == word[1:0])) begin
+          gl_pattern_q[word*APB_DATA_W+:APB_DATA_W] <=
+              merge(gl_pattern_q[word*APB_DATA_W+:APB_DATA_W], gl_wr_data, gl_lanes, 32'hFFFF_FFFF);
+        end
+      end
+    end
+  end
+
+  // RECEIVE DELAYS, THE TRAINING'S MEASUREMENT WINS A CLASH
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gl_ch0_q <= RST_CH;
+      gl_ch1_q <= RST_CH;
+    end else begin
+      if (tr_rxdly_we[0]) begin
+        gl_ch0_q <= {{(APB_DATA_W - RXDLY_W) {1'b0}}, tr_rxdly[0+:RXDLY_W]};
+      end else if (gl_wr_en && gl_sel_ch0) begin
+        gl_ch0_q <= merge(gl_ch0_q, gl_wr_data, gl_lanes, MASK_CH);
+      end
+      if (tr_rxdly_we[1]) begin
+        gl_ch1_q <= {{(APB_DATA_W - RXDLY_W) {1'b0}}, tr_rxdly[RXDLY_W+:RXDLY_W]};
+      end else if (gl_wr_en && gl_sel_ch1) begin
+        gl_ch1_q <= merge(gl_ch1_q, gl_wr_data, gl_lanes, MASK_CH);
+      end
+    end
+  end
+
+  // LAST PREDICTION FROM A SENSOR CODE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gl_pd_out_value_q <= {PRED_W{1'b0}};
+      gl_pd_out_code_q  <= {TEMP_W{1'b0}};
+      gl_pd_out_valid_q <= 1'b0;
+    end else if (pd_valid && !pd_src) begin
+      gl_pd_out_value_q <= pd_value;
+      gl_pd_out_code_q  <= pd_code;
+      gl_pd_out_valid_q <= 1'b1;
+    end
+  end
+
+  // READ MULTIPLEXER
+  always @(*) begin
+    gl_rd_data = {APB_DATA_W{1'b0}};
+    if (gl_sel_pd_ctrl) begin
+      gl_rd_data = gl_pd_ctrl_q;
+    end else if (gl_sel_pd_out) begin
+      gl_rd_data[PRED_W-1:0] = gl_pd_out_value_q;
+      gl_rd_data[PRED_W+:TEMP_W] = gl_pd_out_code_q;
+      gl_rd_data[APB_DATA_W-1] = gl_pd_out_valid_q;
+    end else if (gl_sel_pattern) begin
+      gl_rd_data = gl_pattern_q[gl_offset[3:2]*APB_DATA_W+:APB_DATA_W];
+    end else if (gl_sel_id) begin
+      gl_rd_data = ID_VALUE;
+    end else if (gl_sel_ctrl) begin
+      gl_rd_data = gl_ctrl_q;
+    end else if (gl_sel_sched) begin
+      gl_rd_data = gl_sched_q;
+    end else if (gl_sel_commit) begin
+      gl_rd_data[COMMIT_CS_LSB+:NUM_CS]   = gl_pending;
+      gl_rd_data[COMMIT_SEND_LSB+:NUM_CS] = gl_send;
+    end else if (gl_sel_status) begin
+      gl_rd_data[STATUS_IDLE_LSB+:NUM_CH] = ch_idle;
+      gl_rd_data[STATUS_MNT_BUSY] = gl_mnt_busy;
+      gl_rd_data[STATUS_TRAIN_BUSY] = |tr_busy;
+    end else if (gl_sel_err) begin
+      gl_rd_data[ERR_ALL_W-1:0] = gl_err_q;
+    end else if (gl_sel_irq_en) begin
+      gl_rd_data = gl_irq_en_q;
+    end else if (gl_sel_irq) begin
+      gl_rd_data[ERR_ALL_W-1:0] = gl_irq_status;
+    end else if (gl_sel_mnt) begin
+      gl_rd_data = gl_mnt_word;
+    end else if (gl_sel_ch0) begin
+      gl_rd_data = gl_ch0_q;
+    end else if (gl_sel_ch1) begin
+      gl_rd_data = gl_ch1_q;
+    end else if (gl_sel_train) begin
+      gl_rd_data[TRAIN_START_LSB+:NUM_CS] = gl_train_q;
+    end else if (gl_sel_pwr_ctrl) begin
+      gl_rd_data = gl_pwr_ctrl_q;
+    end else if (gl_sel_pwr_status) begin
+      gl_rd_data[PWRS_STATE_LSB+:NUM_CS*PWR_STATE_W] = pm_state;
+      gl_rd_data[PWRS_ACK] = pm_ack;
+      gl_rd_data[PWRS_RETRAINED_LSB+:NUM_CS] = pm_retrained;
+    end
+  end
+
+  // OUTPUTS
+  assign gl_train = gl_train_q;
+  assign irq = gl_irq_q;
+  assign rg_pd_en = gl_pd_ctrl_q[0];
+  assign rg_pf_depth = gl_ctrl_q[CTRL_PF_DEPTH_LSB+:PF_DEPTH_W];
+  assign rg_wr_age = gl_sched_q[SCHED_WR_AGE_LSB+:AGE_W];
+  assign rg_wr_wmark = gl_sched_q[SCHED_WMARK_LSB+:QUEUE_CNT_W];
+  assign rg_ch_rxdly = {gl_ch1_q[CH_RXDLY_LSB+:RXDLY_W], gl_ch0_q[CH_RXDLY_LSB+:RXDLY_W]};
+  assign rg_pattern = gl_pattern_q;
+  assign rg_pwr_mode = gl_pwr_ctrl_q[PWR_MODE_LSB+:NUM_CS];
+  assign rg_pwr_hold = gl_pwr_ctrl_q[PWR_HOLD_LSB+:PWR_HOLD_W];
+
+endmodule

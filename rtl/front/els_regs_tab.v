@@ -1,0 +1,170 @@
+// Table regions of the register block: template table, stored training sets and tracker registers.
+module els_regs_tab (
+    clk,
+    rst_n,
+    tb_wr_en,
+    tb_addr,
+    tb_wr_data,
+    tb_wr_strb,
+    tb_hit,
+    tb_rd_data,
+    ch_tt_idx,
+    rg_tt_entry,
+    tr_ts_we,
+    tr_ts_idx,
+    tr_ts_wdata,
+    tr_ts_ridx,
+    ts_rdata,
+    ts_valid,
+    rg_trk_period,
+    rg_trk_starve,
+    rg_trk_min_eye,
+    rg_trk_auto,
+    rg_trk_en,
+    dt_strobe,
+    dt_tracked,
+    dt_early,
+    dt_late,
+    dt_pending,
+    dt_drift,
+    dt_probes,
+    dt_fails,
+    dt_starved
+);
+
+  `include "els_defs.vh"
+  `include "els_regmap.vh"
+
+  localparam integer TT_WORD_W = 6;
+  localparam integer TSET_WORD_W = 5;
+  localparam integer TRK_REG_W = 3;
+  localparam [TRK_REG_W-1:0] TRK_REG_GAP = 3'd7;  // +0x1C of each tracker block
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB ACCESS
+  input wire tb_wr_en;  // access phase of a write, out of reset
+  input wire [APB_ADDR_W-1:2] tb_addr;  // word address
+  input wire [APB_DATA_W-1:0] tb_wr_data;
+  input wire [3:0] tb_wr_strb;
+  output wire tb_hit;
+  output reg [APB_DATA_W-1:0] tb_rd_data;
+
+  // TEMPLATE READS, ENTRY ONE CYCLE AFTER THE INDEX
+  input wire [NUM_CH*TMPL_IDX_W-1:0] ch_tt_idx;
+  output wire [NUM_CH*TMPL_ENTRY_W-1:0] rg_tt_entry;
+
+  // STORED SETS, PORTS PER CHANNEL
+  input wire [NUM_CH-1:0] tr_ts_we;
+  input wire [NUM_CH*2-1:0] tr_ts_idx;
+  input wire [NUM_CH*TSET_W-1:0] tr_ts_wdata;
+  input wire [NUM_CH*2-1:0] tr_ts_ridx;
+  output wire [NUM_CH*TSET_W-1:0] ts_rdata;
+  output wire [TSET_NUM-1:0] ts_valid;
+
+  // TRACKER SETTINGS AND STATE PER CS
+  output wire [NUM_CS*TRK_PERIOD_W-1:0] rg_trk_period;
+  output wire [NUM_CS*TRK_STARVE_W-1:0] rg_trk_starve;
+  output wire [NUM_CS*EYE_W-1:0] rg_trk_min_eye;
+  output wire [NUM_CS-1:0] rg_trk_auto;
+  output wire [NUM_CS-1:0] rg_trk_en;
+  input wire [NUM_CS*STROBE_W-1:0] dt_strobe;
+  input wire [NUM_CS-1:0] dt_tracked;
+  input wire [NUM_CS*EYE_W-1:0] dt_early;
+  input wire [NUM_CS*EYE_W-1:0] dt_late;
+  input wire [NUM_CS*PRED_W-1:0] dt_pending;
+  input wire [NUM_CS*DRIFT_W-1:0] dt_drift;
+  input wire [NUM_CS*TRK_CNT_W-1:0] dt_probes;
+  input wire [NUM_CS*TRK_CNT_W-1:0] dt_fails;
+  input wire [NUM_CS*TRK_CNT_W-1:0] dt_starved;
+
+  // ADDRESS DECODE
+  wire [TT_WORD_W-1:0] tb_tt_word = tb_addr[7:2];
+  wire [TSET_WORD_W-1:0] tb_ts_word = tb_addr[6:2];
+  wire [CS_IDX_W-1:0] tb_trk_cs = tb_addr[6:5];
+  wire [TRK_REG_W-1:0] tb_trk_reg = tb_addr[4:2];
+  wire tb_in_tmpl = (tb_addr[APB_ADDR_W-1:8] == REG_TMPL_BASE[APB_ADDR_W-1:8]);
+  wire tb_in_tset = (tb_addr[APB_ADDR_W-1:7] == REG_TSET_BASE[APB_ADDR_W-1:7]);
+  wire tb_in_trk = (tb_addr[APB_ADDR_W-1:7] == REG_TRK_BASE[APB_ADDR_W-1:7]) &
+      (tb_trk_reg != TRK_REG_GAP);
+  assign tb_hit = tb_in_tmpl | tb_in_tset | tb_in_trk;
+
+  // TEMPLATE TABLE
+  wire [APB_DATA_W-1:0] tb_tt_rd_data;
+
+  els_tmpl u_tmpl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tt_wr_en   (tb_wr_en & tb_in_tmpl),
+      .tt_wr_word (tb_tt_word),
+      .tt_wr_data (tb_wr_data),
+      .tt_wr_strb (tb_wr_strb),
+      .tt_rd_word (tb_tt_word),
+      .tt_rd_data (tb_tt_rd_data),
+      .ch_tt_idx  (ch_tt_idx),
+      .rg_tt_entry(rg_tt_entry)
+  );
+
+  // STORED TRAINING SETS
+  wire [APB_DATA_W-1:0] tb_ts_rd_data;
+
+  els_tset u_tset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ts_wr_en   (tb_wr_en & tb_in_tset),
+      .ts_wr_word (tb_ts_word),
+      .ts_wr_data (tb_wr_data),
+      .ts_wr_strb (tb_wr_strb),
+      .ts_rd_word (tb_ts_word),
+      .ts_rd_data (tb_ts_rd_data),
+      .tr_ts_we   (tr_ts_we),
+      .tr_ts_idx  (tr_ts_idx),
+      .tr_ts_wdata(tr_ts_wdata),
+      .tr_ts_ridx (tr_ts_ridx),
+      .ts_rdata   (ts_rdata),
+      .ts_valid   (ts_valid)
+  );
+
+  // TRACKER SETTINGS AND STATE
+  wire [APB_DATA_W-1:0] tb_trk_rd_data;
+
+  els_regs_trk u_trk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tk_wr_en      (tb_wr_en & tb_in_trk),
+      .tk_wr_cs      (tb_trk_cs),
+      .tk_wr_reg     (tb_trk_reg),
+      .tk_wr_data    (tb_wr_data),
+      .tk_wr_strb    (tb_wr_strb),
+      .tk_rd_cs      (tb_trk_cs),
+      .tk_rd_reg     (tb_trk_reg),
+      .tk_rd_data    (tb_trk_rd_data),
+      .rg_trk_period (rg_trk_period),
+      .rg_trk_starve (rg_trk_starve),
+      .rg_trk_min_eye(rg_trk_min_eye),
+      .rg_trk_auto   (rg_trk_auto),
+      .rg_trk_en     (rg_trk_en),
+      .dt_strobe     (dt_strobe),
+      .dt_tracked    (dt_tracked),
+      .dt_early      (dt_early),
+      .dt_late       (dt_late),
+      .dt_pending    (dt_pending),
+      .dt_drift      (dt_drift),
+      .dt_probes     (dt_probes),
+      .dt_fails      (dt_fails),
+      .dt_starved    (dt_starved)
+  );
+
+  // READ MULTIPLEXER
+  always @(*) begin
+    if (tb_in_tmpl) begin
+      tb_rd_data = tb_tt_rd_data;
+    end else if (tb_in_tset) begin
+      tb_rd_data = tb_ts_rd_data;
+    end else begin
+      tb_rd_data = tb_trk_rd_data;
+    end
+  end
+
+endmodule
