@@ -13,8 +13,12 @@
 ../../../rtl/chan/els_rdp.v
 ../../../rtl/chan/els_wrp.v
 ../../../rtl/chan/els_mnt_arb.v
+../../../rtl/chan/els_train_edge.v
+../../../rtl/chan/els_train_read.v
 ../../../rtl/chan/els_train_sweep.v
 ../../../rtl/chan/els_train_verify.v
+../../../rtl/chan/els_train_load.v
+../../../rtl/chan/els_train_meas.v
 ../../../rtl/chan/els_train.v
 ../../../rtl/chan/els_trk_cs.v
 ../../../rtl/chan/els_trk.v
@@ -30,6 +34,9 @@
 ../../../rtl/checkers/els_split_chk.sv
 ../../../rtl/checkers/els_mnt_arb_chk.sv
 ../../../rtl/checkers/els_train_chk.sv
+../../../rtl/checkers/els_train_edge_chk.sv
+../../../rtl/checkers/els_train_read_chk.sv
+../../../rtl/checkers/els_train_load_chk.sv
 ../../../rtl/checkers/els_trk_chk.sv
 ../../../rtl/checkers/els_trk_cs_chk.sv
 ../../../rtl/checkers/els_chan_chk.sv
