@@ -35,6 +35,7 @@ module els_fifo_ctrl_chk (
 
   localparam [BUF_CNT_W-1:0] FULL_COUNT = BUF_DEPTH[BUF_CNT_W-1:0];
   localparam [BUF_CNT_W-1:0] ZERO_COUNT = '0;
+  localparam [BUF_CNT_W-1:0] ONE_COUNT = BUF_CNT_W'(1);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -54,7 +55,7 @@ module els_fifo_ctrl_chk (
   a_count_range :
   assert property (fc_count_q <= FULL_COUNT);
   a_count_split :
-  assert property (fc_count_q == fc_ram_count_q + {{(BUF_CNT_W - 1) {1'b0}}, fc_out_valid_q});
+  assert property ({1'b0, fc_count_q} == {1'b0, fc_ram_count_q} + {{BUF_CNT_W{1'b0}}, fc_out_valid_q});
   a_count_step :
   assert property (fc_count_q == $past(
       fc_count_q
@@ -70,11 +71,24 @@ module els_fifo_ctrl_chk (
   a_empty_flag :
   assert property (fc_empty == (fc_count_q == ZERO_COUNT));
 
+  // HEAD STAGE
+  // The head register fills first, so the RAM holds at most one word while it is empty
+  a_head_first :
+  assert property (fc_out_valid_q || fc_ram_count_q <= ONE_COUNT);
+  a_head_loading :
+  assert property (fc_empty || fc_out_valid_q || fc_ram_rd);
+
   // COVER
   c_full :
   cover property (fc_full && push_req);
   c_push_pop :
   cover property (fc_push && fc_pop);
+  c_full_pop :
+  cover property (fc_full && push_req && fc_pop);
+  c_empty_push :
+  cover property (fc_empty && fc_push);
+  c_last_push_pop :
+  cover property (fc_count_q == ONE_COUNT && fc_push && fc_pop);
 
 endmodule
 

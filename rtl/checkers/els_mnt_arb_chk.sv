@@ -28,7 +28,9 @@ module els_mnt_arb_chk (
     ma_deskew,
     ma_busy,
     ma_state_q,
-    ma_owner_q
+    ma_owner_q,
+    withdraw,
+    slot_blocked
 );
 
   `include "els_defs.vh"
@@ -62,6 +64,8 @@ module els_mnt_arb_chk (
   input logic ma_busy;
   input logic [1:0] ma_state_q;
   input logic [1:0] ma_owner_q;
+  input logic withdraw;
+  input logic slot_blocked;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -121,6 +125,68 @@ module els_mnt_arb_chk (
   a_busy_state :
   assert property (ma_busy == (ma_state_q != 2'd0));
 
+  // EXCLUSIVE OWNERSHIP
+  // From its grant to its completion an op owns the slot alone, and the slot keeps its owner
+  // from the offer to the end of the run
+  wire [3:0] grant = {dt_op_ready, mt_ready, tr_op_ready, pm_op_ready};
+  wire [3:0] done = {dt_res_valid, mt_done, tr_res_valid, pm_op_done};
+  logic flight_q;
+  logic [3:0] owner_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= 1'b0;
+      owner_q  <= '0;
+    end else if (grant != '0) begin
+      flight_q <= 1'b1;
+      owner_q  <= grant;
+    end else if (done != '0) begin
+      flight_q <= 1'b0;
+    end
+  end
+
+  a_no_grant_in_flight :
+  assert property (flight_q |-> grant == '0);
+  a_done_to_owner :
+  assert property (done != '0 |-> flight_q && done == owner_q);
+  a_flight_run :
+  assert property (flight_q == (ma_state_q == 2'd2 || done != '0));
+  a_owner_held :
+  assert property (ma_busy ##1 ma_busy |-> $stable(ma_owner_q));
+
+  // PRIORITY AND PROGRESS
+  // An idle slot goes to the highest eligible requester in the next cycle. A requester that
+  // stays eligible with none above it waits at most two cycles that are not spent on an offer
+  // refused by the scheduler or on a running op.
+  wire [3:0] elig = {
+    dt_op_valid && !tr_lock && !pm_block[dt_op_cs],
+    mt_valid && !pm_block[mt_cs],
+    tr_op_valid && !pm_block[tr_op_cs],
+    pm_op_valid
+  };
+  wire [3:0] first = elig & ~(elig - 4'd1);
+  wire [3:0] above = {|elig[2:0], |elig[1:0], elig[0], 1'b0};
+  wire sched_turn = (ma_valid && !sc_mt_ready) || ma_state_q == 2'd2;
+
+  a_idle_to_first :
+  assert property (!ma_busy && elig != '0 |=> ma_busy && 4'(1 << ma_owner_q) == $past(first));
+  a_idle_stays :
+  assert property (!ma_busy && elig == '0 |=> !ma_busy);
+
+  for (genvar g = 0; g < 4; g++) begin : g_wait
+    wire waiting = elig[g] && !above[g] && !grant[g];
+    logic [2:0] own_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) own_q <= '0;
+      else if (!waiting) own_q <= '0;
+      else if (!sched_turn && own_q != 3'd7) own_q <= own_q + 1'b1;
+    end
+
+    a_wait_own :
+    assert property (own_q <= 3'd2);
+  end
+
+  c_withdrawn_blocked :
+  cover property (withdraw && slot_blocked);
   c_probe_granted :
   cover property (dt_op_ready);
   c_training_granted :

@@ -35,11 +35,13 @@ module els_pwr_chk (
     pm_mnt_wake,
     pm_vf_want,
     pm_quiet,
-    pm_cs_op_req
+    pm_cs_op_req,
+    pm_entering
 );
 
   `include "els_defs.vh"
 
+  localparam logic [2:0] PhaseRun = 3'd0;
   localparam logic [2:0] PhaseDrain = 3'd1;
   localparam logic [2:0] PhaseEnter = 3'd2;
   localparam logic [2:0] PhaseSleep = 3'd3;
@@ -87,6 +89,7 @@ module els_pwr_chk (
   input logic [NUM_CS-1:0] pm_vf_want;
   input logic [NUM_CS-1:0] pm_quiet;
   input logic [NUM_CS-1:0] pm_cs_op_req;
+  input logic [NUM_CS-1:0] pm_entering;
 
   function automatic logic [1:0] state_of(input logic [NUM_CS*PWR_STATE_W-1:0] states,
                                           input logic [CS_IDX_W-1:0] cs);
@@ -101,20 +104,35 @@ module els_pwr_chk (
   end
 
   // HANDSHAKE
-  // A request must arrive before pwr_ack rises and go away before it falls
+  // A request must arrive before pwr_ack rises and go away before it falls. A request that
+  // returns while pwr_ack is still high after a release counts for the next entry, and an
+  // entry once started always reaches pwr_ack.
+  logic ack_q;
   logic req_seen_q;
   logic released_q;
+  logic acked_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ack_q <= 1'b0;
       req_seen_q <= 1'b0;
       released_q <= 1'b0;
+      acked_q <= 1'b0;
     end else begin
-      if (!pwr_ack && pm_req_s) req_seen_q <= 1'b1;
-      else if (pwr_ack) req_seen_q <= 1'b0;
+      ack_q <= pwr_ack;
+      if (pwr_ack && !ack_q) req_seen_q <= 1'b0;
+      else if (pm_req_s && (!pwr_ack || released_q)) req_seen_q <= 1'b1;
       if (pwr_ack && !pm_req_s) released_q <= 1'b1;
       else if (!pwr_ack) released_q <= 1'b0;
+      if (!pm_close) acked_q <= 1'b0;
+      else if (pwr_ack) acked_q <= 1'b1;
     end
   end
+
+  a_close_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(pm_close) |-> req_seen_q);
+
+  a_entry_completes :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(pm_close) |-> acked_q);
 
   a_ack_closed :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_ack |-> pm_close);
@@ -135,6 +153,14 @@ module els_pwr_chk (
   a_ack_fall_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
     pm_phase_q == PhaseExit && &pm_quiet |=> !pwr_ack);
+
+  a_drain_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pm_phase_q == PhaseRun && pm_req_s |=> pm_phase_q == PhaseDrain && pm_close);
+
+  a_ack_rise_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pm_phase_q == PhaseEnter && pm_entering == '0 |=> pwr_ack);
 
   // DRAIN BEFORE ENTRY
   a_entry_drained :
@@ -222,6 +248,11 @@ module els_pwr_chk (
 
     a_op_single :
     assert property (@(posedge clk) disable iff (!rst_n) flight_q |-> !pm_op_valid[ch]);
+
+    a_op_prompt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      |pm_cs_op_req[2*ch+:CS_PER_CH] && !pm_op_valid[ch] && !flight_q |=>
+        pm_op_valid[ch] || flight_q);
 
     a_op_ready_bound :
     assert property (@(posedge clk) disable iff (!rst_n) wait_q < OP_WAIT_MAX);
@@ -385,13 +416,29 @@ module els_pwr_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
       pm_mnt_wake[cs] |-> !pm_block[cs] || state == PS_WAKING);
 
+    // A disabled CS may still be in the wake time of an MNT pulse, which runs outside the
+    // handshake
     a_ack_fall_awake :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
         pwr_ack
-    ) |-> state != PS_ENTER && state != PS_WAKING && !pm_block[cs]);
+    ) |-> state != PS_ENTER && (!rg_cs_en[cs] || (state != PS_WAKING && !pm_block[cs])));
 
     a_ack_rise_asleep :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(pwr_ack) |-> state != PS_ENTER);
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        pwr_ack
+    ) |-> state != PS_ENTER && (!rg_cs_en[cs] || state == PS_ASLEEP));
+
+    // Blocked from the start of the entry to the end of the wake pulse, the wake time
+    // following under a_wake_time_full
+    logic sleep_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) sleep_q <= 1'b0;
+      else if (pm_go_sleep[cs]) sleep_q <= 1'b1;
+      else if (wake_op_q && pm_op_done[CH] && op_here) sleep_q <= 1'b0;
+    end
+
+    a_sleep_blocked :
+    assert property (@(posedge clk) disable iff (!rst_n) sleep_q |-> pm_block[cs]);
 
     c_vf_waits_turn :
     cover property (@(posedge clk) disable iff (!rst_n) pm_vf_want[cs] && |pm_vf_req);

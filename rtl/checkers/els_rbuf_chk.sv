@@ -6,6 +6,8 @@ module els_rbuf_chk (
     sc_rsv_words,
     rb_free,
     rp_push,
+    rp_push_data,
+    rp_push_err,
     rp_rel_valid,
     rp_rel_words,
     rb_rd_valid,
@@ -24,6 +26,8 @@ module els_rbuf_chk (
   input logic [BUF_CNT_W-1:0] sc_rsv_words;
   input logic [BUF_CNT_W-1:0] rb_free;
   input logic rp_push;
+  input logic [AXI_DATA_W-1:0] rp_push_data;
+  input logic rp_push_err;
   input logic rp_rel_valid;
   input logic [BUF_CNT_W-1:0] rp_rel_words;
   input logic rb_rd_valid;
@@ -69,6 +73,49 @@ module els_rbuf_chk (
   assert property (held <= FULL_SUM);
   a_free_sum :
   assert property (total == FULL_SUM);
+
+  // ORDER
+  // The next word pushed while none is watched is followed by the count of words ahead of
+  // it, and must leave after exactly those words with its own data and error flag.
+  wire pop = sp_pop && rb_rd_valid;
+  logic [BUF_CNT_W-1:0] count_q;
+  logic watch_q;
+  logic [BUF_CNT_W-1:0] ahead_q;
+  logic [AXI_DATA_W:0] word_q;
+  wire watch_out = watch_q && pop && ahead_q == ZERO_COUNT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      watch_q <= 1'b0;
+      ahead_q <= '0;
+      word_q  <= '0;
+    end else begin
+      count_q <= count_q + BUF_CNT_W'(rp_push) - BUF_CNT_W'(pop);
+      if (rp_push && (!watch_q || watch_out)) begin
+        watch_q <= 1'b1;
+        ahead_q <= count_q - BUF_CNT_W'(pop);
+        word_q  <= {rp_push_err, rp_push_data};
+      end else if (watch_out) begin
+        watch_q <= 1'b0;
+      end else if (watch_q && pop) begin
+        ahead_q <= ahead_q - 1'b1;
+      end
+    end
+  end
+
+  a_watch_order :
+  assert property (watch_out |-> {rb_rd_err, rb_rd_data} == word_q);
+  a_watch_held :
+  assert property (watch_q |-> ahead_q < count_q);
+  a_count_ports :
+  assert property (rb_count == count_q);
+
+  // COVER
+  c_all_reserved :
+  cover property (rb_free == ZERO_COUNT && sc_rsv_valid == 1'b0 && rp_push);
+  c_watch_error :
+  cover property (watch_out && rb_rd_err);
 
 endmodule
 
