@@ -142,6 +142,7 @@ module els_trk (
   wire [CS_PER_CH-1:0] dt_cs_side;
   wire [CS_PER_CH-1:0] dt_cs_need_ref;
   wire [CS_PER_CH-1:0] dt_cs_busy;
+  wire [CS_PER_CH-1:0] dt_cs_run;
 
   // LOAD PORTS
   // Loads and firmware writes are registered first, so their decode does
@@ -243,8 +244,8 @@ module els_trk (
   // PROBE SELECTION
   // A due probe goes out in an idle slot, or at once when it has starved, in
   // which case the arbiter places it at the next burst boundary. A probe whose
-  // CS is blocked before the arbiter takes it is withdrawn, and the CS waits
-  // for its next due point.
+  // CS is blocked, or stops tracking, before the arbiter takes it is
+  // withdrawn, and the CS waits for its next due point.
   reg dt_op_valid_q;
   reg dt_op_cs_q;
   reg dt_op_side_q;
@@ -261,7 +262,7 @@ module els_trk (
   wire dt_take = dt_probe_free & (|dt_ready_cs);
   wire [CS_PER_CH-1:0] dt_probe_take = {dt_take & dt_probe_pick, dt_take & ~dt_probe_pick};
   wire dt_issue = dt_op_valid_q & dt_op_ready;
-  wire dt_withdraw = dt_op_valid_q & ~dt_op_ready & pm_block[dt_op_cs_q];
+  wire dt_withdraw = dt_op_valid_q & ~dt_op_ready & (pm_block[dt_op_cs_q] | ~dt_cs_run[dt_op_cs_q]);
   wire [CS_PER_CH-1:0] dt_probe_issue = {dt_issue & dt_op_cs_q, dt_issue & ~dt_op_cs_q};
   wire dt_result = dt_res_valid & dt_res_wait_q;
   wire [CS_PER_CH-1:0] dt_res_done = {dt_result & dt_op_cs_q, dt_result & ~dt_op_cs_q};
@@ -357,6 +358,7 @@ module els_trk (
           .cs_side        (dt_cs_side[cs]),
           .cs_need_ref    (dt_cs_need_ref[cs]),
           .cs_busy        (dt_cs_busy[cs]),
+          .cs_run         (dt_cs_run[cs]),
           .cs_strobe      (dt_strobe[cs*STROBE_W+:STROBE_W]),
           .cs_deskew      (dt_deskew[cs*DESKEW_BUS_W+:DESKEW_BUS_W]),
           .cs_valid       (dt_valid[cs]),

@@ -44,6 +44,7 @@ module els_trk_cs (
     cs_side,
     cs_need_ref,
     cs_busy,
+    cs_run,
     cs_strobe,
     cs_deskew,
     cs_valid,
@@ -67,8 +68,7 @@ module els_trk_cs (
   localparam integer PEND_W = DIFF_W - PRED_FRAC;
   localparam integer POS_W = PEND_W + 1;  // code plus offset before clamping
   localparam signed [DIFF_W-1:0] HALF_TAP = 1 <<< (PRED_FRAC - 1);
-  localparam signed [PEND_W-1:0] MOVE_UP = 1;
-  localparam signed [PEND_W-1:0] MOVE_DOWN = -1;
+  localparam signed [REF_W-1:0] REF_TAP = 1 <<< PRED_FRAC;
   localparam signed [DRIFT_W-1:0] DRIFT_MAX = (1 <<< (DRIFT_W - 1)) - 1;
   localparam signed [DRIFT_W-1:0] DRIFT_MIN = -(1 <<< (DRIFT_W - 1));
   localparam [STROBE_W-1:0] CODE_MAX = {STROBE_W{1'b1}};
@@ -139,6 +139,7 @@ module els_trk_cs (
   output wire cs_side;
   output wire cs_need_ref;
   output wire cs_busy;  // an edge move or strobe follow is still to come
+  output wire cs_run;  // tracking on, sleep aside
   output wire [STROBE_W-1:0] cs_strobe;
   output wire [DESKEW_BUS_W-1:0] cs_deskew;
   output wire cs_valid;
@@ -173,6 +174,8 @@ module els_trk_cs (
   reg dt_follow_q;  // the result update of the moved edge comes next
   reg [1:0] dt_step_q;  // updates not yet used for a predicted tap
   reg dt_apply_q;  // whole offset requested, taken once the reference is known
+  reg dt_apply_go_q;  // whole offset taken, moved in this cycle
+  reg signed [PEND_W-1:0] dt_apply_amount_q;
   reg dt_err_state_q;
   reg dt_err_q;
   reg dt_retrain_q;
@@ -198,16 +201,19 @@ module els_trk_cs (
 
   // ACTION OF THIS CYCLE
   // One code update per cycle. A load or firmware write wins, then the whole
-  // offset, then the edge loop, the result update and a predicted tap.
+  // offset, then the edge loop, the result update and a predicted tap. The
+  // whole offset is taken into a register first and moved in the next cycle,
+  // which keeps its add off the pending offset's subtractor.
   wire dt_ref_idle = ~dt_need_ref_q & ~dt_ref_out_q;
   wire dt_do_load = ld_valid;
   wire dt_do_fw = ~dt_do_load & fw_we;
   wire dt_reload = dt_do_load | dt_do_fw;
-  wire dt_do_apply = ~dt_reload & dt_apply_q & dt_ref_idle;
-  wire dt_do_edge = ~dt_reload & ~dt_do_apply & dt_edge_q;
-  wire dt_do_follow = ~dt_reload & ~dt_do_apply & ~dt_do_edge & dt_follow_q;
-  wire dt_do_step = ~dt_reload & ~dt_do_apply & ~dt_do_edge & ~dt_do_follow &
-      (dt_step_q != 2'd0) & ~dt_pend_zero;
+  wire dt_do_apply = ~dt_reload & dt_apply_go_q;
+  wire dt_do_capture = ~dt_reload & ~dt_apply_go_q & dt_apply_q & dt_ref_idle;
+  wire dt_hold = dt_reload | dt_do_apply | dt_do_capture;
+  wire dt_do_edge = ~dt_hold & dt_edge_q;
+  wire dt_do_follow = ~dt_hold & ~dt_do_edge & dt_follow_q;
+  wire dt_do_step = ~dt_hold & ~dt_do_edge & ~dt_do_follow & (dt_step_q != 2'd0) & ~dt_pend_zero;
 
   // Clamp a moved code to the tap range
   function [STROBE_W-1:0] clamp_code;
@@ -298,21 +304,47 @@ module els_trk_cs (
   wire dt_eye_small = (dt_eye < $signed({2'b00, cfg_trk_min_eye}));
   wire dt_new_err = dt_do_follow & dt_eye_small & ~dt_err_state_q;
 
+  // One tap up or down, held at the tap range
+  function [STROBE_W-1:0] tap_code;
+    input [STROBE_W-1:0] code;
+    input down;
+    begin
+      if (down) begin
+        tap_code = (code == CODE_MIN) ? CODE_MIN : code - 1'b1;
+      end else begin
+        tap_code = (code == CODE_MAX) ? CODE_MAX : code + 1'b1;
+      end
+    end
+  endfunction
+
   // PREDICTED MOVES
-  wire signed [PEND_W-1:0] dt_move = dt_do_apply ? dt_pend : dt_pend_neg ? MOVE_DOWN : MOVE_UP;
-  wire signed [POS_W-1:0] dt_move_ext = {dt_move[PEND_W-1], dt_move};
-  wire [STROBE_W-1:0] dt_strobe_moved = clamp_code(
-      $signed({{(POS_W - STROBE_W) {1'b0}}, dt_strobe_q}) + dt_move_ext
+  // Every moved value comes from registers alone, so the pending offset only
+  // selects among them and no add follows its subtractor.
+  wire signed [POS_W-1:0] dt_apply_ext = {dt_apply_amount_q[PEND_W-1], dt_apply_amount_q};
+  wire [STROBE_W-1:0] dt_strobe_whole = clamp_code(
+      $signed({{(POS_W - STROBE_W) {1'b0}}, dt_strobe_q}) + dt_apply_ext
   );
-  wire [EYE_W-1:0] dt_early_moved = clamp_code(
-      $signed({{(POS_W - EYE_W) {1'b0}}, dt_early_q}) + dt_move_ext
+  wire [EYE_W-1:0] dt_early_whole = clamp_code(
+      $signed({{(POS_W - EYE_W) {1'b0}}, dt_early_q}) + dt_apply_ext
   );
-  wire [EYE_W-1:0] dt_late_moved = clamp_code(
-      $signed({{(POS_W - EYE_W) {1'b0}}, dt_late_q}) + dt_move_ext
+  wire [EYE_W-1:0] dt_late_whole = clamp_code(
+      $signed({{(POS_W - EYE_W) {1'b0}}, dt_late_q}) + dt_apply_ext
   );
-  wire signed [REF_W-1:0] dt_ref_moved = dt_ref_q + ($signed(
-      {{(REF_W - PEND_W) {dt_move[PEND_W-1]}}, dt_move}
+  wire signed [REF_W-1:0] dt_ref_whole = dt_ref_q + ($signed(
+      {{(REF_W - PEND_W) {dt_apply_amount_q[PEND_W-1]}}, dt_apply_amount_q}
   ) <<< PRED_FRAC);
+  wire signed [REF_W-1:0] dt_ref_tap_up = dt_ref_q + REF_TAP;
+  wire signed [REF_W-1:0] dt_ref_tap_down = dt_ref_q - REF_TAP;
+
+  wire [STROBE_W-1:0] dt_strobe_moved = dt_do_apply ? dt_strobe_whole : tap_code(
+      dt_strobe_q, dt_pend_neg
+  );
+  wire [EYE_W-1:0] dt_early_moved = dt_do_apply ? dt_early_whole : tap_code(
+      dt_early_q, dt_pend_neg
+  );
+  wire [EYE_W-1:0] dt_late_moved = dt_do_apply ? dt_late_whole : tap_code(dt_late_q, dt_pend_neg);
+  wire signed [REF_W-1:0] dt_ref_moved = dt_do_apply ? dt_ref_whole :
+      dt_pend_neg ? dt_ref_tap_down : dt_ref_tap_up;
 
   // DRIFT TERM OF A LOAD
   wire signed [DRIFT_W:0] dt_drift_sum = $signed(
@@ -397,6 +429,8 @@ module els_trk_cs (
       dt_follow_q <= 1'b0;
       dt_step_q <= 2'd0;
       dt_apply_q <= 1'b0;
+      dt_apply_go_q <= 1'b0;
+      dt_apply_amount_q <= {PEND_W{1'b0}};
       dt_err_state_q <= 1'b0;
       dt_err_q <= 1'b0;
       dt_retrain_q <= 1'b0;
@@ -427,10 +461,15 @@ module els_trk_cs (
       end else if (!dt_step_event && dt_do_step) begin
         dt_step_q <= dt_step_q - 1'b1;
       end
-      if (pm_apply) begin
+      // A reload that cancels a taken offset asks for it again
+      if (pm_apply || (dt_reload && dt_apply_go_q)) begin
         dt_apply_q <= 1'b1;
-      end else if (dt_do_apply) begin
+      end else if (dt_do_capture) begin
         dt_apply_q <= 1'b0;
+      end
+      dt_apply_go_q <= dt_do_capture;
+      if (dt_do_capture) begin
+        dt_apply_amount_q <= dt_pend;
       end
       if (dt_do_load) begin
         dt_err_state_q <= 1'b0;
@@ -514,6 +553,8 @@ module els_trk_cs (
       (cfg_trk_period != {TRK_PERIOD_W{1'b0}});
   wire dt_tracking = dt_grid_run & ~pm_block;
   wire dt_period_end = (dt_period_count_q == {TRK_PERIOD_W{1'b0}});
+  // A count left from a longer period restarts the grid at the new one
+  wire dt_period_cut = (dt_period_count_q >= cfg_trk_period);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,7 +563,7 @@ module els_trk_cs (
       dt_wait_q <= {TRK_STARVE_W{1'b0}};
       dt_side_q <= 1'b0;
     end else begin
-      if (!dt_grid_run || dt_period_end) begin
+      if (!dt_grid_run || dt_period_end || dt_period_cut) begin
         dt_period_count_q <= cfg_trk_period - 1'b1;
       end else begin
         dt_period_count_q <= dt_period_count_q - 1'b1;
@@ -588,6 +629,7 @@ module els_trk_cs (
   assign cs_side = dt_side_q;
   assign cs_need_ref = dt_need_ref_q & ~dt_ref_out_q;
   assign cs_busy = dt_edge_q | dt_follow_q;
+  assign cs_run = dt_grid_run;
   assign cs_strobe = dt_strobe_q;
   assign cs_deskew = dt_deskew_q;
   assign cs_valid = dt_valid_q;

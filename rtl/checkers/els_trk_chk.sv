@@ -71,9 +71,12 @@ module els_trk_chk (
       pick_period != '0;
 
   // PROBE OP
-  // A request falls without ready only when the power manager blocks its CS
+  // A request falls without ready only when the power manager blocks its CS or its tracking stops
+  wire op_tracking = cfg_en[dt_op_cs] && dt_valid[dt_op_cs] && dt_tracked[dt_op_cs] &&
+      cfg_trk_en[dt_op_cs] && cfg_trk_period[dt_op_cs*TRK_PERIOD_W+:TRK_PERIOD_W] != '0;
+  wire op_keeps = !pm_block[dt_op_cs] && op_tracking;
   a_op_hold :
-  assert property (dt_op_valid && !dt_op_ready && !pm_block[dt_op_cs] |=> dt_op_valid && $stable(
+  assert property (dt_op_valid && !dt_op_ready && op_keeps |=> dt_op_valid && $stable(
       dt_op_cs
   ) && $stable(
       dt_op_strobe
@@ -81,7 +84,7 @@ module els_trk_chk (
       dt_op_deskew
   ));
   a_op_withdraw :
-  assert property (dt_op_valid && !dt_op_ready && pm_block[dt_op_cs] |=> !dt_op_valid);
+  assert property (dt_op_valid && !dt_op_ready && !op_keeps |=> !dt_op_valid);
   a_one_probe :
   assert property (dt_op_valid |-> !dt_res_wait_q);
   a_result_expected :
@@ -112,6 +115,8 @@ module els_trk_chk (
   cover property (dt_op_valid && !dt_op_ready);
   c_op_withdrawn :
   cover property (dt_op_valid && !dt_op_ready && pm_block[dt_op_cs]);
+  c_op_untracked :
+  cover property (dt_op_valid && !dt_op_ready && !op_tracking);
 
 endmodule
 

@@ -105,6 +105,15 @@ module els_trk_cs_chk (
   endclocking
   default disable iff (!rst_n);
 
+  // Coverage runs judge disable iff only at clock edges (Verilator), so a reset that comes and
+  // goes between two edges is kept here until the next edge for the properties that span a cycle.
+  logic settled_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled_q <= 1'b0;
+    else settled_q <= 1'b1;
+  end
+  wire span_off = !rst_n || !settled_q;
+
   logic [STROBE_W-1:0] strobe_before;
   always_ff @(posedge clk) strobe_before <= dt_strobe_q;
   wire [STROBE_W-1:0] strobe_delta = dt_strobe_q - strobe_before;
@@ -154,83 +163,94 @@ module els_trk_cs_chk (
   a_one_action :
   assert property ($onehot0(actions));
   a_strobe_one_tap :
-  assert property (!(dt_do_load || dt_do_fw || dt_do_apply) |=> strobe_one_tap);
+  assert property (disable iff (span_off) !(dt_do_load || dt_do_fw || dt_do_apply) |=> strobe_one_tap);
   a_tap_per_update :
   assert property (tap_move |-> tap_budget != 0);
   a_result_single_move :
   assert property (dt_do_follow |-> !(dt_follow_move && dt_tap_step));
   a_drift_from_follow :
-  assert property (!dt_follow_move && !dt_do_load |=> $stable(cs_drift));
+  assert property (disable iff (span_off) !dt_follow_move && !dt_do_load |=> $stable(cs_drift));
 
   // EDGE LOOPS AND MIDPOINT FOLLOW
   a_rate_limit :
   assert property (early_rate <= RATE_LIMIT && early_rate >= -RATE_LIMIT && late_rate <= RATE_LIMIT &&
                    late_rate >= -RATE_LIMIT);
   a_early_loop :
-  assert property (dt_do_edge && !dt_edge_side_q |=> $stable(
+  assert property (disable iff (span_off) dt_do_edge && !dt_edge_side_q |=> $stable(
       dt_late_q
   ) && distance(
       dt_early_q, $past(dt_early_q)
   ) <= EDGE_MOVE_MAX);
   a_late_loop :
-  assert property (dt_do_edge && dt_edge_side_q |=> $stable(
+  assert property (disable iff (span_off) dt_do_edge && dt_edge_side_q |=> $stable(
       dt_early_q
   ) && distance(
       dt_late_q, $past(dt_late_q)
   ) <= EDGE_MOVE_MAX);
   a_follow_up :
-  assert property (dt_do_follow && mid_above |=> dt_strobe_q == $past(dt_strobe_q) + 1'b1);
+  assert property (disable iff (span_off) dt_do_follow && mid_above |=> dt_strobe_q == $past(
+      dt_strobe_q
+  ) + 1'b1);
   a_follow_down :
-  assert property (dt_do_follow && mid_below |=> dt_strobe_q == $past(dt_strobe_q) - 1'b1);
+  assert property (disable iff (span_off) dt_do_follow && mid_below |=> dt_strobe_q == $past(
+      dt_strobe_q
+  ) - 1'b1);
   a_follow_hold :
-  assert property (dt_do_follow && !mid_above && !mid_below && dt_pend_zero |=> $stable(
+  assert property (disable iff (span_off) dt_do_follow && !mid_above && !mid_below && dt_pend_zero |=> $stable(
       dt_strobe_q
   ));
   a_reload_edges :
-  assert property (dt_do_load || dt_do_fw |=> dt_early_rate_q == '0 && dt_late_rate_q == '0 &&
+  assert property (disable iff (span_off) dt_do_load || dt_do_fw |=> dt_early_rate_q == '0 && dt_late_rate_q == '0 &&
                    dt_early_frac_q == 3'd4 && dt_late_frac_q == 3'd4);
 
   // LOADS
   a_load_tracks :
-  assert property (dt_do_load |=> dt_valid_q && dt_tracked_q);
+  assert property (disable iff (span_off) dt_do_load |=> dt_valid_q && dt_tracked_q);
   a_load_no_offset :
-  assert property (dt_do_load |-> ##2 cs_pending == '0);
+  assert property (disable iff (span_off) dt_do_load |-> ##2 cs_pending == '0);
   a_fw_untracks :
-  assert property (dt_do_fw |=> !dt_tracked_q);
+  assert property (disable iff (span_off) dt_do_fw |=> !dt_tracked_q);
   a_load_drift :
-  assert property (dt_do_load |=> int'($signed(
+  assert property (disable iff (span_off) dt_do_load |=> int'($signed(
       cs_drift
   )) == drift_add(
       $past(cs_drift), $past(ld_drift_add)
   ));
   a_fw_takes_prediction :
-  assert property (dt_do_fw && pd_en && pred_valid ##1 pd_en && $stable(
+  assert property (disable iff (span_off) dt_do_fw && pd_en && pred_valid ##1 pd_en && $stable(
       pred_value
   ) |=> cs_pending == '0);
   a_fw_asks :
-  assert property (dt_do_fw && pd_en && !pred_valid |=> dt_need_ref_q);
+  assert property (disable iff (span_off) dt_do_fw && pd_en && !pred_valid |=> dt_need_ref_q);
 
   // PREDICTED OFFSET
   a_no_offset_disabled :
-  assert property (!pd_en |=> cs_pending == '0);
+  assert property (disable iff (span_off) !pd_en |=> cs_pending == '0);
   a_ref_idle_disabled :
-  assert property (!pd_en |=> !dt_need_ref_q && !dt_ref_out_q);
+  assert property (disable iff (span_off) !pd_en |=> !dt_need_ref_q && !dt_ref_out_q);
   a_one_ref_out :
   assert property (ref_grant |-> !dt_ref_out_q);
   a_cancelled_stale :
-  assert property (ref_grant && !dt_need_ref_q |=> dt_ref_stale_q);
+  assert property (disable iff (span_off) ref_grant && !dt_need_ref_q |=> dt_ref_stale_q);
   a_no_offset_while_asking :
-  assert property (dt_need_ref_q || (dt_ref_out_q && !dt_ref_stale_q) |=> cs_pending == '0);
+  assert property (disable iff (span_off) dt_need_ref_q || (dt_ref_out_q && !dt_ref_stale_q) |=> cs_pending == '0);
 
   // PROBES
   a_due_tracking :
   assert property (cs_due |-> tracking);
   a_take_keeps_grid :
-  assert property (probe_take && dt_period_end && dt_tracking |=> dt_due_q);
+  assert property (disable iff (span_off) probe_take && dt_period_end && dt_tracking |=> dt_due_q);
   a_grid_free_running :
-  assert property (dt_grid_run && !dt_period_end |=> dt_period_count_q == $past(
+  assert property (disable iff (span_off) dt_grid_run && !dt_period_end && dt_period_count_q < cfg_trk_period |=>
+                   dt_period_count_q == $past(
       dt_period_count_q
   ) - 1'b1);
+  a_count_in_period :
+  assert property (disable iff (span_off) dt_grid_run && $past(
+      dt_grid_run
+  ) && $stable(
+      cfg_trk_period
+  ) |-> dt_period_count_q < cfg_trk_period);
   a_err_event :
   assert property (dt_err_q |-> $past(!dt_err_state_q && dt_do_follow));
 

@@ -125,6 +125,12 @@ class Env:
             await FallingEdge(self.dut.clk)
         await self.cycles(2)
 
+    def tracking(self, cs):
+        dut = self.dut
+        return all((int(dut.cfg_en.value) >> cs & 1, int(dut.cfg_trk_en.value) >> cs & 1,
+                    field(dut, "cfg_trk_period", cs, 16), field(dut, "dt_valid", cs, 1),
+                    field(dut, "dt_tracked", cs, 1)))
+
     # CHECKS
     def compare(self):
         dut, model = self.dut, self.model
@@ -195,7 +201,8 @@ class Env:
             elif self.probe and self.probe["state"] == "ready":
                 blocked = int(dut.pm_block.value) >> self.probe["cs"] & 1
                 if not op_valid:
-                    assert blocked, "probe request dropped before it was accepted"
+                    assert blocked or not self.tracking(self.probe["cs"]), \
+                        "probe request dropped before it was accepted"
                     self.withdrawn.append(self.probe)
                     self.probe = None
                 elif self.probe["t"] == 0 and not blocked and not self.hold_ready:
@@ -785,3 +792,70 @@ async def load_drift_term(dut):
     drifts = [field(dut, "dt_drift", cs, 9, signed=True) for cs in range(CS_COUNT)]
     assert drifts == [env.model.cs[cs].drift for cs in range(CS_COUNT)]
     assert env.compares > 10
+
+
+async def bare_start(dut, period):
+    """Reset with CS0 enabled and tracked at (120, 100, 140), and the channel left to the test."""
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+    for name in PULSES + ("rst_n", "ch_id", "cfg_trk_auto", "pd_en", "pd_src", "pd_ch", "pd_tag", "pd_code",
+                          "pd_value", "pd_last_code", "rg_code_strobe", "rg_code_deskew", "rg_code_valid",
+                          "tr_ld_cs", "tr_ld_deskew", "tr_ld_align", "tr_ld_drift_add", "pm_block",
+                          "ch_idle_slot", "dt_res_fail"):
+        getattr(dut, name).value = 0
+    dut.cfg_en.value = 1
+    dut.cfg_trk_en.value = 1
+    dut.cfg_trk_period.value = period
+    dut.cfg_trk_starve.value = 0xFFFF
+    dut.cfg_trk_min_eye.value = 8
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.tr_ld_valid.value = 1
+    dut.tr_ld_strobe.value = 120
+    dut.tr_ld_early.value = 100
+    dut.tr_ld_late.value = 140
+    await FallingEdge(dut.clk)
+    dut.tr_ld_valid.value = 0
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def untracked_probe_withdrawn(dut):
+    """A probe waiting for the arbiter is withdrawn when its CS stops tracking, and never runs."""
+    await bare_start(dut, 20)
+    stops = (("cfg_trk_en", 0), ("cfg_trk_period", 0), ("cfg_en", 0))
+    for name, value in stops:
+        dut.ch_idle_slot.value = 1
+        for _ in range(100):
+            await FallingEdge(dut.clk)
+            if int(dut.dt_op_valid.value):
+                break
+        dut.ch_idle_slot.value = 0
+        assert int(dut.dt_op_valid.value), "no probe taken"
+        await FallingEdge(dut.clk)
+        restore = int(getattr(dut, name).value)
+        getattr(dut, name).value = value
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        assert not int(dut.dt_op_valid.value), f"probe still requested with {name} = {value}"
+        dut.dt_op_ready.value = 1
+        for _ in range(40):
+            await FallingEdge(dut.clk)
+        dut.dt_op_ready.value = 0
+        assert field(dut, "dt_probes", 0, 32) == 0, f"probe ran with {name} = {value}"
+        getattr(dut, name).value = restore
+        await FallingEdge(dut.clk)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def shortened_period(dut):
+    """A shorter PERIOD takes effect at once, rather than after the remaining count of the old one."""
+    await bare_start(dut, 4000)
+    dut.ch_idle_slot.value = 1
+    for _ in range(300):
+        await FallingEdge(dut.clk)
+        assert not int(dut.dt_op_valid.value), "probe before the first due point"
+    dut.cfg_trk_period.value = 40
+    wait = 0
+    while not int(dut.dt_op_valid.value):
+        await FallingEdge(dut.clk)
+        wait += 1
+        assert wait <= 40 + DUE_LATENCY + 2, "no probe within the new PERIOD"
