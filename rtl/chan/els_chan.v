@@ -34,6 +34,7 @@ module els_chan (
     enq_wrap_lg,
     ch_free,
     ch_idle,
+    wb_load,
     wb_push,
     wb_data,
     wb_strb,
@@ -188,6 +189,7 @@ module els_chan (
   output wire ch_idle;
 
   // WRITE BUFFER FILL
+  input wire wb_load;  // the port's word register takes a word for this channel
   input wire wb_push;
   input wire [AXI_DATA_W-1:0] wb_data;
   input wire [AXI_STRB_W-1:0] wb_strb;
@@ -454,24 +456,32 @@ module els_chan (
   reg ch_cs_high_q;
 
   // DATAPATH CLOCK GATE
-  // A compare or completion pulse keeps the clock one more cycle, so its flop clears. A
-  // maintenance op that waits does not open the gate: the scheduler goes busy in the cycle
-  // after it takes the op, and the sequencer pushes the op's descriptor a cycle later still.
+  // The enable is registered. A use keeps it high in the next cycle, which counts as the first
+  // hold cycle, and work that starts from idle is announced a cycle ahead: the scheduler takes
+  // an entry or a maintenance op, or the system port loads a word for the write buffer.
   wire gclk;
+  reg ch_gate_en_q;
   reg [PWR_HOLD_W-1:0] ch_hold_q;
   wire ch_active = !sc_idle || !sq_idle || !rp_drained || !wp_idle || wb_push || !wb_empty ||
       !rb_empty || rb_pop || phy_rx_valid || rp_cpl_valid;
-  assign ch_gate_en = ch_active || (ch_hold_q != {PWR_HOLD_W{1'b0}});
+  wire ch_start = (enq_valid && enq_ready) || (ma_valid && sc_mt_ready) || wb_load;
+  wire ch_hold_left = (ch_hold_q[PWR_HOLD_W-1:1] != {(PWR_HOLD_W - 1) {1'b0}});  // two or more
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ch_gate_en_q <= 1'b1;
       ch_hold_q <= GATE_HOLD_RESET;
-    end else if (ch_active) begin
-      ch_hold_q <= cfg_gate_hold;
-    end else if (ch_hold_q != {PWR_HOLD_W{1'b0}}) begin
-      ch_hold_q <= ch_hold_q - 1'b1;
+    end else begin
+      ch_gate_en_q <= ch_active || ch_start || ch_hold_left;
+      if (ch_active) begin
+        ch_hold_q <= cfg_gate_hold;
+      end else if (ch_hold_q != {PWR_HOLD_W{1'b0}}) begin
+        ch_hold_q <= ch_hold_q - 1'b1;
+      end
     end
   end
+
+  assign ch_gate_en = ch_gate_en_q;
 
   els_clk_gate u_dp_gate (
       .clk    (clk),

@@ -55,6 +55,7 @@ module els_sys_port (
     sp_wrq_len,
     sp_wrq_wrap_lg,
     sp_wrq_id,
+    sp_wb_load,
     sp_wb_push,
     sp_wb_data,
     sp_wb_strb,
@@ -144,6 +145,7 @@ module els_sys_port (
   output wire [SYS_ID_W-1:0] sp_wrq_id;
 
   // PACKED WORDS INTO THE WRITE BUFFERS
+  output wire [NUM_CH-1:0] sp_wb_load;
   output wire [NUM_CH-1:0] sp_wb_push;
   output wire [AXI_DATA_W-1:0] sp_wb_data;
   output wire [AXI_STRB_W-1:0] sp_wb_strb;
@@ -591,6 +593,7 @@ module els_sys_port (
       .push_incr    (!sp_aw_s2_wrap_q),
       .push_one_word(sp_aw_s2_small_q),
       .push_cmask   (sp_aw_s2_cmask_q),
+      .sp_wb_load   (sp_wb_load),
       .sp_wb_push   (sp_wb_push),
       .sp_wb_data   (sp_wb_data),
       .sp_wb_strb   (sp_wb_strb),

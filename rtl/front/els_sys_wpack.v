@@ -16,6 +16,7 @@ module els_sys_wpack (
     push_incr,
     push_one_word,
     push_cmask,
+    sp_wb_load,
     sp_wb_push,
     sp_wb_data,
     sp_wb_strb,
@@ -56,6 +57,7 @@ module els_sys_wpack (
   input wire [2:0] push_cmask;  // container mask inside a word
 
   // WRITE BUFFERS
+  output wire [NUM_CH-1:0] sp_wb_load;  // pushed from the next cycle on
   output wire [NUM_CH-1:0] sp_wb_push;
   output wire [AXI_DATA_W-1:0] sp_wb_data;
   output wire [AXI_STRB_W-1:0] sp_wb_strb;
@@ -235,6 +237,7 @@ module els_sys_wpack (
     end
   end
 
+  assign sp_wb_load = {sp_w_load && sp_w_ch, sp_w_load && !sp_w_ch};
   assign sp_wb_push = {sp_pk_fire && sp_pk_ch_q, sp_pk_fire && !sp_pk_ch_q};
   assign sp_wb_data = sp_pk_data_q;
   assign sp_wb_strb = sp_pk_strb_q;

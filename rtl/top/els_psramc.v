@@ -316,6 +316,7 @@ module els_psramc (
   wire [NUM_CH*WRAP_LG_W-1:0] ad_enq_wrap_lg;
 
   // BUFFER PORTS
+  wire [NUM_CH-1:0] sp_wb_load;
   wire [NUM_CH-1:0] sp_wb_push;
   wire [AXI_DATA_W-1:0] sp_wb_data;
   wire [AXI_STRB_W-1:0] sp_wb_strb;
@@ -391,6 +392,7 @@ module els_psramc (
       .sp_wrq_len    (sp_wrq_len),
       .sp_wrq_wrap_lg(sp_wrq_wrap_lg),
       .sp_wrq_id     (sp_wrq_id),
+      .sp_wb_load    (sp_wb_load),
       .sp_wb_push    (sp_wb_push),
       .sp_wb_data    (sp_wb_data),
       .sp_wb_strb    (sp_wb_strb),
@@ -747,6 +749,7 @@ module els_psramc (
       .enq_wrap_lg    (ad_enq_wrap_lg[0+:WRAP_LG_W]),
       .ch_free        (ch_free[0+:QUEUE_CNT_W]),
       .ch_idle        (ch_idle[0]),
+      .wb_load        (sp_wb_load[0]),
       .wb_push        (sp_wb_push[0]),
       .wb_data        (sp_wb_data),
       .wb_strb        (sp_wb_strb),
@@ -888,6 +891,7 @@ module els_psramc (
       .enq_wrap_lg    (ad_enq_wrap_lg[1*WRAP_LG_W+:WRAP_LG_W]),
       .ch_free        (ch_free[1*QUEUE_CNT_W+:QUEUE_CNT_W]),
       .ch_idle        (ch_idle[1]),
+      .wb_load        (sp_wb_load[1]),
       .wb_push        (sp_wb_push[1]),
       .wb_data        (sp_wb_data),
       .wb_strb        (sp_wb_strb),
