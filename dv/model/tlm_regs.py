@@ -51,7 +51,7 @@ GLOBALS = {
     0x048: ("PATTERN2", FULL, 0, "rw"),
     0x04C: ("PATTERN3", FULL, 0, "rw"),
     TRAIN: ("TRAIN", 0x1F, 0, "w1s"),
-    PWR_CTRL: ("PWR_CTRL", 0xFF0F, 0x1000, "rw"),
+    PWR_CTRL: ("PWR_CTRL", 0xFF0F, 0x0400, "rw"),
     PWR_STATUS: ("PWR_STATUS", 0xF1FF, 0xAA, "ro"),
 }
 
