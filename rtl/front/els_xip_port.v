@@ -387,14 +387,23 @@ module els_xip_port (
   assign xp_bt_keep = xp_bt_twice_q && (xp_bt_seg_q == 2'd0);
   assign xp_bt_revisit = xp_bt_twice_q && (xp_bt_seg_q == 2'd2);
 
-  // R REGISTER
+  // R REGISTER AND SKID
+  // The buffer sees a registered ready, so x_rready reaches no line state. A beat taken
+  // while R is stalled waits in the skid register and goes out first when R frees.
   reg xp_r_valid_q;
   reg [XIP_ID_W-1:0] xp_r_id_q;
   reg [AXI_DATA_W-1:0] xp_r_data_q;
   reg [AXI_RESP_W-1:0] xp_r_resp_q;
   reg xp_r_last_q;
+  reg xp_sk_valid_q;
+  reg [XIP_ID_W-1:0] xp_sk_id_q;
+  reg [AXI_DATA_W-1:0] xp_sk_data_q;
+  reg [AXI_RESP_W-1:0] xp_sk_resp_q;
+  reg xp_sk_last_q;
 
-  assign xp_rd_ready = !xp_r_valid_q || x_rready;
+  wire xp_r_free = !xp_r_valid_q || x_rready;
+  wire xp_rd_take = xb_rd_valid && !xp_sk_valid_q;
+  assign xp_rd_ready = !xp_sk_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,19 +411,38 @@ module els_xip_port (
       xp_r_id_q <= {XIP_ID_W{1'b0}};
       xp_r_resp_q <= RESP_OKAY;
       xp_r_last_q <= 1'b0;
-    end else if (xp_rd_ready) begin
-      xp_r_valid_q <= xb_rd_valid;
-      if (xb_rd_valid) begin
+      xp_sk_valid_q <= 1'b0;
+      xp_sk_id_q <= {XIP_ID_W{1'b0}};
+      xp_sk_resp_q <= RESP_OKAY;
+      xp_sk_last_q <= 1'b0;
+    end else if (xp_r_free) begin
+      xp_r_valid_q  <= xp_sk_valid_q || xb_rd_valid;
+      xp_sk_valid_q <= 1'b0;
+      if (xp_sk_valid_q) begin
+        xp_r_id_q   <= xp_sk_id_q;
+        xp_r_resp_q <= xp_sk_resp_q;
+        xp_r_last_q <= xp_sk_last_q;
+      end else if (xb_rd_valid) begin
         xp_r_id_q   <= xb_rd_id;
         xp_r_resp_q <= xb_rd_resp;
         xp_r_last_q <= xb_rd_last;
       end
+    end else if (xp_rd_take) begin
+      xp_sk_valid_q <= 1'b1;
+      xp_sk_id_q <= xb_rd_id;
+      xp_sk_resp_q <= xb_rd_resp;
+      xp_sk_last_q <= xb_rd_last;
     end
   end
 
   always @(posedge clk) begin
-    if (xp_rd_ready && xb_rd_valid) begin
+    if (xp_r_free && xp_sk_valid_q) begin
+      xp_r_data_q <= xp_sk_data_q;
+    end else if (xp_r_free && xb_rd_valid) begin
       xp_r_data_q <= xb_rd_data;
+    end
+    if (!xp_r_free && xp_rd_take) begin
+      xp_sk_data_q <= xb_rd_data;
     end
   end
 
