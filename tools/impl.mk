@@ -6,8 +6,8 @@ SYNTH_SDC := $(ROOT)/syn/els_psramc.sdc
 SYNTH_THREADS ?= 2
 # ELS_RAM_MACRO maps the 128 x 64 buffers to the register-file macro instead of flops
 SYNTH_DEFINES ?=
-SYNTH_UNITS := els_sys_port els_xip els_addr_dec els_regs els_sched els_seq els_rdp els_wrp \
-  els_wbuf els_rbuf els_chan
+SYNTH_UNITS := els_sys_port els_xip els_addr_dec els_regs els_pred els_pwr els_sched els_seq \
+  els_rdp els_wrp els_wbuf els_rbuf els_train els_trk els_mnt_arb els_chan
 SYNTH_REPORTS := summary.txt results.rpt cells.rpt paths.rpt reg2reg.rpt endpoints.rpt estimate.rpt
 
 LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -20,7 +20,8 @@ CELL_LIBS := $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
 
 PNR_CONFIG := $(ROOT)/syn/config.mk
 PNR_TOP ?= $(TOP)
-PNR_UNITS ?= $(SYNTH_UNITS)
+# els_chan is past 40,000 cells, so its units are routed instead of the whole
+PNR_UNITS ?= $(filter-out els_chan,$(SYNTH_UNITS))
 PNR_CORES ?= 2
 PNR_TIMEOUT ?= 1800
 # Extra flow variables, such as CORE_UTILIZATION for a small unit
@@ -138,10 +139,16 @@ pnr-check:
 	  /_slack_ps/ { found++; if ($$2 < 0) bad = 1 } \
 	  END { if (found < 4 || counts < 2 || bad) exit 1 }' $(PNR_DIR)/timing.txt
 
-# PNR_TOP through the flow, the layout checks and the equivalence of its routed netlist
+# PNR_TOP through the flow, the layout checks and the equivalence of its routed netlist.
+# The whole design is past 40,000 cells, so it is routed unit by unit.
+ifeq ($(PNR_TOP),$(TOP))
+pnr:
+	@$(SUB_MAKE) pnr-units
+else
 pnr: pnr-flow
 	@$(SUB_MAKE) pnr-check
 	@$(SUB_MAKE) eqcheck EQ_NETLIST=routed
+endif
 
 # Every unit runs, then the target fails if any of them did
 pnr-units:
@@ -192,3 +199,39 @@ eqcheck: eqcheck-inputs
 	$(file >$(EQ_DIR)/job.yaml,$(EQ_JOB))
 	@cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1 || { grep Verdict run.log; exit 1; }
 	@grep Verdict $(EQ_DIR)/run.log | sed 's/.*Verdict/Verdict/'
+
+# GATE-LEVEL CHECKS
+# The synthesized netlist of the whole design in the simulator, four-state from
+# unknown values, with the kit's cell models and no specify paths. gls-smoke runs
+# one top-level cocotb test against it; gls-reset runs the reset check of
+# syn/els_gls_reset_tb.sv. Both take the netlist that make synth left.
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
+GLS_TEST ?= top_smoke
+GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS := $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_SIM_ARGS := -nospecify --timescale 1ns/1ps
+
+.PHONY: gls gls-files gls-smoke gls-reset
+gls-files:
+	@test -s $(GLS_NETLIST) || { echo "missing netlist $(GLS_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@printf -- '-v %s\n' $(GLS_CELLS) > $(GLS_DIR)/netlist.f
+	@echo $(GLS_NETLIST) >> $(GLS_DIR)/netlist.f
+
+gls-smoke: gls-files
+	@mkdir -p $(GLS_DIR)/$(GLS_TEST)
+	@if PYTHONPATH=$(ROOT)/$($(GLS_TEST)_PYPATH) $(SIM_RUN) $(GLS_DIR)/$(GLS_TEST) $(TOP) \
+	  $($(GLS_TEST)_MODULE) $(GLS_DIR)/netlist.f $(SEED) $(GLS_SIM_ARGS) > $(GLS_DIR)/$(GLS_TEST).log 2>&1; \
+	  then echo "== gls $(GLS_TEST): pass"; else echo "== gls $(GLS_TEST): fail"; \
+	  grep -E "^(PASS|FAIL) |failed|no test ran" $(GLS_DIR)/$(GLS_TEST).log; exit 1; fi
+
+gls-reset: gls-files
+	@cd $(GLS_DIR) && poppy sim -F $(GLS_DIR)/netlist.f $(ROOT)/syn/els_gls_reset_tb.sv \
+	  --top els_gls_reset_tb $(GLS_SIM_ARGS) > $(GLS_DIR)/reset.log 2>&1 \
+	  || { tail -20 $(GLS_DIR)/reset.log; echo "== gls reset: fail"; exit 1; }
+	@grep -q "every control output known" $(GLS_DIR)/reset.log \
+	  || { tail -20 $(GLS_DIR)/reset.log; echo "== gls reset: fail"; exit 1; }
+	@echo "== gls reset: pass"
+
+gls: gls-reset gls-smoke
