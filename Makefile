@@ -91,5 +91,5 @@ formal-tasks: $(FORMAL_TARGETS)
 	@test -n "$(FORMAL_TARGETS)" || { echo "no formal task found under formal/"; exit 1; }
 
 help:
-	@echo "targets: lint test elab model formal mutants coverage synth synth-units pnr pnr-units ci test-NAME cov-NAME formal-BLOCK-TASK"
+	@echo "targets: lint test elab model formal mutants coverage synth synth-units pnr pnr-units gls gls-reset gls-smoke ci test-NAME cov-NAME formal-BLOCK-TASK"
 	@echo "tests: $(TESTS)"
