@@ -6,13 +6,20 @@ module els_addr_dec_chk (
     pm_close,
     sp_rrq_valid,
     ad_rrq_ready,
+    sp_rrq_cs,
+    sp_rrq_len,
+    sp_rrq_id,
     sp_wrq_valid,
     ad_wrq_ready,
+    sp_wrq_cs,
     sp_wrq_addr,
     sp_wrq_len,
     sp_wrq_wrap_lg,
+    sp_wrq_id,
     xb_xrq_valid,
+    xb_xrq_cs,
     xb_xrq_prefetch,
+    xb_xrq_line,
     ad_xrq_ready,
     ad_xrq_drop,
     ad_inv_valid,
@@ -22,6 +29,8 @@ module els_addr_dec_chk (
     ch_enq_ready,
     ad_enq_write,
     ad_enq_src,
+    ad_enq_tag,
+    ad_enq_cs,
     ad_enq_len,
     ad_enq_wrap_lg,
     ad_acc_rd,
@@ -37,13 +46,20 @@ module els_addr_dec_chk (
   input logic pm_close;
   input logic sp_rrq_valid;
   input logic ad_rrq_ready;
+  input logic [CS_IDX_W-1:0] sp_rrq_cs;
+  input logic [LEN_W-1:0] sp_rrq_len;
+  input logic [SYS_ID_W-1:0] sp_rrq_id;
   input logic sp_wrq_valid;
   input logic ad_wrq_ready;
+  input logic [CS_IDX_W-1:0] sp_wrq_cs;
   input logic [AXI_ADDR_W-1:0] sp_wrq_addr;
   input logic [LEN_W-1:0] sp_wrq_len;
   input logic [WRAP_LG_W-1:0] sp_wrq_wrap_lg;
+  input logic [SYS_ID_W-1:0] sp_wrq_id;
   input logic xb_xrq_valid;
+  input logic [CS_IDX_W-1:0] xb_xrq_cs;
   input logic xb_xrq_prefetch;
+  input logic [XIP_LINE_W-1:0] xb_xrq_line;
   input logic ad_xrq_ready;
   input logic ad_xrq_drop;
   input logic ad_inv_valid;
@@ -53,6 +69,8 @@ module els_addr_dec_chk (
   input logic [NUM_CH-1:0] ch_enq_ready;
   input logic [NUM_CH-1:0] ad_enq_write;
   input logic [NUM_CH*SRC_W-1:0] ad_enq_src;
+  input logic [NUM_CH*TAG_W-1:0] ad_enq_tag;
+  input logic [NUM_CH-1:0] ad_enq_cs;
   input logic [NUM_CH*LEN_W-1:0] ad_enq_len;
   input logic [NUM_CH*WRAP_LG_W-1:0] ad_enq_wrap_lg;
   input logic [NUM_CH-1:0] ad_acc_rd;
@@ -95,6 +113,75 @@ module els_addr_dec_chk (
   assert property (ad_inv_valid |-> ad_inv_len == sp_wrq_len &&
                    (ad_inv_addr >> sp_wrq_wrap_lg) == (sp_wrq_addr >> sp_wrq_wrap_lg) &&
                    (ad_inv_addr & ((32'd1 << sp_wrq_wrap_lg) - 32'd1)) == 32'd0);
+
+  // EACH REQUEST ENTERS ITS OWN CHANNEL ONCE, WITH ITS OWN FIELDS
+  // A source hands over one request at a time and loses it exactly in the cycle its
+  // entry is taken, so the order of each source is kept.
+  wire [NUM_CH-1:0] take = ad_enq_valid & ch_enq_ready;
+  wire rd_ch = sp_rrq_cs[CS_IDX_W-1];
+  wire wr_ch = sp_wrq_cs[CS_IDX_W-1];
+  wire xp_ch = xb_xrq_cs[CS_IDX_W-1];
+  wire xp_taken = ad_xrq_ready && !ad_xrq_drop;
+  wire [SRC_W-1:0] rd_src = ad_enq_src[rd_ch*SRC_W+:SRC_W];
+  wire [SRC_W-1:0] xp_src = ad_enq_src[xp_ch*SRC_W+:SRC_W];
+
+  a_rd_taken_once :
+  assert property (ad_rrq_ready == (sp_rrq_valid && take[rd_ch] && !ad_enq_write[rd_ch] &&
+                                    rd_src == SRC_SYS));
+  a_rd_fields :
+  assert property (ad_rrq_ready |-> ad_enq_tag[rd_ch*TAG_W+:TAG_W] == TAG_W'(sp_rrq_id) &&
+                   ad_enq_len[rd_ch*LEN_W+:LEN_W] == sp_rrq_len && ad_enq_cs[rd_ch] == sp_rrq_cs[0]);
+  a_wr_taken_once :
+  assert property (ad_wrq_ready == (sp_wrq_valid && take[wr_ch] && ad_enq_write[wr_ch]));
+  a_wr_fields :
+  assert property (ad_wrq_ready |-> ad_enq_tag[wr_ch*TAG_W+:TAG_W] == TAG_W'(sp_wrq_id) &&
+                   ad_enq_len[wr_ch*LEN_W+:LEN_W] == sp_wrq_len && ad_enq_cs[wr_ch] == sp_wrq_cs[0]);
+  a_xip_taken_once :
+  assert property (xp_taken == (xb_xrq_valid && take[xp_ch] && xp_src != SRC_SYS));
+  a_xip_fields :
+  assert property (xp_taken |-> ad_enq_tag[xp_ch*TAG_W+:TAG_W] == TAG_W'(xb_xrq_line) &&
+                   xp_src == (xb_xrq_prefetch ? SRC_XIP_PF : SRC_XIP_FILL));
+  a_taken_count :
+  assert property ($countones(take) == int'(ad_rrq_ready) + int'(ad_wrq_ready) + int'(xp_taken));
+
+  // PROGRESS
+  // A waiting request is taken by the third cycle in which its channel is ready and not
+  // held, and at most two entries of other sources pass it. Prefetches take only idle
+  // slots, so only fills are counted on the XIP side.
+  wire [NUM_CH-1:0] open = ch_enq_ready & ~rg_hold;
+  wire xp_counted = xb_xrq_valid && !xb_xrq_prefetch;
+  int rd_open, wr_open, xp_open;
+  int rd_pass, wr_pass, xp_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_open <= 0;
+      wr_open <= 0;
+      xp_open <= 0;
+      rd_pass <= 0;
+      wr_pass <= 0;
+      xp_pass <= 0;
+    end else begin
+      rd_open <= (sp_rrq_valid && !ad_rrq_ready) ? rd_open + int'(open[rd_ch]) : 0;
+      wr_open <= (sp_wrq_valid && !ad_wrq_ready) ? wr_open + int'(open[wr_ch]) : 0;
+      xp_open <= (xp_counted && !ad_xrq_ready) ? xp_open + int'(open[xp_ch]) : 0;
+      rd_pass <= (sp_rrq_valid && !ad_rrq_ready) ? rd_pass + int'(take[rd_ch]) : 0;
+      wr_pass <= (sp_wrq_valid && !ad_wrq_ready) ? wr_pass + int'(take[wr_ch]) : 0;
+      xp_pass <= (xp_counted && !ad_xrq_ready) ? xp_pass + int'(take[xp_ch]) : 0;
+    end
+  end
+
+  a_rd_progress :
+  assert property (rd_open < 3 && rd_pass < 3);
+  a_wr_progress :
+  assert property (wr_open < 3 && wr_pass < 3);
+  a_xip_progress :
+  assert property (xp_open < 3 && xp_pass < 3);
+
+  c_rd_passed_twice :
+  cover property (rd_pass == 2);
+  c_fill_passed_twice :
+  cover property (xp_pass == 2);
 
   // PER CHANNEL
   genvar ch;

@@ -52,7 +52,27 @@ module els_sys_port_chk (
     input logic [ 1:0] sp_wb_push,
     input logic [ 1:0] wb_ready,
     input logic [ 1:0] rb_valid,
-    input logic [ 1:0] sp_rb_pop
+    input logic [ 1:0] sp_rb_pop,
+    input logic        sp_ar_in_ready,
+    input logic        sp_ar_s2_valid_q,
+    input logic        sp_ar_s2_fire,
+    input logic        sp_ar_s2_clear,
+    input logic        sp_ar_s2_err,
+    input logic [ 2:0] sp_ar_s2_id_q,
+    input logic [ 1:0] sp_ar_s2_resp_q,
+    input logic [ 1:0] sp_rd_path_q    [8],
+    input logic        sp_aw_s2_valid_q,
+    input logic        sp_aw_s2_fire,
+    input logic        sp_aw_s2_clear,
+    input logic        sp_aw_s2_drop,
+    input logic [ 1:0] sp_wr_path_q    [8],
+    input logic [ 2:0] sp_aw_s2_id_q,
+    input logic [ 1:0] sp_aw_s2_resp_q,
+    input logic        sp_aw_s2_wrap_q,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [31:0] sp_aw_s2_raddr_q,     // 512-byte block bits only
+    input logic [11:0] sp_aw_s2_rend_q       // 512-byte block bits only
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Failures are counted as well as reported, so the testbench can fail on them
@@ -247,6 +267,10 @@ module els_sys_port_chk (
 
   c_idle_rises :
   cover property (@(posedge clk) disable iff (!rst_n) !sp_idle ##1 sp_idle);
+  c_eight_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_out == 8);
+  c_eight_writes :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_out == 8);
 
   // WRITE BUFFER WORDS BEFORE THEIR CHUNK
   // Per channel, every chunk request finds all of its words already pushed and not yet claimed
@@ -331,6 +355,132 @@ module els_sys_port_chk (
     fail_count++;
     $error("%m");
   end
+
+  // LOCAL ERRORS KEEP THEIR PLACE PER ID
+  // The response each read is decoded to is kept per ID in order. A read answered locally
+  // returns exactly that response, a read served by a channel OKAY or SLVERR.
+  logic [1:0] resp_mem[8] [8];
+  logic [2:0] resp_wr [8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 8; k++) resp_wr[k] <= 3'd0;
+    end else if (sp_ar_s2_fire) begin
+      resp_mem[sp_ar_s2_id_q][resp_wr[sp_ar_s2_id_q]] <= sp_ar_s2_resp_q;
+      resp_wr[sp_ar_s2_id_q] <= resp_wr[sp_ar_s2_id_q] + 3'd1;
+    end
+  end
+
+  wire [1:0] r_want = resp_mem[s_rid][len_rd[s_rid]];
+  a_r_local_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rvalid && rd_id_out[s_rid] > 0 |->
+      (r_want != 2'd0 ? s_rresp == r_want : (s_rresp == 2'd0 || s_rresp == 2'd2)))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
+  // CHUNKS AND B
+  // Each write is entered in AW order with the number of 512-byte chunks it owes, none for
+  // a write answered locally. A chunk request must be owed by some write, the oldest that
+  // still owes one, and B comes in AW order only once its write owes none.
+  logic [2:0] wq_id[8];
+  logic [1:0] wq_resp[8];
+  logic [3:0] wq_left[8];
+  logic [2:0] wq_head;
+  int wq_count;
+  logic [3:0] aw_chunks;
+  logic chunk_found;
+  logic [2:0] chunk_at;
+
+  always_comb begin
+    if (sp_aw_s2_drop) aw_chunks = 4'd0;
+    else if (sp_aw_s2_wrap_q) aw_chunks = 4'd1;
+    else aw_chunks = 4'(sp_aw_s2_rend_q[11:9] - sp_aw_s2_raddr_q[11:9]) + 4'd1;
+    chunk_found = 1'b0;
+    chunk_at = wq_head;
+    for (int k = 0; k < 8; k++) begin
+      if (!chunk_found && k < wq_count && wq_left[3'(wq_head+k)] != 4'd0) begin
+        chunk_found = 1'b1;
+        chunk_at = 3'(wq_head + k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_head  <= 3'd0;
+      wq_count <= 0;
+      for (int k = 0; k < 8; k++) wq_left[k] <= 4'd0;
+    end else begin
+      if (sp_aw_s2_fire) begin
+        wq_id[3'(wq_head+wq_count)]   <= sp_aw_s2_id_q;
+        wq_resp[3'(wq_head+wq_count)] <= sp_aw_s2_drop ? sp_aw_s2_resp_q : 2'd0;
+        wq_left[3'(wq_head+wq_count)] <= aw_chunks;
+      end
+      if (wrq_hs && chunk_found) wq_left[chunk_at] <= wq_left[chunk_at] - 4'd1;
+      if (b_hs) wq_head <= wq_head + 3'd1;
+      wq_count <= wq_count + int'(sp_aw_s2_fire) - int'(b_hs);
+    end
+  end
+
+  a_chunk_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) wrq_hs |-> chunk_found)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_chunk_id :
+  assert property (@(posedge clk) disable iff (!rst_n) wrq_hs |-> sp_wrq_id == wq_id[chunk_at])
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_b_after_chunks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_bvalid |-> wq_count > 0 && wq_left[wq_head] == 4'd0)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_b_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_bvalid && wq_count > 0 |-> s_bid == wq_id[wq_head] && s_bresp == wq_resp[wq_head])
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
+  // CLOSE RULE
+  // AR stays open under a close while an accepted write is owed W data, and closes once
+  // none is.
+  a_close_ar_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pm_close && w_owed > 0 && rd_out < 8 && sp_ar_in_ready |-> s_arready)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_close_ar_shut :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_close && w_owed == 0 |-> !s_arready)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
+  // COVER
+  c_same_id_hold_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sp_ar_s2_valid_q && !sp_ar_s2_clear && !sp_ar_s2_err && sp_rd_path_q[sp_ar_s2_id_q] != 2'd2);
+  c_same_id_hold_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sp_aw_s2_valid_q && !sp_aw_s2_clear && !sp_aw_s2_drop && sp_wr_path_q[sp_aw_s2_id_q] != 2'd2);
+  c_local_error_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sp_ar_s2_valid_q && sp_ar_s2_err && !sp_ar_s2_clear);
+  c_close_with_w_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) pm_close && w_owed > 0 && s_arready);
 
 endmodule
 

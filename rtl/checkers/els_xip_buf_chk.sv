@@ -126,6 +126,26 @@ module els_xip_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     revisit |-> line_reader_q[first_idx_q] && line_state_q[first_idx_q] != LineFree);
 
+  // The line entry bound on the first visit is not allocated again before the return, so
+  // the return reads the same fill, stale or not.
+  logic [3:0] gen[8];
+  logic [3:0] first_gen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 8; k++) gen[k] <= 4'd0;
+      first_gen_q <= 4'd0;
+    end else begin
+      if (alloc_any) gen[victim_idx] <= gen[victim_idx] + 4'd1;
+      if (s1_bind && !first_seen_q && !(xp_bt_valid && xb_bt_ready && xp_bt_last)) begin
+        first_gen_q <= (alloc_any && victim_idx == s1_bind_idx) ? gen[s1_bind_idx] + 4'd1 :
+            gen[s1_bind_idx];
+      end
+    end
+  end
+
+  a_revisit_same_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) revisit |-> gen[first_idx_q] == first_gen_q);
+
   a_rebind_revisit :
   assert property (@(posedge clk) disable iff (!rst_n) s1_bind && s1_rebind |-> revisit);
 
@@ -141,6 +161,32 @@ module els_xip_buf_chk (
 
   a_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({s1_alloc, la_alloc, pf_alloc}));
+
+  // FILLS OWED
+  // From the decoder's handshake until its last word, a line stays in its fill state.
+  logic [7:0] owed[8];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 8; k++) owed[k] <= 8'd0;
+    end else begin
+      for (int k = 0; k < 8; k++) begin
+        if (xb_xrq_valid && ad_xrq_ready && !ad_xrq_drop && int'(xb_xrq_line) == k) begin
+          owed[k] <= 8'hff;
+        end else begin
+          for (int ch = 0; ch < 2; ch++) begin
+            if (rp_xw_valid[ch] && int'(rp_xw_line[ch*3+:3]) == k) begin
+              owed[k][rp_xw_word[ch*3+:3]] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < 8; i++) begin : g_owed
+    a_owed_filling :
+    assert property (@(posedge clk) disable iff (!rst_n) owed[i] != 8'd0 |-> line_state_q[i] == LineFill);
+  end
 
   // PINS
   a_unpin_pinned :
@@ -282,6 +328,19 @@ module els_xip_buf_chk (
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) xb_xrq_valid && ad_xrq_ready && ad_xrq_drop);
+
+  for (genvar i = 0; i < 8; i++) begin : g_stale_cover
+    c_stale_alloc :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(
+        line_stale_q[i]
+    ) && line_state_q[i] == LineAlloc);
+    c_stale_fill :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(
+        line_stale_q[i]
+    ) && line_state_q[i] == LineFill);
+    c_stale_reader :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(line_stale_q[i]) && line_reader_q[i]);
+  end
 
 endmodule
 
