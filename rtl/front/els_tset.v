@@ -141,15 +141,28 @@ module els_tset (
   wire [4*APB_DATA_W-1:0] ts_rd_words = to_words(ts_rd_rec);
   assign ts_rd_data = ts_rd_words[ts_rd_word[1:0]*APB_DATA_W+:APB_DATA_W];
 
-  // CHANNEL READS, COMBINATIONAL
+  // CHANNEL READS
+  // The read data is registered, so a channel sees its set one cycle after it sets the index.
+  // A switch holds the index from its start through the apply and the write-back.
+  reg [NUM_CH*TSET_W-1:0] ts_rdata_q;
+
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_port
       wire [TSET_IDX_W-1:0] index = {
         ch[TSET_IDX_W-LOCAL_IDX_W-1:0], tr_ts_ridx[ch*LOCAL_IDX_W+:LOCAL_IDX_W]
       };
-      assign ts_rdata[ch*TSET_W+:TSET_W] = ts_sets_q[index*TSET_W+:TSET_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ts_rdata_q[ch*TSET_W+:TSET_W] <= {TSET_W{1'b0}};
+        end else begin
+          ts_rdata_q[ch*TSET_W+:TSET_W] <= ts_sets_q[index*TSET_W+:TSET_W];
+        end
+      end
     end
   endgenerate
+
+  assign ts_rdata = ts_rdata_q;
 
 endmodule
