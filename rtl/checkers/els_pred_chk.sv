@@ -12,6 +12,7 @@ module els_pred_chk (
     pd_req_ready,
     pd_valid,
     pd_src,
+    pd_code,
     pd_reload,
     pd_last_code,
     pd_gate_en,
@@ -55,6 +56,7 @@ module els_pred_chk (
   input logic [NUM_CH-1:0] pd_req_ready;
   input logic pd_valid;
   input logic pd_src;
+  input logic [TEMP_W-1:0] pd_code;
   input logic pd_reload;
   input logic [TEMP_W-1:0] pd_last_code;
   input logic pd_gate_en;
@@ -87,15 +89,49 @@ module els_pred_chk (
 
   wire channel_asks = dt_pd_req != '0;
 
+  // ENABLE AS THE PREDICTOR SEES IT
+  // PRED_CTRL.EN reaches the pipeline one cycle after the register block gives it.
+  logic model_en_q;
+  logic model_en_prev_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_en_q <= 1'b0;
+      model_en_prev_q <= 1'b0;
+    end else begin
+      model_en_q <= rg_pd_en;
+      model_en_prev_q <= model_en_q;
+    end
+  end
+
+  // SENSOR CODES IN FLIGHT
+  // A code taken while enabled is dropped by the model when the enable falls before its answer.
+  logic [LATENCY-1:0] flight_valid_q;
+  logic [LATENCY*TEMP_W-1:0] flight_code_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_valid_q <= '0;
+      flight_code_q  <= '0;
+    end else begin
+      flight_valid_q <= {
+        flight_valid_q[LATENCY-2:0] & {(LATENCY - 1) {model_en_q}}, model_en_q && temp_valid
+      };
+      flight_code_q <= {flight_code_q[(LATENCY-1)*TEMP_W-1:0], temp_code};
+    end
+  end
+  wire sensor_due = flight_valid_q[LATENCY-1];
+  wire [TEMP_W-1:0] sensor_due_code = flight_code_q[(LATENCY-1)*TEMP_W+:TEMP_W];
+
   // REQUESTS
   a_one_take :
   assert property ($onehot0({pd_take_sensor, pd_take_ch}));
   a_no_ready_disabled :
   assert property (!pd_en_q |-> pd_req_ready == '0);
+  // Every sensor code is answered with its own code after exactly the latency, so none waits
+  // or is replaced, and no sensor answer appears without a code.
   a_sensor_at_once :
-  assert property (pd_en_q && temp_valid |-> pd_take_sensor);
+  assert property (sensor_due |-> pd_valid && !pd_src && pd_code == sensor_due_code);
   a_sensor_only_code :
-  assert property (pd_take_sensor |-> temp_valid);
+  assert property (pd_valid && !pd_src |-> sensor_due);
   a_channels_wait :
   assert property (temp_valid |-> pd_req_ready == '0);
   a_channel_served :
@@ -112,8 +148,9 @@ module els_pred_chk (
   assert property (pd_en_q && temp_valid ##1 pd_en_q [* (LATENCY - 1)] |=> pd_valid && !pd_src);
 
   // ENABLE
+  // One reload pulse for each rise of the enable, and none otherwise
   a_reload_rise :
-  assert property (pd_reload == $past(rg_pd_en && !pd_en_q));
+  assert property (pd_reload == (model_en_q && !model_en_prev_q));
   a_reload_pulse :
   assert property (pd_reload |=> !pd_reload);
   // The flops leave reset one edge after rst_n rises, so the first edge is not judged

@@ -26,10 +26,6 @@ module els_pred_eval (
   localparam integer FIELD_C1 = 1;
   localparam integer FIELD_C2 = 2;
   localparam integer FIELD_LG = 3;
-  localparam signed [SUM_W-1:0] COEF_MAX = (1 <<< (COEF_W - 1)) - 1;
-  localparam signed [SUM_W-1:0] COEF_MIN = -(1 <<< (COEF_W - 1));
-  localparam signed [SUM_W-1:0] PRED_MAX = (1 <<< (PRED_W - 1)) - 1;
-  localparam signed [SUM_W-1:0] PRED_MIN = -(1 <<< (PRED_W - 1));
 
   input wire gclk;
 
@@ -54,7 +50,7 @@ module els_pred_eval (
   reg [SEG_IDX_W-1:0] pd_index_s4;
   reg [SEG_IDX_W-1:0] pd_index_s5;
   reg [SEG_IDX_W-1:0] pd_index_s6;
-  reg [TEMP_W-1:0] pd_code_s4;
+  reg [TEMP_W-1:0] pd_d_s4;
   reg [TEMP_W-1:0] pd_d_s5;
   reg [TEMP_W-1:0] pd_d_s6;
   reg signed [PROD_W-1:0] pd_t_s5;
@@ -65,24 +61,25 @@ module els_pred_eval (
   // SEGMENT TABLE
   // Four narrow arrays rather than one wide word, so that every coefficient
   // register can be written alone. C1 and C0 are read in the stage before use.
-  wire [SEG_IDX_W-1:0] pd_lg_addr = tb_seg_re[FIELD_LG] ? tb_index : index_s3;
+  // LG is held in flops, so the offset mask is formed in stage 3 and the RAM
+  // output of stage 4 drives only the multiply.
+  reg [SEG_NUM*SEG_LG_W-1:0] pd_lg_q;
+  reg [SEG_LG_W-1:0] pd_lg_rdata_q;
+
+  always @(posedge gclk) begin
+    if (tb_seg_we[FIELD_LG]) begin
+      pd_lg_q[tb_index*SEG_LG_W+:SEG_LG_W] <= tb_wdata[SEG_LG_W-1:0];
+    end
+    if (tb_seg_re[FIELD_LG]) begin
+      pd_lg_rdata_q <= pd_lg_q[tb_index*SEG_LG_W+:SEG_LG_W];
+    end
+  end
+
+  assign seg_lg_rdata = pd_lg_rdata_q;
+
   wire [SEG_IDX_W-1:0] pd_c2_addr = tb_seg_re[FIELD_C2] ? tb_index : index_s3;
   wire [SEG_IDX_W-1:0] pd_c1_addr = tb_seg_re[FIELD_C1] ? tb_index : pd_index_s4;
   wire [SEG_IDX_W-1:0] pd_c0_addr = tb_seg_re[FIELD_C0] ? tb_index : pd_index_s6;
-
-  els_ram_1r1w #(
-      .DEPTH (SEG_NUM),
-      .ADDR_W(SEG_IDX_W),
-      .DATA_W(SEG_LG_W)
-  ) u_seg_lg (
-      .clk    (gclk),
-      .wr_en  (tb_seg_we[FIELD_LG]),
-      .wr_addr(tb_index),
-      .wr_data(tb_wdata[SEG_LG_W-1:0]),
-      .rd_en  (seg_rd_s3 | tb_seg_re[FIELD_LG]),
-      .rd_addr(pd_lg_addr),
-      .rd_data(seg_lg_rdata)
-  );
 
   els_ram_1r1w #(
       .DEPTH (SEG_NUM),
@@ -131,9 +128,10 @@ module els_pred_eval (
   // at and above log2 width cleared, as in Numerical Function Generators Using
   // Edge-Valued Binary Decision Diagrams, section IV. A width code above 10
   // keeps every bit.
-  wire [TEMP_W-1:0] pd_mask_s4 = ~({TEMP_W{1'b1}} << seg_lg_rdata);
+  wire [SEG_LG_W-1:0] pd_lg_s3 = pd_lg_q[index_s3*SEG_LG_W+:SEG_LG_W];
+  wire [TEMP_W-1:0] pd_mask_s3 = ~({TEMP_W{1'b1}} << pd_lg_s3);
 
-  wire [TEMP_W-1:0] pd_d_s4 = pd_code_s4 & pd_mask_s4;
+  wire [TEMP_W-1:0] pd_d_s3 = code_s3 & pd_mask_s3;
 
   // FIRST PRODUCT AND C1 TERM
   wire signed [PROD_W-1:0] pd_t_s4 = $signed(seg_c2_rdata) * $signed({1'b0, pd_d_s4});
@@ -146,8 +144,13 @@ module els_pred_eval (
   ) + pd_t_rnd_s5 + $signed(
       {{(SUM_W - 1) {1'b0}}, pd_t_s5[RND_SHIFT-1]}
   );
-  wire signed [COEF_W-1:0] pd_u_s5 = (pd_u_sum_s5 > COEF_MAX) ? COEF_MAX[COEF_W-1:0] :
-      (pd_u_sum_s5 < COEF_MIN) ? COEF_MIN[COEF_W-1:0] : pd_u_sum_s5[COEF_W-1:0];
+
+  // Both addends are 18-bit values, so the 19-bit sum never wraps and the
+  // bits above the result width show an overflow and its sign.
+  wire pd_u_sign_s5 = pd_u_sum_s5[SUM_W-1];
+  wire pd_u_over_s5 = pd_u_sign_s5 ^ pd_u_sum_s5[COEF_W-1];
+  wire signed [COEF_W-1:0] pd_u_s5 = pd_u_over_s5 ? {pd_u_sign_s5, {(COEF_W - 1) {~pd_u_sign_s5}}} :
+      pd_u_sum_s5[COEF_W-1:0];
 
   // SECOND PRODUCT AND C0 TERM
   wire signed [PROD_W-1:0] pd_v_s6 = pd_u_s6 * $signed({1'b0, pd_d_s6});
@@ -158,13 +161,17 @@ module els_pred_eval (
   ) + pd_v_rnd_s7 + $signed(
       {{(SUM_W - 1) {1'b0}}, pd_v_s7[RND_SHIFT-1]}
   );
-  wire [PRED_W-1:0] pd_y_s7 = (pd_y_sum_s7 > PRED_MAX) ? PRED_MAX[PRED_W-1:0] :
-      (pd_y_sum_s7 < PRED_MIN) ? PRED_MIN[PRED_W-1:0] : pd_y_sum_s7[PRED_W-1:0];
+
+  wire pd_y_sign_s7 = pd_y_sum_s7[SUM_W-1];
+  wire [SUM_W-PRED_W:0] pd_y_top_s7 = pd_y_sum_s7[SUM_W-1:PRED_W-1];
+  wire pd_y_over_s7 = (pd_y_top_s7 != {(SUM_W - PRED_W + 1) {pd_y_sign_s7}});
+  wire [PRED_W-1:0] pd_y_s7 = pd_y_over_s7 ? {pd_y_sign_s7, {(PRED_W - 1) {~pd_y_sign_s7}}} :
+      pd_y_sum_s7[PRED_W-1:0];
 
   // STAGE REGISTERS
   always @(posedge gclk) begin
     pd_index_s4 <= index_s3;
-    pd_code_s4 <= code_s3;
+    pd_d_s4 <= pd_d_s3;
     pd_index_s5 <= pd_index_s4;
     pd_d_s5 <= pd_d_s4;
     pd_t_s5 <= pd_t_s4;
