@@ -34,7 +34,16 @@ module els_sched_issue_chk (
     sc_op_rem_q,
     sc_burst_open_q,
     sc_c_v_q,
-    sc_cf_count
+    sc_cf_count,
+    sc_f_v_q,
+    sc_f_chain_q,
+    sc_f_addr_q,
+    sc_f_dwrap_q,
+    sc_f_page_start,
+    sc_bu_next_q,
+    sc_bu_dwrap_q,
+    sc_sl_done,
+    sc_sl_n
 );
 
   `include "els_defs.vh"
@@ -72,6 +81,15 @@ module els_sched_issue_chk (
   input logic sc_burst_open_q;
   input logic sc_c_v_q;
   input logic [3:0] sc_cf_count;
+  input logic sc_f_v_q;
+  input logic sc_f_chain_q;
+  input logic [DEV_ADDR_W-1:0] sc_f_addr_q;
+  input logic sc_f_dwrap_q;
+  input logic sc_f_page_start;
+  input logic [DEV_ADDR_W-1:0] sc_bu_next_q;
+  input logic sc_bu_dwrap_q;
+  input logic sc_sl_done;
+  input logic [LEN_W:0] sc_sl_n;
 
   wire fire = sc_op_valid & sq_op_ready;
   wire traffic = fire & ~sc_op_mt_q;
@@ -229,6 +247,17 @@ module els_sched_issue_chk (
   cover property (@(posedge clk) disable iff (!rst_n) mt_valid && mt_ready && hold_q);
   c_mt :
   cover property (@(posedge clk) disable iff (!rst_n) mt_valid && mt_ready);
+
+  // A chain candidate that continues the open burst but breaks one rule
+  wire joins = sc_f_v_q && sc_f_chain_q && sc_f_addr_q == sc_bu_next_q;
+  c_chain_refused_odd :
+  cover property (@(posedge clk) disable iff (!rst_n) joins && sc_bu_next_q[0]);
+  c_chain_refused_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) joins && (sc_f_dwrap_q || sc_bu_dwrap_q));
+  c_chain_refused_page :
+  cover property (@(posedge clk) disable iff (!rst_n) joins && sc_f_page_start);
+  c_chain_refused_room :
+  cover property (@(posedge clk) disable iff (!rst_n) sc_sl_done && sc_f_chain_q && sc_sl_n == '0);
 
 endmodule
 

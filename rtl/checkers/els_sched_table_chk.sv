@@ -21,7 +21,13 @@ module els_sched_table_chk (
     sc_op_idx,
     sc_op_pos_next,
     sc_cpl_rewind,
-    sc_cpl_idx
+    sc_cpl_idx,
+    sc_rd_head,
+    sc_wr_head,
+    sc_dep_clear,
+    sc_wmark_hit,
+    sc_age_hit,
+    sc_promo_hit
 );
 
   `include "els_defs.vh"
@@ -46,6 +52,12 @@ module els_sched_table_chk (
   input logic [DEV_ADDR_W:0] sc_op_pos_next;
   input logic sc_cpl_rewind;
   input logic [QUEUE_IDX_W-1:0] sc_cpl_idx;
+  input logic [QUEUE_DEPTH-1:0] sc_rd_head;
+  input logic [QUEUE_DEPTH-1:0] sc_wr_head;
+  input logic [QUEUE_DEPTH-1:0] sc_dep_clear;
+  input logic sc_wmark_hit;
+  input logic sc_age_hit;
+  input logic sc_promo_hit;
 
   // WRAP CONTAINER OF THE ISSUED PIECE
   // A piece advances its entry's unrolled position by its length.
@@ -92,6 +104,17 @@ module els_sched_table_chk (
   // COVER
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) enq_valid && !enq_ready);
+
+  // Writes that go ahead of waiting reads, for each reason
+  wire reads_wait = |(sc_pend & ~sc_write_q);
+  c_write_promoted :
+  cover property (@(posedge clk) disable iff (!rst_n) sc_promo_hit && reads_wait);
+  c_write_age :
+  cover property (@(posedge clk) disable iff (!rst_n) sc_age_hit && reads_wait);
+  c_write_watermark :
+  cover property (@(posedge clk) disable iff (!rst_n) sc_wmark_hit && reads_wait);
+  c_dep_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) |((sc_rd_head | sc_wr_head) & ~sc_dep_clear));
 
 endmodule
 

@@ -29,7 +29,11 @@ module els_seq_chk (
     wp_op_full,
     sq_state_q,
     sq_lat_long_q,
-    do_lat
+    do_lat,
+    lat_extend,
+    collision_now,
+    sq_data_rd_q,
+    rp_timeout
 );
 
   `include "els_defs.vh"
@@ -37,6 +41,8 @@ module els_seq_chk (
   localparam integer OUT_W = 6;
   localparam integer LOW_W = WAKE_PULSE_W + 1;
   localparam [2:0] ST_PLACE = 3'd3;
+  localparam [2:0] ST_RUN = 3'd5;
+  localparam [2:0] ST_WAKE = 3'd6;
 
   input logic clk;
   input logic rst_n;
@@ -68,6 +74,10 @@ module els_seq_chk (
   input logic [2:0] sq_state_q;
   input logic sq_lat_long_q;
   input logic do_lat;
+  input logic lat_extend;
+  input logic collision_now;
+  input logic sq_data_rd_q;
+  input logic rp_timeout;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -154,6 +164,32 @@ module els_seq_chk (
   // OP BUS
   a_new_op_whole :
   assert property (sc_op_valid && sq_op_ready && !sc_op_chain |-> !any_low);
+
+  // COVER
+  wire  collision = emit && do_lat && lat_extend && collision_now;
+  logic wake_seen_q;  // a wake pulse went out and no burst has ended since
+  logic running_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_seen_q <= 1'b0;
+      running_q   <= 1'b0;
+    end else begin
+      running_q <= sq_state_q == ST_RUN;
+      if (sq_state_q == ST_WAKE) wake_seen_q <= 1'b1;
+      else if (running_q && sq_state_q != ST_RUN) wake_seen_q <= 1'b0;
+    end
+  end
+
+  c_collision :
+  cover property (collision);
+  c_collision_after_wake :
+  cover property (collision && wake_seen_q);
+  c_cut_read :
+  cover property (cut && sq_data_rd_q);
+  c_timeout :
+  cover property (sq_state_q == ST_RUN && rp_timeout);
+  c_reset_in_burst :
+  cover property (disable iff (1'b0) rst_n && any_low ##1 !rst_n);
 
 endmodule
 

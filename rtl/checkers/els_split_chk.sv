@@ -7,6 +7,7 @@ module els_split_chk (
     sl_start,
     sl_pos,
     sl_rem,
+    sl_wrap_lg,
     sl_dev_wrap,
     sl_rb_apply,
     sl_chain,
@@ -33,6 +34,7 @@ module els_split_chk (
   input logic [DEV_ADDR_W:0] sl_pos;  // only the page offset is checked
   /* verilator lint_on UNUSEDSIGNAL */
   input logic [LEN_W:0] sl_rem;
+  input logic [WRAP_LG_W-1:0] sl_wrap_lg;
   input logic sl_dev_wrap;
   input logic sl_rb_apply;
   input logic sl_chain;
@@ -70,6 +72,30 @@ module els_split_chk (
   assert property (@(posedge clk) disable iff (!rst_n) sl_done |-> cs_need <= cs_room || sl_n == 12'd0);
   a_rb :
   assert property (@(posedge clk) disable iff (!rst_n) sl_done && sl_rb_apply |-> sl_words <= rb_free);
+
+  // PIECES ENDED BY EACH RULE
+  wire [8:0] cont_size = 9'd1 << sl_wrap_lg;
+  wire [12:0] cont_end = 13'(sl_pos[7:0] & 8'(cont_size - 9'd1)) + 13'(sl_n);
+  wire cut_short = sl_done && !sl_last && sl_n != '0;
+  logic wrap_cut_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wrap_cut_q <= 1'b0;
+    else if (sl_done) wrap_cut_q <= cut_short && sl_dev_wrap && cs_need == cs_room;
+  end
+
+  c_split_page :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_short && !sl_dev_wrap && page_end == page_size);
+  c_split_container :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cut_short && !sl_dev_wrap && sl_wrap_lg != '0 && cont_end == 13'(cont_size));
+  c_split_cs :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_short && cs_need == cs_room);
+  c_split_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_short && sl_rb_apply && sl_words == rb_free);
+  c_split_words :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_short && sl_words == 8'd128);
+  c_split_wrap_resumed :
+  cover property (@(posedge clk) disable iff (!rst_n) sl_done && sl_dev_wrap && wrap_cut_q);
 
 endmodule
 

@@ -972,6 +972,36 @@ async def hold_stops_traffic(dut):
 
 
 @cocotb.test()
+async def offered_op_taken_in_hold(dut):
+    """An op offered before a hold stays offered and is taken during the hold; nothing else starts until it ends."""
+    tb = Tb(dut, test_seed())
+    await tb.start()
+    tb.ready_prob = 1.0
+    tb.accept_ops = False
+    first, second = tb.add(rd(0x600, 16), rd(0x700, 16))
+    while not int(dut.sc_op_valid.value):
+        await tb.tick()
+    offered = tb.read_op()
+    tb.hold = 1
+    for _ in range(6):
+        await tb.tick()
+    assert int(dut.sc_op_valid.value) and tb.read_op()["addr"] == offered["addr"], "offer withdrawn by the hold"
+    held_from = len(tb.ops)
+    tb.accept_ops = True
+    await tb.run(max_cycles=200, until_idle=False)
+
+    during = tb.ops[held_from:]
+    assert [op["addr"] for op in during] == [offered["addr"]], f"ops during the hold {during}"
+    waiting = second if offered["addr"] == 0x600 else first
+    assert waiting.entry in tb.model.stuck() and not tb.ops_of(waiting), "a new op started during the hold"
+
+    tb.hold = 0
+    await tb.run()
+    tb.finish()
+    assert first.entry.done and second.entry.done
+
+
+@cocotb.test()
 async def block_one_cs(dut):
     """With CS0 blocked its entries and those queued behind them wait, the rest run, and CS0 resumes on release."""
     tb = Tb(dut, test_seed())
