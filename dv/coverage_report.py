@@ -43,23 +43,39 @@ for line in (root / "dv" / "coverage_exclusions.txt").read_text().splitlines():
     path, _, number = where.rpartition(":")
     excluded[(str((root / path).resolve()), int(number))] = reason.strip()
 
+# POINTS OF THE MERGED RUNS
+# A branch is an arm of an if, a ?: or a case. Arms are counted once per source place, so a
+# branch is hit when any instance of any parameter set takes it.
+points = []
+for line in merged.read_text(errors="replace").splitlines():
+    if line.startswith("C '"):
+        fields = dict(re.findall(r"\x01(\w+)\x02([^\x01']*)", line))
+        points.append((fields, int(line.rsplit(" ", 1)[1])))
+
+
+def shipped(name):
+    path = pathlib.Path(name).resolve()
+    return rtl in path.parents and "checkers" not in path.parts
+
+
 # LINES AND BRANCHES PER FILE
 files = {}
 current = None
 for line in info.read_text().splitlines():
     if line.startswith("SF:"):
         path = pathlib.Path(line[3:]).resolve()
-        shipped = rtl in path.parents and "checkers" not in path.parts
-        current = files.setdefault(str(path), {"lines": {}, "branches": {}}) if shipped else None
-    elif current is None:
-        continue
-    elif line.startswith("DA:"):
+        current = files.setdefault(str(path), {"lines": {}, "branches": {}}) if shipped(path) else None
+    elif current is not None and line.startswith("DA:"):
         number, count = map(int, line[3:].split(",")[:2])
         current["lines"][number] = current["lines"].get(number, 0) + count
-    elif line.startswith("BRDA:"):
-        number, block, branch, count = line[5:].split(",")
-        key = (int(number), block, branch, len(current["branches"]))
-        current["branches"][key] = 0 if count == "-" else int(count)
+for fields, count in points:
+    arm = fields.get("t") == "branch" or (fields.get("t") == "line" and fields.get("o") == "case")
+    if not arm or not shipped(fields.get("f", "/")):
+        continue
+    path = str(pathlib.Path(fields["f"]).resolve())
+    key = (int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+    branches = files.setdefault(path, {"lines": {}, "branches": {}})["branches"]
+    branches[key] = branches.get(key, 0) + count
 
 totals = {"lines": [0, 0], "branches": [0, 0]}
 report = []
@@ -67,9 +83,9 @@ used_exclusions = set()
 for path in sorted(files):
     row = []
     for kind in ("lines", "branches"):
-        points = files[path][kind]
+        counts = files[path][kind]
         hit = total = 0
-        for key, count in points.items():
+        for key, count in counts.items():
             number = key if kind == "lines" else key[0]
             if (path, number) in excluded:
                 used_exclusions.add((path, number))
@@ -83,25 +99,24 @@ for path in sorted(files):
     for number in sorted(n for n, c in files[path]["lines"].items() if c == 0):
         if (path, number) not in excluded:
             report.append(f"    missed line {number}")
+    for (number, _, arm), count in sorted(files[path]["branches"].items()):
+        if count == 0 and (path, number) not in excluded:
+            report.append(f"    missed branch {number} {arm}")
 
 # COVER POINTS FROM THE CHECKERS
 # A cover point counts once, reached in any instance of its checker
 cover = {}
-for line in merged.read_text(errors="replace").splitlines():
-    if not line.startswith("C '"):
-        continue
-    fields = dict(re.findall(r"\x01(\w+)\x02([^\x01']*)", line))
+for fields, count in points:
     if fields.get("t") != "user":
         continue
-    count = int(line.rsplit(" ", 1)[1])
     key = (pathlib.Path(fields.get("f", "?")).name, fields.get("l", "?"), fields.get("o", ""))
     cover[key] = cover.get(key, 0) + count
-points = [(*key, count) for key, count in sorted(cover.items())]
+covers = [(*key, count) for key, count in sorted(cover.items())]
 
 (args.out / "report.txt").write_text("\n".join(report) + "\n")
 print("\n".join(report))
-unreached = [p for p in points if p[3] == 0]
-for path, number, name, count in points:
+unreached = [p for p in covers if p[3] == 0]
+for path, number, name, count in covers:
     print(f"cover {path}:{number} {name} hit {count}")
 for key in set(excluded) - used_exclusions:
     print(f"FAIL: exclusion {key[0]}:{key[1]} names no coverage point")
@@ -110,7 +125,7 @@ line_pct = 100.0 * totals["lines"][0] / max(totals["lines"][1], 1)
 branch_pct = 100.0 * totals["branches"][0] / max(totals["branches"][1], 1)
 print(f"line coverage {line_pct:.1f}% ({totals['lines'][0]}/{totals['lines'][1]}), "
       f"branch coverage {branch_pct:.1f}% ({totals['branches'][0]}/{totals['branches'][1]}), "
-      f"cover points {len(points) - len(unreached)}/{len(points)} reached, "
+      f"cover points {len(covers) - len(unreached)}/{len(covers)} reached, "
       f"{len(excluded)} exclusions, {len(missing)} runs without coverage")
 ok = (not missing and line_pct >= args.threshold and branch_pct >= args.threshold
       and not unreached and used_exclusions == set(excluded) and totals["lines"][1] > 0)
