@@ -32,16 +32,25 @@ model:
 	bash $(ROOT)/model/run.sh $(BUILD)/model
 
 # COVERAGE: the same cocotb tests on Verilator, counting lines, branches and cover points
+# The report runs also when a test failed, and the target fails on either.
 COV_DIR := $(BUILD)/cov
 COV_RUN := $(ROOT)/tools/run_cocotb_cov.sh
-COV_TESTS ?= $(TESTS)
+# The longest runs start first: the training unit test, then one top-level test that builds the
+# shared model while the other unit tests build theirs, then the longest top-level tests
+COV_LONG := train_unit top_smoke $(filter %_unit,$(TESTS)) pwr_entry mixed_ci pwr_reset stress_ci \
+  traffic_random drift_variable drift_fixed pwr_sparse drift_clk4 pwr_wake drift_sensor pwr_relock
+uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+COV_FIRST := $(call uniq,$(foreach test,$(COV_LONG),$(filter $(test),$(TESTS))))
+COV_TESTS ?= $(COV_FIRST) $(filter-out $(COV_FIRST),$(TESTS))
 .PHONY: coverage $(addprefix cov-,$(TESTS))
 coverage: $(addprefix cov-,$(COV_TESTS))
-	@python3 $(ROOT)/dv/summarize.py $(COV_DIR) $(COV_TESTS)
-	python3 $(ROOT)/dv/coverage_report.py $(COV_DIR)/report $(addprefix $(COV_DIR)/,$(COV_TESTS))
+	@status=0; \
+	python3 $(ROOT)/dv/summarize.py $(COV_DIR) $(COV_TESTS) || status=1; \
+	python3 $(ROOT)/dv/coverage_report.py $(COV_DIR)/report $(addprefix $(COV_DIR)/,$(COV_TESTS)) || status=1; \
+	exit $$status
 
 $(addprefix cov-,$(TESTS)): cov-%:
 	@mkdir -p $(COV_DIR)/$*
-	@if PYTHONPATH=$(ROOT)/$($*_PYPATH) $(COV_RUN) $(COV_DIR)/$* $(COV_DIR)/models $($*_TOP) $($*_MODULE) $(ROOT)/$($*_FLIST) $(SEED) > $(COV_DIR)/$*.log 2>&1; \
+	@if PYTHONPATH=$(ROOT)/$($*_PYPATH) $(COV_RUN) $(COV_DIR)/$* $(COV_DIR)/models $($*_TOP) $($*_MODULE) $(ROOT)/$($*_FLIST) $(SEED) $($*_ARGS) > $(COV_DIR)/$*.log 2>&1; \
 	  then echo pass > $(COV_DIR)/$*.verdict; else echo fail > $(COV_DIR)/$*.verdict; fi
 	@echo "== cov $*: $$(cat $(COV_DIR)/$*.verdict)"

@@ -1,24 +1,44 @@
 #!/usr/bin/env bash
 # Run one cocotb test module on a Verilator model built with line, branch and cover-point counting.
-# usage: run_cocotb_cov.sh RUN_DIR MODEL_ROOT TOPLEVEL TEST_MODULE FILELIST SEED
+# usage: run_cocotb_cov.sh RUN_DIR MODEL_ROOT TOPLEVEL TEST_MODULE FILELIST SEED [plusargs...]
 set -euo pipefail
 run=$1; models=$2; top=$3; module=$4; flist=$5; seed=$6
+shift 6
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$run" "$models"
 run=$(cd "$run" && pwd)
 flist=$(cd "$(dirname "$flist")" && pwd)/$(basename "$flist")
-rm -f "$run/results.xml" "$run/coverage.dat"
+rm -f "$run/results.xml" "$run/coverage.dat" "$run/sim.status"
 
-# One model per top and file list, shared by every test that uses them
-key=${top}_$(printf '%s' "$flist" | md5sum | cut -c1-8)
+# Every file a list names, nested lists and include folders resolved. Two lists naming the same
+# files share one model, and a changed file gives a new one.
+resolve() {
+  local list=$1 dir word path
+  dir=$(dirname "$list")
+  while read -r word path _; do
+    case $word in
+      ''|'#'*|'//'*) ;;
+      -F) resolve "$(cd "$dir" && realpath "$path")" ;;
+      -f) resolve "$(cd "$root" && realpath "$path")" ;;
+      +incdir+*) echo "+incdir+$(cd "$dir" && realpath "${word#+incdir+}")" ;;
+      *) (cd "$dir" && realpath "$word") ;;
+    esac
+  done < "$list"
+}
+
+# One model per top and file set, shared by every test that uses them
+files=$(resolve "$flist")
+sources=$(grep -v '^+incdir+' <<< "$files"
+  for dir in $(sed -n 's/^+incdir+//p' <<< "$files"); do find "$dir" -type f | sort; done)
+key=${top}_$( (echo "$files"; cat $sources) | md5sum | cut -c1-8)
 model=$models/$key
 libdir=$(cocotb-config --lib-dir)
 (
   flock 9
   if [ ! -x "$model/Vtop" ]; then
     rm -rf "$model"
-    verilator --cc --exe --build -j 2 --vpi --public-flat-rw --prefix Vtop -o Vtop \
-      --top-module "$top" --assert --coverage-line --coverage-user \
+    verilator --cc --exe --build -j "${COV_BUILD_JOBS:-4}" --vpi --public-flat-rw --prefix Vtop \
+      -o Vtop --top-module "$top" --assert --coverage-line --coverage-user \
       -Wno-fatal -Wno-lint -Wno-style \
       -F "$flist" -Mdir "$model" \
       -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
@@ -36,7 +56,7 @@ export PYTHONPATH=$root/dv:$root/dv/tests:${PYTHONPATH:-}
 
 # Every run starts from zero state: with random values the model's ports, reset included, are
 # random at time 0 and the checkers judge that first evaluation. The simulator runs cover random starts.
-plusargs=(+verilator+seed+$((seed + 1)) +verilator+coverage+file+"$run/coverage.dat")
+plusargs=(+verilator+seed+$((seed + 1)) +verilator+coverage+file+"$run/coverage.dat" "$@")
 
 cd "$root"
 status=0
