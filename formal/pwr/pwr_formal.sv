@@ -19,6 +19,7 @@ module els_pwr_formal (
     tr_busy,
     pm_op_ready,
     pm_op_done,
+    dt_applied,
     tr_vf_done,
     tr_vf_fail,
     tr_vf_bad,
@@ -35,8 +36,9 @@ module els_pwr_formal (
 
   // Wake times are at most WAKE_MAX cycles. In the progress task an op is
   // also refused at most TAKE_MAX cycles and ends at most RUN_MAX cycles
-  // after its take, a verify ends within VF_MAX cycles, and the ports drain
-  // within DRAIN_MAX cycles of the close. An entry may first wait for a
+  // after its take, a verify ends within VF_MAX cycles, a tracker reports
+  // the whole offset applied within APPLY_MAX cycles of the apply pulse, and
+  // the ports drain within DRAIN_MAX cycles of the close. An entry may first wait for a
   // commit wake or an MNT wake that was under way at the request.
 `ifdef PWR_PROGRESS
   localparam integer WAKE_MAX = 1;
@@ -47,10 +49,12 @@ module els_pwr_formal (
   localparam integer RUN_MAX = 1;
   localparam integer VF_MAX = 1;
   localparam integer DRAIN_MAX = 1;
+  localparam integer APPLY_MAX = 2;
   localparam integer OP_MAX = TAKE_MAX + RUN_MAX + 1;
-  localparam integer QUIET_MAX = 2 * OP_MAX + WAKE_MAX + 2 * (VF_MAX + 1) + 3;
+  localparam integer VF_STEP = VF_MAX + APPLY_MAX + 2;
+  localparam integer QUIET_MAX = 2 * OP_MAX + WAKE_MAX + 2 * VF_STEP + 3;
   localparam integer ENTRY_MAX = QUIET_MAX + 2 * OP_MAX + 7;
-  localparam integer EXIT_MAX = 2 * OP_MAX + WAKE_MAX + 2 * (VF_MAX + 1) + 6;
+  localparam integer EXIT_MAX = 2 * OP_MAX + WAKE_MAX + 2 * VF_STEP + 6;
   localparam integer CNT_W = 6;
 
   input logic clk;
@@ -65,6 +69,7 @@ module els_pwr_formal (
   input logic [NUM_CS-1:0] tr_busy;
   input logic [NUM_CH-1:0] pm_op_ready;
   input logic [NUM_CH-1:0] pm_op_done;
+  input logic [NUM_CS-1:0] dt_applied;
   input logic [NUM_CS-1:0] tr_vf_done;
   input logic [NUM_CS-1:0] tr_vf_fail;
   input logic [NUM_CS-1:0] tr_vf_bad;
@@ -116,6 +121,7 @@ module els_pwr_formal (
       .pm_op_done     (pm_op_done),
       .pm_apply       (pm_apply),
       .pm_vf_req      (pm_vf_req),
+      .dt_applied     (dt_applied),
       .tr_vf_done     (tr_vf_done),
       .tr_vf_fail     (tr_vf_fail),
       .tr_vf_bad      (tr_vf_bad),
@@ -445,6 +451,16 @@ module els_pwr_formal (
     always_comb assume (vf_q[cs] < CNT_W'(VF_MAX) || !pm_vf_req[cs] || tr_vf_done[cs]);
   end
 
+  logic [CNT_W-1:0] apply_q[NUM_CS];
+  for (genvar cs = 0; cs < NUM_CS; cs++) begin : g_apply
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) apply_q[cs] <= '0;
+      else if (pm_apply[cs]) apply_q[cs] <= 1;
+      else apply_q[cs] <= (apply_q[cs] != '0 && !dt_applied[cs]) ? apply_q[cs] + 1'b1 : '0;
+    end
+    always_comb assume (apply_q[cs] <= CNT_W'(APPLY_MAX) || dt_applied[cs]);
+  end
+
   // PROGRESS
   // A request is acknowledged within ENTRY_MAX cycles, and once the request
   // is seen low with the acknowledge up, the acknowledge falls within
@@ -485,6 +501,8 @@ module els_pwr_formal (
       cover (u_dut.pm_mnt_wake != '0 && pm_close);
       cover (ack_fall && pm_block != '0);
       cover (pm_wake_done != '0 && cm_wake_verify != '0);
+      cover (u_dut.g_cs[0].u_cs.cs_st_q == 4'd9 && u_dut.g_cs[0].u_cs.cs_timer_q == 24'd60 &&
+             dt_applied[0]);
     end
   end
 

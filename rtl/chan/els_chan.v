@@ -98,6 +98,7 @@ module els_chan (
     dt_late,
     dt_tracked,
     dt_pending,
+    dt_applied,
     dt_drift,
     dt_probes,
     dt_fails,
@@ -268,6 +269,7 @@ module els_chan (
   output wire [CS_PER_CH*EYE_W-1:0] dt_late;
   output wire [CS_PER_CH-1:0] dt_tracked;
   output wire [CS_PER_CH*PRED_W-1:0] dt_pending;
+  output wire [CS_PER_CH-1:0] dt_applied;
   output wire [CS_PER_CH*DRIFT_W-1:0] dt_drift;
   output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_probes;
   output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_fails;
@@ -1007,6 +1009,7 @@ module els_chan (
       .dt_late        (dt_late),
       .dt_align       (dt_align),
       .dt_pending     (dt_pending),
+      .dt_applied     (dt_applied),
       .dt_drift       (dt_drift),
       .dt_probes      (dt_probes),
       .dt_fails       (dt_fails),

@@ -53,6 +53,7 @@ module els_trk (
     dt_late,
     dt_align,
     dt_pending,
+    dt_applied,
     dt_drift,
     dt_probes,
     dt_fails,
@@ -130,6 +131,7 @@ module els_trk (
   output wire [CS_PER_CH*EYE_W-1:0] dt_late;
   output wire [CS_PER_CH*TEMP_W-1:0] dt_align;
   output wire [CS_PER_CH*PRED_W-1:0] dt_pending;
+  output wire [CS_PER_CH-1:0] dt_applied;
   output wire [CS_PER_CH*DRIFT_W-1:0] dt_drift;
   output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_probes;
   output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_fails;
@@ -367,6 +369,7 @@ module els_trk (
           .cs_late        (dt_late[cs*EYE_W+:EYE_W]),
           .cs_align       (dt_align[cs*TEMP_W+:TEMP_W]),
           .cs_pending     (dt_pending[cs*PRED_W+:PRED_W]),
+          .cs_applied     (dt_applied[cs]),
           .cs_drift       (dt_drift[cs*DRIFT_W+:DRIFT_W]),
           .cs_probes      (dt_probes[cs*TRK_CNT_W+:TRK_CNT_W]),
           .cs_fails       (dt_fails[cs*TRK_CNT_W+:TRK_CNT_W]),

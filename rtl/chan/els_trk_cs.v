@@ -53,6 +53,7 @@ module els_trk_cs (
     cs_late,
     cs_align,
     cs_pending,
+    cs_applied,
     cs_drift,
     cs_probes,
     cs_fails,
@@ -148,6 +149,7 @@ module els_trk_cs (
   output wire [EYE_W-1:0] cs_late;
   output wire [TEMP_W-1:0] cs_align;
   output wire [PRED_W-1:0] cs_pending;
+  output wire cs_applied;  // no whole offset owed to an apply
   output wire [DRIFT_W-1:0] cs_drift;
   output wire [TRK_CNT_W-1:0] cs_probes;
   output wire [TRK_CNT_W-1:0] cs_fails;
@@ -638,6 +640,7 @@ module els_trk_cs (
   assign cs_late = dt_late_q;
   assign cs_align = dt_align_q;
   assign cs_pending = dt_pending_q;
+  assign cs_applied = ~dt_apply_q & ~dt_apply_go_q;
   assign cs_drift = dt_drift_q;
   assign cs_probes = dt_probes_q;
   assign cs_fails = dt_fails_q;

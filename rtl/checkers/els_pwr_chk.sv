@@ -22,6 +22,7 @@ module els_pwr_chk (
     pm_op_done,
     pm_apply,
     pm_vf_req,
+    dt_applied,
     tr_vf_done,
     cm_wake_req,
     cm_wake_verify,
@@ -53,6 +54,7 @@ module els_pwr_chk (
   localparam int unsigned OP_WAIT_MAX = 8192;
   localparam int unsigned OP_RUN_MAX = 8192;
   localparam int unsigned VF_RUN_MAX = 262144;
+  localparam int unsigned APPLY_WAIT_LIMIT = 64;  // cycles the verify waits for an offset
   localparam integer SINCE_W = WAKE_TIME_W + 1;
 
   input logic clk;
@@ -74,6 +76,7 @@ module els_pwr_chk (
   input logic [NUM_CH*TMPL_IDX_W-1:0] pm_op_tmpl;
   input logic [NUM_CH-1:0] pm_op_done;
   input logic [NUM_CS-1:0] pm_apply;
+  input logic [NUM_CS-1:0] dt_applied;
   input logic [NUM_CS-1:0] pm_vf_req;
   input logic [NUM_CS-1:0] tr_vf_done;
   input logic [NUM_CS-1:0] cm_wake_req;
@@ -186,6 +189,13 @@ module els_pwr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (pm_go_sleep & ~rg_cs_en) == '0);
 
   // OP PORT
+  // Under Verilator a name declared inside a generate loop shares its sampled value between the
+  // iterations, so the terms that span a cycle are module-level vectors indexed by the channel.
+  wire [NUM_CH-1:0] op_flight;
+  wire [NUM_CH-1:0] op_finish;
+  wire [NUM_CH-1:0] op_other;
+  wire [NUM_CH-1:0] op_last_cs;
+
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_op
     wire [OP_KIND_W-1:0] kind = pm_op_kind[ch*OP_KIND_W+:OP_KIND_W];
     wire [TMPL_IDX_W-1:0] tmpl = pm_op_tmpl[ch*TMPL_IDX_W+:TMPL_IDX_W];
@@ -246,13 +256,16 @@ module els_pwr_chk (
       end
     end
 
+    assign op_flight[ch]  = flight_q;
+    assign op_last_cs[ch] = payload_q[0];
+
     a_op_single :
     assert property (@(posedge clk) disable iff (!rst_n) flight_q |-> !pm_op_valid[ch]);
 
     a_op_prompt :
     assert property (@(posedge clk) disable iff (!rst_n)
-      |pm_cs_op_req[2*ch+:CS_PER_CH] && !pm_op_valid[ch] && !flight_q |=>
-        pm_op_valid[ch] || flight_q);
+      |pm_cs_op_req[2*ch+:CS_PER_CH] && !pm_op_valid[ch] && !op_flight[ch] |=>
+        pm_op_valid[ch] || op_flight[ch]);
 
     a_op_ready_bound :
     assert property (@(posedge clk) disable iff (!rst_n) wait_q < OP_WAIT_MAX);
@@ -266,12 +279,13 @@ module els_pwr_chk (
     // BACK TO BACK
     // The other CS's op follows in the cycle after the running one ends, and a waiting verify
     // starts in the cycle after the other CS's verify ends
-    wire other = !pm_op_cs[ch];
-    wire finish = pm_op_done[ch] && (flight_q || (pm_op_valid[ch] && pm_op_ready[ch]));
+    assign op_other[ch]  = !pm_op_cs[ch];
+    assign op_finish[ch] = pm_op_done[ch] && (flight_q || (pm_op_valid[ch] && pm_op_ready[ch]));
 
     a_op_chain :
     assert property (@(posedge clk) disable iff (!rst_n)
-      finish && pm_cs_op_req[2*ch+other] |=> pm_op_valid[ch] && pm_op_cs[ch] != payload_q[0]);
+      op_finish[ch] && pm_cs_op_req[2*ch+op_other[ch]] |=>
+        pm_op_valid[ch] && pm_op_cs[ch] != op_last_cs[ch]);
 
     a_vf_prompt :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -290,7 +304,8 @@ module els_pwr_chk (
     end
 
     c_op_chain :
-    cover property (@(posedge clk) disable iff (!rst_n) finish && pm_cs_op_req[2*ch+other]);
+    cover property (@(posedge clk) disable iff (!rst_n)
+      op_finish[ch] && pm_cs_op_req[2*ch+op_other[ch]]);
   end
 
   // PER CS
@@ -370,6 +385,37 @@ module els_pwr_chk (
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         pm_vf_req[cs]
     ) |-> applied_q && !pm_block[cs] && state == PS_WAKING);
+
+    // The verify reads the codes only once the tracker has moved them by the whole offset,
+    // or once the wait has run to its bound
+    logic offset_in_q;
+    int unsigned settle_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        offset_in_q <= 1'b0;
+        settle_q <= '0;
+      end else if (pm_apply[cs]) begin
+        offset_in_q <= 1'b0;
+        settle_q <= 1;
+      end else if (settle_q != 0) begin
+        if (dt_applied[cs]) offset_in_q <= 1'b1;
+        if (settle_q < APPLY_WAIT_LIMIT + 2) settle_q <= settle_q + 1;
+      end
+    end
+
+    a_verify_after_offset :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        pm_vf_req[cs]
+    ) |-> offset_in_q || settle_q > APPLY_WAIT_LIMIT);
+
+    a_apply_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state == PS_WAKING && !pm_block[cs] && !pm_apply[cs] && !pm_vf_want[cs] && !pm_vf_req[cs]
+        |-> settle_q != 0 && settle_q <= APPLY_WAIT_LIMIT);
+
+    c_verify_waits_offset :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      $rose(pm_vf_req[cs]) && offset_in_q && settle_q > 8);
 
     a_verify_hold :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,6 +22,7 @@ module els_pwr (
     pm_op_done,
     pm_apply,
     pm_vf_req,
+    dt_applied,
     tr_vf_done,
     tr_vf_fail,
     tr_vf_bad,
@@ -85,6 +86,7 @@ module els_pwr (
   // WAKE VERIFY
   output wire [NUM_CS-1:0] pm_apply;
   output wire [NUM_CS-1:0] pm_vf_req;
+  input wire [NUM_CS-1:0] dt_applied;  // no whole offset owed, straight from the trackers
   input wire [NUM_CS-1:0] tr_vf_done;
   input wire [NUM_CS-1:0] tr_vf_fail;  // read with tr_vf_done
   input wire [NUM_CS-1:0] tr_vf_bad;  // read with tr_vf_done
@@ -158,6 +160,7 @@ module els_pwr (
           .cs_vf_want     (pm_vf_want[cs]),
           .cs_vf_grant    (pm_vf_grant[cs]),
           .cs_vf_req      (pm_vf_req[cs]),
+          .dt_applied     (dt_applied[cs]),
           .tr_vf_done     (tr_vf_done[cs]),
           .tr_vf_fail     (tr_vf_fail[cs]),
           .tr_vf_bad      (tr_vf_bad[cs]),

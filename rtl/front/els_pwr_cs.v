@@ -18,6 +18,7 @@ module els_pwr_cs (
     cs_vf_want,
     cs_vf_grant,
     cs_vf_req,
+    dt_applied,
     tr_vf_done,
     tr_vf_fail,
     tr_vf_bad,
@@ -46,6 +47,12 @@ module els_pwr_cs (
   localparam [ST_W-1:0] ST_APPLY = 4'd6;
   localparam [ST_W-1:0] ST_VF_WAIT = 4'd7;
   localparam [ST_W-1:0] ST_VF_RUN = 4'd8;
+  localparam [ST_W-1:0] ST_APPLY_WAIT = 4'd9;
+
+  // The tracker defers a whole offset while its reference request is out, which the predictor
+  // answers within a few tens of cycles. The verify waits for the moved codes, or for at most
+  // APPLY_WAIT_MAX cycles so that a tracker that never reports cannot hold the wake.
+  localparam [WAKE_TIME_W-1:0] APPLY_WAIT_MAX = 24'd64;
 
   localparam integer WHY_W = 2;
   localparam [WHY_W-1:0] WHY_EXIT = 2'd0;  // handshake exit, apply and verify follow
@@ -79,6 +86,7 @@ module els_pwr_cs (
   output wire cs_vf_want;
   input wire cs_vf_grant;
   output wire cs_vf_req;
+  input wire dt_applied;  // tracker owes no whole offset, seen without a flop in between
   input wire tr_vf_done;
   input wire tr_vf_fail;
   input wire tr_vf_bad;
@@ -129,7 +137,7 @@ module els_pwr_cs (
       cs_vf_fail_evt <= 1'b0;
       cs_wake_err_evt <= 1'b0;
 
-      if (cs_st_q == ST_WAKE_TIME) begin
+      if ((cs_st_q == ST_WAKE_TIME) || (cs_st_q == ST_APPLY_WAIT)) begin
         cs_timer_q <= cs_timer_q - 1'b1;
       end
 
@@ -184,7 +192,14 @@ module els_pwr_cs (
           // A CS disabled while asleep is woken but not verified. An enable is verified
           // although the commit has not applied it yet.
           ST_APPLY: begin
-            cs_st_q <= (cs_en || (cs_why_q == WHY_CHECK)) ? ST_VF_WAIT : ST_AWAKE;
+            cs_st_q <= (cs_en || (cs_why_q == WHY_CHECK)) ? ST_APPLY_WAIT : ST_AWAKE;
+            cs_timer_q <= APPLY_WAIT_MAX;
+          end
+          // The tracker shows the apply pulse from the next cycle on
+          ST_APPLY_WAIT: begin
+            if (dt_applied || timer_end) begin
+              cs_st_q <= ST_VF_WAIT;
+            end
           end
           ST_VF_WAIT: begin
             if (cs_vf_grant) begin

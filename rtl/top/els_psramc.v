@@ -212,6 +212,7 @@ module els_psramc (
   wire [NUM_CS*EYE_W-1:0] dt_late;
   wire [NUM_CS-1:0] dt_tracked;
   wire [NUM_CS*PRED_W-1:0] dt_pending;
+  wire [NUM_CS-1:0] dt_applied;
   wire [NUM_CS*DRIFT_W-1:0] dt_drift;
   wire [NUM_CS*TRK_CNT_W-1:0] dt_probes;
   wire [NUM_CS*TRK_CNT_W-1:0] dt_fails;
@@ -677,6 +678,7 @@ module els_psramc (
       .pm_op_done     (pm_op_done),
       .pm_apply       (pm_apply),
       .pm_vf_req      (pm_vf_req),
+      .dt_applied     (dt_applied),
       .tr_vf_done     (tr_vf_done),
       .tr_vf_fail     (tr_vf_fail),
       .tr_vf_bad      (tr_vf_bad),
@@ -813,6 +815,7 @@ module els_psramc (
       .dt_late        (dt_late[0+:CS_PER_CH*EYE_W]),
       .dt_tracked     (dt_tracked[1:0]),
       .dt_pending     (dt_pending[0+:CS_PER_CH*PRED_W]),
+      .dt_applied     (dt_applied[1:0]),
       .dt_drift       (dt_drift[0+:CS_PER_CH*DRIFT_W]),
       .dt_probes      (dt_probes[0+:CS_PER_CH*TRK_CNT_W]),
       .dt_fails       (dt_fails[0+:CS_PER_CH*TRK_CNT_W]),
@@ -955,6 +958,7 @@ module els_psramc (
       .dt_late        (dt_late[1*CS_PER_CH*EYE_W+:CS_PER_CH*EYE_W]),
       .dt_tracked     (dt_tracked[3:2]),
       .dt_pending     (dt_pending[1*CS_PER_CH*PRED_W+:CS_PER_CH*PRED_W]),
+      .dt_applied     (dt_applied[3:2]),
       .dt_drift       (dt_drift[1*CS_PER_CH*DRIFT_W+:CS_PER_CH*DRIFT_W]),
       .dt_probes      (dt_probes[1*CS_PER_CH*TRK_CNT_W+:CS_PER_CH*TRK_CNT_W]),
       .dt_fails       (dt_fails[1*CS_PER_CH*TRK_CNT_W+:CS_PER_CH*TRK_CNT_W]),

@@ -20,10 +20,22 @@ WAKE_TIME_BITS = 24
 # Re-lock target, counted from the end of a device's wake time to the end of its verify
 RELOCK_MAX = 4000
 
-# Cycles from pm_apply to pm_vf_req on a free channel, and from one verify's tr_vf_done to
-# the next pm_vf_req of the same channel
-VERIFY_AFTER_APPLY = 2
+# A tracker with its reference at hand reports the codes moved TRACKER_APPLY cycles after
+# pm_apply. The manager waits for that report at most APPLY_WAIT_MAX cycles, and requests the
+# verify VERIFY_AFTER_OFFSET cycles after the end of the wait on a free channel. A verify
+# request follows the previous verify's tr_vf_done of the channel after VERIFY_AFTER_DONE.
+TRACKER_APPLY = 3
+APPLY_WAIT_MAX = 64
+VERIFY_AFTER_OFFSET = 2
+VERIFY_AFTER_APPLY = TRACKER_APPLY + VERIFY_AFTER_OFFSET
 VERIFY_AFTER_DONE = 1
+
+
+def offset_cycle(apply, delay):
+    """End of the manager's wait for a tracker that reports delay cycles late, or never."""
+    if delay is None:
+        return apply + APPLY_WAIT_MAX
+    return apply + min(TRACKER_APPLY + delay, APPLY_WAIT_MAX)
 
 
 class BenchError(AssertionError):
@@ -141,7 +153,8 @@ class Verifier:
             if req:
                 self.requests += 1
                 bench.devices[self.cs].access(cycle, "verify read")
-                check(bench.applied[self.cs], f"cycle {cycle}: CS{self.cs} verify before apply")
+                check(bench.applied[self.cs],
+                      f"cycle {cycle}: CS{self.cs} verify before the offset was applied")
                 check(not outs["block"][self.cs], f"cycle {cycle}: CS{self.cs} verify while blocked")
                 bench.applied[self.cs] = False
                 bench.events.append((cycle, "verify", self.cs))
@@ -156,6 +169,42 @@ class Verifier:
                 self.bad = bad
                 self.count = None
                 bench.events.append((cycle, "verify_done", self.cs, fail, bad))
+
+
+class Tracker:
+    """Tracker of one CS. After an apply pulse it reports the whole offset applied once the
+    codes have moved, later when its reference request is still out, or never."""
+
+    def __init__(self, bench, cs):
+        self.bench = bench
+        self.cs = cs
+        self.delays = collections.deque()  # extra cycles per apply, None for never, default 0
+        self.applied = 1
+        self.apply_at = None
+        self.delay = 0
+
+    def step(self, cycle, outs):
+        if outs["apply"][self.cs]:
+            self.apply_at = cycle
+            self.delay = self.delays.popleft() if self.delays else 0
+            self.bench.events.append((cycle, "apply_owed", self.cs, self.delay))
+        if self.apply_at is None:
+            self.applied = 1
+            return
+        # Low from the cycle after the pulse until the codes have moved
+        low_end = None if self.delay is None else self.apply_at + TRACKER_APPLY - 1 + self.delay
+        self.applied = int(cycle == self.apply_at or
+                           (low_end is not None and cycle > low_end))
+        if self.applied and cycle > self.apply_at:
+            self.bench.applied[self.cs] = True
+            self.bench.events.append((cycle, "offset_moved", self.cs))
+            self.apply_at = None
+        elif cycle == self.apply_at + APPLY_WAIT_MAX:
+            # The manager gives up waiting and the verify may start
+            self.bench.applied[self.cs] = True
+
+    def wait_end(self, apply):
+        return offset_cycle(apply, self.delay)
 
 
 class Training:

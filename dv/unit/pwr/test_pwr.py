@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge
 import pwr_model as pm
 from pwr_model import (NUM_CH, NUM_CS, OP_REG, OP_WAKE, PS_ASLEEP, PS_AWAKE, PS_ENTER,
                        PS_WAKING, RELOCK_MAX, VERIFY_AFTER_APPLY, Device, Mnt, OpPort,
-                       PwrModel, Training, Traffic, Verifier, apply_cycle, check,
+                       PwrModel, Tracker, Training, Traffic, Verifier, apply_cycle, check,
                        verify_starts)
 
 CLK_NS = 3
@@ -62,6 +62,7 @@ class Bench:
     def _fresh_channel(self):
         self.ports = [OpPort(self, ch) for ch in range(NUM_CH)]
         self.verifiers = [Verifier(self, cs) for cs in range(NUM_CS)]
+        self.trackers = [Tracker(self, cs) for cs in range(NUM_CS)]
         self.trainings = [Training(self, cs) for cs in range(NUM_CS)]
         self.traffic = Traffic(self)
         self.mnts = [Mnt(self, ch) for ch in range(NUM_CH)]
@@ -104,6 +105,7 @@ class Bench:
         dut.tr_busy.value = pack([t.busy for t in self.trainings])
         dut.pm_op_ready.value = pack([p.ready for p in self.ports])
         dut.pm_op_done.value = pack([p.done for p in self.ports])
+        dut.dt_applied.value = pack([t.applied for t in self.trackers])
         dut.tr_vf_done.value = pack([v.done for v in self.verifiers])
         dut.tr_vf_fail.value = pack([v.fail for v in self.verifiers])
         dut.tr_vf_bad.value = pack([v.bad for v in self.verifiers])
@@ -132,7 +134,7 @@ class Bench:
             for cs in range(NUM_CS):
                 self.devices[cs].tick(self.cycle)
                 if outs["apply"][cs]:
-                    self.applied[cs] = True
+                    self.applied[cs] = False
                     self.events.append((self.cycle, "apply", cs))
                 for name in ("apply", "wake_done", "vf_fail_evt", "wake_err_evt"):
                     self.counts[name][cs] += outs[name][cs]
@@ -147,6 +149,8 @@ class Bench:
                 self._check_block(cs, outs)
             for port in self.ports:
                 port.step(self.cycle, outs)
+            for tracker in self.trackers:
+                tracker.step(self.cycle, outs)
             for verifier in self.verifiers:
                 verifier.step(self.cycle, outs)
             for training in self.trainings:
@@ -376,7 +380,7 @@ def check_exit_timing(bench, ops, verified):
                   f"CS{cs}: applied {applied - pulse} cycles after its pulse")
             started[cs] = bench.last_event("verify", cs, start)
             finished = bench.last_event("verify_done", cs, start)
-            earliest[cs] = applied + VERIFY_AFTER_APPLY
+            earliest[cs] = bench.trackers[cs].wait_end(applied) + pm.VERIFY_AFTER_OFFSET
             length[cs] = finished - started[cs]
             relock = finished - (pulse + bench.wake_time[cs])
             check(relock <= RELOCK_MAX, f"CS{cs}: re-lock took {relock} cycles")
@@ -852,6 +856,33 @@ async def enable_wake_request_after_reset(dut):
     bench.en[1] = 1
     bench.model.state[1] = PS_AWAKE
     await sleep_cycle(bench)
+    bench.assert_clean()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def verify_waits_for_offset(dut):
+    """Trackers whose reference request is still out at the apply pulse report the moved codes
+    late, and one never does. Each verify waits for its tracker, and for at most 64 cycles
+    after the apply when the tracker stays silent (DR-58)."""
+    bench = await start(dut, 31)
+    bench.op_ready_delay = (0, 0)
+    await enable_all(bench)
+    delays = {0: 20, 1: 0, 2: None, 3: 7}
+    for cs, delay in delays.items():
+        bench.trackers[cs].delays.append(delay)
+    await sleep_cycle(bench)
+    for cs, delay in delays.items():
+        applied = bench.last_event("apply", cs, bench.exit_start)
+        started = bench.last_event("verify", cs, bench.exit_start)
+        check(applied is not None and started is not None, f"CS{cs}: no apply or verify")
+        if delay is None:
+            check(started == applied + pm.APPLY_WAIT_MAX + pm.VERIFY_AFTER_OFFSET,
+                  f"CS{cs}: silent tracker, verify {started - applied} cycles after apply")
+        else:
+            moved = bench.last_event("offset_moved", cs, applied)
+            check(moved == applied + pm.TRACKER_APPLY + delay, f"CS{cs}: tracker stand-in")
+            check(started >= moved + pm.VERIFY_AFTER_OFFSET,
+                  f"CS{cs}: verify {started - moved} cycles after the codes moved")
     bench.assert_clean()
 
 

@@ -859,3 +859,58 @@ async def shortened_period(dut):
         await FallingEdge(dut.clk)
         wait += 1
         assert wait <= 40 + DUE_LATENCY + 2, "no probe within the new PERIOD"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def apply_reported_after_move(dut):
+    """An apply that meets a reference request still out waits for the answer. dt_applied is
+    low from the apply until the codes have moved by the whole offset, so the power manager
+    cannot let a verify read them earlier (DR-58)."""
+    env, rng = await start(dut, 41, period=(300, 350))
+    env.eye = [(60, 200), (60, 200)]
+    env.load(0, 120, 100, 140, 300)
+    env.load(1, 110, 90, 130, 310)
+    env.enable(True)
+    env.sensor(300)
+    await env.quiet()
+    dut.cfg_trk_en.value = 0
+    watch = {"pulse": None, "report": None, "codes": None, "bad": []}
+
+    # The pulse is seen here in its own cycle or the next, depending on the order of the
+    # coroutines, so the flag is only required high before it and low after it
+    async def monitor():
+        while True:
+            await FallingEdge(dut.clk)
+            applied = field(dut, "dt_applied", 0, 1)
+            if watch["pulse"] is None:
+                if int(dut.pm_apply.value) & 1:
+                    watch["pulse"] = env.cycle
+                elif not applied:
+                    watch["bad"].append(f"cycle {env.cycle}: low with no apply")
+            elif watch["report"] is None and applied:
+                watch["report"] = env.cycle
+                watch["codes"] = [field(dut, name, 0, 8) for name in ("dt_strobe", "dt_early", "dt_late")]
+
+    cocotb.start_soon(monitor())
+    env.sensor(460)
+    await env.quiet()
+
+    # The predictor takes no request until released, so the load's reference stays out
+    env.req_ready_rate = 0.0
+    env.load(0, 130, 110, 150, 300)
+    env.apply(0)
+    while env.actions:
+        await env.cycles(1)
+    await env.cycles(40)
+    assert watch["pulse"] is not None and watch["report"] is None, f"reported early {watch}"
+    assert [field(dut, name, 0, 8) for name in ("dt_strobe", "dt_early", "dt_late")] == [130, 110, 150]
+    released = env.cycle
+    env.req_ready_rate = 1.0
+    await env.quiet()
+    await env.cycles(20)
+    want = [env.model.cs[0].strobe, env.model.cs[0].early, env.model.cs[0].late]
+    assert not watch["bad"], "; ".join(watch["bad"][:3])
+    assert watch["report"] is not None and watch["report"] > released + PRED_LATENCY, f"report {watch}"
+    assert want != [130, 110, 150], "the offset is zero, so the case shows nothing"
+    assert watch["codes"] == want, f"codes {watch['codes']} at the report, model {want}"
+    assert env.model.pending(0) == 0
