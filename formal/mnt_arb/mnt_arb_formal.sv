@@ -27,11 +27,12 @@ module els_mnt_arb_formal (
   // Scheduler bounds: an offer is refused at most TAKE_MAX cycles in a row,
   // and a taken op ends at most RUN_MAX cycles after the take. A probe never
   // waits behind a refused offer, because any other offer is withdrawn once
-  // its owner is no longer eligible.
+  // its owner is no longer eligible, at once when the owner lets go and one
+  // cycle later when its CS is blocked. An offer can be taken in that cycle.
   localparam integer TAKE_MAX = 3;
   localparam integer RUN_MAX = 4;
   localparam integer WAIT_MAX = 2 * TAKE_MAX + RUN_MAX + 3;
-  localparam integer WAIT_PROBE = TAKE_MAX + RUN_MAX + 2;
+  localparam integer WAIT_PROBE = TAKE_MAX + RUN_MAX + 3;
   localparam integer CNT_W = 5;
 
   input logic clk;
@@ -170,10 +171,37 @@ module els_mnt_arb_formal (
   end
 
   // REQUESTERS
-  // The power manager and MNT send register writes and wake pulses only.
+  // The power manager and MNT send register writes and wake pulses only. A
+  // request that stays up and was not granted keeps its fields, because the
+  // slot registers them at the offer.
   always_comb begin
     assume (pm_op_kind == OP_REG || pm_op_kind == OP_WAKE);
     assume (mt_kind == OP_REG || mt_kind == OP_WAKE);
+  end
+
+  logic [3:0] asked_q;
+  logic [2*OP_KIND_W+4:0] request_q;
+  wire [2*OP_KIND_W+4:0] request = {pm_op_kind, pm_op_cs, tr_op_cs, tr_op_short, mt_kind, mt_cs,
+                                    dt_op_cs};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asked_q   <= '0;
+      request_q <= '0;
+    end else begin
+      asked_q   <= {dt_op_valid && !dt_op_ready, mt_valid && !mt_ready, tr_op_valid && !tr_op_ready,
+                    pm_op_valid && !pm_op_ready};
+      request_q <= request;
+    end
+  end
+
+  always_comb begin
+    if (run) begin
+      if (asked_q[0] && pm_op_valid)
+        assume ({pm_op_kind, pm_op_cs} == request_q[2*OP_KIND_W+4-:OP_KIND_W+1]);
+      if (asked_q[1] && tr_op_valid) assume ({tr_op_cs, tr_op_short} == request_q[OP_KIND_W+3-:2]);
+      if (asked_q[2] && mt_valid) assume ({mt_kind, mt_cs} == request_q[OP_KIND_W+1:1]);
+      if (asked_q[3] && dt_op_valid) assume (dt_op_cs == request_q[0]);
+    end
   end
 
   // ELIGIBLE
@@ -186,6 +214,21 @@ module els_mnt_arb_formal (
   wire [3:0] grant = {dt_op_ready, mt_ready, tr_op_ready, pm_op_ready};
   wire [3:0] valid = {dt_op_valid, mt_valid, tr_op_valid, pm_op_valid};
   wire [3:0] done = {dt_res_valid, mt_done, tr_res_valid, pm_op_done};
+
+  // A block ends an offer one cycle after it rises, so a grant needs the
+  // requester eligible against the block of the cycle before.
+  logic [CS_PER_CH-1:0] block_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) block_q <= '0;
+    else block_q <= pm_block;
+  end
+
+  wire [3:0] grantable = {
+    dt_op_valid && !tr_lock && !block_q[dt_op_cs],
+    mt_valid && !block_q[mt_cs],
+    tr_op_valid && !block_q[tr_op_cs],
+    pm_op_valid
+  };
 
   // EXCLUSIVE OWNERSHIP
   // From its grant to its completion an op owns the slot alone.
@@ -212,7 +255,7 @@ module els_mnt_arb_formal (
     if (run) begin
       assert ((grant & (grant - 4'd1)) == 4'd0);
       assert ((grant & ~valid) == 4'd0);
-      assert ((grant & ~elig) == 4'd0);
+      assert ((grant & ~grantable) == 4'd0);
       assert (!flight_q || grant == 4'd0);
       assert (done == 4'd0 || (flight_q && done == owner_q));
       assert (!ma_valid || (ma_kind == OP_PAT) == (ma_dest == DEST_CMP));
@@ -238,6 +281,23 @@ module els_mnt_arb_formal (
       assert (ma_busy == (u_dut.ma_state_q != 2'd0));
       assert (flight_q == (u_dut.ma_state_q == 2'd2 || done != 4'd0));
     end
+  end
+
+  // A refused offer that stays keeps its fields
+  logic refused_q;
+  logic [OP_KIND_W+DEST_W:0] fields_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_q <= 1'b0;
+      fields_q  <= '0;
+    end else begin
+      refused_q <= ma_valid && !sc_mt_ready;
+      fields_q  <= {ma_kind, ma_dest, ma_cs};
+    end
+  end
+
+  always_comb begin
+    if (run) assert (!ma_valid || !refused_q || {ma_kind, ma_dest, ma_cs} == fields_q);
   end
 
   // PRIORITY AT THE OFFER

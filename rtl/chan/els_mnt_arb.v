@@ -151,54 +151,65 @@ module els_mnt_arb (
   wire winner_pat = (winner == OWN_TR) || (winner == OWN_DT);
 
   // SLOT FIELDS
-  reg [OP_KIND_W-1:0] slot_kind;
-  reg slot_cs;
-  reg [TMPL_IDX_W-1:0] slot_tmpl;
-  reg [LEN_W-1:0] slot_len;
-  reg [STROBE_W-1:0] slot_strobe;
-  reg [DESKEW_BUS_W-1:0] slot_deskew;
+  // The winner's fields are registered when the slot is offered, so nothing behind a requester
+  // reaches the scheduler. Power-manager and MNT ops send no data, so the live codes they carry
+  // need not follow a later move.
+  reg [OP_KIND_W-1:0] win_kind;
+  reg win_cs;
+  reg [TMPL_IDX_W-1:0] win_tmpl;
+  reg [LEN_W-1:0] win_len;
+  reg [STROBE_W-1:0] win_strobe;
+  reg [DESKEW_BUS_W-1:0] win_deskew;
 
   always @(*) begin
-    case (ma_owner_q)
+    case (winner)
       OWN_PM: begin
-        slot_kind = pm_op_kind;
-        slot_cs = pm_op_cs;
-        slot_tmpl = pm_op_tmpl;
-        slot_len = {LEN_W{1'b0}};
-        slot_strobe = dt_strobe[pm_op_cs*STROBE_W+:STROBE_W];
-        slot_deskew = dt_deskew[pm_op_cs*DESKEW_BUS_W+:DESKEW_BUS_W];
+        win_kind = pm_op_kind;
+        win_cs = pm_op_cs;
+        win_tmpl = pm_op_tmpl;
+        win_len = {LEN_W{1'b0}};
+        win_strobe = dt_strobe[pm_op_cs*STROBE_W+:STROBE_W];
+        win_deskew = dt_deskew[pm_op_cs*DESKEW_BUS_W+:DESKEW_BUS_W];
       end
       OWN_TR: begin
-        slot_kind = OP_PAT;
-        slot_cs = tr_op_cs;
-        slot_tmpl = TMPL_PAT_RD;
-        slot_len = tr_op_short ? SHORT_LEN : TRAIN_LEN;
-        slot_strobe = tr_op_strobe;
-        slot_deskew = tr_op_deskew;
+        win_kind = OP_PAT;
+        win_cs = tr_op_cs;
+        win_tmpl = TMPL_PAT_RD;
+        win_len = tr_op_short ? SHORT_LEN : TRAIN_LEN;
+        win_strobe = tr_op_strobe;
+        win_deskew = tr_op_deskew;
       end
       OWN_MT: begin
-        slot_kind = mt_kind;
-        slot_cs = mt_cs;
-        slot_tmpl = mt_tmpl;
-        slot_len = {LEN_W{1'b0}};
-        slot_strobe = dt_strobe[mt_cs*STROBE_W+:STROBE_W];
-        slot_deskew = dt_deskew[mt_cs*DESKEW_BUS_W+:DESKEW_BUS_W];
+        win_kind = mt_kind;
+        win_cs = mt_cs;
+        win_tmpl = mt_tmpl;
+        win_len = {LEN_W{1'b0}};
+        win_strobe = dt_strobe[mt_cs*STROBE_W+:STROBE_W];
+        win_deskew = dt_deskew[mt_cs*DESKEW_BUS_W+:DESKEW_BUS_W];
       end
       default: begin
-        slot_kind = OP_PAT;
-        slot_cs = dt_op_cs;
-        slot_tmpl = TMPL_PAT_RD;
-        slot_len = SHORT_LEN;
-        slot_strobe = dt_op_strobe;
-        slot_deskew = dt_op_deskew;
+        win_kind = OP_PAT;
+        win_cs = dt_op_cs;
+        win_tmpl = TMPL_PAT_RD;
+        win_len = SHORT_LEN;
+        win_strobe = dt_op_strobe;
+        win_deskew = dt_op_deskew;
       end
     endcase
   end
 
+  reg [OP_KIND_W-1:0] ma_kind_q;
+  reg ma_cs_q;
+  reg [TMPL_IDX_W-1:0] ma_tmpl_q;
+  reg [LEN_W-1:0] ma_len_q;
+  reg [STROBE_W-1:0] ma_strobe_q;
+  reg [DESKEW_BUS_W-1:0] ma_deskew_q;
+
   // SLOT STATE
   // One op is in flight at a time, so a compare result or an op end always belongs to the owner.
-  // An offer is withdrawn when its owner drops the request or the CS gets blocked before the
-  // scheduler takes it, and a probe also when training takes the channel.
+  // The offer follows its owner's request at once, because the tracker drops a waiting probe by
+  // itself. A block of the CS, which the requesters see too, ends the offer one cycle later, so
+  // an offer can still be taken in the first cycle of a block, ahead of the power manager's op.
   reg owner_asks;
   always @(*) begin
     case (ma_owner_q)
@@ -209,10 +220,11 @@ module els_mnt_arb (
     endcase
   end
 
-  wire slot_blocked = (ma_owner_q != OWN_PM) && pm_block[slot_cs];
+  wire slot_blocked = (ma_owner_q != OWN_PM) && pm_block[ma_cs_q];
   wire offer = (ma_state_q == MA_OFFER);
-  wire withdraw = offer && (!owner_asks || slot_blocked);
-  wire taken = offer && !withdraw && sc_mt_ready;
+  wire taken = offer && owner_asks && sc_mt_ready;
+  wire withdraw = offer && !taken && (!owner_asks || slot_blocked);
+  wire start = (ma_state_q == MA_IDLE) && any_elig;
   wire run = (ma_state_q == MA_RUN);
   wire pat_end = run && ma_pat_q && rp_cmp_valid;
   wire reg_end = run && !ma_pat_q && sq_mt_end;
@@ -225,17 +237,17 @@ module els_mnt_arb (
     end else begin
       case (ma_state_q)
         MA_IDLE: begin
-          if (any_elig) begin
+          if (start) begin
             ma_state_q <= MA_OFFER;
             ma_owner_q <= winner;
             ma_pat_q   <= winner_pat;
           end
         end
         MA_OFFER: begin
-          if (withdraw) begin
-            ma_state_q <= MA_IDLE;
-          end else if (sc_mt_ready) begin
+          if (taken) begin
             ma_state_q <= MA_RUN;
+          end else if (withdraw) begin
+            ma_state_q <= MA_IDLE;
           end
         end
         MA_RUN: begin
@@ -245,6 +257,24 @@ module els_mnt_arb (
         end
         default: ma_state_q <= MA_IDLE;
       endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ma_kind_q <= {OP_KIND_W{1'b0}};
+      ma_cs_q <= 1'b0;
+      ma_tmpl_q <= {TMPL_IDX_W{1'b0}};
+      ma_len_q <= {LEN_W{1'b0}};
+      ma_strobe_q <= {STROBE_W{1'b0}};
+      ma_deskew_q <= {DESKEW_BUS_W{1'b0}};
+    end else if (start) begin
+      ma_kind_q <= win_kind;
+      ma_cs_q <= win_cs;
+      ma_tmpl_q <= win_tmpl;
+      ma_len_q <= win_len;
+      ma_strobe_q <= win_strobe;
+      ma_deskew_q <= win_deskew;
     end
   end
 
@@ -287,14 +317,14 @@ module els_mnt_arb (
   assign dt_res_valid = ma_dt_res_q;
   assign dt_res_fail = ma_dt_fail_q;
 
-  assign ma_valid = offer && !withdraw;
-  assign ma_kind = slot_kind;
-  assign ma_cs = slot_cs;
-  assign ma_tmpl = slot_tmpl;
-  assign ma_len = slot_len;
+  assign ma_valid = offer && owner_asks;
+  assign ma_kind = ma_kind_q;
+  assign ma_cs = ma_cs_q;
+  assign ma_tmpl = ma_tmpl_q;
+  assign ma_len = ma_len_q;
   assign ma_dest = ma_pat_q ? DEST_CMP : DEST_NONE;
-  assign ma_strobe = slot_strobe;
-  assign ma_deskew = slot_deskew;
+  assign ma_strobe = ma_strobe_q;
+  assign ma_deskew = ma_deskew_q;
   assign ma_busy = (ma_state_q != MA_IDLE);
 
 endmodule

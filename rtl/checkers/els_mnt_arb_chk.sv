@@ -6,18 +6,25 @@ module els_mnt_arb_chk (
     tr_lock,
     pm_op_valid,
     pm_op_ready,
+    pm_op_kind,
+    pm_op_cs,
     pm_op_done,
     tr_op_valid,
     tr_op_ready,
     tr_op_cs,
+    tr_op_strobe,
+    tr_op_deskew,
     tr_res_valid,
     mt_valid,
     mt_ready,
+    mt_kind,
     mt_cs,
     mt_done,
     dt_op_valid,
     dt_op_ready,
     dt_op_cs,
+    dt_op_strobe,
+    dt_op_deskew,
     dt_res_valid,
     ma_valid,
     sc_mt_ready,
@@ -41,18 +48,25 @@ module els_mnt_arb_chk (
   input logic tr_lock;
   input logic pm_op_valid;
   input logic pm_op_ready;
+  input logic [OP_KIND_W-1:0] pm_op_kind;
+  input logic pm_op_cs;
   input logic pm_op_done;
   input logic tr_op_valid;
   input logic tr_op_ready;
   input logic tr_op_cs;
+  input logic [STROBE_W-1:0] tr_op_strobe;
+  input logic [DESKEW_BUS_W-1:0] tr_op_deskew;
   input logic tr_res_valid;
   input logic mt_valid;
   input logic mt_ready;
+  input logic [OP_KIND_W-1:0] mt_kind;
   input logic mt_cs;
   input logic mt_done;
   input logic dt_op_valid;
   input logic dt_op_ready;
   input logic dt_op_cs;
+  input logic [STROBE_W-1:0] dt_op_strobe;
+  input logic [DESKEW_BUS_W-1:0] dt_op_deskew;
   input logic dt_res_valid;
   input logic ma_valid;
   input logic sc_mt_ready;
@@ -84,27 +98,41 @@ module els_mnt_arb_chk (
   assert property (dt_op_ready |-> dt_op_valid);
   a_no_probe_in_training :
   assert property (dt_op_ready |-> !tr_lock);
+
+  // A block ends an offer one cycle after it rises, so a grant needs the CS unblocked in the
+  // cycle before
+  logic [CS_PER_CH-1:0] block_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) block_q <= '0;
+    else block_q <= pm_block;
+  end
+
   a_tr_not_blocked :
-  assert property (tr_op_ready |-> !pm_block[tr_op_cs]);
+  assert property (tr_op_ready |-> !block_q[tr_op_cs]);
   a_mt_not_blocked :
-  assert property (mt_ready |-> !pm_block[mt_cs]);
+  assert property (mt_ready |-> !block_q[mt_cs]);
   a_dt_not_blocked :
-  assert property (dt_op_ready |-> !pm_block[dt_op_cs]);
+  assert property (dt_op_ready |-> !block_q[dt_op_cs]);
 
   // OFFER TO THE SCHEDULER
-  // An offer stays until taken unless its owner let go or its CS got blocked
+  // An offer stays until taken unless its owner lets go, which hides it at once, or its CS
+  // gets blocked, which ends it in the next cycle
   logic owner_asks;
   always_comb begin
     case (ma_owner_q)
       2'd0: owner_asks = pm_op_valid;
-      2'd1: owner_asks = tr_op_valid && !pm_block[tr_op_cs];
-      2'd2: owner_asks = mt_valid && !pm_block[mt_cs];
-      default: owner_asks = dt_op_valid && !pm_block[dt_op_cs] && !tr_lock;
+      2'd1: owner_asks = tr_op_valid;
+      2'd2: owner_asks = mt_valid;
+      default: owner_asks = dt_op_valid && !tr_lock;
     endcase
   end
 
   a_offer_held :
-  assert property (ma_valid && !sc_mt_ready |=> ma_valid || !owner_asks);
+  assert property (ma_valid && !sc_mt_ready && !slot_blocked |=> ma_valid || !owner_asks);
+  a_offer_asked :
+  assert property (ma_valid |-> owner_asks);
+  a_block_ends_offer :
+  assert property (ma_valid && !sc_mt_ready && slot_blocked |=> !ma_valid && !ma_busy);
   a_offer_stable :
   assert property (ma_valid && !sc_mt_ready ##1 ma_valid |-> $stable(
       {ma_kind, ma_dest, ma_cs, ma_strobe, ma_deskew}
@@ -114,6 +142,15 @@ module els_mnt_arb_chk (
   a_owner_still_asks :
   assert property (ma_valid |-> (ma_owner_q == 2'd0 && pm_op_valid) || (ma_owner_q == 2'd1 &&
       tr_op_valid) || (ma_owner_q == 2'd2 && mt_valid) || (ma_owner_q == 2'd3 && dt_op_valid));
+  // The fields registered at the offer are still those of the request
+  a_fields_current :
+  assert property (ma_valid |->
+      (ma_owner_q == 2'd0 && {ma_kind, ma_cs} == {pm_op_kind, pm_op_cs}) ||
+      (ma_owner_q == 2'd1 && {ma_cs, ma_strobe, ma_deskew} ==
+          {tr_op_cs, tr_op_strobe, tr_op_deskew}) ||
+      (ma_owner_q == 2'd2 && {ma_kind, ma_cs} == {mt_kind, mt_cs}) ||
+      (ma_owner_q == 2'd3 && {ma_cs, ma_strobe, ma_deskew} ==
+          {dt_op_cs, dt_op_strobe, dt_op_deskew}));
   a_pattern_to_compare :
   assert property (ma_valid |-> ((ma_kind == OP_PAT) == (ma_dest == DEST_CMP)));
 
@@ -191,6 +228,11 @@ module els_mnt_arb_chk (
   cover property (dt_op_ready);
   c_training_granted :
   cover property (tr_op_ready);
+  // A probe offer that training takes back, and a sleep op taken ahead of a waiting probe
+  c_probe_withdrawn_training :
+  cover property (ma_valid && ma_owner_q == 2'd3 && !sc_mt_ready ##1 !ma_valid && tr_lock);
+  c_pm_over_probe :
+  cover property (pm_op_ready && elig[3]);
 
 endmodule
 
