@@ -70,11 +70,12 @@ module els_train_load (
   localparam signed [MOVE_W-1:0] DRIFT_TOP = 10'sd255;
   localparam signed [MOVE_W-1:0] DRIFT_BOTTOM = -10'sd256;
 
-  // The tracker takes a load or an apply request through two flops, so its pending offset
-  // and reference request show up a few cycles later. Every wait on them lasts at least
-  // WAIT_MIN cycles and ends after WAIT_MAX cycles whatever the tracker shows.
+  // An apply reaches the tracker one cycle after the step, is taken into its offset register
+  // in the next, moves the codes in the one after, and the pending offset is registered once
+  // more before it is seen here. Every wait on the tracker lasts at least WAIT_MIN cycles, one
+  // more than that path, and ends after WAIT_MAX cycles whatever the tracker shows.
   localparam integer WAIT_W = 6;
-  localparam [WAIT_W-1:0] WAIT_MIN = 6'd4;
+  localparam [WAIT_W-1:0] WAIT_MIN = 6'd5;
   localparam [WAIT_W-1:0] WAIT_MAX = 6'd63;
 
   input wire clk;
