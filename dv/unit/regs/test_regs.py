@@ -1290,7 +1290,7 @@ async def stored_sets(dut):
         await FallingEdge(dut.clk)
         dut.tr_ts_ridx.value = rng.getrandbits(4)
         await FallingEdge(dut.clk)
-        check_ports()  # combinational read of the addressed set
+        check_ports()  # registered read of the addressed set
         ch, local = rng.randrange(NUM_CH), rng.randrange(4)
         record = rng.getrandbits(84)
         clash = rng.random() < 0.3

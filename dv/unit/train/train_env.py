@@ -137,6 +137,7 @@ class TrainEnv:
             else:
                 device.eye = pm.Eye(rng, tap_ps=tap_ps, **kwargs)
         self.sets = [0] * 4
+        self.ts_ridx_prev = 0
         self.set_writes = []
         self.ends = []
         self.sw_done = 0
@@ -207,7 +208,9 @@ class TrainEnv:
                 record = int(dut.tr_ts_wdata.value)
                 self.sets[index] = record
                 self.set_writes.append((self.cycle, index, record))
-            dut.ts_rdata.value = self.sets[int(dut.tr_ts_ridx.value)]
+            # the stored sets answer a read index one clock later
+            dut.ts_rdata.value = self.sets[self.ts_ridx_prev]
+            self.ts_ridx_prev = int(dut.tr_ts_ridx.value)
             if int(dut.tr_done.value) or int(dut.tr_fail.value):
                 self.ends.append(End(dut, self.cycle))
             if int(dut.tr_sw_done.value):
