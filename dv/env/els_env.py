@@ -24,7 +24,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiMaster, AxiMasterRead, AxiReadBus, AxiResp
 
@@ -32,6 +32,9 @@ from env import regmap as rm
 from model import psram_phy as pm
 
 CLK_NS = 3
+SENSOR_CODE = 512  # harness sensor code at start
+SENSOR_PERIOD = 64  # cycles between harness sensor readings
+PRED_LATENCY = 16  # cycles from temp_valid to the prediction at the trackers
 CLOSED_IN_RESET = ("xip_arready", "sys_awready", "sys_wready", "sys_arready", "apb_pready",
                    "xip_rvalid", "sys_rvalid", "sys_bvalid", "irq", "pwr_ack")
 
@@ -175,7 +178,11 @@ class ElsEnv:
         self.phy = [pm.PsramPhy(dut, ch, seed=seed, rx_delay=rx_delay, eye=eyes[2 * ch:2 * ch + 2])
                     for ch in range(rm.NUM_CH)]
         self.cs_cfg = {}
-        self.temp_code = 512
+        self.temp_code = SENSOR_CODE  # reported at the next reading
+        self.sensor_period = SENSOR_PERIOD
+        self.sensor_readings = 0
+        self._sensor = None
+        self._sensor_driven = None  # last code the harness put on temp_code
         self.reset_port_errors = []  # ports found open during reset
         self.check_reset_ports = True  # fail start() on any of them
 
@@ -203,7 +210,7 @@ class ElsEnv:
         dut.rst_n.value = 0
         dut.pwr_req.value = 0
         dut.temp_code.value = self.temp_code
-        dut.temp_valid.value = 1
+        dut.temp_valid.value = 0
         dut.dft_cg_enable.value = 0
         for ch in range(rm.NUM_CH):
             getattr(dut, f"phy{ch}_rx_valid").value = 0
@@ -214,6 +221,7 @@ class ElsEnv:
         await Timer(1, unit="ns")
         self.clock = Clock(dut.clk, CLK_NS, unit="ns", impl="gpi")
         self.clock.start(start_high=False)
+        self._sensor = cocotb.start_soon(self._run_sensor())
 
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk, seednum=self.seed)
         self.apb.timeout_max = 2000
@@ -546,14 +554,47 @@ class ElsEnv:
             result.append(delta)
         return result
 
+    # TEMPERATURE SENSOR
     def set_temperature(self, code):
-        """Drive the sensor code and move both eyes with it."""
+        """Move every eye to ``code`` now. The controller sees the code at the next sensor reading."""
         self.temp_code = code
-        self.dut.temp_code.value = code
-        self.dut.temp_valid.value = 1
         for phy in self.phy:
             for device in phy.devices:
                 device.eye.set_temperature(code)
+
+    def stop_sensor(self):
+        """Stop the harness sensor, for a test that drives temp_code and temp_valid itself."""
+        if self._sensor is not None:
+            self._sensor.cancel()
+            self._sensor = None
+        self.dut.temp_valid.value = 0
+
+    async def next_reading(self):
+        """Wait for the next sensor reading and for its prediction to reach the trackers."""
+        target = self.sensor_readings + 1
+        while self.sensor_readings < target:
+            await FallingEdge(self.dut.clk)
+        await ClockCycles(self.dut.clk, PRED_LATENCY)
+
+    async def _run_sensor(self):
+        """One-cycle temp_valid strobe with ``temp_code`` every ``sensor_period`` cycles, reset or not.
+
+        A test that drives temp_code itself without stop_sensor() takes the sensor over, because
+        the harness stops at its next reading when the pin holds a code it did not drive.
+        """
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if self._sensor_driven is not None and int(dut.temp_code.value) != self._sensor_driven:
+                self._sensor = None
+                return
+            self._sensor_driven = self.temp_code
+            dut.temp_code.value = self.temp_code
+            dut.temp_valid.value = 1
+            await FallingEdge(dut.clk)
+            dut.temp_valid.value = 0
+            self.sensor_readings += 1
+            await ClockCycles(dut.clk, self.sensor_period - 1, rising=False)
 
     # BACKPRESSURE
     def set_backpressure(self, ready=0.0, valid=0.0, burst=(1, 4)):

@@ -53,7 +53,7 @@ class Sensor:
         self._task = None
 
     def start(self):
-        self.env.dut.temp_valid.value = 0
+        self.env.stop_sensor()
         self._task = cocotb.start_soon(self._run())
 
     async def _run(self):

@@ -58,8 +58,7 @@ async def count_high(dut, enables, cycles, counts):
 
 
 async def sensor(dut, code):
-    """A sensor that reports every few thousand cycles, in place of the harness's constant temp_valid."""
-    dut.temp_valid.value = 0
+    """A sensor that reports every few thousand cycles, in place of the harness sensor."""
     while True:
         await ClockCycles(dut.clk, SENSOR_EVERY - 1)
         dut.temp_code.value = code
@@ -75,6 +74,7 @@ async def sparse_reads(dut):
     await bench.start(watchdog=3_000_000, monitor=False, watch=False)
     env = bench.env
     enables = gate_enables(dut)
+    env.stop_sensor()
     cocotb.start_soon(sensor(dut, env.temp_code))
 
     expected = {}

@@ -18,7 +18,7 @@ VERIFY_READS_MAX = 9
 TAPS_CK_TOLERANCE = 4  # two window centres of one tap each, doubled
 EDGE_TOLERANCE = 2  # the noisy zone outside each window
 TRAIN_LIMIT = 150_000  # polling gives up here, well past any budget
-SENSOR_CODE = 512  # the harness holds temp_valid high with this code
+SENSOR_CODE = 512  # the harness sensor reports this code
 
 
 class TrainingTimeout(WatchdogTimeout):
