@@ -378,9 +378,7 @@ class MixedBench(PwrBench):
         self.rules = HandshakeRules(self).start()
         self.rules.enabled = set(self.css)
         # The bench drives the sensor itself, so a harness that has its own sensor stops it
-        stop_sensor = getattr(self.env, "stop_sensor", None)
-        if stop_sensor:
-            stop_sensor()
+        self.env.stop_sensor()
         self.dut.temp_valid.value = 0
         await self.firmware_after_reset(load_tables=True)
 
