@@ -591,6 +591,7 @@ module els_train (
   assign tr_cs = tr_cs_q;
   assign tr_reason = tr_reason_q;
   assign tr_verified = tr_verified_q;
-  assign tr_retrained = tr_retrain_q;
+  // A switch that found no set trains plainly and reports neither path bit
+  assign tr_retrained = tr_retrain_q && !tr_foreign_q;
 
 endmodule

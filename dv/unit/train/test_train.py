@@ -478,9 +478,11 @@ async def ratio_switch_and_back(dut):
     env, _ = await full_training(dut, 31, 34, eye_kwargs=QUIET)
     at_half = env.live(0)
 
-    # no valid set at clk/4, so the switch trains there
+    # no valid set at clk/4, so the switch trains there and reports neither path bit
     end, reads = await switch(env, 0, 0, 1)
-    assert end.ok and end.retrained == 1, "switch to a ratio without a set did not train"
+    assert end.ok and len(reads) > VERIFY_READS, "switch to a ratio without a set did not train"
+    assert end.retrained == 0 and end.verified == 0, \
+        f"plain training after a switch reported verified {end.verified}, retrained {end.retrained}"
     check_centred(env, 0)
     back = set_fields(env.sets[0])
     assert back["valid"] == 1 and back["strobe"] == at_half["strobe"] \
