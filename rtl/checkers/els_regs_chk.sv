@@ -191,13 +191,44 @@ module els_regs_chk (
       c_verify :
       cover property (cm_wake_verify[cs]);
       a_apply_not_training :
-      assert property (rg_apply[cs] |-> !tr_busy[cs] && !pm_close && !pm_ack);
+      assert property (rg_apply[cs] |-> !tr_busy[cs] && !pm_ack);
       c_wake :
       cover property (cm_wake_req[cs]);
     end
   endgenerate
   c_switch :
   cover property (cm_sw_req != 0);
+
+  // A HOLD IS NEVER TAKEN IN A SLEEP CYCLE
+  genvar ch;
+  generate
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_ch
+      a_hold_outside_sleep :
+      assert property ($rose(rg_hold[ch]) |-> $past(!pm_close && !pm_ack));
+      c_hold_let_go :
+      cover property ($fell(rg_hold[ch]) && pm_close && rg_pending != 0);
+    end
+  endgenerate
+  c_apply_in_entry_drain :
+  cover property (rg_apply != 0 && pm_close);
+
+  // COMMIT RULES AND SEND
+  // The rule stages and the send flag live in the commit unit, so they are read through it
+  c_refuse_range :
+  cover property (rg_refused != 0 && !u_commit.cm_range_ok_q);
+  c_refuse_fit :
+  cover property (rg_refused != 0 && u_commit.cm_range_ok_q && !u_commit.cm_fit_q);
+  c_refuse_timeout :
+  cover property (rg_refused != 0 && u_commit.cm_range_ok_q && u_commit.cm_fit_q);
+  c_apply_send :
+  cover property (rg_apply != 0 && u_commit.cm_cs_send_q);
+
+  // MNT AND RESET
+  c_mnt_refused_busy :
+  cover property (psel && penable && pwrite && rg_mnt_busy && u_glb.gl_mnt_refuse);
+  // Counted in reset, so this one is not disabled by it
+  c_reset_pending :
+  cover property (disable iff (1'b0) !rst_n && pending_past != 0);
 
 endmodule
 

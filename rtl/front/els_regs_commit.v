@@ -231,6 +231,29 @@ module els_regs_commit (
   // verifies anyway, so it takes the place of this check.
   wire cm_need_check = cm_enable_q & ~cm_switch_q & cs_live_valid[cm_cs_q];
 
+  // SLEEP CROSSINGS
+  // Traffic held behind a commit keeps the entry from draining, so a commit that has changed
+  // nothing yet lets go of its hold when pm_close rises and starts again after the wake. A
+  // commit past its drain applies before the entry ops, so only an entry under way stops it.
+  reg cm_entering;  // some CS is taking its sleep template
+  integer state_idx;
+  always @(*) begin
+    cm_entering = 1'b0;
+    for (state_idx = 0; state_idx < NUM_CS; state_idx = state_idx + 1) begin
+      if (pm_state[state_idx*PWR_STATE_W+:PWR_STATE_W] == PS_ENTER) begin
+        cm_entering = 1'b1;
+      end
+    end
+  end
+
+  wire cm_apply_ok = ~cs_tr_busy[cm_cs_q] & ~pm_ack & ~cm_entering;
+  wire cm_wake_undone = pm_close & (cm_pm_state == PS_ASLEEP);
+
+  // An enable check not yet taken cannot start in this sleep cycle. The entry puts the newly
+  // enabled CS to sleep and its wake verifies it, so the commit ends without its own check.
+  wire cm_check_skip = (cm_state_q == CM_CHECK) & pm_close & (cm_pm_state == PS_AWAKE) &
+      ~pm_wake_done[cm_cs_q];
+
   // The rules are checked on a snapshot before the channel is held, so a refused
   // commit neither stalls traffic nor sends the configuration template. The
   // snapshot is what gets applied, because firmware may rewrite the shadow meanwhile.
@@ -257,10 +280,11 @@ module els_regs_commit (
   wire mt_fin = ((mt_state_q == MT_ISSUE) & ch_mt_ready[mt_ch_q] | (mt_state_q == MT_WAIT)) &
       ch_mt_done[mt_ch_q];
   wire cm_refuse = (cm_state_q == CM_CHK3) & ~cm_ok_s3;
-  wire cm_do_apply = (cm_state_q == CM_APPLY) & ch_idle[cm_ch] & cm_cs_free;
+  wire cm_do_apply = (cm_state_q == CM_APPLY) & ch_idle[cm_ch] & cm_apply_ok;
   wire cm_sw_done = (cm_state_q == CM_SWITCH) & tr_sw_done[cm_ch];
   wire cm_check_done = (cm_state_q == CM_CHECK) & pm_wake_done[cm_cs_q];
-  wire cm_finish = (cm_do_apply & ~cm_switch_q & ~cm_need_check) | cm_sw_done | cm_check_done;
+  wire cm_finish = (cm_do_apply & ~cm_switch_q & ~cm_need_check) | cm_sw_done | cm_check_done |
+      cm_check_skip;
   wire [NUM_CS-1:0] cm_cs_onehot = {{(NUM_CS - 1) {1'b0}}, 1'b1} << cm_cs_q;
   wire [NUM_CS-1:0] cm_clear = (cm_refuse | cm_finish) ? cm_cs_onehot : {NUM_CS{1'b0}};
   wire [NUM_CS-1:0] cm_set = cm_wr_en ? cm_wr_cs : {NUM_CS{1'b0}};
@@ -325,10 +349,14 @@ module els_regs_commit (
             cm_state_q <= CM_HOLD;
           end
         end
-        // One cycle for the hold to reach the queue before idle is trusted
-        CM_HOLD: cm_state_q <= CM_DRAIN;
-        CM_DRAIN: begin
-          if (ch_idle[cm_ch] && mt_idle) begin
+        // HOLD gives the hold one cycle to reach the queue before idle is trusted
+        CM_HOLD, CM_DRAIN: begin
+          if (pm_close) begin
+            cm_hold_q  <= {NUM_CH{1'b0}};
+            cm_state_q <= CM_WAIT;
+          end else if (cm_state_q == CM_HOLD) begin
+            cm_state_q <= CM_DRAIN;
+          end else if (ch_idle[cm_ch] && mt_idle) begin
             if (cm_need_wake) begin
               cm_state_q <= CM_WAKE;
             end else begin
@@ -337,7 +365,10 @@ module els_regs_commit (
           end
         end
         CM_WAKE: begin
-          if (pm_wake_done[cm_cs_q]) begin
+          if (cm_wake_undone) begin
+            cm_hold_q  <= {NUM_CH{1'b0}};
+            cm_state_q <= CM_WAIT;
+          end else if (pm_wake_done[cm_cs_q]) begin
             cm_state_q <= cm_cs_send_q ? CM_SEND : CM_APPLY;
           end
         end
@@ -360,7 +391,7 @@ module els_regs_commit (
           end
         end
         CM_SWITCH, CM_CHECK: begin
-          if (cm_sw_done | cm_check_done) begin
+          if (cm_sw_done | cm_check_done | cm_check_skip) begin
             cm_hold_q  <= {NUM_CH{1'b0}};
             cm_state_q <= CM_IDLE;
           end

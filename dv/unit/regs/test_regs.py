@@ -1572,24 +1572,99 @@ async def commit_wake_and_switch(dut):
         getattr(dut, "pm_" + phase).value = 0
         await env.wait_commit_done()
         assert model.commit_cs(2)
-    # a commit already draining keeps its hold through a sleep cycle and applies after it
-    cfg, timing, wake = valid_cfg_at(rng, model.active[3][0x04] >> 3 & 1)
-    for ofs, value in ((0x04, cfg), (0x08, timing), (0x0C, wake)):
-        await env.write(cs_addr(3, ofs), value)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+    assert not chans.violations, chans.violations
+
+
+@cocotb.test()
+async def commit_sleep_crossings(dut):
+    """A draining commit lets go of its hold when pm_close rises and drains again after pwr_ack
+    falls. One past its drain sends, applies and ends before the entry, unless pwr_ack is
+    already high, and then it applies once pwr_ack has fallen."""
+    env = Env(dut, 41)
+    await env.start(100000)
+    rng, chans, model = env.rng, env.chans, env.model
+
+    async def program(cs):
+        cfg, timing, wake = valid_cfg_at(rng, 0)
+        for ofs, value in ((0x04, cfg), (0x08, timing), (0x0C, wake)):
+            await env.write(cs_addr(cs, ofs), value)
+
+    async def cycles(count):
+        for _ in range(count):
+            await FallingEdge(dut.clk)
+
+    async def pending(cs):
+        return await env.apb.read(rm.COMMIT) >> cs & 1
+
+    def held(ch):
+        return int(dut.rg_hold.value) >> ch & 1
+
+    async def op_accepted(ch):
+        for _ in range(200):
+            state = chans.mt_state[ch]
+            if state is not None and "accepted" in state:
+                return
+            await cycles(1)
+        raise AssertionError(f"no configuration op accepted on channel {ch}")
+
+    # draining when pm_close rises
+    await program(3)
     env.set_idle(0b01)
     await env.write(rm.COMMIT, 1 << 3)
-    for _ in range(20):
-        await FallingEdge(dut.clk)
-    assert int(dut.rg_hold.value) & 2, "commit did not hold channel 1"
+    await cycles(20)
+    assert held(1), "commit did not hold channel 1"
     dut.pm_close.value = 1
+    await cycles(2)
+    assert not held(1), "a draining commit kept its hold after pm_close rose"
     env.set_idle(0b11)
-    for _ in range(60):
-        await FallingEdge(dut.clk)
-    assert await env.apb.read(rm.COMMIT) >> 3 & 1, "commit applied during a sleep cycle"
-    assert int(dut.rg_hold.value) & 2, "commit dropped its hold in a sleep cycle"
+    for ack in (0, 1):
+        dut.pm_ack.value = ack
+        for _ in range(40):
+            await FallingEdge(dut.clk)
+            assert not held(1), f"hold taken again with pm_close high and pwr_ack {ack}"
+        assert await pending(3), f"commit ended during the sleep cycle (pwr_ack {ack})"
+        env.check_outputs()
     dut.pm_close.value = 0
+    dut.pm_ack.value = 0
+    restart = chans.cycle
     await env.wait_commit_done()
     assert model.commit_cs(3)
-    await FallingEdge(dut.clk)
+    assert any(t[1] >> 1 & 1 for t in chans.trace if t[0] >= restart), "no second hold after the wake"
+    await cycles(3)
+    env.check_outputs()
+
+    # past its drain when pm_close rises: the commit ends with pm_close still high
+    chans.done_delay = (40, 40)
+    await program(1)
+    ops_before = len(chans.mt_log)
+    await env.write(rm.COMMIT, 1 << 1 | 1 << 9)
+    await op_accepted(0)
+    dut.pm_close.value = 1
+    await env.wait_commit_done()
+    assert int(dut.pm_close.value) == 1
+    assert model.commit_cs(1)
+    await cycles(3)
+    env.check_outputs()
+    assert len(chans.mt_log) == ops_before + 1, "configuration op not sent exactly once"
+    assert not held(0), "hold still up after the commit ended in the entry drain"
+    dut.pm_close.value = 0
+
+    # past its drain with the entry already under way: apply waits for pwr_ack to fall
+    await program(0)
+    await env.write(rm.COMMIT, 1 << 0 | 1 << 8)
+    await op_accepted(0)
+    dut.pm_close.value = 1
+    dut.pm_ack.value = 1
+    await cycles(80)
+    assert await pending(0), "commit ended while pwr_ack was high"
+    assert held(0), "a commit past its drain let go of its hold"
+    env.check_outputs()
+    dut.pm_close.value = 0
+    dut.pm_ack.value = 0
+    await env.wait_commit_done()
+    assert model.commit_cs(0)
+    await cycles(3)
     env.check_outputs()
     assert not chans.violations, chans.violations
