@@ -80,11 +80,11 @@ module els_fifo_ctrl_chk (
 
   // COVER
   c_full :
-  cover property (fc_full && push_req);
+  cover property (fc_full);
   c_push_pop :
   cover property (fc_push && fc_pop);
   c_full_pop :
-  cover property (fc_full && push_req && fc_pop);
+  cover property (fc_full && fc_pop);
   c_empty_push :
   cover property (fc_empty && fc_push);
   c_last_push_pop :

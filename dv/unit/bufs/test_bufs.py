@@ -249,3 +249,75 @@ async def reset_mid_traffic(dut):
     cycle += 1
     cycle = await run_traffic(dut, wside, rside, rng, 1500, start_cycle=cycle)
     await drain(dut, wside, rside, cycle)
+
+
+@cocotb.test()
+async def fill_then_pop_full(dut):
+    """Both buffers filled to 128 words with no pop, then popped while full and drained."""
+    rng = random.Random(0xF111)
+    Clock(dut.clk, CLK_NS, unit="ns").start()
+    cocotb.start_soon(watchdog(dut, 4000))
+    setup(dut)
+    dut.wb_gate_en.value = 1
+    dut.rb_gate_en.value = 1
+    await reset(dut)
+    wside, rside = WriteSide(dut, rng), ReadSide(dut, rng)
+    wmodel, rmodel = wside.model, rside.model
+
+    # reserve the whole read buffer, then push one word a cycle on both sides
+    cycle = 0
+    for step in range(DEPTH + 1):
+        await FallingEdge(dut.clk)
+        wside.check(cycle)
+        rside.check(cycle)
+        wpush = (rng.getrandbits(64), rng.getrandbits(8)) if step < DEPTH else None
+        rpush = (rng.getrandbits(64), int(rng.random() < 0.125)) if step > 0 else None
+        dut.wb_push.value = int(wpush is not None)
+        if wpush is not None:
+            dut.wb_push_data.value, dut.wb_push_strb.value = wpush
+        dut.rb_rsv_valid.value = int(step == 0)
+        dut.rb_rsv_words.value = DEPTH if step == 0 else 0
+        dut.rb_push.value = int(rpush is not None)
+        if rpush is not None:
+            dut.rb_push_data.value, dut.rb_push_err.value = rpush
+        wmodel.step(cycle, push=wpush)
+        rmodel.step(cycle, push=rpush, reserve=DEPTH if step == 0 else 0)
+        cycle += 1
+
+    # both full and holding still
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        setup(dut)
+        dut.wb_gate_en.value = 1
+        dut.rb_gate_en.value = 1
+        wside.check(cycle)
+        rside.check(cycle)
+        assert int(dut.wb_ready.value) == 0, f"cycle {cycle}: write buffer not full"
+        assert int(dut.rb_free.value) == 0 and rmodel.reserved == 0
+        assert len(wmodel) == DEPTH and len(rmodel) == DEPTH
+        wmodel.step(cycle)
+        rmodel.step(cycle)
+        cycle += 1
+
+    # pop while full, then drain both with their data checked at every head
+    popped = 0
+    while len(wmodel) or len(rmodel):
+        await FallingEdge(dut.clk)
+        wside.check(cycle)
+        rside.check(cycle)
+        wpop = wmodel.head(cycle) is not None
+        rpop = rmodel.head(cycle) is not None
+        if popped == 0:
+            assert wpop and rpop, "no head shown while full"
+        dut.wb_pop.value = int(wpop)
+        dut.rb_pop.value = int(rpop)
+        wmodel.step(cycle, pop=wpop)
+        rmodel.step(cycle, pop=rpop)
+        popped += 1
+        cycle += 1
+        assert popped <= 4 * DEPTH, "buffers did not drain"
+    await FallingEdge(dut.clk)
+    setup(dut)
+    wside.check(cycle)
+    rside.check(cycle)
+    assert int(dut.wb_ready.value) == 1 and int(dut.rb_free.value) == DEPTH
