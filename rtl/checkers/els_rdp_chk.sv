@@ -25,7 +25,14 @@ module els_rdp_chk (
     rp_tmo_ext_q,
     sq_rb_lat_long,
     rp_carry_q,
-    settle_cut
+    settle_cut,
+    sq_rb_start,
+    sq_rb_read,
+    sq_rb_first,
+    progress,
+    tmo_hit,
+    rp_tmo_save_q,
+    rp_settled_q
 );
 
   `include "els_defs.vh"
@@ -58,6 +65,13 @@ module els_rdp_chk (
   input logic sq_rb_lat_long;
   input logic rp_carry_q;
   input logic settle_cut;
+  input logic sq_rb_start;
+  input logic sq_rb_read;
+  input logic sq_rb_first;
+  input logic progress;
+  input logic tmo_hit;
+  input logic [TIMEOUT_W-1:0] rp_tmo_save_q;
+  input logic rp_settled_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -79,6 +93,30 @@ module els_rdp_chk (
   assert property (rp_tmo_ext_q && rp_burst_q |-> sq_rb_lat_long);
   a_carry_from_cut :
   assert property ($rose(rp_carry_q) |-> $past(settle_cut));
+
+  // CUT READS
+  // A piece counts as empty when no word brought it a byte before the cut
+  logic byte_seen_q;  // the current piece got a byte
+  logic cut_empty_q;  // the last cut piece got no byte
+  logic resumed_q;  // the current piece resumes a cut one with its count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byte_seen_q <= 1'b0;
+      cut_empty_q <= 1'b0;
+      resumed_q   <= 1'b0;
+    end else begin
+      if (sq_rb_start) byte_seen_q <= 1'b0;
+      else if (progress) byte_seen_q <= 1'b1;
+      if (sq_rb_start && sq_rb_first) cut_empty_q <= 1'b0;
+      else if (settle_cut && !rp_settled_q) cut_empty_q <= !byte_seen_q;
+      if (sq_rb_start) resumed_q <= sq_rb_read && !sq_rb_first && rp_carry_q;
+    end
+  end
+
+  c_cut_paused_resumed :
+  cover property (sq_rb_start && sq_rb_read && !sq_rb_first && rp_carry_q && rp_tmo_save_q != '0);
+  c_cut_empty_timeout :
+  cover property (resumed_q && cut_empty_q && tmo_hit);
 
 endmodule
 
