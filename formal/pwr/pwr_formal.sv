@@ -17,6 +17,7 @@ module els_pwr_formal (
     xp_idle,
     ch_idle,
     tr_busy,
+    rg_hold,
     pm_op_ready,
     pm_op_done,
     dt_applied,
@@ -67,6 +68,7 @@ module els_pwr_formal (
   input logic xp_idle;
   input logic [NUM_CH-1:0] ch_idle;
   input logic [NUM_CS-1:0] tr_busy;
+  input logic [NUM_CH-1:0] rg_hold;
   input logic [NUM_CH-1:0] pm_op_ready;
   input logic [NUM_CH-1:0] pm_op_done;
   input logic [NUM_CS-1:0] dt_applied;
@@ -86,6 +88,7 @@ module els_pwr_formal (
   logic pm_close;
   logic [NUM_CH-1:0] pm_hold;
   logic [NUM_CS-1:0] pm_block;
+  logic pm_xip_flush;
   logic [NUM_CH-1:0] pm_op_valid;
   logic [NUM_CH*OP_KIND_W-1:0] pm_op_kind;
   logic [NUM_CH-1:0] pm_op_cs;
@@ -110,9 +113,11 @@ module els_pwr_formal (
       .xp_idle        (xp_idle),
       .ch_idle        (ch_idle),
       .tr_busy        (tr_busy),
+      .rg_hold        (rg_hold),
       .pm_close       (pm_close),
       .pm_hold        (pm_hold),
       .pm_block       (pm_block),
+      .pm_xip_flush   (pm_xip_flush),
       .pm_op_valid    (pm_op_valid),
       .pm_op_ready    (pm_op_ready),
       .pm_op_kind     (pm_op_kind),
@@ -434,7 +439,7 @@ module els_pwr_formal (
 
   always_comb begin
     if (drain_q >= CNT_W'(DRAIN_MAX)) begin
-      assume (sp_idle && xp_idle && &ch_idle && tr_busy == '0);
+      assume (sp_idle && xp_idle && &ch_idle && tr_busy == '0 && rg_hold == '0);
     end
     assume (!pm_close || mt_take == '0);
     for (int ch = 0; ch < NUM_CH; ch++) begin

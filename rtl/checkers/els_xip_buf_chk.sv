@@ -236,6 +236,12 @@ module els_xip_buf_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
       rg_xip_flush |=> line_state_q[i] == LineFree || line_stale_q[i]);
 
+    // At a deep power-down entry nothing is read, pinned or filled, and no line survives
+    a_idle_flush_frees :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rg_xip_flush && xb_fill_idle && line_reader_q == 8'd0 && line_pin_q == 8'd0 &&
+        !xp_bt_valid && !alloc_any ##1 !alloc_any |=> line_state_q[i] == LineFree);
+
     a_stale_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
       line_stale_q[i] && !(alloc_any && victim_idx == i) |=> line_stale_q[i]);

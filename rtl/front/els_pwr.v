@@ -11,9 +11,11 @@ module els_pwr (
     xp_idle,
     ch_idle,
     tr_busy,
+    rg_hold,
     pm_close,
     pm_hold,
     pm_block,
+    pm_xip_flush,
     pm_op_valid,
     pm_op_ready,
     pm_op_kind,
@@ -71,9 +73,11 @@ module els_pwr (
   input wire xp_idle;
   input wire [NUM_CH-1:0] ch_idle;
   input wire [NUM_CS-1:0] tr_busy;  // a training, verify or switch of the CS queued or running
+  input wire [NUM_CH-1:0] rg_hold;  // a commit holds the channel
   output reg pm_close;
   output reg [NUM_CH-1:0] pm_hold;
   output wire [NUM_CS-1:0] pm_block;
+  output reg pm_xip_flush;  // every XIP line goes stale
 
   // DEVICE OPS, ONE PORT PER CHANNEL
   output reg [NUM_CH-1:0] pm_op_valid;
@@ -212,7 +216,7 @@ module els_pwr (
   // Idle is trusted only when seen in two cycles in a row with the ports already closed,
   // because a transfer accepted in the last open cycle reaches the idle inputs one cycle late.
   wire pm_all_idle = sp_idle && xp_idle && (&ch_idle) && !(|tr_busy) && (&pm_quiet) &&
-      !(|pm_mt_flight_q);
+      !(|pm_mt_flight_q) && !(|rg_hold);
   reg pm_idle_seen_q;
   reg [PH_W-1:0] pm_phase_d;
   wire pm_drained = (pm_phase_q == PH_DRAIN) && pm_idle_seen_q && pm_all_idle;
@@ -267,6 +271,17 @@ module els_pwr (
       pm_close <= (pm_phase_d != PH_RUN);
       pm_hold <= {NUM_CH{(pm_phase_d == PH_ENTER) || (pm_phase_d == PH_SLEEP) ||
           (pm_phase_d == PH_EXIT)}};
+    end
+  end
+
+  // XIP FLUSH FOR DEEP POWER-DOWN
+  // The device loses its contents, so the XIP lines go stale before the first entry op is
+  // offered. The port is idle by then and every line is freed at once.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_xip_flush <= 1'b0;
+    end else begin
+      pm_xip_flush <= |(pm_go_sleep & ~rg_pwr_mode);
     end
   end
 

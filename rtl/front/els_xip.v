@@ -72,7 +72,7 @@ module els_xip (
   output wire xp_idle;  // no read outstanding and no line fill pending
   input wire [PF_DEPTH_W-1:0] pf_depth;
 
-  // COMMIT MOVED THE ADDRESS MAP
+  // ADDRESS MAP MOVED OR DEVICE CONTENTS LOST
   input wire rg_xip_flush;
 
   // ADDRESS LOOKUP, COMBINATIONAL ANSWER

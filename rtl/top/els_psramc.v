@@ -243,6 +243,7 @@ module els_psramc (
   wire pm_close;
   wire [NUM_CH-1:0] pm_hold;
   wire [NUM_CS-1:0] pm_block;
+  wire pm_xip_flush;
   wire [NUM_CH-1:0] pm_op_valid;
   wire [NUM_CH-1:0] pm_op_ready;
   wire [NUM_CH*OP_KIND_W-1:0] pm_op_kind;
@@ -405,6 +406,9 @@ module els_psramc (
   );
 
   // XIP PORT AND BUFFER
+  // A deep power-down entry flushes the lines the same way a map change does
+  wire xp_flush = rg_xip_flush || pm_xip_flush;
+
   els_xip u_xip (
       .clk            (clk),
       .rst_n          (rst_n_sync),
@@ -426,7 +430,7 @@ module els_psramc (
       .pm_close       (pm_close),
       .xp_idle        (xp_idle),
       .pf_depth       (rg_pf_depth),
-      .rg_xip_flush   (rg_xip_flush),
+      .rg_xip_flush   (xp_flush),
       .xp_xl_addr     (xp_xl_addr),
       .ad_xl_hit      (ad_xl_hit),
       .ad_xl_ok       (ad_xl_ok),
@@ -667,9 +671,11 @@ module els_psramc (
       .xp_idle        (xp_idle),
       .ch_idle        (ch_idle),
       .tr_busy        (tr_busy),
+      .rg_hold        (rg_hold),
       .pm_close       (pm_close),
       .pm_hold        (pm_hold),
       .pm_block       (pm_block),
+      .pm_xip_flush   (pm_xip_flush),
       .pm_op_valid    (pm_op_valid),
       .pm_op_ready    (pm_op_ready),
       .pm_op_kind     (pm_op_kind),

@@ -45,6 +45,7 @@ class Bench:
         self.wake_time = [150, 220, 90, 300]
         # firmware-side inputs
         self.req = 0
+        self.commit_hold = [0] * NUM_CH
         self.en = [0] * NUM_CS
         self.mode = [0] * NUM_CS
         self.cm_wake = [0] * NUM_CS
@@ -103,6 +104,7 @@ class Bench:
         dut.xp_idle.value = self.traffic.idle("xp")
         dut.ch_idle.value = pack([self.traffic.idle("ch0"), self.traffic.idle("ch1")])
         dut.tr_busy.value = pack([t.busy for t in self.trainings])
+        dut.rg_hold.value = pack(self.commit_hold)
         dut.pm_op_ready.value = pack([p.ready for p in self.ports])
         dut.pm_op_done.value = pack([p.done for p in self.ports])
         dut.dt_applied.value = pack([t.applied for t in self.trackers])
@@ -721,6 +723,34 @@ async def entry_waits_for_training(dut):
     await entry_after(1, 300, 40)
     await entry_after(2, 0, 120)
     await entry_after(3, 300, 20, during_drain=True)
+    bench.assert_clean()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def entry_waits_for_commit_hold(dut):
+    """Sleep entry waits while a commit holds a channel, and its ops follow the release."""
+    bench = await start(dut, 16)
+    await enable_all(bench)
+    bench.mode = [1, 0, 1, 0]
+
+    for ch, held in ((0, 300), (1, 40)):
+        marks = bench.op_marks()
+        bench.commit_hold[ch] = 1
+        bench.req = 1
+        await bench.until(lambda: bench.outs["close"], SYNC_CYCLES + 2, "pm_close")
+        for _ in range(held):
+            check(not any(bench.outs["op_valid"]) and not bench.outs["ack"],
+                  f"cycle {bench.cycle}: entry while a commit holds channel {ch}")
+            await bench.cycles(1)
+        released = bench.cycle
+        bench.commit_hold[ch] = 0
+        await bench.until(lambda: bench.outs["ack"], 2000, "pwr_ack after the commit hold")
+        ops = bench.ops_since(marks)
+        check_entry(bench, ops)
+        first = min(o[4] for c in range(NUM_CH) for o in ops[c])
+        check(first > released, f"first sleep op {first}, hold released {released}")
+        bench.start_exit()
+        check_exit(bench, await leave(bench))
     bench.assert_clean()
 
 
