@@ -39,6 +39,7 @@ chan/els_rdp.v
 chan/els_wrp.v
 chan/els_mnt_arb.v
 chan/els_train_edge.v
+chan/els_train_ck.v
 chan/els_train_read.v
 chan/els_train_sweep.v
 chan/els_train_verify.v

@@ -28,32 +28,22 @@ module els_train_sweep (
 
   localparam integer STATE_W = 5;
   localparam [4:0] ST_IDLE = 5'd0;
-  localparam [4:0] ST_READ = 5'd1;
-  localparam [4:0] ST_BIS = 5'd2;
-  localparam [4:0] ST_BIS_EVAL = 5'd3;
-  localparam [4:0] ST_CK_COARSE = 5'd4;  // intended beat, step 4 upwards
-  localparam [4:0] ST_CK_LATE = 5'd5;
-  localparam [4:0] ST_CK_NEXT = 5'd6;  // next beat upwards
-  localparam [4:0] ST_CK_NEXT_EDGE = 5'd7;
-  localparam [4:0] ST_CK_FALLBACK = 5'd8;
-  localparam [4:0] ST_CK_EARLY = 5'd9;
-  localparam [4:0] ST_CK_PREV = 5'd10;  // previous beat downwards
-  localparam [4:0] ST_CK_PREV_EDGE = 5'd11;
-  localparam [4:0] ST_CK_END = 5'd12;
-  localparam [4:0] ST_EYE_COARSE = 5'd13;
-  localparam [4:0] ST_EYE_CHECK = 5'd14;
-  localparam [4:0] ST_EYE_REDUCE = 5'd15;
-  localparam [4:0] ST_RANGES = 5'd16;
-  localparam [4:0] ST_EDGE_START = 5'd17;
-  localparam [4:0] ST_EDGE_FINE = 5'd18;
-  localparam [4:0] ST_COMMON = 5'd19;
-  localparam [4:0] ST_CENTRES = 5'd20;
-  localparam [4:0] ST_DESKEW = 5'd21;
-  localparam [4:0] ST_CONFIRM = 5'd22;
-  localparam [4:0] ST_CORRECT = 5'd23;
-  localparam [4:0] ST_EDGES = 5'd24;
-  localparam [4:0] ST_FAIL = 5'd25;
-  localparam [4:0] ST_DONE = 5'd26;
+  localparam [4:0] ST_CK = 5'd1;  // step 1 runs in els_train_ck
+  localparam [4:0] ST_READ = 5'd2;
+  localparam [4:0] ST_EYE_COARSE = 5'd3;
+  localparam [4:0] ST_EYE_CHECK = 5'd4;
+  localparam [4:0] ST_EYE_REDUCE = 5'd5;
+  localparam [4:0] ST_RANGES = 5'd6;
+  localparam [4:0] ST_EDGE_START = 5'd7;
+  localparam [4:0] ST_EDGE_FINE = 5'd8;
+  localparam [4:0] ST_COMMON = 5'd9;
+  localparam [4:0] ST_CENTRES = 5'd10;
+  localparam [4:0] ST_DESKEW = 5'd11;
+  localparam [4:0] ST_CONFIRM = 5'd12;
+  localparam [4:0] ST_CORRECT = 5'd13;
+  localparam [4:0] ST_EDGES = 5'd14;
+  localparam [4:0] ST_FAIL = 5'd15;
+  localparam [4:0] ST_DONE = 5'd16;
 
   localparam integer CODE_W = STROBE_W;
   localparam integer BUS_W = DQ_BITS * CODE_W;
@@ -61,7 +51,6 @@ module els_train_sweep (
   localparam integer DIFF_W = CODE_W + 2;  // signed deskew before the range check
   localparam integer K_W = 4;  // signed offset of the confirming sweep
   localparam [CODE_W-1:0] CODE_TOP = {CODE_W{1'b1}};
-  localparam [CODE_W-1:0] CK_STEP = 8'd4;
   localparam signed [K_W-1:0] K_FIRST = -4'sd6;
   localparam signed [K_W-1:0] K_LAST = 4'sd6;
   localparam [DESKEW_BUS_W-1:0] DESKEW_ALL_HOME = {DQ_BITS{DESKEW_HOME}};
@@ -100,27 +89,11 @@ module els_train_sweep (
 
   reg [STATE_W-1:0] sw_state_q;
   reg [STATE_W-1:0] sw_eval_q;  // state that takes the next read result
-  reg [STATE_W-1:0] sw_ret_q;  // state after a bisection
   reg [REASON_W-1:0] sw_reason_q;
   reg sw_done_q;
-  reg sw_ck_done_q;
-  reg sw_step1_q;
 
   reg [CODE_W-1:0] sw_code_q;
-  reg [CMP_SHIFT_W-1:0] sw_shift_q;
   reg [DQ_BITS-1:0] sw_pass_q;
-
-  // STEP 1 STATE
-  reg sw_seen_q;
-  reg [CODE_W-1:0] sw_first_pass_q;
-  reg [CODE_W-1:0] sw_before_first_q;  // coarse code read just before the first pass
-  reg [CODE_W-1:0] sw_last_pass_q;
-  reg [CODE_W-1:0] sw_lo_q;
-  reg [CODE_W-1:0] sw_hi_q;
-  reg sw_find_first_q;  // bisection for the first passing code, else the last
-  reg sw_miss_q;  // the last coarse read of a neighbouring beat failed
-  reg [CODE_W-1:0] sw_edge_q;
-  reg [CODE_W-1:0] sw_tpb_q;  // taps per beat at clk/2
 
   // STEP 3 STATE, ONE ENTRY PER DQ
   reg [CODE_W-1:0] sw_step_q;
@@ -161,20 +134,39 @@ module els_train_sweep (
   // READ RESULT
   wire any_pass = |sw_pass_q;
 
+  // STEP 1, TAPS PER CK
+  wire ck_start = sw_start && (sw_state_q == ST_IDLE);
+  wire ck_step1;
+  wire ck_rd_req;
+  wire [CODE_W-1:0] ck_code;
+  wire [CMP_SHIFT_W-1:0] ck_shift;
+  wire ck_end;
+  wire ck_fail;
+  wire [REASON_W-1:0] ck_reason;
+  wire [CODE_W-1:0] ck_tpb;
+
+  els_train_ck u_ck (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ck_start      (ck_start),
+      .ck_step1      (ck_step1),
+      .ck_done       (sw_ck_done),
+      .ck_rd_req     (ck_rd_req),
+      .ck_code       (ck_code),
+      .ck_shift      (ck_shift),
+      .ck_rd_done    (sw_rd_done),
+      .ck_pass       (any_pass),
+      .tr_res_timeout(tr_res_timeout),
+      .ck_end        (ck_end),
+      .ck_fail       (ck_fail),
+      .ck_reason     (ck_reason),
+      .ck_tpb        (ck_tpb)
+  );
+
   // COARSE STEPS
-  wire [SUM_W-1:0] up_ck = {1'b0, sw_code_q} + {1'b0, CK_STEP};
-  wire [CODE_W-1:0] next_up_ck = up_ck[CODE_W] ? CODE_TOP : up_ck[CODE_W-1:0];
-  wire [CODE_W-1:0] next_down_ck = (sw_code_q < CK_STEP) ? {CODE_W{1'b0}} : (sw_code_q - CK_STEP);
   wire [SUM_W-1:0] up_eye = {1'b0, sw_code_q} + {1'b0, sw_step_q};
   wire [CODE_W-1:0] next_up_eye = up_eye[CODE_W] ? CODE_TOP : up_eye[CODE_W-1:0];
   wire at_top = (sw_code_q == CODE_TOP);
-  wire at_zero = (sw_code_q == {CODE_W{1'b0}});
-  wire [SUM_W-1:0] edge_up = {1'b0, sw_edge_q} + {1'b0, CK_STEP};
-
-  // BISECTION
-  wire [CODE_W-1:0] bis_gap = sw_hi_q - sw_lo_q;
-  wire [CODE_W-1:0] bis_mid = sw_lo_q + (bis_gap >> 1);
-  wire bis_end = (bis_gap <= 8'd1);
 
   // PER-DQ UPDATES OF THE EYE SWEEP
   // A DQ passes at random near the late edge of the previous beat's window and near the early
@@ -289,24 +281,10 @@ module els_train_sweep (
     if (!rst_n) begin
       sw_state_q <= ST_IDLE;
       sw_eval_q <= ST_IDLE;
-      sw_ret_q <= ST_IDLE;
       sw_reason_q <= TR_OK;
       sw_done_q <= 1'b0;
-      sw_ck_done_q <= 1'b0;
-      sw_step1_q <= 1'b0;
       sw_code_q <= {CODE_W{1'b0}};
-      sw_shift_q <= CMP_SHIFT_NONE;
       sw_pass_q <= {DQ_BITS{1'b0}};
-      sw_seen_q <= 1'b0;
-      sw_first_pass_q <= {CODE_W{1'b0}};
-      sw_before_first_q <= {CODE_W{1'b0}};
-      sw_last_pass_q <= {CODE_W{1'b0}};
-      sw_lo_q <= {CODE_W{1'b0}};
-      sw_hi_q <= {CODE_W{1'b0}};
-      sw_find_first_q <= 1'b0;
-      sw_miss_q <= 1'b0;
-      sw_edge_q <= {CODE_W{1'b0}};
-      sw_tpb_q <= {CODE_W{1'b0}};
       sw_step_q <= {CODE_W{1'b0}};
       sw_step_less_q <= {CODE_W{1'b0}};
       sw_found_q <= {DQ_BITS{1'b0}};
@@ -343,24 +321,22 @@ module els_train_sweep (
       end
     end else begin
       sw_done_q <= 1'b0;
-      sw_ck_done_q <= 1'b0;
+      if (sw_rd_req && sw_rd_done) begin
+        sw_pass_q <= ~tr_res_fail;
+      end
 
       case (sw_state_q)
         ST_IDLE: begin
           if (sw_start) begin
-            sw_step1_q <= 1'b1;
             sw_code_q  <= {CODE_W{1'b0}};
-            sw_shift_q <= CMP_SHIFT_NONE;
-            sw_seen_q  <= 1'b0;
-            sw_eval_q  <= ST_CK_COARSE;
-            sw_state_q <= ST_READ;
+            sw_eval_q  <= ST_EYE_COARSE;
+            sw_state_q <= ST_CK;
           end
         end
 
         // READ AND RESULT
         ST_READ: begin
           if (sw_rd_done) begin
-            sw_pass_q <= ~tr_res_fail;
             if (tr_res_timeout) begin
               sw_reason_q <= TR_TIMEOUT;
               sw_state_q  <= ST_FAIL;
@@ -370,181 +346,23 @@ module els_train_sweep (
           end
         end
 
-        // BISECTION ON ANY PASSING DQ
-        ST_BIS: begin
-          if (bis_end) begin
-            sw_edge_q  <= sw_find_first_q ? sw_hi_q : sw_lo_q;
-            sw_state_q <= sw_ret_q;
-          end else begin
-            sw_code_q  <= bis_mid;
-            sw_eval_q  <= ST_BIS_EVAL;
-            sw_state_q <= ST_READ;
-          end
-        end
-        ST_BIS_EVAL: begin
-          if (any_pass != sw_find_first_q) begin
-            sw_lo_q <= sw_code_q;
-          end else begin
-            sw_hi_q <= sw_code_q;
-          end
-          sw_state_q <= ST_BIS;
-        end
-
-        // STEP 1, LATE EDGE OF THE INTENDED BEAT
-        ST_CK_COARSE: begin
-          if (any_pass) begin
-            sw_seen_q <= 1'b1;
-            sw_last_pass_q <= sw_code_q;
-            if (!sw_seen_q) begin
-              sw_first_pass_q <= sw_code_q;
-            end
-          end
-          if (!any_pass && sw_seen_q) begin
-            sw_lo_q <= sw_last_pass_q;
-            sw_hi_q <= sw_code_q;
-            sw_find_first_q <= 1'b0;
-            sw_ret_q <= ST_CK_LATE;
-            sw_state_q <= ST_BIS;
-          end else begin
-            if (!any_pass) begin
-              sw_before_first_q <= sw_code_q;
-            end
-            if (at_top) begin
-              sw_state_q <= ST_CK_FALLBACK;
-            end else begin
-              sw_code_q  <= next_up_ck;
-              sw_state_q <= ST_READ;
-            end
-          end
-        end
-        ST_CK_LATE: begin
-          sw_tpb_q   <= sw_edge_q;
-          sw_seen_q  <= 1'b0;
-          sw_miss_q  <= 1'b0;
-          sw_shift_q <= CMP_SHIFT_NEXT;
-          sw_code_q  <= edge_up[CODE_W-1:0];
-          sw_eval_q  <= ST_CK_NEXT;
-          sw_state_q <= edge_up[CODE_W] ? ST_CK_FALLBACK : ST_READ;
-        end
-
-        // STEP 1, LATE EDGE OF THE NEXT BEAT
-        // Near the late edge of the previous beat's window a DQ can sample the intended beat,
-        // far below the intended window. The next beat then fails right above that pass, so a
-        // failing first read sends the sweep back to shift 0 above the false window.
-        // Every DQ can also miss for two taps at the early edge of the next beat's window, all
-        // together when their skews are equal. That window therefore ends only at two failing
-        // reads in a row, and sw_hi_q keeps the first of them.
-        ST_CK_NEXT: begin
-          sw_miss_q <= !any_pass;
-          if (any_pass) begin
-            sw_seen_q <= 1'b1;
-            sw_last_pass_q <= sw_code_q;
-          end else if (!sw_miss_q) begin
-            sw_hi_q <= sw_code_q;
-          end
-          if (!any_pass && !sw_seen_q) begin
-            sw_shift_q <= CMP_SHIFT_NONE;
-            sw_eval_q  <= ST_CK_COARSE;
-            sw_state_q <= ST_READ;
-          end else if (!any_pass && (sw_miss_q || at_top)) begin
-            sw_lo_q <= sw_last_pass_q;
-            sw_hi_q <= sw_miss_q ? sw_hi_q : sw_code_q;
-            sw_find_first_q <= 1'b0;
-            sw_ret_q <= ST_CK_NEXT_EDGE;
-            sw_state_q <= ST_BIS;
-          end else if (at_top) begin
-            sw_state_q <= ST_CK_FALLBACK;
-          end else begin
-            sw_code_q  <= next_up_ck;
-            sw_state_q <= ST_READ;
-          end
-        end
-        ST_CK_NEXT_EDGE: begin
-          sw_tpb_q   <= sw_edge_q - sw_tpb_q;
-          sw_state_q <= ST_CK_END;
-        end
-
-        // STEP 1, EARLY EDGES WHEN THE NEXT BEAT LIES PAST THE TOP CODE
-        ST_CK_FALLBACK: begin
-          sw_shift_q <= CMP_SHIFT_NONE;
-          if (!sw_seen_q && (sw_shift_q == CMP_SHIFT_NONE)) begin
-            sw_reason_q <= TR_NO_CK;
-            sw_state_q  <= ST_FAIL;
-          end else if (sw_first_pass_q == {CODE_W{1'b0}}) begin
-            sw_reason_q <= TR_NO_CK;
-            sw_state_q  <= ST_FAIL;
-          end else begin
-            sw_lo_q <= sw_before_first_q;
-            sw_hi_q <= sw_first_pass_q;
-            sw_find_first_q <= 1'b1;
-            sw_ret_q <= ST_CK_EARLY;
-            sw_state_q <= ST_BIS;
-          end
-        end
-        ST_CK_EARLY: begin
-          sw_tpb_q   <= sw_edge_q;
-          sw_seen_q  <= 1'b0;
-          sw_miss_q  <= 1'b0;
-          sw_shift_q <= CMP_SHIFT_PREV;
-          sw_code_q  <= sw_edge_q - CK_STEP;
-          sw_eval_q  <= ST_CK_PREV;
-          if (sw_edge_q < CK_STEP) begin
-            sw_reason_q <= TR_NO_CK;
-            sw_state_q  <= ST_FAIL;
-          end else begin
-            sw_state_q <= ST_READ;
-          end
-        end
-        // As for the next beat, the window ends at two failing reads in a row, and sw_lo_q
-        // keeps the first of them.
-        ST_CK_PREV: begin
-          sw_miss_q <= !any_pass;
-          if (any_pass) begin
-            sw_seen_q <= 1'b1;
-            sw_last_pass_q <= sw_code_q;
-          end else if (!sw_miss_q) begin
-            sw_lo_q <= sw_code_q;
-          end
-          if (!any_pass && sw_seen_q && (sw_miss_q || at_zero)) begin
-            sw_lo_q <= sw_miss_q ? sw_lo_q : sw_code_q;
-            sw_hi_q <= sw_last_pass_q;
-            sw_find_first_q <= 1'b1;
-            sw_ret_q <= ST_CK_PREV_EDGE;
-            sw_state_q <= ST_BIS;
-          end else if ((!any_pass && sw_miss_q) || at_zero) begin
-            sw_reason_q <= TR_NO_CK;
-            sw_state_q  <= ST_FAIL;
-          end else begin
-            sw_code_q  <= next_down_ck;
-            sw_state_q <= ST_READ;
-          end
-        end
-        ST_CK_PREV_EDGE: begin
-          sw_tpb_q   <= sw_tpb_q - sw_edge_q;
-          sw_state_q <= ST_CK_END;
-        end
-
         // STEP 3, COARSE SWEEP AT THE OWN RATIO
-        ST_CK_END: begin
-          sw_step1_q   <= 1'b0;
-          sw_ck_done_q <= 1'b1;
-          if (sw_tpb_q < 8'd8) begin
-            sw_step_q <= 8'd1;
-            sw_step_less_q <= 8'd0;
-          end else begin
-            sw_step_q <= sw_tpb_q >> 3;
-            sw_step_less_q <= (sw_tpb_q >> 3) - 1'b1;
-          end
-          sw_found_q  <= {DQ_BITS{1'b0}};
-          sw_held_q   <= {DQ_BITS{1'b0}};
-          sw_closed_q <= {DQ_BITS{1'b0}};
-          sw_high_q   <= 1'b0;
-          sw_shift_q  <= CMP_SHIFT_NONE;
-          sw_code_q   <= {CODE_W{1'b0}};
-          sw_eval_q   <= ST_EYE_COARSE;
-          sw_state_q  <= (sw_tpb_q == {CODE_W{1'b0}}) ? ST_FAIL : ST_READ;
-          if (sw_tpb_q == {CODE_W{1'b0}}) begin
-            sw_reason_q <= TR_NO_CK;
+        ST_CK: begin
+          if (ck_fail) begin
+            sw_reason_q <= ck_reason;
+            sw_done_q   <= 1'b1;
+            sw_state_q  <= ST_IDLE;
+          end else if (ck_end) begin
+            sw_step_q <= (ck_tpb < 8'd8) ? 8'd1 : (ck_tpb >> 3);
+            sw_step_less_q <= (ck_tpb < 8'd8) ? 8'd0 : ((ck_tpb >> 3) - 1'b1);
+            sw_found_q <= {DQ_BITS{1'b0}};
+            sw_held_q <= {DQ_BITS{1'b0}};
+            sw_closed_q <= {DQ_BITS{1'b0}};
+            sw_high_q <= 1'b0;
+            sw_state_q <= (ck_tpb == {CODE_W{1'b0}}) ? ST_FAIL : ST_READ;
+            if (ck_tpb == {CODE_W{1'b0}}) begin
+              sw_reason_q <= TR_NO_CK;
+            end
           end
         end
         ST_EYE_COARSE: begin
@@ -733,7 +551,6 @@ module els_train_sweep (
         end
 
         ST_FAIL: begin
-          sw_step1_q <= 1'b0;
           sw_done_q  <= 1'b1;
           sw_state_q <= ST_IDLE;
         end
@@ -749,12 +566,12 @@ module els_train_sweep (
   // READ CODES
   wire confirm = (sw_eval_q == ST_CONFIRM);
 
-  assign sw_rd_req = (sw_state_q == ST_READ);
-  assign sw_rd_strobe = confirm ? sw_centre_q : sw_code_q;
+  // Each side holds its code at zero while the other one sweeps, so an OR selects it.
+  assign sw_rd_req = (sw_state_q == ST_READ) || ck_rd_req;
+  assign sw_rd_strobe = confirm ? sw_centre_q : (sw_code_q | ck_code);
   assign sw_rd_deskew = confirm ? k_bus : DESKEW_ALL_HOME;
-  assign sw_rd_shift = sw_shift_q;
-  assign sw_step1 = sw_step1_q;
-  assign sw_ck_done = sw_ck_done_q;
+  assign sw_rd_shift = ck_shift;
+  assign sw_step1 = ck_step1;
 
   // RESULTS
   reg [DESKEW_BUS_W-1:0] deskew_bus;
@@ -765,14 +582,15 @@ module els_train_sweep (
   end
 
   assign sw_done = sw_done_q;
-  assign sw_ok = (sw_reason_q == TR_OK);
-  assign sw_reason = sw_reason_q;
+  // A step-1 failure shows its reason during its last cycle, as the register takes it one later.
+  assign sw_ok = (sw_reason == TR_OK);
+  assign sw_reason = ck_fail ? ck_reason : sw_reason_q;
   assign sw_strobe = sw_centre_q;
   assign sw_deskew = deskew_bus;
   assign sw_early = sw_early_q;
   assign sw_late = sw_late_q;
   assign sw_com_early = sw_com_early_q;
   assign sw_com_late = sw_com_late_q;
-  assign sw_taps_ck = {sw_tpb_q, 1'b0};
+  assign sw_taps_ck = {ck_tpb, 1'b0};
 
 endmodule

@@ -14,6 +14,7 @@
 ../../../rtl/chan/els_wrp.v
 ../../../rtl/chan/els_mnt_arb.v
 ../../../rtl/chan/els_train_edge.v
+../../../rtl/chan/els_train_ck.v
 ../../../rtl/chan/els_train_read.v
 ../../../rtl/chan/els_train_sweep.v
 ../../../rtl/chan/els_train_verify.v
@@ -35,6 +36,7 @@
 ../../../rtl/checkers/els_mnt_arb_chk.sv
 ../../../rtl/checkers/els_train_chk.sv
 ../../../rtl/checkers/els_train_edge_chk.sv
+../../../rtl/checkers/els_train_ck_chk.sv
 ../../../rtl/checkers/els_train_read_chk.sv
 ../../../rtl/checkers/els_train_load_chk.sv
 ../../../rtl/checkers/els_trk_chk.sv

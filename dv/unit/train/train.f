@@ -39,3 +39,5 @@
 ../../../rtl/checkers/els_train_read_chk.sv
 ../../../rtl/checkers/els_train_load_chk.sv
 ../../../rtl/chan/els_train_meas.v
+../../../rtl/chan/els_train_ck.v
+../../../rtl/checkers/els_train_ck_chk.sv
