@@ -896,3 +896,254 @@ async def switch_applies_pending(dut):
     assert record["deskew"] == codes["deskew"] and record["valid"] == 1
     assert record["drift"] == drift & 0x1FF, "predicted moves counted into DRIFT"
     env.check_phy()
+
+
+# SLOT PRIORITY AGAINST WAITING PROBES
+async def enqueue_reads(dut, cs, count, length):
+    """Queue ``count`` reads of ``length`` bytes on ``cs``, back to back from address 0x1000."""
+    for index in range(count):
+        await FallingEdge(dut.clk)
+        dut.enq_valid.value = 1
+        dut.enq_write.value = 0
+        dut.enq_cs.value = cs
+        dut.enq_addr.value = 0x1000 + length * index
+        dut.enq_len.value = length - 1
+        while True:
+            await Timer(1, unit="ns")
+            ready = int(dut.enq_ready.value)
+            await FallingEdge(dut.clk)
+            if ready:
+                break
+        dut.enq_valid.value = 0
+
+
+def start_tracking(dut):
+    # A short starve limit lets a due probe ask for the slot while it is busy
+    dut.cfg_trk_period.value = 150 | (150 << 16)
+    dut.cfg_trk_starve.value = 16 | (16 << 16)
+    dut.cfg_trk_min_eye.value = 4 | (4 << 8)
+    dut.cfg_trk_en.value = 3
+
+
+@cocotb.test()
+async def probe_offer_withdrawn_by_training(dut):
+    env, _ = await full_training(dut, 53, 40)
+    arb = dut.u_mnt_arb
+    start_tracking(dut)
+    await env.wait_cycles(400)
+    assert [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD and b["data_periods"] == 1], \
+        "the tracker sent no probe"
+
+    # reads of the trained CS keep the queue busy, so the next probe starves and waits on its
+    # offer for a burst boundary
+    count, length = 8, 256
+    cocotb.start_soon(enqueue_reads(dut, 0, count, length))
+    for _ in range(4000):
+        await FallingEdge(dut.clk)
+        if int(arb.ma_valid.value) and int(arb.ma_owner_q.value) == 3 \
+                and not int(arb.sc_mt_ready.value):
+            break
+    else:
+        raise AssertionError("no probe offer waited behind the traffic")
+
+    # training starts while the offer waits, and the offer goes at once
+    since = env.phy.cycle
+    dut.rg_tr_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.rg_tr_start.value = 0
+    withdrawn = False
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        if int(dut.tr_lock.value) and not int(arb.ma_valid.value):
+            withdrawn = True
+    assert withdrawn, "the probe offer stayed up under the training lock"
+    end, = await env.wait_end(1)
+    assert end.ok and end.cs == 0, f"training failed, reason {end.reason}"
+    await env.wait_cycles(2000)
+
+    reads = env.pattern_bursts(since)
+    training = [b for b in reads if b["data_periods"] == 8]
+    assert training, "the training sent no pattern read"
+    last = training[-1]
+    probes = [b for b in reads if b["data_periods"] == 1]
+    inside = [b for b in probes if training[0]["start"] < b["start"] < last["end"]]
+    assert not inside, f"{len(inside)} probes ran inside the training"
+    assert [b for b in probes if b["start"] > last["end"]], "probes did not resume after the training"
+
+    # the held reads return the device's data in queue order
+    device = env.phy.devices[0]
+    words = count * length // 8
+    for _ in range(20000):
+        if len(env.rb_words) >= words:
+            break
+        await FallingEdge(dut.clk)
+    expect = [int.from_bytes(device.read_bytes(0x1000 + 8 * k, 8), "little") for k in range(words)]
+    assert len(env.rb_words) == words, f"{len(env.rb_words)} of {words} words returned"
+    assert env.rb_words == expect, "reads held behind the training returned wrong data"
+    dut.cfg_trk_en.value = 0
+    env.check_phy()
+
+
+@cocotb.test()
+async def pm_op_ahead_of_probe(dut):
+    env, _ = await full_training(dut, 51, 40)
+    arb = dut.u_mnt_arb
+    start_tracking(dut)
+    await env.wait_cycles(400)
+
+    # a long MNT wake pulse of CS 1 holds the slot over the next probe of CS 0
+    dut.cfg_wake_pulse.value = 80 | (600 << 16)
+    await wake_op(env, "mt", 1)
+    assert await granted(env, "mt", 300) is not None, "MNT op not granted"
+    for _ in range(600):
+        await FallingEdge(dut.clk)
+        if int(arb.dt_op_valid.value):
+            break
+    else:
+        raise AssertionError("no probe came due during the MNT op")
+    assert int(arb.ma_busy.value), "the MNT op ended before the probe came due"
+
+    # the power manager asks too, and takes the slot first
+    dut.pm_block.value = 2
+    await wake_op(env, "pm_op", 1)
+    waiting = None
+    for _ in range(2000):
+        await Timer(1, unit="ns")
+        taken = int(dut.pm_op_ready.value)
+        probe = int(arb.dt_op_valid.value)
+        await FallingEdge(dut.clk)
+        if taken:
+            dut.pm_op_valid.value = 0
+            waiting = probe
+            break
+    assert waiting is not None, "power manager op not granted"
+    assert waiting, "the probe was no longer waiting when the power manager op was granted"
+    await env.wait_cycles(1600)
+    dut.pm_block.value = 0
+    await env.wait_cycles(400)
+
+    # PHY order: MNT pulse, power manager pulse, then the probe
+    pulses = [b for b in env.phy.bursts if b["cs"] == 1]
+    assert len(pulses) == 2, f"{len(pulses)} wake pulses on CS 1"
+    probes = [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD and b["data_periods"] == 1
+              and b["start"] > pulses[0]["end"]]
+    assert probes, "the waiting probe never ran"
+    assert probes[0]["start"] > pulses[1]["end"], "the probe ran ahead of the power manager op"
+    dut.cfg_trk_en.value = 0
+    env.check_phy()
+
+
+# REFERENCE REQUEST OUT AT A SWITCH
+FIRST_CODE = 0x2C4
+SECOND_CODE = 0x2E1
+# A held request is taken this many cycles after the switch request, well inside the 64 cycles
+# a wake waits for its offset
+REF_HOLD = 36
+
+
+async def accept_reference(env, after):
+    """Let the predictor take the tracker's waiting reference request ``after`` cycles from now."""
+    dut = env.dut
+    await env.wait_cycles(after)
+    assert int(dut.dt_pd_req.value), "no reference request waiting, so nothing deferred the offset"
+    count = len(env.ref_requests)
+    # Raise the ready between a rising and a falling edge, so that the predictor view sees the
+    # request and the ready together before the grant edge.
+    await cocotb.triggers.RisingEdge(dut.clk)
+    await Timer(1, unit="ns")
+    dut.pd_req_ready.value = 1
+    while len(env.ref_requests) == count:
+        await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+
+
+def moved(codes, move):
+    return {key: codes[key] + move for key in ("strobe", "early", "late")}
+
+
+def check_written_back(env, index, since, live, move, align, drift):
+    """The set of the old ratio holds the live codes moved by the whole applied offset."""
+    writes = [w for w in env.set_writes[since:] if w[1] == index]
+    assert writes, f"set {index} not written back"
+    record = set_fields(writes[-1][2])
+    expect = moved(live, move)
+    for key in expect:
+        assert record[key] == expect[key], \
+            f"write-back {key} {record[key]}, live {live[key]} plus {move} applied taps expected"
+    assert record["deskew"] == live["deskew"] and record["valid"] == 1
+    assert record["align"] == align and record["drift"] == drift & 0x1FF, \
+        f"write-back ALIGN {record['align']:#x} DRIFT {record['drift']}"
+
+
+def check_set_verified(env, end, reads, stored, drift, move):
+    """The set was loaded at STROBE + (R - DRIFT), moved by ``move`` and verified there."""
+    expect = moved(stored, drift - signed(stored["drift"], 9) + move)
+    strobes = [b["codes"][0] for b in reads]
+    assert strobes == side_reads(expect), \
+        f"verify read at {strobes}, expected the centre and both sides at {side_reads(expect)}"
+    assert all(b["data_periods"] == 1 for b in reads)
+    assert end.ok and end.verified == 1 and end.retrained == 0, "the loaded set did not verify"
+    live = env.live(0)
+    assert {key: live[key] for key in expect} == expect and live["deskew"] == stored["deskew"], \
+        f"live codes {live}, expected {expect}"
+
+
+@cocotb.test()
+async def switch_waits_for_reference(dut):
+    """Switches that start while the reference request of the last training still waits."""
+    first_move, second_move = 4, 6
+    env = TrainEnv(dut, 77, tap_ps=40.0, eye_kwargs=QUIET)
+    eye = env.phy.devices[0].eye
+    await env.start()
+    cocotb.start_soon(env.predictor())
+    dut.pd_en.value = 1
+    dut.pd_last_code.value = SENSOR_CODE
+    dut.pd_req_ready.value = 0
+    end, _, _ = await env.train(0)
+    assert end.ok
+    at_half = env.live(0)
+
+    # The predictor holds the reference of the training, so the whole offset of the switch is
+    # known only after the switch has started, and the write-back has to wait for it.
+    eye.step_taps += first_move
+    await env.predict(FIRST_CODE, first_move)
+    dut.pd_last_code.value = FIRST_CODE
+    drift = env.drift(0)
+    since = len(env.set_writes)
+    switching = cocotb.start_soon(switch(env, 0, 0, 1))
+    await accept_reference(env, REF_HOLD)
+    assert not [w for w in env.set_writes[since:] if w[1] == 0], \
+        "set 0 written back before the reference of its offset was taken"
+    # the reference of the clk/4 training waits in its turn
+    dut.pd_req_ready.value = 0
+    end, _ = await switching
+    assert end.ok, f"training at clk/4 failed, reason {end.reason}"
+    check_written_back(env, 0, since, at_half, first_move, FIRST_CODE, drift)
+    at_quarter = env.live(0)
+
+    # switch back while the reference of the clk/4 training waits
+    eye.step_taps += second_move
+    await env.predict(SECOND_CODE, first_move + second_move)
+    dut.pd_last_code.value = SECOND_CODE
+    env.ref_answer = first_move * 256
+    drift = env.drift(0)
+    stored = set_fields(env.sets[0])
+    since = len(env.set_writes)
+    switching = cocotb.start_soon(switch(env, 0, 1, 0))
+    await accept_reference(env, REF_HOLD)
+    assert not [w for w in env.set_writes[since:] if w[1] == 1], \
+        "set 1 written back before the reference of its offset was taken"
+    end, reads = await switching
+    check_written_back(env, 1, since, at_quarter, second_move, SECOND_CODE, drift)
+    check_set_verified(env, end, reads, stored, drift, second_move)
+
+    # the set written back after the late offset holds at clk/4
+    env.ref_answer = (first_move + second_move) * 256
+    drift = env.drift(0)
+    stored = set_fields(env.sets[1])
+    end, reads = await switch(env, 0, 0, 1)
+    check_set_verified(env, end, reads, stored, drift, 0)
+    codes = [request[2] for request in env.ref_requests]
+    assert codes == [SENSOR_CODE, FIRST_CODE, FIRST_CODE, SECOND_CODE], \
+        f"reference requests for codes {[hex(code) for code in codes]}"
+    env.check_phy()
