@@ -458,9 +458,14 @@ Same ID
   channel is held the same way.
 * A transaction answered locally (DECERR or SLVERR) keeps its place among
   transactions of its ID: its R beats or its B come after those of every
-  earlier transaction of the same ID, and it holds up no transaction of
-  another ID.
-* Responses of different IDs may return in any order.
+  earlier transaction of the same ID. It takes no queue entry and no device
+  time. Apart from that it is ordered like any other transaction of its
+  port: its B keeps its place in AW order over all IDs, and while its AR or
+  AW waits for earlier transactions of its ID it holds every later AR or AW
+  of the port, as given under Outstanding transactions. Because W beats
+  arrive in AW order, its B never delays the B of a later write.
+* R bursts of different IDs may return in any order. On the system port B
+  follows AW order, and on the XIP port R follows AR order.
 
 Same address, system port
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -571,12 +576,32 @@ maintenance op runs between bursts and is never placed inside one.
   the channel still runs, because the hold stops traffic and not maintenance,
   and the commit applies after it ends. Training of the other CS of the
   channel does not delay the commit.
-* Commit and sleep. A commit does not start during a sleep cycle, from
-  ``pwr_req`` rising until ``pwr_ack`` falls. A commit that already holds its
-  channel when ``pwr_req`` rises keeps the hold, the entry and the wake run
-  around it, and it applies once ``pwr_ack`` has fallen. A commit that
-  switches the ratio of a CS also waits while that CS is entering sleep or
-  waking.
+* Commit and sleep. A commit does not take its channel during a sleep cycle,
+  from ``pwr_req`` rising until ``pwr_ack`` falls, so a commit requested in
+  that time waits until ``pwr_ack`` has fallen. A commit that switches the
+  ratio of a CS also waits while that CS is entering sleep or waking. When
+  ``pwr_req`` rises while a commit holds its channel, the commit's progress
+  decides the order:
+
+  - A commit still draining lets go of its hold, because the entry waits for
+    the traffic held behind it. That traffic then runs with the old settings,
+    although it was accepted after the write to ``COMMIT``. The commit takes
+    the hold again once ``pwr_ack`` has fallen, drains again, and only then
+    wakes, sends and applies. An enable whose wake the power manager has not
+    started yet does the same.
+  - A commit past its drain (its wake started, or sending its template,
+    applying or running a ratio switch) finishes first, and its apply may
+    fall inside the entry's drain. The entry waits for its wake and its
+    switch. An enable whose short verify has not started ends without it,
+    because the entry puts the newly enabled CS to sleep and the wake
+    verifies it.
+  - With no traffic held behind the hold, the entry can start its ops while
+    such a commit still waits for its template to be taken. The commit then
+    applies once ``pwr_ack`` has fallen.
+  - ``pwr_req`` falling before ``pwr_ack`` has risen changes none of this,
+    because the entry completes and the exit follows before the hold is
+    taken again.
+
 * Tracker probes run only in an idle slot, or at a burst boundary once a
   probe has starved, and never while a training, verify or ``MNT`` op runs on
   the channel or its CS is asleep.
@@ -926,8 +951,9 @@ of one data period (2 bytes, both beats compared).
    inward.
 3. If exactly one side fails, a binary search of 5 reads over the 32 taps from
    that side's read point towards the other edge finds the first passing
-   code. Its distance from the read point is the displacement of the eye. E,
-   L and S all move by it, and the move counts into the drift term R.
+   code. Its distance from that side's edge estimate (E or L, not the read
+   point two taps inside it) is the displacement of the eye. E, L and S all
+   move by it, and the move counts into the drift term R.
 
 The verify fails when the centre fails, when both sides fail, when the search
 finds no passing code, or when the moved strobe has fewer than 4 taps to
@@ -964,7 +990,9 @@ CS through ``TRAIN`` when it wants trained codes. A set that firmware has
 restored is used by the next switch onto its ratio. After the drain and the apply,
 while the channel is still held, the switch runs these steps:
 
-1. The whole pending predicted offset of the CS is applied. The live codes and
+1. The whole pending predicted offset of the CS is applied. A reference
+   request of the tracker that is still out is answered first, so the offset
+   is complete. The live codes and
    edges are then written back into the set of the old ratio, with ALIGN = the
    current sensor code, DRIFT = R, and VALID = 1 only if the live codes were
    VALID.
@@ -1140,30 +1168,92 @@ When ``pwr_req`` rises:
   B keep flowing.
 * Prefetch and tracker probes stop. The entry starts only when no training,
   verify or ratio switch runs or waits on either channel.
-* When both channels are idle (queues empty, nothing outstanding), each
-  enabled CS gets the sleep template chosen by ``PWR_CTRL.MODE[c]`` as a
-  register-write op, template 5 for deep power-down (0) or template 6 for
-  hybrid sleep (1).
+* The entry starts when both channels are idle (queues empty, nothing
+  outstanding on either port) and no CS is in a wake, the pulse and wake
+  time of an ``MNT`` wake included. An ``MNT`` register write may still run,
+  and the entry ops of its channel then follow it. Each CS whose active
+  ``EN`` is 1 then gets the sleep template chosen by ``PWR_CTRL.MODE[c]``
+  as a register-write op, template 5 for deep power-down (0) or template 6
+  for hybrid sleep (1).
 * ``pwr_ack`` rises when every entry op has ended.
+
+A transaction is outstanding from its AR or AW handshake until its last R
+beat or its B handshake, whatever holds it: its queue, the same-ID rule, a
+commit, missing W data, or a master that keeps ``RREADY`` or ``BREADY`` low.
+An XIP read is outstanding until its last R beat. ``pwr_ack`` therefore never
+rises while any transaction is outstanding on either port, and the master
+must keep taking R beats and B responses while it waits for ``pwr_ack``.
+
+``PWR_CTRL.MODE`` is sampled per CS in the cycle the entry starts. A write
+that ends before ``pwr_req`` rises applies to this entry, one that ends after
+``pwr_ack`` has risen applies to the next, and one in between may apply to
+either.
+
+A CS whose active ``EN`` is 0 when the entry starts takes no part in the
+sleep cycle. It gets no entry op and no wake pulse, and its ``PWR_STATUS``
+state changes only through its own ``MNT`` ops, which run as outside a
+sleep cycle.
 
 From the start of its entry op to the end of its wake time every op to that
 CS is held back, probes, training, verify and ``MNT`` ops included. Only the
 power manager's own ops reach it.
 
+The time from ``pwr_req`` rising to ``pwr_ack`` rising is at most
+``T_drain + 8`` cycles plus, on the slower channel, ``T_reg + 8`` cycles
+for each CS that enters sleep. ``T_drain`` runs from ``pwr_req`` rising until
+the last outstanding transaction, training, verify, ratio switch, ``MNT`` op and wake
+of either channel has ended. It depends on the masters, so the controller
+bounds it only for a master that keeps ``RREADY`` and ``BREADY`` high and
+sends the W data of accepted writes without waiting for other responses. For
+such a master ``T_drain`` is at most the larger over the two channels of
+the sum of:
+
+* ``CS_MAX + max(HMIN, 1)`` cycles for every burst of the outstanding
+  traffic and XIP line fills, counted as the splitting rules cut them, and
+  then ``31 + 16`` cycles for the words of the last read burst to return
+  plus one cycle for every R beat still owed on the busier port;
+* ``260 * T_pat`` for every training running or queued, and ``9 * T_pat``
+  for every verify, a ratio switch counting as a verify and a training;
+* the commit or ``MNT`` op running on the channel, with its wake time if it
+  wakes a CS.
+
+Here ``T_reg = (BEATS/2 + 1) * K + 1 + max(HMIN, 1)``, with ``BEATS`` of
+template 5 or 6 and ``K`` and ``HMIN`` of the CS, and ``T_pat = (CA + 2*LAT +
+8 + 6) * K + max(HMIN, 1) + 48``, with ``CA`` the CA periods of template 4.
+``T_pat`` bounds one pattern read of a training or verify together with the
+return of its words (at most 31 cycles of receive delay) and its compare,
+because each read waits for the result of the one before.
+
 Exit
 ~~~~
 
 When ``pwr_req`` falls after ``pwr_ack`` has risen, the two channels wake in
-parallel. The enabled CS of a channel get their wake pulses (``WAKE_PULSE``
-cycles with CS# low and no CK) back to back, with the CS# high minimum
-between them, and their wake times (``WAKE_TIME`` cycles) then run together.
+parallel. The CS that the entry put to sleep get their wake pulses
+(``WAKE_PULSE`` cycles with CS# low and no CK) back to back, with the CS#
+high minimum between them, and their wake times (``WAKE_TIME`` cycles) then run together.
 Each CS then has its whole pending predicted offset applied and is verified
-with a short verify, one after the other. No configuration template is sent at
-wake, because the device keeps its configuration register in both sleep
-modes. A failed verify runs a full training and sets
+with a short verify, one after the other. A verify starts only once the tracker
+has moved the live codes of its CS by that offset, which waits for the answer
+to a reference request still out at the apply (design review DR-58). The power
+manager waits for this at most 64 cycles after the apply and then starts the
+verify anyway. An enable with a verify waits in the same way. No
+configuration template is sent at wake, because the device keeps its
+configuration register in both sleep modes. A failed verify runs a full training and sets
 ``PWR_STATUS.RETRAINED[c]`` and ``ERR.VERIFY_FAIL[c]``. A CS that is still
-unusable after that training sets ``ERR.WAKE_ERR[c]``. ``pwr_ack`` falls when
-every CS has finished, and the ports accept again.
+unusable after that training sets ``ERR.WAKE_ERR[c]``. A CS whose active
+``EN`` is 0 at the end of its wake time has its pending offset applied but
+is not verified, and is awake (state 0) from then on. ``pwr_ack`` falls
+when every CS has finished, and the ports accept again.
+
+The time from ``pwr_req`` falling to ``pwr_ack`` falling is at most ``8 +``
+the largest over the two channels of::
+
+   sum(WAKE_PULSE + max(HMIN, 1) + 8) + max(WAKE_TIME)
+     + sum(72 + 9 * T_pat + F * 260 * T_pat)
+
+cycles, with the first sum and the maximum over the CS woken on the channel,
+the last sum over those of them that are verified, ``F`` = 1 for a CS whose
+verify fails and 0 otherwise, and ``T_pat`` as under Entry.
 
 Crossings
 ~~~~~~~~~
@@ -1171,7 +1261,11 @@ Crossings
 * ``pwr_req`` falls before ``pwr_ack`` has risen: the entry completes,
   ``pwr_ack`` rises, and the exit follows.
 * ``pwr_req`` rises again before ``pwr_ack`` has fallen: the exit completes
-  and ``pwr_ack`` falls before a new entry starts.
+  and ``pwr_ack`` falls before a new entry starts. The exit samples the
+  request only in its last cycle, so a pulse that rises and falls again
+  while ``pwr_ack`` is still high starts no entry. The four-phase rule
+  forbids such a pulse, and the SoC must keep ``pwr_req`` low until it has
+  seen ``pwr_ack`` fall.
 * A training that runs or waits when ``pwr_req`` rises ends before the entry
   ops. A training requested during the sleep cycle runs after the wake.
 * A commit is not started during a sleep cycle, as given under the ordering
@@ -1181,13 +1275,32 @@ Hybrid sleep keeps the device contents. Deep power-down loses them, and a
 device woken from it returns unknown data for every address until it is
 written again. Both keep the device's configuration register.
 
+XIP lines follow the device. Every XIP line of a CS is marked stale no later
+than the start of that CS's entry op for deep power-down, so no XIP read
+accepted after the wake is answered from a line filled before the entry. The
+XIP port is idle at that point, so such a line has no reader and is freed at
+once. Lines of a CS in hybrid sleep stay valid and may hit after the wake.
+Marking lines of other CS stale as well is allowed, because it changes only
+the timing of later hits.
+
+Firmware needs no flush around a deep power-down that it sends itself through
+``MNT``. Such an op reaches only a disabled CS, and no XIP read reaches a
+disabled CS. The commit that disabled the CS marked every line stale, and the
+commit that enables it again does so once more.
+
 Clock gates
 ~~~~~~~~~~~
 
 Each channel datapath, the XIP line store and the predictor pipeline has its
 own clock gate. An enable is high from one cycle before its datapath is used
-until ``PWR_CTRL.HOLD`` cycles after its last use (16 by default). CK runs
-only while a CS# is low.
+until ``PWR_CTRL.HOLD`` cycles after its last use (4 by default). Every
+enable comes straight from a flop, so the channel enable stays high for the
+cycle after a use even with a hold of 0. CK runs only while a CS# is low.
+
+Every use opens its gate early enough by itself, so the hold is not needed
+for correct operation. It only keeps a gate from switching off between uses
+a few cycles apart. Each hold cycle is spent again after every tracker
+probe, which is why the default is short.
 
 Registers
 ---------
@@ -1478,7 +1591,7 @@ Global registers
      - [15:8]
      - HOLD
      - RW
-     - 16
+     - 4
      - clock-gate idle hold in cycles, 0 to 255
    * - PWR_STATUS
      - [7:0]
@@ -1697,6 +1810,13 @@ The reset values of the whole registers are CFG 0x000A0A60, TIMING
 ``TR_STATUS`` keeps the outcome of the last training or verify of the CS.
 Every outcome rewrites DONE, FAIL, REASON, VERIFIED and RETRAINED together,
 and ``TR_CK`` and ``TR_EYE`` change only on a successful full training.
+
+A ratio switch and a wake verify of one CS never overlap, because the entry
+waits for a running switch and no switch starts from ``pwr_req`` rising
+until ``pwr_ack`` falls. ``TR_STATUS`` therefore shows the outcome that ended
+last: that of the wake verify (or of its training) after a switch that ended
+before the entry, and that of the switch when the switch runs after
+``pwr_ack`` has fallen.
 
 Stored training sets
 ~~~~~~~~~~~~~~~~~~~~
@@ -1922,6 +2042,15 @@ these holds:
   burst, or ``TIMEOUT`` = 0;
 * ``WAKE_PULSE >= CS_MAX``, because a wake pulse holds CS# low too.
 
+The APB write to ``COMMIT`` is never answered with ``PSLVERR``. The commits
+are taken one at a time, the lowest pending CS first. When a commit is taken
+its shadow values are copied, and the copy is what gets checked and applied.
+Shadow writes after that point need a further commit. The check does not wait
+for a training, a drain or a sleep cycle. A commit written while the engine
+is free is therefore refused, or passes to step 1 below, within 8 cycles of
+the APB write, also during a sleep cycle. A commit pending behind another one
+is taken only after that one has ended.
+
 A refused commit sends nothing, leaves the active values unchanged and sets
 ``ERR.REFUSED[c]``. An accepted commit runs in this order, and its
 ``COMMIT.CS[c]`` bit reads 1 until the last step has ended:
@@ -1930,12 +2059,14 @@ A refused commit sends nothing, leaves the active values unchanged and sets
    sleep cycle is in progress (from ``pwr_req`` rising until ``pwr_ack``
    falls), and for a ratio switch until the CS is neither entering sleep nor
    waking;
-2. hold the channel and drain it;
+2. hold the channel and drain it, letting go of the hold and going back to
+   step 1 if ``pwr_req`` rises before the drain ends;
 3. if the commit enables a disabled CS that ``PWR_STATUS`` shows in state 2,
    wake it with the committed ``WAKE_PULSE`` and ``WAKE_TIME``;
 4. send template 8 + c if ``COMMIT.SEND[c]`` was set;
 5. apply the shadow values, in a cycle in which the channel is idle, the CS
-   is not training and no sleep cycle is in progress;
+   is not training and no sleep entry op has started (``pwr_ack`` is low and
+   no CS is entering sleep);
 6. run the ratio switch if the CS is enabled afterwards, ``CK_DIV`` changed,
    and its live codes are VALID and TRACKED or the set of the new ratio is
    VALID. Otherwise, if the commit enables the CS and its live codes are
