@@ -18,7 +18,7 @@ registers, and every number a test needs, is in the interface specification.
                                       ^ invalidate    v
    SYS AXI4 --> els_sys_port ------------------> els_addr_dec --> els_chan 0 --> PHY 0
                 ^ W words, R words, B                         --> els_chan 1 --> PHY 1
-   APB4 -----> els_regs (els_regs_cs, els_regs_commit, els_tmpl, els_tset, els_regs_trk)
+   APB4 -----> els_regs (els_regs_apb, els_regs_glb, els_regs_cs, els_regs_commit, els_regs_tab)
    temp_code --> els_pred ------------------------------------> prediction to both trackers
    pwr_req ----> els_pwr -----> closes, holds and blocks, sleep and wake ops per channel
 
@@ -26,7 +26,8 @@ registers, and every number a test needs, is in the interface specification.
               els_wbuf --> els_wrp --> els_seq            PHY in --> els_rdp --> els_rbuf
                                                                          +--> XIP line
               els_mnt_arb <-- els_pwr ops, els_train, MNT, els_trk probes
-              els_train (els_train_sweep, els_train_verify), els_trk (els_trk_cs x2)
+              els_train (els_train_sweep, els_train_verify, els_train_read, els_train_load),
+              els_trk (els_trk_cs x2)
 
 Units
 -----
@@ -60,9 +61,11 @@ Units
    * - els_regs
      - rg\_, tt\_
      - 1
-     - APB4 slave, per-CS shadow and active registers (els_regs_cs), commit
-       and maintenance engine (els_regs_commit), template table (els_tmpl),
-       stored training sets (els_tset), tracker region (els_regs_trk)
+     - APB4 wait states and PSLVERR (els_regs_apb), single registers of the
+       global page and the predictor (els_regs_glb), per-CS shadow and active
+       registers (els_regs_cs), commit and maintenance engine
+       (els_regs_commit), table regions (els_regs_tab: template table
+       els_tmpl, stored training sets els_tset, tracker region els_regs_trk)
    * - els_pred
      - pd\_
      - 1
@@ -108,9 +111,12 @@ Units
    * - els_train
      - tr\_
      - 2
-     - request queue and jobs (training, ratio switch, wake verify), round
-       trip, stored-set writes, with the sweeps (els_train_sweep) and the
-       short verify (els_train_verify)
+     - request queue and jobs (training, ratio switch, wake verify), with the
+       sweeps (els_train_sweep, taps per CK in els_train_ck, step-1 edge
+       searches in els_train_edge), the
+       short verify (els_train_verify), the pattern reads and round trip
+       (els_train_read), and the tracker loads and stored-set writes
+       (els_train_load)
    * - els_trk
      - dt\_
      - 2
@@ -157,7 +163,9 @@ combinational answers in the same cycle.
        its queue. Not a handshake
    * - ``sp_wb_*``
      - sys port, wbuf
-     - packed 64-bit words and byte strobes, one channel at a time
+     - packed 64-bit words and byte strobes, one channel at a time.
+       ``sp_wb_load`` marks the cycle a word for a channel enters the
+       packing register, a cycle before it can be pushed
    * - ``rb_*`` / ``sp_rb_pop``
      - rbuf, sys port
      - head word and its error flag, popped by the R merge
@@ -390,6 +398,16 @@ reader count. The invalidation strobe marks every overlapping line that is
 not free as stale. A stale line is never hit, keeps serving the readers
 already attached to it, and is freed after the last one, or when its fill
 ends if it has none. Victims are chosen among valid lines with no readers.
+A flush marks every line stale at once. It comes from a commit that moves the
+address map, and from the power manager (``pm_xip_flush``) in the cycle after
+a sleep entry starts with any CS going to deep power-down. The XIP port is
+idle then, so every line is freed at the next edge.
+
+The port returns beats through the R register and a one-beat skid register
+behind it. The buffer's ready is the skid register's empty flag, so
+``xip_rready`` drives only those two registers and never the line states.
+A beat that leaves the buffer while R is stalled waits in the skid register,
+and R keeps one beat per cycle with no added latency.
 
 Decoder
 ~~~~~~~
@@ -623,8 +641,11 @@ configuration in step with the controller's (design review DR-15). The
 template table is a flop array read by each channel with a one-cycle latency.
 
 A commit starts only when its CS has no training, verify or switch queued or
-running and no sleep cycle is under way, and it applies only in a cycle in
-which that still holds. Enabling a CS that may be asleep hands the wake to
+running and no sleep cycle is under way. A sleep request that arrives while
+the commit drains makes it drop ``rg_hold`` and start over after the wake,
+because the entry waits for the traffic held behind the hold. Once past the
+drain the commit finishes, and it applies in a cycle with no training of its
+CS, ``pm_ack`` low and no CS entering sleep. Enabling a CS that may be asleep hands the wake to
 the power manager before the apply. A commit that changes the ratio of a CS
 with tracked codes runs the training engine's ratio switch while the channel
 is still held, and ends when the switch ends.
@@ -684,9 +705,12 @@ always belongs to the owner of the slot.
 The arbiter moves from idle to offer to run. A requester whose CS is blocked
 by the power manager keeps its request up and is taken after the wake, while
 the power manager's own ops are never blocked. Probes are not eligible while
-the training engine holds the channel (``tr_lock``). An offer is withdrawn
-when its owner drops the request or the CS is blocked before the scheduler
-takes it. A pattern read cut at the CS# limit compared only part of its
+the training engine holds the channel (``tr_lock``). The slot fields are
+registered when the op is offered. An offer is hidden from the scheduler as
+soon as its owner drops the request, and withdrawn in the cycle after its CS
+is blocked, so an op can still be taken in the first cycle of a block (design
+review DR-59). That op runs before the power manager's own op, which needs the
+slot too. A pattern read cut at the CS# limit compared only part of its
 bytes, so the arbiter reports every DQ as failed.
 
 Training
@@ -701,20 +725,26 @@ traffic of the channel, ``tr_lock`` keeps probes out, and a ratio switch
 blocks its CS. The training reads reach the PHY through the maintenance slot.
 
 The sweeps of a full training are in ``els_train_sweep``. Every read result
-is the per-DQ fail vector of one pattern read.
+is the per-DQ fail vector of one pattern read. The sweeps and the short
+verify hand their reads to ``els_train_read``, which offers one read at a
+time to the maintenance slot and returns its result to the engine that owns
+the running job.
 
 1. Taps per CK, at clk/2 with every deskew code at 16. A step-4 sweep
    upwards finds the intended beat's window (shift 0), and bisection on
    "any DQ passes" finds its edges. The next beat (shift +1) is then found
    upwards, or the previous beat (shift -1) downwards when the next one lies
-   past code 255.
+   past code 255. This step runs in ``els_train_ck``, which owns the read
+   code and shift until it hands taps per beat back to the sweep.
 2. Round trip, measured by ``els_train`` on every training read from its
    first CA period to its first returned word, and written to
    ``CH.RX_DELAY``.
 3. Strobe, at the CS's own ratio. A coarse sweep over codes 0 to 255 at a
    step of ``max(1, taps_per_beat / 8)`` gives each DQ a first and last
    pass, then step-1 searches below each first pass and above each last pass
-   give every DQ its own edges. The common window is reduced one DQ per
+   give every DQ its own edges. Both searches are instances of
+   ``els_train_edge``, one per side, run one after the other on the same
+   read code. The common window is reduced one DQ per
    cycle, so each stage holds one compare. Step 3 starts in the cycle step 1
    ends, and the last sensor code seen then becomes ALIGN.
 4. Deskew. The strobe is the common centre and each DQ gets
@@ -760,8 +790,9 @@ Stored sets and ratio switching
 
 ``els_tset`` holds the eight sets as flops in the register block. APB
 accesses one 32-bit word at a time, with the writable bits masked per word.
-Each channel reads one of its four sets combinationally and writes a whole
-set in one cycle. When APB and a channel write the same set in the same
+Each channel reads one of its four sets through a register, one cycle after
+it gives the index, and writes a whole set in one cycle. A switch holds the
+index from its start, so the read in step 3 finds the set already there. When APB and a channel write the same set in the same
 cycle, the channel's write wins, because it follows a measurement.
 
 A ratio switch is a job of ``els_train`` that runs while the commit holds the
@@ -863,10 +894,14 @@ segment table and evaluates the second-order polynomial in Horner form.
 
 The segment table is four arrays (LG, C2, C1, C0) of 64 entries rather than
 one wide word, so each coefficient register can be written alone. C1 and C0
-are read in the stage before they are used. Coefficients are 18-bit signed
+are read in the stage before they are used. LG is held in flops and read with
+the index register, so ``d`` is masked in stage s3 and the C2 read of s4
+feeds only the multiply. Coefficients are 18-bit signed
 with scales C2 * 2^-30, C1 * 2^-19 and C0 * 2^-8. Both products drop 11
 fraction bits with rounding, which is done by adding the highest dropped bit
-as the carry-in of the following adder. The segment offset ``d`` is ``X`` with
+as the carry-in of the following adder. The sum is one bit wider than
+either addend and cannot wrap, so the saturation is taken from its bits above
+the result width. The segment offset ``d`` is ``X`` with
 the bits at and above LG cleared, since a segment starts on a multiple of its
 width. An LG above 10 keeps every bit.
 
@@ -885,9 +920,9 @@ width. An LG above 10 keeps every bit.
    * - s2
      - index = ARAIL1 + ARAIL2, modulo 64
    * - s3
-     - LG and C2 read at the index
+     - LG selected and ``d`` masked, C2 read at the index
    * - s4
-     - ``d`` masked, ``t = C2 * d``, C1 read
+     - ``t = C2 * d``, C1 read
    * - s5
      - ``u = sat18(C1 + rnd(t, 11))``
    * - s6
@@ -973,8 +1008,13 @@ counter loaded from ``PWR_CTRL.HOLD`` while the datapath is in use:
 * the channel datapath in ``els_chan`` (read path, write path and the RAM
   side of both buffers). It is in use while the queue holds an entry, an op
   runs, returned words are outstanding, a buffer holds data or is pushed or
-  popped, a maintenance op waits, or a compare or completion pulse is out.
-  The pulse keeps the clock one more cycle, so its flop clears;
+  popped, or a completion pulse is out. The enable is a flop, so a use keeps
+  it high in the next cycle as well, which is also the first hold cycle. A
+  use that starts from idle is announced one cycle ahead: the scheduler
+  takes a queue entry or a maintenance op (it is busy from the next cycle),
+  or the system port loads a packed word for the channel (``sp_wb_load``),
+  which it pushes one cycle later at the earliest. A maintenance op that
+  waits for the scheduler does not count;
 * the XIP line store in ``els_xip_buf``, in use while a line fills;
 * the predictor pipeline in ``els_pred``, as above.
 

@@ -534,6 +534,17 @@ with ``configure_cs(wake=True)`` disables the CS the same way when needed.
        cocotbext-axi will not build (reserved type, wide beats, bad WRAP,
        4 KB crossing)
 
+The harness is also the temperature sensor. From the first clock cycle on,
+and through every reset, it raises ``temp_valid`` for one cycle every 64
+cycles (``sensor_period``) with its current code (512 at start) on
+``temp_code``. ``set_temperature(code)`` moves every eye at once, but the
+controller sees the new code only at the next reading, up to 64 cycles later,
+and its prediction reaches the trackers at most 16 cycles after that.
+``next_reading()`` waits for both. A test that drives the sensor itself calls
+``stop_sensor()`` first. A test that only writes ``temp_code`` takes the
+sensor over, because the harness stops at its next reading when the pin holds
+a code it did not drive.
+
 The mirror (``dv/env/mirror.py``) keeps the expected bytes of every device
 and the byte writes each device must see. ``check_logs`` compares the device
 write logs in order. With ``ordered=False`` only the order of the writes to
