@@ -6,7 +6,9 @@ RTL was written. Each finding below was shown with a concrete failing case,
 and the design was changed as stated. A second pass over the revised plan
 added DR-15 to DR-18, a review of the changes made while the RTL was
 written added DR-19 to DR-33, and a review of the plan for training, stored
-sets, tracking, prediction and power management added DR-34 to DR-53. Tests are named by their ``make test-NAME`` target and,
+sets, tracking, prediction and power management added DR-34 to DR-53. A
+review of the tracker, maintenance arbiter, power manager, stored sets and
+predictor RTL before tape-out added DR-54 to DR-68. Tests are named by their ``make test-NAME`` target and,
 after a dot, the test case. "Not yet run" means no test exercises the case in
 this landing, usually because the unit is not built. Those entries also stand
 in the known-issues list of the verification plan.
@@ -336,7 +338,7 @@ in the known-issues list of the verification plan.
      - The write-back at a ratio switch drops a pending offset not yet applied
      - low
      - the whole pending offset is applied before the write-back
-     - ``train_unit.switch_applies_pending``
+     - ``train_unit.switch_applies_pending``, ``train_unit.switch_waits_for_reference``
    * - DR-50
      - A probe in flight when firmware writes the codes moves the new code
      - low
@@ -357,3 +359,146 @@ in the known-issues list of the verification plan.
      - low
      - a swept offset counts only while both of its codes stay in 0 to 31
      - ``train_unit.confirm_sweep_clamped``
+   * - DR-54
+     - A probe waits for the arbiter behind a long training of the other CS,
+       and firmware clears ``TRK_CFG.EN``, sets ``PERIOD`` to 0 or disables the
+       CS meanwhile. The probe still runs afterwards and its result moves the
+       edges of a CS that is not tracked (``els_trk.v``, withdraw term)
+     - wrong behaviour in a corner
+     - fixed. A waiting probe is withdrawn when its CS stops tracking, as it is
+       when the power manager blocks the CS
+     - ``trk_unit.untracked_probe_withdrawn``
+   * - DR-55
+     - ``PERIOD`` written from 4000 to 40 while the grid runs. The next probe
+       comes only when the count of the old period has run out, up to 4000
+       cycles later (``els_trk_cs.v``, period counter)
+     - wrong behaviour in a corner
+     - fixed. A count at or above the new period restarts the grid at that
+       period
+     - ``trk_unit.shortened_period``
+   * - DR-56
+     - The pending offset is a 19-bit subtract, and in the same cycle it feeds
+       the add of the moved strobe, edges and reference and then the clamp to 0
+       to 255 (``els_trk_cs.v``, predicted moves)
+     - timing risk
+     - fixed. The one-tap moves are formed from registers and only selected by
+       the offset's sign, and a whole offset is registered and moved in the
+       next cycle
+     - ``trk_unit``, ``drift_sleep``, ``pwr_sparse``
+   * - DR-57
+     - An edge update chains the 6-bit rate add and its limit with the 13-bit
+       position add and the range check in one cycle (``els_trk_cs.v``, edge
+       loops)
+     - timing risk
+     - none. The adds are 6 and 13 bits wide, about 1.8 ns on the slow corner.
+       If synthesis shows less slack, the two limited rates can be formed from
+       the rate register ahead of the edge cycle
+     - synthesis slack report
+   * - DR-58
+     - ``PRED_CTRL.EN`` rises in the last cycles of a wake time. The apply
+       pulse finds the tracker's reference request out, the tracker defers the
+       whole offset until the answer, and the verify is granted at once and can
+       read the codes before the offset lands (``els_pwr_cs.v``, apply state)
+     - wrong behaviour in a corner
+     - fixed. After the apply pulse the power manager waits until the tracker
+       of the CS owes no whole offset (``dt_applied``) before it asks for the
+       verify, for at most 64 cycles
+     - ``pwr_unit.verify_waits_for_offset``,
+       ``trk_unit.apply_reported_after_move``, ``pwr_wake``, ``pwr_relock``
+   * - DR-59
+     - The slot offer and every ready of the maintenance arbiter depend on the
+       requesters' valids, ``pm_block`` and the scheduler's ready in the same
+       cycle, so paths run from the tracker through the arbiter into the
+       scheduler and back (``els_mnt_arb.v``, withdraw and ready terms)
+     - timing risk
+     - changed, slack not yet measured. The slot fields are registered at the
+       offer, and a block of the CS ends an offer one cycle later, so
+       ``pm_block`` reaches neither the scheduler nor a ready. The offer still
+       follows its owner's request in the same cycle, because the tracker
+       drops a waiting probe by itself (DR-54) on conditions the arbiter does
+       not see. ``ma_valid`` and the readies are the offer state and the
+       owner's request, and a probe now waits at most one cycle longer
+     - ``formal/mnt_arb`` prove and cover, ``chan_unit``, ``top_mnt``,
+       synthesis slack report (not yet run)
+   * - DR-60
+     - Each channel reads a whole stored set through an 8-to-1 mux of flops
+       addressed by its own index, a combinational path from the channel back
+       into the channel (``els_tset.v``, channel reads)
+     - timing risk
+     - fixed. The channel read data is registered. A switch sets the index
+       when it starts and keeps it through the apply and the write-back, so
+       the set read finds the set there and the switch needs no added cycle
+     - ``regs_unit.stored_sets``, ``train_tset``, ``train_modes``,
+       ``top_smoke``, and ``a_read`` of the stored-set checker
+   * - DR-61
+     - In the fourth predictor stage the LG read from the segment RAM drives
+       the mask shifter, the AND with the code and the 18x11 multiply
+       (``els_pred_eval.v``, offset and first product)
+     - timing risk
+     - fixed. LG is held in 64 x 4 flops written with the table, and ``d`` is
+       masked in stage 3 from the index register. Stage 4 holds the C2 read
+       and the multiply, and the latency stays at 9. In synthesis of
+       ``els_pred`` the worst path into the first product starts at ``d`` with
+       +590 ps, where it started at the LG read with +574 ps, and the new
+       stage 3 path keeps more than +1,703 ps
+     - ``pred_rtl_unit`` (all 1,024 codes bit-exact), ``pred_unit``,
+       synthesis of ``els_pred``
+   * - DR-62
+     - The C1 and C0 sums are three-operand adds followed by two signed
+       compares for the saturation in the same stage (``els_pred_eval.v``, u
+       and y terms)
+     - timing risk
+     - fixed. Both sums are 19 bits wide and cannot wrap, so the saturation
+       takes the overflow from the sum's bits above the result width, which
+       gives the compares' result for every sum. Synthesis builds both adds
+       as ripple adders and leaves +1,436 ps on ``u`` and +1,129 ps on ``y``
+       (+1,377 ps and +1,427 ps with the compares)
+     - ``pred_rtl_unit``, ``pred_unit``, synthesis of ``els_pred``
+   * - DR-63
+     - The RAIL read from cell 1 forms the address of cell 2 in the same cycle,
+       a RAM-to-RAM path (``els_pred_sie.v``, cell 2 address)
+     - timing risk
+     - checked, no change. Both cells are flops, also with the RAM macro
+       selected, which only takes 128 x 64 arrays. Synthesis of ``els_pred``
+       leaves +1,693 ps on the cell 2 read after the changes of DR-61 and
+       DR-62 and more than +1,712 ps before them, so the stage split is kept
+     - synthesis of ``els_pred``
+   * - DR-64
+     - The per-channel op arbiter state of the power manager is declared as an
+       array of registers rather than a vector (``els_pwr.v``, op port)
+     - style
+     - none, reported only
+     - not applicable
+   * - DR-65
+     - Some tracker assertions restate the line they check and cannot fail on
+       their own (``a_retrain_on_err``, ``a_take_keeps_grid``), and
+       ``c_rate_limit`` covers only the upper rate limit, because the
+       disjunction binds inside the consequent
+     - style
+     - none, reported only
+     - not applicable
+   * - DR-66
+     - No tracker assertion ties ``ERR.TRK_ERR`` to ``L - E`` below
+       ``MIN_EYE``, or the probe, fail and starved counters to the probes
+       issued and their results
+     - style
+     - none, reported only
+     - ``trk_unit`` compares the counters with its model
+   * - DR-67
+     - Predictor and stored-set assertions that restate the code
+       (``a_sensor_at_once``, ``a_sensor_only_code``, ``a_reload_rise``, and
+       ``a_read`` of the stored sets)
+     - style
+     - fixed. The sensor assertions check each answer against the checker's
+       model of the codes in flight (code, latency, and the drop on a
+       disable), ``a_reload_rise`` checks against the checker's copy of the
+       enable, and ``a_read`` checks a channel's read against the last record
+       that channel wrote to the set. Each fired on a planted fault
+     - ``pred_unit``, ``pred_rtl_unit``, ``regs_unit``
+   * - DR-68
+     - The stored-set checker spells the index widths as literals (2 and 3
+       bits, word bits 4 to 2) rather than with the shared widths
+     - style
+     - fixed. The widths come from ``TSET_IDX_W``, ``NUM_CH`` and
+       ``REG_TSET_STRIDE``
+     - ``regs_unit``
