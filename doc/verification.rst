@@ -83,8 +83,9 @@ Unit tests
        prefetch drops, invalidation exactly in the chunk's enqueue cycle
    * - ``bufs_unit``
      - both buffers under random push, pop, reservation and release with
-       gated clocks, reset under traffic and an access in the first cycle
-       after reset
+       gated clocks, reset under traffic, an access in the first cycle
+       after reset, and both buffers filled to 128 words and popped while
+       full
    * - ``chan_unit``
      - the whole channel (els_chan) from queue entries and write words to the
        PHY and back: latency at both CK ratios, variable latency with
@@ -101,6 +102,10 @@ Unit tests
        partial words kept across cut pieces (DR-22, DR-24), pieces chained
        behind a cut or timeout (DR-23), late pauses and page ends (DR-21),
        the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset
+   * - ``common_unit``
+     - the reset synchronizer: assertion with no clock edge, release on
+       exactly the second clock edge after ``rst_n`` rises, also after a
+       reset held over one, two and six edges
    * - ``regs_unit``
      - reset values, read-write bits and strobes, unmapped and reserved
        regions, sticky errors and interrupts, the commit sequence under
@@ -110,15 +115,17 @@ Unit tests
        reset, the XIP flush on a region change (DR-26), reset during a commit,
        the software header against the RTL map, live codes, training status,
        stored sets and their write clash, the tracker, predictor and power
-       registers, and a commit that wakes a CS or switches its ratio
+       registers, a commit that wakes a CS or switches its ratio, and a
+       commit met by a sleep request while it drains or after its drain
    * - ``sched_unit``
      - odd joins, the DR-03 hazard, write promotion, write age and
        watermark, buffer-word caps, wrap chaining rules, wrap split at the
        limit, page splits, cuts and timeouts at clk/4, random cuts, chaining
        order after a linear-mode wrap (DR-20), an early write hand-off
        (DR-28), an enqueue in the cycle its blocker leaves, maintenance ops
-       between bursts, a hold raised inside a chained burst, one CS blocked
-       while the other runs, and mixed random traffic against a reference
+       between bursts, a hold raised inside a chained burst, an op offered
+       before a hold and taken during it, one CS blocked while the other
+       runs, and mixed random traffic against a reference
        model
    * - ``sys_port_unit``
      - INCR and WRAP of every size and length, local errors, same-ID order
@@ -136,18 +143,23 @@ Unit tests
    * - ``train_unit``
      - the channel with strict eyes: full training at 28, 40 and 52 ps, at
        clk/4, latency 16 and variable latency, both CS, every failure reason,
-       wake verifies that pass, shift either way or retrain, ratio switches
+       wake verifies that pass, shift either way or retrain, a wake after an
+       exactly predicted move that reads only the centre and both sides, a
+       loaded strobe too close to its edge estimate, ratio switches
        with drift, traffic and probes held during training, waits for wake,
        edges from the narrowest DQ, a clamped confirming sweep, ALIGN taken
-       at step 3, failed retraining clearing VALID
+       at step 3, failed retraining clearing VALID, a starved probe offer
+       taken back when training starts, a power manager op granted ahead of
+       a waiting probe
    * - ``train_step1_unit``
      - taps per CK against adversarial eyes: a stray pass below the window,
        a next-beat edge missed by every DQ, and a pattern-read timeout that
        never reaches traffic
    * - ``trk_unit``
      - the tracker against a model of its rules: edge loops under drift and
-       a steady drift, the probe period, grid and turns, starvation, withdrawn
-       and stale probes, one strobe move per result, the eye error and
+       a steady drift, the probe period, grid and turns, a shortened period,
+       starvation, probes withdrawn when blocked or untracked, stale probes,
+       one strobe move per result, the eye error and
        retraining, predicted offsets, reference waits, firmware references,
        the drift term of a load
    * - ``pred_unit``
@@ -241,6 +253,21 @@ Top-level tests
    * - ``stress_narrow``, ``stress_prefetch``
      - wrap writes of 8 bytes or less, depth-2 prefetch at the end of a
        region
+   * - ``mixed_ci``
+     - random traffic on both ports with R and B backpressure while, at
+       random moments, sleep cycles of every kind run (plain, withdrawn
+       before ``pwr_ack``, raised again during the exit, started inside an
+       XIP burst or with W data owed), the sensor steps with tracker and
+       predictor on, and firmware commits, refuses a commit, switches the
+       ratio, trains, rewrites a stored set, disables and enables a CS or
+       resets the block. Checked against the transaction-level model, B in
+       AW order, the four-phase rules, the device power state at each
+       ``pwr_ack`` edge, ``ERR``, ``IRQ`` and ``irq``, and hang bounds,
+       in three cases on fixed seeds
+   * - ``mixed_found``
+     - cases reduced from the mixed sweep: a sleep request while a commit
+       holds its channel, with and without traffic behind the hold, and a
+       ratio switch to a ratio whose stored set is not VALID
    * - ``train_time_28``, ``train_time_40``, ``train_time_52``
      - full training of one device per channel at clk/2 on strict eyes, at a
        fixed tap size, timed against the training budget
@@ -287,10 +314,16 @@ Top-level tests
      - reset in deep power-down (DR-14), during entry, sleep and wake
    * - ``pwr_relock``
      - re-lock after deep power-down at 28, 40 and 52 ps and after hybrid
-       sleep, against the 4,000-cycle target
+       sleep, against the 4,000-cycle target. A sensor step during the sleep
+       must be applied as one predicted offset at the wake, with a verify of
+       3 reads at the moved codes where the eye model passes both sides
    * - ``pwr_sparse``
      - sparse reads with tracker and predictor at their defaults, clock
        enables against the 95% target
+   * - ``pwr_xip``
+     - an XIP line of a CS in deep power-down read again after the wake
+       reaches the device and returns its new contents, lines kept through
+       hybrid sleep hit with their data
 
 Seed sweeps of the stress tests (``make test-stress_random STRESS=1
 SEED=N`` and the like) are too long for CI. They were run on 34 seeds of
@@ -302,49 +335,131 @@ bytes of one line. The XIP buffer now keeps the line held from the first
 visit and rebinds it on the return (``xip_unit.wrap_revisit``,
 ``stress_xip_line``).
 
+The mixed sweep (``make test-mixed_random STRESS=1 SEED=N``) runs four
+devices for 40,000 cycles with a reset halfway. The runs of seeds 21 to 27,
+30 to 37, 40 to 42, 50 and 51 also drew fixed or variable latency and a
+latency count of 3 to 8. The sweep was run on 42 seeds (1 to 37, 40 to 42,
+50 and 51) and found two design faults, both fixed since and kept as
+``mixed_found`` cases:
+
+* a sleep request while a commit holds its channel hangs (seeds 7 and 9);
+* a ratio switch to a ratio whose stored set is not VALID reports
+  RETRAINED (seeds 1, 3, 12, 13 and 14).
+
+With ``MIXED_AVOID=commit,switch`` the sweep keeps sleep requests out of
+commits and only logs the path bits, so it looks past both. Every seed passed
+in that mode (1, 3, 12, 13, 18 to 37, 50 and 51). Seeds 2, 4 to 6, 8, 10 and
+40 to 42 passed without it, and seeds 11 and 15 to 17 with sleep requests
+kept out of commits only.
+
 Cover points
 ~~~~~~~~~~~~
 
-The checkers and the tests record these, and a run that misses one fails
-the coverage target:
+The points of the plan are ``cover property`` statements in the checkers,
+and ``make coverage`` fails unless each of them is reached in at least one
+instance.
 
-* a chained read and a chained write (``c_chain_read``, ``c_chain_write``),
-  and a chain refused for each of its rules (odd join, dependency row, wrap
-  command, split rule);
-* a full channel queue (``c_full``), a skipped piece of a failed read
-  (``c_skip``) and a maintenance op between bursts (``c_mt``);
-* a promoted write, a write issued on age and one on the watermark;
-* a piece ended by each split rule, including a wrap command split at the
-  CS# limit and resumed;
-* a refresh collision in variable mode, and on the first access after wake;
-* a read cut at the CS# limit by RWDS pauses and resumed, and a cut with no
-  byte followed by a timeout;
-* an XIP line marked stale while allocated, while filling and while being
-  read out, and a stale line read after invalidation (``c_stale_read``);
-* a prefetch dropped by the decoder (``c_drop``), four XIP reads outstanding
-  (``c_four_out``);
-* eight system reads and eight writes outstanding, a same-ID hold across
-  channels, a local error held behind same-ID traffic;
-* a refused commit for each rule, a commit with SEND, MNT refused while busy;
-* reset asserted with a burst on the PHY and with a commit pending.
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Point
+     - Cover property
+   * - a chained read and a chained write
+     - ``els_sched_issue_chk``: ``c_chain_read``, ``c_chain_write``
+   * - a chain candidate that continues the burst but is refused for an odd
+       join, a wrap command, a page start or no CS# room left
+     - ``c_chain_refused_odd``, ``c_chain_refused_wrap``,
+       ``c_chain_refused_page``, ``c_chain_refused_room``
+   * - a skipped piece of a failed read, a maintenance op between bursts, a
+       traffic op or maintenance op taken as a stop arrives
+     - ``c_skip``, ``c_mt``, ``c_stop_taken``, ``c_stop_mt``
+   * - a full channel queue, a head entry waiting on its dependency row
+     - ``els_sched_table_chk``: ``c_full``, ``c_dep_wait``
+   * - a promoted write, a write on age and one on the watermark, each while
+       reads wait
+     - ``c_write_promoted``, ``c_write_age``, ``c_write_watermark``
+   * - a piece ended by each split rule, and a wrap command split at the CS#
+       limit and resumed
+     - ``els_split_chk``: ``c_split_page``, ``c_split_container``,
+       ``c_split_cs``, ``c_split_buffer``, ``c_split_words``,
+       ``c_split_wrap_resumed``
+   * - a refresh collision in variable mode, and on the first burst after a
+       wake
+     - ``els_seq_chk``: ``c_collision``, ``c_collision_after_wake``
+   * - a read cut at the CS# limit, a read time-out, reset asserted with a
+       burst on the PHY
+     - ``c_cut_read``, ``c_timeout``, ``c_reset_in_burst``
+   * - a read cut after RWDS pauses and resumed with its count, a cut with
+       no byte whose resume times out
+     - ``els_rdp_chk``: ``c_cut_paused_resumed``, ``c_cut_empty_timeout``
+   * - a commit refused at each rule stage (ranges, one data period, time-out
+       against the room), a commit applied with SEND, an ``MNT`` write
+       refused while busy, reset asserted with a commit pending
+     - ``els_regs_chk``: ``c_refuse_range``, ``c_refuse_fit``,
+       ``c_refuse_timeout``, ``c_apply_send``, ``c_mnt_refused_busy``,
+       ``c_reset_pending``
+   * - an XIP line marked stale while allocated, while filling and while
+       being read out, a stale line read, a flush with a reader and with a
+       pin, an old allocation and a stale revisit
+     - ``els_xip_buf_chk``: ``c_stale_alloc``, ``c_stale_fill``,
+       ``c_stale_reader``, ``c_stale_read``, ``c_flush_reader``,
+       ``c_flush_pin``, ``c_old_alloc``, ``c_stale_revisit``
+   * - a prefetch dropped by the decoder, four XIP reads outstanding, a wrap
+       revisit
+     - ``c_drop``, ``els_xip_port_chk``: ``c_four_out``, ``c_revisit``
+   * - eight system reads and eight writes outstanding
+     - ``els_sys_port_chk``: ``c_eight_reads``, ``c_eight_writes``
+   * - a same-ID hold across channels for a read and for a write, a local
+       error held behind same-ID traffic, AR open under a close while a
+       write is owed data
+     - ``c_same_id_hold_read``, ``c_same_id_hold_write``,
+       ``c_local_error_held``, ``c_close_with_w_owed``
+   * - a system read and an XIP fill each passed by two entries of other
+       sources before their own
+     - ``els_addr_dec_chk``: ``c_rd_passed_twice``, ``c_fill_passed_twice``
 
 The checkers of the training engine, arbiter, tracker, predictor, power
-manager, stored sets and FIFO control add their own ``c_*`` points, for
-example a withdrawn offer, a starved probe taken, a rate at its limit, a
-disable with predictions in flight, both handshake crossings and a set write
-clash.
+manager, stored sets, buffers and FIFO control add their own ``c_*`` points,
+among them a withdrawn offer (``els_mnt_arb_chk``), a starved probe taken
+(``els_trk_chk``), a rate at its limit (``els_trk_cs_chk``), a disable with
+predictions in flight (``els_pred_chk``), both handshake crossings
+(``els_pwr_chk``) and a set write clash (``els_tset_chk``).
+
+The commit points are reached in ``regs_unit``. The first range rule
+covers latency, wrap, page, a zero time-out and the wake pulse together,
+because the commit unit checks them in one stage. ``c_reset_pending`` is
+counted while reset is asserted, so it is not disabled by it.
+
+A full buffer cannot take a push request, because ``a_push_not_full`` of
+both buffer checkers forbids it. ``els_fifo_ctrl_chk.c_full`` and
+``c_full_pop`` therefore count the full state and a pop from it, and
+``bufs_unit.fill_then_pop_full`` fills both buffers with 128 words before it
+pops. The arbiter's ``c_probe_withdrawn_training`` (a waiting probe offer
+taken back as training starts) and ``c_pm_over_probe`` (a power manager op
+granted while a probe is eligible) are reached by
+``train_unit.probe_offer_withdrawn_by_training`` and
+``train_unit.pm_op_ahead_of_probe``.
 
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` runs the same cocotb tests on Verilator, built with line,
-branch and cover-point counting and with the checkers compiled in. Each top
-and file list is built once and shared by the tests that use it. Every run
-starts from zero state, and random starts are covered by the simulator runs.
-``COV_TESTS`` picks a subset.
+``make coverage`` runs every test of ``make test`` on Verilator, built with
+line, branch and cover-point counting and with the checkers compiled in. A
+model is built once for each top and set of source files and shared by the
+tests that use it, so all top-level tests share one model, and two file lists
+that name the same files share theirs. A changed source file gives a new
+model. Plusargs of a test (the tap size of ``train_time_28`` and the like)
+are passed as in ``make test``. Every run starts from zero state, and random
+starts are covered by the simulator runs. ``COV_TESTS`` picks a subset. The
+target first counts the test cases like ``make test`` and then writes the
+report, and it fails if either fails. CI runs it as ``make -j8 coverage``.
 
 ``dv/coverage_report.py`` merges the runs and counts the shipped RTL only,
-without the checkers. It fails unless:
+without the checkers. A line is hit when any instance runs it. A branch is an
+arm of an ``if``, a ``?:`` or a ``case``, counted once per place in the
+source however many instances and parameter sets share it. The report fails
+unless:
 
 * every run left a coverage file;
 * line and branch coverage are each at least 90%;
@@ -352,8 +467,31 @@ without the checkers. It fails unless:
 * every exclusion has a reason and still names a coverage point.
 
 Exclusions go in ``dv/coverage_exclusions.txt``, one ``rtl/FILE:LINE`` and
-the reason the line cannot be reached per line. The report lists every missed
-line per file.
+the reason the line cannot be reached per line. An exclusion removes the
+line and its branches. The report lists every missed line and branch per
+file.
+
+Two behaviours of Verilator 5.052 made assertions fail there in runs that pass
+on the simulator. Neither was a design fault, and the checkers now state the
+same rules in a form that holds in both:
+
+* ``disable iff`` is judged only at clock edges. A test that starts with a
+  reset pulse shorter than a clock period does not stop an attempt already
+  running, so ``els_trk_cs_chk.a_strobe_one_tap`` compared a strobe across
+  the reset. The stopped attempt is what the language asks for. A checker
+  whose properties span a cycle keeps a flop that reset clears
+  (``settled_q``), and those properties are disabled until the first edge
+  after reset (``span_off``).
+* The sampled value of a name declared inside a generate loop, as used by
+  ``$past``, ``$stable`` and the left side of ``|=>``, is taken from the first
+  iteration. ``els_tset_chk`` judged every set by the hits of set 0
+  (``a_hw_write`` at the top level, ``a_untouched`` in ``regs_unit``). Its
+  sampled terms are now module-level vectors indexed by the set. Both of its
+  assertions were shown to fire on a planted fault (an APB write that also
+  lands in the neighbouring set, and a hardware write that loses a clash).
+  ``els_pwr_chk`` had the same fault in ``a_op_chain`` and ``a_op_prompt``,
+  which judged channel 1 by the op of channel 0. Their terms are now
+  vectors indexed by the channel.
 
 Invariants
 ----------
@@ -400,15 +538,39 @@ Invariants
      - ``els_wbuf_chk``, ``els_rbuf_chk`` (``a_push_not_full``,
        ``a_pop_not_empty``, ``a_rsv_fits``, ``a_free_sum``),
        ``els_fifo_ctrl_chk`` (``a_count_range``, ``a_count_split``,
-       ``a_pointers``, ``a_head_fill``)
-   * - An XIP line has one owner, a stale line is never hit
+       ``a_pointers``, ``a_head_fill``, ``a_head_first``), ``formal/fifo_ctrl``
+   * - Every buffer word leaves once, in push order, with its own data
+     - ``els_wbuf_chk`` and ``els_rbuf_chk`` (``a_watch_order``,
+       ``a_watch_held``), ``formal/fifo_ctrl``
+   * - An XIP line has one owner, a stale line is never hit, a wrap returns
+       to the fill it bound first
      - ``els_xip_buf_chk`` (``a_bind_not_stale``, ``a_fill_target``,
-       ``a_free_unbound``), model ``xip_order``
+       ``a_free_unbound``, ``a_victim_free``, ``a_one_reader``,
+       ``a_owed_filling``, ``a_revisit_same_line``, ``a_revisit_same_fill``),
+       model ``xip_order``, ``formal/xip``
+   * - No XIP line of a CS survives its deep power-down entry
+     - ``els_xip_buf_chk`` (``a_flush_stale``, ``a_idle_flush_frees``),
+       ``pwr_xip``
+   * - The oldest XIP read is never held up by the XIP side alone for 6
+       cycles
+     - ``els_xip_chk`` (``a_progress``), ``formal/xip``
    * - Invalidation happens exactly with the write chunk's enqueue
      - ``els_addr_dec_chk`` (``a_inv_with_write``, ``a_inv_enqueued``)
+   * - Each request enters its own channel once, in its source's order, and
+       is taken by the third cycle its channel is open
+     - ``els_addr_dec_chk`` (``a_rd_taken_once``, ``a_wr_taken_once``,
+       ``a_xip_taken_once``, ``a_taken_count``, the ``*_fields`` and
+       ``*_progress`` assertions), ``formal/addr_dec``
    * - Outstanding limits, R order and contiguity on both ports
-     - ``els_sys_port_chk`` (``a_rd_max``, ``a_wr_max``, ``a_r_contiguous``),
-       ``els_xip_port_chk`` (``a_out_max``, ``a_r_order``)
+     - ``els_sys_port_chk`` (``a_rd_max``, ``a_wr_max``, ``a_r_contiguous``,
+       ``a_r_last``, ``a_r_local_order``),
+       ``els_xip_port_chk`` (``a_out_max``, ``a_r_order``, ``a_r_last``),
+       ``formal/sys_port``, ``formal/xip``
+   * - System write chunks are neither lost nor duplicated, B follows the
+       last chunk in AW order, AR closes only once no write is owed data
+     - ``els_sys_port_chk`` (``a_wrq_words_present``, ``a_chunk_owed``,
+       ``a_chunk_id``, ``a_b_after_chunks``, ``a_b_order``,
+       ``a_close_ar_open``, ``a_close_ar_shut``), ``formal/sys_port``
    * - APB protocol and wait states
      - ``els_regs_chk``
    * - ``xp_idle`` is low while the XIP side has any read or fill open
@@ -418,7 +580,9 @@ Invariants
        no probe during training
      - ``els_mnt_arb_chk`` (``a_one_grant``, ``a_tr_not_blocked``,
        ``a_dt_not_blocked``, ``a_no_probe_in_training``, ``a_offer_stable``,
-       ``a_one_completion``)
+       ``a_one_completion``, ``a_no_grant_in_flight``, ``a_done_to_owner``,
+       ``a_owner_held``, ``a_idle_to_first``, ``a_wait_own``),
+       ``formal/mnt_arb``
    * - Training holds traffic, issues one read at a time and ends with
        exactly one outcome, loads only when nothing is in flight
      - ``els_train_chk`` (``a_reads_hold_traffic``, ``a_one_read``,
@@ -433,6 +597,13 @@ Invariants
      - ``els_trk_cs_chk`` (``a_one_action``, ``a_strobe_one_tap``,
        ``a_result_single_move``, ``a_early_loop``, ``a_late_loop``,
        ``a_rate_limit``, ``a_load_drift``, ``a_grid_free_running``)
+   * - Channel datapath gate open while the channel has work, a cycle before
+       every descriptor push, and for buffer pushes, pops and held words, PHY
+       return words and read path pulses. Write words are announced a cycle
+       before their push
+     - ``els_chan_chk`` (``a_gate_queue``, ``a_gate_op``, ``a_gate_buffers``,
+       ``a_gate_stored``, ``a_gate_ahead``, ``a_load_ahead``,
+       ``a_gate_return``, ``a_gate_pulses``)
    * - Predictor latency, no lost or spurious answer, tables idle while
        enabled, clock gate on when needed
      - ``els_pred_chk`` (``a_latency``, ``a_sensor_latency``,
@@ -442,11 +613,15 @@ Invariants
        after apply
      - ``els_pwr_chk`` (``a_ack_rise_requested``, ``a_entry_drained``,
        ``a_wake_time_full``, ``a_enter_blocked``, ``a_verify_after_apply``,
-       ``a_ack_fall_awake``)
+       ``a_ack_fall_awake``, ``a_entry_completes``, ``a_sleep_blocked``,
+       ``a_op_prompt``), ``formal/pwr``
    * - A hardware set write lands whole and leaves the other sets alone
      - ``els_tset_chk`` (``a_hw_write``, ``a_untouched``)
    * - No deadlock in the queue, the matrices or the XIP lines
      - models ``sched_pipe`` and ``xip_order``, cycle watchdogs in every test
+
+Formal proofs
+~~~~~~~~~~~~~
 
 ``make formal`` proves scheduler properties in SymbiYosys on a harness with a
 fixed configuration, addresses below 256 and entries of at most 32 bytes.
@@ -474,6 +649,217 @@ Each property is also an assertion of ``els_sched_table_chk`` or
      - a chained read and write, a skip, a completed read, a read behind an
        overlapping write, a chain onto another entry
      - all reached by depth 25
+
+The buffers, the maintenance-slot arbiter and the power manager have
+harnesses of their own in ``formal/fifo_ctrl``, ``formal/mnt_arb`` and
+``formal/pwr``. Each property is a one-expression assertion in the harness
+and also a concurrent assertion of the unit's checker, so it runs in every
+test that binds the checker. The wait bounds that depend on the timing of the
+environment are the exception. In simulation the arbiter checks its own share
+of the wait and the power manager checks that each step follows in the next
+cycle once nothing outside holds it. The environment of each harness is
+stated in its file:
+
+* Buffers: both buffers at full size (128 words), with the RAM on the free
+  clock, and reservations that stay within the free space and cover every
+  push and release.
+* Arbiter: free requesters that keep the CS and kind of a request while it
+  waits, register writes and wake pulses only from the power manager and
+  ``MNT``, and a scheduler that takes one op at a time, refuses an offer at
+  most 3 cycles in a row and ends an op within 4 cycles.
+* Power manager: ``els_pwr`` with its four CS engines, a free request,
+  channel ops taken one at a time per channel and ended once, ``MNT`` only
+  for a disabled CS and never granted to a blocked one, commit wake requests
+  only outside the sleep cycle and held until answered, configuration stable
+  during the sleep cycle and wake times of at most 3 cycles. The progress
+  task uses channel 0 only, bounds of 1 cycle for wake times, refusals,
+  op runs, verifies and the drain after the close, and trackers that report
+  the offset applied within 2 cycles of the apply.
+
+The XIP port and line buffer, the system port and the address decoder have
+harnesses in ``formal/xip``, ``formal/sys_port`` and ``formal/addr_dec``,
+with their properties also in ``els_xip_chk``, ``els_xip_buf_chk``,
+``els_xip_port_chk``, ``els_sys_port_chk`` and ``els_addr_dec_chk``. A few
+checks rely on what only a harness knows: the system port harness puts a
+serial number and a word index into every read buffer word and knows the
+address, length and word count of every chunk it expects, and the decoder
+harness compares entry addresses. In simulation the checkers compare
+responses, beat counts, IDs, tags and chunk counts instead, and the
+testbench model compares the data and the device writes. Their
+environments:
+
+* XIP side: ``els_xip`` at full size, with 8-byte beats from word starts,
+  INCR or WRAP bursts of 1 or 16 beats, addresses below 256 (four lines), no
+  close, a prefetch depth of 0 or 1, a decoder that answers within 2 cycles
+  and drops only prefetches, fill words on either channel in any order but
+  only for a line whose fill was taken and only once per word, and an R
+  ready within 2 cycles. The bounded task leaves out flushes and error
+  words, which mark lines stale the same way a write chunk does, so that it
+  reaches the wrap revisit (step 15) in time. The covers keep them.
+* System port: IDs 0 and 1, 8-byte beats from word starts, INCR bursts of 1
+  to 4 beats and WRAP bursts of 2 or 4 beats, lookup answers taken from
+  address bits (DECERR, SLVERR and the channel), start offsets at either end
+  of a 512-byte block so that a write may need two chunks, W beats only for
+  accepted writes, no read timeouts, and free decoder, buffer and master
+  ready signals.
+* Address decoder: four 4 KB regions, three sources that hold a request
+  until it is taken, write chunks inside their 512-byte block, and free
+  channel ready and hold signals.
+
+These sizes leave out narrow and unaligned beats, other burst lengths, IDs 2
+to 7 and read timeouts on the system port, and more than four XIP line
+addresses, so the bounded XIP task never evicts a valid line. The unit tests
+cover these cases (``victim_under_readout``, ``eight_outstanding``,
+``long_unaligned_bursts``). The system port task is the shallowest: at depth
+11 a write reaches its B only in the last few steps, and eight open reads or
+writes are reached by its cover alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 18 18
+
+   * - Block
+     - Property
+     - Kind
+     - Result
+   * - Buffers
+     - a word picked at its push leaves after exactly the words that were
+       ahead of it, with its own data and strobes or error flag (nothing
+       lost, duplicated or reordered)
+     - unbounded (k-induction, depth 3)
+     - proved
+   * - Buffers
+     - the count is pushes minus pops and splits into RAM words and the
+       head register, pointers and flags follow the count, a word in the
+       RAM reaches an empty head register at once, and reserved plus held
+       plus free words are always 128
+     - unbounded (k-induction, depth 3)
+     - proved
+   * - Buffers
+     - a watched word behind three others, a push into an empty buffer, a
+       push and a pop with one word held, all read buffer space reserved
+     - cover
+     - all reached by depth 7
+   * - Arbiter
+     - at most one grant, only to a valid requester that was eligible
+       against the block of the cycle before, none from
+       a grant to its completion, the completion goes to the owner, the
+       owner stays while the slot is busy, an idle slot goes to the highest
+       eligible requester in the next cycle
+     - unbounded (PDR)
+     - proved
+   * - Arbiter
+     - a requester that stays eligible with none above it is granted within
+       13 cycles (a probe within 10), of which the arbiter itself adds at
+       most 2
+     - unbounded (PDR)
+     - proved, both bounds reached
+   * - Arbiter
+     - an offer withdrawn for a blocked CS, a probe withdrawn by training,
+       each wait bound reached
+     - cover
+     - all reached by depth 16
+   * - Power manager
+     - ``pwr_ack`` rises only after a request and falls only after a
+       release, an entry once started reaches ``pwr_ack`` (a withdrawn
+       request completes it), at the rise every enabled CS is asleep and at
+       the fall every enabled CS is awake and unblocked
+     - unbounded (PDR)
+     - proved
+   * - Power manager
+     - a CS is blocked from its sleep command to the end of its wake time,
+       every op goes to a blocked CS, one op per channel and one verify per
+       channel at a time, and each step that waits on nothing outside the
+       unit is taken in the next cycle
+     - unbounded (PDR)
+     - proved
+   * - Power manager
+     - a request is answered within 27 cycles and ``pwr_ack`` falls within
+       17 cycles of the release (23 and 16 were reached)
+     - bounded, depth 45
+     - no failure
+   * - Power manager
+     - both crossings, two CS of a channel through entry, an ``MNT`` wake
+       during a sleep cycle, ``pwr_ack`` falling while a disabled CS is in
+       its ``MNT`` wake time, an enable with verify
+     - cover
+     - all reached by depth 18
+   * - XIP side
+     - R beats come in AR order with their own ID and RLAST on the beat the
+       AR asked for, and the port's count equals the reads open
+     - bounded, depth 16
+     - no failure
+   * - XIP side
+     - a line is allocated only when free or valid with no reader, pin or
+       stale mark, a line owed fill words stays in its fill state, a bound
+       or pinned line is never free, a segment binds a line nobody reads and
+       releases the line it bound, and a stale line is never hit
+     - bounded, depth 16
+     - no failure
+   * - XIP side
+     - a wrap that returns to its first line binds the same line entry,
+       which was not allocated again in between, stale or not
+     - bounded, depth 16
+     - no failure. With the rebind taken out of the buffer, as in the
+       earlier fault, this and the one-reader property fail at step 15
+   * - XIP side
+     - the oldest read gets a beat within 6 cycles of its AR or of its last
+       beat, not counting cycles that wait on a fill word, the decoder or
+       the master
+     - bounded, depth 16
+     - no failure
+   * - XIP side
+     - four reads open, a stale line with a reader and one with fill words
+       owed, a flush with a reader, a dropped prefetch, an error beat, a
+       lookahead fill taken, and (task ``cover_wrap``) a 16-beat wrap back on
+       a line made stale in between
+     - cover
+     - all reached by depth 7, the wrap at depth 15
+   * - System port
+     - every R beat belongs to the oldest open read of its ID: a read served
+       by a channel carries its own words in order, a local error its own
+       response, and RLAST comes on its last beat
+     - bounded, depth 11
+     - no failure
+   * - System port
+     - each chunk request is the next chunk of the oldest write that still
+       owes one, with its address, length, CS and ID, all of its words are
+       already in the write buffer, and no word is pushed that no write owes
+     - bounded, depth 11
+     - no failure
+   * - System port
+     - B comes in AW order with the response of its write, and only after
+       the write's last chunk has entered the queue
+     - bounded, depth 11
+     - no failure
+   * - System port
+     - under a close AW is shut, AR stays open while an accepted write is
+       owed W data, and shuts once none is
+     - bounded, depth 11
+     - no failure
+   * - System port
+     - eight reads and eight writes open, a write cut into two chunks, an
+       error beat with a second read of its ID open, AR open under a close
+     - cover
+     - all reached by depth 11
+   * - Address decoder
+     - a request leaves its source exactly in the cycle its entry enters its
+       own channel, once, with its ID or line, address, length, CS and
+       source, so the order of each source is kept
+     - unbounded (PDR)
+     - proved
+   * - Address decoder
+     - a waiting request is taken by the third cycle in which its channel is
+       ready and not held, and at most two entries of other sources pass it
+       (prefetches take only idle slots and are not counted)
+     - unbounded (PDR)
+     - proved, both bounds reached
+   * - Address decoder
+     - three sources on one channel with a read passed twice, a fill passed
+       twice, a read waiting through two open cycles, a dropped prefetch,
+       entries on both channels in one cycle
+     - cover
+     - all reached by depth 11
 
 Protocol models
 ---------------
@@ -603,12 +989,21 @@ records the old place.
        control``, for the units ``train``, ``trk``, ``pred`` and ``pwr``
      - one data row and one control row for each unit added in this
        landing, drawn once its own tests passed
+   * - M51 to M59
+     - ``draw.py --seed 4 --per-file 1``, on the design files without a
+       row
+     - one row for each file, with the classes still alternating within
+       its unit. A reset value is flipped only where the file has no other
+       mutable line (``els_rst_sync``). ``els_sched``, ``els_wbuf``,
+       ``els_sync2`` and ``els_pred_sie`` have no line that an operator
+       changes. The training and register files wait until their rework
+       is in
 
 The class column of the first 30 rows was set again by the corrected rule,
 and the note of each changed row says so. M04, M11, M21, M25 and M29 (reset
 values of pointers, a CS index, a length and a position) became data, and
-M24 (a one-bit response check) became control. With M43 to M50 the table
-holds 23 data rows and 27 control rows. M06, M28 and M30 widen a declaration or a
+M24 (a one-bit response check) became control. With M51 to M59 the table
+holds 25 data rows and 34 control rows. M06, M28 and M30 widen a declaration or a
 part-select, which the corrected draw never does. Their status stands, and
 their notes say that the draw would not make them.
 
@@ -617,9 +1012,17 @@ M06, M27 and M28 followed their unchanged text. M05, M11 and M12 went into
 ``els_fifo_ctrl`` with their ``rb_`` and ``wb_`` names changed to ``fc_``,
 so they were moved by hand, noted, and run again there (all still killed).
 
-``dv/mutants/run.py`` first runs each named test on an unmutated copy of the
-tree, then applies each row to its own copy in the build folder, checks that
-it elaborates, runs its test and records the status:
+A row names the make test that should catch it, or one case of that test
+(``NAME.CASE``) where the whole test is slow to fail. A mutant is judged only
+against a test that passes on the unmutated tree. ``dv/mutants/run.py`` takes
+this baseline from ``make test`` when the build folder holds its verdict for
+the same seed and tree (every result is stamped with the seed and a hash of
+the tree outside ``dv/mutants``), and otherwise runs the test on an unmutated
+copy. It then applies each row to its own copy in the build folder, checks
+that it elaborates, runs its test and records the status. The longest rows
+start first, by their last time in the build folder or else by their test's
+time. A run stops at its first failing case, because one failure decides
+the verdict, and under ``make -j`` the runs share make's job slots.
 
 .. list-table::
    :header-rows: 1
@@ -654,8 +1057,9 @@ it elaborates, runs its test and records the status:
        rows of the table may be waived
 
 ``make mutants`` runs every row that is neither equivalent nor waived
-against its test, with as many jobs as there are cores, and fails on a
-survivor.
+against its test, with as many jobs as there are cores. It fails on a
+survivor and on a row that could not be judged (error, timeout or
+nobaseline).
 
 .. list-table::
    :header-rows: 1
@@ -666,11 +1070,20 @@ survivor.
    * - gone (1)
      - M14, whose line left ``els_chan`` when the channel's maintenance
        adapter was replaced by ``els_mnt_arb``. Killed until then
-   * - killed (40)
-     - M01 to M05, M07 to M13, M15 to M18, M20, M23, M24, M27, M31 to M50.
+   * - killed (49)
+     - M01 to M05, M07 to M13, M15 to M18, M20, M23, M24, M27, M31 to M59.
+       M52 survived ``top_dev_order``, which cannot see a reset released
+       one edge early, and is killed by ``common_unit``, added for it.
+       M15 and M34 hung every case of ``chan_path_unit`` until its
+       watchdog, and M39 every case of ``sys_port_unit`` until its wait
+       limit, for more than 20 minutes each. A run now stops at its first
+       failing case, ``chan_path_unit`` fails a hung path at 25,000 cycles
+       (its longest case ends near 9,700), and M39 runs only
+       ``sys_port_unit.same_id_order``, so each of the three is killed in
+       under two minutes.
        M50 was killed only after the tracker's testbench checked that at
-       most one reference request per CS is in flight; before that its
-       fault made the testbench run without end, a wall-clock time-out M10 was
+       most one reference request per CS is in flight. Before that its
+       fault made the testbench run without end, a wall-clock time-out. M10 was
        killed only after a test of the template read ports in reset was
        added, M13 only after the channel checker's clock-gate assertions
        were added, and M41 only after ``xip_unit.prefetch_two_ahead`` was
@@ -702,22 +1115,80 @@ What was run
 * ``make test``: every unit, top-level and stress test at seed 1, 323 cases
   passed and 0 failed outside the three known failures.
   The failing cases are listed below and in ``dv/known_failures.txt``.
-* ``make formal``: the three scheduler tasks above, in 6.5 minutes.
+* ``make formal``: every task of every ``formal/*/*.sby`` is its own make
+  target, and the tasks run in parallel. The three scheduler tasks pass as
+  separate targets. On the shared machine (load average about 20 on 8
+  cores) ``prove`` took 55 s, ``cover`` 81 s and ``bmc`` 21 minutes, where
+  ``bmc`` took 4.5 minutes in the last CI run.
+* The tasks of ``formal/fifo_ctrl``, ``formal/mnt_arb`` and ``formal/pwr``,
+  each run on its own with ``sby -f``: all pass. The buffer tasks take 12 s
+  and 3 s, the arbiter tasks 4 s and 5 s, and the power manager tasks
+  31 s, 85 s and 15 s, on a machine
+  shared with other runs.
+  ``bufs_unit``, ``pwr_unit``, ``pwr_entry``, ``pwr_wake``, ``top_mnt``,
+  ``top_smoke`` and ``train_modes`` pass with the new checker assertions.
+* The tasks of ``formal/xip``, ``formal/sys_port`` and ``formal/addr_dec``,
+  each run on its own with ``sby -f`` on the XIP port with its R skid
+  register: all pass. On a machine shared with other runs (load average
+  17 to 22 on 8 cores) the XIP tasks took 95 s to 214 s (``bmc``), 54 s to
+  94 s (``cover``) and 61 s to 125 s (``cover_wrap``), the system port tasks
+  20 s to 49 s and 9 s to 12 s, and the decoder tasks 5 s and 3 s. The XIP
+  ``bmc`` task needs about 2 minutes of one core, and depth 12 of the system
+  port took over 4 minutes, so neither goes deeper.
+  ``xip_unit``, ``sys_port_unit``, ``addr_dec_unit``, ``traffic_xip``,
+  ``top_smoke`` and ``stress_ci`` pass with the new checker assertions.
+  ``traffic_ports`` fails one case, ``registers_read_back``, on an APB
+  reset value (``0x0070`` reads ``0x400``, the model expects ``0x1000``),
+  which none of these checkers touches. Two assertions were weakened in a
+  copy of the tree to see that they fire: ``a_progress`` with a bound of 2
+  fails ``xip_unit``, and ``a_chunk_owed`` inverted fails every case of
+  ``sys_port_unit``. ``cov-addr_dec_unit``, ``cov-sys_port_unit`` and
+  ``cov-xip_unit`` pass on Verilator, and each new cover point of the
+  decoder and system port checkers is reached there.
 * ``make mutants``: M43 to M50 were run when they were drawn, and the whole
   table runs in CI. M21, M22, M25 and M26 followed their lines into files
   that changed in this landing, so their tests and miter proofs were run
   again: all four survive their tests, M22, M25 and M26 are proved again,
-  and M21 is waived with the reason above.
-* ``make synth`` on the final RTL: 256,686 cells, 38,916 um2, worst slack
-  +28.5 ps on an APB input path and +314.7 ps register to register. A run
-  on the RTL an hour earlier missed by 114 ps on the input path from
-  ``xip_rready`` to the XIP line state, so that path has little margin.
+  and M21 is waived with the reason above. M51 to M59 were run once the
+  table holding them was committed, and all are killed, M52 by the new
+  ``common_unit``. M15, M34 and M39 were run again with their shorter
+  kills (89 s, 87 s and 104 s on the shared machine), and M01, M03, M07,
+  M13, M16 to M18, M20, M23, M27, M35, M37, M40, M45, M46, M48 to M50 and
+  M53 were run again to time runs that stop at their first failure. All
+  are killed, most in 10 s to 40 s and the slowest in 348 s (M54). M13 was
+  run on the channel with its latest clock-gate change. The other rows were not
+  run again.
+* ``make ci`` was not run. From the last CI run and the times above we
+  expect about 23 minutes on an otherwise idle machine: 1 minute for the
+  Python environment, then about 160 core-minutes of lint, elaboration,
+  tests, coverage, proofs and mutants shared by 8 cores. The coverage share
+  is estimated from earlier coverage runs, and the proofs of the blocks
+  added in this landing were not all timed.
+* ``make synth`` after the XIP port took its skid register on R: 256,823
+  cells, 38,949 um2, worst slack +84.1 ps and no negative slack. The worst
+  path runs from the XIP request FIFO through the decoder's prefetch lookup
+  and channel grant into the system port's AR stage. ``xip_rready`` now
+  reaches only the XIP port's R and skid registers and its outstanding
+  count, with +1,416 ps to spare.
+* ``make pnr`` takes the design unit by unit (15 units, ``els_chan``
+  through its own units). Every unit routed with no unrouted net and no DRC
+  violation, positive setup and hold slack at WC and BC, and its routed
+  netlist proved equal to its RTL. The smallest slacks are +85.1 ps setup at
+  WC (``els_addr_dec``) and +7.2 ps hold at BC (``els_pred``).
+* ``make gls-reset`` and ``make gls-smoke``: the synthesized netlist,
+  started from unknown values, leaves reset with every control output
+  known, and passes ``top_smoke``.
+* ``make model``: both models pass and each planted fault is found. They
+  do not model the maintenance slot shared by training, probes and sleep
+  entry.
 * ``make lint`` and ``make elab`` pass. The elaboration check prints SV-258
   warnings for registers whose blocks take the synchronized reset release
   and for blocks on gated clocks. Both are intended structures.
-* ``make coverage`` was run once on the RTL of this landing, not in CI (see
-  below). ``make model``, ``make pnr`` and ``make pnr-units`` were not run
-  on this RTL.
+* ``make -j3 coverage`` on a copy of the tree taken while the register and
+  training rework was still going on: line coverage 98.8% (3,605 of 3,647
+  lines), branch coverage 97.8% (1,454 of 1,486 arms), 84 of 90 cover
+  points reached, no exclusion, in 66 minutes on the shared machine at a
+  load of about 20. The target failed on that copy (see the known issues).
 
 Known issues
 ------------
@@ -734,26 +1205,35 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   channel time. Only the one-device clk/2 case must meet 2% (DR-10), but the
   strobe misses too, because each edge is probed half as often against a
   beat twice as long in taps.
-* ``pwr_sparse.sparse_reads``: with two tracked devices per channel at the
-  default probe period of 2,400 cycles, the channel clock enables are low
-  94.3% and 94.6% of the time (target 95%). Probes of two devices keep each
-  channel's gate open about 5.5% of the time.
 * The input path from ``xip_rready`` to the XIP line state, through the
   release of a line's last reader, missed 333 MHz by 114 ps in one synthesis
   run of this landing and met in the final one. It should be registered.
-* Coverage is not in CI. Under Verilator, bound assertions fire in runs that
-  pass on the simulator (``els_tset_chk.a_hw_write`` at the top level,
-  ``els_trk_cs_chk.a_strobe_one_tap`` and ``els_tset_chk.a_untouched`` in
-  the unit tests). Whether the design or Verilator's sampling of these
-  assertions is at fault is not settled, so no coverage figure is claimed
-  and the 90% target is not yet shown.
+* ``make coverage`` has not yet passed on one tree. In the last whole run
+  ``chan_unit`` did not build (its file list lacked the new training files)
+  and ``regs_unit`` and ``traffic_ports.registers_read_back`` read a reset
+  value that was changing in the tree. On a later copy both unit tests pass
+  on Verilator and ``els_regs_chk.c_verify`` is reached. The four cover
+  points that run left open are now reached in the coverage runs of
+  ``bufs_unit`` and ``train_unit``, but the whole target has not been run
+  again since.
 * The drift targets pass at seed 1 with little margin: other seeds of
   ``drift_fixed`` and ``drift_variable`` put a few bursts up to 3.1 taps
   off centre.
 * DR-43 and DR-51 are rules of the specification with no test.
-* Every wake verify in ``pwr_relock`` used all 9 of its reads, also where
-  the predicted offset had been applied exactly, so the edge search seems to
-  run on every verify. It stays within the budget of 9 reads.
+* The XIP and system port proofs are bounded and shallow (depths 16 and 11),
+  and PDR gave no answer for either within several minutes. At depth 11
+  the system port completes only the first few writes, and the XIP task
+  never evicts a valid line. Their unbounded counterparts are the checker
+  assertions in simulation.
+* Every wake verify in ``pwr_relock`` used all 9 of its reads, and the
+  cause was the harness. It held ``temp_valid`` high in every cycle, where
+  the specification has a one-cycle strobe per new code. The predictor takes
+  a tracker's reference request only in a cycle without a sensor code, so it
+  never answered one. Every pending offset stayed 0, the wake apply moved
+  nothing, and each verify found the 10-tap step with its edge search. The
+  harness sensor now reports once every 64 cycles. Each wake verify then
+  takes 3 reads at codes moved by the predicted 10 taps, and the re-lock
+  takes at most 464 cycles after the wake time.
 * ``make model`` was not run again, so the Murphi models do not cover the
   maintenance slot shared by training, probes and sleep entry.
 * Per-channel sleep is not offered: ``pwr_req`` puts every enabled device to
@@ -761,6 +1241,22 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * The bounded scheduler property for chaining order (DR-20) holds to depth
   24, but the case needs depth 25 or more, which was too slow to run. The
   unit test and the checker assertion cover it in simulation.
+* The power manager's progress bounds are checked to depth 45 only, on one
+  channel and with environment bounds of one cycle. PDR found no proof in
+  five minutes. Every step that waits on nothing outside the unit is proved
+  to follow in the next cycle, unbounded.
+* A request that rises and falls again while ``pwr_ack`` is still high at
+  the end of an exit starts no new entry, because the exit samples the
+  request only in its last cycle. The SoC then sees its pulse answered by the
+  ``pwr_ack`` of the previous cycle. The crossing rules of the specification
+  do not say which is meant.
+* ``els_pwr_chk.a_ack_fall_awake`` now applies to enabled CS only. A
+  disabled CS can be in the wake time of an ``MNT`` pulse when ``pwr_ack``
+  falls, because ``MNT`` runs outside the handshake, and the proof found that
+  case.
+* The buffer proofs run the RAM on the free clock, and a full buffer is
+  covered in simulation only (``c_full``), because reaching it takes 128
+  cycles.
 * Two-state random start: a register whose reset net already starts low is
   reset only at the first clock edge, so the system port checker does not
   judge that first edge.

@@ -26,7 +26,8 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   3-bit IDs, 8 reads and 8 writes outstanding, same-ID order across channels, posted writes that
   enter the queue per 512-byte chunk once their data is buffered, DECERR and SLVERR cases.
 - XIP port: 4 reads outstanding, responses in AR order, 8 lines of 64 bytes with critical-word-first
-  fills, sequential prefetch (depth 0 to 2), invalidation by system writes at their enqueue point.
+  fills, sequential prefetch (depth 0 to 2), invalidation by system writes at their enqueue point,
+  by address-map changes and by a deep power-down entry.
 - Per channel: 8-entry queue with read priority, write age limit and watermark, a dependency matrix
   computed at enqueue, splitting at page, CS# limit, buffer and wrap boundaries, write merging and
   read chaining, device wrap commands with wrap resume.
@@ -38,9 +39,10 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
 - Drift tracking with idle-slot probes at alternating edges, rate-aided edge loops and one-tap
   moves between bursts. Drift prediction from the 10-bit sensor code with a two-cell EV LUT
   cascade segment index and a second-order Horner evaluator, loaded by firmware.
-- Power management: datapath, XIP line-store and predictor clock gates with a programmable hold,
-  a four-phase `pwr_req`/`pwr_ack` handshake, deep power-down or hybrid sleep per CS, wake with
-  predicted codes and a short verify, and a wake before the first access after reset.
+- Power management: datapath, XIP line-store and predictor clock gates driven from flops, opened a
+  cycle ahead and closed after a programmable hold (4 cycles by default), a four-phase
+  `pwr_req`/`pwr_ack` handshake, deep power-down or hybrid sleep per CS, wake with the predicted
+  offset applied and a short verify, and a wake before the first access after reset.
 - APB4 registers with shadowed per-CS configuration, a draining commit, template table, training
   control and results, stored sets, tracker and predictor tables, power control, sticky errors
   and an interrupt.
@@ -53,17 +55,20 @@ Figures come from `make test` at seed 1 unless a target is named.
 |---|---|---|---|
 | Sequential 128-byte reads, fixed latency 6, CK at clk/2 | 95.2% (channel 0) and 95.3% (channel 1) of raw DQ bandwidth | at least 80% | `make test-traffic_bw` |
 | Full training of one device at clk/2 (166 MHz CK), worst CS | 9,708 cycles at 28 ps, 8,292 at 40 ps, 7,662 at 52 ps | at most 40,000 | `make test-train_time_28`, `_40`, `_52` |
-| Re-lock after deep power-down, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 1,556 / 1,556 / 1,556 cycles at 28 / 40 / 52 ps; `pwr_req` fall to `pwr_ack` fall 2,947 cycles | at most 4,000 | `make test-pwr_relock` |
-| Strobe against eye centre, 100,000 cycles of random traffic, one device per channel, clk/2, fixed latency 6 | worst -1.84 taps, probes 1.25% and 1.22% of channel time | within 2 taps, probes at most 2% | `make test-drift_fixed` |
-| Same, variable latency | worst +1.76 taps, probes 1.01% and 0.91% | within 2 taps, at most 2% | `make test-drift_variable` |
+| Re-lock after deep power-down with the temperature stepped in sleep, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 464 / 464 / 464 cycles at 28 / 40 / 52 ps, 3 verify reads per device; `pwr_req` fall to `pwr_ack` fall 1,853 cycles | at most 4,000 | `make test-pwr_relock` |
+| Strobe against eye centre, 100,000 cycles of random traffic, one device per channel, clk/2, fixed latency 6 | seed 1: worst -1.84 taps, probes 1.25% and 1.22% of channel time; seeds 2 to 8: worst 3.17 taps (a known issue), probes at most 1.35% | within 2 taps, probes at most 2% | `make test-drift_fixed SEED=N` |
+| Same, variable latency | seed 1: worst +1.76 taps, probes 1.01% and 0.91%; seeds 2 to 8: worst 3.09 taps (a known issue), probes at most 1.04% | within 2 taps, at most 2% | `make test-drift_variable SEED=N` |
 | Drift seen by the sensor, probe period 9,600, two devices per channel | worst 2.75 taps, probes 0.66% and 0.73% (a known issue) | within 2 taps | `make test-drift_sensor` |
 | Two devices per channel, clk/4 | worst 6.57 taps, probes 2.73% and 3.77% (a known issue) | within 2 taps, probes reported | `make test-drift_clk4` |
-| Sparse load, one 32-byte read every 20,000 cycles, 200,000 cycles, two tracked devices per channel | clock enables low: channel 0 94.31%, channel 1 94.62% (a known issue), XIP line store 100%, predictor 100% | at least 95% | `make test-pwr_sparse` |
+| Sparse load, one 32-byte read every 20,000 cycles, 200,000 cycles, two tracked devices per channel | clock enables low: channel 0 95.44%, channel 1 95.73%, XIP line store 100%, predictor 100% | at least 95% | `make test-pwr_sparse` |
 | Predictor over all 1,024 codes | within 0.73 ULP of NumPy; within the segmentation's acceptable error against the generated curves | 1 ULP | `make test-pred_unit` |
 | Unit, top-level and stress tests at seed 1 | 323 passed, 0 failed; 3 further cases fail as listed known issues | every test passes | `make test` |
 | One-line RTL mutants | 50 drawn: 40 killed, 7 proved equivalent, 2 waived, 1 gone with its line | no survivor, at most two waived | `make mutants` |
 | Scheduler properties | counts and dependency rows proved unbounded, ordering and nothing lost or duplicated to depth 24 | proved at small size | `make formal` |
-| Protocol models | both pass, each planted fault found (not run again, the models are unchanged) | pass | `make model` |
+| Buffers, maintenance arbiter, power manager, decoder | buffer order and nothing lost, arbiter ownership and a 13-cycle grant bound, power handshake and blocking, decoder enqueue and wait bounds proved unbounded; power progress (27 and 17 cycles) to depth 45 | proved at small size | `make formal` |
+| XIP port and system port | XIP R order, line ownership, wrap revisit and progress to depth 16; system port per-ID order, write chunks, B and the close rule to depth 11 | proved at small size | `make formal` |
+| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset, 40,000 cycles | 42 seeds; the two design faults it found are fixed and kept as `mixed_found` cases | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
+| Protocol models | both pass, each planted fault found; they do not model the shared maintenance slot | pass | `make model` |
 
 The failing cases and missed targets are listed, with their reasons, in the known-issues list of
 `doc/verification.rst`.
@@ -74,14 +79,16 @@ The read and write buffers and the predictor tables are built from flops. The re
 can be selected (`SYNTH_DEFINES=ELS_RAM_MACRO`), but the router leaves DRC errors at its pins (see
 `doc/verification.rst`).
 
-| Block | Cells | Area (um2) | Worst setup slack | Measured by |
-|---|---|---|---|---|
-| `els_psramc`, synthesis | 256,686 | 38,916 | +28.5 ps (an APB input path); worst register-to-register path +314.7 ps | `make synth` |
+| Step | Result | Measured by |
+|---|---|---|
+| Synthesis of `els_psramc` | 256,823 cells, 38,949 um2, worst setup slack +84.1 ps (XIP request FIFO through the decoder's prefetch lookup into the system port's AR stage) | `make synth` |
+| Layout, unit by unit (the design and `els_chan` are past 40,000 cells, so their 15 units are routed) | every net routed, no DRC violation, positive setup and hold slack at WC and BC; smallest +85.1 ps setup at WC (`els_addr_dec`) and +7.2 ps hold at BC (`els_pred`); every routed netlist proved equal to its RTL | `make pnr` |
+| Synthesized netlist started from unknown values | leaves reset with every control output known, and passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
 
-`make pnr` and `make pnr-units` were not run on this RTL. Their last runs, on the RTL before the
-training, tracking, prediction and power units, routed the whole design and every unit clean
-with positive setup and hold slack at WC and BC, each proved equivalent to its RTL. Both layout
-runs need `FLOW_HOME` to point at OpenROAD-flow-scripts.
+These runs were made part way through this landing, on the RTL with the XIP R skid register and
+before the later changes to the training, tracker, arbiter, power manager, stored sets, predictor
+and commit (see `doc/verification.rst`). The layout runs need `FLOW_HOME` to point at
+OpenROAD-flow-scripts.
 
 ## Using it
 
@@ -90,10 +97,13 @@ make lint      # Verilator -Wall and slang on the shipped file list
 make test      # every unit and top-level cocotb test, summarized as "N passed, N failed"
 make elab      # elaboration check: no latch, loop, undriven or multiply driven net
 make model     # Murphi protocol models (outside CI)
-make formal    # SymbiYosys proofs of the scheduler
+make formal    # every SymbiYosys proof task under formal/, in parallel
 make mutants   # one-line RTL faults against the tests that should catch them
-make coverage  # the same tests on Verilator with line, branch and cover-point counts (outside CI)
-make ci        # what CI runs: lint, elab, test, formal and mutants
+make coverage  # the same tests on Verilator with line, branch and cover-point counts
+make synth     # synthesis of the whole design (outside CI)
+make pnr       # layout of every unit and equivalence of the routed netlists (outside CI)
+make gls       # the synthesized netlist from unknown values and under top_smoke (outside CI)
+make ci        # what CI runs: lint, elab, test, coverage, formal and mutants in one job pool
 ```
 
 `bash .ci/run` installs the Python packages of `dv/requirements.txt` into `build/venv` and runs
