@@ -645,7 +645,9 @@ running and no sleep cycle is under way. A sleep request that arrives while
 the commit drains makes it drop ``rg_hold`` and start over after the wake,
 because the entry waits for the traffic held behind the hold. Once past the
 drain the commit finishes, and it applies in a cycle with no training of its
-CS, ``pm_ack`` low and no CS entering sleep. Enabling a CS that may be asleep hands the wake to
+CS, ``pm_ack`` low and no CS entering sleep. The power manager reads
+``rg_hold`` and starts no sleep op while a commit holds a channel. Enabling a
+CS that may be asleep hands the wake to
 the power manager before the apply. A commit that changes the ratio of a CS
 with tracked codes runs the training engine's ratio switch while the channel
 is still held, and ends when the switch ends.

@@ -595,9 +595,8 @@ maintenance op runs between bursts and is never placed inside one.
     switch. An enable whose short verify has not started ends without it,
     because the entry puts the newly enabled CS to sleep and the wake
     verifies it.
-  - With no traffic held behind the hold, the entry can start its ops while
-    such a commit still waits for its template to be taken. The commit then
-    applies once ``pwr_ack`` has fallen.
+  - The entry starts its ops only once no commit holds a channel, so a
+    commit past its drain always applies before the first sleep op.
   - ``pwr_req`` falling before ``pwr_ack`` has risen changes none of this,
     because the entry completes and the exit follows before the hold is
     taken again.

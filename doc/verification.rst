@@ -352,6 +352,9 @@ in that mode (1, 3, 12, 13, 18 to 37, 50 and 51). Seeds 2, 4 to 6, 8, 10 and
 40 to 42 passed without it, and seeds 11 and 15 to 17 with sleep requests
 kept out of commits only.
 
+These seeds ran before the two fixes and were not run again after them. The
+``mixed_ci`` and ``mixed_found`` cases pass on the fixed design.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -987,8 +990,8 @@ records the old place.
    * - M43 to M50
      - ``draw.py --seed 3 --per-unit 1 --logic data``, then ``--logic
        control``, for the units ``train``, ``trk``, ``pred`` and ``pwr``
-     - one data row and one control row for each unit added in this
-       landing, drawn once its own tests passed
+     - one data row and one control row for each unit added in the
+       landing that built them, drawn once its own tests passed
    * - M51 to M59
      - ``draw.py --seed 4 --per-file 1``, on the design files without a
        row
@@ -996,8 +999,12 @@ records the old place.
        its unit. A reset value is flipped only where the file has no other
        mutable line (``els_rst_sync``). ``els_sched``, ``els_wbuf``,
        ``els_sync2`` and ``els_pred_sie`` have no line that an operator
-       changes. The training and register files wait until their rework
-       is in
+       changes
+   * - M60 to M69
+     - ``draw.py --follow``, then ``draw.py --seed 5 --per-file 1``
+     - one row for each file of the split training and register units
+       without a row, drawn after the rows of the moved lines had followed
+       them
 
 The class column of the first 30 rows was set again by the corrected rule,
 and the note of each changed row says so. M04, M11, M21, M25 and M29 (reset
@@ -1067,11 +1074,17 @@ nobaseline).
 
    * - Outcome
      - Rows
-   * - gone (1)
+   * - gone (2)
      - M14, whose line left ``els_chan`` when the channel's maintenance
-       adapter was replaced by ``els_mnt_arb``. Killed until then
-   * - killed (49)
-     - M01 to M05, M07 to M13, M15 to M18, M20, M23, M24, M27, M31 to M59.
+       adapter was replaced by ``els_mnt_arb``, and M43, whose line left
+       ``els_pred_eval`` when the offset mask moved to stage 3 (DR-61).
+       Killed until then
+   * - killed (58)
+     - M01 to M05, M07 to M13, M15 to M18, M20, M23, M24, M27, M31 to M42,
+       M44 to M69. M60 to M69 were drawn for the files of the split training
+       and register units. M67 survived ``train_unit`` until
+       ``train_unit.switch_waits_for_reference`` held a reference request
+       across two switches, and its row now names that case.
        M52 survived ``top_dev_order``, which cannot see a reset released
        one edge early, and is killed by ``common_unit``, added for it.
        M15 and M34 hung every case of ``chan_path_unit`` until its
@@ -1112,83 +1125,41 @@ nobaseline).
 What was run
 ------------
 
-* ``make test``: every unit, top-level and stress test at seed 1, 323 cases
-  passed and 0 failed outside the three known failures.
-  The failing cases are listed below and in ``dv/known_failures.txt``.
-* ``make formal``: every task of every ``formal/*/*.sby`` is its own make
-  target, and the tasks run in parallel. The three scheduler tasks pass as
-  separate targets. On the shared machine (load average about 20 on 8
-  cores) ``prove`` took 55 s, ``cover`` 81 s and ``bmc`` 21 minutes, where
-  ``bmc`` took 4.5 minutes in the last CI run.
-* The tasks of ``formal/fifo_ctrl``, ``formal/mnt_arb`` and ``formal/pwr``,
-  each run on its own with ``sby -f``: all pass. The buffer tasks take 12 s
-  and 3 s, the arbiter tasks 4 s and 5 s, and the power manager tasks
-  31 s, 85 s and 15 s, on a machine
-  shared with other runs.
-  ``bufs_unit``, ``pwr_unit``, ``pwr_entry``, ``pwr_wake``, ``top_mnt``,
-  ``top_smoke`` and ``train_modes`` pass with the new checker assertions.
-* The tasks of ``formal/xip``, ``formal/sys_port`` and ``formal/addr_dec``,
-  each run on its own with ``sby -f`` on the XIP port with its R skid
-  register: all pass. On a machine shared with other runs (load average
-  17 to 22 on 8 cores) the XIP tasks took 95 s to 214 s (``bmc``), 54 s to
-  94 s (``cover``) and 61 s to 125 s (``cover_wrap``), the system port tasks
-  20 s to 49 s and 9 s to 12 s, and the decoder tasks 5 s and 3 s. The XIP
-  ``bmc`` task needs about 2 minutes of one core, and depth 12 of the system
-  port took over 4 minutes, so neither goes deeper.
-  ``xip_unit``, ``sys_port_unit``, ``addr_dec_unit``, ``traffic_xip``,
-  ``top_smoke`` and ``stress_ci`` pass with the new checker assertions.
-  ``traffic_ports`` fails one case, ``registers_read_back``, on an APB
-  reset value (``0x0070`` reads ``0x400``, the model expects ``0x1000``),
-  which none of these checkers touches. Two assertions were weakened in a
-  copy of the tree to see that they fire: ``a_progress`` with a bound of 2
-  fails ``xip_unit``, and ``a_chunk_owed`` inverted fails every case of
-  ``sys_port_unit``. ``cov-addr_dec_unit``, ``cov-sys_port_unit`` and
-  ``cov-xip_unit`` pass on Verilator, and each new cover point of the
-  decoder and system port checkers is reached there.
-* ``make mutants``: M43 to M50 were run when they were drawn, and the whole
-  table runs in CI. M21, M22, M25 and M26 followed their lines into files
-  that changed in this landing, so their tests and miter proofs were run
-  again: all four survive their tests, M22, M25 and M26 are proved again,
-  and M21 is waived with the reason above. M51 to M59 were run once the
-  table holding them was committed, and all are killed, M52 by the new
-  ``common_unit``. M15, M34 and M39 were run again with their shorter
-  kills (89 s, 87 s and 104 s on the shared machine), and M01, M03, M07,
-  M13, M16 to M18, M20, M23, M27, M35, M37, M40, M45, M46, M48 to M50 and
-  M53 were run again to time runs that stop at their first failure. All
-  are killed, most in 10 s to 40 s and the slowest in 348 s (M54). M13 was
-  run on the channel with its latest clock-gate change. The other rows were not
-  run again.
-* ``make ci`` was not run. From the last CI run and the times above we
-  expect about 23 minutes on an otherwise idle machine: 1 minute for the
-  Python environment, then about 160 core-minutes of lint, elaboration,
-  tests, coverage, proofs and mutants shared by 8 cores. The coverage share
-  is estimated from earlier coverage runs, and the proofs of the blocks
-  added in this landing were not all timed.
-* ``make synth`` after the XIP port took its skid register on R: 256,823
-  cells, 38,949 um2, worst slack +84.1 ps and no negative slack. The worst
-  path runs from the XIP request FIFO through the decoder's prefetch lookup
-  and channel grant into the system port's AR stage. ``xip_rready`` now
-  reaches only the XIP port's R and skid registers and its outstanding
-  count, with +1,416 ps to spare.
-* ``make pnr`` takes the design unit by unit (15 units, ``els_chan``
-  through its own units). Every unit routed with no unrouted net and no DRC
-  violation, positive setup and hold slack at WC and BC, and its routed
-  netlist proved equal to its RTL. The smallest slacks are +85.1 ps setup at
-  WC (``els_addr_dec``) and +7.2 ps hold at BC (``els_pred``).
-* ``make gls-reset`` and ``make gls-smoke``: the synthesized netlist,
-  started from unknown values, leaves reset with every control output
-  known, and passes ``top_smoke``.
-* ``make model``: both models pass and each planted fault is found. They
-  do not model the maintenance slot shared by training, probes and sleep
-  entry.
-* ``make lint`` and ``make elab`` pass. The elaboration check prints SV-258
-  warnings for registers whose blocks take the synchronized reset release
-  and for blocks on gated clocks. Both are intended structures.
-* ``make -j3 coverage`` on a copy of the tree taken while the register and
-  training rework was still going on: line coverage 98.8% (3,605 of 3,647
-  lines), branch coverage 97.8% (1,454 of 1,486 arms), 84 of 90 cover
-  points reached, no exclusion, in 66 minutes on the shared machine at a
-  load of about 20. The target failed on that copy (see the known issues).
+* ``.ci/run`` in a clean clone with an empty ``HOME``, on the RTL and tests
+  of this landing: lint, elaboration, every test, coverage, every proof task
+  and every mutant row, in one job pool of 8. It passed in 1,681 s
+  (28 minutes) on a machine shared with other runs.
+* ``make test`` in that run: 346 cases passed and 0 failed outside the two
+  known failures, ``drift_sensor`` and ``drift_clk4``, listed below and in
+  ``dv/known_failures.txt``.
+* ``make coverage`` in that run: line coverage 98.8% (3,693 of 3,739
+  lines), branch coverage 97.8% (1,497 of 1,531 arms), every one of the 111
+  cover points reached, no exclusion.
+* ``make formal`` in that run: all 17 tasks of the seven harnesses pass.
+  Run alone on a loaded machine, the XIP ``bmc`` task took 95 s to 214 s,
+  the scheduler ``bmc`` task 4.5 to 21 minutes and every other task under
+  2.5 minutes.
+* ``make mutants`` in that run: of 69 rows, 58 killed, 7 proved
+  equivalent, 2 waived and 2 gone with their lines. Before it, every row on
+  a file changed in this landing was run again on its own, and M22, M25 and
+  M26 were proved equivalent again on the changed files.
+* ``make synth``, on the RTL with the XIP R skid register and before the
+  later changes of this landing: 256,823 cells, 38,949 um2, worst slack
+  +84.1 ps and no negative slack. ``xip_rready`` reaches only the XIP
+  port's R and skid registers and its outstanding count, with +1,416 ps to
+  spare. Synthesis of ``els_pred`` was run before and after the changes of
+  DR-61 to DR-63.
+* ``make pnr`` on the same RTL, unit by unit (15 units, ``els_chan``
+  through its own units): every net routed, no DRC violation, positive
+  setup and hold slack at WC and BC, and every routed netlist proved equal
+  to its RTL. The smallest slacks are +85.1 ps setup at WC
+  (``els_addr_dec``) and +7.2 ps hold at BC (``els_pred``).
+* ``make gls-reset`` and ``make gls-smoke`` on the same netlist: it leaves
+  reset with every control output known and passes ``top_smoke``. ID,
+  response and last of the system port's R channel stay unknown until the
+  first beat and are judged only with their valid.
+* ``make model``: both models pass and each planted fault is found.
+* The mixed sweep and the drift seeds 1 to 8 as given above.
 
 Known issues
 ------------
@@ -1205,37 +1176,28 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   channel time. Only the one-device clk/2 case must meet 2% (DR-10), but the
   strobe misses too, because each edge is probed half as often against a
   beat twice as long in taps.
-* The input path from ``xip_rready`` to the XIP line state, through the
-  release of a line's last reader, missed 333 MHz by 114 ps in one synthesis
-  run of this landing and met in the final one. It should be registered.
-* ``make coverage`` has not yet passed on one tree. In the last whole run
-  ``chan_unit`` did not build (its file list lacked the new training files)
-  and ``regs_unit`` and ``traffic_ports.registers_read_back`` read a reset
-  value that was changing in the tree. On a later copy both unit tests pass
-  on Verilator and ``els_regs_chk.c_verify`` is reached. The four cover
-  points that run left open are now reached in the coverage runs of
-  ``bufs_unit`` and ``train_unit``, but the whole target has not been run
-  again since.
-* The drift targets pass at seed 1 with little margin: other seeds of
-  ``drift_fixed`` and ``drift_variable`` put a few bursts up to 3.1 taps
-  off centre.
+* The drift targets pass at seeds 1 and 2 only. On seeds 3 to 8
+  ``drift_fixed`` puts bursts up to 3.17 taps and ``drift_variable`` up to
+  3.09 taps off centre, while probes stay at most 1.35% of channel time.
 * DR-43 and DR-51 are rules of the specification with no test.
+* ``make synth``, ``make pnr`` and the gate-level runs were made part way
+  through this landing, on the RTL with the XIP R skid register, and were
+  not run again after the later changes to the training, tracker,
+  maintenance arbiter, power manager, stored sets, predictor and commit. The
+  slack of DR-57 and DR-59 is therefore not measured.
+* DR-64 to DR-66 are style findings of the last review and were not acted
+  on.
+* ``els_regs_chk.c_refuse_range`` counts the latency, wrap, page, timeout
+  and wake-pulse rules together, because the commit checks them in one
+  stage, so the plan's point of a refusal per rule is met only for the
+  range group as a whole.
 * The XIP and system port proofs are bounded and shallow (depths 16 and 11),
   and PDR gave no answer for either within several minutes. At depth 11
   the system port completes only the first few writes, and the XIP task
   never evicts a valid line. Their unbounded counterparts are the checker
   assertions in simulation.
-* Every wake verify in ``pwr_relock`` used all 9 of its reads, and the
-  cause was the harness. It held ``temp_valid`` high in every cycle, where
-  the specification has a one-cycle strobe per new code. The predictor takes
-  a tracker's reference request only in a cycle without a sensor code, so it
-  never answered one. Every pending offset stayed 0, the wake apply moved
-  nothing, and each verify found the 10-tap step with its edge search. The
-  harness sensor now reports once every 64 cycles. Each wake verify then
-  takes 3 reads at codes moved by the predicted 10 taps, and the re-lock
-  takes at most 464 cycles after the wake time.
-* ``make model`` was not run again, so the Murphi models do not cover the
-  maintenance slot shared by training, probes and sleep entry.
+* The Murphi models do not cover the maintenance slot shared by training,
+  probes and sleep entry.
 * Per-channel sleep is not offered: ``pwr_req`` puts every enabled device to
   sleep.
 * The bounded scheduler property for chaining order (DR-20) holds to depth
@@ -1245,11 +1207,6 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   channel and with environment bounds of one cycle. PDR found no proof in
   five minutes. Every step that waits on nothing outside the unit is proved
   to follow in the next cycle, unbounded.
-* A request that rises and falls again while ``pwr_ack`` is still high at
-  the end of an exit starts no new entry, because the exit samples the
-  request only in its last cycle. The SoC then sees its pulse answered by the
-  ``pwr_ack`` of the previous cycle. The crossing rules of the specification
-  do not say which is meant.
 * ``els_pwr_chk.a_ack_fall_awake`` now applies to enabled CS only. A
   disabled CS can be in the wake time of an ``MNT`` pulse when ``pwr_ack``
   falls, because ``MNT`` runs outside the handshake, and the proof found that

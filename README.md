@@ -56,18 +56,20 @@ Figures come from `make test` at seed 1 unless a target is named.
 | Sequential 128-byte reads, fixed latency 6, CK at clk/2 | 95.2% (channel 0) and 95.3% (channel 1) of raw DQ bandwidth | at least 80% | `make test-traffic_bw` |
 | Full training of one device at clk/2 (166 MHz CK), worst CS | 9,708 cycles at 28 ps, 8,292 at 40 ps, 7,662 at 52 ps | at most 40,000 | `make test-train_time_28`, `_40`, `_52` |
 | Re-lock after deep power-down with the temperature stepped in sleep, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 464 / 464 / 464 cycles at 28 / 40 / 52 ps, 3 verify reads per device; `pwr_req` fall to `pwr_ack` fall 1,853 cycles | at most 4,000 | `make test-pwr_relock` |
-| Strobe against eye centre, 100,000 cycles of random traffic, one device per channel, clk/2, fixed latency 6 | seed 1: worst -1.84 taps, probes 1.25% and 1.22% of channel time; seeds 2 to 8: worst 3.17 taps (a known issue), probes at most 1.35% | within 2 taps, probes at most 2% | `make test-drift_fixed SEED=N` |
-| Same, variable latency | seed 1: worst +1.76 taps, probes 1.01% and 0.91%; seeds 2 to 8: worst 3.09 taps (a known issue), probes at most 1.04% | within 2 taps, at most 2% | `make test-drift_variable SEED=N` |
+| Strobe against eye centre, 100,000 cycles of random traffic, one device per channel, clk/2, fixed latency 6 | seed 1: worst -1.84 taps, probes 1.25% and 1.22% of channel time; seeds 2 to 8, measured part way through this landing: worst 3.17 taps (a known issue), probes at most 1.35% | within 2 taps, probes at most 2% | `make test-drift_fixed SEED=N` |
+| Same, variable latency | seed 1: worst +1.76 taps, probes 1.01% and 0.91%; seeds 2 to 8, measured part way through this landing: worst 3.09 taps (a known issue), probes at most 1.04% | within 2 taps, at most 2% | `make test-drift_variable SEED=N` |
 | Drift seen by the sensor, probe period 9,600, two devices per channel | worst 2.75 taps, probes 0.66% and 0.73% (a known issue) | within 2 taps | `make test-drift_sensor` |
 | Two devices per channel, clk/4 | worst 6.57 taps, probes 2.73% and 3.77% (a known issue) | within 2 taps, probes reported | `make test-drift_clk4` |
 | Sparse load, one 32-byte read every 20,000 cycles, 200,000 cycles, two tracked devices per channel | clock enables low: channel 0 95.44%, channel 1 95.73%, XIP line store 100%, predictor 100% | at least 95% | `make test-pwr_sparse` |
 | Predictor over all 1,024 codes | within 0.73 ULP of NumPy; within the segmentation's acceptable error against the generated curves | 1 ULP | `make test-pred_unit` |
-| Unit, top-level and stress tests at seed 1 | 323 passed, 0 failed; 3 further cases fail as listed known issues | every test passes | `make test` |
-| One-line RTL mutants | 50 drawn: 40 killed, 7 proved equivalent, 2 waived, 1 gone with its line | no survivor, at most two waived | `make mutants` |
+| Unit, top-level and stress tests at seed 1 | 346 passed, 0 failed; 2 further cases fail as listed known issues | every test passes | `make test` |
+| Line and branch coverage of the shipped RTL, same tests on Verilator | lines 98.8%, branches 97.8%, 111 of 111 cover points, no exclusion | 90% each, every point | `make coverage` |
+| One-line RTL mutants | 69 drawn: 58 killed, 7 proved equivalent, 2 waived, 2 gone with their lines | no survivor, at most two waived | `make mutants` |
+| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | passed in 1,681 s on a shared machine | half an hour | `.ci/run` |
 | Scheduler properties | counts and dependency rows proved unbounded, ordering and nothing lost or duplicated to depth 24 | proved at small size | `make formal` |
 | Buffers, maintenance arbiter, power manager, decoder | buffer order and nothing lost, arbiter ownership and a 13-cycle grant bound, power handshake and blocking, decoder enqueue and wait bounds proved unbounded; power progress (27 and 17 cycles) to depth 45 | proved at small size | `make formal` |
 | XIP port and system port | XIP R order, line ownership, wrap revisit and progress to depth 16; system port per-ID order, write chunks, B and the close rule to depth 11 | proved at small size | `make formal` |
-| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset, 40,000 cycles | 42 seeds; the two design faults it found are fixed and kept as `mixed_found` cases | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
+| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset, 40,000 cycles | 42 seeds run before the fixes of this landing found two design faults, both fixed since and kept as `mixed_found` cases; the sweep was not run again | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
 | Protocol models | both pass, each planted fault found; they do not model the shared maintenance slot | pass | `make model` |
 
 The failing cases and missed targets are listed, with their reasons, in the known-issues list of
