@@ -6,7 +6,7 @@ cover
 [options]
 prove: mode prove
 progress: mode bmc
-progress: depth 45
+progress: depth 60
 cover: mode cover
 cover: depth 40
 

@@ -1,4 +1,11 @@
 // Formal harness of the channel scheduler: free requests, sequencer and completions, fixed configuration.
+`ifdef SCHED_BMC
+`define SCHED_CHAIN_ORDER
+`endif
+`ifdef SCHED_CHAIN
+`define SCHED_CHAIN_ORDER
+`endif
+
 module els_sched_formal (
     clk,
     rst_n,
@@ -20,7 +27,10 @@ module els_sched_formal (
     mt_kind,
     mt_cs,
     sc_hold,
-    sc_block
+    sc_block,
+    in_lat,
+    in_ck_div,
+    in_cs_max
 );
 
   `include "els_defs.vh"
@@ -52,6 +62,9 @@ module els_sched_formal (
   input logic mt_cs;
   input logic sc_hold;
   input logic [CS_PER_CH-1:0] sc_block;
+  input logic [CS_PER_CH*LAT_W-1:0] in_lat;
+  input logic [CS_PER_CH-1:0] in_ck_div;
+  input logic [CS_PER_CH*CS_MAX_W-1:0] in_cs_max;
 
   // DESIGN
   logic enq_ready;
@@ -77,16 +90,42 @@ module els_sched_formal (
   logic mt_ready;
   logic [TAG_W-1:0] tag_q;
 
-  // Two CS with 16-byte device wraps on CS0, 128-byte pages and 24 data bytes per burst.
+  // CONFIGURATION
+  // Two CS with 16-byte device wraps on CS0 and 128-byte pages. The split
+  // task takes latency, ratio and CS# limit per CS in the reset cycle and
+  // holds them, otherwise each burst carries 24 data bytes.
+  logic init_q = 1'b1;
+  always_ff @(posedge clk) init_q <= 1'b0;
+
+`ifdef SCHED_SPLIT
+  logic [CS_PER_CH*LAT_W-1:0] lat_q;
+  logic [CS_PER_CH-1:0] ck_div_q;
+  logic [CS_PER_CH*CS_MAX_W-1:0] cs_max_q;
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      lat_q <= in_lat;
+      ck_div_q <= in_ck_div;
+      cs_max_q <= in_cs_max;
+    end
+  end
+  wire [CS_PER_CH*LAT_W-1:0] cfg_lat = lat_q;
+  wire [CS_PER_CH-1:0] cfg_ck_div = ck_div_q;
+  wire [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max = cs_max_q;
+`else
+  wire [CS_PER_CH*LAT_W-1:0] cfg_lat = {5'd3, 5'd3};
+  wire [CS_PER_CH-1:0] cfg_ck_div = 2'b00;
+  wire [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max = {12'd46, 12'd46};
+`endif
+
   els_sched u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_lat      ({5'd3, 5'd3}),
+      .cfg_lat      (cfg_lat),
       .cfg_wrap_mode(2'b01),
       .cfg_wrap_lg  ({3'd4, 3'd4}),
-      .cfg_ck_div   (2'b00),
+      .cfg_ck_div   (cfg_ck_div),
       .cfg_page_lg  ({4'd7, 4'd7}),
-      .cfg_cs_max   ({12'd46, 12'd46}),
+      .cfg_cs_max   (cfg_cs_max),
       .cfg_strobe   (16'd0),
       .cfg_deskew   (80'd0),
       .cfg_wr_age   (8'd1),
@@ -140,8 +179,6 @@ module els_sched_formal (
   );
 
   // RESET IN THE FIRST CYCLE ONLY
-  logic init_q = 1'b1;
-  always_ff @(posedge clk) init_q <= 1'b0;
   always_comb assume (rst_n == !init_q);
 
   wire enq_fire = enq_valid & enq_ready;
@@ -355,7 +392,7 @@ module els_sched_formal (
   // PIECES OF ONE ENTRY BEFORE THE NEXT
   // A chained piece continues the entry of the running piece, or starts
   // another entry once the running piece was the last of its own.
-`ifdef SCHED_BMC
+`ifdef SCHED_CHAIN_ORDER
   logic [TAG_W-1:0] run_tag_q;
   logic run_done_q;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -425,6 +462,58 @@ module els_sched_formal (
       cover (op_traffic && sc_op_kind == OP_SKIP);
       cover (cpl_done && cpl_short == 1'b0 && done_count_q == 5'd1);
       cover (u_dut.u_table.sc_e2_v_q && !u_dut.u_table.sc_e2_write_q && u_dut.u_table.sc_e2_dep != '0);
+    end
+  end
+`endif
+
+`ifdef SCHED_SPLIT
+  // CS# LOW TIME OF EVERY BURST
+  // Counted as the sequencer counts it: the longest CA phase, twice the
+  // latency and one period per device word, chained pieces included. The
+  // commit accepts only a limit that leaves one data period.
+  wire [LAT_W-1:0] op_lat = cfg_lat[sc_op_cs*LAT_W+:LAT_W];
+  wire op_ck_div = cfg_ck_div[sc_op_cs];
+  wire [CS_MAX_W-1:0] op_cs_max = cfg_cs_max[sc_op_cs*CS_MAX_W+:CS_MAX_W];
+  logic [13:0] bu_bytes_q;
+  wire [13:0] bu_bytes = sc_op_chain ? bu_bytes_q + 14'(op_n) : 14'(op_n) + 14'(sc_op_addr[0]);
+  wire [13:0] bu_periods = 14'(CA_PERIODS_MAX) + 14'({op_lat, 1'b0}) + ((bu_bytes + 1'b1) >> 1);
+  wire [15:0] cs_low = 16'(bu_periods) << (1 + op_ck_div);
+
+  for (genvar c = 0; c < CS_PER_CH; c++) begin : g_cfg
+    wire [LAT_W-1:0] lat = cfg_lat[c*LAT_W+:LAT_W];
+    wire [CS_MAX_W-1:0] per = cfg_cs_max[c*CS_MAX_W+:CS_MAX_W] >> (1 + cfg_ck_div[c]);
+    always_comb begin
+      if (!init_q) begin
+        assume (lat >= 5'd3 && lat <= 5'd16);
+        assume (13'(per) > 13'(CA_PERIODS_MAX + TAIL_PERIODS) + 13'({lat, 1'b0}));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bu_bytes_q <= '0;
+    else if (op_traffic) bu_bytes_q <= bu_bytes;
+  end
+
+  // Every piece runs from the entry's first byte not issued, in wrap order
+  // for a wrap, and the last one ends the entry.
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q && op_traffic) begin
+      assert (cs_low + 1'b1 <= 16'(op_cs_max));
+      assert (sc_op_len < 11'd32);
+      assert (9'(sc_op_addr) == byte_addr(ot, op_off));
+      assert (7'(op_off) + 7'(op_n) <= 7'(count_q[ot]));
+      assert (sc_op_last == (op_off + op_n == count_q[ot]));
+    end
+  end
+
+  // a wrap command cut at the CS# limit and resumed, and a chain at the limit
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      cover (op_traffic && sc_op_tmpl == TMPL_WRAP_RD && op_off != '0);
+      cover (op_traffic && sc_op_tmpl == TMPL_WRAP_RD && op_off != '0 && sc_op_last);
+      cover (op_traffic && sc_op_chain && 14'((bu_bytes + 1'b1) >> 1) + 14'(CA_PERIODS_MAX + TAIL_PERIODS) +
+             14'({op_lat, 1'b0}) == 14'(op_cs_max >> (1 + op_ck_div)));
     end
   end
 `endif

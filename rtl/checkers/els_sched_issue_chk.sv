@@ -157,6 +157,14 @@ module els_sched_issue_chk (
       traffic && !op_wrap_cmd |-> page_end <= page_size);
   a_cs_limit :
   assert property (@(posedge clk) disable iff (!rst_n) traffic |-> used_now <= burst_limit);
+
+  // CS# low time of the burst as the sequencer counts it: the longest CA
+  // phase, twice the latency, one period per device word and the rise
+  wire [13:0] burst_periods = 14'(CA_PERIODS_MAX) + 14'({lat, 1'b0}) + ((used_now + 14'd1) >> 1);
+  wire [15:0] cs_low = (16'(burst_periods) << (1 + ck_div)) + 16'd1;
+  a_cs_periods :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic && data_periods > 0 |-> cs_low <= 16'(cs_max));
   a_rsv_words :
   assert property (@(posedge clk) disable iff (!rst_n)
       traffic && sc_op_rsv != 8'd0 |-> 12'(sc_op_rsv) == words);

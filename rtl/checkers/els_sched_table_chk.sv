@@ -65,7 +65,7 @@ module els_sched_table_chk (
   wire [12:0] count = 13'(sc_op_pos_next - pos);
   wire [2:0] wlg = sc_wlg_q[sc_op_idx];
   wire [7:0] cont_size = 8'd1 << wlg;
-  wire [12:0] cont_end = 13'(pos[7:0] & (cont_size - 8'd1)) + count;
+  wire [12:0] cont_end = 13'(pos[7:0] & 8'(cont_size - 8'd1)) + count;
 
   // QUEUE ACCOUNTING
   a_free_count :

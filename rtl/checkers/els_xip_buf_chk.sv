@@ -163,8 +163,14 @@ module els_xip_buf_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({s1_alloc, la_alloc, pf_alloc}));
 
   // FILLS OWED
-  // From the decoder's handshake until its last word, a line stays in its fill state.
+  // Fill words owed by the channels, per line, from the decoder's handshake to their arrival.
+  // The XIP checker takes owed_any for its progress bound.
   logic [7:0] owed[8];
+  logic [7:0] owed_any;
+  always_comb begin
+    for (int k = 0; k < 8; k++) owed_any[k] = owed[k] != 8'd0;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < 8; k++) owed[k] <= 8'd0;
@@ -183,6 +189,7 @@ module els_xip_buf_chk (
     end
   end
 
+  // From the decoder's handshake until its last word, a line stays in its fill state.
   for (genvar i = 0; i < 8; i++) begin : g_owed
     a_owed_filling :
     assert property (@(posedge clk) disable iff (!rst_n) owed[i] != 8'd0 |-> line_state_q[i] == LineFill);

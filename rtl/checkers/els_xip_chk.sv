@@ -10,12 +10,8 @@ module els_xip_chk (
     input logic       x_rready,
     input logic       x_rlast,
     input logic       xb_xrq_valid,
-    input logic       ad_xrq_ready,
-    input logic       ad_xrq_drop,
-    input logic [2:0] xb_xrq_line,
     input logic [1:0] rp_xw_valid,
-    input logic [5:0] rp_xw_line,
-    input logic [5:0] rp_xw_word,
+    input logic [7:0] owed_any,      // lines owed fill words, from the line buffer's checker
     input logic       xp_idle
 );
 
@@ -47,31 +43,6 @@ module els_xip_chk (
   assert property (@(posedge clk) disable iff (!rst_n) xp_idle |-> rp_xw_valid == 2'b00);
 
   // PROGRESS
-  // Fill words owed by the channels, per line, from the decoder's handshake to their arrival
-  logic [7:0] owed[8];
-  logic [7:0] owed_any;
-  always_comb begin
-    for (int k = 0; k < 8; k++) owed_any[k] = owed[k] != 8'd0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < 8; k++) owed[k] <= 8'd0;
-    end else begin
-      for (int k = 0; k < 8; k++) begin
-        if (xb_xrq_valid && ad_xrq_ready && !ad_xrq_drop && int'(xb_xrq_line) == k) begin
-          owed[k] <= 8'hff;
-        end else begin
-          for (int ch = 0; ch < 2; ch++) begin
-            if (rp_xw_valid[ch] && int'(rp_xw_line[ch*3+:3]) == k) begin
-              owed[k][rp_xw_word[ch*3+:3]] <= 1'b0;
-            end
-          end
-        end
-      end
-    end
-  end
-
   // The oldest open read gets a beat within 6 cycles of its last one or of its AR, not
   // counting cycles in which a fill word, the decoder or the master is awaited.
   wire env_owes = owed_any != 8'd0 || xb_xrq_valid || (x_rvalid && !x_rready);
@@ -93,4 +64,7 @@ module els_xip_chk (
 
 endmodule
 
-bind els_xip els_xip_chk u_chk (.*);
+bind els_xip els_xip_chk u_chk (
+    .*,
+    .owed_any(u_buf.u_chk.owed_any)
+);

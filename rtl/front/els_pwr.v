@@ -290,7 +290,7 @@ module els_pwr (
   // other CS's op is issued in the cycle the running one ends, so the wake pulses go out back
   // to back (the channel adds the CS# high time). The owner's request is still up in that
   // cycle and is skipped, because no CS asks for two ops in a row.
-  reg [ARB_W-1:0] pm_arb_q[0:NUM_CH-1];
+  reg [NUM_CH*ARB_W-1:0] pm_arb_q;
   reg [NUM_CH-1:0] pm_owner_q;
   reg [NUM_CH-1:0] pm_pick;
   reg [NUM_CH-1:0] pm_take;
@@ -299,10 +299,10 @@ module els_pwr (
   always @* begin
     pm_cs_op_done = {NUM_CS{1'b0}};
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-      pm_finish[ch] = pm_op_done[ch] &&
-          ((pm_arb_q[ch] == ARB_WAIT) || ((pm_arb_q[ch] == ARB_ISSUE) && pm_op_ready[ch]));
+      pm_finish[ch] = pm_op_done[ch] && ((pm_arb_q[ch*ARB_W+:ARB_W] == ARB_WAIT) ||
+          ((pm_arb_q[ch*ARB_W+:ARB_W] == ARB_ISSUE) && pm_op_ready[ch]));
       pm_cs_op_done[{ch[0], pm_owner_q[ch]}] = pm_finish[ch];
-      if (pm_arb_q[ch] == ARB_IDLE) begin
+      if (pm_arb_q[ch*ARB_W+:ARB_W] == ARB_IDLE) begin
         pm_pick[ch] = !pm_cs_op_req[2*ch];
         pm_take[ch] = |pm_cs_op_req[2*ch+:CS_PER_CH];
       end else begin
@@ -314,9 +314,7 @@ module els_pwr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-        pm_arb_q[ch] <= ARB_IDLE;
-      end
+      pm_arb_q <= {NUM_CH{ARB_IDLE}};
       pm_owner_q <= {NUM_CH{1'b0}};
       pm_op_valid <= {NUM_CH{1'b0}};
       pm_op_kind <= {NUM_CH * OP_KIND_W{1'b0}};
@@ -325,7 +323,7 @@ module els_pwr (
     end else begin
       for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
         if (pm_take[ch]) begin
-          pm_arb_q[ch] <= ARB_ISSUE;
+          pm_arb_q[ch*ARB_W+:ARB_W] <= ARB_ISSUE;
           pm_owner_q[ch] <= pm_pick[ch];
           pm_op_valid[ch] <= 1'b1;
           pm_op_cs[ch] <= pm_pick[ch];
@@ -334,19 +332,19 @@ module els_pwr (
           pm_op_tmpl[ch*TMPL_IDX_W+:TMPL_IDX_W] <=
               pm_cs_op_tmpl[{ch[0], pm_pick[ch]}*TMPL_IDX_W+:TMPL_IDX_W];
         end else begin
-          case (pm_arb_q[ch])
+          case (pm_arb_q[ch*ARB_W+:ARB_W])
             ARB_ISSUE: begin
               if (pm_op_ready[ch]) begin
                 pm_op_valid[ch] <= 1'b0;
-                pm_arb_q[ch] <= pm_op_done[ch] ? ARB_IDLE : ARB_WAIT;
+                pm_arb_q[ch*ARB_W+:ARB_W] <= pm_op_done[ch] ? ARB_IDLE : ARB_WAIT;
               end
             end
             ARB_WAIT: begin
               if (pm_op_done[ch]) begin
-                pm_arb_q[ch] <= ARB_IDLE;
+                pm_arb_q[ch*ARB_W+:ARB_W] <= ARB_IDLE;
               end
             end
-            default: pm_arb_q[ch] <= ARB_IDLE;
+            default: pm_arb_q[ch*ARB_W+:ARB_W] <= ARB_IDLE;
           endcase
         end
       end
