@@ -629,3 +629,178 @@ of every code.
      - float64 value of the rounded coefficients, in taps
    * - ``register_writes()``
      - ``(address, value)`` of every table word
+
+Maintenance-slot protocol model
+===============================
+
+``model/mnt_slot.m`` is a Murphi model of the maintenance slot of one channel
+with two CS, the smallest size at which every requester of the slot can meet
+another. ``make model`` checks it with rumur next to the ordering models. The
+target stays outside CI.
+
+Each unit is a set of rules whose guards are the RTL's conditions, and one
+rule is one step of one unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Modelled state and steps
+   * - Power manager
+     - handshake phases (run, drain, enter, sleep, exit), the power state of
+       each CS with the reason of its wake, the op port that serves the lower
+       CS first, and the verify turns of the channel
+   * - Commit
+     - wait, drain, wake, send, apply, switch and check, with the two sleep
+       crossings (a draining commit and a wake not yet started let go of the
+       hold)
+   * - MNT port of the register block
+     - one op at a time, the commit's template ahead of a firmware op, and
+       ``BUSY``
+   * - Slot arbiter
+     - idle, offer and run, the priority order, eligibility under a block and
+       ``tr_lock``, and the withdrawn offer
+   * - Training engine
+     - queued starts per CS, one job at a time (verify first, then a switch,
+       then trainings), ``tr_hold``, ``tr_lock``, ``tr_block`` and ``tr_busy``
+   * - Tracker
+     - one probe request for an enabled, awake CS, withdrawn under a block or
+       a sleep cycle
+   * - Traffic
+     - one transaction, accepted, held at the decoder behind a commit's hold,
+       queued, or running as a burst that starts between ops and waits while
+       an offer is shown
+   * - Devices
+     - awake, asleep or waking, changed by sleep templates and wake pulses
+   * - SoC
+     - the four-phase handshake, with ``pwr_req`` falling before ``pwr_ack``
+       rises and rising again during the exit
+
+Firmware and the SoC are free to act at any time within these rules:
+
+* Firmware writes one commit at a time, and writes ``MNT`` only while
+  ``BUSY`` is clear, for a disabled CS without a commit.
+* A register template, through ``MNT`` or ``COMMIT.SEND``, goes only to a CS
+  whose device firmware knows to be awake (``PWR_STATUS`` 0 and no sleep
+  template sent through ``MNT`` since), or with the commit that enables the
+  CS.
+* A CS put to sleep through ``MNT`` gets an ``MNT`` wake before the commit
+  that enables it.
+* A CS is disabled only with no traffic outstanding to it, and no traffic is
+  sent to it until that commit ends.
+* The SoC keeps ``pwr_req`` high until the power manager has seen it.
+
+Checks
+------
+
+* No op reaches a sleeping or blocked CS. A traffic burst, pattern read or
+  register write must find its device awake, and an op other than the power
+  manager's own must not start while its CS is asleep, waiting for its wake
+  pulse or in its wake time. A sleep template must find its device awake.
+* A message that its receiver does not expect is an error: an op end with no
+  op taken, a ``wake_done`` that no commit waits for, a template end outside
+  the commit's send step, a verify or switch end that nobody requested, and
+  the end of an ``MNT`` wake pulse in a power state other than awake,
+  possibly asleep or an ``MNT`` wake time.
+* Invariants: one op on the PHY at a time, traffic only to an enabled CS, no
+  transaction outstanding while ``pwr_ack`` is high, no commit holding the
+  channel while a CS enters sleep, training and verify reads only to an
+  enabled CS, ``MNT`` ops only to a disabled CS.
+* No deadlock (rumur's stuttering check).
+* Liveness: from every state a state is reachable in which the commit has
+  finished, and one in which the sleep cycle has finished. Rumur checks
+  liveness in this form, so a hang is found but a cycle that only an unfair
+  order of steps keeps going is not.
+* Sixteen cover points name the collisions the run must reach, for example a
+  draining commit meeting ``pwr_req``, a ratio switch or an enable verify
+  running in the entry drain, traffic held behind a commit in the entry
+  drain, a probe offer meeting a block, an ``MNT`` op waiting behind a
+  power-manager op, both CS waiting for their verify after a wake, and both
+  crossings of the handshake. A cover point never reached fails the run.
+
+Size and result
+---------------
+
+At most three requests from firmware and the SoC (commits, ``MNT`` writes,
+training starts and ``pwr_req`` rises) are made between two quiet points, at
+which no commit, sleep cycle, job or slot op is under way. The model starts
+with both CS disabled, possibly asleep and asleep in fact. The run explores
+942,046 states and fires 3.67 million rules in about 43 s with two threads,
+with no error and every cover point reached. Without the limit the model had
+more than 21 million states and its liveness pass had not ended after ten
+minutes, so ``make model`` keeps the limit. The model found no counterexample
+in the design.
+
+Decisions
+---------
+
+* A step is atomic. A one-cycle pulse (op end, ``wake_done``, verify and
+  switch done) reaches its receiver in the step that raises it. The RTL drops
+  a pulse that its receiver does not wait for, and the model makes that an
+  error instead.
+* The commit's one-cycle hold state is part of its drain, and both let go of
+  the hold when ``pm_close`` rises. The power manager's idle test seen in two
+  cycles in a row is one test, and ``pwr_req`` is taken after its
+  synchronizer.
+* An offer whose CS becomes blocked may still be taken (design review DR-59).
+  The RTL allows this for one cycle, the model until the offer is withdrawn.
+  The power manager's op needs the slot, so such an op always runs before it.
+* The tracker withdraws a waiting probe of a CS in the step that disables the
+  CS. The RTL does so a cycle later, long before firmware can reach the
+  disabled CS through ``MNT``.
+* The committed ``WAKE_TIME`` covers the device's own wake time, so the wake
+  timer ends only once the device is awake. The wait for the predicted offset
+  before a verify always ends and is one step.
+* Both CS carry trained codes (VALID and TRACKED), so every wake and every
+  enable that is not a ratio switch is verified, and probes may run on every
+  enabled, awake CS. A CS without such codes only skips reads.
+* A job makes any number of reads, one at a time through the slot. A failed
+  verify and the training it starts only add reads.
+* A training started during the entry drain runs before the entry ops, as in
+  the RTL. The interface specification (Training, sleep, commits and
+  maintenance) has it wait until the wake has ended instead.
+
+What it leaves out
+------------------
+
+* The second channel, whose idle state the entry waits for as well.
+* The commit's rule checks and refusal, commits pending for both CS at
+  once, and the order in which pending commits are taken.
+* More than one transaction at a time, the port details (the AR port closing
+  after the W data), XIP lines, prefetch and their staleness.
+* Reset, timeouts and cut reads, the contents of reads, codes, stored sets
+  and predicted offsets, the tracker's timing (idle slot and starvation) and
+  the CS# high minimum.
+* The timing bounds of the entry and exit.
+* More than three overlapping requests from firmware and the SoC.
+
+Planted fault
+-------------
+
+``model/run.sh`` checks the model once as written and once with each fault
+below. Each is a deliberate test fault, made by changing one constant in a
+copy of the model. The target fails unless every faulty copy is caught. The
+first is the hang that the sleep crossing of the commit avoids, and the second
+shows that the blocked-CS check can fire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Run
+     - Deliberate test fault
+     - Found as
+   * - ``mnt_slot_drain_hold``
+     - ``DRAIN_YIELD`` false: a draining commit keeps its hold when
+       ``pm_close`` rises and applies only once the sleep cycle is over, the
+       behaviour before the sleep crossing rule
+     - deadlock. The commit takes the channel just before the power manager
+       sees ``pwr_req``, drains, and waits for the sleep cycle to end, while
+       the entry waits for the commit's hold
+   * - ``mnt_slot_block_ignored``
+     - ``BLOCK_ELIG`` false: the arbiter grants the slot to a training,
+       ``MNT`` or probe request whose CS is blocked, and keeps such an offer
+     - "op to a CS blocked by the power manager". An ``MNT`` wake pulse
+       starts the wake time of a disabled CS, and an ``MNT`` register write
+       to the same CS wins the slot inside it

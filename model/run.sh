@@ -65,6 +65,9 @@ check xip_order_early_inv "$here/xip_order.m" fail EARLY_INV true
 check sched_pipe "$here/sched_pipe.m" pass
 check sched_pipe_chain_nodep "$here/sched_pipe.m" fail CHAIN_DEP false
 check sched_pipe_enq_nobypass "$here/sched_pipe.m" fail ENQ_BYPASS false
+check mnt_slot "$here/mnt_slot.m" pass
+check mnt_slot_drain_hold "$here/mnt_slot.m" fail DRAIN_YIELD false
+check mnt_slot_block_ignored "$here/mnt_slot.m" fail BLOCK_ELIG false
 
 if [ "$failures" -ne 0 ]; then
   echo "models: $failures check(s) failed"
