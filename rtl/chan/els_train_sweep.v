@@ -39,21 +39,29 @@ module els_train_sweep (
   localparam [4:0] ST_COMMON = 5'd9;
   localparam [4:0] ST_CENTRES = 5'd10;
   localparam [4:0] ST_DESKEW = 5'd11;
-  localparam [4:0] ST_CONFIRM = 5'd12;
-  localparam [4:0] ST_CORRECT = 5'd13;
-  localparam [4:0] ST_EDGES = 5'd14;
-  localparam [4:0] ST_FAIL = 5'd15;
-  localparam [4:0] ST_DONE = 5'd16;
+  localparam [4:0] ST_SIDE_CODE = 5'd12;
+  localparam [4:0] ST_SIDE = 5'd13;
+  localparam [4:0] ST_CORRECT = 5'd14;
+  localparam [4:0] ST_EDGES = 5'd15;
+  localparam [4:0] ST_FAIL = 5'd16;
+  localparam [4:0] ST_DONE = 5'd17;
 
   localparam integer CODE_W = STROBE_W;
   localparam integer BUS_W = DQ_BITS * CODE_W;
   localparam integer SUM_W = CODE_W + 1;
   localparam integer DIFF_W = CODE_W + 2;  // signed deskew before the range check
-  localparam integer K_W = 4;  // signed offset of the confirming sweep
   localparam [CODE_W-1:0] CODE_TOP = {CODE_W{1'b1}};
-  localparam signed [K_W-1:0] K_FIRST = -4'sd6;
-  localparam signed [K_W-1:0] K_LAST = 4'sd6;
   localparam [DESKEW_BUS_W-1:0] DESKEW_ALL_HOME = {DQ_BITS{DESKEW_HOME}};
+
+  // CONFIRMING SWEEP
+  localparam integer SIDE_W = 3;  // offset index on one side
+  localparam integer SIDE_EDGE_W = SIDE_W + 1;
+  localparam integer SIDE_BUS_W = DQ_BITS * SIDE_EDGE_W;
+  localparam [SIDE_W-1:0] SIDE_LAST = 3'd6;  // seven offsets per side
+  localparam [CODE_W-1:0] SIDE_BACK = 8'd2;  // first offset, inside half the narrowest window
+  localparam integer REP_W = 2;
+  localparam [REP_W-1:0] REP_LAST = 2'd2;  // three reads per offset
+  localparam integer MOVE_W = SIDE_EDGE_W + 1;  // signed centre offset in quarter taps
 
   input wire clk;
   input wire rst_n;
@@ -102,7 +110,7 @@ module els_train_sweep (
   reg [DQ_BITS-1:0] sw_held_q;  // passed at two coarse codes in a row
   reg [DQ_BITS-1:0] sw_closed_q;
   reg sw_high_q;
-  reg sw_late_side_q;  // the step-1 search runs above the last coarse passes
+  reg sw_late_side_q;  // a step-1 search or the confirming sweep runs on the late side
   reg [CODE_W-1:0] sw_dq_first_q[0:DQ_BITS-1];
   reg [CODE_W-1:0] sw_dq_last_q[0:DQ_BITS-1];
   reg [2:0] sw_index_q;
@@ -124,10 +132,9 @@ module els_train_sweep (
   reg [SUM_W-1:0] sw_base_q;
   reg [CODE_W-1:0] sw_dq_centre_q[0:DQ_BITS-1];
   reg [DESKEW_W-1:0] sw_dq_deskew_q[0:DQ_BITS-1];
-  reg signed [K_W-1:0] sw_k_q;
-  reg [DQ_BITS-1:0] sw_kfound_q;
-  reg signed [K_W-1:0] sw_kfirst_q[0:DQ_BITS-1];
-  reg signed [K_W-1:0] sw_klast_q[0:DQ_BITS-1];
+  reg [CODE_W-1:0] sw_side_from_q;  // distance of the first offset from the strobe
+  reg [SIDE_W-1:0] sw_side_index_q;
+  reg [REP_W-1:0] sw_rep_q;
   reg [CODE_W-1:0] sw_early_q;
   reg [CODE_W-1:0] sw_late_q;
 
@@ -250,29 +257,82 @@ module els_train_sweep (
       (sw_centre_q - half_width);
   wire [CODE_W-1:0] edge_late = late_reach_edge[CODE_W] ? CODE_TOP : late_reach_edge[CODE_W-1:0];
 
-  // DESKEW AND ITS CONFIRMING SWEEP
+  // DESKEW
   reg signed [DIFF_W-1:0] deskew_calc[0:DQ_BITS-1];
   reg [DQ_BITS-1:0] deskew_bad;
-  reg [DQ_BITS-1:0] k_ok;
-  reg [DESKEW_BUS_W-1:0] k_bus;
-  // An offset counts only when its mirror also fits the deskew range, so a range cut at 0 or 31
-  // does not pull the midpoint away from the code under test.
-  wire signed [DESKEW_W+1:0] k_wide = $signed({{(DESKEW_W - K_W + 2) {sw_k_q[K_W-1]}}, sw_k_q});
-  reg signed [DESKEW_W+1:0] k_code;
-  reg signed [DESKEW_W+1:0] k_mirror;
-  reg signed [K_W:0] k_sum;
-  reg [DESKEW_W-1:0] k_mid[0:DQ_BITS-1];  // floor of the mean of the passing range
   always @(*) begin
-    k_bus = {DESKEW_BUS_W{1'b0}};
     for (j = 0; j < DQ_BITS; j = j + 1) begin
       deskew_calc[j] = $signed({1'b0, sw_base_q}) - $signed({2'b00, sw_dq_centre_q[j]});
-      deskew_bad[j] = (deskew_calc[j] < 0) || (deskew_calc[j] > 31);
-      k_code = $signed({2'b00, sw_dq_deskew_q[j]}) + k_wide;
-      k_mirror = $signed({2'b00, sw_dq_deskew_q[j]}) - k_wide;
-      k_ok[j] = (k_code >= 0) && (k_code <= 31) && (k_mirror >= 0) && (k_mirror <= 31);
-      k_bus[j*DESKEW_W+:DESKEW_W] = k_ok[j] ? k_code[DESKEW_W-1:0] : sw_dq_deskew_q[j];
-      k_sum = sw_kfirst_q[j] + sw_klast_q[j];
-      k_mid[j] = {k_sum[K_W], k_sum[K_W:1]};
+      deskew_bad[j]  = (deskew_calc[j] < 0) || (deskew_calc[j] > 31);
+    end
+  end
+
+  // CONFIRMING SWEEP, ONE SEARCH PER SIDE
+  // The strobe moves out from S with the new deskew codes held. A common deskew offset would shift
+  // the samples alike, but it would clamp the codes of strongly skewed DQs at 0 or 31.
+  wire confirm_first = (sw_rep_q == {REP_W{1'b0}});
+  wire confirm_last = (sw_rep_q == REP_LAST);
+  wire confirm_take = (sw_state_q == ST_SIDE);
+  wire confirm_init = (sw_state_q == ST_DESKEW);
+  wire [SIDE_BUS_W-1:0] confirm_early_bus;
+  wire [SIDE_BUS_W-1:0] confirm_late_bus;
+  wire confirm_early_all;
+  wire confirm_late_all;
+
+  els_train_side #(
+      .INDEX_W(SIDE_W)
+  ) u_side_early (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sd_init    (confirm_init),
+      .sd_take    (confirm_take && !sw_late_side_q),
+      .sd_first   (confirm_first),
+      .sd_last    (confirm_last),
+      .sd_index   (sw_side_index_q),
+      .sd_pass    (sw_pass_q),
+      .sd_edge    (confirm_early_bus),
+      .sd_all_done(confirm_early_all)
+  );
+
+  els_train_side #(
+      .INDEX_W(SIDE_W)
+  ) u_side_late (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sd_init    (confirm_init),
+      .sd_take    (confirm_take && sw_late_side_q),
+      .sd_first   (confirm_first),
+      .sd_last    (confirm_last),
+      .sd_index   (sw_side_index_q),
+      .sd_pass    (sw_pass_q),
+      .sd_edge    (confirm_late_bus),
+      .sd_all_done(confirm_late_all)
+  );
+
+  wire confirm_all = sw_late_side_q ? confirm_late_all : confirm_early_all;
+  wire [SUM_W-1:0] confirm_distance = {1'b0, sw_side_from_q} +
+      {{(SUM_W - SIDE_W) {1'b0}}, sw_side_index_q};
+  wire confirm_low = (confirm_distance > {1'b0, sw_centre_q});
+  wire [CODE_W-1:0] confirm_down = sw_centre_q - confirm_distance[CODE_W-1:0];
+  wire [SUM_W:0] confirm_up = {2'b00, sw_centre_q} + {1'b0, confirm_distance};
+  wire confirm_high = (confirm_up > {2'b00, CODE_TOP});
+  wire confirm_out = sw_late_side_q ? confirm_high : confirm_low;
+  wire [CODE_W-1:0] confirm_code = sw_late_side_q ? confirm_up[CODE_W-1:0] : confirm_down;
+
+  // The early edge lies at h + r and the late one at h - r for a DQ sampling r taps late, so
+  // their difference in half taps is four times r. It is rounded to the nearest tap, a half up.
+  reg signed [MOVE_W-1:0] move_quarters;
+  reg signed [MOVE_W-1:0] move_round;
+  reg signed [DIFF_W-1:0] corrected[0:DQ_BITS-1];
+  reg [DQ_BITS-1:0] corrected_bad;
+  always @(*) begin
+    for (j = 0; j < DQ_BITS; j = j + 1) begin
+      move_quarters = $signed({1'b0, confirm_early_bus[j*SIDE_EDGE_W+:SIDE_EDGE_W]}) -
+          $signed({1'b0, confirm_late_bus[j*SIDE_EDGE_W+:SIDE_EDGE_W]});
+      move_round = (move_quarters + $signed({{(MOVE_W - 2) {1'b0}}, 2'd2})) >>> 2;
+      corrected[j] = $signed({{(DIFF_W - DESKEW_W) {1'b0}}, sw_dq_deskew_q[j]}) +
+          $signed({{(DIFF_W - MOVE_W) {move_round[MOVE_W-1]}}, move_round});
+      corrected_bad[j] = (corrected[j] < 0) || (corrected[j] > 31);
     end
   end
 
@@ -307,17 +367,16 @@ module els_train_sweep (
       sw_min_width_q <= {CODE_W{1'b0}};
       sw_centre_q <= {CODE_W{1'b0}};
       sw_base_q <= {SUM_W{1'b0}};
-      sw_k_q <= K_FIRST;
-      sw_kfound_q <= {DQ_BITS{1'b0}};
+      sw_side_from_q <= {CODE_W{1'b0}};
+      sw_side_index_q <= {SIDE_W{1'b0}};
+      sw_rep_q <= {REP_W{1'b0}};
       sw_early_q <= {CODE_W{1'b0}};
       sw_late_q <= {CODE_W{1'b0}};
       for (m = 0; m < DQ_BITS; m = m + 1) begin
-        sw_dq_first_q[m] <= {CODE_W{1'b0}};
-        sw_dq_last_q[m] <= {CODE_W{1'b0}};
+        sw_dq_first_q[m]  <= {CODE_W{1'b0}};
+        sw_dq_last_q[m]   <= {CODE_W{1'b0}};
         sw_dq_centre_q[m] <= {CODE_W{1'b0}};
         sw_dq_deskew_q[m] <= DESKEW_HOME;
-        sw_kfirst_q[m] <= {K_W{1'b0}};
-        sw_klast_q[m] <= {K_W{1'b0}};
       end
     end else begin
       sw_done_q <= 1'b0;
@@ -329,6 +388,7 @@ module els_train_sweep (
         ST_IDLE: begin
           if (sw_start) begin
             sw_code_q  <= {CODE_W{1'b0}};
+            sw_rep_q   <= {REP_W{1'b0}};
             sw_eval_q  <= ST_EYE_COARSE;
             sw_state_q <= ST_CK;
           end
@@ -501,38 +561,49 @@ module els_train_sweep (
           for (m = 0; m < DQ_BITS; m = m + 1) begin
             sw_dq_deskew_q[m] <= deskew_calc[m][DESKEW_W-1:0];
           end
-          sw_k_q <= K_FIRST;
-          sw_kfound_q <= {DQ_BITS{1'b0}};
-          sw_eval_q <= ST_CONFIRM;
+          sw_side_from_q <= (half_width > SIDE_BACK) ? (half_width - SIDE_BACK) : {CODE_W{1'b0}};
+          sw_side_index_q <= {SIDE_W{1'b0}};
+          sw_late_side_q <= 1'b0;
+          sw_eval_q <= ST_SIDE;
           if (|deskew_bad) begin
+            sw_reason_q <= TR_DESKEW_RANGE;
+            sw_state_q  <= ST_FAIL;
+          end else begin
+            sw_state_q <= ST_SIDE_CODE;
+          end
+        end
+
+        // STEP 4, CONFIRMING SWEEP OF BOTH SIDES
+        ST_SIDE_CODE: begin
+          sw_code_q <= confirm_code;
+          if (confirm_out) begin
             sw_reason_q <= TR_DESKEW_RANGE;
             sw_state_q  <= ST_FAIL;
           end else begin
             sw_state_q <= ST_READ;
           end
         end
-        ST_CONFIRM: begin
-          for (m = 0; m < DQ_BITS; m = m + 1) begin
-            if (sw_pass_q[m] && k_ok[m]) begin
-              sw_klast_q[m] <= sw_k_q;
-              if (!sw_kfound_q[m]) begin
-                sw_kfirst_q[m] <= sw_k_q;
-              end
-            end
-          end
-          sw_kfound_q <= sw_kfound_q | (sw_pass_q & k_ok);
-          if (sw_k_q == K_LAST) begin
-            sw_state_q <= ST_CORRECT;
-          end else begin
-            sw_k_q <= sw_k_q + 1'b1;
+        ST_SIDE: begin
+          sw_rep_q <= confirm_last ? {REP_W{1'b0}} : (sw_rep_q + 1'b1);
+          if (!confirm_last) begin
             sw_state_q <= ST_READ;
+          end else if (confirm_all) begin
+            sw_side_index_q <= {SIDE_W{1'b0}};
+            sw_late_side_q <= 1'b1;
+            sw_state_q <= sw_late_side_q ? ST_CORRECT : ST_SIDE_CODE;
+          end else if (sw_side_index_q == SIDE_LAST) begin
+            sw_reason_q <= TR_DESKEW_RANGE;
+            sw_state_q  <= ST_FAIL;
+          end else begin
+            sw_side_index_q <= sw_side_index_q + 1'b1;
+            sw_state_q <= ST_SIDE_CODE;
           end
         end
         ST_CORRECT: begin
           for (m = 0; m < DQ_BITS; m = m + 1) begin
-            sw_dq_deskew_q[m] <= sw_dq_deskew_q[m] + k_mid[m];
+            sw_dq_deskew_q[m] <= corrected[m][DESKEW_W-1:0];
           end
-          if (!(&sw_kfound_q)) begin
+          if (|corrected_bad) begin
             sw_reason_q <= TR_DESKEW_RANGE;
             sw_state_q  <= ST_FAIL;
           end else begin
@@ -564,16 +635,6 @@ module els_train_sweep (
   end
 
   // READ CODES
-  wire confirm = (sw_eval_q == ST_CONFIRM);
-
-  // Each side holds its code at zero while the other one sweeps, so an OR selects it.
-  assign sw_rd_req = (sw_state_q == ST_READ) || ck_rd_req;
-  assign sw_rd_strobe = confirm ? sw_centre_q : (sw_code_q | ck_code);
-  assign sw_rd_deskew = confirm ? k_bus : DESKEW_ALL_HOME;
-  assign sw_rd_shift = ck_shift;
-  assign sw_step1 = ck_step1;
-
-  // RESULTS
   reg [DESKEW_BUS_W-1:0] deskew_bus;
   always @(*) begin
     for (n = 0; n < DQ_BITS; n = n + 1) begin
@@ -581,6 +642,16 @@ module els_train_sweep (
     end
   end
 
+  wire confirm = (sw_eval_q == ST_SIDE);
+
+  // Each side holds its code at zero while the other one sweeps, so an OR selects it.
+  assign sw_rd_req = (sw_state_q == ST_READ) || ck_rd_req;
+  assign sw_rd_strobe = sw_code_q | ck_code;
+  assign sw_rd_deskew = confirm ? deskew_bus : DESKEW_ALL_HOME;
+  assign sw_rd_shift = ck_shift;
+  assign sw_step1 = ck_step1;
+
+  // RESULTS
   assign sw_done = sw_done_q;
   // A step-1 failure shows its reason during its last cycle, as the register takes it one later.
   assign sw_ok = (sw_reason == TR_OK);
