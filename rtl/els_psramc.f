@@ -39,6 +39,7 @@ chan/els_rdp.v
 chan/els_wrp.v
 chan/els_mnt_arb.v
 chan/els_train_edge.v
+chan/els_train_side.v
 chan/els_train_ck.v
 chan/els_train_read.v
 chan/els_train_sweep.v
@@ -46,6 +47,9 @@ chan/els_train_verify.v
 chan/els_train_load.v
 chan/els_train_meas.v
 chan/els_train.v
+chan/els_trk_ladder.v
+chan/els_trk_reading.v
+chan/els_trk_loop.v
 chan/els_trk_cs.v
 chan/els_trk.v
 pred/els_pred_sie.v

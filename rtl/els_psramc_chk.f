@@ -19,8 +19,11 @@ checkers/els_chan_chk.sv
 checkers/els_mnt_arb_chk.sv
 checkers/els_train_chk.sv
 checkers/els_train_edge_chk.sv
+checkers/els_train_side_chk.sv
+checkers/els_train_sweep_chk.sv
 checkers/els_train_ck_chk.sv
 checkers/els_train_read_chk.sv
+checkers/els_train_verify_chk.sv
 checkers/els_train_load_chk.sv
 checkers/els_trk_cs_chk.sv
 checkers/els_trk_chk.sv

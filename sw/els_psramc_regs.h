@@ -52,6 +52,7 @@
 #define ELS_TRK_FAILS       0x10u
 #define ELS_TRK_STARVED     0x14u
 #define ELS_TRK_OFFSET      0x18u
+#define ELS_TRK_LOOP        0x1Cu
 #define ELS_REG_TRK(cs, reg) (ELS_REG_TRK_BASE + ELS_TRK_STRIDE * (cs) + (reg))
 #define ELS_REG_PRED_BASE   0x1000u
 #define ELS_REG_PRED_CTRL   0x1000u
@@ -146,7 +147,7 @@
 #define ELS_TSW_DRIFT_SHIFT     16 /* signed, 9 bits */
 #define ELS_TSW_DRIFT_MASK      (0x1FFu << ELS_TSW_DRIFT_SHIFT)
 
-/* TRK_CFG, TRK_STARVE, TRK_CODES, TRK_OFFSET */
+/* TRK_CFG, TRK_STARVE, TRK_CODES, TRK_OFFSET, TRK_LOOP */
 #define ELS_TRKC_PERIOD_SHIFT   0
 #define ELS_TRKC_PERIOD_MASK    (0xFFFFu << ELS_TRKC_PERIOD_SHIFT)
 #define ELS_TRKC_MIN_EYE_SHIFT  16
@@ -154,6 +155,10 @@
 #define ELS_TRKC_AUTO           (1u << 24)
 #define ELS_TRKC_EN             (1u << 25)
 #define ELS_TRK_STARVE_MASK     0xFFFFu
+#define ELS_TRK_ACQ_PROBES_SHIFT 16
+#define ELS_TRK_ACQ_PROBES_MASK (0xFFu << ELS_TRK_ACQ_PROBES_SHIFT)
+#define ELS_TRK_ACQ_SHIFT_SHIFT 24
+#define ELS_TRK_ACQ_SHIFT_MASK  (0xFu << ELS_TRK_ACQ_SHIFT_SHIFT)
 #define ELS_TRK_CODES_EARLY_SHIFT 0
 #define ELS_TRK_CODES_LATE_SHIFT  8
 #define ELS_TRK_CODES_LIVE_SHIFT  16
@@ -161,6 +166,14 @@
 #define ELS_TRK_PENDING_MASK    0xFFFFu /* signed taps */
 #define ELS_TRK_DRIFT_SHIFT     16      /* signed, 9 bits */
 #define ELS_TRK_DRIFT_MASK      (0x1FFu << ELS_TRK_DRIFT_SHIFT)
+#define ELS_TRKL_POS_SHIFT_SHIFT   0
+#define ELS_TRKL_POS_SHIFT_MASK    (0xFu << ELS_TRKL_POS_SHIFT_SHIFT)
+#define ELS_TRKL_RATE_SHIFT_SHIFT  4
+#define ELS_TRKL_RATE_SHIFT_MASK   (0x1Fu << ELS_TRKL_RATE_SHIFT_SHIFT)
+#define ELS_TRKL_WIDTH_SHIFT_SHIFT 12
+#define ELS_TRKL_WIDTH_SHIFT_MASK  (0xFu << ELS_TRKL_WIDTH_SHIFT_SHIFT)
+#define ELS_TRKL_RATE_SHIFT     16 /* signed, 2^-20 tap per cycle, read-only */
+#define ELS_TRKL_RATE_MASK      (0xFFFFu << ELS_TRKL_RATE_SHIFT)
 
 /* PRED_CTRL, PRED_OUT, tables (written whole, only while PRED_CTRL.EN = 0) */
 #define ELS_PRED_EN             (1u << 0)
@@ -265,8 +278,9 @@
 #define ELS_RST_CS_WAKE_TIME    50000u
 #define ELS_RST_CS_DESKEW_LO    0x21084210u
 #define ELS_RST_CS_DESKEW_HI    0x00000210u
-#define ELS_RST_TRK_CFG         0x02080960u
-#define ELS_RST_TRK_STARVE      256u
+#define ELS_RST_TRK_CFG         0x02080BB8u
+#define ELS_RST_TRK_STARVE      0x02080100u
+#define ELS_RST_TRK_LOOP        0x000040F1u
 #define ELS_RST_PWR_CTRL        0x00000400u
 #define ELS_RST_PWR_STATUS      0x000000AAu
 

@@ -19,6 +19,7 @@ module els_mnt_arb_formal (
     sq_mt_end,
     rp_cmp_valid,
     rp_cmp_fail,
+    rp_cmp_pass,
     rp_cpl_status
 );
 
@@ -54,6 +55,7 @@ module els_mnt_arb_formal (
   input logic sq_mt_end;
   input logic rp_cmp_valid;
   input logic [DQ_BITS-1:0] rp_cmp_fail;
+  input logic [DQ_BITS*PASS_CNT_W-1:0] rp_cmp_pass;
   input logic [CPL_W-1:0] rp_cpl_status;
 
   // DESIGN
@@ -62,12 +64,15 @@ module els_mnt_arb_formal (
   logic tr_op_ready;
   logic tr_res_valid;
   logic [DQ_BITS-1:0] tr_res_fail;
+  logic [DQ_BITS*PASS_CNT_W-1:0] tr_res_pass;
   logic tr_res_timeout;
+  logic tr_res_bad;
   logic mt_ready;
   logic mt_done;
   logic dt_op_ready;
   logic dt_res_valid;
-  logic dt_res_fail;
+  logic [DQ_BITS*PASS_CNT_W-1:0] dt_res_pass;
+  logic dt_res_bad;
   logic ma_valid;
   logic [OP_KIND_W-1:0] ma_kind;
   logic ma_cs;
@@ -99,7 +104,9 @@ module els_mnt_arb_formal (
       .tr_op_deskew  ('0),
       .tr_res_valid  (tr_res_valid),
       .tr_res_fail   (tr_res_fail),
+      .tr_res_pass   (tr_res_pass),
       .tr_res_timeout(tr_res_timeout),
+      .tr_res_bad    (tr_res_bad),
       .mt_valid      (mt_valid),
       .mt_ready      (mt_ready),
       .mt_kind       (mt_kind),
@@ -112,7 +119,8 @@ module els_mnt_arb_formal (
       .dt_op_strobe  ('0),
       .dt_op_deskew  ('0),
       .dt_res_valid  (dt_res_valid),
-      .dt_res_fail   (dt_res_fail),
+      .dt_res_pass   (dt_res_pass),
+      .dt_res_bad    (dt_res_bad),
       .ma_valid      (ma_valid),
       .sc_mt_ready   (sc_mt_ready),
       .ma_kind       (ma_kind),
@@ -126,6 +134,7 @@ module els_mnt_arb_formal (
       .sq_mt_end     (sq_mt_end),
       .rp_cmp_valid  (rp_cmp_valid),
       .rp_cmp_fail   (rp_cmp_fail),
+      .rp_cmp_pass   (rp_cmp_pass),
       .rp_cpl_status (rp_cpl_status)
   );
 
@@ -262,6 +271,45 @@ module els_mnt_arb_formal (
     end
   end
 
+  // PATTERN READ LENGTHS
+  localparam [LEN_W-1:0] PROBE_LEN = LEN_W'(PAT_PROBE_LEN - 1);
+  localparam [LEN_W-1:0] TRAIN_LEN = LEN_W'(PAT_TRAIN_LEN - 1);
+  always_comb begin
+    if (run) begin
+      assert (!ma_valid || u_dut.ma_owner_q != 2'd3 || ma_len == PROBE_LEN);
+      assert (!ma_valid || u_dut.ma_owner_q != 2'd1 ||
+              ma_len == (tr_op_short ? PROBE_LEN : TRAIN_LEN));
+    end
+  end
+
+  // RESULTS
+  // A result carries the compare of the cycle before, with no match count for a cut or
+  // timed-out read.
+  logic [DQ_BITS*PASS_CNT_W-1:0] cmp_pass_q;
+  logic [DQ_BITS-1:0] cmp_fail_q;
+  logic cmp_bad_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_pass_q <= '0;
+      cmp_fail_q <= '0;
+      cmp_bad_q  <= 1'b0;
+    end else if (rp_cmp_valid) begin
+      cmp_pass_q <= rp_cmp_pass;
+      cmp_fail_q <= rp_cmp_fail;
+      cmp_bad_q  <= rp_cpl_status != CPL_OK;
+    end
+  end
+
+  always_comb begin
+    if (run) begin
+      assert (!dt_res_valid || (dt_res_bad == cmp_bad_q &&
+                                dt_res_pass == (cmp_bad_q ? '0 : cmp_pass_q)));
+      assert (!tr_res_valid || (tr_res_bad == cmp_bad_q &&
+                                tr_res_pass == (cmp_bad_q ? '0 : cmp_pass_q) &&
+                                tr_res_fail == (cmp_bad_q ? '1 : cmp_fail_q)));
+    end
+  end
+
   // NO OWNER CHANGE WHILE THE SLOT IS BUSY
   logic busy_prev_q;
   logic [1:0] slot_owner_q;
@@ -363,6 +411,8 @@ module els_mnt_arb_formal (
       cover (u_dut.withdraw && u_dut.ma_owner_q == 2'd3 && tr_lock);
       cover (tr_op_ready && dt_op_valid && !tr_lock);
       cover (done == 4'b0100 && grant == 4'd0 && elig == 4'b1111);
+      cover (dt_res_valid && dt_res_bad);
+      cover (dt_res_valid && !dt_res_bad && dt_res_pass != '0);
     end
   end
 

@@ -87,6 +87,11 @@ module els_chan (
     cfg_trk_min_eye,
     cfg_trk_auto,
     cfg_trk_en,
+    cfg_trk_acq_probes,
+    cfg_trk_acq_shift,
+    cfg_trk_pos_shift,
+    cfg_trk_rate_shift,
+    cfg_trk_width_shift,
     rg_code_we,
     rg_code_strobe,
     rg_code_deskew,
@@ -104,6 +109,7 @@ module els_chan (
     dt_fails,
     dt_starved,
     dt_err,
+    dt_rate,
     pd_en,
     pd_valid,
     pd_src,
@@ -258,6 +264,11 @@ module els_chan (
   input wire [CS_PER_CH*EYE_W-1:0] cfg_trk_min_eye;
   input wire [CS_PER_CH-1:0] cfg_trk_auto;
   input wire [CS_PER_CH-1:0] cfg_trk_en;
+  input wire [CS_PER_CH*TRK_ACQ_W-1:0] cfg_trk_acq_probes;
+  input wire [CS_PER_CH*TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
+  input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_pos_shift;
+  input wire [CS_PER_CH*TRK_RATE_SHIFT_W-1:0] cfg_trk_rate_shift;
+  input wire [CS_PER_CH*TRK_WIDTH_SHIFT_W-1:0] cfg_trk_width_shift;
   input wire [CS_PER_CH-1:0] rg_code_we;
   input wire [STROBE_W-1:0] rg_code_strobe;
   input wire [DESKEW_BUS_W-1:0] rg_code_deskew;
@@ -275,6 +286,7 @@ module els_chan (
   output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_fails;
   output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_starved;
   output wire [CS_PER_CH-1:0] dt_err;
+  output wire [CS_PER_CH*TRK_RATE_W-1:0] dt_rate;
 
   // PREDICTOR
   input wire pd_en;
@@ -395,6 +407,7 @@ module els_chan (
   wire [LEN_W+1-1:0] rp_cpl_bytes;
   wire rp_cmp_valid;
   wire [DQ_BITS-1:0] rp_cmp_fail;
+  wire [DQ_BITS*PASS_CNT_W-1:0] rp_cmp_pass;
 
   // WRITE PATH
   wire sq_wp_take;
@@ -430,7 +443,9 @@ module els_chan (
   wire [CS_PER_CH-1:0] tr_ck_ratio;
   wire tr_res_valid;
   wire [DQ_BITS-1:0] tr_res_fail;
+  wire [DQ_BITS*PASS_CNT_W-1:0] tr_res_pass;
   wire tr_res_timeout;
+  wire tr_res_bad;
   wire tr_hold;
   wire tr_lock;
   wire [CS_PER_CH-1:0] tr_block;
@@ -442,6 +457,7 @@ module els_chan (
   wire [EYE_W-1:0] tr_ld_late;
   wire [TEMP_W-1:0] tr_ld_align;
   wire [DRIFT_W-1:0] tr_ld_drift_add;
+  wire tr_ld_shift;
   wire [CS_PER_CH-1:0] tr_apply;
   wire [CS_PER_CH-1:0] tr_invalidate;
   wire [CS_PER_CH-1:0] dt_ref_busy;
@@ -454,7 +470,15 @@ module els_chan (
   wire [STROBE_W-1:0] dt_op_strobe;
   wire [DESKEW_BUS_W-1:0] dt_op_deskew;
   wire dt_res_valid;
-  wire dt_res_fail;
+  wire [DQ_BITS*PASS_CNT_W-1:0] dt_res_pass;
+  wire dt_res_bad;
+  wire [CS_PER_CH*EDGE_FX_W-1:0] dt_early_fx;
+  wire [CS_PER_CH*EDGE_FX_W-1:0] dt_late_fx;
+  wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_e;
+  wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_l;
+  wire [CS_PER_CH*2-1:0] dt_kref_ok;
+  wire [CS_PER_CH*STROBE_W-1:0] dt_probe_code_e;
+  wire [CS_PER_CH*STROBE_W-1:0] dt_probe_code_l;
   reg ch_cs_high_q;
 
   // DATAPATH CLOCK GATE
@@ -709,6 +733,7 @@ module els_chan (
       .rp_xw_err      (xw_err),
       .rp_cmp_valid   (rp_cmp_valid),
       .rp_cmp_fail    (rp_cmp_fail),
+      .rp_cmp_pass    (rp_cmp_pass),
       .rp_cpl_valid   (rp_cpl_valid),
       .rp_cpl_status  (rp_cpl_status),
       .rp_cpl_bytes   (rp_cpl_bytes)
@@ -757,7 +782,9 @@ module els_chan (
       .tr_op_deskew  (tr_op_deskew),
       .tr_res_valid  (tr_res_valid),
       .tr_res_fail   (tr_res_fail),
+      .tr_res_pass   (tr_res_pass),
       .tr_res_timeout(tr_res_timeout),
+      .tr_res_bad    (tr_res_bad),
       .mt_valid      (mt_valid),
       .mt_ready      (mt_ready),
       .mt_kind       (mt_kind),
@@ -770,7 +797,8 @@ module els_chan (
       .dt_op_strobe  (dt_op_strobe),
       .dt_op_deskew  (dt_op_deskew),
       .dt_res_valid  (dt_res_valid),
-      .dt_res_fail   (dt_res_fail),
+      .dt_res_pass   (dt_res_pass),
+      .dt_res_bad    (dt_res_bad),
       .ma_valid      (ma_valid),
       .sc_mt_ready   (sc_mt_ready),
       .ma_kind       (ma_kind),
@@ -784,6 +812,7 @@ module els_chan (
       .sq_mt_end     (sq_mt_end),
       .rp_cmp_valid  (rp_cmp_valid),
       .rp_cmp_fail   (rp_cmp_fail),
+      .rp_cmp_pass   (rp_cmp_pass),
       .rp_cpl_status (rp_cpl_status)
   );
 
@@ -808,6 +837,7 @@ module els_chan (
       .tr_vf_bad      (tr_vf_bad),
       .pm_block       (pm_block),
       .pm_hold        (pm_hold),
+      .pm_close       (pm_close),
       .pd_en          (pd_en),
       .pd_last_code   (pd_last_code),
       .dt_ref_busy    (dt_ref_busy),
@@ -817,6 +847,13 @@ module els_chan (
       .dt_valid       (dt_valid),
       .dt_early       (dt_early),
       .dt_late        (dt_late),
+      .dt_probe_code_e(dt_probe_code_e),
+      .dt_probe_code_l(dt_probe_code_l),
+      .dt_early_fx    (dt_early_fx),
+      .dt_late_fx     (dt_late_fx),
+      .dt_kref_e      (dt_kref_e),
+      .dt_kref_l      (dt_kref_l),
+      .dt_kref_ok     (dt_kref_ok),
       .dt_align       (dt_align),
       .dt_drift       (dt_drift),
       .dt_pending     (dt_pending),
@@ -833,6 +870,7 @@ module els_chan (
       .tr_ld_late     (tr_ld_late),
       .tr_ld_align    (tr_ld_align),
       .tr_ld_drift_add(tr_ld_drift_add),
+      .tr_ld_shift    (tr_ld_shift),
       .tr_apply       (tr_apply),
       .tr_invalidate  (tr_invalidate),
       .tr_op_valid    (tr_op_valid),
@@ -846,7 +884,9 @@ module els_chan (
       .tr_ck_ratio    (tr_ck_ratio),
       .tr_res_valid   (tr_res_valid),
       .tr_res_fail    (tr_res_fail),
+      .tr_res_pass    (tr_res_pass),
       .tr_res_timeout (tr_res_timeout),
+      .tr_res_bad     (tr_res_bad),
       .sq_pat_start   (sq_pat_start),
       .phy_ck_en      (phy_ck_en),
       .phy_rx_valid   (phy_rx_valid),
@@ -956,66 +996,81 @@ module els_chan (
   end
 
   els_trk u_trk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ch_id          (ch_id),
-      .cfg_en         (cfg_en),
-      .cfg_trk_en     (cfg_trk_en),
-      .cfg_trk_auto   (cfg_trk_auto),
-      .cfg_trk_period (cfg_trk_period),
-      .cfg_trk_starve (cfg_trk_starve),
-      .cfg_trk_min_eye(cfg_trk_min_eye),
-      .pd_en          (pd_en),
-      .pd_valid       (pd_valid),
-      .pd_src         (pd_src),
-      .pd_ch          (pd_ch),
-      .pd_tag         (pd_tag),
-      .pd_code        (pd_code),
-      .pd_value       (pd_value),
-      .pd_reload      (pd_reload),
-      .pd_last_code   (pd_last_code),
-      .dt_pd_req      (dt_pd_req),
-      .dt_pd_tag      (dt_pd_tag),
-      .dt_pd_code     (dt_pd_code),
-      .pd_req_ready   (pd_req_ready),
-      .rg_code_we     (ch_code_we),
-      .rg_code_strobe (ch_code_strobe),
-      .rg_code_deskew (ch_code_deskew),
-      .rg_code_valid  (ch_code_valid),
-      .tr_ld_valid    (tr_ld_valid),
-      .tr_ld_cs       (tr_ld_cs),
-      .tr_ld_strobe   (tr_ld_strobe),
-      .tr_ld_deskew   (tr_ld_deskew),
-      .tr_ld_early    (tr_ld_early),
-      .tr_ld_late     (tr_ld_late),
-      .tr_ld_align    (tr_ld_align),
-      .tr_ld_drift_add(tr_ld_drift_add),
-      .pm_block       (pm_block | {CS_PER_CH{pm_close}}),
-      .pm_apply       (pm_apply | tr_apply),
-      .ch_idle_slot   (ch_idle_slot),
-      .ch_boundary    (ch_boundary),
-      .dt_op_valid    (dt_op_valid),
-      .dt_op_ready    (dt_op_ready),
-      .dt_op_cs       (dt_op_cs),
-      .dt_op_strobe   (dt_op_strobe),
-      .dt_op_deskew   (dt_op_deskew),
-      .dt_res_valid   (dt_res_valid),
-      .dt_res_fail    (dt_res_fail),
-      .dt_strobe      (dt_strobe),
-      .dt_deskew      (dt_deskew),
-      .dt_valid       (dt_valid),
-      .dt_tracked     (dt_tracked),
-      .dt_early       (dt_early),
-      .dt_late        (dt_late),
-      .dt_align       (dt_align),
-      .dt_pending     (dt_pending),
-      .dt_applied     (dt_applied),
-      .dt_drift       (dt_drift),
-      .dt_probes      (dt_probes),
-      .dt_fails       (dt_fails),
-      .dt_starved     (dt_starved),
-      .dt_err         (dt_err),
-      .dt_retrain_req (dt_retrain_req)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ch_id              (ch_id),
+      .cfg_en             (cfg_en),
+      .cfg_trk_en         (cfg_trk_en),
+      .cfg_trk_auto       (cfg_trk_auto),
+      .cfg_trk_period     (cfg_trk_period),
+      .cfg_trk_starve     (cfg_trk_starve),
+      .cfg_trk_min_eye    (cfg_trk_min_eye),
+      .cfg_trk_acq_probes (cfg_trk_acq_probes),
+      .cfg_trk_acq_shift  (cfg_trk_acq_shift),
+      .cfg_trk_pos_shift  (cfg_trk_pos_shift),
+      .cfg_trk_rate_shift (cfg_trk_rate_shift),
+      .cfg_trk_width_shift(cfg_trk_width_shift),
+      .pd_en              (pd_en),
+      .pd_valid           (pd_valid),
+      .pd_src             (pd_src),
+      .pd_ch              (pd_ch),
+      .pd_tag             (pd_tag),
+      .pd_code            (pd_code),
+      .pd_value           (pd_value),
+      .pd_reload          (pd_reload),
+      .pd_last_code       (pd_last_code),
+      .dt_pd_req          (dt_pd_req),
+      .dt_pd_tag          (dt_pd_tag),
+      .dt_pd_code         (dt_pd_code),
+      .pd_req_ready       (pd_req_ready),
+      .rg_code_we         (ch_code_we),
+      .rg_code_strobe     (ch_code_strobe),
+      .rg_code_deskew     (ch_code_deskew),
+      .rg_code_valid      (ch_code_valid),
+      .tr_ld_valid        (tr_ld_valid),
+      .tr_ld_cs           (tr_ld_cs),
+      .tr_ld_shift        (tr_ld_shift),
+      .tr_ld_strobe       (tr_ld_strobe),
+      .tr_ld_deskew       (tr_ld_deskew),
+      .tr_ld_early        (tr_ld_early),
+      .tr_ld_late         (tr_ld_late),
+      .tr_ld_align        (tr_ld_align),
+      .tr_ld_drift_add    (tr_ld_drift_add),
+      .pm_block           (pm_block | {CS_PER_CH{pm_close}}),
+      .pm_apply           (pm_apply | tr_apply),
+      .ch_idle_slot       (ch_idle_slot),
+      .ch_boundary        (ch_boundary),
+      .dt_op_valid        (dt_op_valid),
+      .dt_op_ready        (dt_op_ready),
+      .dt_op_cs           (dt_op_cs),
+      .dt_op_strobe       (dt_op_strobe),
+      .dt_op_deskew       (dt_op_deskew),
+      .dt_res_valid       (dt_res_valid),
+      .dt_res_pass        (dt_res_pass),
+      .dt_res_bad         (dt_res_bad),
+      .dt_strobe          (dt_strobe),
+      .dt_deskew          (dt_deskew),
+      .dt_valid           (dt_valid),
+      .dt_tracked         (dt_tracked),
+      .dt_early           (dt_early),
+      .dt_late            (dt_late),
+      .dt_probe_code_e    (dt_probe_code_e),
+      .dt_probe_code_l    (dt_probe_code_l),
+      .dt_early_fx        (dt_early_fx),
+      .dt_late_fx         (dt_late_fx),
+      .dt_kref_e          (dt_kref_e),
+      .dt_kref_l          (dt_kref_l),
+      .dt_kref_ok         (dt_kref_ok),
+      .dt_rate            (dt_rate),
+      .dt_align           (dt_align),
+      .dt_pending         (dt_pending),
+      .dt_applied         (dt_applied),
+      .dt_drift           (dt_drift),
+      .dt_probes          (dt_probes),
+      .dt_fails           (dt_fails),
+      .dt_starved         (dt_starved),
+      .dt_err             (dt_err),
+      .dt_retrain_req     (dt_retrain_req)
   );
 
   // TRAFFIC TIMEOUT

@@ -20,7 +20,9 @@ module els_mnt_arb (
     tr_op_deskew,
     tr_res_valid,
     tr_res_fail,
+    tr_res_pass,
     tr_res_timeout,
+    tr_res_bad,
     mt_valid,
     mt_ready,
     mt_kind,
@@ -33,7 +35,8 @@ module els_mnt_arb (
     dt_op_strobe,
     dt_op_deskew,
     dt_res_valid,
-    dt_res_fail,
+    dt_res_pass,
+    dt_res_bad,
     ma_valid,
     sc_mt_ready,
     ma_kind,
@@ -47,6 +50,7 @@ module els_mnt_arb (
     sq_mt_end,
     rp_cmp_valid,
     rp_cmp_fail,
+    rp_cmp_pass,
     rp_cpl_status
 );
 
@@ -63,9 +67,9 @@ module els_mnt_arb (
   localparam [1:0] MA_RUN = 2'd2;
 
   localparam integer TRAIN_LEN_INT = PAT_TRAIN_LEN - 1;
-  localparam integer SHORT_LEN_INT = PAT_SHORT_LEN - 1;
+  localparam integer PROBE_LEN_INT = PAT_PROBE_LEN - 1;
   localparam [LEN_W-1:0] TRAIN_LEN = TRAIN_LEN_INT[LEN_W-1:0];
-  localparam [LEN_W-1:0] SHORT_LEN = SHORT_LEN_INT[LEN_W-1:0];
+  localparam [LEN_W-1:0] PROBE_LEN = PROBE_LEN_INT[LEN_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -86,12 +90,14 @@ module els_mnt_arb (
   input wire tr_op_valid;
   output wire tr_op_ready;
   input wire tr_op_cs;
-  input wire tr_op_short;
+  input wire tr_op_short;  // verify read of PAT_PROBE_LEN bytes
   input wire [STROBE_W-1:0] tr_op_strobe;
   input wire [DESKEW_BUS_W-1:0] tr_op_deskew;
   output wire tr_res_valid;
   output wire [DQ_BITS-1:0] tr_res_fail;
+  output wire [DQ_BITS*PASS_CNT_W-1:0] tr_res_pass;
   output wire tr_res_timeout;
+  output wire tr_res_bad;  // cut or timed out
 
   // REGISTER MNT
   input wire mt_valid;
@@ -108,7 +114,8 @@ module els_mnt_arb (
   input wire [STROBE_W-1:0] dt_op_strobe;
   input wire [DESKEW_BUS_W-1:0] dt_op_deskew;
   output wire dt_res_valid;
-  output wire dt_res_fail;
+  output wire [DQ_BITS*PASS_CNT_W-1:0] dt_res_pass;
+  output wire dt_res_bad;  // cut or timed out, so no reading
 
   // SCHEDULER SLOT
   output wire ma_valid;
@@ -126,6 +133,7 @@ module els_mnt_arb (
   input wire sq_mt_end;
   input wire rp_cmp_valid;
   input wire [DQ_BITS-1:0] rp_cmp_fail;
+  input wire [DQ_BITS*PASS_CNT_W-1:0] rp_cmp_pass;
   input wire [CPL_W-1:0] rp_cpl_status;
 
   reg [1:0] ma_state_q;
@@ -137,7 +145,8 @@ module els_mnt_arb (
   reg [DQ_BITS-1:0] ma_tr_fail_q;
   reg ma_tr_timeout_q;
   reg ma_dt_res_q;
-  reg ma_dt_fail_q;
+  reg [DQ_BITS*PASS_CNT_W-1:0] ma_pass_q;
+  reg ma_bad_q;
 
   // REQUESTS
   // A requester whose CS is blocked by the power manager waits with its request up, so it is
@@ -175,7 +184,7 @@ module els_mnt_arb (
         win_kind = OP_PAT;
         win_cs = tr_op_cs;
         win_tmpl = TMPL_PAT_RD;
-        win_len = tr_op_short ? SHORT_LEN : TRAIN_LEN;
+        win_len = tr_op_short ? PROBE_LEN : TRAIN_LEN;
         win_strobe = tr_op_strobe;
         win_deskew = tr_op_deskew;
       end
@@ -191,7 +200,7 @@ module els_mnt_arb (
         win_kind = OP_PAT;
         win_cs = dt_op_cs;
         win_tmpl = TMPL_PAT_RD;
-        win_len = SHORT_LEN;
+        win_len = PROBE_LEN;
         win_strobe = dt_op_strobe;
         win_deskew = dt_op_deskew;
       end
@@ -279,7 +288,8 @@ module els_mnt_arb (
   end
 
   // RESULTS
-  // A cut pattern read compared only part of its bytes, so every DQ counts as failed.
+  // A cut pattern read compared only part of its bytes, so every DQ counts as failed and no
+  // byte as matched.
   wire cmp_bad = (rp_cpl_status != CPL_OK);
 
   always @(posedge clk or negedge rst_n) begin
@@ -290,7 +300,8 @@ module els_mnt_arb (
       ma_tr_fail_q <= {DQ_BITS{1'b0}};
       ma_tr_timeout_q <= 1'b0;
       ma_dt_res_q <= 1'b0;
-      ma_dt_fail_q <= 1'b0;
+      ma_pass_q <= {(DQ_BITS * PASS_CNT_W) {1'b0}};
+      ma_bad_q <= 1'b0;
     end else begin
       ma_pm_done_q <= reg_end && (ma_owner_q == OWN_PM);
       ma_mt_done_q <= reg_end && (ma_owner_q == OWN_MT);
@@ -299,7 +310,8 @@ module els_mnt_arb (
       if (pat_end) begin
         ma_tr_fail_q <= rp_cmp_fail | {DQ_BITS{cmp_bad}};
         ma_tr_timeout_q <= (rp_cpl_status == CPL_TIMEOUT);
-        ma_dt_fail_q <= (|rp_cmp_fail) || cmp_bad;
+        ma_pass_q <= cmp_bad ? {(DQ_BITS * PASS_CNT_W) {1'b0}} : rp_cmp_pass;
+        ma_bad_q <= cmp_bad;
       end
     end
   end
@@ -313,9 +325,12 @@ module els_mnt_arb (
   assign mt_done = ma_mt_done_q;
   assign tr_res_valid = ma_tr_res_q;
   assign tr_res_fail = ma_tr_fail_q;
+  assign tr_res_pass = ma_pass_q;
   assign tr_res_timeout = ma_tr_timeout_q;
+  assign tr_res_bad = ma_bad_q;
   assign dt_res_valid = ma_dt_res_q;
-  assign dt_res_fail = ma_dt_fail_q;
+  assign dt_res_pass = ma_pass_q;
+  assign dt_res_bad = ma_bad_q;
 
   assign ma_valid = offer && owner_asks;
   assign ma_kind = ma_kind_q;

@@ -43,6 +43,7 @@ module els_rdp (
     rp_xw_err,
     rp_cmp_valid,
     rp_cmp_fail,
+    rp_cmp_pass,
     rp_cpl_valid,
     rp_cpl_status,
     rp_cpl_bytes
@@ -57,6 +58,8 @@ module els_rdp (
   localparam integer CNT_W = LEN_W + 1;
   localparam integer OP_W = OP_KIND_W + DEST_W + TAG_W + POS_W + LEN_W + 1 + 1 + BUF_CNT_W +
       WRAP_LG_W + 1;
+
+  localparam [PASS_CNT_W-1:0] PASS_TOP = {PASS_CNT_W{1'b1}};
 
   localparam [1:0] OS_IDLE = 2'd0;
   localparam [1:0] OS_RUN = 2'd1;
@@ -117,6 +120,7 @@ module els_rdp (
   // PATTERN COMPARE
   output wire rp_cmp_valid;
   output wire [DQ_BITS-1:0] rp_cmp_fail;
+  output wire [DQ_BITS*PASS_CNT_W-1:0] rp_cmp_pass;  // matched bytes per DQ
 
   // COMPLETIONS
   output wire rp_cpl_valid;
@@ -359,6 +363,7 @@ module els_rdp (
   reg rp_asm_err_q;
   reg rp_fresh_q;  // next byte starts a new entry, so the assembly word is empty
   reg [DQ_BITS-1:0] rp_fail_q;
+  reg [DQ_BITS*PASS_CNT_W-1:0] rp_pass_q;
 
   reg rp_push_q;
   reg [AXI_DATA_W-1:0] rp_push_data_q;
@@ -370,6 +375,7 @@ module els_rdp (
   reg [BUF_CNT_W-1:0] rp_rel_words_q;
   reg rp_cmp_valid_q;
   reg [DQ_BITS-1:0] rp_cmp_fail_q;
+  reg [DQ_BITS*PASS_CNT_W-1:0] rp_cmp_pass_q;
   reg rp_cpl_valid_q;
   reg [CPL_W-1:0] rp_cpl_status_q;
   reg [CNT_W-1:0] rp_cpl_bytes_q;
@@ -430,6 +436,21 @@ module els_rdp (
       ((rp_shift_q == CMP_SHIFT_PREV) && (rp_rcvd_q == {CNT_W{1'b0}}));
   wire [DQ_BITS-1:0] fail_next = rp_fail_q |
       ((use_byte && !cmp_edge) ? (byte_data ^ pat_byte) : 8'd0);
+
+  // Matched bytes per DQ. A count stops at its top, which only a 16-byte training read can reach.
+  wire cmp_byte = use_byte && !cmp_edge;
+  wire [DQ_BITS-1:0] byte_match = ~(byte_data ^ pat_byte);
+  reg [DQ_BITS*PASS_CNT_W-1:0] pass_next;
+  integer dq;
+  always @(*) begin
+    pass_next = rp_pass_q;
+    for (dq = 0; dq < DQ_BITS; dq = dq + 1) begin
+      if (cmp_byte && byte_match[dq] && (rp_pass_q[dq*PASS_CNT_W+:PASS_CNT_W] != PASS_TOP)) begin
+        pass_next[dq*PASS_CNT_W+:PASS_CNT_W] = rp_pass_q[dq*PASS_CNT_W+:PASS_CNT_W] + 1'b1;
+      end
+    end
+  end
+
   wire [3:0] pat_start = (tr_cmp_shift == CMP_SHIFT_NEXT) ? 4'd1 :
       ((tr_cmp_shift == CMP_SHIFT_PREV) ? 4'd15 : 4'd0);
 
@@ -484,6 +505,7 @@ module els_rdp (
       rp_asm_err_q <= 1'b0;
       rp_fresh_q <= 1'b1;
       rp_fail_q <= {DQ_BITS{1'b0}};
+      rp_pass_q <= {(DQ_BITS * PASS_CNT_W) {1'b0}};
     end else begin
       // settle a cut or timed-out piece, or place bytes
       if (settle_tmo) begin
@@ -512,6 +534,7 @@ module els_rdp (
       if (use_byte) begin
         rp_rcvd_q <= rp_rcvd_q + 1'b1;
         rp_fail_q <= fail_next;
+        rp_pass_q <= pass_next;
       end
 
       if (load) begin
@@ -529,6 +552,7 @@ module els_rdp (
         rp_skip_q <= head_pos[0] && (head_kind != OP_SKIP);
         rp_pushed_q <= {BUF_CNT_W{1'b0}};
         rp_fail_q <= {DQ_BITS{1'b0}};
+        rp_pass_q <= {(DQ_BITS * PASS_CNT_W) {1'b0}};
         // A first piece that gets no byte leaves the word kept by a cut piece alone
         rp_fresh_q <= head_first;
       end
@@ -548,6 +572,7 @@ module els_rdp (
       rp_rel_words_q <= {BUF_CNT_W{1'b0}};
       rp_cmp_valid_q <= 1'b0;
       rp_cmp_fail_q <= {DQ_BITS{1'b0}};
+      rp_cmp_pass_q <= {(DQ_BITS * PASS_CNT_W) {1'b0}};
       rp_cpl_valid_q <= 1'b0;
       rp_cpl_status_q <= CPL_OK;
       rp_cpl_bytes_q <= {CNT_W{1'b0}};
@@ -568,6 +593,7 @@ module els_rdp (
         rp_cpl_bytes_q  <= rp_rcvd_q + {{(CNT_W - 1) {1'b0}}, use_byte};
         rp_rel_words_q  <= rp_rsv_q - pushed_next;
         rp_cmp_fail_q   <= fail_next;
+        rp_cmp_pass_q   <= pass_next;
       end
     end
   end
@@ -589,6 +615,7 @@ module els_rdp (
   assign rp_xw_err = rp_push_err_q;
   assign rp_cmp_valid = rp_cmp_valid_q;
   assign rp_cmp_fail = rp_cmp_fail_q;
+  assign rp_cmp_pass = rp_cmp_pass_q;
   assign rp_cpl_valid = rp_cpl_valid_q;
   assign rp_cpl_status = rp_cpl_status_q;
   assign rp_cpl_bytes = rp_cpl_bytes_q;

@@ -17,6 +17,7 @@ module els_train (
     tr_vf_bad,
     pm_block,
     pm_hold,
+    pm_close,
     pd_en,
     pd_last_code,
     dt_ref_busy,
@@ -26,6 +27,13 @@ module els_train (
     dt_valid,
     dt_early,
     dt_late,
+    dt_probe_code_e,
+    dt_probe_code_l,
+    dt_early_fx,
+    dt_late_fx,
+    dt_kref_e,
+    dt_kref_l,
+    dt_kref_ok,
     dt_align,
     dt_drift,
     dt_pending,
@@ -42,6 +50,7 @@ module els_train (
     tr_ld_late,
     tr_ld_align,
     tr_ld_drift_add,
+    tr_ld_shift,
     tr_apply,
     tr_invalidate,
     tr_op_valid,
@@ -55,7 +64,9 @@ module els_train (
     tr_ck_ratio,
     tr_res_valid,
     tr_res_fail,
+    tr_res_pass,
     tr_res_timeout,
+    tr_res_bad,
     sq_pat_start,
     phy_ck_en,
     phy_rx_valid,
@@ -94,10 +105,9 @@ module els_train (
   localparam [4:0] JB_SETTLE = 5'd11;
   localparam [4:0] JB_VERIFY_START = 5'd12;
   localparam [4:0] JB_VERIFY = 5'd13;
-  localparam [4:0] JB_VERIFY_LOAD = 5'd14;
-  localparam [4:0] JB_INVALIDATE = 5'd15;
-  localparam [4:0] JB_END = 5'd16;
-  localparam [4:0] JB_GAP = 5'd17;
+  localparam [4:0] JB_INVALIDATE = 5'd14;
+  localparam [4:0] JB_END = 5'd15;
+  localparam [4:0] JB_GAP = 5'd16;
 
   localparam integer KIND_W = 2;
   localparam [1:0] KIND_TRAIN = 2'd0;
@@ -123,6 +133,7 @@ module els_train (
   output wire tr_vf_bad;
   input wire [CS_PER_CH-1:0] pm_block;
   input wire pm_hold;
+  input wire pm_close;  // sleep cycle from the request to the end of the wake
   input wire pd_en;
   input wire [TEMP_W-1:0] pd_last_code;
   input wire [CS_PER_CH-1:0] dt_ref_busy;  // reference request of the CS not yet answered
@@ -134,6 +145,13 @@ module els_train (
   input wire [CS_PER_CH-1:0] dt_valid;
   input wire [CS_PER_CH*EYE_W-1:0] dt_early;
   input wire [CS_PER_CH*EYE_W-1:0] dt_late;
+  input wire [CS_PER_CH*STROBE_W-1:0] dt_probe_code_e;  // tracker probe codes
+  input wire [CS_PER_CH*STROBE_W-1:0] dt_probe_code_l;
+  input wire [CS_PER_CH*EDGE_FX_W-1:0] dt_early_fx;
+  input wire [CS_PER_CH*EDGE_FX_W-1:0] dt_late_fx;
+  input wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_e;
+  input wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_l;
+  input wire [CS_PER_CH*2-1:0] dt_kref_ok;
   input wire [CS_PER_CH*TEMP_W-1:0] dt_align;
   input wire [CS_PER_CH*DRIFT_W-1:0] dt_drift;
   input wire [CS_PER_CH*PRED_W-1:0] dt_pending;
@@ -154,6 +172,7 @@ module els_train (
   output wire [EYE_W-1:0] tr_ld_late;
   output wire [TEMP_W-1:0] tr_ld_align;
   output wire [DRIFT_W-1:0] tr_ld_drift_add;
+  output wire tr_ld_shift;
   output wire [CS_PER_CH-1:0] tr_apply;
   output wire [CS_PER_CH-1:0] tr_invalidate;  // clear the live VALID of the CS
 
@@ -169,7 +188,9 @@ module els_train (
   output wire [CS_PER_CH-1:0] tr_ck_ratio;
   input wire tr_res_valid;
   input wire [DQ_BITS-1:0] tr_res_fail;
+  input wire [DQ_BITS*PASS_CNT_W-1:0] tr_res_pass;
   input wire tr_res_timeout;
+  input wire tr_res_bad;
 
   // ROUND TRIP
   input wire sq_pat_start;
@@ -203,6 +224,7 @@ module els_train (
   reg tr_ratio_q;  // ratio the job runs at, taken when it starts
   reg tr_old_ratio_q;
   reg [CS_PER_CH-1:0] tr_pend_q;
+  reg [CS_PER_CH-1:0] tr_defer_q;  // requests taken during a sleep cycle
   reg tr_retrain_q;  // the training runs because a verify failed or no set was valid
   reg tr_foreign_q;  // the live codes belong to the other ratio
   reg tr_loaded_q;  // a stored set was loaded before the training
@@ -223,8 +245,15 @@ module els_train (
   wire [DESKEW_BUS_W-1:0] cs_deskew = dt_deskew[tr_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W];
   wire [EYE_W-1:0] cs_early = dt_early[tr_cs_q*EYE_W+:EYE_W];
   wire [EYE_W-1:0] cs_late = dt_late[tr_cs_q*EYE_W+:EYE_W];
+  wire [STROBE_W-1:0] cs_probe_early = dt_probe_code_e[tr_cs_q*STROBE_W+:STROBE_W];
+  wire [STROBE_W-1:0] cs_probe_late = dt_probe_code_l[tr_cs_q*STROBE_W+:STROBE_W];
   wire [TEMP_W-1:0] cs_align = dt_align[tr_cs_q*TEMP_W+:TEMP_W];
   wire [DRIFT_W-1:0] cs_drift = dt_drift[tr_cs_q*DRIFT_W+:DRIFT_W];
+  wire [EDGE_FX_W-1:0] cs_early_fx = dt_early_fx[tr_cs_q*EDGE_FX_W+:EDGE_FX_W];
+  wire [EDGE_FX_W-1:0] cs_late_fx = dt_late_fx[tr_cs_q*EDGE_FX_W+:EDGE_FX_W];
+  wire [EDGE_FX_W-1:0] cs_kref_e = dt_kref_e[tr_cs_q*EDGE_FX_W+:EDGE_FX_W];
+  wire [EDGE_FX_W-1:0] cs_kref_l = dt_kref_l[tr_cs_q*EDGE_FX_W+:EDGE_FX_W];
+  wire [1:0] cs_kref_ok = dt_kref_ok[tr_cs_q*2+:2];
 
   // SWEEPS AND VERIFY
   wire sw_step1;
@@ -242,7 +271,7 @@ module els_train (
 
   wire vf_done;
   wire vf_pass;
-  wire vf_moved;
+  wire vf_move;
   wire [DRIFT_W-1:0] vf_shift;
   wire [STROBE_W-1:0] vf_new_strobe;
   wire [EYE_W-1:0] vf_new_early;
@@ -261,6 +290,13 @@ module els_train (
       .vf_deskew(cs_deskew),
       .vf_early(cs_early),
       .vf_late(cs_late),
+      .vf_early_fx(cs_early_fx),
+      .vf_late_fx(cs_late_fx),
+      .vf_kref_e(cs_kref_e),
+      .vf_kref_l(cs_kref_l),
+      .vf_kref_ok(cs_kref_ok),
+      .vf_probe_early(cs_probe_early),
+      .vf_probe_late(cs_probe_late),
       .tr_op_valid(tr_op_valid),
       .tr_op_ready(tr_op_ready),
       .tr_op_short(tr_op_short),
@@ -269,7 +305,9 @@ module els_train (
       .tr_cmp_shift(tr_cmp_shift),
       .tr_res_valid(tr_res_valid),
       .tr_res_fail(tr_res_fail),
+      .tr_res_pass(tr_res_pass),
       .tr_res_timeout(tr_res_timeout),
+      .tr_res_bad(tr_res_bad),
       .sq_pat_start(sq_pat_start),
       .phy_ck_en(phy_ck_en),
       .phy_rx_valid(phy_rx_valid),
@@ -289,7 +327,7 @@ module els_train (
       .sw_taps_ck(sw_taps_ck),
       .vf_done(vf_done),
       .vf_pass(vf_pass),
-      .vf_moved(vf_moved),
+      .vf_move(vf_move),
       .vf_shift(vf_shift),
       .vf_new_strobe(vf_new_strobe),
       .vf_new_early(vf_new_early),
@@ -309,7 +347,7 @@ module els_train (
       .ld_set_read    (tr_job_q == JB_SET_READ),
       .ld_set_move    (tr_job_q == JB_SET_MOVE),
       .ld_set_load    (tr_job_q == JB_SET_CLAMP),
-      .ld_verify      (tr_job_q == JB_VERIFY_LOAD),
+      .ld_verify      (vf_move),
       .ld_invalidate  (tr_job_q == JB_INVALIDATE),
       .ld_apply       (tr_job_q == JB_APPLY),
       .ld_apply_wait  (tr_job_q == JB_APPLY_WAIT),
@@ -357,6 +395,7 @@ module els_train (
       .tr_ld_late     (tr_ld_late),
       .tr_ld_align    (tr_ld_align),
       .tr_ld_drift_add(tr_ld_drift_add),
+      .tr_ld_shift    (tr_ld_shift),
       .tr_apply       (tr_apply),
       .tr_taps_ck     (tr_taps_ck),
       .tr_early       (tr_early),
@@ -386,6 +425,7 @@ module els_train (
       tr_ratio_q <= 1'b0;
       tr_old_ratio_q <= 1'b0;
       tr_pend_q <= {CS_PER_CH{1'b0}};
+      tr_defer_q <= {CS_PER_CH{1'b0}};
       tr_retrain_q <= 1'b0;
       tr_foreign_q <= 1'b0;
       tr_loaded_q <= 1'b0;
@@ -408,7 +448,14 @@ module els_train (
       tr_sw_start_q <= 1'b0;
       tr_vf_start_q <= 1'b0;
       tr_invalidate_q <= 1'b0;
-      tr_pend_q <= tr_pend_q | rg_tr_start | dt_retrain_req;
+      // A request made during a sleep cycle is held back until the wake has ended, so the
+      // entry does not wait for it. Trainings queued before the request still run first.
+      if (pm_close) begin
+        tr_defer_q <= tr_defer_q | rg_tr_start | dt_retrain_req;
+      end else begin
+        tr_defer_q <= {CS_PER_CH{1'b0}};
+        tr_pend_q  <= tr_pend_q | tr_defer_q | rg_tr_start | dt_retrain_req;
+      end
 
       case (tr_job_q)
         JB_IDLE: begin
@@ -525,15 +572,12 @@ module els_train (
               tr_ok_q <= 1'b1;
               tr_reason_q <= TR_OK;
               tr_verified_q <= 1'b1;
-              tr_job_q <= vf_moved ? JB_VERIFY_LOAD : JB_END;
+              tr_job_q <= JB_END;
             end else begin
               tr_retrain_q <= 1'b1;
               tr_job_q <= JB_CHECK;
             end
           end
-        end
-        JB_VERIFY_LOAD: begin
-          tr_job_q <= JB_END;
         end
 
         // UNUSABLE CS

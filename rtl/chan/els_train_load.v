@@ -56,6 +56,7 @@ module els_train_load (
     tr_ld_late,
     tr_ld_align,
     tr_ld_drift_add,
+    tr_ld_shift,
     tr_apply,
     tr_taps_ck,
     tr_early,
@@ -88,7 +89,7 @@ module els_train_load (
   input wire ld_set_read;
   input wire ld_set_move;
   input wire ld_set_load;  // moved set into the tracker
-  input wire ld_verify;  // codes shifted by the verify into the tracker
+  input wire ld_verify;  // move of a verify round into the tracker
   input wire ld_invalidate;  // clear VALID of the loaded set
   input wire ld_apply;  // whole pending offset
   input wire ld_apply_wait;
@@ -148,6 +149,7 @@ module els_train_load (
   output wire [EYE_W-1:0] tr_ld_late;
   output wire [TEMP_W-1:0] tr_ld_align;
   output wire [DRIFT_W-1:0] tr_ld_drift_add;
+  output wire tr_ld_shift;  // S moves, F, V, W and the references stay
   output wire [CS_PER_CH-1:0] tr_apply;
 
   // LAST TRAINING
@@ -166,6 +168,7 @@ module els_train_load (
   reg [EYE_W-1:0] ld_late_q;
   reg [TEMP_W-1:0] ld_align_q;
   reg signed [DRIFT_W-1:0] ld_drift_add_q;
+  reg ld_shift_q;
   reg [TAPS_CK_W-1:0] ld_taps_ck_q;
   reg [EYE_W-1:0] ld_eye_early_q;
   reg [EYE_W-1:0] ld_eye_late_q;
@@ -243,6 +246,7 @@ module els_train_load (
       ld_late_q <= {EYE_W{1'b0}};
       ld_align_q <= {TEMP_W{1'b0}};
       ld_drift_add_q <= {DRIFT_W{1'b0}};
+      ld_shift_q <= 1'b0;
       ld_taps_ck_q <= {TAPS_CK_W{1'b0}};
       ld_eye_early_q <= {EYE_W{1'b0}};
       ld_eye_late_q <= {EYE_W{1'b0}};
@@ -259,6 +263,7 @@ module els_train_load (
     end else begin
       ld_ts_we_q <= 1'b0;
       ld_valid_q <= 1'b0;
+      ld_shift_q <= ld_verify;
       ld_apply_q <= ld_apply;
 
       // Step 3 starts on the cycle step 1 ends, and its sensor code becomes ALIGN
@@ -337,7 +342,7 @@ module els_train_load (
         ld_drift_add_q <= {DRIFT_W{1'b0}};
       end
 
-      // VERIFY SHIFT
+      // VERIFY MOVE
       if (ld_verify) begin
         ld_valid_q <= 1'b1;
         ld_strobe_q <= vf_new_strobe;
@@ -377,6 +382,7 @@ module els_train_load (
   assign tr_ld_late = ld_late_q;
   assign tr_ld_align = ld_align_q;
   assign tr_ld_drift_add = ld_drift_add_q;
+  assign tr_ld_shift = ld_shift_q;
   assign tr_taps_ck = ld_taps_ck_q;
   assign tr_early = ld_eye_early_q;
   assign tr_late = ld_eye_late_q;

@@ -10,6 +10,13 @@ module els_train_meas (
     vf_deskew,
     vf_early,
     vf_late,
+    vf_early_fx,
+    vf_late_fx,
+    vf_kref_e,
+    vf_kref_l,
+    vf_kref_ok,
+    vf_probe_early,
+    vf_probe_late,
     tr_op_valid,
     tr_op_ready,
     tr_op_short,
@@ -18,7 +25,9 @@ module els_train_meas (
     tr_cmp_shift,
     tr_res_valid,
     tr_res_fail,
+    tr_res_pass,
     tr_res_timeout,
+    tr_res_bad,
     sq_pat_start,
     phy_ck_en,
     phy_rx_valid,
@@ -38,7 +47,7 @@ module els_train_meas (
     sw_taps_ck,
     vf_done,
     vf_pass,
-    vf_moved,
+    vf_move,
     vf_shift,
     vf_new_strobe,
     vf_new_early,
@@ -59,6 +68,13 @@ module els_train_meas (
   input wire [DESKEW_BUS_W-1:0] vf_deskew;
   input wire [EYE_W-1:0] vf_early;
   input wire [EYE_W-1:0] vf_late;
+  input wire [EDGE_FX_W-1:0] vf_early_fx;
+  input wire [EDGE_FX_W-1:0] vf_late_fx;
+  input wire [EDGE_FX_W-1:0] vf_kref_e;
+  input wire [EDGE_FX_W-1:0] vf_kref_l;
+  input wire [1:0] vf_kref_ok;
+  input wire [STROBE_W-1:0] vf_probe_early;
+  input wire [STROBE_W-1:0] vf_probe_late;
 
   // PATTERN READS
   output wire tr_op_valid;
@@ -69,7 +85,9 @@ module els_train_meas (
   output wire [CMP_SHIFT_W-1:0] tr_cmp_shift;
   input wire tr_res_valid;
   input wire [DQ_BITS-1:0] tr_res_fail;
+  input wire [DQ_BITS*PASS_CNT_W-1:0] tr_res_pass;
   input wire tr_res_timeout;
+  input wire tr_res_bad;
 
   // ROUND TRIP
   input wire sq_pat_start;
@@ -95,7 +113,7 @@ module els_train_meas (
   // VERIFY RESULTS
   output wire vf_done;
   output wire vf_pass;
-  output wire vf_moved;
+  output wire vf_move;  // shift load of one round
   output wire [DRIFT_W-1:0] vf_shift;
   output wire [STROBE_W-1:0] vf_new_strobe;
   output wire [EYE_W-1:0] vf_new_early;
@@ -109,6 +127,7 @@ module els_train_meas (
   wire vf_rd_req;
   wire rd_vf_done;
   wire [STROBE_W-1:0] vf_rd_strobe;
+  wire [DESKEW_BUS_W-1:0] vf_rd_deskew;
 
   els_train_sweep u_sweep (
       .clk           (clk),
@@ -140,20 +159,30 @@ module els_train_meas (
       .rst_n         (rst_n),
       .vf_start      (vf_start),
       .vf_strobe     (vf_strobe),
+      .vf_deskew     (vf_deskew),
       .vf_early      (vf_early),
       .vf_late       (vf_late),
+      .vf_early_fx   (vf_early_fx),
+      .vf_late_fx    (vf_late_fx),
+      .vf_kref_e     (vf_kref_e),
+      .vf_kref_l     (vf_kref_l),
+      .vf_kref_ok    (vf_kref_ok),
+      .vf_probe_early(vf_probe_early),
+      .vf_probe_late (vf_probe_late),
       .vf_rd_req     (vf_rd_req),
       .vf_rd_strobe  (vf_rd_strobe),
+      .vf_rd_deskew  (vf_rd_deskew),
       .vf_rd_done    (rd_vf_done),
       .tr_res_fail   (tr_res_fail),
-      .tr_res_timeout(tr_res_timeout),
-      .vf_done       (vf_done),
-      .vf_pass       (vf_pass),
-      .vf_moved      (vf_moved),
+      .tr_res_pass   (tr_res_pass),
+      .tr_res_bad    (tr_res_bad),
+      .vf_move       (vf_move),
       .vf_shift      (vf_shift),
       .vf_new_strobe (vf_new_strobe),
       .vf_new_early  (vf_new_early),
-      .vf_new_late   (vf_new_late)
+      .vf_new_late   (vf_new_late),
+      .vf_done       (vf_done),
+      .vf_pass       (vf_pass)
   );
 
   els_train_read u_read (
@@ -167,7 +196,7 @@ module els_train_meas (
       .sw_rd_shift (sw_rd_shift),
       .vf_rd_req   (vf_rd_req),
       .vf_rd_strobe(vf_rd_strobe),
-      .vf_rd_deskew(vf_deskew),
+      .vf_rd_deskew(vf_rd_deskew),
       .tr_op_valid (tr_op_valid),
       .tr_op_ready (tr_op_ready),
       .tr_op_short (tr_op_short),

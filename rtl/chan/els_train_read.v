@@ -53,7 +53,7 @@ module els_train_read (
   // MAINTENANCE SLOT
   output wire tr_op_valid;
   input wire tr_op_ready;
-  output wire tr_op_short;
+  output wire tr_op_short;  // a verify read of PAT_PROBE_LEN bytes
   output wire [STROBE_W-1:0] tr_op_strobe;
   output wire [DESKEW_BUS_W-1:0] tr_op_deskew;
   output wire [CMP_SHIFT_W-1:0] tr_cmp_shift;

@@ -1,232 +1,365 @@
-// Short verify of one CS: centre and both inner edge points, then a shift search on a failing side.
+// Short verify of one CS: rounds of ladder probes at both edge estimates that recentre the strobe, then a centre read.
 module els_train_verify (
     clk,
     rst_n,
     vf_start,
     vf_strobe,
+    vf_deskew,
     vf_early,
     vf_late,
+    vf_early_fx,
+    vf_late_fx,
+    vf_kref_e,
+    vf_kref_l,
+    vf_kref_ok,
+    vf_probe_early,
+    vf_probe_late,
     vf_rd_req,
     vf_rd_strobe,
+    vf_rd_deskew,
     vf_rd_done,
     tr_res_fail,
-    tr_res_timeout,
-    vf_done,
-    vf_pass,
-    vf_moved,
+    tr_res_pass,
+    tr_res_bad,
+    vf_move,
     vf_shift,
     vf_new_strobe,
     vf_new_early,
-    vf_new_late
+    vf_new_late,
+    vf_done,
+    vf_pass
 );
 
   `include "els_defs.vh"
 
   localparam integer STATE_W = 4;
   localparam [3:0] VS_IDLE = 4'd0;
-  localparam [3:0] VS_READ = 4'd1;
-  localparam [3:0] VS_CENTRE = 4'd2;
-  localparam [3:0] VS_EARLY = 4'd3;
-  localparam [3:0] VS_LATE = 4'd4;
-  localparam [3:0] VS_SEARCH = 4'd5;
-  localparam [3:0] VS_SEARCH_EVAL = 4'd6;
-  localparam [3:0] VS_SHIFT = 4'd7;
-  localparam [3:0] VS_CONFIRM = 4'd8;
-  localparam [3:0] VS_MARGIN = 4'd9;
-  localparam [3:0] VS_CHECK = 4'd10;
-  localparam [3:0] VS_END = 4'd11;
+  localparam [3:0] VS_ISSUE = 4'd1;
+  localparam [3:0] VS_READ = 4'd2;
+  localparam [3:0] VS_READING = 4'd3;
+  localparam [3:0] VS_REF = 4'd4;
+  localparam [3:0] VS_ERROR = 4'd5;
+  localparam [3:0] VS_SUM = 4'd6;
+  localparam [3:0] VS_JUDGE = 4'd7;
+  localparam [3:0] VS_MOVE = 4'd8;
+  localparam [3:0] VS_WAIT = 4'd9;
+  localparam [3:0] VS_NEXT = 4'd10;
+  localparam [3:0] VS_CENTRE = 4'd11;
+  localparam [3:0] VS_END = 4'd12;
 
-  localparam integer CODE_W = STROBE_W;
-  localparam integer WIDE_W = CODE_W + 2;  // signed room for codes moved past either end
-  localparam integer DIST_W = 6;  // search offset from the edge estimate, 0 to 32
-  localparam [DIST_W-1:0] SEARCH_SPAN = 6'd32;
-  localparam signed [WIDE_W-1:0] INNER = 10'sd2;  // side points two taps inside the edges
-  localparam signed [WIDE_W-1:0] MARGIN = 10'sd4;  // taps required between strobe and edge
+  localparam integer ROUND_W = 2;
+  localparam [ROUND_W-1:0] ROUND_LAST = 2'd3;
+
+  // Errors and sums in taps with EDGE_FRAC fraction bits. The sum e_E + e_L is twice the
+  // displacement d, so it carries one more fraction bit of d.
+  localparam integer ERR_W = EDGE_FX_W + 3;
+  localparam integer XK_SHIFT = EDGE_FRAC - 3;  // a reading counts eighths of a tap
+  localparam signed [ERR_W-1:0] SUM_HALF = 256;  // d of one half tap
+  localparam signed [ERR_W-1:0] SUM_ONE = 512;  // d of one tap
+  localparam signed [ERR_W-1:0] EYE_MIN = 2048;  // eight taps
+  localparam integer MOVE_SHIFT = EDGE_FRAC + 1;
+  localparam integer WIDE_W = STROBE_W + 2;
+  localparam signed [ERR_W-1:0] MOVE_TOP = 255;  // held to the drift range
+  localparam signed [ERR_W-1:0] MOVE_BOTTOM = -255;
+
+  // A shift load passes the load register and the tracker's input and state registers before
+  // the tracker's probe codes show it, one cycle after TRK_CODES. The next probe waits
+  // MOVE_WAIT cycles so that it takes the moved codes.
+  localparam integer WAIT_W = 4;
+  localparam [WAIT_W-1:0] MOVE_WAIT = 4'd10;
 
   input wire clk;
   input wire rst_n;
   input wire vf_start;
+
+  // TRACKER STATE OF THE CS
   input wire [STROBE_W-1:0] vf_strobe;
-  input wire [EYE_W-1:0] vf_early;
+  input wire [DESKEW_BUS_W-1:0] vf_deskew;
+  input wire [EYE_W-1:0] vf_early;  // TRK_CODES
   input wire [EYE_W-1:0] vf_late;
+  input wire [EDGE_FX_W-1:0] vf_early_fx;
+  input wire [EDGE_FX_W-1:0] vf_late_fx;
+  input wire [EDGE_FX_W-1:0] vf_kref_e;
+  input wire [EDGE_FX_W-1:0] vf_kref_l;
+  input wire [1:0] vf_kref_ok;  // bit 0 early, bit 1 late
+  input wire [STROBE_W-1:0] vf_probe_early;  // probe codes of the tracker
+  input wire [STROBE_W-1:0] vf_probe_late;
 
   // PATTERN READS
   output wire vf_rd_req;  // held from the read until its result
   output wire [STROBE_W-1:0] vf_rd_strobe;
+  output wire [DESKEW_BUS_W-1:0] vf_rd_deskew;
   input wire vf_rd_done;
   input wire [DQ_BITS-1:0] tr_res_fail;
-  input wire tr_res_timeout;
+  input wire [DQ_BITS*PASS_CNT_W-1:0] tr_res_pass;
+  input wire tr_res_bad;
 
-  // RESULT
-  output wire vf_done;
-  output wire vf_pass;
-  output wire vf_moved;  // edges and strobe shifted by vf_shift
+  // MOVES INTO THE TRACKER
+  output wire vf_move;
   output wire [DRIFT_W-1:0] vf_shift;
   output wire [STROBE_W-1:0] vf_new_strobe;
   output wire [EYE_W-1:0] vf_new_early;
   output wire [EYE_W-1:0] vf_new_late;
 
+  // RESULT
+  output wire vf_done;
+  output wire vf_pass;
+
   reg [STATE_W-1:0] vf_state_q;
-  reg [STATE_W-1:0] vf_eval_q;
-  reg [CODE_W-1:0] vf_code_q;
-  reg vf_ok_q;  // the last read passed on every DQ
-  reg [CODE_W-1:0] vf_strobe_q;
-  reg [CODE_W-1:0] vf_early_q;
-  reg [CODE_W-1:0] vf_late_q;
-  reg vf_centre_ok_q;
-  reg vf_early_ok_q;
-  reg vf_late_side_q;  // the search runs inward from the late edge
-  reg [DIST_W-1:0] vf_lo_q;
-  reg [DIST_W-1:0] vf_hi_q;
-  reg signed [WIDE_W-1:0] vf_below_q;  // strobe minus early edge
-  reg signed [WIDE_W-1:0] vf_above_q;  // late edge minus strobe
+  reg [ROUND_W-1:0] vf_round_q;
+  reg vf_centre_q;  // the read in flight is the centre read
+  reg vf_late_q;  // the probe in flight is the late one
+  reg [STROBE_W-1:0] vf_code_q;
+  reg [DESKEW_BUS_W-1:0] vf_deskew_q;
+  reg [DQ_BITS-1:0] vf_use_q;
+  reg [DQ_BITS*PASS_CNT_W-1:0] vf_pass_cnt_q;
+  reg [DQ_BITS-1:0] vf_fail_q;
+  reg vf_bad_q;
+  reg signed [EDGE_FX_W-1:0] vf_edge_q;  // E or L at the result
+  reg signed [EDGE_FX_W-1:0] vf_kref_q;
+  reg vf_kref_ok_q;  // the side's reference is taken
+  reg signed [EDGE_FX_W-1:0] vf_width_edge_q;  // the other estimate, for W
+  reg signed [READ_W-1:0] vf_reading_q;
+  reg vf_sat_q;
+  reg signed [ERR_W-1:0] vf_xk_q;
+  reg signed [ERR_W-1:0] vf_err_e_q;
+  reg signed [ERR_W-1:0] vf_err_l_q;
+  reg vf_sat_e_q;
+  reg vf_sat_l_q;
+  reg signed [ERR_W-1:0] vf_sum_q;
+  reg signed [ERR_W-1:0] vf_spread_q;  // e_L - e_E
+  reg signed [ERR_W-1:0] vf_width_q;  // W = L - E
+  reg [ERR_W-1:0] vf_eye_q;  // signed, W + e_L - e_E
+  reg signed [ERR_W-1:0] vf_round_sum_q;  // e_E + e_L + one half tap of d
+  reg vf_settled_q;
   reg signed [DRIFT_W-1:0] vf_shift_q;
-  reg vf_moved_q;
+  reg vf_move_q;
+  reg [STROBE_W-1:0] vf_new_strobe_q;
+  reg [EYE_W-1:0] vf_new_early_q;
+  reg [EYE_W-1:0] vf_new_late_q;
+  reg [WAIT_W-1:0] vf_wait_q;
   reg vf_pass_q;
   reg vf_done_q;
 
-  // CODES
-  wire signed [WIDE_W-1:0] early_wide = $signed({2'b00, vf_early_q});
-  wire signed [WIDE_W-1:0] late_wide = $signed({2'b00, vf_late_q});
-  wire signed [WIDE_W-1:0] early_in = early_wide + INNER;
-  wire signed [WIDE_W-1:0] late_in = late_wide - INNER;
-  wire [DIST_W-1:0] probe_dist = (vf_lo_q + vf_hi_q) >> 1;
-  wire signed [WIDE_W-1:0] dist_wide = $signed({{(WIDE_W - DIST_W) {1'b0}}, probe_dist});
-  wire signed [WIDE_W-1:0] search_code = vf_late_side_q ? (late_wide - dist_wide) :
-      (early_wide + dist_wide);
-  wire signed [DRIFT_W-1:0] hi_drift = $signed({{(DRIFT_W - DIST_W) {1'b0}}, vf_hi_q});
-  wire signed [DRIFT_W-1:0] shift_found = vf_late_side_q ? -hi_drift : hi_drift;
+  // LADDER AND READING
+  wire [DESKEW_BUS_W-1:0] lad_probe_deskew;
+  wire [DQ_BITS-1:0] lad_use;
+  wire [READ_W-1:0] rd_reading;
+  wire rd_saturated;
+
+  els_trk_ladder u_ladder (
+      .lad_deskew      (vf_deskew),
+      .lad_probe_deskew(lad_probe_deskew),
+      .lad_use         (lad_use)
+  );
+
+  els_trk_reading u_reading (
+      .rd_late     (vf_late_q),
+      .rd_code     (vf_code_q),
+      .rd_pass     (vf_pass_cnt_q),
+      .rd_use      (vf_use_q),
+      .rd_reading  (rd_reading),
+      .rd_saturated(rd_saturated)
+  );
+
+  // ARITHMETIC
+  wire signed [ERR_W-1:0] reading_fx = $signed(
+      {{(ERR_W - READ_W - XK_SHIFT) {vf_reading_q[READ_W-1]}}, vf_reading_q, {XK_SHIFT{1'b0}}}
+  );
+  wire signed [ERR_W-1:0] kref_wide = $signed(
+      {{(ERR_W - EDGE_FX_W) {vf_kref_q[EDGE_FX_W-1]}}, vf_kref_q}
+  );
+  wire signed [ERR_W-1:0] edge_wide = $signed(
+      {{(ERR_W - EDGE_FX_W) {vf_edge_q[EDGE_FX_W-1]}}, vf_edge_q}
+  );
+  wire signed [ERR_W-1:0] other_wide = $signed(
+      {{(ERR_W - EDGE_FX_W) {vf_width_edge_q[EDGE_FX_W-1]}}, vf_width_edge_q}
+  );
+  wire signed [ERR_W-1:0] vf_err_now = (vf_kref_ok_q || vf_sat_q) ? (vf_xk_q - edge_wide) :
+      {ERR_W{1'b0}};
+  wire signed [ERR_W-1:0] move_full = vf_round_sum_q >>> MOVE_SHIFT;
+  wire signed [DRIFT_W-1:0] move_held = (move_full > MOVE_TOP) ? MOVE_TOP[DRIFT_W-1:0] :
+      ((move_full < MOVE_BOTTOM) ? MOVE_BOTTOM[DRIFT_W-1:0] : move_full[DRIFT_W-1:0]);
+  wire settled = !vf_sat_e_q && !vf_sat_l_q && (vf_sum_q > -SUM_ONE) && (vf_sum_q < SUM_ONE);
   wire signed [WIDE_W-1:0] shift_wide = $signed(
       {{(WIDE_W - DRIFT_W) {vf_shift_q[DRIFT_W-1]}}, vf_shift_q}
   );
-  wire signed [WIDE_W-1:0] strobe_wide = $signed({2'b00, vf_strobe_q});
 
-  function automatic [CODE_W-1:0] clamp;
+  function automatic [STROBE_W-1:0] clamp;
     input signed [WIDE_W-1:0] value;
     begin
       if (value < 0) begin
-        clamp = {CODE_W{1'b0}};
+        clamp = {STROBE_W{1'b0}};
       end else if (value > 255) begin
-        clamp = {CODE_W{1'b1}};
+        clamp = {STROBE_W{1'b1}};
       end else begin
-        clamp = value[CODE_W-1:0];
+        clamp = value[STROBE_W-1:0];
       end
     end
   endfunction
 
+  function automatic signed [WIDE_W-1:0] widen;
+    input [STROBE_W-1:0] code;
+    begin
+      widen = $signed({2'b00, code});
+    end
+  endfunction
+
+  // SEQUENCE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vf_state_q <= VS_IDLE;
-      vf_eval_q <= VS_IDLE;
-      vf_code_q <= {CODE_W{1'b0}};
-      vf_ok_q <= 1'b0;
-      vf_strobe_q <= {CODE_W{1'b0}};
-      vf_early_q <= {CODE_W{1'b0}};
-      vf_late_q <= {CODE_W{1'b0}};
-      vf_centre_ok_q <= 1'b0;
-      vf_early_ok_q <= 1'b0;
-      vf_late_side_q <= 1'b0;
-      vf_lo_q <= {DIST_W{1'b0}};
-      vf_hi_q <= {DIST_W{1'b0}};
-      vf_below_q <= {WIDE_W{1'b0}};
-      vf_above_q <= {WIDE_W{1'b0}};
+      vf_round_q <= {ROUND_W{1'b0}};
+      vf_centre_q <= 1'b0;
+      vf_late_q <= 1'b0;
+      vf_code_q <= {STROBE_W{1'b0}};
+      vf_deskew_q <= {DQ_BITS{DESKEW_HOME}};
+      vf_use_q <= {DQ_BITS{1'b0}};
+      vf_pass_cnt_q <= {(DQ_BITS * PASS_CNT_W) {1'b0}};
+      vf_fail_q <= {DQ_BITS{1'b0}};
+      vf_bad_q <= 1'b0;
+      vf_edge_q <= {EDGE_FX_W{1'b0}};
+      vf_kref_q <= {EDGE_FX_W{1'b0}};
+      vf_kref_ok_q <= 1'b0;
+      vf_width_edge_q <= {EDGE_FX_W{1'b0}};
+      vf_reading_q <= {READ_W{1'b0}};
+      vf_sat_q <= 1'b0;
+      vf_xk_q <= {ERR_W{1'b0}};
+      vf_err_e_q <= {ERR_W{1'b0}};
+      vf_err_l_q <= {ERR_W{1'b0}};
+      vf_sat_e_q <= 1'b0;
+      vf_sat_l_q <= 1'b0;
+      vf_sum_q <= {ERR_W{1'b0}};
+      vf_spread_q <= {ERR_W{1'b0}};
+      vf_width_q <= {ERR_W{1'b0}};
+      vf_eye_q <= {ERR_W{1'b0}};
+      vf_round_sum_q <= {ERR_W{1'b0}};
+      vf_settled_q <= 1'b0;
       vf_shift_q <= {DRIFT_W{1'b0}};
-      vf_moved_q <= 1'b0;
+      vf_move_q <= 1'b0;
+      vf_new_strobe_q <= {STROBE_W{1'b0}};
+      vf_new_early_q <= {EYE_W{1'b0}};
+      vf_new_late_q <= {EYE_W{1'b0}};
+      vf_wait_q <= {WAIT_W{1'b0}};
       vf_pass_q <= 1'b0;
       vf_done_q <= 1'b0;
     end else begin
       vf_done_q <= 1'b0;
+      vf_move_q <= 1'b0;
       case (vf_state_q)
         VS_IDLE: begin
           if (vf_start) begin
-            vf_strobe_q <= vf_strobe;
-            vf_early_q  <= vf_early;
-            vf_late_q   <= vf_late;
-            vf_moved_q  <= 1'b0;
-            vf_shift_q  <= {DRIFT_W{1'b0}};
-            vf_code_q   <= vf_strobe;
-            vf_eval_q   <= VS_CENTRE;
-            vf_state_q  <= VS_READ;
+            vf_round_q  <= {ROUND_W{1'b0}};
+            vf_centre_q <= 1'b0;
+            vf_late_q   <= 1'b0;
+            vf_pass_q   <= 1'b0;
+            vf_state_q  <= VS_ISSUE;
           end
+        end
+
+        // READ SETUP
+        // A probe takes its code and ladder when it is issued, the centre read the live codes.
+        VS_ISSUE: begin
+          if (vf_centre_q) begin
+            vf_code_q   <= vf_strobe;
+            vf_deskew_q <= vf_deskew;
+          end else begin
+            vf_code_q   <= vf_late_q ? vf_probe_late : vf_probe_early;
+            vf_deskew_q <= lad_probe_deskew;
+            vf_use_q    <= lad_use;
+          end
+          vf_state_q <= VS_READ;
         end
         VS_READ: begin
           if (vf_rd_done) begin
-            vf_ok_q <= !(|tr_res_fail) && !tr_res_timeout;
-            vf_state_q <= vf_eval_q;
+            vf_pass_cnt_q <= tr_res_pass;
+            vf_fail_q <= tr_res_fail;
+            vf_bad_q <= tr_res_bad;
+            vf_edge_q <= $signed(vf_late_q ? vf_late_fx : vf_early_fx);
+            vf_width_edge_q <= $signed(vf_late_q ? vf_early_fx : vf_late_fx);
+            if (vf_late_q) begin
+              vf_kref_q <= vf_kref_ok[1] ? $signed(vf_kref_l) : {EDGE_FX_W{1'b0}};
+              vf_kref_ok_q <= vf_kref_ok[1];
+            end else begin
+              vf_kref_q <= vf_kref_ok[0] ? $signed(vf_kref_e) : {EDGE_FX_W{1'b0}};
+              vf_kref_ok_q <= vf_kref_ok[0];
+            end
+            vf_state_q <= vf_centre_q ? VS_CENTRE : VS_READING;
           end
         end
 
-        // CENTRE, THEN BOTH SIDES
+        // ERROR OF ONE PROBE
+        VS_READING: begin
+          vf_reading_q <= $signed(rd_reading);
+          vf_sat_q <= rd_saturated;
+          vf_state_q <= vf_bad_q ? VS_END : VS_REF;
+        end
+        VS_REF: begin
+          vf_xk_q <= reading_fx - kref_wide;
+          vf_state_q <= VS_ERROR;
+        end
+        // Without a reference an unsaturated reading is biased by the DQ residuals, so
+        // only an edge outside the ladder moves the strobe.
+        VS_ERROR: begin
+          if (vf_late_q) begin
+            vf_err_l_q <= vf_err_now;
+            vf_sat_l_q <= vf_sat_q;
+            vf_width_q <= edge_wide - other_wide;
+            vf_state_q <= VS_SUM;
+          end else begin
+            vf_err_e_q <= vf_err_now;
+            vf_sat_e_q <= vf_sat_q;
+            vf_late_q  <= 1'b1;
+            vf_state_q <= VS_ISSUE;
+          end
+        end
+
+        // DISPLACEMENT AND EYE OF THE ROUND
+        VS_SUM: begin
+          vf_sum_q <= vf_err_e_q + vf_err_l_q;
+          vf_spread_q <= vf_err_l_q - vf_err_e_q;
+          vf_round_sum_q <= vf_err_e_q + vf_err_l_q + SUM_HALF;
+          vf_state_q <= VS_JUDGE;
+        end
+        VS_JUDGE: begin
+          vf_eye_q <= vf_width_q + vf_spread_q;
+          vf_settled_q <= settled;
+          vf_shift_q <= move_held;
+          vf_state_q <= VS_MOVE;
+        end
+
+        // MOVE OF S, E AND L
+        VS_MOVE: begin
+          vf_new_strobe_q <= clamp(widen(vf_strobe) + shift_wide);
+          vf_new_early_q <= clamp(widen(vf_early) + shift_wide);
+          vf_new_late_q <= clamp(widen(vf_late) + shift_wide);
+          vf_move_q <= (vf_shift_q != {DRIFT_W{1'b0}});
+          vf_wait_q <= MOVE_WAIT;
+          vf_state_q <= VS_WAIT;
+        end
+        VS_WAIT: begin
+          if (vf_wait_q != {WAIT_W{1'b0}}) begin
+            vf_wait_q <= vf_wait_q - 1'b1;
+          end else begin
+            vf_state_q <= VS_NEXT;
+          end
+        end
+        VS_NEXT: begin
+          vf_late_q <= 1'b0;
+          if (vf_settled_q) begin
+            vf_centre_q <= 1'b1;
+            vf_state_q  <= ($signed(vf_eye_q) < EYE_MIN) ? VS_END : VS_ISSUE;
+          end else if (vf_round_q == ROUND_LAST) begin
+            vf_state_q <= VS_END;
+          end else begin
+            vf_round_q <= vf_round_q + 1'b1;
+            vf_state_q <= VS_ISSUE;
+          end
+        end
+
+        // CENTRE READ
         VS_CENTRE: begin
-          vf_centre_ok_q <= vf_ok_q;
-          vf_code_q <= clamp(early_in);
-          vf_eval_q <= VS_EARLY;
-          vf_state_q <= vf_ok_q ? VS_READ : VS_CHECK;
-        end
-        VS_EARLY: begin
-          vf_early_ok_q <= vf_ok_q;
-          vf_code_q <= clamp(late_in);
-          vf_eval_q <= VS_LATE;
-          vf_state_q <= VS_READ;
-        end
-        VS_LATE: begin
-          vf_lo_q <= {DIST_W{1'b0}};
-          vf_hi_q <= SEARCH_SPAN;
-          vf_late_side_q <= !vf_ok_q;
-          if (!vf_ok_q && !vf_early_ok_q) begin
-            vf_centre_ok_q <= 1'b0;
-            vf_state_q <= VS_CHECK;
-          end else if (vf_ok_q && vf_early_ok_q) begin
-            vf_state_q <= VS_MARGIN;
-          end else begin
-            vf_moved_q <= 1'b1;
-            vf_state_q <= VS_SEARCH;
-          end
-        end
-
-        // FIRST PASSING CODE INSIDE THE FAILING EDGE
-        // The distance found is taken as the displacement of the whole window.
-        VS_SEARCH: begin
-          if ((vf_hi_q - vf_lo_q) <= 6'd1) begin
-            vf_shift_q <= shift_found;
-            vf_state_q <= VS_SHIFT;
-          end else begin
-            vf_code_q  <= clamp(search_code);
-            vf_eval_q  <= VS_SEARCH_EVAL;
-            vf_state_q <= VS_READ;
-          end
-        end
-        VS_SEARCH_EVAL: begin
-          if (vf_ok_q) begin
-            vf_hi_q <= probe_dist;
-          end else begin
-            vf_lo_q <= probe_dist;
-          end
-          vf_state_q <= VS_SEARCH;
-        end
-
-        // SHIFTED WINDOW AND ITS CENTRE READ
-        VS_SHIFT: begin
-          vf_strobe_q <= clamp(strobe_wide + shift_wide);
-          vf_early_q  <= clamp(early_wide + shift_wide);
-          vf_late_q   <= clamp(late_wide + shift_wide);
-          vf_code_q   <= clamp(strobe_wide + shift_wide);
-          vf_eval_q   <= VS_CONFIRM;
-          vf_state_q  <= VS_READ;
-        end
-        VS_CONFIRM: begin
-          vf_centre_ok_q <= vf_ok_q;
-          vf_state_q <= VS_MARGIN;
-        end
-
-        // MARGINS OF THE STROBE TO BOTH EDGES
-        VS_MARGIN: begin
-          vf_below_q <= strobe_wide - early_wide;
-          vf_above_q <= late_wide - strobe_wide;
-          vf_state_q <= VS_CHECK;
-        end
-        VS_CHECK: begin
-          vf_pass_q  <= vf_centre_ok_q && (vf_below_q >= MARGIN) && (vf_above_q >= MARGIN);
+          vf_pass_q  <= !vf_bad_q && (vf_fail_q == {DQ_BITS{1'b0}});
           vf_state_q <= VS_END;
         end
         VS_END: begin
@@ -240,12 +373,13 @@ module els_train_verify (
 
   assign vf_rd_req = (vf_state_q == VS_READ);
   assign vf_rd_strobe = vf_code_q;
+  assign vf_rd_deskew = vf_deskew_q;
+  assign vf_move = vf_move_q;
+  assign vf_shift = vf_shift_q;
+  assign vf_new_strobe = vf_new_strobe_q;
+  assign vf_new_early = vf_new_early_q;
+  assign vf_new_late = vf_new_late_q;
   assign vf_done = vf_done_q;
   assign vf_pass = vf_pass_q;
-  assign vf_moved = vf_moved_q;
-  assign vf_shift = vf_shift_q;
-  assign vf_new_strobe = vf_strobe_q;
-  assign vf_new_early = vf_early_q;
-  assign vf_new_late = vf_late_q;
 
 endmodule

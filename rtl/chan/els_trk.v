@@ -9,6 +9,11 @@ module els_trk (
     cfg_trk_period,
     cfg_trk_starve,
     cfg_trk_min_eye,
+    cfg_trk_acq_probes,
+    cfg_trk_acq_shift,
+    cfg_trk_pos_shift,
+    cfg_trk_rate_shift,
+    cfg_trk_width_shift,
     pd_en,
     pd_valid,
     pd_src,
@@ -28,6 +33,7 @@ module els_trk (
     rg_code_valid,
     tr_ld_valid,
     tr_ld_cs,
+    tr_ld_shift,
     tr_ld_strobe,
     tr_ld_deskew,
     tr_ld_early,
@@ -44,13 +50,22 @@ module els_trk (
     dt_op_strobe,
     dt_op_deskew,
     dt_res_valid,
-    dt_res_fail,
+    dt_res_pass,
+    dt_res_bad,
     dt_strobe,
     dt_deskew,
     dt_valid,
     dt_tracked,
     dt_early,
     dt_late,
+    dt_probe_code_e,
+    dt_probe_code_l,
+    dt_early_fx,
+    dt_late_fx,
+    dt_kref_e,
+    dt_kref_l,
+    dt_kref_ok,
+    dt_rate,
     dt_align,
     dt_pending,
     dt_applied,
@@ -75,6 +90,11 @@ module els_trk (
   input wire [CS_PER_CH*TRK_PERIOD_W-1:0] cfg_trk_period;
   input wire [CS_PER_CH*TRK_STARVE_W-1:0] cfg_trk_starve;
   input wire [CS_PER_CH*EYE_W-1:0] cfg_trk_min_eye;
+  input wire [CS_PER_CH*TRK_ACQ_W-1:0] cfg_trk_acq_probes;
+  input wire [CS_PER_CH*TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
+  input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_pos_shift;
+  input wire [CS_PER_CH*TRK_RATE_SHIFT_W-1:0] cfg_trk_rate_shift;
+  input wire [CS_PER_CH*TRK_WIDTH_SHIFT_W-1:0] cfg_trk_width_shift;
 
   // PREDICTOR
   input wire pd_en;
@@ -98,6 +118,7 @@ module els_trk (
   input wire rg_code_valid;
   input wire tr_ld_valid;
   input wire tr_ld_cs;
+  input wire tr_ld_shift;  // verify move: strobe and drift term only
   input wire [STROBE_W-1:0] tr_ld_strobe;
   input wire [DESKEW_BUS_W-1:0] tr_ld_deskew;
   input wire [EYE_W-1:0] tr_ld_early;
@@ -120,7 +141,8 @@ module els_trk (
   output wire [STROBE_W-1:0] dt_op_strobe;
   output wire [DESKEW_BUS_W-1:0] dt_op_deskew;
   input wire dt_res_valid;
-  input wire dt_res_fail;
+  input wire [DQ_BITS*PASS_CNT_W-1:0] dt_res_pass;
+  input wire dt_res_bad;  // cut or timed out, no reading
 
   // PER-CS STATE
   output wire [CS_PER_CH*STROBE_W-1:0] dt_strobe;
@@ -129,6 +151,14 @@ module els_trk (
   output wire [CS_PER_CH-1:0] dt_tracked;
   output wire [CS_PER_CH*EYE_W-1:0] dt_early;
   output wire [CS_PER_CH*EYE_W-1:0] dt_late;
+  output wire [CS_PER_CH*STROBE_W-1:0] dt_probe_code_e;  // probe strobe Q of each side
+  output wire [CS_PER_CH*STROBE_W-1:0] dt_probe_code_l;
+  output wire [CS_PER_CH*EDGE_FX_W-1:0] dt_early_fx;
+  output wire [CS_PER_CH*EDGE_FX_W-1:0] dt_late_fx;
+  output wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_e;
+  output wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_l;
+  output wire [CS_PER_CH*2-1:0] dt_kref_ok;
+  output wire [CS_PER_CH*TRK_RATE_W-1:0] dt_rate;
   output wire [CS_PER_CH*TEMP_W-1:0] dt_align;
   output wire [CS_PER_CH*PRED_W-1:0] dt_pending;
   output wire [CS_PER_CH-1:0] dt_applied;
@@ -151,6 +181,7 @@ module els_trk (
   // not share a cycle with the wide code updates behind it.
   reg dt_ld_valid_q;
   reg dt_ld_cs_q;
+  reg dt_ld_shift_q;
   reg [STROBE_W-1:0] dt_ld_strobe_q;
   reg [DESKEW_BUS_W-1:0] dt_ld_deskew_q;
   reg [EYE_W-1:0] dt_ld_early_q;
@@ -166,6 +197,7 @@ module els_trk (
     if (!rst_n) begin
       dt_ld_valid_q <= 1'b0;
       dt_ld_cs_q <= 1'b0;
+      dt_ld_shift_q <= 1'b0;
       dt_ld_strobe_q <= {STROBE_W{1'b0}};
       dt_ld_deskew_q <= {DESKEW_BUS_W{1'b0}};
       dt_ld_early_q <= {EYE_W{1'b0}};
@@ -181,6 +213,7 @@ module els_trk (
       dt_fw_we_q <= rg_code_we;
       if (tr_ld_valid) begin
         dt_ld_cs_q <= tr_ld_cs;
+        dt_ld_shift_q <= tr_ld_shift;
         dt_ld_strobe_q <= tr_ld_strobe;
         dt_ld_deskew_q <= tr_ld_deskew;
         dt_ld_early_q <= tr_ld_early;
@@ -254,6 +287,7 @@ module els_trk (
   reg dt_op_starved_q;
   reg [STROBE_W-1:0] dt_op_strobe_q;
   reg [DESKEW_BUS_W-1:0] dt_op_deskew_q;
+  reg [DQ_BITS-1:0] dt_op_use_q;
   reg dt_res_wait_q;
   reg dt_res_stale_q;
   reg dt_probe_last_q;
@@ -267,12 +301,20 @@ module els_trk (
   wire dt_withdraw = dt_op_valid_q & ~dt_op_ready & (pm_block[dt_op_cs_q] | ~dt_cs_run[dt_op_cs_q]);
   wire [CS_PER_CH-1:0] dt_probe_issue = {dt_issue & dt_op_cs_q, dt_issue & ~dt_op_cs_q};
   wire dt_result = dt_res_valid & dt_res_wait_q;
-  wire [CS_PER_CH-1:0] dt_res_done = {dt_result & dt_op_cs_q, dt_result & ~dt_op_cs_q};
   wire [CS_PER_CH-1:0] dt_ld_cs = {dt_ld_valid_q & dt_ld_cs_q, dt_ld_valid_q & ~dt_ld_cs_q};
   wire [CS_PER_CH-1:0] dt_reload_cs = dt_ld_cs | dt_fw_we_q;
   wire dt_probe_reloaded = dt_reload_cs[dt_op_cs_q] & (dt_op_valid_q | dt_res_wait_q);
-  wire [STROBE_W-1:0] dt_pick_early = dt_early[dt_probe_pick*EYE_W+:EYE_W];
-  wire [STROBE_W-1:0] dt_pick_late = dt_late[dt_probe_pick*EYE_W+:EYE_W];
+  wire [STROBE_W-1:0] dt_pick_early = dt_probe_code_e[dt_probe_pick*STROBE_W+:STROBE_W];
+  wire [STROBE_W-1:0] dt_pick_late = dt_probe_code_l[dt_probe_pick*STROBE_W+:STROBE_W];
+  wire [DESKEW_BUS_W-1:0] dt_pick_ladder;
+  wire [DQ_BITS-1:0] dt_pick_use;
+
+  // The ladder codes go with the probe only, never into the live codes
+  els_trk_ladder u_ladder (
+      .lad_deskew      (dt_deskew[dt_probe_pick*DESKEW_BUS_W+:DESKEW_BUS_W]),
+      .lad_probe_deskew(dt_pick_ladder),
+      .lad_use         (dt_pick_use)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,6 +324,7 @@ module els_trk (
       dt_op_starved_q <= 1'b0;
       dt_op_strobe_q <= {STROBE_W{1'b0}};
       dt_op_deskew_q <= {DESKEW_BUS_W{1'b0}};
+      dt_op_use_q <= {DQ_BITS{1'b0}};
       dt_res_wait_q <= 1'b0;
       dt_res_stale_q <= 1'b0;
       dt_probe_last_q <= 1'b1;
@@ -292,7 +335,8 @@ module els_trk (
         dt_op_side_q <= dt_cs_side[dt_probe_pick];
         dt_op_starved_q <= ~ch_idle_slot;
         dt_op_strobe_q <= dt_cs_side[dt_probe_pick] ? dt_pick_late : dt_pick_early;
-        dt_op_deskew_q <= dt_deskew[dt_probe_pick*DESKEW_BUS_W+:DESKEW_BUS_W];
+        dt_op_deskew_q <= dt_pick_ladder;
+        dt_op_use_q <= dt_pick_use;
         dt_probe_last_q <= dt_probe_pick;
       end else if (dt_issue | dt_withdraw) begin
         dt_op_valid_q <= 1'b0;
@@ -311,71 +355,135 @@ module els_trk (
     end
   end
 
+  // READING
+  // The reading is formed in the cycle of the result and registered, so the
+  // chip selects see it one cycle later. A reload of the CS in that cycle
+  // still makes it stale.
+  wire [READ_W-1:0] dt_reading;
+  wire dt_saturated;
+  reg dt_rd_valid_q;
+  reg dt_rd_cs_q;
+  reg dt_rd_side_q;
+  reg dt_rd_stale_q;
+  reg dt_rd_bad_q;
+  reg dt_rd_sat_q;
+  reg [READ_W-1:0] dt_rd_reading_q;
+
+  els_trk_reading u_reading (
+      .rd_late     (dt_op_side_q),
+      .rd_code     (dt_op_strobe_q),
+      .rd_pass     (dt_res_pass),
+      .rd_use      (dt_op_use_q),
+      .rd_reading  (dt_reading),
+      .rd_saturated(dt_saturated)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_rd_valid_q <= 1'b0;
+      dt_rd_cs_q <= 1'b0;
+      dt_rd_side_q <= 1'b0;
+      dt_rd_stale_q <= 1'b0;
+      dt_rd_bad_q <= 1'b0;
+      dt_rd_sat_q <= 1'b0;
+      dt_rd_reading_q <= {READ_W{1'b0}};
+    end else begin
+      dt_rd_valid_q <= dt_result;
+      if (dt_result) begin
+        dt_rd_cs_q <= dt_op_cs_q;
+        dt_rd_side_q <= dt_op_side_q;
+        dt_rd_stale_q <= dt_res_stale_q | dt_probe_reloaded;
+        dt_rd_bad_q <= dt_res_bad;
+        dt_rd_sat_q <= ~dt_res_bad & dt_saturated;
+        dt_rd_reading_q <= dt_reading;
+      end
+    end
+  end
+
+  wire [CS_PER_CH-1:0] dt_rd_done = {dt_rd_valid_q & dt_rd_cs_q, dt_rd_valid_q & ~dt_rd_cs_q};
+  wire dt_rd_stale = dt_rd_stale_q | dt_reload_cs[dt_rd_cs_q];
+
   // CHIP SELECTS
   genvar cs;
   generate
     for (cs = 0; cs < CS_PER_CH; cs = cs + 1) begin : g_cs
       els_trk_cs u_cs (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .cfg_en         (cfg_en[cs]),
-          .cfg_trk_en     (cfg_trk_en[cs]),
-          .cfg_trk_auto   (cfg_trk_auto[cs]),
-          .cfg_trk_period (cfg_trk_period[cs*TRK_PERIOD_W+:TRK_PERIOD_W]),
-          .cfg_trk_starve (cfg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W]),
-          .cfg_trk_min_eye(cfg_trk_min_eye[cs*EYE_W+:EYE_W]),
-          .pm_block       (pm_block[cs]),
-          .pm_apply       (pm_apply[cs]),
-          .pd_en          (pd_en),
-          .pd_reload      (pd_reload),
-          .pd_last_code   (pd_last_code),
-          .pred_valid     (dt_pred_valid_q),
-          .pred_value     (dt_pred_value_q),
-          .pred_code      (dt_pred_code_q),
-          .ref_grant      (dt_ref_grant[cs]),
-          .ref_answer     (dt_ref_answer[cs]),
-          .ref_value      (pd_value),
-          .ld_valid       (dt_ld_cs[cs]),
-          .ld_strobe      (dt_ld_strobe_q),
-          .ld_deskew      (dt_ld_deskew_q),
-          .ld_early       (dt_ld_early_q),
-          .ld_late        (dt_ld_late_q),
-          .ld_align       (dt_ld_align_q),
-          .ld_drift_add   (dt_ld_drift_add_q),
-          .fw_we          (dt_fw_we_q[cs]),
-          .fw_strobe      (dt_fw_strobe_q),
-          .fw_deskew      (dt_fw_deskew_q),
-          .fw_valid       (dt_fw_valid_q),
-          .boundary       (ch_boundary),
-          .res_any        (dt_result),
-          .probe_take     (dt_probe_take[cs]),
-          .probe_starved  (dt_op_starved_q),
-          .probe_issue    (dt_probe_issue[cs]),
-          .res_done       (dt_res_done[cs]),
-          .res_stale      (dt_res_stale_q | dt_probe_reloaded),
-          .res_side       (dt_op_side_q),
-          .res_fail       (dt_res_fail),
-          .cs_due         (dt_cs_due[cs]),
-          .cs_starved     (dt_cs_starved[cs]),
-          .cs_side        (dt_cs_side[cs]),
-          .cs_need_ref    (dt_cs_need_ref[cs]),
-          .cs_busy        (dt_cs_busy[cs]),
-          .cs_run         (dt_cs_run[cs]),
-          .cs_strobe      (dt_strobe[cs*STROBE_W+:STROBE_W]),
-          .cs_deskew      (dt_deskew[cs*DESKEW_BUS_W+:DESKEW_BUS_W]),
-          .cs_valid       (dt_valid[cs]),
-          .cs_tracked     (dt_tracked[cs]),
-          .cs_early       (dt_early[cs*EYE_W+:EYE_W]),
-          .cs_late        (dt_late[cs*EYE_W+:EYE_W]),
-          .cs_align       (dt_align[cs*TEMP_W+:TEMP_W]),
-          .cs_pending     (dt_pending[cs*PRED_W+:PRED_W]),
-          .cs_applied     (dt_applied[cs]),
-          .cs_drift       (dt_drift[cs*DRIFT_W+:DRIFT_W]),
-          .cs_probes      (dt_probes[cs*TRK_CNT_W+:TRK_CNT_W]),
-          .cs_fails       (dt_fails[cs*TRK_CNT_W+:TRK_CNT_W]),
-          .cs_starve_count(dt_starved[cs*TRK_CNT_W+:TRK_CNT_W]),
-          .cs_err         (dt_err[cs]),
-          .cs_retrain     (dt_retrain_req[cs])
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .cfg_en             (cfg_en[cs]),
+          .cfg_trk_en         (cfg_trk_en[cs]),
+          .cfg_trk_auto       (cfg_trk_auto[cs]),
+          .cfg_trk_period     (cfg_trk_period[cs*TRK_PERIOD_W+:TRK_PERIOD_W]),
+          .cfg_trk_starve     (cfg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W]),
+          .cfg_trk_min_eye    (cfg_trk_min_eye[cs*EYE_W+:EYE_W]),
+          .cfg_trk_acq_probes (cfg_trk_acq_probes[cs*TRK_ACQ_W+:TRK_ACQ_W]),
+          .cfg_trk_acq_shift  (cfg_trk_acq_shift[cs*TRK_ACQ_SHIFT_W+:TRK_ACQ_SHIFT_W]),
+          .cfg_trk_pos_shift  (cfg_trk_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W]),
+          .cfg_trk_rate_shift (cfg_trk_rate_shift[cs*TRK_RATE_SHIFT_W+:TRK_RATE_SHIFT_W]),
+          .cfg_trk_width_shift(cfg_trk_width_shift[cs*TRK_WIDTH_SHIFT_W+:TRK_WIDTH_SHIFT_W]),
+          .pm_block           (pm_block[cs]),
+          .pm_apply           (pm_apply[cs]),
+          .pd_en              (pd_en),
+          .pd_reload          (pd_reload),
+          .pd_last_code       (pd_last_code),
+          .pred_valid         (dt_pred_valid_q),
+          .pred_value         (dt_pred_value_q),
+          .pred_code          (dt_pred_code_q),
+          .ref_grant          (dt_ref_grant[cs]),
+          .ref_answer         (dt_ref_answer[cs]),
+          .ref_value          (pd_value),
+          .ld_valid           (dt_ld_cs[cs]),
+          .ld_shift           (dt_ld_shift_q),
+          .ld_strobe          (dt_ld_strobe_q),
+          .ld_deskew          (dt_ld_deskew_q),
+          .ld_early           (dt_ld_early_q),
+          .ld_late            (dt_ld_late_q),
+          .ld_align           (dt_ld_align_q),
+          .ld_drift_add       (dt_ld_drift_add_q),
+          .fw_we              (dt_fw_we_q[cs]),
+          .fw_strobe          (dt_fw_strobe_q),
+          .fw_deskew          (dt_fw_deskew_q),
+          .fw_valid           (dt_fw_valid_q),
+          .boundary           (ch_boundary),
+          .res_any            (dt_rd_valid_q),
+          .probe_take         (dt_probe_take[cs]),
+          .probe_starved      (dt_op_starved_q),
+          .probe_issue        (dt_probe_issue[cs]),
+          .res_done           (dt_rd_done[cs]),
+          .res_stale          (dt_rd_stale),
+          .res_side           (dt_rd_side_q),
+          .res_bad            (dt_rd_bad_q),
+          .res_saturated      (dt_rd_sat_q),
+          .res_reading        (dt_rd_reading_q),
+          .cs_due             (dt_cs_due[cs]),
+          .cs_starved         (dt_cs_starved[cs]),
+          .cs_side            (dt_cs_side[cs]),
+          .cs_need_ref        (dt_cs_need_ref[cs]),
+          .cs_busy            (dt_cs_busy[cs]),
+          .cs_run             (dt_cs_run[cs]),
+          .cs_strobe          (dt_strobe[cs*STROBE_W+:STROBE_W]),
+          .cs_deskew          (dt_deskew[cs*DESKEW_BUS_W+:DESKEW_BUS_W]),
+          .cs_valid           (dt_valid[cs]),
+          .cs_tracked         (dt_tracked[cs]),
+          .cs_early           (dt_early[cs*EYE_W+:EYE_W]),
+          .cs_late            (dt_late[cs*EYE_W+:EYE_W]),
+          .cs_probe_early     (dt_probe_code_e[cs*STROBE_W+:STROBE_W]),
+          .cs_probe_late      (dt_probe_code_l[cs*STROBE_W+:STROBE_W]),
+          .cs_early_fx        (dt_early_fx[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_late_fx         (dt_late_fx[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_kref_e          (dt_kref_e[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_kref_l          (dt_kref_l[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_kref_ok         (dt_kref_ok[cs*2+:2]),
+          .cs_rate            (dt_rate[cs*TRK_RATE_W+:TRK_RATE_W]),
+          .cs_align           (dt_align[cs*TEMP_W+:TEMP_W]),
+          .cs_pending         (dt_pending[cs*PRED_W+:PRED_W]),
+          .cs_applied         (dt_applied[cs]),
+          .cs_drift           (dt_drift[cs*DRIFT_W+:DRIFT_W]),
+          .cs_probes          (dt_probes[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_fails           (dt_fails[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_starve_count    (dt_starved[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_err             (dt_err[cs]),
+          .cs_retrain         (dt_retrain_req[cs])
       );
     end
   endgenerate

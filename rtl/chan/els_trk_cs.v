@@ -1,4 +1,4 @@
-// Drift tracker state of one chip select, with its edge loops, predicted offset and probe timer.
+// Drift tracker state of one chip select, with its live codes, loop offset, predicted offset and probe timer.
 module els_trk_cs (
     clk,
     rst_n,
@@ -8,6 +8,11 @@ module els_trk_cs (
     cfg_trk_period,
     cfg_trk_starve,
     cfg_trk_min_eye,
+    cfg_trk_acq_probes,
+    cfg_trk_acq_shift,
+    cfg_trk_pos_shift,
+    cfg_trk_rate_shift,
+    cfg_trk_width_shift,
     pm_block,
     pm_apply,
     pd_en,
@@ -20,6 +25,7 @@ module els_trk_cs (
     ref_answer,
     ref_value,
     ld_valid,
+    ld_shift,
     ld_strobe,
     ld_deskew,
     ld_early,
@@ -38,7 +44,9 @@ module els_trk_cs (
     res_done,
     res_stale,
     res_side,
-    res_fail,
+    res_bad,
+    res_saturated,
+    res_reading,
     cs_due,
     cs_starved,
     cs_side,
@@ -51,6 +59,14 @@ module els_trk_cs (
     cs_tracked,
     cs_early,
     cs_late,
+    cs_probe_early,
+    cs_probe_late,
+    cs_early_fx,
+    cs_late_fx,
+    cs_kref_e,
+    cs_kref_l,
+    cs_kref_ok,
+    cs_rate,
     cs_align,
     cs_pending,
     cs_applied,
@@ -67,24 +83,23 @@ module els_trk_cs (
   localparam integer REF_W = PRED_W + 2;  // guard bits for a reference moved by a whole offset
   localparam integer DIFF_W = REF_W + 1;
   localparam integer PEND_W = DIFF_W - PRED_FRAC;
-  localparam integer POS_W = PEND_W + 1;  // code plus offset before clamping
+  localparam integer WHOLE_W = TRK_LOOP_W - TRK_LOOP_FRAC + 1;  // round(F) in taps
+  localparam integer POS_W = WHOLE_W + 1;  // code plus offset before clamping
+  localparam integer MOVED_W = STROBE_W + 2;
+  localparam integer SUM_W = TRK_LOOP_W + 2;
+  localparam integer DRIFT_SUM_W = DRIFT_W + 4;
   localparam signed [DIFF_W-1:0] HALF_TAP = 1 <<< (PRED_FRAC - 1);
   localparam signed [REF_W-1:0] REF_TAP = 1 <<< PRED_FRAC;
-  localparam signed [DRIFT_W-1:0] DRIFT_MAX = (1 <<< (DRIFT_W - 1)) - 1;
-  localparam signed [DRIFT_W-1:0] DRIFT_MIN = -(1 <<< (DRIFT_W - 1));
+  localparam signed [DRIFT_SUM_W-1:0] DRIFT_MAX = (1 <<< (DRIFT_W - 1)) - 1;
+  localparam signed [DRIFT_SUM_W-1:0] DRIFT_MIN = -(1 <<< (DRIFT_W - 1));
+  localparam signed [SUM_W-1:0] LOOP_TAP = 1 <<< TRK_LOOP_FRAC;
+  localparam signed [TRK_LOOP_W:0] LOOP_HALF = 1 <<< (TRK_LOOP_FRAC - 1);
+  localparam signed [SUM_W-1:0] LOOP_MAX = (1 <<< (TRK_LOOP_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] LOOP_MIN = -(1 <<< (TRK_LOOP_W - 1));
   localparam [STROBE_W-1:0] CODE_MAX = {STROBE_W{1'b1}};
   localparam [STROBE_W-1:0] CODE_MIN = {STROBE_W{1'b0}};
   localparam [DESKEW_BUS_W-1:0] DESKEW_RESET = {DQ_BITS{DESKEW_HOME}};
-  localparam integer EDGE_FRAC_W = 3;  // edge positions in eighth taps
-  localparam integer EDGE_RATE_W = 5;
-  localparam integer EDGE_POS_W = EYE_W + EDGE_FRAC_W + 2;
-  localparam integer MID_W = EYE_W + EDGE_FRAC_W + 2;
-  localparam signed [EDGE_RATE_W:0] RATE_STEP = 1;
-  localparam signed [EDGE_RATE_W:0] RATE_MAX = 10;  // 1.25 taps per result
-  localparam signed [EDGE_RATE_W:0] RATE_MIN = -10;
-  localparam [EDGE_FRAC_W-1:0] FRAC_HALF = 1 << (EDGE_FRAC_W - 1);  // position on the code itself
-  localparam signed [EDGE_POS_W-1:0] ONE_TAP = 1 <<< EDGE_FRAC_W;
-  localparam signed [EDGE_POS_W-1:0] POS_MAX = {2'b00, CODE_MAX, {EDGE_FRAC_W{1'b1}}};
+  localparam integer HALF_LSB = TRK_LOOP_FRAC - 1;
 
   input wire clk;
   input wire rst_n;
@@ -96,6 +111,11 @@ module els_trk_cs (
   input wire [TRK_PERIOD_W-1:0] cfg_trk_period;
   input wire [TRK_STARVE_W-1:0] cfg_trk_starve;
   input wire [EYE_W-1:0] cfg_trk_min_eye;
+  input wire [TRK_ACQ_W-1:0] cfg_trk_acq_probes;
+  input wire [TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
+  input wire [TRK_POS_SHIFT_W-1:0] cfg_trk_pos_shift;
+  input wire [TRK_RATE_SHIFT_W-1:0] cfg_trk_rate_shift;
+  input wire [TRK_WIDTH_SHIFT_W-1:0] cfg_trk_width_shift;
   input wire pm_block;
   input wire pm_apply;
 
@@ -112,6 +132,7 @@ module els_trk_cs (
 
   // CODE LOADS
   input wire ld_valid;
+  input wire ld_shift;  // verify move: strobe and drift term only
   input wire [STROBE_W-1:0] ld_strobe;
   input wire [DESKEW_BUS_W-1:0] ld_deskew;
   input wire [EYE_W-1:0] ld_early;
@@ -132,14 +153,16 @@ module els_trk_cs (
   input wire res_done;
   input wire res_stale;
   input wire res_side;  // 0 early probe, 1 late probe
-  input wire res_fail;
+  input wire res_bad;  // cut or timed out, no reading
+  input wire res_saturated;
+  input wire [READ_W-1:0] res_reading;
 
   // STATE
   output wire cs_due;
   output wire cs_starved;
   output wire cs_side;
   output wire cs_need_ref;
-  output wire cs_busy;  // an edge move or strobe follow is still to come
+  output wire cs_busy;  // a reading is still being worked in
   output wire cs_run;  // tracking on, sleep aside
   output wire [STROBE_W-1:0] cs_strobe;
   output wire [DESKEW_BUS_W-1:0] cs_deskew;
@@ -147,6 +170,14 @@ module els_trk_cs (
   output wire cs_tracked;
   output wire [EYE_W-1:0] cs_early;
   output wire [EYE_W-1:0] cs_late;
+  output wire [STROBE_W-1:0] cs_probe_early;
+  output wire [STROBE_W-1:0] cs_probe_late;
+  output wire [EDGE_FX_W-1:0] cs_early_fx;
+  output wire [EDGE_FX_W-1:0] cs_late_fx;
+  output wire [EDGE_FX_W-1:0] cs_kref_e;
+  output wire [EDGE_FX_W-1:0] cs_kref_l;
+  output wire [1:0] cs_kref_ok;
+  output wire [TRK_RATE_W-1:0] cs_rate;
   output wire [TEMP_W-1:0] cs_align;
   output wire [PRED_W-1:0] cs_pending;
   output wire cs_applied;  // no whole offset owed to an apply
@@ -158,30 +189,48 @@ module els_trk_cs (
   output wire cs_retrain;
 
   reg [STROBE_W-1:0] dt_strobe_q;
+  reg [STROBE_W-1:0] dt_strobe_d_q;
   reg [DESKEW_BUS_W-1:0] dt_deskew_q;
   reg dt_valid_q;
   reg dt_tracked_q;
-  reg [EYE_W-1:0] dt_early_q;
-  reg [EYE_W-1:0] dt_late_q;
   reg [TEMP_W-1:0] dt_align_q;
   reg signed [DRIFT_W-1:0] dt_drift_q;
+  reg signed [TRK_LOOP_W-1:0] dt_offset_q;
   reg signed [REF_W-1:0] dt_ref_q;
   reg dt_ref_valid_q;
   reg dt_need_ref_q;
   reg dt_ref_out_q;
   reg dt_ref_stale_q;
-  reg dt_edge_q;  // a probe result waits to move its edge
-  reg dt_edge_side_q;
-  reg dt_edge_fail_q;
-  reg dt_follow_q;  // the result update of the moved edge comes next
-  reg [1:0] dt_step_q;  // updates not yet used for a predicted tap
+  reg [1:0] dt_step_q;  // updates not yet used for a one-tap move
   reg dt_apply_q;  // whole offset requested, taken once the reference is known
-  reg dt_apply_go_q;  // whole offset taken, moved in this cycle
-  reg signed [PEND_W-1:0] dt_apply_amount_q;
+  reg dt_apply_cap_q;  // pending offset and round(F) taken
+  reg dt_apply_sum_q;  // strobe moved by the pending offset
+  reg dt_apply_fit_q;  // strobe moved by round(F), and the part of it that fits
+  reg dt_apply_go_q;  // moved in this cycle
+  reg [1:0] dt_apply_tail_q;  // cycles until the estimates show the move
+  reg signed [PEND_W-1:0] dt_apply_pend_q;
+  reg signed [WHOLE_W-1:0] dt_apply_whole_q;
+  reg [STROBE_W-1:0] dt_apply_base_q;
+  reg [STROBE_W-1:0] dt_apply_strobe_q;
+  reg signed [MOVED_W-1:0] dt_apply_moved_q;
+  reg [TRK_ACQ_W-1:0] dt_acq_left_q;
+  reg dt_probe_acq_q;  // the probe in flight was an acquisition probe
   reg dt_err_state_q;
   reg dt_err_q;
   reg dt_retrain_q;
   reg [PRED_W-1:0] dt_pending_q;
+
+  wire lp_add_valid;
+  wire [TRK_LOOP_W-1:0] lp_add;
+  wire [TRK_RATE_W-1:0] lp_rate;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker only
+  wire [TRK_WIDTH_W-1:0] lp_width;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire lp_busy;
+  wire lp_done;
+  wire lp_eye_check;
+  wire lp_eye_small;
 
   // PENDING OFFSET
   // Rounds half up to whole taps, by adding half a tap before the shift. The
@@ -201,21 +250,34 @@ module els_trk_cs (
   wire dt_pend_zero = (dt_pend == {PEND_W{1'b0}});
   wire dt_pend_neg = dt_pend[PEND_W-1];
 
+  // LOOP MOVE CONDITIONS
+  // F >= 1/2 and F < -1/2 are read from the top bits of F alone
+  wire dt_offset_up = ~dt_offset_q[TRK_LOOP_W-1] & (|dt_offset_q[TRK_LOOP_W-2:HALF_LSB]);
+  wire dt_offset_down = dt_offset_q[TRK_LOOP_W-1] & ~(&dt_offset_q[TRK_LOOP_W-2:HALF_LSB]);
+  wire dt_loop_up = dt_offset_up & (dt_strobe_q != CODE_MAX);
+  wire dt_loop_down = dt_offset_down & (dt_strobe_q != CODE_MIN);
+
   // ACTION OF THIS CYCLE
   // One code update per cycle. A load or firmware write wins, then the whole
-  // offset, then the edge loop, the result update and a predicted tap. The
-  // whole offset is taken into a register first and moved in the next cycle,
-  // which keeps its add off the pending offset's subtractor.
+  // offset, then the loop's F update and a one-tap move. The whole offset
+  // runs over three cycles (capture, sum, move), and F and S wait for it.
   wire dt_ref_idle = ~dt_need_ref_q & ~dt_ref_out_q;
+  wire dt_accrue = dt_valid_q & dt_tracked_q;
   wire dt_do_load = ld_valid;
+  wire dt_do_set = ld_valid & ~ld_shift;
   wire dt_do_fw = ~dt_do_load & fw_we;
   wire dt_reload = dt_do_load | dt_do_fw;
+  wire dt_set_reload = dt_do_set | dt_do_fw;  // codes replaced, references start again
+  wire dt_apply_busy = dt_apply_cap_q | dt_apply_sum_q | dt_apply_fit_q | dt_apply_go_q;
   wire dt_do_apply = ~dt_reload & dt_apply_go_q;
-  wire dt_do_capture = ~dt_reload & ~dt_apply_go_q & dt_apply_q & dt_ref_idle;
-  wire dt_hold = dt_reload | dt_do_apply | dt_do_capture;
-  wire dt_do_edge = ~dt_hold & dt_edge_q;
-  wire dt_do_follow = ~dt_hold & ~dt_do_edge & dt_follow_q;
-  wire dt_do_step = ~dt_hold & ~dt_do_edge & ~dt_do_follow & (dt_step_q != 2'd0) & ~dt_pend_zero;
+  wire dt_do_capture = ~dt_reload & ~dt_apply_busy & dt_apply_q & dt_ref_idle;
+  wire dt_hold = dt_reload | dt_apply_busy | dt_do_capture;
+  wire dt_step_work = ~dt_pend_zero | dt_loop_up | dt_loop_down;
+  wire dt_do_step = ~dt_hold & ~lp_add_valid & (dt_step_q != 2'd0) & dt_step_work;
+  wire dt_tap_step = dt_do_step & ~dt_pend_zero;
+  wire dt_loop_move = dt_do_step & dt_pend_zero;
+  wire dt_move_up = dt_loop_move & dt_loop_up;
+  wire dt_move_down = dt_loop_move & ~dt_loop_up;
 
   // Clamp a moved code to the tap range
   function [STROBE_W-1:0] clamp_code;
@@ -231,81 +293,6 @@ module els_trk_cs (
     end
   endfunction
 
-  // EDGE LOOPS
-  // Each edge is a second-order loop. A result adds its direction to the rate
-  // of that edge, then moves the edge one tap that way plus the rate. The rate
-  // removes the lag that a plain one-tap loop builds up against a steady drift
-  // of about one tap per probe of that edge.
-  reg [EDGE_FRAC_W-1:0] dt_early_frac_q;
-  reg [EDGE_FRAC_W-1:0] dt_late_frac_q;
-  reg [EDGE_RATE_W-1:0] dt_early_rate_q;  // signed
-  reg [EDGE_RATE_W-1:0] dt_late_rate_q;  // signed
-
-  wire dt_edge_up = dt_edge_side_q ? ~dt_edge_fail_q : dt_edge_fail_q;
-  wire [EYE_W-1:0] dt_edge_code = dt_edge_side_q ? dt_late_q : dt_early_q;
-  wire [EDGE_FRAC_W-1:0] dt_edge_frac = dt_edge_side_q ? dt_late_frac_q : dt_early_frac_q;
-  wire signed [EDGE_RATE_W-1:0] dt_edge_rate = dt_edge_side_q ? dt_late_rate_q : dt_early_rate_q;
-  wire signed [EDGE_RATE_W:0] dt_rate_sum = $signed(
-      {dt_edge_rate[EDGE_RATE_W-1], dt_edge_rate}
-  ) + (dt_edge_up ? RATE_STEP : -RATE_STEP);
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The limited rate fits the register, so the guard bit is dropped
-  wire signed [EDGE_RATE_W:0] dt_rate_held = (dt_rate_sum > RATE_MAX) ? RATE_MAX :
-      (dt_rate_sum < RATE_MIN) ? RATE_MIN : dt_rate_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [EDGE_RATE_W-1:0] dt_rate_next = dt_rate_held[EDGE_RATE_W-1:0];
-  wire signed [EDGE_POS_W-1:0] dt_edge_pos = $signed(
-      {2'b00, dt_edge_code, dt_edge_frac}
-  ) + (dt_edge_up ? ONE_TAP : -ONE_TAP) + $signed(
-      {{(EDGE_POS_W - EDGE_RATE_W) {dt_rate_next[EDGE_RATE_W-1]}}, dt_rate_next}
-  );
-  wire dt_edge_low = (dt_edge_pos < 0);
-  wire dt_edge_high = (dt_edge_pos > POS_MAX);
-  wire [EYE_W-1:0] dt_edge_loop = dt_edge_low ? CODE_MIN : dt_edge_high ? CODE_MAX :
-      dt_edge_pos[EDGE_FRAC_W+:EYE_W];
-  wire [EDGE_FRAC_W-1:0] dt_edge_frac_loop = (dt_edge_low | dt_edge_high) ? FRAC_HALF :
-      dt_edge_pos[EDGE_FRAC_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_early_frac_q <= FRAC_HALF;
-      dt_late_frac_q  <= FRAC_HALF;
-      dt_early_rate_q <= {EDGE_RATE_W{1'b0}};
-      dt_late_rate_q  <= {EDGE_RATE_W{1'b0}};
-    end else if (dt_reload) begin
-      dt_early_frac_q <= FRAC_HALF;
-      dt_late_frac_q  <= FRAC_HALF;
-      dt_early_rate_q <= {EDGE_RATE_W{1'b0}};
-      dt_late_rate_q  <= {EDGE_RATE_W{1'b0}};
-    end else if (dt_do_edge && !dt_edge_side_q) begin
-      dt_early_frac_q <= dt_edge_frac_loop;
-      dt_early_rate_q <= dt_rate_next;
-    end else if (dt_do_edge && dt_edge_side_q) begin
-      dt_late_frac_q <= dt_edge_frac_loop;
-      dt_late_rate_q <= dt_rate_next;
-    end
-  end
-
-  // RESULT UPDATE AND EYE CHECK
-  // A probe result moves the strobe once: towards the edge midpoint when it
-  // is off centre, otherwise by a pending tap. The midpoint wins because
-  // burst boundaries take pending taps far more often than probes come.
-  // The strobe follows the midpoint of the two edge positions, fractions
-  // included, and moves only when it is more than half a tap away. Rounding
-  // the midpoint to a code first would add up to half a tap of bias.
-  wire [MID_W-1:0] dt_edge_sum = {2'b00, dt_early_q, dt_early_frac_q} +
-      {2'b00, dt_late_q, dt_late_frac_q};
-  wire [MID_W-1:0] dt_strobe_low = {1'b0, dt_strobe_q, {(EDGE_FRAC_W + 1) {1'b0}}};
-  wire [MID_W-1:0] dt_strobe_high = dt_strobe_low + (1 << (EDGE_FRAC_W + 1));
-  wire dt_follow_up = (dt_edge_sum > dt_strobe_high);
-  wire dt_follow_down = (dt_edge_sum < dt_strobe_low);
-  wire dt_follow_move = dt_do_follow & (dt_follow_up | dt_follow_down);
-  wire dt_follow_step = dt_do_follow & ~dt_follow_up & ~dt_follow_down & ~dt_pend_zero;
-  wire dt_tap_step = dt_do_step | dt_follow_step;
-  wire signed [EYE_W+1:0] dt_eye = $signed({2'b00, dt_late_q}) - $signed({2'b00, dt_early_q});
-  wire dt_eye_small = (dt_eye < $signed({2'b00, cfg_trk_min_eye}));
-  wire dt_new_err = dt_do_follow & dt_eye_small & ~dt_err_state_q;
-
   // One tap up or down, held at the tap range
   function [STROBE_W-1:0] tap_code;
     input [STROBE_W-1:0] code;
@@ -319,66 +306,172 @@ module els_trk_cs (
     end
   endfunction
 
-  // PREDICTED MOVES
-  // Every moved value comes from registers alone, so the pending offset only
-  // selects among them and no add follows its subtractor.
-  wire signed [POS_W-1:0] dt_apply_ext = {dt_apply_amount_q[PEND_W-1], dt_apply_amount_q};
-  wire [STROBE_W-1:0] dt_strobe_whole = clamp_code(
-      $signed({{(POS_W - STROBE_W) {1'b0}}, dt_strobe_q}) + dt_apply_ext
+  // Add to the drift term, held to its range
+  function [DRIFT_W-1:0] drift_sum;
+    input signed [DRIFT_W-1:0] drift;
+    input signed [DRIFT_SUM_W-1:0] amount;
+    reg signed [DRIFT_SUM_W-1:0] sum;
+    begin
+      sum = $signed({{(DRIFT_SUM_W - DRIFT_W) {drift[DRIFT_W-1]}}, drift}) + amount;
+      if (sum > DRIFT_MAX) begin
+        drift_sum = DRIFT_MAX[DRIFT_W-1:0];
+      end else if (sum < DRIFT_MIN) begin
+        drift_sum = DRIFT_MIN[DRIFT_W-1:0];
+      end else begin
+        drift_sum = sum[DRIFT_W-1:0];
+      end
+    end
+  endfunction
+
+  // WHOLE OFFSET
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the whole taps of the rounded F are applied
+  wire signed [TRK_LOOP_W:0] dt_offset_round = $signed(
+      {dt_offset_q[TRK_LOOP_W-1], dt_offset_q}
+  ) + LOOP_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [POS_W-1:0] dt_apply_pend_ext = $signed(
+      {{(POS_W - PEND_W) {dt_apply_pend_q[PEND_W-1]}}, dt_apply_pend_q}
   );
-  wire [EYE_W-1:0] dt_early_whole = clamp_code(
-      $signed({{(POS_W - EYE_W) {1'b0}}, dt_early_q}) + dt_apply_ext
+  wire signed [POS_W-1:0] dt_apply_whole_ext = $signed(
+      {dt_apply_whole_q[WHOLE_W-1], dt_apply_whole_q}
   );
-  wire [EYE_W-1:0] dt_late_whole = clamp_code(
-      $signed({{(POS_W - EYE_W) {1'b0}}, dt_late_q}) + dt_apply_ext
-  );
+  wire signed [POS_W-1:0] dt_strobe_pos = $signed({{(POS_W - STROBE_W) {1'b0}}, dt_strobe_q});
+  wire signed [POS_W-1:0] dt_base_pos = $signed({{(POS_W - STROBE_W) {1'b0}}, dt_apply_base_q});
+  wire signed [POS_W-1:0] dt_fit_pos = dt_base_pos + dt_apply_whole_ext;
+  wire dt_fit_low = dt_fit_pos < 0;
+  wire dt_fit_high = dt_fit_pos > $signed({{(POS_W - STROBE_W) {1'b0}}, CODE_MAX});
   wire signed [REF_W-1:0] dt_ref_whole = dt_ref_q + ($signed(
-      {{(REF_W - PEND_W) {dt_apply_amount_q[PEND_W-1]}}, dt_apply_amount_q}
+      {{(REF_W - PEND_W) {dt_apply_pend_q[PEND_W-1]}}, dt_apply_pend_q}
   ) <<< PRED_FRAC);
   wire signed [REF_W-1:0] dt_ref_tap_up = dt_ref_q + REF_TAP;
   wire signed [REF_W-1:0] dt_ref_tap_down = dt_ref_q - REF_TAP;
-
-  wire [STROBE_W-1:0] dt_strobe_moved = dt_do_apply ? dt_strobe_whole : tap_code(
-      dt_strobe_q, dt_pend_neg
-  );
-  wire [EYE_W-1:0] dt_early_moved = dt_do_apply ? dt_early_whole : tap_code(
-      dt_early_q, dt_pend_neg
-  );
-  wire [EYE_W-1:0] dt_late_moved = dt_do_apply ? dt_late_whole : tap_code(dt_late_q, dt_pend_neg);
   wire signed [REF_W-1:0] dt_ref_moved = dt_do_apply ? dt_ref_whole :
       dt_pend_neg ? dt_ref_tap_down : dt_ref_tap_up;
-
-  // DRIFT TERM OF A LOAD
-  wire signed [DRIFT_W:0] dt_drift_sum = $signed(
-      {dt_drift_q[DRIFT_W-1], dt_drift_q}
-  ) + $signed(
-      {ld_drift_add[DRIFT_W-1], ld_drift_add}
+  wire signed [DRIFT_SUM_W-1:0] dt_whole_ext = $signed(
+      {{(DRIFT_SUM_W - MOVED_W) {dt_apply_moved_q[MOVED_W-1]}}, dt_apply_moved_q}
   );
-  wire dt_drift_over = (dt_drift_sum[DRIFT_W] != dt_drift_sum[DRIFT_W-1]);
-  wire signed [DRIFT_W-1:0] dt_drift_loaded = !dt_drift_over ? dt_drift_sum[DRIFT_W-1:0] :
-      dt_drift_sum[DRIFT_W] ? DRIFT_MIN : DRIFT_MAX;
+  wire signed [DRIFT_SUM_W-1:0] dt_ld_drift_ext = $signed(
+      {{(DRIFT_SUM_W - DRIFT_W) {ld_drift_add[DRIFT_W-1]}}, ld_drift_add}
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_apply_cap_q <= 1'b0;
+      dt_apply_sum_q <= 1'b0;
+      dt_apply_fit_q <= 1'b0;
+      dt_apply_go_q <= 1'b0;
+      dt_apply_tail_q <= 2'd0;
+      dt_apply_pend_q <= {PEND_W{1'b0}};
+      dt_apply_whole_q <= {WHOLE_W{1'b0}};
+      dt_apply_base_q <= CODE_MIN;
+      dt_apply_strobe_q <= CODE_MIN;
+      dt_apply_moved_q <= {MOVED_W{1'b0}};
+    end else begin
+      dt_apply_cap_q <= dt_do_capture;
+      dt_apply_sum_q <= dt_apply_cap_q & ~dt_reload;
+      dt_apply_fit_q <= dt_apply_sum_q & ~dt_reload;
+      dt_apply_go_q  <= dt_apply_fit_q & ~dt_reload;
+      if (dt_do_apply) begin
+        dt_apply_tail_q <= 2'd3;
+      end else if (dt_apply_tail_q != 2'd0) begin
+        dt_apply_tail_q <= dt_apply_tail_q - 1'b1;
+      end
+      if (dt_do_capture) begin
+        dt_apply_pend_q <= dt_pend;
+        dt_apply_whole_q <= dt_accrue ? dt_offset_round[TRK_LOOP_W:TRK_LOOP_FRAC] : {WHOLE_W{1'b0}};
+      end
+      if (dt_apply_cap_q) begin
+        dt_apply_base_q <= clamp_code(dt_strobe_pos + dt_apply_pend_ext);
+      end
+      // Only the part of round(F) that fits the code range moves S and leaves F
+      if (dt_apply_sum_q) begin
+        if (dt_fit_low) begin
+          dt_apply_strobe_q <= CODE_MIN;
+          dt_apply_moved_q  <= -$signed({2'b00, dt_apply_base_q});
+        end else if (dt_fit_high) begin
+          dt_apply_strobe_q <= CODE_MAX;
+          dt_apply_moved_q  <= $signed({2'b00, ~dt_apply_base_q});
+        end else begin
+          dt_apply_strobe_q <= dt_fit_pos[STROBE_W-1:0];
+          dt_apply_moved_q  <= dt_apply_whole_q[MOVED_W-1:0];
+        end
+      end
+    end
+  end
+
+  // LOOP OFFSET
+  // V runs into F every cycle while the codes are VALID and TRACKED, and at
+  // most one other change of F comes with it.
+  wire signed [SUM_W-1:0] dt_rate_ext = $signed(
+      {{(SUM_W - TRK_RATE_W) {lp_rate[TRK_RATE_W-1]}}, lp_rate}
+  );
+  wire signed [SUM_W-1:0] dt_add_ext = $signed(
+      {{(SUM_W - TRK_LOOP_W) {lp_add[TRK_LOOP_W-1]}}, lp_add}
+  );
+  wire signed [SUM_W-1:0] dt_whole_loop = $signed(
+      {
+        {(SUM_W - MOVED_W - TRK_LOOP_FRAC) {dt_apply_moved_q[MOVED_W-1]}},
+        dt_apply_moved_q,
+        {TRK_LOOP_FRAC{1'b0}}
+      }
+  );
+  reg signed [SUM_W-1:0] dt_offset_step;
+
+  always @(*) begin
+    if (dt_do_apply) begin
+      dt_offset_step = -dt_whole_loop;
+    end else if (lp_add_valid) begin
+      dt_offset_step = dt_add_ext;
+    end else if (dt_move_up) begin
+      dt_offset_step = -LOOP_TAP;
+    end else if (dt_move_down) begin
+      dt_offset_step = LOOP_TAP;
+    end else begin
+      dt_offset_step = {SUM_W{1'b0}};
+    end
+  end
+
+  wire signed [SUM_W-1:0] dt_offset_sum = $signed(
+      {{(SUM_W - TRK_LOOP_W) {dt_offset_q[TRK_LOOP_W-1]}}, dt_offset_q}
+  ) + (dt_accrue ? dt_rate_ext : {SUM_W{1'b0}}) + dt_offset_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_offset_q <= {TRK_LOOP_W{1'b0}};
+    end else if (dt_do_set || dt_do_fw) begin
+      dt_offset_q <= {TRK_LOOP_W{1'b0}};
+    end else if (dt_offset_sum > LOOP_MAX) begin
+      dt_offset_q <= LOOP_MAX[TRK_LOOP_W-1:0];
+    end else if (dt_offset_sum < LOOP_MIN) begin
+      dt_offset_q <= LOOP_MIN[TRK_LOOP_W-1:0];
+    end else begin
+      dt_offset_q <= dt_offset_sum[TRK_LOOP_W-1:0];
+    end
+  end
 
   // LIVE CODES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_strobe_q <= CODE_MIN;
+      dt_strobe_d_q <= CODE_MIN;
       dt_deskew_q <= DESKEW_RESET;
       dt_valid_q <= 1'b0;
       dt_tracked_q <= 1'b0;
-      dt_early_q <= CODE_MIN;
-      dt_late_q <= CODE_MIN;
       dt_align_q <= {TEMP_W{1'b0}};
       dt_drift_q <= {DRIFT_W{1'b0}};
     end else begin
-      if (dt_do_load) begin
-        dt_strobe_q <= ld_strobe;
-        dt_deskew_q <= ld_deskew;
-        dt_valid_q <= 1'b1;
+      dt_strobe_d_q <= dt_strobe_q;
+      if (dt_do_set) begin
+        dt_strobe_q  <= ld_strobe;
+        dt_deskew_q  <= ld_deskew;
+        dt_valid_q   <= 1'b1;
         dt_tracked_q <= 1'b1;
-        dt_early_q <= ld_early;
-        dt_late_q <= ld_late;
-        dt_align_q <= ld_align;
-        dt_drift_q <= dt_drift_loaded;
+        dt_align_q   <= ld_align;
+        dt_drift_q   <= drift_sum(dt_drift_q, dt_ld_drift_ext);
+      end else if (dt_do_load) begin
+        dt_strobe_q <= ld_strobe;
+        dt_drift_q  <= drift_sum(dt_drift_q, dt_ld_drift_ext);
       end else if (dt_do_fw) begin
         dt_strobe_q  <= fw_strobe;
         dt_deskew_q  <= fw_deskew;
@@ -386,28 +479,20 @@ module els_trk_cs (
         dt_tracked_q <= 1'b0;
         dt_align_q   <= (pd_en & pred_valid) ? pred_code : pd_last_code;
       end else begin
-        if (dt_do_apply | dt_tap_step) begin
-          dt_strobe_q <= dt_strobe_moved;
-          dt_early_q  <= dt_early_moved;
-          dt_late_q   <= dt_late_moved;
+        if (dt_do_apply) begin
+          dt_strobe_q <= dt_apply_strobe_q;
+          dt_drift_q  <= drift_sum(dt_drift_q, dt_whole_ext);
         end
-        if (dt_do_edge && !dt_edge_side_q) begin
-          dt_early_q <= dt_edge_loop;
+        if (dt_tap_step) begin
+          dt_strobe_q <= tap_code(dt_strobe_q, dt_pend_neg);
         end
-        if (dt_do_edge && dt_edge_side_q) begin
-          dt_late_q <= dt_edge_loop;
-        end
-        if (dt_follow_move && dt_follow_up) begin
+        if (dt_move_up) begin
           dt_strobe_q <= dt_strobe_q + 1'b1;
-          if (dt_drift_q != DRIFT_MAX) begin
-            dt_drift_q <= dt_drift_q + 1'b1;
-          end
+          dt_drift_q  <= drift_sum(dt_drift_q, {{(DRIFT_SUM_W - 1) {1'b0}}, 1'b1});
         end
-        if (dt_follow_move && dt_follow_down) begin
+        if (dt_move_down) begin
           dt_strobe_q <= dt_strobe_q - 1'b1;
-          if (dt_drift_q != DRIFT_MIN) begin
-            dt_drift_q <= dt_drift_q - 1'b1;
-          end
+          dt_drift_q  <= drift_sum(dt_drift_q, {DRIFT_SUM_W{1'b1}});
         end
         // The alignment code advances once a prediction has nothing left to apply
         if (dt_pend_active && dt_pend_zero) begin
@@ -418,45 +503,24 @@ module els_trk_cs (
   end
 
   // UPDATE REQUESTS
-  // The CS's own probe result is not an update for pending taps, as the
-  // result update already moves the strobe once.
-  wire dt_own_result = res_done & ~res_stale;
-  wire dt_step_event = boundary | (res_any & ~dt_own_result);
+  // The CS's own reading is an update once the loop has worked it in, so the
+  // one-tap move that it allows sees the new F.
+  wire dt_own_result = res_done & ~res_stale & ~dt_reload;
+  wire dt_own_reading = dt_own_result & ~res_bad;
+  wire dt_step_event = boundary | (res_any & ~dt_own_reading) | lp_done;
+  wire dt_new_err = lp_eye_check & lp_eye_small & ~dt_err_state_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dt_edge_q <= 1'b0;
-      dt_edge_side_q <= 1'b0;
-      dt_edge_fail_q <= 1'b0;
-      dt_follow_q <= 1'b0;
       dt_step_q <= 2'd0;
       dt_apply_q <= 1'b0;
-      dt_apply_go_q <= 1'b0;
-      dt_apply_amount_q <= {PEND_W{1'b0}};
       dt_err_state_q <= 1'b0;
       dt_err_q <= 1'b0;
       dt_retrain_q <= 1'b0;
     end else begin
       dt_err_q <= dt_new_err;
       dt_retrain_q <= dt_new_err & cfg_trk_auto;
-      if (dt_reload) begin
-        dt_edge_q   <= 1'b0;
-        dt_follow_q <= 1'b0;
-      end else begin
-        if (dt_own_result) begin
-          dt_edge_q <= 1'b1;
-          dt_edge_side_q <= res_side;
-          dt_edge_fail_q <= res_fail;
-        end else if (dt_do_edge) begin
-          dt_edge_q <= 1'b0;
-        end
-        if (dt_do_edge) begin
-          dt_follow_q <= 1'b1;
-        end else if (dt_do_follow) begin
-          dt_follow_q <= 1'b0;
-        end
-      end
-      if (dt_pend_zero) begin
+      if (!dt_step_work) begin
         dt_step_q <= {1'b0, dt_step_event};
       end else if (dt_step_event && !dt_do_step && dt_step_q != 2'd3) begin
         dt_step_q <= dt_step_q + 1'b1;
@@ -464,31 +528,68 @@ module els_trk_cs (
         dt_step_q <= dt_step_q - 1'b1;
       end
       // A reload that cancels a taken offset asks for it again
-      if (pm_apply || (dt_reload && dt_apply_go_q)) begin
+      if (pm_apply || (dt_reload && dt_apply_busy)) begin
         dt_apply_q <= 1'b1;
       end else if (dt_do_capture) begin
         dt_apply_q <= 1'b0;
       end
-      dt_apply_go_q <= dt_do_capture;
-      if (dt_do_capture) begin
-        dt_apply_amount_q <= dt_pend;
-      end
-      if (dt_do_load) begin
+      if (dt_do_set) begin
         dt_err_state_q <= 1'b0;
-      end else if (dt_do_follow) begin
-        dt_err_state_q <= dt_eye_small;
+      end else if (lp_eye_check) begin
+        dt_err_state_q <= lp_eye_small;
       end
     end
   end
 
+  // EYE ESTIMATE AND LOOP UPDATE
+  els_trk_loop u_loop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_pos_shift  (cfg_trk_pos_shift),
+      .cfg_rate_shift (cfg_trk_rate_shift),
+      .cfg_width_shift(cfg_trk_width_shift),
+      .cfg_acq_shift  (cfg_trk_acq_shift),
+      .cfg_min_eye    (cfg_trk_min_eye),
+      .ld_set         (dt_do_set),
+      .ld_early       (ld_early),
+      .ld_late        (ld_late),
+      .fw_we          (dt_do_fw),
+      .reload         (dt_reload),
+      .strobe_d       (dt_strobe_d_q),
+      .pending_d      (dt_pending_q),
+      .offset         (dt_offset_q),
+      .hold           (dt_hold),
+      .res_valid      (dt_own_reading),
+      .res_side       (res_side),
+      .res_reading    (res_reading),
+      .res_acquiring  (dt_probe_acq_q),
+      .lp_add_valid   (lp_add_valid),
+      .lp_add         (lp_add),
+      .lp_rate        (lp_rate),
+      .lp_width       (lp_width),
+      .lp_early_fx    (cs_early_fx),
+      .lp_late_fx     (cs_late_fx),
+      .lp_early_code  (cs_early),
+      .lp_late_code   (cs_late),
+      .lp_early_probe (cs_probe_early),
+      .lp_late_probe  (cs_probe_late),
+      .lp_kref_e      (cs_kref_e),
+      .lp_kref_l      (cs_kref_l),
+      .lp_kref_ok     (cs_kref_ok),
+      .lp_busy        (lp_busy),
+      .lp_done        (lp_done),
+      .lp_eye_check   (lp_eye_check),
+      .lp_eye_small   (lp_eye_small)
+  );
+
   // REFERENCE PREDICTION
-  // A load asks for the reference of its alignment code. A firmware write
+  // A set load asks for the reference of its alignment code. A firmware write
   // takes the latest prediction as reference, or asks for the reference of
   // the last sensor code when there is no prediction yet. The answer to a
   // request that was out at a reload, or that a firmware write cancelled
   // while it waited for the predictor, is stale and dropped.
-  wire dt_ref_ask = dt_do_load | (dt_do_fw & ~pred_valid) | (pd_reload & dt_valid_q);
-  wire dt_ref_take = ref_answer & dt_ref_out_q & ~dt_ref_stale_q & ~dt_reload;
+  wire dt_ref_ask = dt_do_set | (dt_do_fw & ~pred_valid) | (pd_reload & dt_valid_q);
+  wire dt_ref_take = ref_answer & dt_ref_out_q & ~dt_ref_stale_q & ~dt_set_reload;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -525,7 +626,7 @@ module els_trk_cs (
       end else if (ref_answer) begin
         dt_ref_out_q <= 1'b0;
       end
-      if (dt_reload) begin
+      if (dt_set_reload) begin
         dt_ref_stale_q <= ref_grant | (dt_ref_out_q & ~ref_answer);
       end else if (ref_grant) begin
         dt_ref_stale_q <= ~dt_need_ref_q;
@@ -546,31 +647,55 @@ module els_trk_cs (
   // PROBE TIMING
   // Due points sit on a grid of PERIOD cycles that runs on through sleep, so
   // neither a late probe nor a blocked one shifts the next. A point that
-  // falls while a probe is still due is absorbed by it.
+  // falls while a probe is still due is absorbed by it. A set load restarts
+  // the grid at the acquisition period for the next ACQ_PROBES results.
   reg [TRK_PERIOD_W-1:0] dt_period_count_q;
+  reg [TRK_PERIOD_W-1:0] dt_acq_period_q;
   reg [TRK_STARVE_W-1:0] dt_wait_q;
   reg dt_due_q;
   reg dt_side_q;
+  wire dt_acquiring = (dt_acq_left_q != {TRK_ACQ_W{1'b0}});
+  wire [TRK_PERIOD_W-1:0] dt_acq_period = cfg_trk_period >> cfg_trk_acq_shift;
+  wire [TRK_PERIOD_W-1:0] dt_period = dt_acquiring ? dt_acq_period_q : cfg_trk_period;
+  wire [TRK_PERIOD_W-1:0] dt_restart_period = (cfg_trk_acq_probes != {TRK_ACQ_W{1'b0}}) ?
+      dt_acq_period_q : cfg_trk_period;
   wire dt_grid_run = cfg_en & dt_valid_q & dt_tracked_q & cfg_trk_en &
       (cfg_trk_period != {TRK_PERIOD_W{1'b0}});
   wire dt_tracking = dt_grid_run & ~pm_block;
   wire dt_period_end = (dt_period_count_q == {TRK_PERIOD_W{1'b0}});
   // A count left from a longer period restarts the grid at the new one
-  wire dt_period_cut = (dt_period_count_q >= cfg_trk_period);
+  wire dt_period_cut = (dt_period_count_q >= dt_period);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_period_count_q <= {TRK_PERIOD_W{1'b0}};
+      dt_acq_period_q <= {{(TRK_PERIOD_W - 1) {1'b0}}, 1'b1};
+      dt_acq_left_q <= {TRK_ACQ_W{1'b0}};
+      dt_probe_acq_q <= 1'b0;
       dt_due_q <= 1'b0;
       dt_wait_q <= {TRK_STARVE_W{1'b0}};
       dt_side_q <= 1'b0;
     end else begin
-      if (!dt_grid_run || dt_period_end || dt_period_cut) begin
-        dt_period_count_q <= cfg_trk_period - 1'b1;
+      dt_acq_period_q <= (dt_acq_period == {TRK_PERIOD_W{1'b0}}) ?
+          {{(TRK_PERIOD_W - 1) {1'b0}}, 1'b1} : dt_acq_period;
+      if (dt_do_set) begin
+        dt_acq_left_q <= cfg_trk_acq_probes;
+      end else if (dt_do_fw) begin
+        dt_acq_left_q <= {TRK_ACQ_W{1'b0}};
+      end else if (probe_issue && dt_acquiring) begin
+        dt_acq_left_q <= dt_acq_left_q - 1'b1;
+      end
+      if (probe_issue) begin
+        dt_probe_acq_q <= dt_acquiring;
+      end
+      if (dt_do_set) begin
+        dt_period_count_q <= dt_restart_period - 1'b1;
+      end else if (!dt_grid_run || dt_period_end || dt_period_cut) begin
+        dt_period_count_q <= dt_period - 1'b1;
       end else begin
         dt_period_count_q <= dt_period_count_q - 1'b1;
       end
-      if (!dt_tracking) begin
+      if (!dt_tracking || dt_do_set) begin
         dt_due_q <= 1'b0;
       end else if (dt_period_end) begin
         dt_due_q <= 1'b1;
@@ -610,7 +735,7 @@ module els_trk_cs (
       dt_starve_count_q <= {TRK_CNT_W{1'b0}};
     end else begin
       dt_count_probe_q <= probe_issue;
-      dt_count_fail_q <= res_done & res_fail;
+      dt_count_fail_q <= dt_own_result & (res_bad | res_saturated);
       dt_count_starve_q <= probe_issue & probe_starved;
       dt_starved_q <= dt_due_q & ~probe_take & (dt_wait_q >= cfg_trk_starve);
       if (dt_count_probe_q) begin
@@ -630,17 +755,17 @@ module els_trk_cs (
   assign cs_starved = dt_starved_q;
   assign cs_side = dt_side_q;
   assign cs_need_ref = dt_need_ref_q & ~dt_ref_out_q;
-  assign cs_busy = dt_edge_q | dt_follow_q;
+  assign cs_busy = lp_busy;
   assign cs_run = dt_grid_run;
   assign cs_strobe = dt_strobe_q;
   assign cs_deskew = dt_deskew_q;
   assign cs_valid = dt_valid_q;
   assign cs_tracked = dt_tracked_q;
-  assign cs_early = dt_early_q;
-  assign cs_late = dt_late_q;
+  assign cs_rate = lp_rate;
   assign cs_align = dt_align_q;
   assign cs_pending = dt_pending_q;
-  assign cs_applied = ~dt_apply_q & ~dt_apply_go_q;
+  // The apply is reported once the pending offset and the edge estimates show it
+  assign cs_applied = ~dt_apply_q & ~dt_apply_busy & (dt_apply_tail_q == 2'd0);
   assign cs_drift = dt_drift_q;
   assign cs_probes = dt_probes_q;
   assign cs_fails = dt_fails_q;

@@ -1,4 +1,4 @@
-// Assertions for the channel wrapper's datapath clock gate.
+// Assertions for the channel wrapper: datapath clock gate and codes held under pattern reads.
 module els_chan_chk (
     clk,
     rst_n,
@@ -20,8 +20,21 @@ module els_chan_chk (
     rp_cpl_valid,
     rp_timeout,
     xw_valid,
-    ch_gate_en
+    ch_gate_en,
+    sc_op_valid,
+    sq_op_ready,
+    sc_op_kind,
+    dt_op_valid,
+    dt_op_ready,
+    phy_ck_en,
+    phy_cs_n,
+    phy_strobe_code,
+    phy_deskew_code
 );
+
+  `include "els_defs.vh"
+
+  localparam integer OWED_W = 8;
 
   input logic clk;
   input logic rst_n;
@@ -44,6 +57,15 @@ module els_chan_chk (
   input logic rp_timeout;
   input logic xw_valid;
   input logic ch_gate_en;
+  input logic sc_op_valid;
+  input logic sq_op_ready;
+  input logic [OP_KIND_W-1:0] sc_op_kind;
+  input logic dt_op_valid;
+  input logic dt_op_ready;
+  input logic phy_ck_en;
+  input logic [CS_PER_CH-1:0] phy_cs_n;
+  input logic [STROBE_W-1:0] phy_strobe_code;
+  input logic [DESKEW_BUS_W-1:0] phy_deskew_code;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -76,6 +98,72 @@ module els_chan_chk (
   a_gate_pulses :
   assert property (rp_push || rp_rel_valid || rp_cmp_valid || rp_cpl_valid || rp_timeout || xw_valid
                    |-> ch_gate_en);
+
+  // PATTERN READ CODES
+  // A pattern read, and so every ladder probe, owns the codes at the PHY from the cycle after
+  // the sequencer takes it until its last word has returned. The words are counted here from
+  // the CK periods at the PHY, apart from the sequencer's own count.
+  wire pat_start = sc_op_valid && sq_op_ready && (sc_op_kind == OP_PAT);
+  logic pat_q;
+  logic probe_q;  // the read in flight is a tracker probe
+  logic probe_taken_q;  // the slot gave a probe to the scheduler
+  logic low_seen_q;
+  logic [OWED_W-1:0] owed_q;
+  wire pat_over = low_seen_q && (&phy_cs_n) && !phy_ck_en && (owed_q == '0);
+  wire pat_active = pat_q && !pat_over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pat_q <= 1'b0;
+      probe_q <= 1'b0;
+      probe_taken_q <= 1'b0;
+      low_seen_q <= 1'b0;
+      owed_q <= '0;
+    end else begin
+      if (dt_op_valid && dt_op_ready) begin
+        probe_taken_q <= 1'b1;
+      end else if (pat_start) begin
+        probe_taken_q <= 1'b0;
+      end
+      if (pat_start) begin
+        pat_q <= 1'b1;
+        probe_q <= probe_taken_q;
+        low_seen_q <= 1'b0;
+        owed_q <= '0;
+      end else if (pat_q) begin
+        if (pat_over) begin
+          pat_q <= 1'b0;
+        end
+        if (!(&phy_cs_n)) begin
+          low_seen_q <= 1'b1;
+        end
+        case ({
+          phy_ck_en, phy_rx_valid
+        })
+          2'b10:   owed_q <= owed_q + 1'b1;
+          2'b01:   if (owed_q != '0) owed_q <= owed_q - 1'b1;
+          default: owed_q <= owed_q;
+        endcase
+      end
+    end
+  end
+
+  a_pattern_codes_held :
+  assert property (pat_active && !$past(
+      pat_start
+  ) |-> $stable(
+      phy_strobe_code
+  ) && $stable(
+      phy_deskew_code
+  ));
+  a_pattern_no_next_op :
+  assert property (pat_active |-> !(sc_op_valid && sq_op_ready));
+  a_pattern_words_counted :
+  assert property (pat_q |-> owed_q != '1);
+  c_probe_words_owed :
+  cover property (pat_active && probe_q && (&phy_cs_n) && (owed_q != '0));
+  c_probe_then_op :
+  cover property (pat_q && probe_q && pat_over ##[1:40] sc_op_valid && sq_op_ready);
 
 endmodule
 

@@ -12,9 +12,13 @@ module els_mnt_arb_chk (
     tr_op_valid,
     tr_op_ready,
     tr_op_cs,
+    tr_op_short,
     tr_op_strobe,
     tr_op_deskew,
     tr_res_valid,
+    tr_res_fail,
+    tr_res_pass,
+    tr_res_bad,
     mt_valid,
     mt_ready,
     mt_kind,
@@ -26,18 +30,25 @@ module els_mnt_arb_chk (
     dt_op_strobe,
     dt_op_deskew,
     dt_res_valid,
+    dt_res_pass,
+    dt_res_bad,
     ma_valid,
     sc_mt_ready,
     ma_kind,
     ma_dest,
     ma_cs,
+    ma_len,
     ma_strobe,
     ma_deskew,
     ma_busy,
     ma_state_q,
     ma_owner_q,
     withdraw,
-    slot_blocked
+    slot_blocked,
+    rp_cmp_valid,
+    rp_cmp_fail,
+    rp_cmp_pass,
+    rp_cpl_status
 );
 
   `include "els_defs.vh"
@@ -54,9 +65,13 @@ module els_mnt_arb_chk (
   input logic tr_op_valid;
   input logic tr_op_ready;
   input logic tr_op_cs;
+  input logic tr_op_short;
   input logic [STROBE_W-1:0] tr_op_strobe;
   input logic [DESKEW_BUS_W-1:0] tr_op_deskew;
   input logic tr_res_valid;
+  input logic [DQ_BITS-1:0] tr_res_fail;
+  input logic [DQ_BITS*PASS_CNT_W-1:0] tr_res_pass;
+  input logic tr_res_bad;
   input logic mt_valid;
   input logic mt_ready;
   input logic [OP_KIND_W-1:0] mt_kind;
@@ -68,11 +83,14 @@ module els_mnt_arb_chk (
   input logic [STROBE_W-1:0] dt_op_strobe;
   input logic [DESKEW_BUS_W-1:0] dt_op_deskew;
   input logic dt_res_valid;
+  input logic [DQ_BITS*PASS_CNT_W-1:0] dt_res_pass;
+  input logic dt_res_bad;
   input logic ma_valid;
   input logic sc_mt_ready;
   input logic [OP_KIND_W-1:0] ma_kind;
   input logic [DEST_W-1:0] ma_dest;
   input logic ma_cs;
+  input logic [LEN_W-1:0] ma_len;
   input logic [STROBE_W-1:0] ma_strobe;
   input logic [DESKEW_BUS_W-1:0] ma_deskew;
   input logic ma_busy;
@@ -80,6 +98,13 @@ module els_mnt_arb_chk (
   input logic [1:0] ma_owner_q;
   input logic withdraw;
   input logic slot_blocked;
+  input logic rp_cmp_valid;
+  input logic [DQ_BITS-1:0] rp_cmp_fail;
+  input logic [DQ_BITS*PASS_CNT_W-1:0] rp_cmp_pass;
+  input logic [CPL_W-1:0] rp_cpl_status;
+
+  localparam [LEN_W-1:0] PROBE_LEN = LEN_W'(PAT_PROBE_LEN - 1);
+  localparam [LEN_W-1:0] TRAIN_LEN = LEN_W'(PAT_TRAIN_LEN - 1);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -154,11 +179,48 @@ module els_mnt_arb_chk (
   a_pattern_to_compare :
   assert property (ma_valid |-> ((ma_kind == OP_PAT) == (ma_dest == DEST_CMP)));
 
+  // READ LENGTHS
+  a_probe_len :
+  assert property (ma_valid && (ma_owner_q == 2'd3) |-> ma_len == PROBE_LEN);
+  a_training_len :
+  assert property (ma_valid && (ma_owner_q == 2'd1) |->
+      ma_len == (tr_op_short ? PROBE_LEN : TRAIN_LEN));
+
   // COMPLETIONS
   a_one_completion :
   assert property ($onehot0({pm_op_done, mt_done, tr_res_valid, dt_res_valid}));
   a_completion_after_run :
   assert property (pm_op_done || mt_done || tr_res_valid || dt_res_valid |-> !ma_valid);
+
+  // A result is the compare of the cycle before. A cut or timed-out read has no match count,
+  // and training sees every DQ of it as failed.
+  logic [DQ_BITS*PASS_CNT_W-1:0] cmp_pass_q;
+  logic [DQ_BITS-1:0] cmp_fail_q;
+  logic cmp_bad_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_pass_q <= '0;
+      cmp_fail_q <= '0;
+      cmp_bad_q  <= 1'b0;
+    end else if (rp_cmp_valid) begin
+      cmp_pass_q <= rp_cmp_pass;
+      cmp_fail_q <= rp_cmp_fail;
+      cmp_bad_q  <= rp_cpl_status != CPL_OK;
+    end
+  end
+
+  a_result_after_compare :
+  assert property (tr_res_valid || dt_res_valid |-> $past(rp_cmp_valid));
+  a_probe_result :
+  assert property (dt_res_valid |->
+      dt_res_bad == cmp_bad_q && dt_res_pass == (cmp_bad_q ? '0 : cmp_pass_q));
+  a_training_result :
+  assert property (tr_res_valid |->
+      tr_res_bad == cmp_bad_q && tr_res_pass == (cmp_bad_q ? '0 : cmp_pass_q) &&
+      tr_res_fail == (cmp_bad_q ? '1 : cmp_fail_q));
+  c_probe_bad :
+  cover property (dt_res_valid && dt_res_bad);
+
   a_busy_state :
   assert property (ma_busy == (ma_state_q != 2'd0));
 

@@ -20,11 +20,14 @@ module els_train_chk (
     tr_ld_strobe,
     tr_ld_early,
     tr_ld_late,
+    tr_ld_shift,
+    tr_ld_drift_add,
     tr_ts_we,
     tr_vf_done,
     tr_sw_done,
     tr_busy,
-    tr_invalidate
+    tr_invalidate,
+    tr_job_q
 );
 
   `include "els_defs.vh"
@@ -49,11 +52,16 @@ module els_train_chk (
   input logic [STROBE_W-1:0] tr_ld_strobe;
   input logic [EYE_W-1:0] tr_ld_early;
   input logic [EYE_W-1:0] tr_ld_late;
+  input logic tr_ld_shift;
+  input logic [DRIFT_W-1:0] tr_ld_drift_add;
   input logic tr_ts_we;
   input logic [CS_PER_CH-1:0] tr_vf_done;
   input logic tr_sw_done;
   input logic [CS_PER_CH-1:0] tr_busy;
   input logic [CS_PER_CH-1:0] tr_invalidate;
+  input logic [4:0] tr_job_q;
+
+  localparam [4:0] JB_VERIFY = 5'd13;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -105,9 +113,21 @@ module els_train_chk (
   a_fail_reason :
   assert property (tr_fail |-> tr_reason != TR_OK);
   a_load_ordered :
-  assert property (tr_ld_valid |-> (tr_ld_early <= tr_ld_strobe) && (tr_ld_strobe <= tr_ld_late));
+  assert property (tr_ld_valid && !tr_ld_shift |->
+      (tr_ld_early <= tr_ld_strobe) && (tr_ld_strobe <= tr_ld_late));
   a_no_load_in_flight :
   assert property (tr_ld_valid || tr_ts_we |-> !in_flight_q);
+
+  // SHORT VERIFY
+  // Verify reads are the short ones, and only a verify round moves the codes by a shift load.
+  wire verifying = (tr_job_q == JB_VERIFY);
+  a_short_in_verify :
+  assert property (tr_op_valid |-> tr_op_short == verifying);
+  a_shift_in_verify :
+  assert property (tr_ld_valid && tr_ld_shift |-> verifying && tr_ld_drift_add != '0);
+  c_shift_load :
+  cover property (tr_ld_valid && tr_ld_shift);
+
   a_one_wake_done :
   assert property ($onehot0(tr_vf_done));
   a_switch_done_ends :

@@ -18,6 +18,7 @@ module els_trk_chk (
     dt_op_strobe,
     dt_op_deskew,
     dt_res_valid,
+    dt_deskew,
     dt_valid,
     dt_tracked,
     dt_err,
@@ -27,7 +28,11 @@ module els_trk_chk (
     dt_cs_starved,
     dt_res_wait_q,
     dt_res_stale_q,
-    dt_reload_cs
+    dt_reload_cs,
+    dt_op_use_q,
+    dt_rd_valid_q,
+    dt_rd_bad_q,
+    dt_rd_sat_q
 );
 
   `include "els_defs.vh"
@@ -50,6 +55,7 @@ module els_trk_chk (
   input logic [STROBE_W-1:0] dt_op_strobe;
   input logic [DESKEW_BUS_W-1:0] dt_op_deskew;
   input logic dt_res_valid;
+  input logic [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
   input logic [CS_PER_CH-1:0] dt_valid;
   input logic [CS_PER_CH-1:0] dt_tracked;
   input logic [CS_PER_CH-1:0] dt_err;
@@ -60,6 +66,10 @@ module els_trk_chk (
   input logic dt_res_wait_q;
   input logic dt_res_stale_q;
   input logic [CS_PER_CH-1:0] dt_reload_cs;
+  input logic [DQ_BITS-1:0] dt_op_use_q;
+  input logic dt_rd_valid_q;
+  input logic dt_rd_bad_q;
+  input logic dt_rd_sat_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -96,6 +106,29 @@ module els_trk_chk (
   a_stale_at_take :
   assert property (dt_take && dt_reload_cs[dt_probe_pick] |=> dt_res_stale_q);
 
+  // LADDER
+  // DQ i of a probe reads at D_i + RUNG_HALF - i, or at D_i where that leaves the deskew range
+  function automatic logic [DESKEW_BUS_W+DQ_BITS-1:0] ladder(logic [DESKEW_BUS_W-1:0] live);
+    logic [DESKEW_BUS_W-1:0] codes = live;
+    logic [DQ_BITS-1:0] use_bits = '0;
+    for (int i = 0; i < DQ_BITS; i++) begin
+      int rung = int'(live[i*DESKEW_W+:DESKEW_W]) + RUNG_HALF - i;
+      if (rung >= 0 && rung < (1 << DESKEW_W)) begin
+        codes[i*DESKEW_W+:DESKEW_W] = DESKEW_W'(rung);
+        use_bits[i] = 1'b1;
+      end
+    end
+    return {use_bits, codes};
+  endfunction
+
+  wire [DESKEW_BUS_W-1:0] pick_deskew = dt_deskew[dt_probe_pick*DESKEW_BUS_W+:DESKEW_BUS_W];
+  a_op_ladder :
+  assert property (dt_take |=> {dt_op_use_q, dt_op_deskew} == ladder($past(pick_deskew)));
+  a_one_reading_per_result :
+  assert property (dt_rd_valid_q |-> $past(dt_res_valid));
+  a_bad_not_saturated :
+  assert property (dt_rd_valid_q && dt_rd_bad_q |-> !dt_rd_sat_q);
+
   // REFERENCE REQUEST
   a_req_enabled :
   assert property (dt_pd_req |-> pd_en);
@@ -105,8 +138,35 @@ module els_trk_chk (
   // ERROR EVENTS
   a_err_pulse :
   assert property ((dt_err & $past(dt_err)) == '0);
-  a_retrain_on_err :
-  assert property (dt_retrain_req == (dt_err & $past(cfg_trk_auto)));
+
+  // RETRAIN REQUESTS
+  // Each error pulse sets ERR.TRK_ERR. A request may only follow a pulse
+  // raised with AUTO_RETRAIN set, and the counts of such pulses and of
+  // requests must stay equal.
+  logic [  CS_PER_CH-1:0] auto_seen_q;
+  logic [CS_PER_CH*3-1:0] err_auto_count_q;
+  logic [CS_PER_CH*3-1:0] retrain_count_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      auto_seen_q <= '0;
+      err_auto_count_q <= '0;
+      retrain_count_q <= '0;
+    end else begin
+      auto_seen_q <= cfg_trk_auto;
+      for (int c = 0; c < CS_PER_CH; c++) begin
+        if (dt_err[c] && auto_seen_q[c])
+          err_auto_count_q[c*3+:3] <= err_auto_count_q[c*3+:3] + 3'd1;
+        if (dt_retrain_req[c]) retrain_count_q[c*3+:3] <= retrain_count_q[c*3+:3] + 3'd1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CS_PER_CH; c++) begin : g_retrain
+    a_retrain_after_err :
+    assert property (dt_retrain_req[c] |-> dt_err[c] && auto_seen_q[c]);
+    a_retrain_per_err :
+    assert property (err_auto_count_q[c*3+:3] == retrain_count_q[c*3+:3]);
+  end
 
   // COVERAGE
   c_starved_take :
@@ -117,6 +177,12 @@ module els_trk_chk (
   cover property (dt_op_valid && !dt_op_ready && pm_block[dt_op_cs]);
   c_op_untracked :
   cover property (dt_op_valid && !dt_op_ready && !op_tracking);
+  c_rung_left_out :
+  cover property (dt_op_valid && dt_op_ready && dt_op_use_q != '1);
+  c_saturated_reading :
+  cover property (dt_rd_valid_q && dt_rd_sat_q);
+  c_bad_probe :
+  cover property (dt_rd_valid_q && dt_rd_bad_q);
 
 endmodule
 

@@ -56,6 +56,7 @@ module els_regs (
     dt_fails,
     dt_starved,
     dt_err,
+    dt_rate,
     rg_code_we,
     rg_code_strobe,
     rg_code_deskew,
@@ -65,6 +66,11 @@ module els_regs (
     rg_trk_min_eye,
     rg_trk_auto,
     rg_trk_en,
+    rg_trk_acq_probes,
+    rg_trk_acq_shift,
+    rg_trk_pos_shift,
+    rg_trk_rate_shift,
+    rg_trk_width_shift,
     rg_tr_start,
     tr_busy,
     tr_done,
@@ -188,6 +194,7 @@ module els_regs (
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_fails;
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_starved;
   input wire [NUM_CS-1:0] dt_err;
+  input wire [NUM_CS*TRK_RATE_W-1:0] dt_rate;
 
   // FIRMWARE CODE LOADS, ONE CS AT A TIME
   output wire [NUM_CS-1:0] rg_code_we;
@@ -201,6 +208,11 @@ module els_regs (
   output wire [NUM_CS*EYE_W-1:0] rg_trk_min_eye;
   output wire [NUM_CS-1:0] rg_trk_auto;
   output wire [NUM_CS-1:0] rg_trk_en;
+  output wire [NUM_CS*TRK_ACQ_W-1:0] rg_trk_acq_probes;
+  output wire [NUM_CS*TRK_ACQ_SHIFT_W-1:0] rg_trk_acq_shift;
+  output wire [NUM_CS*TRK_POS_SHIFT_W-1:0] rg_trk_pos_shift;
+  output wire [NUM_CS*TRK_RATE_SHIFT_W-1:0] rg_trk_rate_shift;
+  output wire [NUM_CS*TRK_WIDTH_SHIFT_W-1:0] rg_trk_width_shift;
 
   // TRAINING, PER CS AND PER CHANNEL
   output wire [NUM_CS-1:0] rg_tr_start;
@@ -466,36 +478,42 @@ module els_regs (
   wire [APB_DATA_W-1:0] rg_tab_rd_data;
 
   els_regs_tab u_tab (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tb_wr_en      (rg_wr),
-      .tb_addr       (paddr[APB_ADDR_W-1:2]),
-      .tb_wr_data    (pwdata),
-      .tb_wr_strb    (pstrb),
-      .tb_hit        (rg_in_tab),
-      .tb_rd_data    (rg_tab_rd_data),
-      .ch_tt_idx     (ch_tt_idx),
-      .rg_tt_entry   (rg_tt_entry),
-      .tr_ts_we      (tr_ts_we),
-      .tr_ts_idx     (tr_ts_idx),
-      .tr_ts_wdata   (tr_ts_wdata),
-      .tr_ts_ridx    (tr_ts_ridx),
-      .ts_rdata      (ts_rdata),
-      .ts_valid      (rg_ts_valid),
-      .rg_trk_period (rg_trk_period),
-      .rg_trk_starve (rg_trk_starve),
-      .rg_trk_min_eye(rg_trk_min_eye),
-      .rg_trk_auto   (rg_trk_auto),
-      .rg_trk_en     (rg_trk_en),
-      .dt_strobe     (dt_strobe),
-      .dt_tracked    (dt_tracked),
-      .dt_early      (dt_early),
-      .dt_late       (dt_late),
-      .dt_pending    (dt_pending),
-      .dt_drift      (dt_drift),
-      .dt_probes     (dt_probes),
-      .dt_fails      (dt_fails),
-      .dt_starved    (dt_starved)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tb_wr_en          (rg_wr),
+      .tb_addr           (paddr[APB_ADDR_W-1:2]),
+      .tb_wr_data        (pwdata),
+      .tb_wr_strb        (pstrb),
+      .tb_hit            (rg_in_tab),
+      .tb_rd_data        (rg_tab_rd_data),
+      .ch_tt_idx         (ch_tt_idx),
+      .rg_tt_entry       (rg_tt_entry),
+      .tr_ts_we          (tr_ts_we),
+      .tr_ts_idx         (tr_ts_idx),
+      .tr_ts_wdata       (tr_ts_wdata),
+      .tr_ts_ridx        (tr_ts_ridx),
+      .ts_rdata          (ts_rdata),
+      .ts_valid          (rg_ts_valid),
+      .rg_trk_period     (rg_trk_period),
+      .rg_trk_starve     (rg_trk_starve),
+      .rg_trk_min_eye    (rg_trk_min_eye),
+      .rg_trk_auto       (rg_trk_auto),
+      .rg_trk_en         (rg_trk_en),
+      .rg_trk_acq_probes (rg_trk_acq_probes),
+      .rg_trk_acq_shift  (rg_trk_acq_shift),
+      .rg_trk_pos_shift  (rg_trk_pos_shift),
+      .rg_trk_rate_shift (rg_trk_rate_shift),
+      .rg_trk_width_shift(rg_trk_width_shift),
+      .dt_strobe         (dt_strobe),
+      .dt_tracked        (dt_tracked),
+      .dt_early          (dt_early),
+      .dt_late           (dt_late),
+      .dt_pending        (dt_pending),
+      .dt_drift          (dt_drift),
+      .dt_probes         (dt_probes),
+      .dt_fails          (dt_fails),
+      .dt_starved        (dt_starved),
+      .dt_rate           (dt_rate)
   );
 
   // SINGLE REGISTERS

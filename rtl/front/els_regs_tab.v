@@ -21,6 +21,11 @@ module els_regs_tab (
     rg_trk_min_eye,
     rg_trk_auto,
     rg_trk_en,
+    rg_trk_acq_probes,
+    rg_trk_acq_shift,
+    rg_trk_pos_shift,
+    rg_trk_rate_shift,
+    rg_trk_width_shift,
     dt_strobe,
     dt_tracked,
     dt_early,
@@ -29,7 +34,8 @@ module els_regs_tab (
     dt_drift,
     dt_probes,
     dt_fails,
-    dt_starved
+    dt_starved,
+    dt_rate
 );
 
   `include "els_defs.vh"
@@ -38,7 +44,6 @@ module els_regs_tab (
   localparam integer TT_WORD_W = 6;
   localparam integer TSET_WORD_W = 5;
   localparam integer TRK_REG_W = 3;
-  localparam [TRK_REG_W-1:0] TRK_REG_GAP = 3'd7;  // +0x1C of each tracker block
 
   input wire clk;
   input wire rst_n;
@@ -69,6 +74,11 @@ module els_regs_tab (
   output wire [NUM_CS*EYE_W-1:0] rg_trk_min_eye;
   output wire [NUM_CS-1:0] rg_trk_auto;
   output wire [NUM_CS-1:0] rg_trk_en;
+  output wire [NUM_CS*TRK_ACQ_W-1:0] rg_trk_acq_probes;
+  output wire [NUM_CS*TRK_ACQ_SHIFT_W-1:0] rg_trk_acq_shift;
+  output wire [NUM_CS*TRK_POS_SHIFT_W-1:0] rg_trk_pos_shift;
+  output wire [NUM_CS*TRK_RATE_SHIFT_W-1:0] rg_trk_rate_shift;
+  output wire [NUM_CS*TRK_WIDTH_SHIFT_W-1:0] rg_trk_width_shift;
   input wire [NUM_CS*STROBE_W-1:0] dt_strobe;
   input wire [NUM_CS-1:0] dt_tracked;
   input wire [NUM_CS*EYE_W-1:0] dt_early;
@@ -78,6 +88,7 @@ module els_regs_tab (
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_probes;
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_fails;
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_starved;
+  input wire [NUM_CS*TRK_RATE_W-1:0] dt_rate;
 
   // ADDRESS DECODE
   wire [TT_WORD_W-1:0] tb_tt_word = tb_addr[7:2];
@@ -86,8 +97,7 @@ module els_regs_tab (
   wire [TRK_REG_W-1:0] tb_trk_reg = tb_addr[4:2];
   wire tb_in_tmpl = (tb_addr[APB_ADDR_W-1:8] == REG_TMPL_BASE[APB_ADDR_W-1:8]);
   wire tb_in_tset = (tb_addr[APB_ADDR_W-1:7] == REG_TSET_BASE[APB_ADDR_W-1:7]);
-  wire tb_in_trk = (tb_addr[APB_ADDR_W-1:7] == REG_TRK_BASE[APB_ADDR_W-1:7]) &
-      (tb_trk_reg != TRK_REG_GAP);
+  wire tb_in_trk = (tb_addr[APB_ADDR_W-1:7] == REG_TRK_BASE[APB_ADDR_W-1:7]);
   assign tb_hit = tb_in_tmpl | tb_in_tset | tb_in_trk;
 
   // TEMPLATE TABLE
@@ -130,30 +140,36 @@ module els_regs_tab (
   wire [APB_DATA_W-1:0] tb_trk_rd_data;
 
   els_regs_trk u_trk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tk_wr_en      (tb_wr_en & tb_in_trk),
-      .tk_wr_cs      (tb_trk_cs),
-      .tk_wr_reg     (tb_trk_reg),
-      .tk_wr_data    (tb_wr_data),
-      .tk_wr_strb    (tb_wr_strb),
-      .tk_rd_cs      (tb_trk_cs),
-      .tk_rd_reg     (tb_trk_reg),
-      .tk_rd_data    (tb_trk_rd_data),
-      .rg_trk_period (rg_trk_period),
-      .rg_trk_starve (rg_trk_starve),
-      .rg_trk_min_eye(rg_trk_min_eye),
-      .rg_trk_auto   (rg_trk_auto),
-      .rg_trk_en     (rg_trk_en),
-      .dt_strobe     (dt_strobe),
-      .dt_tracked    (dt_tracked),
-      .dt_early      (dt_early),
-      .dt_late       (dt_late),
-      .dt_pending    (dt_pending),
-      .dt_drift      (dt_drift),
-      .dt_probes     (dt_probes),
-      .dt_fails      (dt_fails),
-      .dt_starved    (dt_starved)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tk_wr_en          (tb_wr_en & tb_in_trk),
+      .tk_wr_cs          (tb_trk_cs),
+      .tk_wr_reg         (tb_trk_reg),
+      .tk_wr_data        (tb_wr_data),
+      .tk_wr_strb        (tb_wr_strb),
+      .tk_rd_cs          (tb_trk_cs),
+      .tk_rd_reg         (tb_trk_reg),
+      .tk_rd_data        (tb_trk_rd_data),
+      .rg_trk_period     (rg_trk_period),
+      .rg_trk_starve     (rg_trk_starve),
+      .rg_trk_min_eye    (rg_trk_min_eye),
+      .rg_trk_auto       (rg_trk_auto),
+      .rg_trk_en         (rg_trk_en),
+      .rg_trk_acq_probes (rg_trk_acq_probes),
+      .rg_trk_acq_shift  (rg_trk_acq_shift),
+      .rg_trk_pos_shift  (rg_trk_pos_shift),
+      .rg_trk_rate_shift (rg_trk_rate_shift),
+      .rg_trk_width_shift(rg_trk_width_shift),
+      .dt_strobe         (dt_strobe),
+      .dt_tracked        (dt_tracked),
+      .dt_early          (dt_early),
+      .dt_late           (dt_late),
+      .dt_pending        (dt_pending),
+      .dt_drift          (dt_drift),
+      .dt_probes         (dt_probes),
+      .dt_fails          (dt_fails),
+      .dt_starved        (dt_starved),
+      .dt_rate           (dt_rate)
   );
 
   // READ MULTIPLEXER

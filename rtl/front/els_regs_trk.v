@@ -15,6 +15,11 @@ module els_regs_trk (
     rg_trk_min_eye,
     rg_trk_auto,
     rg_trk_en,
+    rg_trk_acq_probes,
+    rg_trk_acq_shift,
+    rg_trk_pos_shift,
+    rg_trk_rate_shift,
+    rg_trk_width_shift,
     dt_strobe,
     dt_tracked,
     dt_early,
@@ -23,7 +28,8 @@ module els_regs_trk (
     dt_drift,
     dt_probes,
     dt_fails,
-    dt_starved
+    dt_starved,
+    dt_rate
 );
 
   `include "els_defs.vh"
@@ -39,10 +45,12 @@ module els_regs_trk (
   localparam [REG_SEL_W-1:0] SEL_FAILS = 3'd4;
   localparam [REG_SEL_W-1:0] SEL_STARVED = 3'd5;
   localparam [REG_SEL_W-1:0] SEL_OFFSET = 3'd6;
+  localparam [REG_SEL_W-1:0] SEL_LOOP = 3'd7;
 
   // WRITABLE BITS
   localparam [31:0] MASK_CFG = 32'h03FF_FFFF;
-  localparam [31:0] MASK_STARVE = 32'h0000_FFFF;
+  localparam [31:0] MASK_STARVE = 32'h0FFF_FFFF;
+  localparam [31:0] MASK_LOOP = 32'h0000_F1FF;
 
   input wire clk;
   input wire rst_n;
@@ -63,6 +71,11 @@ module els_regs_trk (
   output wire [NUM_CS*EYE_W-1:0] rg_trk_min_eye;
   output wire [NUM_CS-1:0] rg_trk_auto;
   output wire [NUM_CS-1:0] rg_trk_en;
+  output wire [NUM_CS*TRK_ACQ_W-1:0] rg_trk_acq_probes;
+  output wire [NUM_CS*TRK_ACQ_SHIFT_W-1:0] rg_trk_acq_shift;
+  output wire [NUM_CS*TRK_POS_SHIFT_W-1:0] rg_trk_pos_shift;
+  output wire [NUM_CS*TRK_RATE_SHIFT_W-1:0] rg_trk_rate_shift;
+  output wire [NUM_CS*TRK_WIDTH_SHIFT_W-1:0] rg_trk_width_shift;
 
   // TRACKER STATE PER CS
   input wire [NUM_CS*STROBE_W-1:0] dt_strobe;
@@ -74,9 +87,11 @@ module els_regs_trk (
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_probes;
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_fails;
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_starved;
+  input wire [NUM_CS*TRK_RATE_W-1:0] dt_rate;
 
   reg [NUM_CS*APB_DATA_W-1:0] tk_cfg_q;
   reg [NUM_CS*APB_DATA_W-1:0] tk_starve_q;
+  reg [NUM_CS*APB_DATA_W-1:0] tk_loop_q;
 
   wire [APB_DATA_W-1:0] tk_lanes = {
     {8{tk_wr_strb[3]}}, {8{tk_wr_strb[2]}}, {8{tk_wr_strb[1]}}, {8{tk_wr_strb[0]}}
@@ -89,11 +104,13 @@ module els_regs_trk (
       wire hit = tk_wr_en & (tk_wr_cs == cs);
       wire [APB_DATA_W-1:0] cfg_lanes = tk_lanes & MASK_CFG;
       wire [APB_DATA_W-1:0] starve_lanes = tk_lanes & MASK_STARVE;
+      wire [APB_DATA_W-1:0] loop_lanes = tk_lanes & MASK_LOOP;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           tk_cfg_q[cs*APB_DATA_W+:APB_DATA_W] <= RST_TRK_CFG;
           tk_starve_q[cs*APB_DATA_W+:APB_DATA_W] <= RST_TRK_STARVE;
+          tk_loop_q[cs*APB_DATA_W+:APB_DATA_W] <= RST_TRK_LOOP;
         end else if (hit) begin
           if (tk_wr_reg == SEL_CFG) begin
             tk_cfg_q[cs*APB_DATA_W+:APB_DATA_W] <=
@@ -104,6 +121,10 @@ module els_regs_trk (
                 (tk_starve_q[cs*APB_DATA_W+:APB_DATA_W] & ~starve_lanes) |
                 (tk_wr_data & starve_lanes);
           end
+          if (tk_wr_reg == SEL_LOOP) begin
+            tk_loop_q[cs*APB_DATA_W+:APB_DATA_W] <=
+                (tk_loop_q[cs*APB_DATA_W+:APB_DATA_W] & ~loop_lanes) | (tk_wr_data & loop_lanes);
+          end
         end
       end
 
@@ -113,7 +134,17 @@ module els_regs_trk (
       assign rg_trk_auto[cs] = cfg[TRKC_AUTO];
       assign rg_trk_en[cs] = cfg[TRKC_EN];
       assign rg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W] =
-          tk_starve_q[cs*APB_DATA_W+:TRK_STARVE_W];
+          tk_starve_q[cs*APB_DATA_W+TRKS_STARVE_LSB+:TRK_STARVE_W];
+      assign rg_trk_acq_probes[cs*TRK_ACQ_W+:TRK_ACQ_W] =
+          tk_starve_q[cs*APB_DATA_W+TRKS_ACQ_PROBES_LSB+:TRK_ACQ_W];
+      assign rg_trk_acq_shift[cs*TRK_ACQ_SHIFT_W+:TRK_ACQ_SHIFT_W] =
+          tk_starve_q[cs*APB_DATA_W+TRKS_ACQ_SHIFT_LSB+:TRK_ACQ_SHIFT_W];
+      assign rg_trk_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W] =
+          tk_loop_q[cs*APB_DATA_W+TRKL_POS_SHIFT_LSB+:TRK_POS_SHIFT_W];
+      assign rg_trk_rate_shift[cs*TRK_RATE_SHIFT_W+:TRK_RATE_SHIFT_W] =
+          tk_loop_q[cs*APB_DATA_W+TRKL_RATE_SHIFT_LSB+:TRK_RATE_SHIFT_W];
+      assign rg_trk_width_shift[cs*TRK_WIDTH_SHIFT_W+:TRK_WIDTH_SHIFT_W] =
+          tk_loop_q[cs*APB_DATA_W+TRKL_WIDTH_SHIFT_LSB+:TRK_WIDTH_SHIFT_W];
     end
   endgenerate
 
@@ -123,6 +154,8 @@ module els_regs_trk (
   wire [STROBE_W-1:0] tk_live = dt_strobe[tk_rd_cs*STROBE_W+:STROBE_W];
   wire [PRED_W-1:0] tk_pending = dt_pending[tk_rd_cs*PRED_W+:PRED_W];
   wire [DRIFT_W-1:0] tk_drift = dt_drift[tk_rd_cs*DRIFT_W+:DRIFT_W];
+  wire [TRK_RATE_W-1:0] tk_rate = dt_rate[tk_rd_cs*TRK_RATE_W+:TRK_RATE_W];
+  wire [TRKL_RATE_LSB-1:0] tk_loop = tk_loop_q[tk_rd_cs*APB_DATA_W+:TRKL_RATE_LSB];
 
   always @(*) begin
     case (tk_rd_reg)
@@ -136,6 +169,7 @@ module els_regs_trk (
       SEL_FAILS: tk_rd_data = dt_fails[tk_rd_cs*TRK_CNT_W+:TRK_CNT_W];
       SEL_STARVED: tk_rd_data = dt_starved[tk_rd_cs*TRK_CNT_W+:TRK_CNT_W];
       SEL_OFFSET: tk_rd_data = {{(APB_DATA_W - PRED_W - DRIFT_W) {1'b0}}, tk_drift, tk_pending};
+      SEL_LOOP: tk_rd_data = {tk_rate, tk_loop};
       default: tk_rd_data = {APB_DATA_W{1'b0}};
     endcase
   end

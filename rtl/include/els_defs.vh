@@ -147,7 +147,6 @@ localparam [1:0] CMP_SHIFT_NONE = 2'd0;
 localparam [1:0] CMP_SHIFT_NEXT = 2'd1;  // byte i against pattern byte i+1
 localparam [1:0] CMP_SHIFT_PREV = 2'd2;  // byte i against pattern byte i-1
 localparam integer PAT_TRAIN_LEN = 16;  // bytes of a training read
-localparam integer PAT_SHORT_LEN = 2;  // bytes of a probe or verify read
 
 // STORED TRAINING SETS, one per CS and CK ratio, index {cs, ratio}
 localparam integer TSET_NUM = 8;
@@ -167,6 +166,23 @@ localparam integer TRK_PERIOD_W = 16;
 localparam integer TRK_STARVE_W = 16;
 localparam integer TRK_CNT_W = 32;
 localparam integer EYE_W = 8;
+localparam integer PASS_CNT_W = 4;  // bytes of a probe that matched on one DQ, 0 to 8
+localparam integer PAT_PROBE_LEN = 8;  // bytes of a ladder probe or verify read
+localparam integer RUNG_HALF = 4;  // DQ i reads at rung i - RUNG_HALF
+localparam integer READ_W = 13;  // signed probe reading in eighths of a tap
+localparam integer EDGE_FRAC = 8;
+localparam integer EDGE_FX_W = 18;  // signed taps with EDGE_FRAC fraction bits
+localparam integer TRK_LOOP_FRAC = 20;
+localparam integer TRK_RATE_W = 16;  // signed, 2^-20 tap per cycle
+localparam integer TRK_RATE_MAX = 1024;
+localparam integer TRK_LOOP_W = 30;  // signed loop offset F, TRK_LOOP_FRAC fraction bits
+localparam integer TRK_WIDTH_W = 16;  // eye width W, EDGE_FRAC fraction bits
+localparam integer TRK_ACQ_W = 8;
+localparam integer TRK_ACQ_SHIFT_W = 4;
+localparam integer TRK_POS_SHIFT_W = 4;
+localparam integer TRK_RATE_SHIFT_W = 5;
+localparam integer TRK_WIDTH_SHIFT_W = 4;
+localparam integer TRK_RATE_SHIFT_MIN = 12;
 
 // PREDICTOR
 localparam integer TEMP_W = 10;

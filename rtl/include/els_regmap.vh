@@ -109,6 +109,7 @@ localparam [13:0] TRK_PROBES = 14'h0C;
 localparam [13:0] TRK_FAILS = 14'h10;
 localparam [13:0] TRK_STARVED = 14'h14;
 localparam [13:0] TRK_OFFSET = 14'h18;
+localparam [13:0] TRK_LOOP = 14'h1C;
 localparam [13:0] REG_PRED_CTRL = 14'h1000;
 localparam [13:0] REG_PRED_OUT = 14'h1004;
 localparam [13:0] REG_PRED_CELL1 = 14'h1200;
@@ -150,6 +151,15 @@ localparam integer TRKC_MIN_EYE_LSB = 16;  // [23:16]
 localparam integer TRKC_AUTO = 24;
 localparam integer TRKC_EN = 25;
 
+// TRK_STARVE AND TRK_LOOP FIELDS
+localparam integer TRKS_STARVE_LSB = 0;  // [15:0]
+localparam integer TRKS_ACQ_PROBES_LSB = 16;  // [23:16]
+localparam integer TRKS_ACQ_SHIFT_LSB = 24;  // [27:24]
+localparam integer TRKL_POS_SHIFT_LSB = 0;  // [3:0]
+localparam integer TRKL_RATE_SHIFT_LSB = 4;  // [8:4]
+localparam integer TRKL_WIDTH_SHIFT_LSB = 12;  // [15:12]
+localparam integer TRKL_RATE_LSB = 16;  // [31:16], read-only
+
 // TSET WORDS AND FIELDS
 localparam integer TSW_ALIGN_LSB = 8;  // word 0 [17:8]
 localparam integer TSW_VALID = 31;  // word 0
@@ -157,8 +167,9 @@ localparam integer TSW_EARLY_LSB = 16;  // word 2 [23:16]
 localparam integer TSW_DRIFT_LSB = 16;  // word 3 [24:16]
 
 // RESET VALUES OF THE NEW UNITS
-localparam [31:0] RST_TRK_CFG = 32'h0208_0960;  // enabled, minimum eye 8, period 2400
-localparam [31:0] RST_TRK_STARVE = 32'd256;
+localparam [31:0] RST_TRK_CFG = 32'h0208_0BB8;  // enabled, minimum eye 8, period 3000
+localparam [31:0] RST_TRK_STARVE = 32'h0208_0100;  // acquisition shift 2, 8 probes, starve 256
+localparam [31:0] RST_TRK_LOOP = 32'h0000_40F1;  // width shift 4, rate shift 15, position shift 1
 localparam [31:0] RST_PWR_CTRL = 32'h0000_0400;  // deep power-down, hold 4
 localparam [31:0] RST_PWR_STATUS = 32'h0000_00AA;  // every CS possibly asleep
 /* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,437 @@
+// Eye estimate of one chip select, with its edge references and the loop update of each probe reading.
+module els_trk_loop (
+    clk,
+    rst_n,
+    cfg_pos_shift,
+    cfg_rate_shift,
+    cfg_width_shift,
+    cfg_acq_shift,
+    cfg_min_eye,
+    ld_set,
+    ld_early,
+    ld_late,
+    fw_we,
+    reload,
+    strobe_d,
+    pending_d,
+    offset,
+    hold,
+    res_valid,
+    res_side,
+    res_reading,
+    res_acquiring,
+    lp_add_valid,
+    lp_add,
+    lp_rate,
+    lp_width,
+    lp_early_fx,
+    lp_late_fx,
+    lp_early_code,
+    lp_late_code,
+    lp_early_probe,
+    lp_late_probe,
+    lp_kref_e,
+    lp_kref_l,
+    lp_kref_ok,
+    lp_busy,
+    lp_done,
+    lp_eye_check,
+    lp_eye_small
+);
+
+  `include "els_defs.vh"
+
+  localparam integer CENTRE_W = EDGE_FX_W + 2;  // guard bits before the estimates are held
+  localparam integer DIFF_W = CENTRE_W + 1;
+  localparam integer PEND_TAP_W = CENTRE_W - EDGE_FRAC;
+  localparam integer RATE_SUM_W = EDGE_FX_W + 1;
+  localparam integer WIDTH_SUM_W = EDGE_FX_W + 1;
+  localparam integer SHIFT_W = 6;
+  localparam integer FX_MAX_I = (1 << (EDGE_FX_W - 1)) - 1;
+  localparam integer RATE_MAX_I = TRK_RATE_MAX;
+  localparam integer WIDTH_MAX_I = (1 << TRK_WIDTH_W) - 1;
+  localparam signed [DIFF_W-1:0] FX_MAX = FX_MAX_I[DIFF_W-1:0];
+  localparam signed [DIFF_W-1:0] FX_MIN = -FX_MAX - 1;
+  localparam signed [RATE_SUM_W-1:0] RATE_MAX = RATE_MAX_I[RATE_SUM_W-1:0];
+  localparam signed [RATE_SUM_W-1:0] RATE_MIN = -RATE_MAX;
+  localparam signed [WIDTH_SUM_W-1:0] WIDTH_MAX = WIDTH_MAX_I[WIDTH_SUM_W-1:0];
+  localparam [SHIFT_W-1:0] RATE_SHIFT_MIN = TRK_RATE_SHIFT_MIN[SHIFT_W-1:0];
+  localparam integer SHIFT_TOP_I = EDGE_FX_W - 1;  // every larger shift gives the sign
+  localparam [SHIFT_W-1:0] SHIFT_TOP = SHIFT_TOP_I[SHIFT_W-1:0];
+  localparam signed [CENTRE_W-1:0] ROUND_HALF = 1 <<< (EDGE_FRAC - 1);
+  localparam [EYE_W-1:0] CODE_MAX = {EYE_W{1'b1}};
+  localparam [EYE_W-1:0] PROBE_GUARD = 8'd2;  // taps outside TRK_CODES until the side's reference is taken
+
+  // UPDATE STEPS
+  localparam [2:0] UPD_IDLE = 3'd0;
+  localparam [2:0] UPD_DIFF = 3'd1;
+  localparam [2:0] UPD_ERROR = 3'd2;
+  localparam [2:0] UPD_SHIFT = 3'd3;
+  localparam [2:0] UPD_ADD = 3'd4;
+  localparam [2:0] UPD_SETTLE = 3'd5;
+  localparam [2:0] UPD_CHECK = 3'd6;
+
+  input wire clk;
+  input wire rst_n;
+
+  // CONFIGURATION
+  input wire [TRK_POS_SHIFT_W-1:0] cfg_pos_shift;
+  input wire [TRK_RATE_SHIFT_W-1:0] cfg_rate_shift;
+  input wire [TRK_WIDTH_SHIFT_W-1:0] cfg_width_shift;
+  input wire [TRK_ACQ_SHIFT_W-1:0] cfg_acq_shift;
+  input wire [EYE_W-1:0] cfg_min_eye;
+
+  // LOADS
+  input wire ld_set;  // training result or set load
+  input wire [EYE_W-1:0] ld_early;
+  input wire [EYE_W-1:0] ld_late;
+  input wire fw_we;
+  input wire reload;  // any load or firmware write of the codes
+
+  // ESTIMATE PARTS, strobe and pending offset one cycle late
+  input wire [STROBE_W-1:0] strobe_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The pending offset fits its low bits, and F below 2^-8 tap does not reach the edges
+  input wire [PRED_W-1:0] pending_d;
+  input wire [TRK_LOOP_W-1:0] offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire hold;
+
+  // READING
+  input wire res_valid;
+  input wire res_side;  // 0 early probe, 1 late probe
+  input wire [READ_W-1:0] res_reading;
+  input wire res_acquiring;
+
+  // LOOP STATE
+  output wire lp_add_valid;
+  output wire [TRK_LOOP_W-1:0] lp_add;
+  output wire [TRK_RATE_W-1:0] lp_rate;
+  output wire [TRK_WIDTH_W-1:0] lp_width;
+  output wire [EDGE_FX_W-1:0] lp_early_fx;
+  output wire [EDGE_FX_W-1:0] lp_late_fx;
+  output wire [EYE_W-1:0] lp_early_code;
+  output wire [EYE_W-1:0] lp_late_code;
+  output wire [EYE_W-1:0] lp_early_probe;
+  output wire [EYE_W-1:0] lp_late_probe;
+  output wire [EDGE_FX_W-1:0] lp_kref_e;
+  output wire [EDGE_FX_W-1:0] lp_kref_l;
+  output wire [1:0] lp_kref_ok;
+  output wire lp_busy;
+  output wire lp_done;
+  output wire lp_eye_check;
+  output wire lp_eye_small;
+
+  // Hold a wide signed value to the edge format
+  function [EDGE_FX_W-1:0] hold_fx;
+    input signed [DIFF_W-1:0] value;
+    begin
+      if (value > FX_MAX) begin
+        hold_fx = FX_MAX[EDGE_FX_W-1:0];
+      end else if (value < FX_MIN) begin
+        hold_fx = FX_MIN[EDGE_FX_W-1:0];
+      end else begin
+        hold_fx = value[EDGE_FX_W-1:0];
+      end
+    end
+  endfunction
+
+  // Edge held to the edge format, by its top bits alone
+  function [EDGE_FX_W-1:0] edge_fx;
+    input [CENTRE_W-1:0] value;
+    begin
+      if (value[CENTRE_W-1:EDGE_FX_W-1] == {(CENTRE_W - EDGE_FX_W + 1) {value[CENTRE_W-1]}}) begin
+        edge_fx = value[EDGE_FX_W-1:0];
+      end else begin
+        edge_fx = {value[CENTRE_W-1], {(EDGE_FX_W - 1) {~value[CENTRE_W-1]}}};
+      end
+    end
+  endfunction
+
+  // Code of an edge already offset by half a tap, held to the tap range
+  function [EYE_W-1:0] edge_code;
+    input [CENTRE_W-1:0] rounded;
+    begin
+      if (rounded[CENTRE_W-1]) begin
+        edge_code = {EYE_W{1'b0}};
+      end else if (rounded[CENTRE_W-2:EDGE_FRAC+EYE_W] != 0) begin
+        edge_code = CODE_MAX;
+      end else begin
+        edge_code = rounded[EDGE_FRAC+:EYE_W];
+      end
+    end
+  endfunction
+
+  reg signed [TRK_RATE_W-1:0] dt_rate_q;
+  reg [TRK_WIDTH_W-1:0] dt_width_q;
+  reg signed [EDGE_FX_W-1:0] dt_kref_e_q;
+  reg signed [EDGE_FX_W-1:0] dt_kref_l_q;
+  reg [1:0] dt_kref_ok_q;
+
+  // ESTIMATE PIPELINE
+  // C, E and L are rebuilt every cycle from registered parts, so a move that
+  // changes S and F together is seen in a single step.
+  reg signed [EDGE_FX_W-1:0] dt_offset_fx_q;
+  reg signed [CENTRE_W-1:0] dt_centre_q;
+  reg signed [CENTRE_W-1:0] dt_early_q;
+  reg signed [CENTRE_W-1:0] dt_late_q;
+  reg signed [CENTRE_W-1:0] dt_early_round_q;
+  reg signed [CENTRE_W-1:0] dt_late_round_q;
+  reg signed [CENTRE_W-1:0] dt_down_round_q;  // half a tap less half the width
+  reg signed [CENTRE_W-1:0] dt_up_round_q;  // half a tap plus half the width
+  reg signed [CENTRE_W-1:0] dt_early_ref_round_q;  // E + K plus half a tap
+  reg signed [CENTRE_W-1:0] dt_late_ref_round_q;
+  reg signed [CENTRE_W-1:0] dt_down_ref_round_q;
+  reg signed [CENTRE_W-1:0] dt_up_ref_round_q;
+  reg [EYE_W-1:0] dt_early_probe_q;
+  reg [EYE_W-1:0] dt_late_probe_q;
+
+  wire signed [CENTRE_W-1:0] dt_strobe_fx = $signed(
+      {{(CENTRE_W - STROBE_W - EDGE_FRAC) {1'b0}}, strobe_d, {EDGE_FRAC{1'b0}}}
+  );
+  wire signed [CENTRE_W-1:0] dt_pending_fx = $signed(
+      {pending_d[PEND_TAP_W-1:0], {EDGE_FRAC{1'b0}}}
+  );
+  wire signed [CENTRE_W-1:0] dt_offset_ext = $signed(
+      {{(CENTRE_W - EDGE_FX_W) {dt_offset_fx_q[EDGE_FX_W-1]}}, dt_offset_fx_q}
+  );
+  wire signed [CENTRE_W-1:0] dt_half_width = $signed(
+      {{(CENTRE_W - TRK_WIDTH_W + 1) {1'b0}}, dt_width_q[TRK_WIDTH_W-1:1]}
+  );
+  wire signed [CENTRE_W-1:0] dt_kref_e_ext = $signed(
+      {{(CENTRE_W - EDGE_FX_W) {dt_kref_e_q[EDGE_FX_W-1]}}, dt_kref_e_q}
+  );
+  wire signed [CENTRE_W-1:0] dt_kref_l_ext = $signed(
+      {{(CENTRE_W - EDGE_FX_W) {dt_kref_l_q[EDGE_FX_W-1]}}, dt_kref_l_q}
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_offset_fx_q <= {EDGE_FX_W{1'b0}};
+      dt_centre_q <= {CENTRE_W{1'b0}};
+      dt_early_q <= {CENTRE_W{1'b0}};
+      dt_late_q <= {CENTRE_W{1'b0}};
+      dt_early_round_q <= {CENTRE_W{1'b0}};
+      dt_late_round_q <= {CENTRE_W{1'b0}};
+      dt_down_round_q <= {CENTRE_W{1'b0}};
+      dt_up_round_q <= {CENTRE_W{1'b0}};
+      dt_early_ref_round_q <= {CENTRE_W{1'b0}};
+      dt_late_ref_round_q <= {CENTRE_W{1'b0}};
+      dt_down_ref_round_q <= {CENTRE_W{1'b0}};
+      dt_up_ref_round_q <= {CENTRE_W{1'b0}};
+    end else begin
+      dt_offset_fx_q <= offset[TRK_LOOP_W-1:TRK_LOOP_FRAC-EDGE_FRAC];
+      dt_centre_q <= dt_strobe_fx + dt_pending_fx + dt_offset_ext;
+      dt_early_q <= dt_centre_q - dt_half_width;
+      dt_late_q <= dt_centre_q + dt_half_width;
+      dt_early_round_q <= dt_centre_q + dt_down_round_q;
+      dt_late_round_q <= dt_centre_q + dt_up_round_q;
+      dt_down_round_q <= ROUND_HALF - dt_half_width;
+      dt_up_round_q <= ROUND_HALF + dt_half_width;
+      dt_early_ref_round_q <= dt_centre_q + dt_down_ref_round_q;
+      dt_late_ref_round_q <= dt_centre_q + dt_up_ref_round_q;
+      dt_down_ref_round_q <= ROUND_HALF - dt_half_width + dt_kref_e_ext;
+      dt_up_ref_round_q <= ROUND_HALF + dt_half_width + dt_kref_l_ext;
+    end
+  end
+
+  // PROBE CODES
+  // A side probes at E + K or L + K once its reference is taken, and a guard
+  // of two taps outside TRK_CODES before that.
+  wire [EYE_W-1:0] dt_early_code = edge_code(dt_early_round_q);
+  wire [EYE_W-1:0] dt_late_code = edge_code(dt_late_round_q);
+  wire [EYE_W-1:0] dt_early_guard = (dt_early_code < PROBE_GUARD) ? {EYE_W{1'b0}} :
+      dt_early_code - PROBE_GUARD;
+  wire [EYE_W-1:0] dt_late_guard = (dt_late_code > CODE_MAX - PROBE_GUARD) ? CODE_MAX :
+      dt_late_code + PROBE_GUARD;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_early_probe_q <= {EYE_W{1'b0}};
+      dt_late_probe_q  <= {EYE_W{1'b0}};
+    end else begin
+      dt_early_probe_q <= dt_kref_ok_q[0] ? edge_code(dt_early_ref_round_q) : dt_early_guard;
+      dt_late_probe_q  <= dt_kref_ok_q[1] ? edge_code(dt_late_ref_round_q) : dt_late_guard;
+    end
+  end
+
+  // UPDATE SEQUENCE
+  // A reading runs through the steps below, one register stage each. The
+  // step that changes F waits while the CS applies a whole offset.
+  reg [2:0] dt_upd_q;
+  reg dt_side_q;
+  reg dt_acq_q;
+  reg [READ_W-1:0] dt_reading_q;
+  reg signed [DIFF_W-1:0] dt_diff_q;
+  reg signed [EDGE_FX_W-1:0] dt_error_q;
+  reg [SHIFT_W-1:0] dt_rate_amount_q;
+  reg signed [TRK_LOOP_W-1:0] dt_pos_step_q;
+  reg signed [EDGE_FX_W-1:0] dt_rate_step_q;
+  reg signed [EDGE_FX_W-1:0] dt_width_step_q;
+  reg signed [RATE_SUM_W-1:0] dt_rate_sum_q;
+  reg signed [WIDTH_SUM_W-1:0] dt_width_sum_q;
+
+  wire dt_ref_taken = dt_side_q ? dt_kref_ok_q[1] : dt_kref_ok_q[0];
+  wire signed [EDGE_FX_W-1:0] dt_kref = dt_side_q ? dt_kref_l_q : dt_kref_e_q;
+  wire [EDGE_FX_W-1:0] dt_early_fx = edge_fx(dt_early_q);
+  wire [EDGE_FX_W-1:0] dt_late_fx = edge_fx(dt_late_q);
+  wire signed [EDGE_FX_W-1:0] dt_edge_fx = dt_side_q ? dt_late_fx : dt_early_fx;
+  wire signed [DIFF_W-1:0] dt_reading_fx = $signed(
+      {{(DIFF_W - READ_W - 5) {dt_reading_q[READ_W-1]}}, dt_reading_q, 5'b00000}
+  );
+  wire signed [DIFF_W-1:0] dt_error_wide = dt_diff_q - $signed(
+      {{(DIFF_W - EDGE_FX_W) {dt_kref[EDGE_FX_W-1]}}, dt_kref}
+  );
+
+  // Shift amounts, the rate one reduced by the 12 bits that e << 12 adds
+  wire [SHIFT_W-1:0] dt_rate_base = (cfg_rate_shift < RATE_SHIFT_MIN[TRK_RATE_SHIFT_W-1:0]) ?
+      {SHIFT_W{1'b0}} : {1'b0, cfg_rate_shift} - RATE_SHIFT_MIN;
+  wire [SHIFT_W-1:0] dt_rate_total = dt_rate_base +
+      (dt_acq_q ? {{(SHIFT_W - TRK_ACQ_SHIFT_W) {1'b0}}, cfg_acq_shift} : {SHIFT_W{1'b0}});
+
+  wire signed [RATE_SUM_W-1:0] dt_rate_ext = $signed(
+      {{(RATE_SUM_W - TRK_RATE_W) {dt_rate_q[TRK_RATE_W-1]}}, dt_rate_q}
+  );
+  wire signed [WIDTH_SUM_W-1:0] dt_width_ext = $signed(
+      {{(WIDTH_SUM_W - TRK_WIDTH_W) {1'b0}}, dt_width_q}
+  );
+  wire signed [WIDTH_SUM_W-1:0] dt_width_step_ext = $signed(
+      {{(WIDTH_SUM_W - EDGE_FX_W) {dt_width_step_q[EDGE_FX_W-1]}}, dt_width_step_q}
+  );
+  wire signed [RATE_SUM_W-1:0] dt_rate_step_ext = $signed(
+      {{(RATE_SUM_W - EDGE_FX_W) {dt_rate_step_q[EDGE_FX_W-1]}}, dt_rate_step_q}
+  );
+  wire dt_add_go = (dt_upd_q == UPD_ADD) & ~hold;
+  wire signed [TRK_LOOP_W-1:0] dt_error_loop = $signed(
+      {dt_error_q, {(TRK_LOOP_W - EDGE_FX_W) {1'b0}}}
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_upd_q <= UPD_IDLE;
+      dt_side_q <= 1'b0;
+      dt_acq_q <= 1'b0;
+      dt_reading_q <= {READ_W{1'b0}};
+      dt_diff_q <= {DIFF_W{1'b0}};
+      dt_error_q <= {EDGE_FX_W{1'b0}};
+      dt_rate_amount_q <= {SHIFT_W{1'b0}};
+      dt_pos_step_q <= {TRK_LOOP_W{1'b0}};
+      dt_rate_step_q <= {EDGE_FX_W{1'b0}};
+      dt_width_step_q <= {EDGE_FX_W{1'b0}};
+      dt_rate_sum_q <= {RATE_SUM_W{1'b0}};
+      dt_width_sum_q <= {WIDTH_SUM_W{1'b0}};
+    end else if (reload) begin
+      dt_upd_q <= UPD_IDLE;
+    end else begin
+      case (dt_upd_q)
+        UPD_IDLE: begin
+          if (res_valid) begin
+            dt_upd_q <= UPD_DIFF;
+            dt_side_q <= res_side;
+            dt_acq_q <= res_acquiring;
+            dt_reading_q <= res_reading;
+          end
+        end
+        UPD_DIFF: begin
+          dt_upd_q <= UPD_ERROR;
+          dt_diff_q <= dt_reading_fx - $signed(
+              {{(DIFF_W - EDGE_FX_W) {dt_edge_fx[EDGE_FX_W-1]}}, dt_edge_fx}
+          );
+          dt_rate_amount_q <= (dt_rate_total > SHIFT_TOP) ? SHIFT_TOP : dt_rate_total;
+        end
+        UPD_ERROR: begin
+          dt_upd_q   <= dt_ref_taken ? UPD_SHIFT : UPD_IDLE;
+          dt_error_q <= hold_fx(dt_error_wide);
+        end
+        UPD_SHIFT: begin
+          dt_upd_q <= UPD_ADD;
+          dt_pos_step_q <= dt_error_loop >>> cfg_pos_shift;
+          dt_rate_step_q <= dt_error_q >>> dt_rate_amount_q;
+          dt_width_step_q <= dt_error_q >>> cfg_width_shift;
+        end
+        UPD_ADD: begin
+          if (!hold) begin
+            dt_upd_q <= UPD_SETTLE;
+            dt_rate_sum_q <= dt_rate_ext + dt_rate_step_ext;
+            dt_width_sum_q <= dt_side_q ? dt_width_ext + dt_width_step_ext :
+                dt_width_ext - dt_width_step_ext;
+          end
+        end
+        UPD_SETTLE: begin
+          dt_upd_q <= UPD_CHECK;
+        end
+        default: begin
+          dt_upd_q <= UPD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // RATE, WIDTH AND REFERENCES
+  wire dt_take_ref = (dt_upd_q == UPD_ERROR) & ~dt_ref_taken & ~reload;
+  wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~reload;
+  wire [EYE_W:0] dt_load_width = {1'b0, ld_late} - {1'b0, ld_early};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_rate_q <= {TRK_RATE_W{1'b0}};
+      dt_width_q <= {TRK_WIDTH_W{1'b0}};
+      dt_kref_e_q <= {EDGE_FX_W{1'b0}};
+      dt_kref_l_q <= {EDGE_FX_W{1'b0}};
+      dt_kref_ok_q <= 2'b00;
+    end else begin
+      if (fw_we) begin
+        dt_rate_q <= {TRK_RATE_W{1'b0}};
+      end else if (dt_settle) begin
+        if (dt_rate_sum_q > RATE_MAX) begin
+          dt_rate_q <= RATE_MAX[TRK_RATE_W-1:0];
+        end else if (dt_rate_sum_q < RATE_MIN) begin
+          dt_rate_q <= RATE_MIN[TRK_RATE_W-1:0];
+        end else begin
+          dt_rate_q <= dt_rate_sum_q[TRK_RATE_W-1:0];
+        end
+      end
+      if (ld_set) begin
+        dt_width_q <= dt_load_width[EYE_W] ? {TRK_WIDTH_W{1'b0}} :
+            {dt_load_width[EYE_W-1:0], {EDGE_FRAC{1'b0}}};
+      end else if (dt_settle) begin
+        if (dt_width_sum_q[WIDTH_SUM_W-1]) begin
+          dt_width_q <= {TRK_WIDTH_W{1'b0}};
+        end else if (dt_width_sum_q > WIDTH_MAX) begin
+          dt_width_q <= WIDTH_MAX[TRK_WIDTH_W-1:0];
+        end else begin
+          dt_width_q <= dt_width_sum_q[TRK_WIDTH_W-1:0];
+        end
+      end
+      if (ld_set || fw_we) begin
+        dt_kref_ok_q <= 2'b00;
+      end else if (dt_take_ref && !dt_side_q) begin
+        dt_kref_ok_q[0] <= 1'b1;
+        dt_kref_e_q <= hold_fx(dt_diff_q);
+      end else if (dt_take_ref && dt_side_q) begin
+        dt_kref_ok_q[1] <= 1'b1;
+        dt_kref_l_q <= hold_fx(dt_diff_q);
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign lp_add_valid = dt_add_go & ~reload;
+  assign lp_add = dt_pos_step_q;
+  assign lp_rate = dt_rate_q;
+  assign lp_width = dt_width_q;
+  assign lp_early_fx = dt_early_fx;
+  assign lp_late_fx = dt_late_fx;
+  assign lp_early_code = dt_early_code;
+  assign lp_late_code = dt_late_code;
+  assign lp_early_probe = dt_early_probe_q;
+  assign lp_late_probe = dt_late_probe_q;
+  assign lp_kref_e = dt_kref_e_q;
+  assign lp_kref_l = dt_kref_l_q;
+  assign lp_kref_ok = dt_kref_ok_q;
+  assign lp_busy = (dt_upd_q != UPD_IDLE);
+  assign lp_done = ((dt_upd_q == UPD_CHECK) | dt_take_ref) & ~reload;
+  assign lp_eye_check = (dt_upd_q == UPD_CHECK) & ~reload;
+  assign lp_eye_small = (dt_width_q[EDGE_FRAC+:EYE_W] < cfg_min_eye);
+
+endmodule
