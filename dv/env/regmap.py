@@ -57,6 +57,7 @@ TRK = {
     "TRK_FAILS": 0x10,
     "TRK_STARVED": 0x14,
     "TRK_OFFSET": 0x18,
+    "TRK_LOOP": 0x1C,
 }
 
 # TABLES
@@ -143,8 +144,18 @@ TRK_PERIOD_LSB = 0
 TRK_MIN_EYE_LSB = 16
 TRK_AUTO_RETRAIN = 24
 TRK_EN = 25
+TRK_STARVE_LSB = 0
+TRK_ACQ_PROBES_LSB = 16
+TRK_ACQ_SHIFT_LSB = 24
 TRK_PENDING_LSB = 0
 TRK_DRIFT_LSB = 16
+TRK_POS_SHIFT_LSB = 0
+TRK_RATE_SHIFT_LSB = 4
+TRK_WIDTH_SHIFT_LSB = 12
+TRK_RATE_LSB = 16
+TRK_RATE_W = 16
+TRK_PERIOD_RESET = 3000
+TRK_RATE_SHIFT_RESET = 15
 
 PWR_MODE_LSB = 0
 PWR_HOLD_LSB = 8
@@ -169,8 +180,9 @@ RESET = {
     "CS_TR_STATUS": 0,
     "CS_TR_CK": 0,
     "CS_TR_EYE": 0,
-    "TRK_CFG": 0x0208_0960,
-    "TRK_STARVE": 256,
+    "TRK_CFG": 0x0208_0BB8,
+    "TRK_STARVE": 0x0208_0100,
+    "TRK_LOOP": 0x0000_40F1,
 }
 
 # OP KINDS
@@ -359,6 +371,21 @@ def trk_drift(offset):
     return signed((offset >> TRK_DRIFT_LSB) & 0x1FF, TS_DRIFT_W)
 
 
-def trk_cfg(period=2400, min_eye=8, auto_retrain=0, en=1):
+def trk_cfg(period=TRK_PERIOD_RESET, min_eye=8, auto_retrain=0, en=1):
     return ((period & 0xFFFF) << TRK_PERIOD_LSB | (min_eye & 0xFF) << TRK_MIN_EYE_LSB
             | (auto_retrain & 1) << TRK_AUTO_RETRAIN | (en & 1) << TRK_EN)
+
+
+def trk_starve(starve=256, acq_probes=8, acq_shift=2):
+    return ((starve & 0xFFFF) << TRK_STARVE_LSB | (acq_probes & 0xFF) << TRK_ACQ_PROBES_LSB
+            | (acq_shift & 0xF) << TRK_ACQ_SHIFT_LSB)
+
+
+def trk_loop(pos_shift=1, rate_shift=TRK_RATE_SHIFT_RESET, width_shift=4):
+    return ((pos_shift & 0xF) << TRK_POS_SHIFT_LSB | (rate_shift & 0x1F) << TRK_RATE_SHIFT_LSB
+            | (width_shift & 0xF) << TRK_WIDTH_SHIFT_LSB)
+
+
+def trk_rate(loop):
+    """Drift rate V in units of 2^-20 tap per cycle from a TRK_LOOP value."""
+    return signed(loop >> TRK_RATE_LSB & 0xFFFF, TRK_RATE_W)

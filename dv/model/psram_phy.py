@@ -43,7 +43,7 @@ WRAP_SIZES = (16, 32, 64, 128)
 CFG_POWER_UP = 0x66  # latency 6, fixed, 32-byte wrap
 
 PATTERN = bytes(
-    [0xFF, 0x00, 0xAA, 0x55, 0x00, 0xFF, 0x55, 0xAA,
+    [0xFF, 0x00, 0xFF, 0x00, 0xFF, 0x00, 0xFF, 0x00,
      0xCC, 0x33, 0xF0, 0x0F, 0x3C, 0xC3, 0x69, 0x96]
 )
 
@@ -536,9 +536,9 @@ class PsramDevice:
 
 
 class Period:
-    __slots__ = ("seq", "cycle", "due", "device", "levels", "beats", "driven", "ck_div")
+    __slots__ = ("seq", "cycle", "due", "device", "levels", "beats", "driven", "ck_div", "burst")
 
-    def __init__(self, seq, cycle, due, device, levels, beats, driven, ck_div):
+    def __init__(self, seq, cycle, due, device, levels, beats, driven, ck_div, burst=None):
         self.seq = seq
         self.cycle = cycle
         self.due = due
@@ -547,6 +547,7 @@ class Period:
         self.beats = beats
         self.driven = driven
         self.ck_div = ck_div
+        self.burst = burst
 
 
 def _value(signal):
@@ -638,9 +639,12 @@ class PsramPhy:
         self.strobe_limit = None  # taps from the eye centre allowed at read and write bursts, None for no check
         self.strobe_worst = {}  # global CS -> largest strobe distance from the eye centre at a read or write burst
         self.strobe_checked = 0  # read and write bursts measured
+        self.strobe_distances = {}  # global CS -> signed strobe distance of every measured burst
         self.strobe_misses = []  # bursts past strobe_limit
         self.strobe_defer = False  # keep misses for the test instead of failing at the first
         self.check_probe_return = False  # no CS# fall while a word of the last pattern read is pending
+        self.check_probe_codes = False  # every word of a pattern read sampled with that read's own codes
+        self.probe_words_checked = 0
         self._probe_seq = None
         self.errors = []
         self.reset_value_errors = []
@@ -819,6 +823,12 @@ class PsramPhy:
             if self._probe_seq is not None and word.seq >= self._probe_seq:
                 self._probe_seq = None
             self.returned += 1
+            if self.check_probe_codes and word.burst is not None and word.burst.kind == "pattern" and not in_reset:
+                self.probe_words_checked += 1
+                if word.burst.codes != codes:
+                    self.fail(f"word {word.seq} of the CS{word.device} pattern read from cycle {word.burst.start} "
+                              f"sampled with strobe {strobe} and deskew {deskew:#x}, the read's codes are "
+                              f"{word.burst.codes[0]} and {word.burst.codes[1]:#x}")
             rwds, dq = self._sample(word, strobe, deskew, cycle)
             self._drive(1, rwds, dq)
         else:
@@ -832,6 +842,7 @@ class PsramPhy:
         deskew = [(deskew_bus >> (5 * i)) & 0x1F for i in range(8)]
         distance = strobe - device.eye.centre_strobe(deskew, burst.ck_div, burst.start)
         self.strobe_checked += 1
+        self.strobe_distances.setdefault(device.cs, []).append(distance)
         if abs(distance) > abs(self.strobe_worst.get(device.cs, 0.0)):
             self.strobe_worst[device.cs] = distance
         if self.strobe_limit is not None and abs(distance) > self.strobe_limit:
@@ -876,7 +887,7 @@ class PsramPhy:
         self.stats["ck_periods"] += 1
         if burst.data_start is not None and burst.periods > burst.data_start:
             self.stats["data_periods"] += 1
-        word = Period(self._seq, cycle, cycle + self.rx_delay, device.cs, levels, beats, driven, ck_div)
+        word = Period(self._seq, cycle, cycle + self.rx_delay, device.cs, levels, beats, driven, ck_div, burst)
         self._recent[self._seq] = beats
         self._recent.pop(self._seq - 16, None)
         self._seq += 1

@@ -76,18 +76,20 @@ TSET_FIELDS = (0x8003_FFFF, 0x3FFF_FFFF, 0x00FF_03FF, 0x01FF_00FF)
 
 # tracker registers: offset inside the block -> (name, field bits, reset, access)
 TRK = {
-    0x00: ("TRK_CFG", 0x03FF_FFFF, 0x0208_0960, "rw"),
-    0x04: ("TRK_STARVE", 0xFFFF, 256, "rw"),
+    0x00: ("TRK_CFG", 0x03FF_FFFF, 0x0208_0BB8, "rw"),
+    0x04: ("TRK_STARVE", 0x0FFF_FFFF, 0x0208_0100, "rw"),
     0x08: ("TRK_CODES", 0x01FF_FFFF, 0, "codes"),
     0x0C: ("TRK_PROBES", FULL, 0, "trained"),
     0x10: ("TRK_FAILS", FULL, 0, "trained"),
     0x14: ("TRK_STARVED", FULL, 0, "trained"),
     0x18: ("TRK_OFFSET", 0x01FF_FFFF, 0, "offset"),
+    0x1C: ("TRK_LOOP", 0xFFFF_F1FF, 0x0000_40F1, "loop"),
 }
 TRK_CODES_EDGES = 0xFFFF
 TRK_CODES_LIVE_LSB = 16
 TRK_CODES_TRACKED = 1 << 24
 TRK_OFFSET_PENDING = 0xFFFF
+TRK_LOOP_SETTINGS = 0xF1FF  # POS_SHIFT, RATE_SHIFT and WIDTH_SHIFT, below the read-only RATE
 
 PRED_FIELDS = {PRED_CTRL: (0x1, 0, "rw"), PRED_OUT: (0x83FF_FFFF, 0, "pred_out")}
 PRED_OUT_VALID = 1 << 31
@@ -242,6 +244,10 @@ class RegisterModel:
             return self._write_mnt(address, data, strb, lanes, slverr, enabled)
         if kind in ("ro", "trained", "codes", "offset", "pred_out"):
             return {0}
+        if kind == "loop":
+            settable = lanes & TRK_LOOP_SETTINGS
+            self.values[address] = (self.values[address] & ~settable) | (data & settable)
+            return {0}
 
         if kind == "w1c":
             self.err &= ~written
@@ -333,6 +339,9 @@ class RegisterModel:
             if self.pred_enabled():
                 known &= ~TRK_OFFSET_PENDING
             return 0, known
+        if kind == "loop":
+            # RATE moves only with probe results, which need trained codes
+            return self.values[address], TRK_LOOP_SETTINGS | (0 if self.trained[cs] else fields)
         if kind == "pred_out":
             return 0, 0 if self.pred_used else PRED_OUT_VALID
         if kind == "w1c":
@@ -376,11 +385,15 @@ class RegisterModel:
 
     def _trk_codes(self, cs):
         strobe = CS_BLOCK + CS_STRIDE * cs + STROBE
-        value = (self.values[strobe] & 0xFF) << TRK_CODES_LIVE_LSB
+        live = self.values[strobe] & 0xFF
+        value = live << TRK_CODES_LIVE_LSB
         known = 0 if self.codes_moving(cs) else (self.known[strobe] & 0xFF) << TRK_CODES_LIVE_LSB
         if not self.trained[cs]:
             known |= TRK_CODES_TRACKED
-            if not self.pred_used:
+            # The edges lie W/2 either side of S + P + F. Without a training W stays under one
+            # tap (both edges read 0 from reset), and P and F stay 0, so both edges read S.
+            if not self.pred_used and known >> TRK_CODES_LIVE_LSB & 0xFF == 0xFF:
+                value |= live | live << 8
                 known |= TRK_CODES_EDGES
         return value, known
 

@@ -20,7 +20,8 @@ TRAIN_CYCLES = 45_000  # per device, the training budget with some margin for th
 SENSOR_PERIOD = 500
 CODE_START = 512
 PRED_ERROR = 1.0 / 32
-PERIOD_DEFAULT = 2400
+PERIOD_DEFAULT = rm.TRK_PERIOD_RESET  # one device per channel at clk/2
+STARVE = 8192
 
 # Runs start from training. With DRIFT_START=sets they load the model's centre codes as a stored
 # set instead, through a ratio switch, for runs where training is not available.
@@ -33,6 +34,20 @@ PWR_STATE_ASLEEP = 2
 
 def signed(value, width):
     return pt.from_field(value, width)
+
+
+def run_seed():
+    """Seed of the run: +DRIFT_SEED=N when a test target names its own, else the make seed."""
+    value = cocotb.plusargs.get("DRIFT_SEED")
+    return int(value) if value is not None else test_seed()
+
+
+def loop_settings(devices_per_channel, ck_div):
+    """PERIOD and RATE_SHIFT as firmware programs them: the probe period grows with the devices that
+    share a channel and with the CK period, so that probes keep the same share of channel time, and
+    RATE_SHIFT rises by one for each doubling of PERIOD."""
+    doublings = (devices_per_channel * (1 + ck_div)).bit_length() - 1
+    return dict(period=PERIOD_DEFAULT << doublings, rate_shift=rm.TRK_RATE_SHIFT_RESET + doublings)
 
 
 def eye_curve(code):
@@ -210,15 +225,20 @@ class DriftTraffic:
 class DriftBench:
     """One els_psramc with strict eyes that follow the sensor curve, a sensor, and the tracking set-up."""
 
-    def __init__(self, dut, css, ck_div=0, var_lat=0, flush_on_reset=True):
+    def __init__(self, dut, css, ck_div=0, var_lat=0, flush_on_reset=True, tap_ps=None, rx_delay=None,
+                 start_by=START_BY):
         self.dut = dut
-        self.seed = test_seed()
+        self.start_by = start_by
+        self.residuals = None  # per-DQ offsets from the centre that a set load leaves, in whole taps
+        self.seed = run_seed()
         self.css = list(css)
         self.log = dut._log
         self.rng = random.Random(f"drift:{self.seed}")
-        self.env = ElsEnv(dut, seed=self.seed, eye="strict")
+        self.env = ElsEnv(dut, seed=self.seed, eye="strict", rx_delay=rx_delay)
         for phy in self.env.phy:
             phy.flush_on_reset = flush_on_reset
+            if tap_ps is not None:
+                phy.set_tap(tap_ps)
             for device in phy.devices:
                 device.eye.temp_curve = eye_curve
         self.fields = dict(ck_div=ck_div, var_lat=var_lat, lat=6, size_lg=8)
@@ -245,7 +265,7 @@ class DriftBench:
         await env.load_templates()
         await env.load_pattern()
         for cs in self.css:
-            if START_BY == "sets":
+            if self.start_by == "sets":
                 # Disabled at the other ratio, so that enabling it later switches the ratio and loads a set
                 fields = {**self.fields, "ck_div": 1 - self.fields["ck_div"]}
                 await env.configure_cs(cs, base=cs * MB, valid=0, enable=0, **fields)
@@ -261,15 +281,16 @@ class DriftBench:
 
     async def track(self):
         """Bring every CS to trained, tracked codes."""
-        if START_BY == "sets":
+        if self.start_by == "sets":
             await self.load_sets()
         else:
             await self.train()
         for cs in self.css:
             codes = await self.env.read_reg("TRK_CODES", cs)
-            assert codes >> TRK_TRACKED & 1, f"CS{cs}: TRK_CODES {codes:#x} does not show TRACKED after {START_BY}"
+            assert codes >> TRK_TRACKED & 1, \
+                f"CS{cs}: TRK_CODES {codes:#x} does not show TRACKED after {self.start_by}"
             strobe = await self.env.read_reg("CS_STROBE", cs)
-            assert strobe >> rm.STROBE_VALID & 1, f"CS{cs}: STROBE {strobe:#x} is not VALID after {START_BY}"
+            assert strobe >> rm.STROBE_VALID & 1, f"CS{cs}: STROBE {strobe:#x} is not VALID after {self.start_by}"
             self.env.cs_cfg[cs].valid = 1
             deskew = await self.deskew(cs)
             self.log.info("CS%d: live strobe %d, deskew %s, eye centre %.1f, edges %d and %d", cs, strobe & 0xFF,
@@ -319,8 +340,8 @@ class DriftBench:
             eye = env.device(cs).eye
             centres = [eye.centre_code(bit, ratio, self.cycle) for bit in range(8)]
             strobe = round((max(centres) + min(centres)) / 2)
-            deskew = [round(16 + strobe - centre) for centre in centres]
-            ratio = self.fields["ck_div"]
+            residuals = self.residuals or [0] * 8
+            deskew = [round(16 + strobe - centre + residual) for centre, residual in zip(centres, residuals)]
             half = int(eye.half_width(ratio))
             words = rm.tset_words(strobe, deskew, max(0, strobe - half), min(255, strobe + half), self.sensor.code)
             for word, value in enumerate(words):
@@ -328,10 +349,22 @@ class DriftBench:
             await env.configure_cs(cs, send=False, base=cfg.base, valid=1, strobe=strobe, deskew=deskew,
                                    **self.fields)
 
-    async def set_tracking(self, css=None, starve=8192, **fields):
+    def devices_per_channel(self):
+        return max(sum(1 for cs in self.css if cs >> 1 == ch) for ch in self.channels())
+
+    async def set_tracking(self, css=None, starve=STARVE, acq_probes=8, acq_shift=2, pos_shift=1,
+                           rate_shift=rm.TRK_RATE_SHIFT_RESET, width_shift=4, **fields):
         for cs in css or self.css:
-            await self.env.write_reg("TRK_STARVE", starve, cs)
+            await self.env.write_reg("TRK_STARVE", rm.trk_starve(starve, acq_probes, acq_shift), cs)
+            await self.env.write_reg("TRK_LOOP", rm.trk_loop(pos_shift, rate_shift, width_shift), cs)
             await self.env.write_reg("TRK_CFG", rm.trk_cfg(**fields), cs)
+
+    async def set_firmware_tracking(self, **fields):
+        """Tracking as firmware sets it for this bench's devices per channel and CK ratio."""
+        settings = loop_settings(self.devices_per_channel(), self.fields["ck_div"])
+        settings.update(fields)
+        self.log.info("tracking with PERIOD %d and RATE_SHIFT %d", settings["period"], settings["rate_shift"])
+        await self.set_tracking(**settings)
 
     async def load_predictor(self, table=None, enable=True):
         table = table or self.table
@@ -349,7 +382,8 @@ class DriftBench:
                               fails=await self.env.read_reg("TRK_FAILS", cs),
                               starved=await self.env.read_reg("TRK_STARVED", cs),
                               codes=await self.env.read_reg("TRK_CODES", cs),
-                              offset=await self.env.read_reg("TRK_OFFSET", cs))
+                              offset=await self.env.read_reg("TRK_OFFSET", cs),
+                              rate=rm.trk_rate(await self.env.read_reg("TRK_LOOP", cs)))
         return result
 
     def probe_bursts(self, first, last):
@@ -367,6 +401,7 @@ class DriftBench:
             phy.strobe_defer = True
             phy.strobe_worst = {}
             phy.strobe_checked = 0
+            phy.strobe_distances = {}
             phy.strobe_misses = []
             for device in phy.devices:
                 if drift:
@@ -387,7 +422,7 @@ class DriftBench:
             phy.strobe_limit = None
             phy.strobe_defer = False
 
-        figures = dict(cycles=end - start, probe_share={}, worst={}, counters={},
+        figures = dict(cycles=end - start, probe_share={}, worst={}, counters={}, mean={},
                        checked=sum(phy.strobe_checked for phy in env.phy),
                        misses=[text for phy in env.phy for text in phy.strobe_misses])
         figures["busy"] = {}
@@ -398,8 +433,11 @@ class DriftBench:
         bursts = self.probe_bursts(start, counted)
         for cs in self.css:
             figures["worst"][cs] = env.phy[cs >> 1].strobe_worst.get(cs, 0.0)
+            distances = env.phy[cs >> 1].strobe_distances.get(cs, [])
+            figures["mean"][cs] = sum(distances) / len(distances) if distances else 0.0
             figures["counters"][cs] = {key: after[cs][key] - before[cs][key] for key in ("probes", "fails", "starved")}
             figures["counters"][cs]["pattern_bursts"] = sum(1 for b in bursts[cs >> 1] if b["cs"] == cs)
+        figures["rate"] = {cs: after[cs]["rate"] for cs in self.css}
         self.report(figures, traffic)
         return figures
 
@@ -417,15 +455,19 @@ class DriftBench:
             log.info("  %s", text)
         for cs in self.css:
             count = figures["counters"][cs]
-            log.info("CS%d: worst strobe distance %+.2f taps, %d probes (%d pattern bursts), %d failed, %d starved",
-                     cs, figures["worst"][cs], count["probes"], count["pattern_bursts"], count["fails"], count["starved"])
+            log.info("CS%d: worst strobe distance %+.2f taps, mean %+.2f, %d probes (%d pattern bursts), %d failed, "
+                     "%d starved, rate %d (%.2f taps per 5,000 cycles)", cs, figures["worst"][cs], figures["mean"][cs],
+                     count["probes"], count["pattern_bursts"], count["fails"], count["starved"], figures["rate"][cs],
+                     figures["rate"][cs] * DRIFT_PERIOD / (1 << 20))
 
-    def check(self, figures, traffic, share_limit=PROBE_SHARE_MAX):
-        """The drift target: no miscompare, strobe within the limit (checked per burst by the PHY model), probe share."""
+    def check(self, figures, traffic, share_limit=PROBE_SHARE_MAX, strobe=True):
+        """The drift target: no miscompare, strobe within the limit (checked per burst by the PHY model), probe share.
+        With ``strobe`` false the strobe distances are only reported."""
         self.env.check_models()
         assert not traffic.errors, f"{len(traffic.errors)} read or write errors, first: {traffic.errors[0]}"
         misses = figures["misses"]
-        assert not misses, f"{len(misses)} of {figures['checked']} bursts with the strobe off centre, first: {misses[0]}"
+        assert not strobe or not misses, \
+            f"{len(misses)} of {figures['checked']} bursts with the strobe off centre, first: {misses[0]}"
         assert not traffic.dropped, f"{traffic.dropped} transactions dropped"
         self.mirror.check_logs(ordered=False)
         for cs in self.css:
@@ -475,15 +517,88 @@ def ramp_with_steps(bench, taps_per_cycle=1.0 / DRIFT_PERIOD, every=(3_000, 8_00
     return scenario
 
 
-async def run_target(dut, css, scenario, period=PERIOD_DEFAULT, drift=True, share_limit=PROBE_SHARE_MAX, **fields):
-    """Train, load the predictor, then the 100,000-cycle drift window with its checks; returns the figures."""
+async def run_target(dut, css, scenario, drift=True, share_limit=PROBE_SHARE_MAX, cycles=WINDOW, tracking=None,
+                     prepare=None, after_track=None, **fields):
+    """Tracking as firmware sets it, training, the predictor, then the drift window with its checks.
+
+    ``prepare(bench)`` runs before reset and ``after_track(bench)`` once the codes are tracked.
+    Returns the bench and the figures of the window.
+    """
     bench = DriftBench(dut, css, **fields)
-    devices_per_channel = max(sum(1 for cs in css if cs >> 1 == ch) for ch in (0, 1))
-    await bench.start(watchdog=TRAIN_CYCLES * devices_per_channel + WINDOW + 60_000)
+    if prepare is not None:
+        prepare(bench)
+    await bench.start(watchdog=TRAIN_CYCLES * bench.devices_per_channel() + cycles + 60_000)
+    await bench.set_firmware_tracking(**(tracking or {}))
     await bench.track()
-    await bench.set_tracking(period=period)
+    if after_track is not None:
+        await after_track(bench)
     await bench.load_predictor()
     traffic = DriftTraffic(bench, css)
-    figures = await bench.run_window(traffic, scenario(bench), drift=drift)
+    figures = await bench.run_window(traffic, scenario(bench), drift=drift, cycles=cycles)
     bench.check(figures, traffic, share_limit)
-    return figures
+    return bench, figures
+
+
+# DEEP POWER-DOWN
+HANDSHAKE_LIMIT = 20_000
+VERIFY_READS_MAX = 9
+
+
+async def wait_ack(bench, level):
+    start = bench.cycle
+    while int(bench.dut.pwr_ack.value) != level:
+        assert bench.cycle - start < HANDSHAKE_LIMIT, f"pwr_ack not {level} {HANDSHAKE_LIMIT} cycles after pwr_req"
+        await ClockCycles(bench.dut.clk, 4)
+    return bench.cycle - start
+
+
+async def deep_sleep(bench, cycles, step=0):
+    """Every device in deep power-down for ``cycles`` cycles from pwr_ack, the sensor code stepped by ``step``
+    half way through, then the wake. Returns the verify reads per CS, counted from the release of pwr_req
+    to the fall of pwr_ack."""
+    env = bench.env
+    await env.write_reg("PWR_CTRL", 16 << rm.PWR_HOLD_LSB)
+    bench.dut.pwr_req.value = 1
+    await wait_ack(bench, 1)
+    status = await env.read_reg("PWR_STATUS")
+    for cs in bench.css:
+        assert status >> (2 * cs) & 3 == PWR_STATE_ASLEEP, f"CS{cs}: PWR_STATUS {status:#x} does not show it asleep"
+        assert env.device(cs).state == "dpd", f"CS{cs}: device is {env.device(cs).state}"
+        bench.mirror.lose(cs)
+    asleep = bench.cycle
+    await ClockCycles(bench.dut.clk, cycles // 2)
+    bench.sensor.code += step
+    await ClockCycles(bench.dut.clk, cycles - cycles // 2)
+    eye_moved = {cs: env.device(cs).eye.offset(bench.cycle) - env.device(cs).eye.offset(asleep) for cs in bench.css}
+
+    first = {ch: len(env.phy[ch].bursts) for ch in bench.channels()}
+    bench.dut.pwr_req.value = 0
+    wake = await wait_ack(bench, 0)
+    reads = {cs: sum(1 for b in env.phy[cs >> 1].bursts[first[cs >> 1]:] if b["cs"] == cs and b["kind"] == "pattern")
+             for cs in bench.css}
+    bench.log.info("asleep %d cycles, eyes moved %s taps, pwr_ack fell %d cycles after the release, "
+                   "verify reads %s", cycles, {cs: round(moved, 2) for cs, moved in eye_moved.items()}, wake, reads)
+    for cs in bench.css:
+        status = await env.read_reg("CS_TR_STATUS", cs)
+        assert status >> rm.TR_VERIFIED & 1, f"CS{cs}: TR_STATUS {status:#x} shows no passed verify after the wake"
+        assert reads[cs] <= VERIFY_READS_MAX, f"CS{cs}: {reads[cs]} verify reads, at most {VERIFY_READS_MAX}"
+    return reads
+
+
+async def sleep_run(dut, css, sleep, step=0, learn=40_000, after=10_000):
+    """Tracking under unseen drift long enough to learn the rate, a deep power-down of ``sleep`` cycles
+    with the sensor code stepped by ``step`` in it, then traffic with every burst after the wake's verify
+    held to the strobe target. The strobe is only reported before the sleep, where the drift targets
+    decide. Returns the bench and the verify reads per CS."""
+    bench = DriftBench(dut, css)
+    await bench.start(watchdog=TRAIN_CYCLES * bench.devices_per_channel() + learn + sleep + after + 80_000)
+    await bench.set_firmware_tracking()
+    await bench.track()
+    await bench.load_predictor()
+    traffic = DriftTraffic(bench, css)
+    figures = await bench.run_window(traffic, drift=True, cycles=learn)
+    bench.check(figures, traffic, strobe=False)
+    reads = await deep_sleep(bench, sleep, step)
+    figures = await bench.run_window(traffic, drift=False, cycles=after)
+    bench.check(figures, traffic)
+    return bench, reads

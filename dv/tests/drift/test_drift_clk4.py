@@ -1,14 +1,15 @@
 import cocotb
 
-from drift_bench import random_steps, run_target
+from drift_bench import DRIFT_PERIOD, random_steps, run_target
 
 
 @cocotb.test()
 async def drift_quarter_clock(dut):
-    """As the fixed-latency run with two devices per channel at clk/4.
+    """As the fixed-latency run with two devices per channel at clk/4, held to the same figures (TR-4).
 
-    Probes take twice as long at clk/4 and each channel probes two devices, so the probe share is
-    expected above 2%. That figure is reported and stands in the known-issues list, and only the
-    strobe distance and the data are checked here.
+    Each device is probed a quarter as often as in the one-device clk/2 run, so the rate the loop
+    learns carries the estimate between probes.
     """
-    await run_target(dut, (0, 1, 2, 3), random_steps, ck_div=1, share_limit=None)
+    bench, figures = await run_target(dut, (0, 1, 2, 3), random_steps, ck_div=1)
+    for cs, rate in figures["rate"].items():
+        bench.log.info("CS%d: learned rate %d, the drift is %d", cs, rate, (1 << 20) // DRIFT_PERIOD)

@@ -20,7 +20,8 @@ async def wait_ack(bench, level):
 
 @cocotb.test()
 async def drift_sleep_keeps_offset(dut):
-    """A temperature step during deep power-down is applied at wake as one pending offset."""
+    """A temperature step during deep power-down is applied at wake as one pending offset, and the verify's
+    moves after it are counted in the drift term."""
     bench = DriftBench(dut, (0, 2))
     await bench.start(watchdog=TRAIN_CYCLES + 80_000)
     await bench.track()
@@ -31,6 +32,7 @@ async def drift_sleep_keeps_offset(dut):
     await traffic.run(bench.cycle + 3_000)
     await traffic.drain()
     before = {cs: await bench.strobe(cs) for cs in bench.css}
+    drift = {cs: rm.trk_drift(await bench.env.read_reg("TRK_OFFSET", cs)) for cs in bench.css}
 
     # ENTRY
     dut.pwr_req.value = 1
@@ -61,11 +63,16 @@ async def drift_sleep_keeps_offset(dut):
         phy.strobe_limit = STROBE_LIMIT
     for cs in bench.css:
         strobe = await bench.strobe(cs)
-        offset = signed(await bench.env.read_reg("TRK_OFFSET", cs) & 0xFFFF, 16)
+        register = await bench.env.read_reg("TRK_OFFSET", cs)
+        offset = signed(register & 0xFFFF, 16)
+        moved = rm.trk_drift(register) - drift[cs]
         status = await bench.env.read_reg("CS_TR_STATUS", cs)
+        bench.log.info("CS%d: strobe %d before sleep, %d after the wake, predicted offset %d, verify moves %d",
+                       cs, before[cs], strobe, expected, moved)
         assert offset == 0, f"CS{cs}: pending offset {offset} left after wake"
-        assert abs(strobe - (before[cs] + expected)) <= 1, \
-            f"CS{cs}: strobe {strobe} after wake, {before[cs]} before sleep plus an offset of {expected}"
+        assert strobe == before[cs] + expected + moved, \
+            f"CS{cs}: strobe {strobe} after wake, {before[cs]} before sleep plus an offset of {expected} " \
+            f"and verify moves of {moved}"
         assert status >> rm.TR_VERIFIED & 1, f"CS{cs}: TR_STATUS {status:#x} shows no passed verify after wake"
 
     # TRAFFIC AFTER WAKE

@@ -1,11 +1,11 @@
-"""Drift tracker unit tests: edge loops against an eye stand-in, probe rules, errors and predicted offsets."""
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from trk_model import DUE_LATENCY, ChannelModel, starved_takes
+from trk_model import (DQ_BITS, LOOP_FRAC, PROBE_BYTES, ChannelModel, LoopSettings, deskew_bus, deskew_codes,
+                       ladder, starved_takes, to_code)
 
 CLK_NS = 3
 CS_COUNT = 2
@@ -14,8 +14,35 @@ COOLDOWN = 6  # quiet cycles after every event, so the model sees events in the 
 READY_WAIT = 4
 BOUNDARY_AT = 4  # cycles after the probe is accepted
 RESULT_AT = 13
+DUE_LATENCY = 2  # cycles from a due point to a starved take, beyond the starvation time
+
+# Cycles from the falling edge that drives an event to the one at which the tracker shows its effect.
+# They are pipeline depths of the tracker, which the specification leaves open, and they matter only
+# because the rate is added to F every cycle.
+EFFECT_DELAY = dict(load=2, firmware=2, shift=2, issue=2, result=7, move=8, boundary=1, apply=6, pred=2,
+                    answer_apply=7)
+EDGE_LAG = 2  # cycles by which dt_early_fx and dt_late_fx follow the loop state
+READ_EDGE_AT = 1  # cycle after the result whose edge estimate the reading is compared with
+PICK_LAG = 1  # cycles between the edge estimate a probe takes as its code and dt_op_valid
+SETTLE = 10  # cycles after an event before the edge outputs are compared
+
+# The specification leaves the precision of F below the eighth-tap bit of the error open, so the tracker's
+# F and the model's drift apart by less than one edge LSB and their moves can fall one update apart. Edge
+# and rate outputs are held to these limits, and the strobe may differ by a tap for a short while only.
+LOOP_SLACK = {"strobe": 1, "early": 1, "late": 1, "code_e": 1, "code_l": 1, "early_fx": 4, "late_fx": 4,
+              "dt_kref_e": 4, "dt_kref_l": 4, "rate": 4, "drift": 1}
+STROBE_APART_MAX = 400
+
+# Compared every 16 cycles, because the rate moves them between events
+LOOP_STATE = ("strobe", "early", "late", "code_e", "code_l", "early_fx", "late_fx", "rate", "kref_ok", "dt_kref_e",
+              "dt_kref_l")
+
 PULSES = ("tr_ld_valid", "rg_code_we", "pm_apply", "pd_valid", "pd_reload", "ch_boundary",
           "dt_res_valid", "dt_op_ready", "pd_req_ready")
+LEVELS = ("pd_en", "pd_src", "pd_ch", "pd_tag", "pd_code", "pd_value", "pd_last_code", "rg_code_strobe",
+          "rg_code_deskew", "rg_code_valid", "tr_ld_cs", "tr_ld_strobe", "tr_ld_deskew", "tr_ld_early",
+          "tr_ld_late", "tr_ld_align", "tr_ld_drift_add", "tr_ld_shift", "pm_block", "ch_idle_slot",
+          "dt_res_pass", "dt_res_bad")
 
 
 def tap_value(code):
@@ -30,12 +57,53 @@ def field(dut, name, index, width, signed=False):
     return value
 
 
+def pack(values, width):
+    return sum((value & ((1 << width) - 1)) << (width * index) for index, value in enumerate(values))
+
+
+def set_loop(dut, settings):
+    """Drive the per-CS tracker settings from a LoopSettings per CS."""
+    dut.cfg_trk_pos_shift.value = pack([s.pos_shift for s in settings], 4)
+    dut.cfg_trk_rate_shift.value = pack([s.rate_shift for s in settings], 5)
+    dut.cfg_trk_width_shift.value = pack([s.width_shift for s in settings], 4)
+    dut.cfg_trk_acq_probes.value = pack([s.acq_probes for s in settings], 8)
+    dut.cfg_trk_acq_shift.value = pack([s.acq_shift for s in settings], 4)
+    dut.cfg_trk_min_eye.value = pack([s.min_eye for s in settings], 8)
+
+
+class EyeStandIn:
+    """Pass window of one CS in strobe codes, with per-DQ residual skews and a noisy zone past each edge."""
+
+    def __init__(self, low=0.0, high=0.0, residual=None, noise=0.0):
+        self.low = low
+        self.high = high
+        self.residual = list(residual or [0.0] * DQ_BITS)
+        self.noise = noise
+
+    def shift(self, taps):
+        self.low += taps
+        self.high += taps
+
+    @property
+    def centre(self):
+        return (self.low + self.high) / 2
+
+    def count(self, dq, position, rng):
+        low, high = self.low + self.residual[dq], self.high + self.residual[dq]
+        if low <= position <= high:
+            return PROBE_BYTES
+        outside = low - position if position < low else position - high
+        if outside <= self.noise:
+            return sum(rng.random() < 0.5 for _ in range(PROBE_BYTES))
+        return 0
+
+
 class Env:
-    def __init__(self, dut, rng):
+    def __init__(self, dut, rng, settings):
         self.dut = dut
         self.rng = rng
-        self.model = ChannelModel()
-        self.eye = [(0, 0)] * CS_COUNT
+        self.model = ChannelModel(settings=settings)
+        self.eye = [EyeStandIn() for _ in range(CS_COUNT)]
         self.cycle = 0
         self.cooldown = 0
         self.burst_left = 0
@@ -46,20 +114,33 @@ class Env:
         self.actions = []
         self.anytime = []
         self.pred_out = []
+        self.effects = []  # (cycle, function) of model updates waiting for the tracker's pipeline
+        self.history = {}  # cycle -> edge estimates of every CS, (early_fx, late_fx)
+        self.strobe_apart = [None] * CS_COUNT  # first compare at which the strobe differed from the model
+        self.last_event = 0
         self.req_ready_rate = 0.7
         self.ready_wait = READY_WAIT
         self.idle_while_raised = False  # the slot stays idle until the arbiter takes the probe
         self.hold_ready = False  # the arbiter takes no probe
+        self.bad_rate = 0.0  # share of probes that are cut or time out
         self.takes = []  # (cycle, cs, starved)
         self.withdrawn = []  # probes dropped by the tracker before the arbiter took them
+        self.results = []  # (cycle, cs, side, code, passes)
         self.errors = [0] * CS_COUNT
         self.retrains = [0] * CS_COUNT
         self.compares = 0
         self.last_code = 0
         self.stale_results = 0
+        self.worst = [0.0] * CS_COUNT  # strobe against the stand-in's centre, measured from settle_from on
+        self.offset_sum = [0.0] * CS_COUNT
+        self.offset_cycles = 0
+        self.settle_from = None
+
+    def later(self, kind, function):
+        self.effects.append((self.cycle + EFFECT_DELAY[kind], function))
 
     # SCENARIO ACTIONS
-    def load(self, cs, strobe, early, late, align, deskew=None, anytime=False, drift_add=0):
+    def load(self, cs, strobe, early, late, align, deskew=None, anytime=False, drift_add=0, shift=False):
         deskew = self.rng.getrandbits(40) if deskew is None else deskew
 
         def act():
@@ -72,8 +153,10 @@ class Env:
             dut.tr_ld_late.value = late
             dut.tr_ld_align.value = align
             dut.tr_ld_drift_add.value = drift_add & 0x1FF
-            self.model.load(cs, strobe, deskew, early, late, align, drift_add)
-            if self.probe and self.probe["cs"] == cs:
+            dut.tr_ld_shift.value = int(shift)
+            self.later("shift" if shift else "load",
+                       lambda: self.model.load(cs, strobe, deskew, early, late, align, drift_add, shift))
+            if self.probe and self.probe["cs"] == cs and not shift:
                 self.probe["stale"] = True
         (self.anytime if anytime else self.actions).append(act)
 
@@ -86,26 +169,27 @@ class Env:
             dut.rg_code_strobe.value = strobe
             dut.rg_code_deskew.value = deskew
             dut.rg_code_valid.value = int(valid)
-            self.model.firmware(cs, strobe, deskew, valid, self.last_code)
+            code = self.last_code
+            self.later("firmware", lambda: self.model.firmware(cs, strobe, deskew, valid, code))
         self.actions.append(act)
 
     def apply(self, cs):
         def act():
             self.dut.pm_apply.value = 1 << cs
-            self.model.apply(cs)
+            self.later("apply", lambda: self.model.apply(cs))
         self.actions.append(act)
 
     def enable(self, on):
         def act():
             self.dut.pd_en.value = int(on)
-            self.model.enable(on)
+            self.later("pred", lambda: self.model.enable(on))
             if not on:
                 self.pred_out = []
         self.actions.append(act)
         if on:
             def reload():
                 self.dut.pd_reload.value = 1
-                self.model.reload()
+                self.later("pred", self.model.reload)
             self.actions.append(reload)
 
     def sensor(self, code):
@@ -121,7 +205,8 @@ class Env:
 
     async def quiet(self):
         """Wait until every queued action and prediction has been taken and the channel is quiet."""
-        while self.actions or self.anytime or self.pred_out or self.probe or self.cooldown or self.burst_left:
+        while (self.actions or self.anytime or self.pred_out or self.probe or self.cooldown or self.burst_left
+               or self.effects):
             await FallingEdge(self.dut.clk)
         await self.cycles(2)
 
@@ -132,7 +217,7 @@ class Env:
                     field(dut, "dt_tracked", cs, 1)))
 
     # CHECKS
-    def compare(self):
+    def compare(self, names=None):
         dut, model = self.dut, self.model
         self.compares += 1
         for cs in range(CS_COUNT):
@@ -141,6 +226,12 @@ class Env:
                 "strobe": field(dut, "dt_strobe", cs, 8),
                 "early": field(dut, "dt_early", cs, 8),
                 "late": field(dut, "dt_late", cs, 8),
+                "code_e": field(dut, "dt_probe_code_e", cs, 8),
+                "code_l": field(dut, "dt_probe_code_l", cs, 8),
+                "early_fx": field(dut, "dt_early_fx", cs, 18, signed=True),
+                "late_fx": field(dut, "dt_late_fx", cs, 18, signed=True),
+                "rate": field(dut, "dt_rate", cs, 16, signed=True),
+                "kref_ok": field(dut, "dt_kref_ok", cs, 2),
                 "valid": bool(field(dut, "dt_valid", cs, 1)),
                 "tracked": bool(field(dut, "dt_tracked", cs, 1)),
                 "deskew": field(dut, "dt_deskew", cs, 40),
@@ -151,15 +242,41 @@ class Env:
                 "fails": field(dut, "dt_fails", cs, 32),
                 "starved": field(dut, "dt_starved", cs, 32),
             }
+            early_fx, late_fx = self.history[self.cycle - EDGE_LAG][cs]
             expect = {
-                "strobe": want.strobe, "early": want.early, "late": want.late, "valid": want.valid,
+                "code_e": model.probe_code(cs, 0, early_fx), "code_l": model.probe_code(cs, 1, late_fx),
+                "strobe": want.strobe, "early": to_code(early_fx), "late": to_code(late_fx),
+                "early_fx": early_fx, "late_fx": late_fx, "rate": want.rate,
+                "kref_ok": int(want.kref_ok[0]) | int(want.kref_ok[1]) << 1, "valid": want.valid,
                 "tracked": want.tracked, "deskew": want.deskew, "align": want.align,
                 "pending": model.pending(cs), "drift": want.drift, "probes": want.probes,
                 "fails": want.fails, "starved": want.starved,
             }
-            diff = {k: (got[k], expect[k]) for k in got if got[k] != expect[k]}
+            for side, name in enumerate(("dt_kref_e", "dt_kref_l")):
+                if want.kref_ok[side]:
+                    got[name] = field(dut, name, cs, 18, signed=True)
+                    expect[name] = want.kref[side]
+            if self.cycle - self.last_event < SETTLE:
+                for name in ("early", "late", "early_fx", "late_fx", "code_e", "code_l"):
+                    del got[name]
+            diff = {k: (got[k], expect[k]) for k in got
+                    if abs(got[k] - expect[k]) > LOOP_SLACK.get(k, 0) and (names is None or k in names)}
             assert not diff, f"cycle {self.cycle} CS{cs}: (got, model) {diff}"
-            assert self.errors[cs] == want.errors, f"CS{cs}: {self.errors[cs]} errors, model {want.errors}"
+            if got["strobe"] != expect["strobe"]:
+                self.strobe_apart[cs] = self.strobe_apart[cs] or self.cycle
+                assert self.cycle - self.strobe_apart[cs] <= STROBE_APART_MAX, \
+                    f"CS{cs}: strobe {got['strobe']} apart from the model's {expect['strobe']} since cycle " \
+                    f"{self.strobe_apart[cs]}"
+            else:
+                self.strobe_apart[cs] = None
+            if names is None:
+                assert self.errors[cs] == want.errors, f"CS{cs}: {self.errors[cs]} errors, model {want.errors}"
+
+    def passes(self, cs, code, probe_bus):
+        """Match counts of a probe, from the DQ positions its codes give against the eye stand-in."""
+        live = deskew_codes(self.model.cs[cs].deskew)
+        rungs = deskew_codes(probe_bus)
+        return [self.eye[cs].count(dq, code + live[dq] - rungs[dq], self.rng) for dq in range(DQ_BITS)]
 
     # CHANNEL AND PREDICTOR STAND-IN
     async def run(self):
@@ -170,6 +287,15 @@ class Env:
             for name in PULSES:
                 getattr(dut, name).value = 0
             event = False
+
+            # Model state of this cycle
+            model.tick()
+            due = [effect for effect in self.effects if effect[0] <= self.cycle]
+            for effect in due:
+                self.effects.remove(effect)
+                effect[1]()
+            self.history[self.cycle] = [(model.early_fx(cs), model.late_fx(cs)) for cs in range(CS_COUNT)]
+            self.history.pop(self.cycle - 64, None)
 
             # Error events
             err = int(dut.dt_err.value)
@@ -191,13 +317,20 @@ class Env:
             op_valid = int(dut.dt_op_valid.value)
             if self.probe is None and op_valid:
                 cs = int(dut.dt_op_cs.value)
-                side, want = model.take(cs)
+                side, _, bus, use = model.take(cs)
+                want = model.probe_code(cs, side, self.history[self.cycle - PICK_LAG][cs][side])
                 got = int(dut.dt_op_strobe.value)
-                assert got == want, f"cycle {self.cycle}: probe of CS{cs} side {side} at {got}, model {want}"
-                assert int(dut.dt_op_deskew.value) == model.cs[cs].deskew
+                assert abs(got - want) <= LOOP_SLACK["early"] or self.cycle - self.last_event < SETTLE, \
+                    f"cycle {self.cycle}: probe of CS{cs} side {side} at {got}, model {want} (edge " \
+                    f"{self.history[self.cycle - PICK_LAG][cs][side]}, reference {model.cs[cs].kref[side]}, " \
+                    f"pending {model.pending(cs)}, strobe {model.cs[cs].strobe})"
+                got_bus = int(dut.dt_op_deskew.value)
+                assert got_bus == bus, \
+                    f"cycle {self.cycle}: probe deskew {deskew_codes(got_bus)}, model {deskew_codes(bus)}"
                 self.takes.append((self.cycle, cs, not self.last_idle))
-                self.probe = {"cs": cs, "side": side, "code": got, "state": "ready", "starved": not self.last_idle,
-                              "t": rng.randrange(self.ready_wait), "stale": False}
+                self.probe = {"cs": cs, "side": side, "code": got, "bus": bus, "use": use, "state": "ready",
+                              "taken": self.cycle,
+                              "starved": not self.last_idle, "t": rng.randrange(self.ready_wait), "stale": False}
             elif self.probe and self.probe["state"] == "ready":
                 blocked = int(dut.pm_block.value) >> self.probe["cs"] & 1
                 if not op_valid:
@@ -207,27 +340,40 @@ class Env:
                     self.probe = None
                 elif self.probe["t"] == 0 and not blocked and not self.hold_ready:
                     dut.dt_op_ready.value = 1
-                    model.issue(self.probe["cs"], self.probe["starved"])
+
+                    def issue(probe=self.probe):
+                        probe["acquiring"] = model.issue(probe["cs"], probe["starved"])
+                    self.later("issue", issue)
                     self.probe["state"] = "flight"
                     self.probe["t"] = -1
                 elif self.probe["t"] > 0:
                     self.probe["t"] -= 1
             elif self.probe:
-                self.probe["t"] += 1
+                probe = self.probe
+                probe["t"] += 1
                 assert not op_valid, "second probe while one is in flight"
-                if self.probe["t"] == BOUNDARY_AT:
+                if probe["t"] == BOUNDARY_AT:
                     dut.ch_boundary.value = 1
-                    model.boundary()
-                elif self.probe["t"] == BOUNDARY_AT + COOLDOWN and self.anytime:
+                    self.later("boundary", model.boundary)
+                elif probe["t"] == BOUNDARY_AT + COOLDOWN and self.anytime:
                     self.anytime.pop(0)()
-                elif self.probe["t"] == RESULT_AT:
-                    cs, code = self.probe["cs"], self.probe["code"]
-                    low, high = self.eye[cs]
-                    fail = not low <= code <= high
+                elif probe["t"] == RESULT_AT:
+                    cs, code = probe["cs"], probe["code"]
+                    bad = rng.random() < self.bad_rate
+                    passes = self.passes(cs, code, probe["bus"])
                     dut.dt_res_valid.value = 1
-                    dut.dt_res_fail.value = int(fail)
-                    model.result(cs, self.probe["side"], fail, self.probe["stale"])
-                    self.stale_results += int(self.probe["stale"])
+                    dut.dt_res_pass.value = pack(passes, 4)
+                    dut.dt_res_bad.value = int(bad)
+                    self.results.append((self.cycle, cs, probe["side"], code, passes, bad, probe["stale"]))
+
+                    def edge(cs=cs, probe=probe):
+                        probe["edge"] = model.late_fx(cs) if probe["side"] else model.early_fx(cs)
+                    self.effects.append((self.cycle + READ_EDGE_AT, edge))
+                    self.later("result", lambda cs=cs, code=code, probe=probe, passes=passes, bad=bad: model.result(
+                        cs, probe["side"], code, probe["use"], passes, bad, probe["stale"], probe["acquiring"],
+                        probe["edge"], moves=False))
+                    self.later("move", model.boundary)
+                    self.stale_results += int(probe["stale"])
                     self.probe = None
                     event = True
 
@@ -249,10 +395,12 @@ class Env:
                     if src == 0:
                         dut.pd_last_code.value = code
                         self.last_code = code
-                        if model.pd_en:
-                            model.prediction(code, value)
-                    elif ch == 0 and model.pd_en:
-                        model.answer(tag, code, value)
+                        self.later("pred", lambda code=code, value=value: model.pd_en and model.prediction(code, value))
+                    elif ch == 0:
+                        self.later("pred", lambda tag=tag, code=code, value=value:
+                                   model.pd_en and model.answer(tag, code, value, apply_now=False))
+                        self.later("answer_apply", lambda tag=tag: model.cs[tag].apply_wanted
+                                   and not model.cs[tag].awaiting and model.apply(tag))
                     event = True
                 elif rng.random() < self.burst_rate:
                     self.burst_left = rng.randrange(5, 40)
@@ -260,9 +408,11 @@ class Env:
                 self.burst_left -= 1
                 if self.burst_left == 0:
                     dut.ch_boundary.value = 1
-                    model.boundary()
+                    self.later("boundary", model.boundary)
                     event = True
 
+            if event or int(dut.ch_boundary.value):
+                self.last_event = self.cycle
             if event:
                 self.cooldown = COOLDOWN
             elif self.cooldown:
@@ -272,12 +422,23 @@ class Env:
                 not event
             dut.ch_idle_slot.value = int(idle)
             self.last_idle = idle
-            if self.cooldown == 1 and self.probe is None:
-                self.compare()
+            if not self.effects and not event:
+                if self.cooldown == 1:
+                    self.compare()
+                elif self.cycle % 16 == 0:
+                    self.compare(LOOP_STATE)
+            if self.settle_from is not None and self.cycle >= self.settle_from:
+                self.offset_cycles += 1
+                for cs in range(CS_COUNT):
+                    if model.cs[cs].tracked:
+                        distance = model.cs[cs].strobe - self.eye[cs].centre
+                        self.worst[cs] = max(self.worst[cs], abs(distance))
+                        self.offset_sum[cs] += distance
 
 
-async def start(dut, seed, period=(64, 80), starve=(256, 256), min_eye=(8, 8), auto=(0, 0)):
+async def start(dut, seed, period=(64, 80), starve=(256, 256), min_eye=(8, 8), auto=(0, 0), settings=None):
     rng = random.Random(seed)
+    settings = settings or [LoopSettings(min_eye=eye) for eye in min_eye]
     cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
     dut.rst_n.value = 0
     dut.ch_id.value = 0
@@ -286,84 +447,228 @@ async def start(dut, seed, period=(64, 80), starve=(256, 256), min_eye=(8, 8), a
     dut.cfg_trk_auto.value = auto[0] | auto[1] << 1
     dut.cfg_trk_period.value = period[0] | period[1] << 16
     dut.cfg_trk_starve.value = starve[0] | starve[1] << 16
-    dut.cfg_trk_min_eye.value = min_eye[0] | min_eye[1] << 8
-    for name in PULSES + ("pd_en", "pd_src", "pd_ch", "pd_tag", "pd_code", "pd_value", "pd_last_code",
-                          "rg_code_strobe", "rg_code_deskew", "rg_code_valid", "tr_ld_cs", "tr_ld_strobe",
-                          "tr_ld_deskew", "tr_ld_early", "tr_ld_late", "tr_ld_align", "tr_ld_drift_add", "pm_block",
-                          "ch_idle_slot", "dt_res_fail"):
+    set_loop(dut, settings)
+    for name in PULSES + LEVELS:
         getattr(dut, name).value = 0
     await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
-    env = Env(dut, rng)
-    env.model.min_eye = list(min_eye)
+    env = Env(dut, rng, settings)
     cocotb.start_soon(env.run())
     return env, rng
 
 
-async def drift_eyes(env, steps, interval, moves):
-    """Shift each eye by its move every interval cycles."""
-    for _ in range(steps):
-        await env.cycles(interval)
-        env.eye = [(lo + move, hi + move) for (lo, hi), move in zip(env.eye, moves)]
+def flat(**fields):
+    """Loop settings of both CS, acquisition off unless given."""
+    fields.setdefault("acq_probes", 0)
+    return [LoopSettings(**fields) for _ in range(CS_COUNT)]
 
 
+# LOOP
 @cocotb.test(timeout_time=2, timeout_unit="ms")
-async def edge_loops(dut):
-    """Both edges of both CS follow drifting eyes through idle-slot probes; the strobe stays centred."""
-    env, rng = await start(dut, 21)
-    env.burst_rate = 0.03
-    env.eye = [(100, 140), (50, 110)]
-    env.load(0, 120, 90, 150, 300)
-    env.load(1, 80, 60, 100, 310)
-    await drift_eyes(env, 30, 400, (1, -1))
+async def loop_readings(dut):
+    """The first reading of each side takes its reference, later ones update F, V and W by the shifts."""
+    settings = flat(pos_shift=2, rate_shift=13, width_shift=3)
+    env, rng = await start(dut, 40, period=(50, 0), settings=settings)
+    env.eye = [EyeStandIn(101.3, 139.6, noise=2.0), EyeStandIn()]
+    env.load(0, 120, 100, 140, 0)
+    await env.cycles(300)
     await env.quiet()
-    for cs, (low, high) in enumerate(env.eye):
-        strobe = field(dut, "dt_strobe", cs, 8)
-        assert abs(strobe - (low + high) // 2) <= 2, f"CS{cs} strobe {strobe}, eye {low}..{high}"
-        assert env.model.cs[cs].probes > 60
-        assert env.model.cs[cs].drift != 0
-    assert env.compares > 100
+    cs = env.model.cs[0]
+    assert cs.kref_ok == [True, True] and len(cs.readings) >= 4
+    kref = [field(dut, name, 0, 18, signed=True) for name in ("dt_kref_e", "dt_kref_l")]
+    assert kref == cs.kref, f"references {kref}, model {cs.kref}"
+
+    # A step of the eye gives errors of the step's size on both sides
+    env.eye[0].shift(3.0)
+    first = len(cs.readings)
+    await env.cycles(1500)
+    await env.quiet()
+    errors = [error for _, _, _, error in cs.readings[first:] if error is not None]
+    assert errors and max(errors) > 256, f"errors after a step of three taps: {errors[:6]}"
+    assert field(dut, "dt_rate", 0, 16, signed=True) == cs.rate != 0
+    assert field(dut, "dt_strobe", 0, 8) == cs.strobe > 120, f"strobe {cs.strobe} after the eye moved up"
+    assert env.compares > 50
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
-async def steady_drift(dut):
-    """Eyes drifting 4 taps per 3 probes of each edge, faster than a one-tap loop can follow: the edge rates
-    take up the drift, and once they have settled the strobe stays within two taps of the centre."""
-    env, rng = await start(dut, 36, period=(64, 64))
+async def ladder_limits(dut):
+    """Rungs whose deskew would leave 0 to 31 are read at the live code and left out of the reading."""
+    env, rng = await start(dut, 41, period=(90, 110), settings=flat())
+    env.eye = [EyeStandIn(99.6, 140.4, noise=1.0), EyeStandIn(79.6, 120.4, noise=1.0)]
+    low = deskew_bus([5, 5, 5, 5, 0, 0, 1, 2])  # DQ5 to DQ7 out below 0
+    high = deskew_bus([31, 30, 28, 27, 31, 31, 30, 31])  # DQ0 and DQ1 out above 31
+    env.load(0, 120, 100, 140, 0, deskew=low)
+    env.load(1, 100, 80, 120, 0, deskew=high)
+    await env.cycles(2000)
+    await env.quiet()
+    for cs, bus, out in ((0, low, [5, 6, 7]), (1, high, [0, 1])):
+        _, use = ladder(bus)
+        assert [dq for dq in range(DQ_BITS) if not use[dq]] == out, f"CS{cs}: rungs in use {use}"
+        readings = env.model.cs[cs].readings
+        assert sum(1 for side, _, saturated, _ in readings if not saturated) >= 10, \
+            f"CS{cs}: {len(readings)} readings, too few of them on the edge"
+    for cs in range(CS_COUNT):
+        assert abs(field(dut, "dt_strobe", cs, 8) - env.eye[cs].centre) <= 1
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def saturated_and_bad(dut):
+    """Saturated readings update the loop and count as failed, readings that were cut count and change nothing."""
+    env, rng = await start(dut, 42, period=(40, 0), settings=flat())
+    env.eye = [EyeStandIn(99.6, 140.4), EyeStandIn()]
+    env.bad_rate = 0.3
+    env.load(0, 120, 100, 140, 0)
+    await env.cycles(1500)
+    # Far from the edges every rung passes or fails, so the readings saturate
+    env.eye[0] = EyeStandIn(60.0, 200.0)
+    await env.cycles(1500)
+    await env.quiet()
+    bad = sum(1 for r in env.results if r[1] == 0 and r[5])
+    saturated = sum(1 for side, _, sat, _ in env.model.cs[0].readings if sat)
+    assert bad >= 5 and saturated >= 5, f"{bad} bad and {saturated} saturated results"
+    assert field(dut, "dt_fails", 0, 32) == env.model.cs[0].fails == bad + saturated
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def follows_drift(dut):
+    """Eyes drifting one tap per 2,500 cycles, up on CS0 and down on CS1: the rate takes up the drift
+    after the acquisition probes, and the strobe then stays within two taps of the centre."""
+    settings = [LoopSettings(acq_probes=8, acq_shift=2, rate_shift=13) for _ in range(CS_COUNT)]
+    env, rng = await start(dut, 36, period=(200, 240), settings=settings)
     env.burst_rate = 0.03
-    env.eye = [(100, 140), (90, 130)]
+    env.eye = [EyeStandIn(100.2, 140.7, noise=2.0), EyeStandIn(90.6, 130.1, noise=2.0)]
     env.load(0, 120, 100, 140, 300)
-    env.load(1, 110, 90, 130, 310)
+    env.load(1, 110, 91, 130, 310)
     await env.quiet()
-    worst = [0.0, 0.0]
-    for step in range(80):
-        await env.cycles(96)
-        env.eye = [(low + move, high + move) for (low, high), move in zip(env.eye, (1, -1))]
-        if step < 30:
-            continue
-        for cs, (low, high) in enumerate(env.eye):
-            distance = abs(field(dut, "dt_strobe", cs, 8) - (low + high) / 2)
-            worst[cs] = max(worst[cs], distance)
+    for step in range(60):
+        await env.cycles(250)
+        for cs, move in enumerate((1, -1)):
+            env.eye[cs].shift(move / 10)
+        if step == 30:
+            env.settle_from = env.cycle
     await env.quiet()
-    assert max(worst) <= 2, f"strobe up to {worst} taps from the centre"
-    rates = [env.model.cs[0].rate, env.model.cs[1].rate]
-    assert min(rates[0]) > 2 and max(rates[1]) < -2, f"edge rates {rates}"
-    assert env.compares > 100
+    assert max(env.worst) <= 2, f"strobe up to {env.worst} taps from the centre"
+    rates = [env.model.cs[cs].rate for cs in range(CS_COUNT)]
+    assert rates[0] > 0 > rates[1], f"rates {rates} against a drift of +/-{(1 << LOOP_FRAC) // 2500}"
+    assert env.compares > 500
 
 
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def residual_bias(dut):
+    """Residual skews after training, DQ0 +1 and DQ1 to DQ7 -1 around a centre of 0, do not move the
+    strobe: the references take them in, so a still eye gives errors around zero (TR-3)."""
+    env, rng = await start(dut, 43, period=(60, 70), settings=flat())
+    residual = [1.0] + [-1.0] * 7
+    env.eye = [EyeStandIn(100.0, 140.0, residual, noise=2.0), EyeStandIn(80.0, 120.0, residual, noise=2.0)]
+    env.load(0, 120, 100, 140, 0, deskew=deskew_bus([16] * DQ_BITS))
+    env.load(1, 100, 80, 120, 0, deskew=deskew_bus([16] * DQ_BITS))
+    await env.quiet()
+    env.settle_from = env.cycle
+    await env.cycles(6000)
+    await env.quiet()
+    # A thermometer over the DQs would settle at -0.75, so the mean must stay nearer 0 than that
+    mean = [total / env.offset_cycles for total in env.offset_sum]
+    assert all(abs(value) < 0.375 for value in mean), f"mean strobe offsets {mean} from the common-window centre"
+    assert max(env.worst) <= 2, f"strobe up to {env.worst} taps from the common-window centre"
+    assert min(len(env.model.cs[cs].readings) for cs in range(CS_COUNT)) > 60
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def acquisition_period(dut):
+    """After a load the first ACQ_PROBES probes come at PERIOD >> ACQ_SHIFT, then the period returns."""
+    settings = [LoopSettings(acq_probes=6, acq_shift=2), LoopSettings(acq_probes=0)]
+    env, rng = await start(dut, 44, period=(400, 0), settings=settings)
+    env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn()]
+    env.load(0, 120, 100, 140, 0)
+    await env.cycles(4000)
+    await env.quiet()
+    takes = [c for c, cs, _ in env.takes if cs == 0]
+    gaps = [b - a for a, b in zip(takes, takes[1:])]
+    assert len(takes) >= 12
+    assert gaps[:5] == [100] * 5, f"acquisition gaps {gaps[:6]}"
+    assert all(gap == 400 for gap in gaps[6:]), f"gaps after acquisition {gaps[6:]}"
+
+    # A new load restarts the acquisition grid
+    env.load(0, 121, 101, 141, 0)
+    await env.quiet()
+    mark = len(env.takes)
+    await env.cycles(1200)
+    await env.quiet()
+    takes = [c for c, cs, _ in env.takes[mark:] if cs == 0]
+    assert [b - a for a, b in zip(takes, takes[1:])][:4] == [100] * 4
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def verify_shift(dut):
+    """A verify move sets the strobe and adds to R, and keeps F, V, W, the references and TRACKED."""
+    settings = flat(rate_shift=12)
+    env, rng = await start(dut, 45, period=(60, 0), settings=settings)
+    env.eye = [EyeStandIn(100.3, 140.2, noise=1.0), EyeStandIn()]
+    env.load(0, 120, 100, 140, 0)
+    await env.cycles(800)
+    env.eye[0].shift(2.0)
+    await env.cycles(800)
+    await env.quiet()
+    cs = env.model.cs[0]
+    assert cs.kref_ok == [True, True] and cs.rate != 0
+    dut.cfg_trk_en.value = 2
+    await env.cycles(100)
+    await env.quiet()
+    before = (cs.width, cs.rate, list(cs.kref), cs.drift)
+    env.load(0, cs.strobe + 2, 0, 0, 0, drift_add=2, shift=True)
+    await env.quiet()
+    assert (cs.width, cs.rate, cs.kref) == tuple(before[:3])
+    assert field(dut, "dt_drift", 0, 9, signed=True) == before[3] + 2 == cs.drift
+    assert field(dut, "dt_tracked", 0, 1)
+    dut.cfg_trk_en.value = 3
+    await env.cycles(400)
+    await env.quiet()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def rate_through_sleep(dut):
+    """The rate is added to F while the CS is blocked, and a wake takes the whole taps of F at once."""
+    settings = flat(rate_shift=12)
+    env, rng = await start(dut, 46, period=(80, 0), settings=settings)
+    env.eye = [EyeStandIn(100.4, 140.1, noise=1.0), EyeStandIn()]
+    env.load(0, 120, 100, 140, 0)
+    for _ in range(12):
+        await env.cycles(200)
+        env.eye[0].shift(0.5)
+    await env.quiet()
+    cs = env.model.cs[0]
+    assert cs.rate > 64, f"rate {cs.rate} learned from the drift"
+    dut.pm_block.value = 1
+    await env.quiet()
+    strobe = cs.strobe
+    await env.cycles(5000)
+    assert field(dut, "dt_strobe", 0, 8) == strobe, "strobe moved with no update while blocked"
+    assert cs.offset > 1 << LOOP_FRAC, "too little accrued in the sleep to show the wake step"
+    env.apply(0)
+    await env.quiet()
+    assert field(dut, "dt_strobe", 0, 8) == cs.strobe > strobe + 1
+    dut.pm_block.value = 0
+    await env.cycles(400)
+    await env.quiet()
+
+
+# PROBES
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def probe_period(dut):
     """With idle slots only, the probes of one CS come exactly one period apart, alternating sides."""
-    env, rng = await start(dut, 22, period=(97, 0))
-    env.eye = [(100, 140), (0, 0)]
+    env, rng = await start(dut, 22, period=(97, 0), settings=flat())
+    env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn()]
     env.load(0, 120, 100, 140, 0)
     env.load(1, 120, 100, 140, 0)
     await env.cycles(2000)
     await env.quiet()
     takes = [c for c, cs, _ in env.takes if cs == 0]
     assert len(takes) >= 15
-    assert all(b - a == 97 for a, b in zip(takes, takes[1:])), f"take intervals {set(b - a for a, b in zip(takes, takes[1:]))}"
+    gaps = {b - a for a, b in zip(takes, takes[1:])}
+    assert gaps == {97}, f"take intervals {gaps}"
+    sides = [r[2] for r in env.results if r[1] == 0]
+    assert all(a != b for a, b in zip(sides, sides[1:])), f"sides {sides}"
     assert not [t for t in env.takes if t[1] == 1], "probe with a period of zero"
 
 
@@ -373,7 +678,7 @@ async def probes_take_turns(dut):
     env, rng = await start(dut, 28, period=(64, 64))
     env.ready_wait = 30
     env.idle_while_raised = True
-    env.eye = [(100, 140), (60, 90)]
+    env.eye = [EyeStandIn(100.0, 140.0, noise=1.0), EyeStandIn(60.0, 90.0, noise=1.0)]
     env.load(0, 120, 100, 140, 0)
     env.load(1, 75, 60, 90, 0)
     await env.cycles(4000)
@@ -382,18 +687,21 @@ async def probes_take_turns(dut):
     assert min(counts) >= 20, f"takes per CS {counts}"
 
 
-@cocotb.test(timeout_time=2, timeout_unit="ms")
+@cocotb.test(timeout_time=3, timeout_unit="ms")
 async def min_eye_errors(dut):
-    """A narrow eye raises one error per event; automatic retraining follows only where enabled."""
-    env, rng = await start(dut, 23, period=(40, 50), min_eye=(8, 8), auto=(1, 0))
-    env.eye = [(120, 123), (118, 121)]
-    env.load(0, 121, 110, 135, 0)
-    env.load(1, 119, 105, 130, 0)
+    """A width estimate below MIN_EYE raises one error per event; automatic retraining only where enabled."""
+    settings = flat(width_shift=1, min_eye=8)
+    env, rng = await start(dut, 23, period=(40, 50), auto=(1, 0), settings=settings)
+    env.eye = [EyeStandIn(110.0, 135.0), EyeStandIn(105.0, 130.0)]
+    env.load(0, 122, 110, 135, 0)
+    env.load(1, 117, 105, 130, 0)
+    await env.cycles(600)
+    env.eye = [EyeStandIn(120.0, 123.0), EyeStandIn(116.0, 119.0)]
     await env.cycles(3000)
-    env.eye = [(100, 160), (90, 150)]
-    await env.cycles(5000)
-    env.eye = [(130, 133), (118, 121)]
-    await env.cycles(4000)
+    env.eye = [EyeStandIn(100.0, 145.0), EyeStandIn(95.0, 140.0)]
+    await env.cycles(3000)
+    env.eye = [EyeStandIn(120.0, 123.0), EyeStandIn(116.0, 119.0)]
+    await env.cycles(3000)
     await env.quiet()
     assert env.errors[0] >= 2 and env.errors[1] >= 2, f"errors {env.errors}"
     assert env.retrains == [env.errors[0], 0], f"retrain requests {env.retrains}"
@@ -404,7 +712,7 @@ async def probe_stops(dut):
     """No probe for a CS that is blocked, disabled, untracked, or with tracking off."""
     env, rng = await start(dut, 24, period=(60, 70))
     env.burst_rate = 0.02
-    env.eye = [(100, 140), (90, 130)]
+    env.eye = [EyeStandIn(100.0, 140.0, noise=1.0), EyeStandIn(90.0, 130.0, noise=1.0)]
     env.load(0, 120, 100, 140, 0)
     env.load(1, 110, 90, 130, 0)
     await env.cycles(1000)
@@ -442,28 +750,244 @@ async def probe_stops(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def starved_probes(dut):
     """Without idle slots a due probe goes out once it has waited the starvation time, and is counted."""
-    env, rng = await start(dut, 25, period=(200, 260), starve=(300, 500))
+    env, rng = await start(dut, 25, period=(200, 260), starve=(300, 500), settings=flat())
     env.never_idle = True
     env.burst_rate = 1.0
-    env.eye = [(100, 140), (90, 130)]
+    env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn(90.0, 130.0)]
     env.load(0, 120, 100, 140, 0)
     env.load(1, 110, 90, 130, 0)
     await env.cycles(6000)
     await env.quiet()
     assert len(env.takes) >= 8
     assert all(starved for _, _, starved in env.takes)
-    # Each probe waited at least its starvation time after the previous one was due
     for cs, starve in ((0, 300), (1, 500)):
         takes = [c for c, c_cs, _ in env.takes if c_cs == cs]
         assert takes and all(b - a >= starve for a, b in zip(takes, takes[1:]))
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
+async def probe_grid(dut):
+    """Starved probes keep the PERIOD grid, also when a take lands on a due point and across a block."""
+    period = 100
+    env, rng = await start(dut, 29, period=(period, 0), starve=(period - 2, 256), settings=flat())
+    env.never_idle = True
+    env.burst_rate = 1.0
+    env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn()]
+    env.load(0, 120, 100, 140, 0)
+
+    async def phase(length):
+        first = len(env.takes)
+        await env.cycles(length)
+        return [c for c, cs, starved in env.takes[first:] if cs == 0 and starved]
+
+    # Each take falls on the next due point, which must stay due
+    takes = await phase(1500)
+    assert len(takes) >= 12
+    assert takes == starved_takes(takes[0], period, period - 2, len(takes), DUE_LATENCY), f"takes {takes}"
+    grid_point = takes[0] - (period - 2) - DUE_LATENCY
+
+    # Shorter starvation time, same grid
+    dut.cfg_trk_starve.value = 30 | 256 << 16
+    await env.cycles(period)
+    takes = await phase(1500)
+    assert takes == starved_takes(takes[0], period, 30, len(takes), DUE_LATENCY), f"takes {takes}"
+    assert (takes[0] - 30 - DUE_LATENCY - grid_point) % period == 0, "grid moved with the starvation time"
+
+    # A block drops due probes but not the grid; only a probe taken as the block began is withdrawn
+    await env.quiet()
+    blocked = env.cycle
+    dut.pm_block.value = 1
+    await env.cycles(3 * period + 37)
+    dut.pm_block.value = 0
+    after = await phase(800)
+    assert after and all((c - takes[0]) % period == 0 for c in after), f"grid shifted by the block: {after}"
+    await env.quiet()
+    assert all(abs(probe["taken"] - blocked) <= 2 for probe in env.withdrawn), \
+        f"probes withdrawn at {[probe['taken'] for probe in env.withdrawn]}, the block began at {blocked}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def withdrawn_probe(dut):
+    """A probe waiting for the arbiter is withdrawn when its CS is blocked; it is neither run nor counted."""
+    env, rng = await start(dut, 30, period=(60, 0), settings=flat())
+    env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn()]
+    env.load(0, 120, 100, 140, 0)
+    await env.cycles(400)
+    await env.quiet()
+    for attempt in range(3):
+        env.hold_ready = True
+        while env.probe is None or env.probe["state"] != "ready":
+            await env.cycles(1)
+        side = env.probe["side"]
+        probes = field(dut, "dt_probes", 0, 32)
+        await env.cycles(rng.randrange(1, 10))
+        dut.pm_block.value = 1
+        await env.cycles(3)
+        assert env.probe is None and len(env.withdrawn) == attempt + 1, "blocked probe still requested"
+        assert int(dut.dt_op_valid.value) == 0
+        await env.cycles(200)
+        assert field(dut, "dt_probes", 0, 32) == probes
+        assert not [t for t in env.takes if t[0] > env.cycle - 190], "probe taken while blocked"
+        dut.pm_block.value = 0
+        env.hold_ready = False
+        # The next probe takes the side of the withdrawn one
+        while env.probe is None:
+            await env.cycles(1)
+        assert env.probe["side"] == side
+        await env.quiet()
+    assert env.model.cs[0].probes == field(dut, "dt_probes", 0, 32)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def stale_probe_result(dut):
+    """A load while a probe is in flight keeps the loaded codes; the result only counts."""
+    env, rng = await start(dut, 27, period=(50, 0), settings=flat())
+    env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn()]
+    env.load(0, 120, 100, 140, 0)
+    await env.cycles(200)
+    for strobe in (90, 150, 110):
+        env.eye[0] = EyeStandIn(strobe - 20.0, strobe + 20.0)
+        env.load(0, strobe, strobe - 20, strobe + 20, 0, anytime=True)
+        await env.quiet()
+    assert env.stale_results == 3
+    await env.cycles(1000)
+    await env.quiet()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def reload_at_take(dut):
+    """A load in the cycle the probe is taken leaves the probe on the old codes, so its result is dropped."""
+    rng = random.Random(34)
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+    for name in PULSES + LEVELS + ("rst_n", "ch_id", "cfg_trk_auto"):
+        getattr(dut, name).value = 0
+    settings = flat()
+    set_loop(dut, settings)
+    dut.cfg_en.value = 1
+    dut.cfg_trk_en.value = 1
+    dut.cfg_trk_period.value = 20
+    dut.cfg_trk_starve.value = 0xFFFF
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    model = ChannelModel(settings=settings)
+    codes = [(120, 100, 140), (150, 130, 170)]
+    deskew = [rng.getrandbits(40) for _ in codes]
+
+    async def load(index):
+        strobe, early, late = codes[index]
+        dut.tr_ld_valid.value = 1
+        dut.tr_ld_strobe.value = strobe
+        dut.tr_ld_early.value = early
+        dut.tr_ld_late.value = late
+        dut.tr_ld_deskew.value = deskew[index]
+        model.load(0, strobe, deskew[index], early, late, 0)
+        await FallingEdge(dut.clk)
+        dut.tr_ld_valid.value = 0
+
+    await load(0)
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+    assert int(dut.dt_op_valid.value) == 0
+    side, old_code, old_bus, use = model.take(0)
+    await load(1)
+    dut.ch_idle_slot.value = 1
+    await FallingEdge(dut.clk)
+    dut.ch_idle_slot.value = 0
+    assert int(dut.dt_op_valid.value) == 1, "probe not taken with the load"
+    assert int(dut.dt_op_strobe.value) == old_code and int(dut.dt_op_deskew.value) == old_bus
+    dut.dt_op_ready.value = 1
+    acquiring = model.issue(0, False)
+    await FallingEdge(dut.clk)
+    dut.dt_op_ready.value = 0
+    for _ in range(8):
+        await FallingEdge(dut.clk)
+    passes = [0, 0, 3, 8, 8, 8, 8, 8]
+    dut.dt_res_valid.value = 1
+    dut.dt_res_pass.value = pack(passes, 4)
+    dut.dt_res_bad.value = 0
+    model.result(0, side, old_code, use, passes, stale=True, acquiring=acquiring)
+    await FallingEdge(dut.clk)
+    dut.dt_res_valid.value = 0
+    for _ in range(8):
+        await FallingEdge(dut.clk)
+    want = model.cs[0]
+    got = (field(dut, "dt_strobe", 0, 8), field(dut, "dt_early", 0, 8), field(dut, "dt_late", 0, 8),
+           field(dut, "dt_probes", 0, 32), field(dut, "dt_fails", 0, 32), field(dut, "dt_kref_ok", 0, 2))
+    assert got == (want.strobe, model.early(0), model.late(0), want.probes, want.fails, 0) \
+        == (150, 130, 170, 1, 0, 0), got
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def untracked_probe_withdrawn(dut):
+    """A probe waiting for the arbiter is withdrawn when its CS stops tracking, and never runs."""
+    await bare_start(dut, 20)
+    stops = (("cfg_trk_en", 0), ("cfg_trk_period", 0), ("cfg_en", 0))
+    for name, value in stops:
+        dut.ch_idle_slot.value = 1
+        for _ in range(100):
+            await FallingEdge(dut.clk)
+            if int(dut.dt_op_valid.value):
+                break
+        dut.ch_idle_slot.value = 0
+        assert int(dut.dt_op_valid.value), "no probe taken"
+        await FallingEdge(dut.clk)
+        restore = int(getattr(dut, name).value)
+        getattr(dut, name).value = value
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        assert not int(dut.dt_op_valid.value), f"probe still requested with {name} = {value}"
+        dut.dt_op_ready.value = 1
+        for _ in range(40):
+            await FallingEdge(dut.clk)
+        dut.dt_op_ready.value = 0
+        assert field(dut, "dt_probes", 0, 32) == 0, f"probe ran with {name} = {value}"
+        getattr(dut, name).value = restore
+        await FallingEdge(dut.clk)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def shortened_period(dut):
+    """A shorter PERIOD takes effect at once, rather than after the remaining count of the old one."""
+    await bare_start(dut, 4000)
+    dut.ch_idle_slot.value = 1
+    for _ in range(300):
+        await FallingEdge(dut.clk)
+        assert not int(dut.dt_op_valid.value), "probe before the first due point"
+    dut.cfg_trk_period.value = 40
+    wait = 0
+    while not int(dut.dt_op_valid.value):
+        await FallingEdge(dut.clk)
+        wait += 1
+        assert wait <= 40 + DUE_LATENCY + 2, "no probe within the new PERIOD"
+
+
+async def bare_start(dut, period):
+    """Reset with CS0 enabled and tracked at (120, 100, 140), no acquisition, and the channel left to the test."""
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+    for name in PULSES + LEVELS + ("rst_n", "ch_id", "cfg_trk_auto"):
+        getattr(dut, name).value = 0
+    set_loop(dut, flat())
+    dut.cfg_en.value = 1
+    dut.cfg_trk_en.value = 1
+    dut.cfg_trk_period.value = period
+    dut.cfg_trk_starve.value = 0xFFFF
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.tr_ld_valid.value = 1
+    dut.tr_ld_strobe.value = 120
+    dut.tr_ld_early.value = 100
+    dut.tr_ld_late.value = 140
+    await FallingEdge(dut.clk)
+    dut.tr_ld_valid.value = 0
+
+
+# PREDICTED OFFSETS
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def predicted_offsets(dut):
     """Reference on enable and after loads, pending offsets one tap per update, whole offset on apply."""
     env, rng = await start(dut, 26, period=(300, 350))
     env.burst_rate = 0.05
-    env.eye = [(60, 200), (60, 200)]
+    env.eye = [EyeStandIn(60.0, 200.0), EyeStandIn(60.0, 200.0)]
     env.load(0, 120, 100, 140, 300)
     env.load(1, 110, 90, 130, 310)
     await env.quiet()
@@ -525,106 +1049,22 @@ async def predicted_offsets(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
-async def stale_probe_result(dut):
-    """A load while a probe is in flight keeps the loaded codes; the result only counts."""
-    env, rng = await start(dut, 27, period=(50, 0))
-    env.eye = [(100, 140), (0, 0)]
-    env.load(0, 120, 100, 140, 0)
-    await env.cycles(200)
-    for strobe in (90, 150, 110):
-        env.load(0, strobe, strobe - 20, strobe + 20, 0, anytime=True)
-        await env.quiet()
-    assert env.stale_results == 3
-    await env.cycles(1000)
-    await env.quiet()
-
-
-@cocotb.test(timeout_time=2, timeout_unit="ms")
-async def probe_grid(dut):
-    """Starved probes keep the PERIOD grid, also when a take lands on a due point and across a block."""
-    period = 100
-    env, rng = await start(dut, 29, period=(period, 0), starve=(period - 2, 256))
-    env.never_idle = True
-    env.burst_rate = 1.0
-    env.eye = [(100, 140), (0, 0)]
-    env.load(0, 120, 100, 140, 0)
-
-    async def phase(length):
-        first = len(env.takes)
-        await env.cycles(length)
-        return [c for c, cs, starved in env.takes[first:] if cs == 0 and starved]
-
-    # Each take falls on the next due point, which must stay due
-    takes = await phase(1500)
-    assert len(takes) >= 12
-    assert takes == starved_takes(takes[0], period, period - 2, len(takes)), f"takes {takes}"
-    grid_point = takes[0] - (period - 2) - DUE_LATENCY
-
-    # Shorter starvation time, same grid
-    dut.cfg_trk_starve.value = 30 | 256 << 16
-    await env.cycles(period)
-    takes = await phase(1500)
-    assert takes == starved_takes(takes[0], period, 30, len(takes)), f"takes {takes}"
-    assert (takes[0] - 30 - DUE_LATENCY - grid_point) % period == 0, "grid moved with the starvation time"
-
-    # A block drops due probes but not the grid
-    await env.quiet()
-    dut.pm_block.value = 1
-    await env.cycles(3 * period + 37)
-    dut.pm_block.value = 0
-    after = await phase(800)
-    assert after and all((c - takes[0]) % period == 0 for c in after), f"grid shifted by the block: {after}"
-    await env.quiet()
-    assert not env.withdrawn
-
-
-@cocotb.test(timeout_time=2, timeout_unit="ms")
-async def withdrawn_probe(dut):
-    """A probe waiting for the arbiter is withdrawn when its CS is blocked; it is neither run nor counted."""
-    env, rng = await start(dut, 30, period=(60, 0))
-    env.eye = [(100, 140), (0, 0)]
-    env.load(0, 120, 100, 140, 0)
-    await env.cycles(400)
-    await env.quiet()
-    for attempt in range(3):
-        env.hold_ready = True
-        while env.probe is None or env.probe["state"] != "ready":
-            await env.cycles(1)
-        side = env.probe["side"]
-        probes = field(dut, "dt_probes", 0, 32)
-        await env.cycles(rng.randrange(1, 10))
-        dut.pm_block.value = 1
-        await env.cycles(3)
-        assert env.probe is None and len(env.withdrawn) == attempt + 1, "blocked probe still requested"
-        assert int(dut.dt_op_valid.value) == 0
-        await env.cycles(200)
-        assert field(dut, "dt_probes", 0, 32) == probes
-        assert not [t for t in env.takes if t[0] > env.cycle - 190], "probe taken while blocked"
-        dut.pm_block.value = 0
-        env.hold_ready = False
-        # The next probe takes the side of the withdrawn one
-        while env.probe is None:
-            await env.cycles(1)
-        assert env.probe["side"] == side
-        await env.quiet()
-    assert env.model.cs[0].probes == field(dut, "dt_probes", 0, 32)
-
-
-@cocotb.test(timeout_time=2, timeout_unit="ms")
-async def result_moves_once(dut):
-    """With the strobe off centre and a pending offset, each probe result moves the strobe by one tap only."""
-    env, rng = await start(dut, 31, period=(40, 0))
-    env.eye = [(60, 200), (0, 0)]
-    env.load(0, 112, 100, 150, 300)
+async def offset_before_loop(dut):
+    """Each update moves the strobe by one tap at most, and a pending predicted tap goes before a loop move."""
+    env, rng = await start(dut, 31, period=(40, 0), settings=flat(pos_shift=0))
+    env.eye = [EyeStandIn(100.0, 140.0, noise=1.0), EyeStandIn()]
+    env.load(0, 120, 100, 140, 300)
     await env.quiet()
     env.enable(True)
     env.sensor(300)
     await env.quiet()
+    await env.cycles(400)
+    env.eye[0].shift(-6.0)
     env.sensor(700)
     await env.cycles(4000)
     await env.quiet()
     cs = env.model.cs[0]
-    assert cs.follows >= 5 and cs.result_steps >= 5, f"follows {cs.follows}, result steps {cs.result_steps}"
+    assert cs.loop_moves >= 5 and cs.offset_moves >= 5, f"loop moves {cs.loop_moves}, offset moves {cs.offset_moves}"
     assert env.model.pending(0) == 0
 
 
@@ -633,7 +1073,7 @@ async def reference_wait(dut):
     """After a load the pending offset stays zero until the reference arrives, then uses the latest prediction."""
     env, rng = await start(dut, 32, period=(300, 300))
     dut.cfg_trk_en.value = 0
-    env.eye = [(60, 200), (60, 200)]
+    env.eye = [EyeStandIn(60.0, 200.0), EyeStandIn(60.0, 200.0)]
     env.load(0, 120, 100, 140, 300)
     env.load(1, 110, 90, 130, 300)
     env.enable(True)
@@ -657,7 +1097,7 @@ async def reference_wait(dut):
     env.req_ready_rate = 1.0
     for _ in range(100):
         await env.cycles(1)
-        assert field(dut, "dt_pending", 0, 16, signed=True) == env.model.pending(0) or env.cooldown
+        assert field(dut, "dt_pending", 0, 16, signed=True) == env.model.pending(0) or env.cooldown or env.effects
     assert not env.model.cs[0].awaiting
     await env.quiet()
     want = (tap_value(520) - tap_value(360) + 128) >> 8
@@ -666,14 +1106,19 @@ async def reference_wait(dut):
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def firmware_reference(dut):
-    """A firmware write starts with no offset against the latest prediction; later predictions move it."""
-    env, rng = await start(dut, 33, period=(200, 0))
+    """A firmware write clears TRACKED, F and V, and starts with no offset against the latest prediction."""
+    env, rng = await start(dut, 33, period=(200, 200), settings=flat(rate_shift=12))
     env.burst_rate = 0.05
-    env.eye = [(60, 200), (0, 0)]
+    env.eye = [EyeStandIn(100.3, 140.2, noise=1.0), EyeStandIn(100.6, 139.9, noise=1.0)]
     env.load(0, 120, 100, 140, 300)
+    env.load(1, 120, 100, 140, 300)
+    for _ in range(8):
+        await env.cycles(300)
+        env.eye[1].shift(0.5)
     env.enable(True)
     env.sensor(300)
     await env.quiet()
+    assert env.model.cs[1].rate != 0, "no rate to clear"
     env.sensor(440)
     await env.quiet()
     assert env.model.pending(0) != 0 or env.model.cs[0].strobe != 120
@@ -681,11 +1126,11 @@ async def firmware_reference(dut):
     await env.quiet()
     assert env.model.cs[1].ref == tap_value(440) and field(dut, "dt_pending", 1, 16, signed=True) == 0
     assert field(dut, "dt_align", 1, 10) == 440
+    assert field(dut, "dt_rate", 1, 16, signed=True) == 0 and not field(dut, "dt_tracked", 1, 1)
     env.sensor(380)
     await env.cycles(3000)
     await env.quiet()
     assert field(dut, "dt_strobe", 1, 8) == 77 + ((tap_value(380) - tap_value(440) + 128) >> 8)
-    assert not field(dut, "dt_tracked", 1, 1)
 
     # A write cancels a reference request that still waits for the predictor, whose answer is then dropped
     env.req_ready_rate = 0.0
@@ -712,78 +1157,18 @@ async def firmware_reference(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
-async def reload_at_take(dut):
-    """A load in the cycle the probe is taken leaves the probe on the old codes, so its result is dropped."""
-    rng = random.Random(34)
-    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
-    for name in PULSES + ("rst_n", "ch_id", "cfg_trk_auto", "pd_en", "pd_src", "pd_ch", "pd_tag", "pd_code",
-                          "pd_value", "pd_last_code", "rg_code_strobe", "rg_code_deskew", "rg_code_valid",
-                          "tr_ld_cs", "tr_ld_align", "tr_ld_drift_add", "pm_block", "ch_idle_slot",
-                          "dt_res_fail"):
-        getattr(dut, name).value = 0
-    dut.cfg_en.value = 1
-    dut.cfg_trk_en.value = 1
-    dut.cfg_trk_period.value = 20
-    dut.cfg_trk_starve.value = 0xFFFF
-    dut.cfg_trk_min_eye.value = 8
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    model = ChannelModel()
-    codes = [(120, 100, 140), (150, 130, 170)]
-    deskew = [rng.getrandbits(40) for _ in codes]
-
-    async def load(index):
-        strobe, early, late = codes[index]
-        dut.tr_ld_valid.value = 1
-        dut.tr_ld_strobe.value = strobe
-        dut.tr_ld_early.value = early
-        dut.tr_ld_late.value = late
-        dut.tr_ld_deskew.value = deskew[index]
-        model.load(0, strobe, deskew[index], early, late, 0)
-        await FallingEdge(dut.clk)
-        dut.tr_ld_valid.value = 0
-
-    await load(0)
-    for _ in range(60):
-        await FallingEdge(dut.clk)
-    assert int(dut.dt_op_valid.value) == 0
-    side, old_code = model.take(0)
-    await load(1)
-    dut.ch_idle_slot.value = 1
-    await FallingEdge(dut.clk)
-    dut.ch_idle_slot.value = 0
-    assert int(dut.dt_op_valid.value) == 1, "probe not taken with the load"
-    assert int(dut.dt_op_strobe.value) == old_code and int(dut.dt_op_deskew.value) == deskew[0]
-    dut.dt_op_ready.value = 1
-    model.issue(0, False)
-    await FallingEdge(dut.clk)
-    dut.dt_op_ready.value = 0
-    for _ in range(8):
-        await FallingEdge(dut.clk)
-    dut.dt_res_valid.value = 1
-    dut.dt_res_fail.value = 0
-    model.result(0, side, False, stale=True)
-    await FallingEdge(dut.clk)
-    dut.dt_res_valid.value = 0
-    for _ in range(8):
-        await FallingEdge(dut.clk)
-    want = model.cs[0]
-    got = (field(dut, "dt_strobe", 0, 8), field(dut, "dt_early", 0, 8), field(dut, "dt_late", 0, 8),
-           field(dut, "dt_probes", 0, 32), field(dut, "dt_fails", 0, 32))
-    assert got == (want.strobe, want.early, want.late, want.probes, want.fails) == (150, 130, 170, 1, 0), got
-
-
-@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def load_drift_term(dut):
-    """A load adds its signed drift term to R, saturating, on top of the moves of the edge loops."""
-    env, rng = await start(dut, 35, period=(50, 60))
+    """A load adds its signed drift term to R, saturating, on top of the loop's moves."""
+    env, rng = await start(dut, 35, period=(50, 60), settings=flat(pos_shift=0))
     env.burst_rate = 0.03
-    env.eye = [(100, 140), (90, 130)]
-    env.load(0, 110, 100, 140, 0, drift_add=7)
+    env.eye = [EyeStandIn(100.0, 140.0, noise=1.0), EyeStandIn(90.0, 130.0, noise=1.0)]
+    env.load(0, 120, 100, 140, 0, drift_add=7)
     env.load(1, 110, 90, 130, 0, drift_add=-20)
+    await env.cycles(400)
+    env.eye[0].shift(4.0)
     await env.cycles(1500)
     await env.quiet()
-    assert env.model.cs[0].drift != 7, "no follow move counted"
+    assert env.model.cs[0].drift != 7, "no loop move counted"
     for add in (200, 200, -3, -255, -255, -255, 1):
         env.load(rng.randrange(2), 110, 90, 130, 0, drift_add=add)
         await env.quiet()
@@ -794,80 +1179,13 @@ async def load_drift_term(dut):
     assert env.compares > 10
 
 
-async def bare_start(dut, period):
-    """Reset with CS0 enabled and tracked at (120, 100, 140), and the channel left to the test."""
-    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
-    for name in PULSES + ("rst_n", "ch_id", "cfg_trk_auto", "pd_en", "pd_src", "pd_ch", "pd_tag", "pd_code",
-                          "pd_value", "pd_last_code", "rg_code_strobe", "rg_code_deskew", "rg_code_valid",
-                          "tr_ld_cs", "tr_ld_deskew", "tr_ld_align", "tr_ld_drift_add", "pm_block",
-                          "ch_idle_slot", "dt_res_fail"):
-        getattr(dut, name).value = 0
-    dut.cfg_en.value = 1
-    dut.cfg_trk_en.value = 1
-    dut.cfg_trk_period.value = period
-    dut.cfg_trk_starve.value = 0xFFFF
-    dut.cfg_trk_min_eye.value = 8
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    dut.tr_ld_valid.value = 1
-    dut.tr_ld_strobe.value = 120
-    dut.tr_ld_early.value = 100
-    dut.tr_ld_late.value = 140
-    await FallingEdge(dut.clk)
-    dut.tr_ld_valid.value = 0
-
-
-@cocotb.test(timeout_time=2, timeout_unit="ms")
-async def untracked_probe_withdrawn(dut):
-    """A probe waiting for the arbiter is withdrawn when its CS stops tracking, and never runs."""
-    await bare_start(dut, 20)
-    stops = (("cfg_trk_en", 0), ("cfg_trk_period", 0), ("cfg_en", 0))
-    for name, value in stops:
-        dut.ch_idle_slot.value = 1
-        for _ in range(100):
-            await FallingEdge(dut.clk)
-            if int(dut.dt_op_valid.value):
-                break
-        dut.ch_idle_slot.value = 0
-        assert int(dut.dt_op_valid.value), "no probe taken"
-        await FallingEdge(dut.clk)
-        restore = int(getattr(dut, name).value)
-        getattr(dut, name).value = value
-        for _ in range(3):
-            await FallingEdge(dut.clk)
-        assert not int(dut.dt_op_valid.value), f"probe still requested with {name} = {value}"
-        dut.dt_op_ready.value = 1
-        for _ in range(40):
-            await FallingEdge(dut.clk)
-        dut.dt_op_ready.value = 0
-        assert field(dut, "dt_probes", 0, 32) == 0, f"probe ran with {name} = {value}"
-        getattr(dut, name).value = restore
-        await FallingEdge(dut.clk)
-
-
-@cocotb.test(timeout_time=2, timeout_unit="ms")
-async def shortened_period(dut):
-    """A shorter PERIOD takes effect at once, rather than after the remaining count of the old one."""
-    await bare_start(dut, 4000)
-    dut.ch_idle_slot.value = 1
-    for _ in range(300):
-        await FallingEdge(dut.clk)
-        assert not int(dut.dt_op_valid.value), "probe before the first due point"
-    dut.cfg_trk_period.value = 40
-    wait = 0
-    while not int(dut.dt_op_valid.value):
-        await FallingEdge(dut.clk)
-        wait += 1
-        assert wait <= 40 + DUE_LATENCY + 2, "no probe within the new PERIOD"
-
-
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def apply_reported_after_move(dut):
     """An apply that meets a reference request still out waits for the answer. dt_applied is
     low from the apply until the codes have moved by the whole offset, so the power manager
     cannot let a verify read them earlier (DR-58)."""
     env, rng = await start(dut, 41, period=(300, 350))
-    env.eye = [(60, 200), (60, 200)]
+    env.eye = [EyeStandIn(60.0, 200.0), EyeStandIn(60.0, 200.0)]
     env.load(0, 120, 100, 140, 300)
     env.load(1, 110, 90, 130, 310)
     env.enable(True)
@@ -908,7 +1226,7 @@ async def apply_reported_after_move(dut):
     env.req_ready_rate = 1.0
     await env.quiet()
     await env.cycles(20)
-    want = [env.model.cs[0].strobe, env.model.cs[0].early, env.model.cs[0].late]
+    want = [env.model.cs[0].strobe, env.model.early(0), env.model.late(0)]
     assert not watch["bad"], "; ".join(watch["bad"][:3])
     assert watch["report"] is not None and watch["report"] > released + PRED_LATENCY, f"report {watch}"
     assert want != [130, 110, 150], "the offset is zero, so the case shows nothing"
