@@ -712,44 +712,49 @@ class PowerDriver:
         return False
 
     async def run(self):
+        while True:
+            await ClockCycles(self.bench.dut.clk, self.rng.randint(*self.gap))
+            await self.sleep_cycle()
+
+    async def sleep_cycle(self, kind=None):
+        """One sleep cycle of ``kind``, or of the next kind in turn or drawn."""
         bench = self.bench
         env = bench.env
         rng = self.rng
-        while True:
-            await ClockCycles(bench.dut.clk, rng.randint(*self.gap))
-            modes = rng.randrange(16)
-            await env.write_reg("PWR_CTRL", modes << rm.PWR_MODE_LSB | 16 << rm.PWR_HOLD_LSB)
-            bench.rules.modes = modes
+        modes = rng.randrange(16)
+        await env.write_reg("PWR_CTRL", modes << rm.PWR_MODE_LSB | 16 << rm.PWR_HOLD_LSB)
+        bench.rules.modes = modes
+        if kind is None:
             kind = self.kinds.pop(0) if self.kinds else rng.choice(self.KINDS)
-            if kind in ("xip", "owed") and not await self.trigger(kind):
-                kind = "plain"
-            # MIXED_AVOID=commit keeps sleep cycles out of commits, so a sweep can look past that known hang
-            while "commit" in os.environ.get("MIXED_AVOID", "") and bench.committing:
-                await ClockCycles(bench.dut.clk, 16)
-            bench.count(f"sleep {kind}")
-            bench.log.info("mixed: cycle %d: sleep cycle (%s), modes %#x", bench.cycle, kind, modes)
-            bench.request(1)
-            if kind == "withdrawn":
-                await ClockCycles(bench.dut.clk, rng.randint(1, 60))
-                bench.request(0)
-                await self.wait_ack(1, bench.rules.entry_bound)
-                await self.wait_ack(0, EXIT_BOUND)
-                continue
-            await self.wait_ack(1, bench.rules.entry_bound)
-            bench.log.info("mixed: cycle %d: pwr_ack rose", bench.cycle)
-            await self.asleep_status()
-            await ClockCycles(bench.dut.clk, rng.randint(100, 2_000))
+        if kind in ("xip", "owed") and not await self.trigger(kind):
+            kind = "plain"
+        # MIXED_AVOID=commit keeps sleep cycles out of commits, so a sweep can look past that known hang
+        while "commit" in os.environ.get("MIXED_AVOID", "") and bench.committing:
+            await ClockCycles(bench.dut.clk, 16)
+        bench.count(f"sleep {kind}")
+        bench.log.info("mixed: cycle %d: sleep cycle (%s), modes %#x", bench.cycle, kind, modes)
+        bench.request(1)
+        if kind == "withdrawn":
+            await ClockCycles(bench.dut.clk, rng.randint(1, 60))
             bench.request(0)
-            if kind == "raised_again":
-                await ClockCycles(bench.dut.clk, rng.randint(1, 400))
-                bench.request(1)
-                await self.wait_ack(0, EXIT_BOUND)
-                await self.wait_ack(1, bench.rules.entry_bound)
-                await ClockCycles(bench.dut.clk, rng.randint(50, 500))
-                bench.request(0)
+            await self.wait_ack(1, bench.rules.entry_bound)
             await self.wait_ack(0, EXIT_BOUND)
-            bench.log.info("mixed: cycle %d: sleep cycle ended", bench.cycle)
-            await self.awake_status()
+            return
+        await self.wait_ack(1, bench.rules.entry_bound)
+        bench.log.info("mixed: cycle %d: pwr_ack rose", bench.cycle)
+        await self.asleep_status()
+        await ClockCycles(bench.dut.clk, rng.randint(100, 2_000))
+        bench.request(0)
+        if kind == "raised_again":
+            await ClockCycles(bench.dut.clk, rng.randint(1, 400))
+            bench.request(1)
+            await self.wait_ack(0, EXIT_BOUND)
+            await self.wait_ack(1, bench.rules.entry_bound)
+            await ClockCycles(bench.dut.clk, rng.randint(50, 500))
+            bench.request(0)
+        await self.wait_ack(0, EXIT_BOUND)
+        bench.log.info("mixed: cycle %d: sleep cycle ended", bench.cycle)
+        await self.awake_status()
 
     async def asleep_status(self):
         bench = self.bench
@@ -791,7 +796,11 @@ async def run_mixed(dut, seed, cycles, css=(0, 1, 2, 3), ready=0.3, valid=0.25, 
 
     # WIND DOWN
     bench.power_task.cancel()
-    await PowerDriver(bench, seed).settle()
+    driver = PowerDriver(bench, seed)
+    await driver.settle()
+    if not bench.rules.ack_rises:
+        # The reset can cut the only sleep cycle of a run before pwr_ack rises, so one more runs here
+        await driver.sleep_cycle("plain")
     await bench.traffic.settle()
     bench.clear_backpressure()
     bench.sensor_task.cancel()

@@ -15,3 +15,19 @@ train_corner_MODULE := test_train_corner
 $(foreach t,$(TRAIN_TIME) $(TRAIN_REST),$(eval $(t)_TOP := els_psramc))
 $(foreach t,$(TRAIN_TIME) $(TRAIN_REST),$(eval $(t)_FLIST := dv/tests/top/files.f))
 $(foreach t,$(TRAIN_TIME) $(TRAIN_REST),$(eval $(t)_PYPATH := dv/tests/train))
+
+# CS# LIMIT FLOOR OF TRAINING AND SETS RESTORED AFTER A RESET
+TRAIN_REVIEW := train_cs_floor train_restore
+TESTS += $(TRAIN_REVIEW)
+train_cs_floor_MODULE := test_train_cs_floor
+train_restore_MODULE := test_train_restore
+$(foreach t,$(TRAIN_REVIEW),$(eval $(t)_TOP := els_psramc))
+$(foreach t,$(TRAIN_REVIEW),$(eval $(t)_FLIST := dv/tests/top/files.f))
+$(foreach t,$(TRAIN_REVIEW),$(eval $(t)_PYPATH := dv/tests/train))
+
+# TRAINED CENTRE AGAINST THE EYE CENTRE, FRESH EYES AT THREE TAP SIZES
+TESTS += train_centre
+train_centre_MODULE := test_train_centre
+train_centre_TOP := els_psramc
+train_centre_FLIST := dv/tests/top/files.f
+train_centre_PYPATH := dv/tests/train

@@ -13,8 +13,9 @@ from model import psram_phy as pm
 
 MB = 1 << 20
 TRAIN_BUDGET = 40_000  # cycles from the START write to DONE, one device at clk/2
-TRAIN_READS_MAX = 260
+TRAIN_READS_MAX = 289
 VERIFY_READS_MAX = 9
+VERIFY_READ_BYTES = 8  # a ladder probe or the centre read of a verify
 TAPS_CK_TOLERANCE = 4  # two window centres of one tap each, doubled
 EDGE_TOLERANCE = 2  # the noisy zone outside each window
 TRAIN_LIMIT = 150_000  # polling gives up here, well past any budget
@@ -85,8 +86,8 @@ class SwitchResult:
 
     @property
     def full_reads(self):
-        """Pattern reads longer than one data period, which only a full training issues."""
-        return [burst for burst in self.pattern_reads if burst["bytes_read"] > 2]
+        """Pattern reads longer than those of a verify, which only a full training issues."""
+        return [burst for burst in self.pattern_reads if burst["bytes_read"] > VERIFY_READ_BYTES]
 
 
 def aligned_codes(bench, cs, ck_div):
