@@ -230,10 +230,14 @@ class PwrBench(TrafficBench):
         """Train the CS in ``mask`` and check that every one succeeded.
 
         The port monitor is paused meanwhile, because pattern reads carry no
-        traffic and the monitor costs most of the run time.
+        traffic and the monitor costs most of the run time. Traffic is drained
+        first, since a posted write can still wait in the controller after its
+        B and a paused monitor would miss its burst.
         """
         env = self.env
         if pause_monitor and self.monitor:
+            if not self.quiet():
+                await self.drain()
             self.monitor.stop()
         await env.write_reg("TRAIN", mask << rm.TRAIN_START_LSB)
         waited = 0

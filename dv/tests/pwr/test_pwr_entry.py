@@ -7,7 +7,7 @@ from model import tlm
 from pwr_bench import ALL_HYBRID, PS_ASLEEP, PWR_ACK, REGIONS, SYNC_CYCLES, PwrBench, keep_busy
 
 ALL_CS = 0xF
-TRAINING_PERIODS = 8  # a training read carries 16 bytes, a verify or probe read one word
+TRAINING_PERIODS = 8  # a training read carries 16 bytes, a verify or probe read 8
 
 # A probe already granted when pwr_req reaches the power manager still runs, so allow the
 # synchronizer and the arbiter's grant before the probes must have stopped.

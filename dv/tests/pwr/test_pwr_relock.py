@@ -9,8 +9,8 @@ from pwr_bench import ALL_HYBRID, MODE_DPD, MODE_HS, REGIONS, PwrBench, strict_e
 LATENCY = 16
 RELOCK_BUDGET = 4000
 VERIFY_READS_MAX = 9
-SEARCH_READS = 5
-SIDE_INSET = 2  # verify side reads at E + 2 and L - 2
+PROBE_PERIODS = 4  # 8-byte verify reads
+RUNG_HALF = 4
 WAKE_TIME = 1200  # the harness default
 TEMP_STEP = 160  # ten taps at the eye's 1/16 tap per code
 STEP_TAPS = 10  # the linear table's prediction of the step
@@ -23,29 +23,10 @@ def deskew_codes(low, high):
     return [bus >> 5 * bit & 0x1F for bit in range(8)]
 
 
-def read_result(eye, strobe, deskew, ck_div, cycle):
-    """Pass, fail or noisy for a pattern read at these codes, from the eye model."""
-    half = eye.half_width(ck_div)
-    outside = max(abs(eye.position(bit, strobe, deskew[bit], ck_div, cycle)) - half for bit in range(8))
-    if outside <= 0:
-        return "pass"
-    return "noisy" if outside <= eye.edge_noise else "fail"
-
-
-def expected_reads(results):
-    """Read counts a short verify may take with these centre and side results."""
-    if results[0] != "pass":
-        return set()
-    counts = set()
-    sides = [[True] if result == "pass" else [False] if result == "fail" else [True, False]
-             for result in results[1:]]
-    for early in sides[0]:
-        for late in sides[1]:
-            if early and late:
-                counts.add(3)
-            elif early != late:
-                counts.add(3 + SEARCH_READS)
-    return counts
+def ladder(deskew):
+    """Deskew codes of a ladder probe: DQ i at D_i + 4 - i, or D_i where that leaves 0 to 31."""
+    return [code + RUNG_HALF - bit if 0 <= code + RUNG_HALF - bit <= 31 else code
+            for bit, code in enumerate(deskew)]
 
 
 async def relock(dut, tap_ps, mode=MODE_DPD):
@@ -71,6 +52,7 @@ async def relock(dut, tap_ps, mode=MODE_DPD):
 
     # SLEEP, STEP THE SENSOR, WAKE
     await bench.set_modes(ALL_HYBRID if mode == MODE_HS else MODE_DPD)
+    asked = bench.watch.cycle()
     await bench.enter()
     state = "hs" if mode == MODE_HS else "dpd"
     assert all(env.device(cs).state == state for cs in REGIONS), f"not every device is in state {state}"
@@ -84,6 +66,13 @@ async def relock(dut, tap_ps, mode=MODE_DPD):
         offset = await env.read_reg("TRK_OFFSET", cs)
         asleep[cs] = dict(early=codes & 0xFF, late=codes >> 8 & 0xFF, strobe=codes >> 16 & 0xFF,
                           deskew=deskew, pending=rm.signed(offset & 0xFFFF, 16), drift=rm.trk_drift(offset))
+
+        # Probe code of each side at its last tracker probe, None while the side has no reference
+        probes = [b["codes"][0] for b in bench.bursts(cs, "pattern", 0, asked)
+                  if b["data_periods"] == PROBE_PERIODS and deskew_codes(b["codes"][1] & (1 << 30) - 1,
+                                                                         b["codes"][1] >> 30) == ladder(deskew)]
+        asleep[cs]["probe_early"] = next((q for q in reversed(probes) if q < asleep[cs]["strobe"]), None)
+        asleep[cs]["probe_late"] = next((q for q in reversed(probes) if q > asleep[cs]["strobe"]), None)
         assert asleep[cs]["pending"] == 0, f"CS{cs}: pending offset {asleep[cs]['pending']} before the step"
 
     await ClockCycles(dut.clk, 500)
@@ -124,35 +113,40 @@ async def relock(dut, tap_ps, mode=MODE_DPD):
         assert cycles <= RELOCK_BUDGET, f"CS{cs}: re-lock took {cycles} cycles, budget {RELOCK_BUDGET}"
 
     # WAKE APPLY AND VERIFY
-    # The whole offset moves E, L and S before the first read, and the step matches the eye's shift
+    # The predicted step matches the eye's shift, so the first round of probes lies at the probe
+    # codes of the two sides moved by the step. A side with its reference probes at E + K, where
+    # its last tracker probe stood, and the rate carries the estimate through the sleep, which may
+    # move a code by one tap more. The result of that last probe moved E once more after its code
+    # was picked, which allows a second tap. A side without a reference probes two taps outside
+    # its edge code. A round moves E and L together, so every round keeps the spacing of the
+    # first, give or take the rounding of each code.
     for cs, reads in verifies.items():
         before = asleep[cs]
-        strobe = before["strobe"] + STEP_TAPS
-        sides = sorted([before["early"] + STEP_TAPS + SIDE_INSET, before["late"] + STEP_TAPS - SIDE_INSET])
-        ck_div = reads[0]["ck_div"]
-        eye = env.device(cs).eye
-        results = [read_result(eye, point, before["deskew"], ck_div, reads[0]["start"]) for point in [strobe] + sides]
-        counts = expected_reads(results)
-        bench.log.info("pwr_relock: CS%d verify at %d, sides %s, model %s, reads seen %d, probed after the wake %s",
-                       cs, strobe, sides, results, len(reads), probed[cs])
-        assert counts, f"CS{cs}: the moved strobe {strobe} is {results[0]} in the model eye, so no verify can pass"
-        assert len(reads) in counts, f"CS{cs}: {len(reads)} verify reads, the model eye gives {sorted(counts)}"
-        seen = [burst["codes"] for burst in reads]
-        assert all(deskew_codes(bus & (1 << 30) - 1, bus >> 30) == before["deskew"] for _, bus in seen), \
-            f"CS{cs}: deskew codes changed in the verify"
-        assert seen[0][0] == strobe, f"CS{cs}: centre read at strobe {seen[0][0]}, expected {strobe}"
-        assert sorted(code for code, _ in seen[1:3]) == sides, \
-            f"CS{cs}: side reads at {[code for code, _ in seen[1:3]]}, expected {sides}"
+        seen = [(code, deskew_codes(bus & (1 << 30) - 1, bus >> 30)) for code, bus in (b["codes"] for b in reads)]
+        bench.log.info("pwr_relock: CS%d verify reads at %s, edges %d..%d before the step, probed after the wake %s",
+                       cs, [code for code, _ in seen], before["early"], before["late"], probed[cs])
+        assert len(reads) % 2 == 1, f"CS{cs}: {len(reads)} verify reads, rounds of two probes and a centre read expected"
+        assert all(b["data_periods"] == PROBE_PERIODS for b in reads), f"CS{cs}: a verify read is not 8 bytes"
+        probes = seen[:-1]
+        assert all(deskew == ladder(before["deskew"]) for _, deskew in probes), \
+            f"CS{cs}: probe deskew codes {[d for _, d in probes]}, the ladder gives {ladder(before['deskew'])}"
+        assert seen[-1][1] == before["deskew"], f"CS{cs}: centre read with deskew {seen[-1][1]}"
+        for side, seen_code, outside in (("early", probes[0][0], -2), ("late", probes[1][0], 2)):
+            last = before[f"probe_{side}"]
+            expect, slack = (before[side] + outside, 1) if last is None else (last, 2)
+            assert abs(seen_code - (expect + STEP_TAPS)) <= slack, \
+                f"CS{cs}: first {side} probe at {seen_code}, expected {expect} moved by {STEP_TAPS} " \
+                f"(edge code {before[side]}, last tracker probe {last})"
+        spacing = [probes[k + 1][0] - probes[k][0] for k in range(0, len(probes), 2)]
+        assert max(spacing) - min(spacing) <= 1, \
+            f"CS{cs}: probe pairs at {[code for code, _ in probes]} do not keep their spacing"
 
-        # Registers just after pwr_ack fell, unless a probe has run since
+        # Registers just after pwr_ack fell
         codes, offset = awake[cs]
         assert rm.signed(offset & 0xFFFF, 16) == 0, f"CS{cs}: offset {offset & 0xFFFF:#x} still pending after the wake"
-        if len(reads) == 3 and not probed[cs]:
-            moved = dict(early=before["early"] + STEP_TAPS, late=before["late"] + STEP_TAPS, strobe=strobe)
-            found = dict(early=codes & 0xFF, late=codes >> 8 & 0xFF, strobe=codes >> 16 & 0xFF)
-            assert found == moved, f"CS{cs}: codes {found} after the wake, expected {moved}"
-            assert rm.trk_drift(offset) == before["drift"], \
-                f"CS{cs}: drift term {rm.trk_drift(offset)} after the wake, {before['drift']} before"
+        if not probed[cs]:
+            strobe = codes >> 16 & 0xFF
+            assert seen[-1][0] == strobe, f"CS{cs}: centre read at {seen[-1][0]}, live strobe {strobe} after the wake"
 
     # DATA AFTER THE WAKE
     for cs, base in REGIONS.items():

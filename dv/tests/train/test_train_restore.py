@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import ClockCycles
 
 from env import regmap as rm
 from model.psram_phy import ModelError
@@ -41,6 +42,21 @@ async def train_restore(dut):
             f"CS{cs}: TR_STATUS {switched.status} after the switch to clk/4"
         assert switched.sets[1]["valid"], f"CS{cs}: no VALID clk/4 set after the switch"
     await bench.traffic(list(BASES), operations=8, max_length=64)
+
+    # REFERENCES OF BOTH SIDES
+    # The first probe of each side after the switch's load takes that side's reference. Without
+    # it a verify only brings the edges back into the ladder, so the step would not be followed.
+    # Tracking is on only until then, so that no later probe moves a code.
+    for cs in BASES:
+        start = await bench.env.read_reg("TRK_PROBES", cs)
+        await bench.env.write_reg("TRK_CFG", rm.trk_cfg(en=1), cs)
+        for _ in range(1000):
+            if (await bench.env.read_reg("TRK_PROBES", cs) - start) & 0xFFFFFFFF >= 2:
+                break
+            await ClockCycles(dut.clk, 20)
+        else:
+            raise AssertionError(f"CS{cs}: fewer than two probes in 20,000 cycles after the switch")
+        await bench.env.write_reg("TRK_CFG", rm.trk_cfg(en=0), cs)
 
     # THE EYE MOVES, AND THE VERIFY OF AN ENABLE FOLLOWS IT
     for cs, step in EYE_STEP.items():

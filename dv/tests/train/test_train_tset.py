@@ -22,6 +22,16 @@ def expect_verified(result):
     assert not result.full_reads, f"CS{cs}: the switch ran {len(result.full_reads)} training reads"
 
 
+def expect_loaded(result, stored):
+    """Live codes of a set load and its verify: STROBE + (R - DRIFT) when loaded, moved by every
+    round of the verify, whose moves count into R as well."""
+    cs = result.cs
+    strobe = stored["strobe"] + result.drift - stored["drift"]
+    assert (result.strobe, result.deskew) == (strobe, stored["deskew"]), \
+        f"CS{cs}: live codes {result.strobe} {result.deskew} after loading {stored}, " \
+        f"drift term {result.drift_before} before the switch and {result.drift} after it"
+
+
 def expect_trained(result):
     cs = result.cs
     status = result.status
@@ -108,8 +118,7 @@ async def tset_switch(dut):
             dut._log.info("%s: CS%d switch to ratio %d took %d cycles with %d pattern reads", TARGET, cs, ratio,
                           switched.cycles, len(switched.pattern_reads))
             expect_verified(switched)
-            assert (switched.strobe, switched.deskew) == (loaded["strobe"], loaded["deskew"]), \
-                f"CS{cs}: live codes {switched.strobe} {switched.deskew} after loading {loaded}"
+            expect_loaded(switched, loaded)
             assert switched.drift == switched.drift_before, \
                 f"CS{cs}: drift term moved from {switched.drift_before} to {switched.drift} on a still eye"
             await bench.expect_centred(cs)
@@ -126,12 +135,11 @@ async def tset_firmware(dut):
 
     # GOOD SET FOR CS0 AT CLK/4
     good, deskew, early, late = aligned_codes(bench, 0, 1)
-    firmware = (good, deskew)
     await bench.write_set(0, 1, strobe=good, deskew=deskew, early=early, late=late, align=SENSOR_CODE)
     switched = await bench.switch(0, 1)
     expect_verified(switched)
-    assert (switched.strobe, switched.deskew) == firmware, \
-        f"CS0: live codes {switched.strobe} {switched.deskew}, firmware set {firmware}"
+    expect_loaded(switched, dict(strobe=good, deskew=deskew, drift=0))
+    at_quarter = (switched.strobe, switched.deskew)
     assert not switched.sets[0]["valid"], "CS0: live codes that were not VALID were written back as VALID"
     await bench.expect_centred(0)
     await bench.traffic([0], operations=8)
@@ -158,8 +166,8 @@ async def tset_firmware(dut):
     expect_trained(switched)
     bench.expect_done(await bench.result(0, mark=switched.mark), ck_div=0)
     written_back = switched.sets[1]
-    assert written_back["valid"] and (written_back["strobe"], written_back["deskew"]) == firmware, \
-        f"CS0: clk/4 set after the switch back {written_back}, live codes were {firmware}"
+    assert written_back["valid"] and (written_back["strobe"], written_back["deskew"]) == at_quarter, \
+        f"CS0: clk/4 set after the switch back {written_back}, live codes were {at_quarter}"
     await bench.expect_centred(0)
     await bench.traffic(list(regions), operations=10)
     await bench.finish()

@@ -14,6 +14,7 @@
 ../../../rtl/chan/els_wrp.v
 ../../../rtl/chan/els_mnt_arb.v
 ../../../rtl/chan/els_train_edge.v
+../../../rtl/chan/els_train_side.v
 ../../../rtl/chan/els_train_ck.v
 ../../../rtl/chan/els_train_read.v
 ../../../rtl/chan/els_train_sweep.v
@@ -21,6 +22,9 @@
 ../../../rtl/chan/els_train_load.v
 ../../../rtl/chan/els_train_meas.v
 ../../../rtl/chan/els_train.v
+../../../rtl/chan/els_trk_ladder.v
+../../../rtl/chan/els_trk_reading.v
+../../../rtl/chan/els_trk_loop.v
 ../../../rtl/chan/els_trk_cs.v
 ../../../rtl/chan/els_trk.v
 ../../../rtl/chan/els_chan.v
@@ -36,8 +40,11 @@
 ../../../rtl/checkers/els_mnt_arb_chk.sv
 ../../../rtl/checkers/els_train_chk.sv
 ../../../rtl/checkers/els_train_edge_chk.sv
+../../../rtl/checkers/els_train_side_chk.sv
+../../../rtl/checkers/els_train_sweep_chk.sv
 ../../../rtl/checkers/els_train_ck_chk.sv
 ../../../rtl/checkers/els_train_read_chk.sv
+../../../rtl/checkers/els_train_verify_chk.sv
 ../../../rtl/checkers/els_train_load_chk.sv
 ../../../rtl/checkers/els_trk_chk.sv
 ../../../rtl/checkers/els_trk_cs_chk.sv

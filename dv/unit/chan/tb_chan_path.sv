@@ -50,6 +50,7 @@ module tb_chan_path (
     output wire         xw_err,
     output wire         rp_cmp_valid,
     output wire [  7:0] rp_cmp_fail,
+    output wire [ 31:0] rp_cmp_pass,
     output wire         rp_cpl_valid,
     output wire [  1:0] rp_cpl_status,
     output wire [ 11:0] rp_cpl_bytes,
@@ -233,6 +234,7 @@ module tb_chan_path (
       .rp_xw_err      (xw_err),
       .rp_cmp_valid   (rp_cmp_valid),
       .rp_cmp_fail    (rp_cmp_fail),
+      .rp_cmp_pass    (rp_cmp_pass),
       .rp_cpl_valid   (rp_cpl_valid),
       .rp_cpl_status  (rp_cpl_status),
       .rp_cpl_bytes   (rp_cpl_bytes)

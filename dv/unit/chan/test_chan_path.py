@@ -1,3 +1,4 @@
+import random
 from collections import deque
 
 import cocotb
@@ -39,6 +40,7 @@ class PathEnv(BaseEnv):
         self.wbuf = deque()
         self.cpls = []
         self.cmps = []
+        self.passes = []
         self.mt_ends = 0
         self.page_lg = 10
 
@@ -114,6 +116,7 @@ class PathEnv(BaseEnv):
                                   len(self.pushes), sum(self.rels)))
             if int(dut.rp_cmp_valid.value):
                 self.cmps.append(int(dut.rp_cmp_fail.value))
+                self.passes.append(int(dut.rp_cmp_pass.value))
             if int(dut.rp_timeout.value):
                 self.timeouts += 1
             if int(dut.sq_mt_end.value):
@@ -515,6 +518,44 @@ async def pattern_compare(dut):
         assert env.cpls[before][0] == CPL_OK
         assert env.cmps[-1] == expect, f"fail vector {env.cmps[-1]:#x}, expected {expect:#x}"
     assert not env.pushes, "a pattern read reached the read buffer"
+    env.check_phy()
+
+
+def match_counts(stream, pattern, count, skip=()):
+    """Per DQ, the compared bytes whose bit matches the pattern, held at 15."""
+    return [min(15, sum(1 for k in range(count) if k not in skip
+                        and not ((stream[k] ^ pattern[k]) >> bit) & 1)) for bit in range(8)]
+
+
+@cocotb.test()
+async def pattern_pass_counts(dut):
+    # 8-byte reads with random bad bits, a 16-byte read that matches throughout and so holds its
+    # counts at 15, and a shifted compare whose edge byte is not counted
+    env = await start_env(dut, 26)
+    dev = env.phy.devices[0]
+    rng = random.Random(26)
+    cases = [(8, 0, {k: rng.randrange(256) for k in range(8) if rng.random() < 0.7})
+             for _ in range(6)]
+    cases += [(8, 0, {}), (8, 0, {k: 0xFF for k in range(8)}), (16, 0, {}), (16, 1, {3: 0x21})]
+    for count, shift, flips in cases:
+        move = 1 if shift == 1 else 0
+        stream = bytearray(env.pattern[(i + move) % 16] for i in range(16))
+        for k, bits in flips.items():
+            stream[k] ^= bits
+        dev.pattern = bytes(stream)
+        dut.tr_cmp_shift.value = shift
+        before = len(env.cpls)
+        env.ops.append({"kind": OP_PAT, "cs": 0, "tmpl": TMPL_PAT_RD, "addr": 0, "len": count - 1,
+                        "dest": DEST_CMP, "first": 1, "last": 1})
+        await env.wait_cpls(before + 1)
+        await env.wait_cycles(2)
+        assert env.cpls[before][0] == CPL_OK
+        expected = [env.pattern[(k + move) % 16] for k in range(16)]
+        skip = (count - 1,) if shift == 1 else ()
+        want = match_counts(stream, expected, count, skip)
+        got = [(env.passes[-1] >> (4 * bit)) & 0xF for bit in range(8)]
+        assert got == want, f"{count} bytes, shift {shift}, flips {flips}: counts {got}, expected {want}"
+    dut.tr_cmp_shift.value = 0
     env.check_phy()
 
 

@@ -48,8 +48,10 @@ TSET_MASKS = (0x8003FFFF, 0x3FFFFFFF, 0x00FF03FF, 0x01FF00FF)
 
 # Tracker blocks at 0xC00 + 0x20 * cs
 TRK_BASE, TRK_STRIDE = 0xC00, 0x20
-TRK_CFG, TRK_STARVE, TRK_CODES, TRK_PROBES, TRK_FAILS, TRK_STARVED, TRK_OFFSET = range(0, 0x1C, 4)
-TRK_RW = {TRK_CFG: (0x03FFFFFF, 0x02080960), TRK_STARVE: (0x0000FFFF, 256)}
+TRK_CFG, TRK_STARVE, TRK_CODES, TRK_PROBES, TRK_FAILS, TRK_STARVED, TRK_OFFSET, TRK_LOOP = range(0, 0x20, 4)
+TRK_RW = {TRK_CFG: (0x03FFFFFF, 0x02080BB8), TRK_STARVE: (0x0FFFFFFF, 0x02080100),
+          TRK_LOOP: (0x0000F1FF, 0x000040F1)}
+TRK_RATE_LSB = 16  # TRK_LOOP [31:16], read-only
 
 # Predictor region
 PRED_CTRL, PRED_OUT = 0x1000, 0x1004
@@ -124,8 +126,8 @@ class RegModel:
         self.train = 0
         self.tset = [[0] * 4 for _ in range(TSET_NUM)]
         self.trk_rw = [{ofs: reg[1] for ofs, reg in TRK_RW.items()} for _ in range(NUM_CS)]
-        self.trk_ro = [{TRK_CODES: 0, TRK_PROBES: 0, TRK_FAILS: 0, TRK_STARVED: 0, TRK_OFFSET: 0}
-                       for _ in range(NUM_CS)]
+        self.trk_ro = [{TRK_CODES: 0, TRK_PROBES: 0, TRK_FAILS: 0, TRK_STARVED: 0, TRK_OFFSET: 0,
+                        TRK_LOOP: 0} for _ in range(NUM_CS)]
         self.pred_en = 0
         self.pred_out = 0
         self.pred_tab = {}
@@ -149,7 +151,7 @@ class RegModel:
             return ("tset", divmod((addr - TSET_BASE) // 4, 4))
         if TRK_BASE <= addr < TRK_BASE + NUM_CS * TRK_STRIDE:
             cs, ofs = divmod(addr - TRK_BASE, TRK_STRIDE)
-            if ofs <= TRK_OFFSET:
+            if ofs <= TRK_LOOP:
                 return ("trk", (cs, ofs))
         if addr in (PRED_CTRL, PRED_OUT):
             return ("pred", addr)
@@ -209,6 +211,8 @@ class RegModel:
             return self.tset[where[0]][where[1]], False
         if kind == "trk":
             cs, ofs = where
+            if ofs == TRK_LOOP:
+                return self.trk_rw[cs][ofs] | self.trk_ro[cs][ofs], False
             if ofs in TRK_RW:
                 return self.trk_rw[cs][ofs], False
             if ofs == TRK_CODES:
@@ -369,7 +373,7 @@ class RegModel:
         addrs += [TMPL_BASE + 4 * i for i in range(TMPL_WORDS)]
         addrs += [TSET_BASE + 4 * i for i in range(4 * TSET_NUM)]
         for cs in range(NUM_CS):
-            addrs += [TRK_BASE + cs * TRK_STRIDE + ofs for ofs in range(0, TRK_OFFSET + 4, 4)]
+            addrs += [TRK_BASE + cs * TRK_STRIDE + ofs for ofs in range(0, TRK_LOOP + 4, 4)]
         addrs += [PRED_CTRL, PRED_OUT]
         if tables:
             addrs += list(range(PRED_TAB_LO, PRED_TAB_HI, 4))

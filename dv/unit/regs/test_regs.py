@@ -43,6 +43,7 @@ LIVE_PORTS = {
 IDLE_INPUTS = {
     "tb_move_we": 0, "tb_move_strobe": 0, "dt_tracked": 0, "dt_early": 0, "dt_late": 0,
     "dt_pending": 0, "dt_drift": 0, "dt_probes": 0, "dt_fails": 0, "dt_starved": 0, "dt_err": 0,
+    "dt_rate": 0,
     "tr_busy": 0, "tr_done": 0, "tr_fail": 0, "tr_cs": 0, "tr_reason": 0, "tr_verified": 0,
     "tr_retrained": 0, "tr_taps_ck": 0, "tr_early": 0, "tr_late": 0, "tr_centre": 0,
     "tr_rxdly_we": 0, "tr_rxdly": 0, "tr_ts_we": 0, "tr_ts_idx": 0, "tr_ts_wdata": 0,
@@ -316,7 +317,16 @@ class Env:
             assert field(dut, "rg_trk_min_eye", cs, 8) == cfg >> 16 & 0xFF
             assert field(dut, "rg_trk_auto", cs, 1) == cfg >> 24 & 1
             assert field(dut, "rg_trk_en", cs, 1) == cfg >> 25 & 1
-            assert field(dut, "rg_trk_starve", cs, 16) == starve
+            assert field(dut, "rg_trk_starve", cs, 16) == starve & 0xFFFF
+            assert field(dut, "rg_trk_acq_probes", cs, 8) == starve >> 16 & 0xFF
+            assert field(dut, "rg_trk_acq_shift", cs, 4) == starve >> 24 & 0xF
+            loop = model.trk_rw[cs][rm.TRK_LOOP]
+            assert field(dut, "rg_trk_pos_shift", cs, 4) == loop & 0xF
+            assert field(dut, "rg_trk_width_shift", cs, 4) == loop >> 12 & 0xF
+            # The clamp of small shifts to 12 belongs to the tracker, so either form is accepted
+            rate_shift = loop >> 4 & 0x1F
+            got = field(dut, "rg_trk_rate_shift", cs, 5)
+            assert got in (rate_shift, max(rate_shift, 12)), f"CS{cs} RATE_SHIFT port {got}, field {rate_shift}"
 
     async def wait_commit_done(self, limit=2000):
         for _ in range(limit):
@@ -393,8 +403,8 @@ async def unmapped_offsets(dut):
     env = Env(dut, 13)
     await env.start(20000)
     unmapped = [0x024, 0x030, 0x03C, 0x050, 0x05C, 0x064, 0x06C, 0x078, 0x0FC, 0x12C, 0x13C,
-                0x16C, 0x1FC, 0x200, 0x3FC, 0x500, 0x7FC, 0x880, 0xBFC, 0xC1C, 0xC3C, 0xC7C,
-                0xC80, 0xFFC, 0x1008, 0x11FC, 0x1C00, 0x1FFC, 0x2000, 0x2ABC, 0x3FFC]
+                0x16C, 0x1FC, 0x200, 0x3FC, 0x500, 0x7FC, 0x880, 0xBFC, 0xC80, 0xFFC, 0x1008,
+                0x11FC, 0x1C00, 0x1FFC, 0x2000, 0x2ABC, 0x3FFC]
     for addr in unmapped:
         assert env.model.decode(addr)[0] == "unmapped", hex(addr)
         await env.write(addr, 0xA5A5A5A5)
@@ -1020,7 +1030,10 @@ async def header_matches_map(dut):
         "REG_TSET_STRIDE": "ELS_TSET_STRIDE", "REG_TRK_STRIDE": "ELS_TRK_STRIDE",
         "TRK_CFG": "ELS_TRK_CFG", "TRK_STARVE": "ELS_TRK_STARVE", "TRK_CODES": "ELS_TRK_CODES",
         "TRK_PROBES": "ELS_TRK_PROBES", "TRK_FAILS": "ELS_TRK_FAILS",
-        "TRK_STARVED": "ELS_TRK_STARVED", "TRK_OFFSET": "ELS_TRK_OFFSET",
+        "TRK_STARVED": "ELS_TRK_STARVED", "TRK_OFFSET": "ELS_TRK_OFFSET", "TRK_LOOP": "ELS_TRK_LOOP",
+        "TRKS_ACQ_PROBES_LSB": "ELS_TRK_ACQ_PROBES_SHIFT", "TRKS_ACQ_SHIFT_LSB": "ELS_TRK_ACQ_SHIFT_SHIFT",
+        "TRKL_POS_SHIFT_LSB": "ELS_TRKL_POS_SHIFT_SHIFT", "TRKL_RATE_SHIFT_LSB": "ELS_TRKL_RATE_SHIFT_SHIFT",
+        "TRKL_WIDTH_SHIFT_LSB": "ELS_TRKL_WIDTH_SHIFT_SHIFT", "TRKL_RATE_LSB": "ELS_TRKL_RATE_SHIFT",
         "REG_PRED_CTRL": "ELS_REG_PRED_CTRL", "REG_PRED_OUT": "ELS_REG_PRED_OUT",
         "REG_PRED_CELL1": "ELS_REG_PRED_CELL1", "REG_PRED_CELL2": "ELS_REG_PRED_CELL2",
         "REG_PRED_SEG": "ELS_REG_PRED_SEG", "REG_PRED_END": "ELS_REG_PRED_END",
@@ -1030,6 +1043,7 @@ async def header_matches_map(dut):
         "TSW_EARLY_LSB": "ELS_TSW_EARLY_SHIFT", "TSW_DRIFT_LSB": "ELS_TSW_DRIFT_SHIFT",
         "TRKC_PERIOD_LSB": "ELS_TRKC_PERIOD_SHIFT", "TRKC_MIN_EYE_LSB": "ELS_TRKC_MIN_EYE_SHIFT",
         "RST_TRK_CFG": "ELS_RST_TRK_CFG", "RST_TRK_STARVE": "ELS_RST_TRK_STARVE",
+        "RST_TRK_LOOP": "ELS_RST_TRK_LOOP",
         "RST_PWR_CTRL": "ELS_RST_PWR_CTRL", "RST_PWR_STATUS": "ELS_RST_PWR_STATUS",
     }
     for vh_name, sw_name in pairs.items():
@@ -1038,6 +1052,8 @@ async def header_matches_map(dut):
     assert rm.GLOBAL_RW[0x004][2] == rtl["RST_CTRL"] and rm.GLOBAL_RW[0x008][2] == rtl["RST_SCHED"]
     assert rm.CS_REGS[0x04][2] == rtl["RST_CS_CFG"] and rm.CS_REGS[0x08][2] == rtl["RST_CS_TIMING"]
     assert rm.TRK_RW[rm.TRK_CFG][1] == rtl["RST_TRK_CFG"] and rm.GLOBAL_RW[0x070][2] == rtl["RST_PWR_CTRL"]
+    assert rm.TRK_RW[rm.TRK_STARVE][1] == rtl["RST_TRK_STARVE"]
+    assert rm.TRK_RW[rm.TRK_LOOP][1] == rtl["RST_TRK_LOOP"]
     # single-bit fields as masks
     bits = {"STATUS_TRAIN_BUSY": "ELS_STATUS_TRAIN_BUSY", "TRAIN_ALL": "ELS_TRAIN_ALL",
             "TRS_BUSY": "ELS_TRS_BUSY", "TRS_DONE": "ELS_TRS_DONE", "TRS_FAIL": "ELS_TRS_FAIL",
@@ -1320,7 +1336,7 @@ async def tracker_registers(dut):
     await env.start(60000)
     rng, model = env.rng, env.model
     rw = [rm.TRK_BASE + cs * rm.TRK_STRIDE + ofs for cs in range(rm.NUM_CS)
-          for ofs in (rm.TRK_CFG, rm.TRK_STARVE)]
+          for ofs in (rm.TRK_CFG, rm.TRK_STARVE, rm.TRK_LOOP)]
     for addr in rw:
         await env.read_check(addr)
     for _ in range(80):
@@ -1332,7 +1348,7 @@ async def tracker_registers(dut):
         values = {}
         for name, width in (("dt_tracked", 1), ("dt_early", 8), ("dt_late", 8), ("dt_pending", 16),
                             ("dt_drift", 9), ("dt_probes", 32), ("dt_fails", 32),
-                            ("dt_starved", 32)):
+                            ("dt_starved", 32), ("dt_rate", 16)):
             values[name] = [rng.getrandbits(width) for _ in range(rm.NUM_CS)]
             getattr(dut, name).value = sum(v << (i * width) for i, v in enumerate(values[name]))
         live = [rng.getrandbits(8) for _ in range(rm.NUM_CS)]
@@ -1343,12 +1359,21 @@ async def tracker_registers(dut):
             model.trk_ro[cs] = {
                 rm.TRK_CODES: v["dt_early"] | v["dt_late"] << 8 | live[cs] << 16 | v["dt_tracked"] << 24,
                 rm.TRK_PROBES: v["dt_probes"], rm.TRK_FAILS: v["dt_fails"],
-                rm.TRK_STARVED: v["dt_starved"], rm.TRK_OFFSET: v["dt_pending"] | v["dt_drift"] << 16}
+                rm.TRK_STARVED: v["dt_starved"], rm.TRK_OFFSET: v["dt_pending"] | v["dt_drift"] << 16,
+                rm.TRK_LOOP: v["dt_rate"] << rm.TRK_RATE_LSB}
         for cs in range(rm.NUM_CS):
             for ofs in range(rm.TRK_CODES, rm.TRK_OFFSET + 4, 4):
                 addr = rm.TRK_BASE + cs * rm.TRK_STRIDE + ofs
                 await env.write(addr, rng.getrandbits(32))  # read-only, ignored
                 await env.read_check(addr)
+
+            # RATE stays read-only under a write of the settings beside it
+            addr = rm.TRK_BASE + cs * rm.TRK_STRIDE + rm.TRK_LOOP
+            await env.read_check(addr)
+            await env.write(addr, rng.getrandbits(32))
+            await env.read_check(addr)
+        await FallingEdge(dut.clk)
+        env.check_outputs()
     # tracker errors are sticky per CS
     await pulse(dut, dt_err=0b0101)
     model.err |= 0b0101 << rm.ERR_TRK

@@ -1,18 +1,21 @@
 import math
 import random
+from fractions import Fraction
 
 import cocotb
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from model import psram_phy as pm
 from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, TIMEOUT, TR_OK,
-                       TRUNC_HIGH, TRUNC_LOW, TrainEnv, all_pass, common_window, expected_deskew,
-                       expected_outcome, narrowest_window, sample_beat, set_fields, set_record,
-                       signed)
+                       TRUNC_HIGH, TRUNC_LOW, TrainEnv, common_window, expected_deskew,
+                       expected_outcome, narrowest_window, pack, sample_beat, set_fields,
+                       set_record, signed)
+from verify_model import code_of, expected_verify, watch_words
 
 BUDGET_CYCLES = 40000
 BUDGET_READS = 220
 VERIFY_READS = 9
+PROBE_PERIODS = 4  # 8-byte verify reads and probes
 # The model's random zone reaches 2 taps past each window edge. A read landing there can pass,
 # which widens a measured window by up to 2 taps on one side and moves its centre by one, on top
 # of half a tap of code rounding.
@@ -271,6 +274,8 @@ async def not_ready(dut):
 # SHORT VERIFY
 async def wake_verify(env, cs):
     dut = env.dut
+    watch_words(env)
+    env.phy.check_probe_codes = True
     before = len(env.ends)
     since = env.phy.cycle
     await FallingEdge(dut.clk)
@@ -290,74 +295,86 @@ async def wake_verify(env, cs):
 QUIET = [dict(edge_noise=0.0), dict(edge_noise=0.0)]
 
 
+def check_verify(env, end, reads, codes, loads_before, drift_before):
+    """The verify read, moved and ended as the rules give for the data the PHY returned.
+
+    ``codes`` are the live codes when the verify started, with no reference taken.
+    """
+    expect = expected_verify(env.word_log, reads, codes["strobe"], codes["deskew"], codes["early"],
+                             codes["late"])
+    count = len(expect.codes)
+    assert expect.complete, f"the verify stopped after {len(reads)} reads, the rules ask for more"
+    assert count <= VERIFY_READS
+    seen = [tuple(b["codes"]) for b in reads[:count]]
+    assert seen == expect.codes, f"verify read codes {seen}, expected {expect.codes}"
+    assert all(b["data_periods"] == PROBE_PERIODS for b in reads[:count]), \
+        f"verify read data periods {[b['data_periods'] for b in reads[:count]]}"
+    moves = [load["drift_add"] for load in env.loads[loads_before:] if load["shift"]]
+    assert moves == expect.moves, f"verify moves {moves}, expected {expect.moves}"
+    env.dut._log.info(f"verify: {expect.rounds} rounds, moves {expect.moves}, "
+                      f"eye {float(expect.eye):.2f} taps, centre pass {expect.centre_pass}")
+    if expect.passed:
+        assert end.ok and end.verified == 1 and end.retrained == 0, "the verify did not pass"
+        assert len(reads) == count, "pattern reads after a passed verify"
+        live = env.live(0)
+        assert {key: live[key] for key in expect.final} == expect.final, \
+            f"live codes {live}, expected {expect.final}"
+        assert live["deskew"] == codes["deskew"]
+        assert env.drift(0) == drift_before + sum(expect.moves), \
+            f"R {drift_before} -> {env.drift(0)}, verify moves {expect.moves}"
+    else:
+        assert end.retrained == 1 and end.verified == 0, "no retraining after a failed verify"
+        assert len(reads) > count, "no full training after the failed verify"
+    return expect
+
+
 @cocotb.test()
 async def wake_verify_pass(dut):
     env, _ = await full_training(dut, 21, 40, eye_kwargs=QUIET)
     codes = env.live(0)
+    before, drift = len(env.loads), env.drift(0)
     end, fail, bad, reads = await wake_verify(env, 0)
-    assert end.ok and end.verified == 1 and end.retrained == 0 and not fail and not bad
-    assert len(reads) <= VERIFY_READS and all(b["data_periods"] == 1 for b in reads), \
-        f"{len(reads)} verify reads, data periods {[b['data_periods'] for b in reads]}"
-    assert env.live(0) == codes, "a verify that passed on both sides moved the codes"
+    expect = check_verify(env, end, reads, codes, before, drift)
+    assert expect.passed and not fail and not bad, "the verify of freshly trained codes failed"
     env.check_phy()
 
 
-def first_passing(eye, codes, start, step, span, ck_div, cycle):
-    """First code from ``start`` in steps of ``step`` (at most ``span`` of them) that passes."""
-    for distance in range(1, span + 1):
-        code = start + step * distance
-        if 0 <= code <= 255 and all_pass(eye, code, codes["deskew"], ck_div, cycle):
-            return distance
-    return None
-
-
 async def verify_shift(dut, seed, move):
-    """Move the eye by ``move`` taps and check the verify shifts edges and strobe together."""
+    """Move the eye by ``move`` taps, more than the ladder spans, and check the rounds follow it."""
     env, _ = await full_training(dut, seed, 40, eye_kwargs=[dict(edge_noise=0.0, eye_frac=0.8),
                                                             {}])
-    codes = env.live(0)
-    drift = env.drift(0)
-    eye = env.phy.devices[0].eye
-    eye.step_taps += move
-    cycle = env.phy.cycle
-    assert all_pass(eye, codes["strobe"], codes["deskew"], 0, cycle), \
-        "the centre fails after the move, so this case does not reach the search"
-    # the side that fails is searched inward from its edge estimate over 32 taps
-    if move > 0:
-        assert not all_pass(eye, codes["early"] + 2, codes["deskew"], 0, cycle)
-        distance = first_passing(eye, codes, codes["early"], 1, 32, 0, cycle)
-        expect = distance
+    # Both sides take their references first, so the verify measures the move itself
+    dut.cfg_trk_period.value = 600
+    dut.cfg_trk_en.value = 1
+    # Tracking stops at once, before a probe with an error can move F and then the strobe
+    for _ in range(4000):
+        if (int(dut.dt_kref_ok.value) & 0b11) == 0b11:
+            break
+        await ClockCycles(dut.clk, 5)
     else:
-        assert not all_pass(eye, codes["late"] - 2, codes["deskew"], 0, cycle)
-        distance = first_passing(eye, codes, codes["late"], -1, 32, 0, cycle)
-        expect = -distance
-    assert distance is not None and distance > 8, "the shift fits the old 8-tap search"
-    before = len(env.loads)
+        raise AssertionError("no reference on both sides 20,000 cycles after the training")
+    dut.cfg_trk_en.value = 0
+    await ClockCycles(dut.clk, 200)
+    codes = env.live(0)
+    before, drift = len(env.loads), env.drift(0)
+    env.phy.devices[0].eye.step_taps += move
     end, fail, bad, reads = await wake_verify(env, 0)
-    live = env.live(0)
-    dut._log.info(f"verify: eye moved {move}, strobe {codes['strobe']} -> {live['strobe']}, "
-                  f"{len(reads)} reads")
-    assert end.ok and end.verified == 1 and not fail, "verify did not pass"
-    assert len(reads) <= VERIFY_READS, f"{len(reads)} verify reads"
-    for key in ("strobe", "early", "late"):
-        assert live[key] == codes[key] + expect, \
-            f"{key} {codes[key]} -> {live[key]}, expected a shift of {expect}"
-    assert live["deskew"] == codes["deskew"]
-    load = env.loads[before]
-    assert load["drift_add"] == expect, f"load adds {load['drift_add']} to R, expected {expect}"
-    assert env.drift(0) == drift + expect, f"R {drift} -> {env.drift(0)}, expected +{expect}"
+    expect = check_verify(env, end, reads, codes, before, drift)
+    assert expect.passed and not fail, "the verify did not follow the moved eye"
+    assert expect.rounds > 1, "the move fitted one ladder, so this case checks no second round"
+    assert abs(sum(expect.moves) - move) <= 1, f"moves {expect.moves} for an eye moved {move}"
     check_centred(env, 0, tol=CENTRE_TOL + 1)
     env.check_phy()
 
 
 @cocotb.test()
 async def wake_verify_shifts_late(dut):
-    await verify_shift(dut, 22, 14)
+    await verify_shift(dut, 22, 7)
 
 
 @cocotb.test()
 async def wake_verify_shifts_early(dut):
-    await verify_shift(dut, 24, -14)
+    await verify_shift(dut, 24, -7)
 
 
 @cocotb.test()
@@ -368,23 +385,22 @@ async def wake_verify_retrains(dut):
     env.phy.devices[0].eye.step_taps += 40
     before = len(env.loads)
     end, fail, bad, reads = await wake_verify(env, 0)
+    expect = check_verify(env, end, reads, old, before, drift)
+    assert not expect.passed, "the verify passed an eye moved by 40 taps"
     assert end.ok and end.retrained == 1 and end.verified == 0, "no retraining after the verify"
     assert fail == 1 and bad == 0
-    assert len(reads) > VERIFY_READS, "no full training after the failed verify"
     check_centred(env, 0)
-    # the retraining replaced a valid strobe, so its move counts into R
+    # the retraining replaced the moved strobe, so its move counts into R after the verify's
+    moved_strobe = old["strobe"] + sum(expect.moves)
+    drift += sum(expect.moves)
     new = env.live(0)
-    move = new["strobe"] - old["strobe"]
-    assert env.loads[before]["drift_add"] == move
+    move = new["strobe"] - moved_strobe
+    training = [load for load in env.loads[before:] if not load["shift"]]
+    assert training[0]["drift_add"] == move
     assert env.drift(0) == drift + move, f"R {drift} -> {env.drift(0)}, strobe moved {move}"
     assert set_fields(env.sets[0])["drift"] == env.drift(0) & 0x1FF, \
         "the set written by the retraining does not hold R after the move"
     env.check_phy()
-
-
-def side_reads(codes, move=0):
-    """Strobe codes of the centre read and both side reads of a verify, in that order."""
-    return [codes["strobe"] + move, codes["early"] + move + 2, codes["late"] + move - 2]
 
 
 @cocotb.test()
@@ -413,48 +429,59 @@ async def wake_verify_after_applied_offset(dut):
     # the wake applies the whole pending offset, then verifies
     await env.pulse("pm_apply", 1)
     end, fail, bad, reads = await wake_verify(env, 0)
-    strobes = [b["codes"][0] for b in reads]
-    dut._log.info(f"verify after a {move}-tap prediction: reads at {strobes}")
-    assert end.ok and end.verified == 1 and end.retrained == 0 and not fail and not bad
-    assert strobes == side_reads(codes, move), \
-        f"verify read at {strobes}, expected the centre and both sides at {side_reads(codes, move)}"
-    assert all(b["data_periods"] == 1 for b in reads)
-    live = env.live(0)
-    for key in ("strobe", "early", "late"):
-        assert live[key] == codes[key] + move, f"{key} {codes[key]} -> {live[key]}"
+    expect = check_verify(env, end, reads, moved(codes, move) | dict(deskew=codes["deskew"]),
+                          before, drift)
+    assert expect.passed and not fail and not bad
+    assert expect.rounds == 1 and not expect.moves, \
+        f"the offset matched the eye, yet the verify moved it by {expect.moves}"
     assert len(env.loads) == before, "a verify that found no displacement loaded codes"
     assert env.drift(0) == drift, "the predicted move counted into R"
     env.check_phy()
 
 
 @cocotb.test()
-async def switch_verify_strobe_margin(dut):
-    """A loaded strobe 3 taps above its early edge estimate fails the verify although every read passes."""
+async def wake_verify_cut_read(dut):
+    """A verify probe cut at the CS# limit fails the verify at once, and the retraining runs."""
+    env, _ = await full_training(dut, 34, 40, eye_kwargs=QUIET)
+    codes = env.live(0)
+    env.cfg[0].cs_max = 24
+    env.apply_cfg()
+    end, fail, bad, reads = await wake_verify(env, 0)
+    assert reads and reads[0]["data_periods"] < PROBE_PERIODS, "the first probe was not cut"
+    assert reads[0]["codes"][0] == max(0, codes["early"] - 2), "the first probe is not two taps below the early edge code"
+    # every read of the retraining is cut as well, so it counts as failing and step 1 finds no CK
+    assert len(reads) > 1 and reads[1]["codes"][1] == pm.DESKEW_RESET, \
+        "the verify read on after its cut probe"
+    assert end.verified == 0 and end.retrained == 1 and fail == 1
+    assert not end.ok and end.reason == NO_CK, f"retraining with every read cut ended {end.reason}"
+    env.check_phy()
+
+
+@cocotb.test()
+async def switch_verify_narrow_eye(dut):
+    """A set with edges 4 taps apart, loaded onto an eye that closed to 5 taps, fails on its width."""
     env, _ = await full_training(dut, 33, 40, eye_kwargs=QUIET)
     await switch(env, 0, 0, 1)
     stored = set_fields(env.sets[0])
-    early = stored["strobe"] - 3
-    assert stored["late"] - stored["strobe"] >= 6, "the late edge is too close for this case"
-    env.sets[0] = set_record(stored["strobe"], stored["deskew"], early, stored["late"],
+    codes = dict(strobe=stored["strobe"], deskew=stored["deskew"], early=stored["strobe"] - 2,
+                 late=stored["strobe"] + 2)
+    env.sets[0] = set_record(codes["strobe"], codes["deskew"], codes["early"], codes["late"],
                              align=stored["align"], drift=signed(stored["drift"], 9))
-    codes = dict(strobe=stored["strobe"], early=early, late=stored["late"])
     eye = env.phy.devices[0].eye
-    cycle = env.phy.cycle
-    for code in side_reads(codes):
-        assert all_pass(eye, code, stored["deskew"], 0, cycle), f"read at {code} fails"
+    eye.eye_frac = 5 / eye.beat_taps(0)
+    before, drift = len(env.loads), env.drift(0)
     end, reads = await switch(env, 0, 1, 0)
-    strobes = [b["codes"][0] for b in reads[:3]]
-    assert strobes == side_reads(codes), f"verify read at {strobes}, expected {side_reads(codes)}"
-    assert end.ok and end.retrained == 1 and end.verified == 0, \
-        "a strobe with fewer than 4 taps to its early edge passed the verify"
-    assert len(reads) > VERIFY_READS, "no full training after the failed verify"
-    check_centred(env, 0)
+    expect = check_verify(env, end, reads, codes, before, drift)
+    assert expect.settled and expect.eye < 8 and expect.centre_pass is None, \
+        f"the rounds measured an eye of {float(expect.eye):.2f} taps, so no width check ran"
     env.check_phy()
 
 
 # RATIO SWITCH
 async def switch(env, cs, old, new):
     dut = env.dut
+    watch_words(env)
+    env.phy.check_probe_codes = True
     env.cfg[cs].ck_div = new
     env.apply_cfg()
     before = len(env.ends)
@@ -492,10 +519,11 @@ async def ratio_switch_and_back(dut):
     at_quarter = env.live(0)
 
     # both sets valid from here, so the switch back only loads and verifies
+    before, drift = len(env.loads), env.drift(0)
     end, reads = await switch(env, 0, 1, 0)
     assert end.ok and end.verified == 1 and end.retrained == 0, "switch back retrained"
     assert len(reads) <= VERIFY_READS, f"{len(reads)} pattern reads for a set load"
-    assert env.live(0) == at_half, "set of clk/2 not loaded as stored"
+    check_verify(env, end, reads, at_half, before, drift)
     check_centred(env, 0)
     assert set_fields(env.sets[1])["strobe"] == at_quarter["strobe"]
     env.check_phy()
@@ -514,7 +542,7 @@ async def ratio_switch_drift(dut):
     load = env.loads[before]
     assert load == dict(cs=0, strobe=stored["strobe"] + 3, deskew=stored["deskew"],
                         early=stored["early"] + 3, late=stored["late"] + 3, align=0x155,
-                        drift_add=0), \
+                        drift_add=0, shift=0), \
         f"set load {load}, stored {stored}"
     assert end.ok and end.retrained == 0, "the moved set did not verify"
     env.check_phy()
@@ -583,17 +611,17 @@ async def training_stops_probes(dut):
     await env.wait_cycles(4)
     dut.cfg_trk_en.value = 3
     await env.wait_cycles(1500)
-    assert [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD and b["data_periods"] == 1], \
+    assert [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD and b["data_periods"] == PROBE_PERIODS], \
         "the tracker sent no probe, so this case checks nothing"
     end, cycles, since = await env.train(0)
     assert end.ok, f"training with tracking on failed, reason {end.reason}"
     reads = env.pattern_bursts(since)
     training = [b for b in reads if b["data_periods"] == 8]
-    inside = [b for b in reads if b["data_periods"] == 1
+    inside = [b for b in reads if b["data_periods"] == PROBE_PERIODS
               and training[0]["start"] < b["start"] < training[-1]["end"]]
     assert not inside, f"{len(inside)} probes ran inside the training"
     await env.wait_cycles(1500)
-    after = [b for b in env.pattern_bursts(since) if b["data_periods"] == 1
+    after = [b for b in env.pattern_bursts(since) if b["data_periods"] == PROBE_PERIODS
              and b["start"] > training[-1]["end"]]
     assert after, "probes did not resume after the training"
     dut.cfg_trk_en.value = 0
@@ -643,18 +671,36 @@ async def confirm_sweep_clamped(dut):
     assert expected_outcome(eye, 0) == TR_OK
     deskew, centre = expected_deskew(eye, 0)
     assert deskew[0] <= 3 and deskew[7] >= 28, f"deskew {deskew} not near the range ends"
+
+    # Offsets of the confirming sweep and the edges each DQ shows there, by the model's pick
+    first = max(0, narrowest_window(eye, 0) // 2 - 2)
+    expect_codes = []
+    edges = []
+    for side in (-1, 1):
+        side_edges = []
+        for bit in range(8):
+            last = first
+            while sample_beat(eye, bit, centre + side * (last + 1), deskew[bit], 0) == 0:
+                last += 1
+            assert sample_beat(eye, bit, centre + side * first, deskew[bit], 0) == 0
+            side_edges.append(2 * last + 1)
+        edges.append(side_edges)
+        end = (max(side_edges) + 1) // 2
+        expect_codes += [centre + side * t for t in range(first, end + 1) for _ in range(3)]
+    final = [deskew[bit] + (edges[0][bit] - edges[1][bit] + 2) // 4 for bit in range(8)]
+
     await env.start()
     end, _, since = await env.train(0)
     assert end.ok, f"training failed, reason {end.reason}"
     reads = [b for b in env.pattern_bursts(since) if b["data_periods"] == 8]
-    # the confirming sweep is the last 13 reads, all at the common centre
-    confirm = reads[-13:]
-    assert all(b["codes"][0] == centre for b in confirm), "confirm reads not at the common centre"
-    for bit in (0, 7):
-        low, high = max(0, deskew[bit] - 6), min(31, deskew[bit] + 6)
-        codes = sorted({(b["codes"][1] >> (5 * bit)) & 0x1F for b in confirm})
-        assert all(low <= code <= high for code in codes), \
-            f"DQ{bit} confirm codes {codes} outside {low}..{high}"
+    confirm = reads[-len(expect_codes):]
+    assert [b["codes"][0] for b in confirm] == expect_codes, \
+        f"confirm strobes {[b['codes'][0] for b in confirm]}, expected {expect_codes}"
+    assert all(b["codes"][1] == pack(deskew, 5) for b in confirm), "confirm reads without the step-4 deskew codes"
+    assert reads[-len(expect_codes) - 1]["codes"][1] == pm.DESKEW_RESET, "more confirm reads than expected"
+    live = env.live(0)
+    assert live["strobe"] == centre and live["deskew"] == final, \
+        f"live codes {live['strobe']} {live['deskew']}, expected {centre} {final}"
     check_centred(env, 0)
     env.check_phy()
 
@@ -879,6 +925,7 @@ async def switch_applies_pending(dut):
     dut.pd_last_code.value = SENSOR_CODE
     end, _, _ = await env.train(0)
     assert end.ok
+    trained = env.loads[-1]
     await env.wait_cycles(40)
     assert env.ref_requests, "the load did not ask for the reference of ALIGN"
     # the reference answered 0, so a prediction of 5 taps leaves 5 taps pending
@@ -887,12 +934,20 @@ async def switch_applies_pending(dut):
     assert env.pending(0) == 5, f"pending {env.pending(0)}, expected 5"
     codes = env.live(0)
     drift = env.drift(0)
+
+    # The edge estimates sit around C = S + P + F, so they hold the pending taps already and
+    # stay where they are when the offset moves S. Tracking is off, so F is 0.
+    half = Fraction(trained["late"] - trained["early"], 2)
+    strobe = codes["strobe"] + 5
+    expect = dict(strobe=strobe, early=code_of(strobe - half), late=code_of(strobe + half))
+    assert (codes["early"], codes["late"]) == (expect["early"], expect["late"]), \
+        f"edges {codes['early']}..{codes['late']} with 5 taps pending, expected {expect}"
     end, _ = await switch(env, 0, 0, 1)
     back = [w for w in env.set_writes if w[1] == 0][-1]
     record = set_fields(back[2])
     for key in ("strobe", "early", "late"):
-        assert record[key] == codes[key] + 5, \
-            f"write-back {key} {record[key]}, live {codes[key]} plus 5 pending taps expected"
+        assert record[key] == expect[key], \
+            f"write-back {key} {record[key]}, expected {expect[key]} after the 5 pending taps"
     assert record["deskew"] == codes["deskew"] and record["valid"] == 1
     assert record["drift"] == drift & 0x1FF, "predicted moves counted into DRIFT"
     env.check_phy()
@@ -931,7 +986,7 @@ async def probe_offer_withdrawn_by_training(dut):
     arb = dut.u_mnt_arb
     start_tracking(dut)
     await env.wait_cycles(400)
-    assert [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD and b["data_periods"] == 1], \
+    assert [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD and b["data_periods"] == PROBE_PERIODS], \
         "the tracker sent no probe"
 
     # reads of the trained CS keep the queue busy, so the next probe starves and waits on its
@@ -965,7 +1020,7 @@ async def probe_offer_withdrawn_by_training(dut):
     training = [b for b in reads if b["data_periods"] == 8]
     assert training, "the training sent no pattern read"
     last = training[-1]
-    probes = [b for b in reads if b["data_periods"] == 1]
+    probes = [b for b in reads if b["data_periods"] == PROBE_PERIODS]
     inside = [b for b in probes if training[0]["start"] < b["start"] < last["end"]]
     assert not inside, f"{len(inside)} probes ran inside the training"
     assert [b for b in probes if b["start"] > last["end"]], "probes did not resume after the training"
@@ -1025,7 +1080,7 @@ async def pm_op_ahead_of_probe(dut):
     # PHY order: MNT pulse, power manager pulse, then the probe
     pulses = [b for b in env.phy.bursts if b["cs"] == 1]
     assert len(pulses) == 2, f"{len(pulses)} wake pulses on CS 1"
-    probes = [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD and b["data_periods"] == 1
+    probes = [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD and b["data_periods"] == PROBE_PERIODS
               and b["start"] > pulses[0]["end"]]
     assert probes, "the waiting probe never ran"
     assert probes[0]["start"] > pulses[1]["end"], "the probe ran ahead of the power manager op"
@@ -1075,17 +1130,12 @@ def check_written_back(env, index, since, live, move, align, drift):
         f"write-back ALIGN {record['align']:#x} DRIFT {record['drift']}"
 
 
-def check_set_verified(env, end, reads, stored, drift, move):
+def check_set_verified(env, end, reads, stored, drift, move, loads_before):
     """The set was loaded at STROBE + (R - DRIFT), moved by ``move`` and verified there."""
-    expect = moved(stored, drift - signed(stored["drift"], 9) + move)
-    strobes = [b["codes"][0] for b in reads]
-    assert strobes == side_reads(expect), \
-        f"verify read at {strobes}, expected the centre and both sides at {side_reads(expect)}"
-    assert all(b["data_periods"] == 1 for b in reads)
-    assert end.ok and end.verified == 1 and end.retrained == 0, "the loaded set did not verify"
-    live = env.live(0)
-    assert {key: live[key] for key in expect} == expect and live["deskew"] == stored["deskew"], \
-        f"live codes {live}, expected {expect}"
+    codes = moved(stored, drift - signed(stored["drift"], 9) + move)
+    codes["deskew"] = stored["deskew"]
+    expect = check_verify(env, end, reads, codes, loads_before, drift)
+    assert expect.passed, "the loaded set did not verify"
 
 
 @cocotb.test()
@@ -1129,20 +1179,22 @@ async def switch_waits_for_reference(dut):
     drift = env.drift(0)
     stored = set_fields(env.sets[0])
     since = len(env.set_writes)
+    loads = len(env.loads)
     switching = cocotb.start_soon(switch(env, 0, 1, 0))
     await accept_reference(env, REF_HOLD)
     assert not [w for w in env.set_writes[since:] if w[1] == 1], \
         "set 1 written back before the reference of its offset was taken"
     end, reads = await switching
     check_written_back(env, 1, since, at_quarter, second_move, SECOND_CODE, drift)
-    check_set_verified(env, end, reads, stored, drift, second_move)
+    check_set_verified(env, end, reads, stored, drift, second_move, loads)
 
     # the set written back after the late offset holds at clk/4
     env.ref_answer = (first_move + second_move) * 256
     drift = env.drift(0)
     stored = set_fields(env.sets[1])
+    loads = len(env.loads)
     end, reads = await switch(env, 0, 0, 1)
-    check_set_verified(env, end, reads, stored, drift, 0)
+    check_set_verified(env, end, reads, stored, drift, 0, loads)
     codes = [request[2] for request in env.ref_requests]
     assert codes == [SENSOR_CODE, FIRST_CODE, FIRST_CODE, SECOND_CODE], \
         f"reference requests for codes {[hex(code) for code in codes]}"

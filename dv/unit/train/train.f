@@ -16,6 +16,9 @@
 ../../../rtl/chan/els_train_sweep.v
 ../../../rtl/chan/els_train_verify.v
 ../../../rtl/chan/els_train.v
+../../../rtl/chan/els_trk_ladder.v
+../../../rtl/chan/els_trk_reading.v
+../../../rtl/chan/els_trk_loop.v
 ../../../rtl/chan/els_trk_cs.v
 ../../../rtl/chan/els_trk.v
 ../../../rtl/chan/els_chan.v
@@ -33,10 +36,14 @@
 ../../../rtl/checkers/els_trk_cs_chk.sv
 ../../../rtl/checkers/els_chan_chk.sv
 ../../../rtl/chan/els_train_edge.v
+../../../rtl/chan/els_train_side.v
 ../../../rtl/chan/els_train_read.v
 ../../../rtl/chan/els_train_load.v
 ../../../rtl/checkers/els_train_edge_chk.sv
+../../../rtl/checkers/els_train_side_chk.sv
+../../../rtl/checkers/els_train_sweep_chk.sv
 ../../../rtl/checkers/els_train_read_chk.sv
+../../../rtl/checkers/els_train_verify_chk.sv
 ../../../rtl/checkers/els_train_load_chk.sv
 ../../../rtl/chan/els_train_meas.v
 ../../../rtl/chan/els_train_ck.v

@@ -158,7 +158,9 @@ class TrainEnv:
         idle = dict(ch_id=0, cfg_gate_hold=16, rg_tr_start=0, cm_sw_req=0, cm_sw_cs=0,
                     cm_sw_old_ratio=0, cm_sw_new_ratio=0, pm_vf_req=0, ts_rdata=0,
                     cfg_trk_period=0, cfg_trk_starve=0, cfg_trk_min_eye=0, cfg_trk_auto=0,
-                    cfg_trk_en=0, rg_code_we=0, rg_code_strobe=0, rg_code_deskew=0,
+                    cfg_trk_en=0, cfg_trk_acq_probes=pack([8, 8], 8), cfg_trk_acq_shift=pack([2, 2], 4),
+                    cfg_trk_pos_shift=pack([1, 1], 4), cfg_trk_rate_shift=pack([15, 15], 5),
+                    cfg_trk_width_shift=pack([4, 4], 4), rg_code_we=0, rg_code_strobe=0, rg_code_deskew=0,
                     rg_code_valid=0, pd_en=0, pd_valid=0, pd_src=0, pd_ch=0, pd_tag=0, pd_code=0,
                     pd_value=0, pd_reload=0, pd_last_code=0, pd_req_ready=1, pm_block=0,
                     pm_op_valid=0, pm_op_kind=0, pm_op_cs=0, pm_op_tmpl=0, pm_apply=0, pm_hold=0, pm_close=0,
@@ -226,7 +228,8 @@ class TrainEnv:
                                        early=int(dut.tr_ld_early.value),
                                        late=int(dut.tr_ld_late.value),
                                        align=int(dut.tr_ld_align.value),
-                                       drift_add=signed(int(dut.tr_ld_drift_add.value), 9)))
+                                       drift_add=signed(int(dut.tr_ld_drift_add.value), 9),
+                                       shift=int(dut.tr_ld_shift.value)))
             self.busy.append(int(dut.tr_busy.value))
             rb_valid = int(dut.rb_valid.value)
             if rb_valid:
