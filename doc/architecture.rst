@@ -120,9 +120,10 @@ Units
    * - els_trk
      - dt\_
      - 2
-     - probe selection and reference requests of the channel, with the state
-       of each CS (els_trk_cs): edge loops, live codes, drift term,
-       predicted offset, probe timer and counters
+     - probe selection, ladder and reading, and reference requests of the
+       channel, with the state of each CS (els_trk_cs): live codes, loop
+       offset, drift term, predicted offset, probe timer and counters, and
+       its eye estimate and loop (els_trk_loop)
 
 What passes between units
 -------------------------
@@ -205,8 +206,9 @@ combinational answers in the same cycle.
    * - ``pm_op_*``, ``tr_op_*``, ``dt_op_*``
      - power manager, training, tracker to arbiter
      - one maintenance request each: a register-write or wake op, or a
-       pattern read with its own codes (``tr_op_short`` for a 2-byte read).
-       Pattern results come back on ``tr_res_*`` and ``dt_res_*``
+       pattern read with its own codes (``tr_op_short`` for an 8-byte verify
+       read). Pattern results come back on ``tr_res_*`` and ``dt_res_*``,
+       with the per-DQ match counts of ``rp_cmp_pass``
    * - ``ma_*``
      - arbiter, sched
      - the granted maintenance op, taken between bursts
@@ -696,13 +698,13 @@ always belongs to the owner of the slot.
      - live codes of the CS, no data
    * - training
      - pattern read, template 4, destination CMP
-     - the read's own codes, 16 bytes, or 2 bytes for a verify read
+     - the read's own codes, 16 bytes, or 8 bytes for a verify read
    * - MNT
      - register write or wake, as written
      - live codes of the CS, no data
    * - tracker
      - pattern read, template 4, destination CMP
-     - the probe's codes, 2 bytes
+     - the probe's codes, 8 bytes
 
 The arbiter moves from idle to offer to run. A requester whose CS is blocked
 by the power manager keeps its request up and is taken after the wake, while
@@ -712,8 +714,12 @@ registered when the op is offered. An offer is hidden from the scheduler as
 soon as its owner drops the request, and withdrawn in the cycle after its CS
 is blocked, so an op can still be taken in the first cycle of a block (design
 review DR-59). That op runs before the power manager's own op, which needs the
-slot too. A pattern read cut at the CS# limit compared only part of its
-bytes, so the arbiter reports every DQ as failed.
+slot too. A pattern read cut at the CS# limit or timed out compared only part
+of its bytes, so the arbiter reports every DQ as failed, no byte as matched,
+and raises ``tr_res_bad`` or ``dt_res_bad``. The next op of the channel cannot
+change the codes at the PHY before the last word of a pattern read is back,
+because the sequencer takes a new op only once its count of words in flight
+is zero and the read path has drained.
 
 Training
 --------
@@ -750,8 +756,14 @@ the running job.
    cycle, so each stage holds one compare. Step 3 starts in the cycle step 1
    ends, and the last sensor code seen then becomes ALIGN.
 4. Deskew. The strobe is the common centre and each DQ gets
-   ``16 + centre - centre_i``, then the confirming sweep moves all eight
-   codes together by ``k`` from -6 to +6.
+   ``16 + centre - centre_i``. The confirming sweep then holds those codes
+   and moves the strobe outwards from the centre, first to the early side
+   and then to the late side, with three reads at each offset. Both sides
+   are instances of ``els_train_side`` driven by one pair of states. An edge
+   is the midpoint between the last offset that passed all three reads and
+   the first that failed all three, because the noisy zone outside an edge
+   is flat and has no pass-rate crossing to find. Each DQ's code then moves
+   by the nearest whole tap to half the difference of its two edges.
 5. Edge estimates. The narrowest per-DQ window, centred on the strobe, gives
    E and L, because after deskew every DQ is centred on the strobe.
 
@@ -764,9 +776,9 @@ The choices below are ours and go beyond the specification:
 * Every DQ can miss for two taps at the early edge of the next beat's window,
   all together when their skews are equal. That window therefore ends only at
   two failing reads in a row, and the first of them is kept as its edge.
-* In the confirming sweep an offset counts only when its mirror also fits the
-  deskew range, so a range cut at 0 or 31 does not pull the midpoint away
-  from the code under test.
+* The confirming sweep moves the strobe rather than all eight deskew codes,
+  so the codes of strongly skewed DQs (4 to 28 at the model's skew range) are
+  never clamped at 0 or 31.
 * The tracker adds the strobe move of a training into R. The stored set takes
   R after that move, so a later load of the set does not count it twice.
 
@@ -779,13 +791,27 @@ cycles whatever the tracker shows.
 Short verify
 ~~~~~~~~~~~~
 
-``els_train_verify`` reads at the centre, then at ``E + 2`` and ``L - 2``.
-When exactly one side fails, a binary search of 5 reads over 32 taps from
-that side's read point finds the first passing code. Its distance is taken as
-the displacement of the whole window, which moves E, L and S. One more read
-at the moved centre confirms it, and the moved strobe must keep 4 taps to
-either edge. This gives at most 9 reads. A wake of a CS without valid codes
-has nothing to verify and reports no result.
+``els_train_verify`` runs up to four rounds of an early and a late ladder
+probe at the tracker's probe codes of the two sides, then one centre read at
+the live codes. It uses the
+tracker's ladder (``els_trk_ladder``) and reading (``els_trk_reading``), so a
+verify probe reads exactly like a tracker probe. Each reading becomes an
+error against the tracker's edge estimate and reference, taken at the result.
+A side whose reference is not taken yet gives no error unless its probe is
+saturated, because its reading carries the bias of the DQ residuals.
+The verify then forms the sum ``e_E + e_L`` rather than d, which keeps the
+half tap of d in the fraction. A round that moves S sends a load with
+``tr_ld_shift`` set and waits 10 cycles before the next probe, so the probe
+code it takes already holds the move.
+
+The arithmetic runs one add per state: reading, reading minus reference,
+error, sum and spread, then the move and the eye. This gives at most 9 reads.
+A wake of a CS without valid codes has nothing to verify and reports no
+result.
+
+The pattern reads of the sweeps and of the verify go through one issuer,
+``els_train_read``, which holds one read in flight and routes its result to
+its owner.
 
 Stored sets and ratio switching
 -------------------------------
@@ -817,49 +843,60 @@ tracker. A load adds its drift term into R, saturating at the range.
 Drift tracker
 -------------
 
-``els_trk`` serves both CS of a channel. Each CS has an ``els_trk_cs`` that
-holds E, L, the live strobe S and deskew codes, VALID, TRACKED, R, the
-reference prediction REF, the probe timer and the counters. The per-CS module
-makes at most one code update per cycle, in this order of priority:
+``els_trk`` serves both CS of a channel. It picks the probes, forms the
+probe deskew codes with ``els_trk_ladder`` and the reading of each result
+with ``els_trk_reading``, and registers the reading before the CS sees it.
+Each CS has an ``els_trk_cs`` that holds the live strobe S and deskew codes,
+VALID, TRACKED, R, the loop offset F, the reference prediction REF, the probe
+timer and the counters. Its ``els_trk_loop`` holds V, W and the two edge
+references, rebuilds the estimates C, E and L and works each reading into the
+state. The per-CS module makes at most one change of S or F per cycle (V is
+added to F in the same cycle), in this order of priority:
 
-1. a load from training or a firmware write of the live codes;
-2. the whole pending offset (wake and switch);
-3. the edge loop of a probe result;
-4. the follow step of that result;
-5. one tap of the pending offset at a burst boundary.
+1. a load from training, a verify move or a firmware write of the live codes;
+2. the whole pending offset and ``round(F)`` (wake and switch);
+3. the F step of a reading;
+4. one tap at an update, a pending predicted tap before a loop move.
 
 Loads and firmware writes are registered before they are decoded, so their
 decode does not share a cycle with the wide code updates behind them.
 
-Edge loops
-~~~~~~~~~~
+Eye estimate and loop
+~~~~~~~~~~~~~~~~~~~~~
 
-We built each edge as a second-order loop, because a plain one-tap loop lags
-a steady drift of about one tap per probe of that edge. Edge positions carry
-3 fraction bits (eighth taps). A probe result adds its direction to the rate
-of its edge, limited to plus or minus 10 (1.25 taps per result), and then
-moves the edge one tap that way plus the rate. E and L saturate at 0 and 255.
+F is a signed 30-bit value with 20 fraction bits, which holds plus or minus
+512 taps and saturates there. The per-cycle sum ``F + V`` plus the one other
+step is a three-input add. The estimates are rebuilt every cycle in a
+pipeline of four registers: S and the pending offset are delayed together
+with ``F >> 12``, then ``C = S + P + F`` is formed, then E and L together
+with their codes offset by half a tap, so a code read is only a clamp. A
+change of S or F shows in ``TRK_CODES`` and in the edge outputs to the
+short verify 5 cycles after the load or move that caused it.
 
-After the edge moves, S follows the midpoint of the two edge positions,
-fractions included, one tap at a time and only when it is more than half a
-tap away. Rounding the midpoint to a code first would add up to half a tap
-of bias. A probe result moves S once, towards the midpoint when it is off
-centre and otherwise by a pending predicted tap. The midpoint wins because
-burst boundaries take pending taps far more often than probes come.
-``ERR.TRK_ERR`` is raised once per event when ``L - E`` falls below
-``MIN_EYE``, together with a retraining request when ``AUTO_RETRAIN`` is
-set.
+A reading runs through six register steps: the difference to the edge
+estimate, the error (or the reference when the side has none), the three
+arithmetic shifts, the F step with the sums for V and W, the limits of V and
+W, and the eye check. The F step waits while a whole offset is applied. A
+reading therefore changes F 6 cycles and V and W 7 cycles after its result.
+Its one-tap update is counted when the steps are done, so the move that it
+allows sees the new F. A burst boundary or the result of another CS counts
+at once. No multiply or divide is needed, as every gain is a shift.
 
-Note that the interface specification still describes one-tap edge steps
-and gives the offset step priority over the midpoint at a probe result. The
-reference model of ``trk_unit`` follows the behaviour above.
+The whole offset of a wake runs over four cycles (capture, pending offset
+added and clamped, ``round(F)`` added and clamped, move), and only the part
+of ``round(F)`` that fits the code range leaves F and counts into R. The
+apply is reported 3 cycles after the move, when the pending offset and the
+estimates show it.
 
 Probes
 ~~~~~~
 
 Due points lie on a free-running grid of ``PERIOD`` cycles that runs on
 through sleep, so neither a late probe nor a blocked one shifts the next. A
-point that falls while a probe is still due is absorbed by it. A due probe is
+point that falls while a probe is still due is absorbed by it. A set load
+restarts the grid at ``PERIOD >> ACQ_SHIFT``, and the CS counts its
+acquisition probes when they are issued, so the grid returns to ``PERIOD``
+right after the last one. A due probe is
 taken in an idle slot, or at once when it has starved, and the arbiter then
 places it at the next burst boundary. The two CS take turns when both are
 due. A probe whose CS is blocked before the arbiter takes it is withdrawn,
@@ -1035,7 +1072,7 @@ Budgets
      - one 32-bit add or one 18x18 multiply per stage, hazards computed at
        enqueue, APB read data registered
    * - Full training, 40,000 cycles
-     - at most 260 pattern reads of about 100 cycles
+     - at most 289 pattern reads of about 100 cycles
    * - Re-lock after deep power-down, 4,000 cycles
      - at most 9 pattern reads per device
    * - Prediction within 16 cycles of ``temp_valid``

@@ -8,7 +8,7 @@ added DR-15 to DR-18, a review of the changes made while the RTL was
 written added DR-19 to DR-33, and a review of the plan for training, stored
 sets, tracking, prediction and power management added DR-34 to DR-53. A
 review of the tracker, maintenance arbiter, power manager, stored sets and
-predictor RTL before tape-out added DR-54 to DR-68. Tests are named by their ``make test-NAME`` target and,
+predictor RTL before tape-out added DR-54 to DR-68. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5. Tests are named by their ``make test-NAME`` target and,
 after a dot, the test case. "Not yet run" means no test exercises the case in
 this landing, usually because the unit is not built. Those entries also stand
 in the known-issues list of the verification plan.
@@ -308,7 +308,7 @@ in the known-issues list of the verification plan.
      - A CS# maximum just above the commit's floor cuts every 16-byte training read
      - medium
      - a cut training read counts as a failing read, and the specification states the CS# maximum training needs
-     - not run; the rule stands in the specification
+     - ``train_cs_floor``
    * - DR-44
      - A probe result that moves an edge and takes a pending predicted step moves the strobe two taps
      - medium
@@ -348,16 +348,16 @@ in the known-issues list of the verification plan.
      - Sets restored by firmware after a reset carry a drift term relative to a drift accumulator that restarted at 0
      - low
      - firmware writes the saved DRIFT minus the saved accumulator, as the specification states
-     - not run; a firmware rule
+     - ``train_restore``
    * - DR-52
      - A full training needs up to 251 pattern reads, not the 220 of the budget
      - low
-     - budget of 260 reads, and the neighbouring beat searched only where it can be
+     - budget of 260 reads, and the neighbouring beat searched only where it can be. The repeated reads of TR-2 raise it to 289
      - ``train_time`` counts the reads
    * - DR-53
      - Confirm-sweep deskew codes below 0 wrap to 30 or 31 and shift the midpoint
      - low
-     - a swept offset counts only while both of its codes stay in 0 to 31
+     - a swept offset counted only while both of its codes stayed in 0 to 31. Since TR-2 the confirming sweep moves the strobe and holds the deskew codes, so no swept deskew code leaves 0 to 31
      - ``train_unit.confirm_sweep_clamped``
    * - DR-54
      - A probe waits for the arbiter behind a long training of the other CS,
@@ -467,23 +467,30 @@ in the known-issues list of the verification plan.
      - The per-channel op arbiter state of the power manager is declared as an
        array of registers rather than a vector (``els_pwr.v``, op port)
      - style
-     - none, reported only
-     - not applicable
+     - fixed. The state is one vector with a two-bit field per channel
+     - ``pwr_unit``, ``formal/pwr``
    * - DR-65
      - Some tracker assertions restate the line they check and cannot fail on
        their own (``a_retrain_on_err``, ``a_take_keeps_grid``), and
        ``c_rate_limit`` covers only the upper rate limit, because the
        disjunction binds inside the consequent
      - style
-     - none, reported only
-     - not applicable
+     - fixed. ``a_retrain_after_err`` and ``a_retrain_per_err`` check each
+       request against the error pulses raised with ``AUTO_RETRAIN``, a grid
+       model in the checker drives ``a_due_at_expiry`` and
+       ``a_due_only_at_expiry``, and ``c_rate_top`` and ``c_rate_bottom``
+       cover both rate limits. Each new assertion fired on a planted fault
+     - ``trk_unit``
    * - DR-66
      - No tracker assertion ties ``ERR.TRK_ERR`` to ``L - E`` below
        ``MIN_EYE``, or the probe, fail and starved counters to the probes
        issued and their results
      - style
-     - none, reported only
-     - ``trk_unit`` compares the counters with its model
+     - fixed. ``a_trk_err_min_eye`` and ``a_trk_err_from_update`` tie the
+       error to W below ``MIN_EYE``, and ``a_probes_count``,
+       ``a_fails_count`` and ``a_starved_count`` tie each counter to its
+       events. Each fired on a planted fault
+     - ``trk_unit``, which also compares the counters with its model
    * - DR-67
      - Predictor and stored-set assertions that restate the code
        (``a_sensor_at_once``, ``a_sensor_only_code``, ``a_reload_rise``, and
@@ -502,3 +509,28 @@ in the known-issues list of the verification plan.
      - fixed. The widths come from ``TSET_IDX_W``, ``NUM_CH`` and
        ``REG_TSET_STRIDE``
      - ``regs_unit``
+   * - TR-1
+     - At clk/2, latency 6 and a receive delay of 10 cycles, the next read loads its codes one cycle after the probe's CS# rises, while the probe's last word is still on its way back. That word is sampled at the centre strobe with trained deskew, every rung passes and the edge reads 4 taps off
+     - high
+     - the next op's codes wait until the probe's last word has returned, as for any code change. The wait is part of the probe's cost
+     - ``drift_probe_word.drift_probe_then_read``, assertions ``a_pattern_codes_held`` and ``a_pattern_no_next_op``
+   * - TR-2
+     - The model passes a sample half the time anywhere in the 2 taps outside an edge, so more reads at one code never find a crossing. Each trained edge lands on any of three codes and the centre is up to 1.5 taps off
+     - high
+     - an edge is the midpoint between the last code that passes every one of several reads and the first that fails every one. The repeats are in the deskew sweep, where the eight zones coincide
+     - ``train_centre``, ``train_unit.confirm_sweep_clamped``, ``train_time_28``, ``train_time_40``, ``train_time_52``
+   * - TR-3
+     - Residual skews in whole taps, DQ0 at +1 and DQ1 to DQ7 at -1, centre 0. A thermometer over rotating rungs averages the DQs and settles at -0.75, and whole-tap steps and loop noise take the strobe past 2 taps
+     - high
+     - the rung pattern is fixed and the tracker follows the movement since its codes were set, against a reference taken by the first reading of each side, so the residuals cancel
+     - ``drift_residuals.drift_residual_skews``, ``trk_unit.residual_bias``
+   * - TR-4
+     - At clk/4, fixed latency 6 and two devices, a probe holds CS# low 64 cycles, so 2% allows a probe of each device about every 6,700 cycles. A one-period probe places the edge to about 1.5 taps and the rate takes some 40,000 cycles to learn
+     - medium
+     - four data periods per probe, the rate kept through training, wake and switch, and acquisition probes after a load. This configuration is measured against the same figures
+     - ``drift_clk4.drift_quarter_clock``, ``drift_quarter``
+   * - TR-5
+     - A device sleeps 15,000 cycles while drift the sensor cannot see moves its eye 3 taps. The wake adds only the predicted change, the side reads of the old verify sit in noisy zones, and traffic starts 3 to 4 taps off
+     - high
+     - the rate keeps accruing through sleep, and the verify measures both edges with ladder probes and recentres before traffic, within 9 reads per device
+     - ``drift_wake.drift_wake_after_unseen_drift``, ``drift_dpd_step``, ``train_unit.wake_verify_shifts_late``, ``pwr_relock``

@@ -867,22 +867,67 @@ Steps
    pattern read to the ``rx_valid`` of its first returned word are written to
    ``CHn.RX_DELAY`` when they are measured. A later failure of the same
    training does not restore the old value.
-3. Strobe. At the ratio of the CS, with every deskew code at 16, a coarse
-   sweep over codes 0 to 255 at a step of ``max(1, taps_per_beat / 8)`` is
-   followed by step-1 searches around both edges. The sensor code seen last
-   with ``temp_valid`` when this step starts (0 before any) becomes the
-   alignment code of the training. The per-DQ fail vector
-   gives every DQ its own early and late edge, the first and the last passing
-   code of its window of the intended beat. The common window runs from the
-   largest early edge to the smallest late edge.
-4. Deskew (design review DR-06). The strobe becomes the common centre, with
-   no offset, because step 3 swept with every deskew code at 16 already. DQ
-   ``i`` gets ``deskew_i = 16 + centre - centre_i``, where
-   ``centre_i = (early_i + late_i) / 2`` rounded down. All eight deskew codes
-   are then swept together, ``deskew_i + k`` for ``k`` from -6 to +6 with the
-   strobe fixed and every swept code clamped to 0 to 31. Each DQ's code
-   becomes ``deskew_i`` plus the midpoint of the values of ``k`` that were
-   tested and passed for that DQ.
+3. Strobe. At the ratio of the CS, with every deskew code at 16. The sensor
+   code seen last with ``temp_valid`` when this step starts (0 before any)
+   becomes the alignment code of the training. Each read gives one pass or
+   fail per DQ, and one read is made per code.
+
+   * Coarse sweep. Reads at codes 0, s, 2s and so on, the last one at 255,
+     with ``s = max(1, floor(taps_per_beat / 8))``. A pass of a DQ opens a
+     window, which counts once the next read passes too. A window that does
+     not count is forgotten at the next failing read. A counted window closes
+     at its first failing read, and later reads do not change it. ``first_i``
+     and ``last_i`` are the first and the last passing code of the counted
+     window of DQ ``i``. The sweep ends after the read at 255 or after the
+     read that closes the last open window.
+   * Checks, in this order. NO_WINDOW when no DQ has a counted window or a
+     pass at the last read, TRUNC_LOW when a counted window starts at code 0,
+     TRUNC_HIGH when the read at code 255 passed on any DQ, and NO_WINDOW when
+     any DQ has neither.
+   * Early search. Reads at every code from ``min(first_i) - (s - 1)`` up to
+     ``max(first_i) - 1``. ``early_i`` is the lowest code from
+     ``first_i - (s - 1)`` to ``first_i - 1`` that passed on DQ ``i``, or
+     ``first_i`` when none did. The search stops after the read that gives
+     the last DQ its code.
+   * Late search. Reads at every code from ``min(last_i) + 1`` up to
+     ``min(max(last_i) + s - 1, 254)``. ``late_i`` is the last code of the
+     unbroken run of passes of DQ ``i`` directly above ``last_i``, or
+     ``last_i`` when the first read above it failed. The search stops after
+     the read at which every DQ has failed once above its ``last_i``.
+   * The common window runs from ``max(early_i)`` to ``min(late_i)``, and
+     NO_WINDOW ends the training when it is empty. ``w = min(late_i -
+     early_i)`` is the narrowest per-DQ window.
+
+4. Deskew (design review DR-06 and TR-2).
+
+   * The strobe S becomes the common centre,
+     ``max(early_i) + floor((min(late_i) - max(early_i)) / 2)``, with no
+     offset, because step 3 swept with every deskew code at 16 already. DQ
+     ``i`` gets ``d_i = 16 + S - centre_i``, where
+     ``centre_i = early_i + floor((late_i - early_i) / 2)``. DESKEW_RANGE
+     ends the training when any ``d_i`` lies outside 0 to 31.
+   * A confirming sweep then reads with the deskew codes ``d_i``, first with
+     the strobe at ``S - t`` (early side) and then at ``S + t`` (late side),
+     for ``t = t0, t0 + 1`` and on up to at most ``t0 + 6``, where
+     ``t0 = max(0, floor(w / 2) - 2)``. Each ``t`` gets three reads in a row
+     with the same codes. Moving the strobe shifts the eight samples as a
+     common deskew offset would, but the codes of strongly skewed DQs are not
+     clamped at 0 or 31.
+   * For each DQ and side, a ``t`` passes when all three of its reads passed
+     on that DQ and fails when all three failed. Any other ``t`` is passed
+     over. The edge of the DQ on that side lies at the midpoint of its last
+     passing ``t`` and the first failing ``t`` after it. A side ends after the
+     ``t`` that gives the last DQ its edge. Three reads keep a read that
+     passes by chance in the noisy zone outside the window from moving an
+     edge.
+   * DESKEW_RANGE ends the training when a side has read at ``t0 + 6`` and a
+     DQ is still without its edge, or when ``S - t`` or ``S + t`` would lie
+     outside 0 to 255.
+   * With ``e_i`` and ``l_i`` the early and late edges of DQ ``i``, the DQ
+     samples ``r_i = (e_i - l_i) / 2`` taps late (``4 * r_i`` is a whole
+     number). Its deskew code becomes ``d_i + floor(r_i + 1/2)``, and
+     DESKEW_RANGE ends the training when that lies outside 0 to 31.
+
 5. Results. The live codes of the CS (strobe S, eight deskew codes, VALID =
    1) are loaded, together with its edge estimates for the tracker,
    ``E = S - w / 2`` and ``L = S + w / 2`` (rounded down), where ``w`` is the
@@ -890,11 +935,13 @@ Steps
    ``TR_STATUS`` are updated. The stored set of the CS at the ratio latched at
    the start takes the codes and edges, VALID = 1, ALIGN = the alignment code
    of step 3 and DRIFT = the current drift term R of the CS. A training that
-   replaces VALID live codes adds the strobe change (new S - old S) into R.
+   replaces VALID live codes of the same ratio adds the strobe change
+   (new S - old S) into R.
 
 A full training of one device at clk/2 takes at most 40,000 cycles from the
 ``TRAIN`` write to ``TR_STATUS.DONE``, at every tap size from 28 to 52 ps, and
-at most 260 pattern reads.
+at most 289 pattern reads, of which the confirming sweep of step 4 takes at
+most 42.
 
 Outcome
 ~~~~~~~
@@ -929,8 +976,8 @@ values, and ``TR_STATUS.FAIL``, ``TR_STATUS.REASON`` and
      - taps per CK not found in step 1
    * - 5
      - DESKEW_RANGE
-     - a deskew code outside 0 to 31 or a strobe above 255 in step 4, or a DQ
-       with no passing ``k``
+     - a deskew code outside 0 to 31, or in the confirming sweep of step 4 a
+       strobe outside 0 to 255 or a DQ without an edge on one side
    * - 6
      - TIMEOUT
      - an RWDS timeout in any read of the training
@@ -942,22 +989,29 @@ Short verify
 ------------
 
 A short verify checks codes that were loaded without a training, after a ratio
-switch, a wake or an enable. It takes at most 9 pattern reads per device, each
-of one data period (2 bytes, both beats compared).
+switch, a wake or an enable. It measures both edges with ladder probes (the
+tracker's probe, described under Drift tracker) and recentres the strobe
+before traffic, in at most 9 pattern reads per device, each of 8 bytes.
 
-1. A read at the live strobe (the centre).
-2. A read at ``E + 2`` and one at ``L - 2``, the edge estimates moved two taps
-   inward.
-3. If exactly one side fails, a binary search of 5 reads over the 32 taps from
-   that side's read point towards the other edge finds the first passing
-   code. Its distance from that side's edge estimate (E or L, not the read
-   point two taps inside it) is the displacement of the eye. E, L and S all
-   move by it, and the move counts into the drift term R.
+1. Up to four rounds, each an early and a late probe at the current probe
+   codes of the two sides (see Probes under Drift tracker). Each probe gives its error e as
+   the tracker computes it when the side's reference is taken. A side without
+   a reference gives ``e = 0``, unless its probe is saturated, when e is
+   computed with ``K = 0``. Its reading is biased by the residuals of the DQs
+   (design review TR-3), so it only brings an edge back into the ladder, and
+   the tracker's first probes take the reference afterwards. The round's
+   displacement is ``d = (e_E + e_L) / 2``.
+   E, L and S move by ``round(d)`` whole taps (a half rounds up, S held to 0
+   to 255), and the move counts into the drift term R. F, V, W and the
+   references are unchanged. The rounds end after a round with neither probe
+   saturated and ``|d| < 1``.
+2. A read at the live codes (the centre), which must pass on every DQ.
 
-The verify fails when the centre fails, when both sides fail, when the search
-finds no passing code, or when the moved strobe has fewer than 4 taps to
-either edge. A passed verify sets ``TR_STATUS.VERIFIED``. A failed verify runs
-a full training of the CS and sets ``TR_STATUS.RETRAINED``. Each update of
+The verify fails when the fourth round still has a saturated probe or
+``|d| >= 1``, when any read times out or is cut, when the centre read fails,
+or when the measured eye ``W + e_L - e_E`` of the last round is below 8 taps.
+A passed verify sets ``TR_STATUS.VERIFIED``. A failed verify runs a full
+training of the CS and sets ``TR_STATUS.RETRAINED``. Each update of
 ``TR_STATUS`` clears the other of these two bits. A verify whose retraining
 also fails sets ``ERR.TRAIN_FAIL[c]`` like any failed training, clears the
 live VALID of the CS (its traffic then gets SLVERR) and the VALID of the
@@ -973,9 +1027,11 @@ codes were aligned) and DRIFT. Firmware can read and write them to save and
 restore a training.
 
 Each CS keeps a signed drift term R in taps. Since reset it sums every
-live-strobe move made by the tracker's edge loops, every displacement found by
+live-strobe move made by the tracker's loop, every displacement found by
 a short verify, and the strobe change of every training that replaced VALID
-codes. Moves from predicted offsets are not counted. When the hardware writes
+codes of the same ratio. A training run by a ratio switch leaves R as it is,
+because its codes belong to another ratio, and switching back then restores
+the old strobe. Moves from predicted offsets are not counted. When the hardware writes
 a set, at a training or at the write-back of a switch, DRIFT takes the current
 R.
 
@@ -1024,58 +1080,117 @@ together with the sets.
 Drift tracker
 -------------
 
-Each CS has an early edge estimate E, a late edge estimate L, the live strobe
-S and a TRACKED flag. A successful training or a set load sets TRACKED, and a
-firmware write of the live codes clears it, since firmware codes are taken as
-they are. Tracking runs for a CS while it is enabled, VALID, TRACKED and
-awake, with ``TRK_CFG.EN`` = 1 and ``TRK_CFG.PERIOD`` other than 0.
+Each CS keeps an estimate of where its eye is and how fast it moves. The
+estimate has four parts, all in taps:
+
+* the live strobe S (0 to 255, a whole code);
+* the loop offset F (signed, 20 fraction bits), the part of the estimated eye
+  movement that S has not taken yet;
+* the drift rate V (signed, taps per cycle with 20 fraction bits, so one unit
+  is 2^-20 tap per cycle), limited to -1024 to +1024;
+* the eye width W (0 to 255 taps, 8 fraction bits).
+
+The eye centre estimate is ``C = S + P + F``, with P the pending predicted
+offset in whole taps (see Predicted offsets). The edge estimates are
+``E = C - W/2`` and ``L = C + W/2``. ``TRK_CODES.EARLY`` and ``TRK_CODES.LATE``
+read E and L rounded to the nearest code (a half rounds up) and held to 0 to
+255.
+
+A successful training or a set load sets TRACKED, S from the result or the
+set, ``F = 0``, ``W = L_set - E_set`` (the whole-tap edge codes of the result
+or set), and marks both edge references as not taken. A firmware write of the
+live codes clears TRACKED, and sets ``F = 0`` and ``V = 0``. V is kept
+through a training, a set load, a wake and a ratio switch, and only a reset or
+a firmware write of the codes clears it. Tracking runs for a CS while it is
+enabled, VALID, TRACKED and awake, with ``TRK_CFG.EN`` = 1 and
+``TRK_CFG.PERIOD`` other than 0.
 
 Probes
 ~~~~~~
 
-A probe is a pattern read of one data period (2 bytes) with the live deskew
-codes of the CS and the strobe at E (early probe) or at L (late probe). Early
-and late probes alternate, one every ``PERIOD`` cycles per CS. The due times
-lie on a free-running grid of ``PERIOD`` cycles, so a late probe does not push
-the next one back. A probe runs only in an idle slot, in which the queue is
-empty and no burst, training, verify or maintenance op runs. A probe that has
-waited ``STARVE`` cycles without an idle slot takes the next burst boundary
-instead, and ``TRK_STARVED`` counts it. A probe passes when every DQ passes on
-both beats. It keeps both CS# high and the codes unchanged until its word has
-returned. A probe is withdrawn when the power manager starts to hold its CS,
-and the result of a probe is dropped when the codes of its CS were loaded
-after it was issued.
+A probe is a pattern read of 8 bytes (four data periods, template 4, device
+word 0, compare shift 0) with the strobe at one edge estimate and the eight
+DQs spread over a ladder of deskew offsets around it. DQ ``i`` is read with
+deskew ``D_i + 4 - i``, where ``D_i`` is its live deskew code, so it samples
+where a strobe of ``Q + i - 4`` would sample with the live deskew. Q is the
+probe code of the side, taken when the probe is picked. Once the side's
+reference K is taken (see Loop), Q is ``E + K`` for an early probe and
+``L + K`` for a late one, rounded to the nearest code (a half rounds up) and
+held to 0 to 255, so the ladder stays centred on where the probes see the
+edge. Before that, Q is ``TRK_CODES.EARLY - 2`` or ``TRK_CODES.LATE + 2``,
+held to 0 to 255, because a probe sees the edge in the middle of the noisy
+zone, outside the last code that passed every training read. A rung whose deskew code would
+leave 0 to 31 is left out: that DQ is read with ``D_i`` and its count is not
+used. The ladder codes go with the probe only. The live codes of the CS never
+take them, and the next op of the channel does not start until the probe's
+last word has returned.
 
-Edge loops
-~~~~~~~~~~
+For every DQ the comparator counts the bytes of the probe whose bit matches
+the pattern, ``n_i`` from 0 to 8. The reading of the probe, in eighths of a
+tap, is
 
-Each edge X (E or L) keeps its probed code (0 to 255), a fraction ``f`` (0 to
-7, in eighths of a tap) and a rate ``r`` (eighths of a tap per result, -10 to
-+10). Its position is ``X + (f - 4) / 8`` taps. A probe result of that edge
-updates it in three steps:
+* early probe: ``X = 8*Q + 28 - sum(n_i) - 8*m_hi``
+* late probe: ``X = 8*Q - 36 + sum(n_i) + 8*m_lo``
 
-* the direction ``d`` is +1 for an early probe that fails or a late probe that
-  passes, and -1 otherwise;
-* ``r`` becomes ``r + d``, limited to -10 to +10;
-* with ``P = 8*X + f + 8*d + r``, X becomes ``floor(P / 8)`` and ``f`` becomes
-  ``P mod 8``. Below 0 the edge saturates at X = 0, ``f`` = 4, and above 2047
-  at X = 255, ``f`` = 4.
+where the sum runs over the rungs in use, ``m_hi`` is the number of rungs left
+out with ``i >= 4`` and ``m_lo`` the number left out with ``i < 4``. With all
+rungs in use and a sharp edge, X is the edge position. A probe whose reading
+uses no rung in the noisy part of the ladder (every rung in use passed all 8
+bytes, or none passed any) is saturated: the edge lies outside the ladder.
+A probe that is cut at the CS# limit or times out gives no reading.
 
-The rate lets an edge follow a steady drift faster than one tap per result
-while a single result still moves it by about one tap. A training, a set load
-or a firmware write of the codes sets ``f`` = 4 and ``r`` = 0 on both edges.
-Predicted offsets, a whole-offset apply at wake and a verify shift move X by
-whole taps and keep ``f`` and ``r``.
+Early and late probes alternate per CS, one every ``PERIOD`` cycles. The due
+times lie on a free-running grid, so a late probe does not push the next one
+back. A probe runs only in an idle slot, in which the queue is empty and no
+burst, training, verify or maintenance op runs. A probe that has waited
+``STARVE`` cycles without an idle slot takes the next burst boundary instead,
+and ``TRK_STARVED`` counts it. A probe is withdrawn when the power manager
+starts to hold its CS, and its result is dropped when the codes of its CS were
+loaded or written after it was picked.
 
-* After each edge update, with ``T = 8*(E + L) + f_E + f_L``, S moves one tap
-  up when ``T > 16*(S + 1)`` and one tap down when ``T < 16*S``. S therefore
-  moves only when it is more than half a tap from the midpoint of the two edge
-  positions. These moves count into R. When S holds and a pending predicted
-  offset is due at the same result, the offset step is taken instead, so the
-  live code moves by at most one tap per update.
-* When ``L - E`` is below ``TRK_CFG.MIN_EYE``, ``ERR.TRK_ERR[c]`` is set. With
-  ``TRK_CFG.AUTO_RETRAIN`` = 1 a training of the CS is requested, once for
-  each such event.
+After a training or a set load the CS acquires: its next ``ACQ_PROBES``
+probes come at a period of ``PERIOD >> ACQ_SHIFT`` cycles, on a grid that
+restarts at the load, and then the grid returns to ``PERIOD``.
+
+Loop
+~~~~
+
+Each side keeps a reference K (taps, 8 fraction bits) and a flag telling
+whether it is taken. The first reading of a side after a training, set load or
+firmware write takes the reference and changes nothing else:
+``K = X/8 - E`` for an early probe, ``K = X/8 - L`` for a late one. Every
+later reading of that side gives an error, in taps with 8 fraction bits,
+
+* ``e = X/8 - K - E`` for an early probe, ``e = X/8 - K - L`` for a late one,
+
+where E and L are the estimates at the result. Per-DQ residuals after
+training appear in X and in K alike, so they cancel, and the loop follows the
+movement of the eye since its codes were set. The error updates the state,
+every shift being arithmetic and rounding towards minus infinity:
+
+* ``F = F + e >> POS_SHIFT``;
+* ``V = V + (e << 12) >> RATE_SHIFT`` in units of 2^-20 tap per cycle
+  (``RATE_SHIFT + ACQ_SHIFT`` while the CS acquires), then held to -1024 to
+  +1024;
+* ``W = W - e >> WIDTH_SHIFT`` for an early probe and
+  ``W = W + e >> WIDTH_SHIFT`` for a late one, held to 0 to 255 taps.
+
+A saturated reading updates the state like any other. A probe without a
+reading, or a saturated one, counts in ``TRK_FAILS``. When the whole taps of
+W fall below ``TRK_CFG.MIN_EYE`` after an update, ``ERR.TRK_ERR[c]`` is set.
+With ``TRK_CFG.AUTO_RETRAIN`` = 1 a training of the CS is requested, once for
+each such event.
+
+Every cycle in which the CS is VALID and TRACKED, asleep or awake, V is added
+to F, so the rate carries the estimate between probes and through sleep.
+
+The live strobe moves by at most one tap per update, and only between bursts.
+An update is a burst boundary of the channel or a probe result of the channel.
+At an update a pending predicted offset other than 0 takes one tap first.
+Otherwise, when ``F >= 1/2``, S moves one tap up and F loses one tap, and when
+``F < -1/2``, S moves one tap down and F gains one tap. A loop move at a code
+limit (S at 0 or 255) is not made and F keeps its value. Every loop move
+counts into the drift term R. Moves from predicted offsets do not.
 
 Predicted offsets
 ~~~~~~~~~~~~~~~~~
@@ -1083,9 +1198,10 @@ Predicted offsets
 Each CS keeps a reference prediction REF (Q7.8). While the predictor is
 enabled, every new prediction P gives each CS a pending offset of
 ``round(P - REF)`` taps. At every burst boundary of the channel, and at every
-probe result, a pending offset other than 0 moves E, L and S one tap towards
-it (S clamped to 0 to 255) and REF one tap (256) in the same direction. A wake
-applies the whole pending offset at once. The alignment code of a CS is the
+probe result, a pending offset other than 0 moves S one tap towards it (S
+clamped to 0 to 255) and REF one tap (256) in the same direction, so C does not
+change. A wake applies the whole pending offset and the whole taps of F
+(``round(F)``, a half rounding up) to S at once, and F keeps the rest. The alignment code of a CS is the
 sensor code of the last prediction whose offset has been fully applied, or the
 code of its training.
 
@@ -1168,10 +1284,11 @@ When ``pwr_req`` rises:
 * Prefetch and tracker probes stop. The entry starts only when no training,
   verify or ratio switch runs or waits on either channel.
 * The entry starts when both channels are idle (queues empty, nothing
-  outstanding on either port) and no CS is in a wake, the pulse and wake
-  time of an ``MNT`` wake included. An ``MNT`` register write may still run,
-  and the entry ops of its channel then follow it. Each CS whose active
-  ``EN`` is 1 then gets the sleep template chosen by ``PWR_CTRL.MODE[c]``
+  outstanding on either port, no op running on the PHY), no commit holds
+  either channel, and no CS is in a wake, the pulse and wake time of an
+  ``MNT`` wake included. An ``MNT`` register write may still wait for the
+  slot. It goes to a disabled CS, so it may run before, between or after the
+  entry ops of its channel. Each CS whose active ``EN`` is 1 then gets the sleep template chosen by ``PWR_CTRL.MODE[c]``
   as a register-write op, template 5 for deep power-down (0) or template 6
   for hybrid sleep (1).
 * ``pwr_ack`` rises when every entry op has ended.
@@ -1190,7 +1307,7 @@ either.
 
 A CS whose active ``EN`` is 0 when the entry starts takes no part in the
 sleep cycle. It gets no entry op and no wake pulse, and its ``PWR_STATUS``
-state changes only through its own ``MNT`` ops, which run as outside a
+state changes only through its own ``MNT`` wake ops, which run as outside a
 sleep cycle.
 
 From the start of its entry op to the end of its wake time every op to that
@@ -1211,7 +1328,7 @@ the sum of:
   traffic and XIP line fills, counted as the splitting rules cut them, and
   then ``31 + 16`` cycles for the words of the last read burst to return
   plus one cycle for every R beat still owed on the busier port;
-* ``260 * T_pat`` for every training running or queued, and ``9 * T_pat``
+* ``289 * T_pat`` for every training running or queued, and ``9 * T_pat``
   for every verify, a ratio switch counting as a verify and a training;
 * the commit or ``MNT`` op running on the channel, with its wake time if it
   wakes a CS.
@@ -1248,7 +1365,7 @@ The time from ``pwr_req`` falling to ``pwr_ack`` falling is at most ``8 +``
 the largest over the two channels of::
 
    sum(WAKE_PULSE + max(HMIN, 1) + 8) + max(WAKE_TIME)
-     + sum(72 + 9 * T_pat + F * 260 * T_pat)
+     + sum(72 + 9 * T_pat + F * 289 * T_pat)
 
 cycles, with the first sum and the maximum over the CS woken on the channel,
 the last sum over those of them that are verified, ``F`` = 1 for a CS whose
@@ -1395,7 +1512,7 @@ Map
 
 Every other address is unmapped, including 0x024, 0x030 to 0x03C, 0x050 to
 0x05C, 0x064 to 0x06C, 0x078 to 0x0FF, offsets 0x2C to 0x3C of each CS block,
-0x200 to 0x3FF, 0x500 to 0x7FF, 0x880 to 0xBFF, offset 0x1C of each TRK block,
+0x200 to 0x3FF, 0x500 to 0x7FF, 0x880 to 0xBFF,
 0xC80 to 0xFFF, 0x1008 to 0x11FF, 0x1C00 to 0x1FFF and 0x2000 to 0x3FFF.
 
 Global registers
@@ -1883,7 +2000,7 @@ At 0xC00 + 0x20 * cs.
      - [15:0]
      - PERIOD
      - RW
-     - 2400
+     - 3000
      - probe period in cycles, 0 stops probing
    * - TRK_CFG
      - [23:16]
@@ -1909,6 +2026,19 @@ At 0xC00 + 0x20 * cs.
      - RW
      - 256
      - cycles a due probe waits for an idle slot
+   * - TRK_STARVE
+     - [23:16]
+     - ACQ_PROBES
+     - RW
+     - 8
+     - probes at the acquisition period after a training or set load
+   * - TRK_STARVE
+     - [27:24]
+     - ACQ_SHIFT
+     - RW
+     - 2
+     - the acquisition period is ``PERIOD >> ACQ_SHIFT``, and ACQ_SHIFT is
+       added to RATE_SHIFT while the CS acquires
    * - TRK_CODES (+0x08)
      - [7:0]
      - EARLY
@@ -1944,7 +2074,7 @@ At 0xC00 + 0x20 * cs.
      - COUNT
      - RO
      - 0
-     - probes that failed
+     - probes with no reading or a saturated one
    * - TRK_STARVED (+0x14)
      - [31:0]
      - COUNT
@@ -1963,8 +2093,38 @@ At 0xC00 + 0x20 * cs.
      - RO
      - 0
      - drift term R, signed taps
+   * - TRK_LOOP (+0x1C)
+     - [3:0]
+     - POS_SHIFT
+     - RW
+     - 1
+     - shift of the error into F
+   * - TRK_LOOP
+     - [8:4]
+     - RATE_SHIFT
+     - RW
+     - 15
+     - shift of ``e << 12`` into V, values below 12 act as 12
+   * - TRK_LOOP
+     - [15:12]
+     - WIDTH_SHIFT
+     - RW
+     - 4
+     - shift of the error into W
+   * - TRK_LOOP
+     - [31:16]
+     - RATE
+     - RO
+     - 0
+     - drift rate V, signed, in 2^-20 tap per cycle
 
-The reset value of the whole ``TRK_CFG`` is 0x02080960.
+Bits [11:9] of ``TRK_LOOP`` are reserved and read 0. The reset values of the
+whole registers are 0x02080BB8 for ``TRK_CFG``, 0x02080100 for ``TRK_STARVE``
+and 0x000040F1 for ``TRK_LOOP``.
+
+The reset values meet the drift target with one device per channel at clk/2.
+With two devices per channel or at clk/4, firmware doubles PERIOD for each
+doubling of the load and raises RATE_SHIFT by one for each doubling.
 
 Predictor registers
 ~~~~~~~~~~~~~~~~~~~
@@ -2061,22 +2221,30 @@ A refused commit sends nothing, leaves the active values unchanged and sets
 2. hold the channel and drain it, letting go of the hold and going back to
    step 1 if ``pwr_req`` rises before the drain ends;
 3. if the commit enables a disabled CS that ``PWR_STATUS`` shows in state 2,
-   wake it with the committed ``WAKE_PULSE`` and ``WAKE_TIME``;
+   wake it with the committed ``WAKE_PULSE`` and ``WAKE_TIME``, letting go of
+   the hold and going back to step 1 if ``pwr_req`` rises before the power
+   manager has started the wake;
 4. send template 8 + c if ``COMMIT.SEND[c]`` was set;
 5. apply the shadow values, in a cycle in which the channel is idle, the CS
-   is not training and no sleep entry op has started (``pwr_ack`` is low and
-   no CS is entering sleep);
+   has no training or verify running or queued, and no sleep entry op has
+   started (``pwr_ack`` is low and no CS is entering sleep);
 6. run the ratio switch if the CS is enabled afterwards, ``CK_DIV`` changed,
    and its live codes are VALID and TRACKED or the set of the new ratio is
    VALID. Otherwise, if the commit enables the CS and its live codes are
    VALID and TRACKED, have the power manager apply the pending predicted
    offset and run a short verify, with a training if it fails, exactly as at
-   a wake;
+   a wake. A verify that the power manager has not started when ``pwr_req``
+   rises is left out, because the entry puts the CS to sleep and the wake
+   verifies it;
 7. release the hold.
 
 Codes written by firmware are not verified at an enable, because they carry
 no edge estimates and firmware codes are taken as they are. Codes from a
 training or a set load (TRACKED) are.
+
+The commit wakes only a CS that it enables. A template sent for a CS that
+stays disabled reaches its device as it is, so firmware sets
+``COMMIT.SEND[c]`` for such a CS only while the device is awake.
 
 Commits pending for both CS of one channel are taken one CS at a time, each
 with its own drain. A commit of a CS with ``EN`` = 0 in the shadow disables
@@ -2092,6 +2260,11 @@ has risen at the end. A write while ``BUSY`` is set, with another KIND, or for
 a CS that is enabled or has a commit pending, is ignored and answered with
 ``PSLVERR``. A write whose ``PSTRB`` is zero does
 nothing.
+
+An ``MNT`` register write leaves ``PWR_STATUS`` unchanged, also when it sends
+a sleep template. Firmware that puts a device to sleep through ``MNT``
+therefore wakes it through ``MNT`` before a commit enables the CS, because
+the commit wakes only a CS in state 2.
 
 Template table
 ~~~~~~~~~~~~~~
@@ -2242,5 +2415,16 @@ the architecture note:
   depend on it. Otherwise it waits for the younger entry that reuses the slot,
   and the channel hangs.
 
-The models, their sizes and what they leave out are described in the
-verification plan.
+The maintenance slot shared by the power manager, the commit, training,
+``MNT`` and tracker probes was model-checked after its RTL, for one channel
+with two CS. It found no fault in the design. Two firmware rules that the
+model needs are stated above: an ``MNT`` register write leaves
+``PWR_STATUS`` unchanged, so a device put to sleep through ``MNT`` is woken
+through ``MNT`` before its enable, and ``COMMIT.SEND`` for a CS that stays
+disabled needs an awake device. A draining commit that kept its hold through
+``pwr_req`` and applied only after the sleep cycle deadlocks against the
+entry, which waits for that hold, so the commit lets go of it (see Commit).
+
+The ordering models, their sizes and what they leave out are described in
+the verification plan, and the maintenance-slot model in the model notes
+(Maintenance-slot protocol model).

@@ -189,7 +189,13 @@ The pattern read returns these bytes, repeated, whatever the address:
 
 .. code-block:: text
 
-   FF 00 AA 55 00 FF 55 AA CC 33 F0 0F 3C C3 69 96
+   FF 00 FF 00 FF 00 FF 00 CC 33 F0 0F 3C C3 69 96
+
+Every bit of the first eight bytes changes from beat to beat, so a probe
+sample that the eye takes from a neighbouring beat never matches inside the
+probe. Each bit of the second eight bytes differs somewhere from its value one
+and two beats away, which keeps the neighbouring-beat windows of training
+apart.
 
 Memory contents
 ~~~~~~~~~~~~~~~

@@ -101,7 +101,9 @@ Unit tests
        with and without cuts, register writes and wakes, split address fields,
        partial words kept across cut pieces (DR-22, DR-24), pieces chained
        behind a cut or timeout (DR-23), late pauses and page ends (DR-21),
-       the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset
+       the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset,
+       per-DQ match counts of pattern reads, held at 15 and without the
+       skipped byte of a shifted compare
    * - ``common_unit``
      - the reset synchronizer: assertion with no clock edge, release on
        exactly the second clock edge after ``rst_n`` rises, also after a
@@ -143,9 +145,12 @@ Unit tests
    * - ``train_unit``
      - the channel with strict eyes: full training at 28, 40 and 52 ps, at
        clk/4, latency 16 and variable latency, both CS, every failure reason,
-       wake verifies that pass, shift either way or retrain, a wake after an
-       exactly predicted move that reads only the centre and both sides, a
-       loaded strobe too close to its edge estimate, ratio switches
+       wake verifies checked against a model of the verify rules fed with
+       the words the PHY returned (a pass, an eye moved either way and
+       followed over several rounds, four unsettled rounds that retrain, a
+       wake after an exactly predicted move that settles in one round, a
+       loaded set whose measured eye is below 8 taps, a probe cut at the CS#
+       limit), ratio switches
        with drift, traffic and probes held during training, waits for wake,
        edges from the narrowest DQ, a clamped confirming sweep, ALIGN taken
        at step 3, failed retraining clearing VALID, a starved probe offer
@@ -271,6 +276,10 @@ Top-level tests
    * - ``train_time_28``, ``train_time_40``, ``train_time_52``
      - full training of one device per channel at clk/2 on strict eyes, at a
        fixed tap size, timed against the training budget
+   * - ``train_centre``
+     - trained codes against the model's eye centres on fresh strict eyes,
+       four trainings per channel at 28, 40 and 52 ps, each DQ within the
+       error that whole-tap codes allow at that tap size (TR-2)
    * - ``train_modes``
      - clk/4 at both tap corners (DR-12), variable latency, skew at plus and
        minus 12 taps (DR-06), an eye low in the range, ``TRAIN.ALL``
@@ -283,10 +292,38 @@ Top-level tests
    * - ``train_corner``
      - training with writes queued and an XIP burst running, reset in
        mid-training
-   * - ``drift_fixed``, ``drift_variable``, ``drift_clk4``
-     - drift unseen by the sensor plus sensor steps, with the strobe kept
-       within 2 taps of the centre on every burst and probes under 2% of
-       channel time
+   * - ``train_cs_floor``, ``train_restore``
+     - a CS# maximum below the training floor cuts every training read and
+       fails it, one at the floor trains (DR-43), and saved sets restored
+       after a reset with DRIFT less the saved R (DR-51)
+   * - ``drift_fixed``, ``drift_variable`` and ``drift_fixed_s2`` to
+       ``drift_fixed_s8``, ``drift_variable_s2`` to ``drift_variable_s8``
+     - one device per channel at clk/2, latency 6, fixed and variable, at
+       seeds 1 to 8: drift unseen by the sensor plus sensor steps, with the
+       strobe kept within 2 taps of the centre on every burst, probes under
+       2% of channel time and no miscompare
+   * - ``drift_two_devices``, ``drift_quarter``, ``drift_tap28``,
+       ``drift_tap52``, ``drift_rungs``
+     - the same figures with two devices per channel at clk/2, one device
+       at clk/4, fixed tap sizes of 28 and 52 ps, and DQ0 and DQ7 trained
+       near the ends of the deskew range so that their rungs are left out
+   * - ``drift_clk4``
+     - two devices per channel at clk/4, measured against the same figures
+       (TR-4)
+   * - ``drift_temp_step``
+     - sensor steps of 12 to 24 codes during tracking
+   * - ``drift_dpd_step``, ``drift_wake``
+     - deep power-down of at least 15,000 cycles with unseen drift and a
+       temperature step, every burst after the verify within 2 taps, and a
+       wake after 3 taps of unseen drift (TR-5)
+   * - ``drift_probe_word``, ``drift_train_centre``, ``drift_residuals``
+     - reads right behind probes with every probe word sampled with the
+       probe's own codes (TR-1), trained centres against the eye centre
+       (TR-2), and residual skews of +1 and -1 tap that must not bias the
+       strobe (TR-3)
+   * - ``trk_probe_unit``
+     - the probe ladder and reading against their rules, with every rung
+       left out in turn
    * - ``drift_sensor``
      - drift that follows a temperature ramp, tracked by the predictor with
        a longer probe period
@@ -315,8 +352,8 @@ Top-level tests
    * - ``pwr_relock``
      - re-lock after deep power-down at 28, 40 and 52 ps and after hybrid
        sleep, against the 4,000-cycle target. A sensor step during the sleep
-       must be applied as one predicted offset at the wake, with a verify of
-       3 reads at the moved codes where the eye model passes both sides
+       must be applied as one predicted offset at the wake, so the verify's
+       first round of ladder probes lies at the moved edge estimates
    * - ``pwr_sparse``
      - sparse reads with tracker and predictor at their defaults, clock
        enables against the 95% target
@@ -527,8 +564,10 @@ Invariants
    * - Split rules, reservations, chaining rules and traffic stops
      - ``els_sched_issue_chk`` (``a_buffer_words``, ``a_page``,
        ``a_cs_limit``, ``a_rsv_words``, ``a_chain_contiguous``,
-       ``a_chain_wrap``, ``a_mt_between``, ``a_stop_no_new``),
-       ``els_split_chk``
+       ``a_chain_wrap``, ``a_mt_between``, ``a_stop_no_new``,
+       ``a_cs_periods``), ``els_split_chk`` (``a_pos_next``,
+       ``a_not_empty``, ``a_container``, ``a_room_next``, ``a_wrap_addr``,
+       ``a_wrap_within``), ``formal/split``
    * - One CS# low at a time, CK only with a CS# low, CS# limit and high
        time, codes quiet during a burst
      - ``els_seq_chk`` (``a_one_cs_low``, ``a_ck_needs_cs``, ``a_cs_max``,
@@ -580,12 +619,27 @@ Invariants
      - ``els_xip_chk`` (``a_idle_after_ar``, ``a_idle_no_read``,
        ``a_idle_no_fill_word``)
    * - One maintenance op at a time, in priority, never to a blocked CS,
-       no probe during training
+       no probe during training. Probes and verify reads are 8 bytes, and a
+       result carries the compare, with no match count for a cut or
+       timed-out read
      - ``els_mnt_arb_chk`` (``a_one_grant``, ``a_tr_not_blocked``,
        ``a_dt_not_blocked``, ``a_no_probe_in_training``, ``a_offer_stable``,
        ``a_one_completion``, ``a_no_grant_in_flight``, ``a_done_to_owner``,
-       ``a_owner_held``, ``a_idle_to_first``, ``a_wait_own``),
-       ``formal/mnt_arb``
+       ``a_owner_held``, ``a_idle_to_first``, ``a_wait_own``,
+       ``a_probe_len``, ``a_training_len``, ``a_probe_result``,
+       ``a_training_result``), ``formal/mnt_arb``
+   * - The codes at the PHY stay put from the cycle after a pattern read,
+       probe or verify read is taken until its last word has returned, and
+       no op starts before that
+     - ``els_chan_chk`` (``a_pattern_codes_held``, ``a_pattern_no_next_op``)
+   * - The short verify reads probes at the edge codes with the ladder and
+       its centre read at the live codes, takes at most 9 reads and 4 moves,
+       fails on a cut or timed-out read, and passes only after a centre read
+       that followed a settled round with an eye of 8 taps or more
+     - ``els_train_verify_chk`` (``a_probe_codes``, ``a_centre_codes``,
+       ``a_reads_max``, ``a_moves_max``, ``a_bad_read_fails``,
+       ``a_pass_after_centre``, ``a_centre_needs_eye``), ``els_train_chk``
+       (``a_short_in_verify``, ``a_shift_in_verify``)
    * - Training holds traffic, issues one read at a time and ends with
        exactly one outcome, loads only when nothing is in flight
      - ``els_train_chk`` (``a_reads_hold_traffic``, ``a_one_read``,
@@ -648,6 +702,11 @@ Each property is also an assertion of ``els_sched_table_chk`` or
        issued, never runs past its entry, never follows its completion),
        a chain only onto the last piece of the running entry
      - no failure to depth 24
+   * - ``chain``
+     - a chain only onto the last piece of the running entry (DR-20), with
+       the queue properties of ``prove`` and the traffic stops, alone so that
+       the bound reaches past the DR-20 case
+     - no failure to depth 28
    * - ``cover``
      - a chained read and write, a skip, a completed read, a read behind an
        overlapping write, a chain onto another entry
@@ -678,6 +737,16 @@ stated in its file:
   task uses channel 0 only, bounds of 1 cycle for wake times, refusals,
   op runs, verifies and the drain after the close, and trackers that report
   the offset applied within 2 cycles of the apply.
+* Splitter: ``els_split`` alone, with latency, ratio, variable latency,
+  page size and CS# limit taken in the reset cycle and held (latency 3 to
+  16, pages of 2^7 to 2^15 bytes, any limit the commit accepts), one request
+  at a time of 1 to 2,048 bytes from a start below 2,048, or a wrap of
+  exactly its 2- to 128-byte container run as a device wrap command or as
+  linear pieces, free read buffer space, flushes at any stage, pieces taken
+  or dropped freely and chained only as the scheduler chains them, bursts
+  that end at any time, and cut pieces resumed at any byte not yet returned.
+  The scheduler harness of the split task takes latency, ratio and CS#
+  limit per CS in the reset cycle and holds them.
 
 The XIP port and line buffer, the system port and the address decoder have
 harnesses in ``formal/xip``, ``formal/sys_port`` and ``formal/addr_dec``,
@@ -725,6 +794,53 @@ writes are reached by its cover alone.
      - Property
      - Kind
      - Result
+   * - Splitter
+     - every piece lies within one page, a linear-mode wrap piece within its
+       container and a device wrap piece within its wrap, and a piece counts
+       no more bytes than the room the burst has left
+     - unbounded (k-induction, depth 8)
+     - proved
+   * - Splitter
+     - no burst holds CS# low longer than ``CS_MAX``, counted as the
+       sequencer counts it (up to four CA periods, the latency periods and
+       one period per device word, chained pieces included), at latencies 3
+       to 16, fixed and variable with or without a collision, at clk/2 and
+       clk/4, for linear pieces and device wrap commands
+     - unbounded (k-induction, depth 8)
+     - proved
+   * - Splitter
+     - the pieces of a request cover its bytes exactly once and in order,
+       also when a cut piece resumes at its first missing byte, and no piece
+       is empty unless the read buffer or the burst has no room left
+     - unbounded (k-induction, depth 8)
+     - proved
+   * - Splitter
+     - a device wrap command cut at the CS# limit resumes at its next byte in
+       wrap order, and its last piece ends exactly at the end of the wrap
+     - unbounded (k-induction, depth 8)
+     - proved
+   * - Splitter
+     - a piece ended by the page, the container, the CS# limit in a chained
+       burst, the read buffer and the 128-word cap, a device wrap resumed
+       after a cut, a chain onto another request, a burst that uses its whole
+       CS# limit at clk/4 and latency 16 in variable mode
+     - cover
+     - all reached by depth 13
+   * - Splitter in the scheduler
+     - with latency, ratio and CS# limit chosen per CS, every burst the
+       scheduler issues meets ``CS_MAX`` as the sequencer counts it with the
+       scheduler's own room and chaining, no piece is empty, every piece
+       starts at the entry's first byte not issued (in wrap order for a
+       wrap) and never runs past the entry, and the last piece ends it
+     - bounded, depth 24, which reaches a device wrap cut at the CS# limit
+       and resumed to its end (step 23)
+     - no failure. With the latency counted once in the scheduler's room
+       the CS# property fails at step 14
+   * - Splitter in the scheduler
+     - a device wrap cut at the CS# limit and resumed to its end, a chained
+       burst that uses its whole limit
+     - cover
+     - all reached by depth 24
    * - Buffers
      - a word picked at its push leaves after exactly the words that were
        ahead of it, with its own data and strobes or error flag (nothing
@@ -748,7 +864,9 @@ writes are reached by its cover alone.
        against the block of the cycle before, none from
        a grant to its completion, the completion goes to the owner, the
        owner stays while the slot is busy, an idle slot goes to the highest
-       eligible requester in the next cycle
+       eligible requester in the next cycle, probes and verify reads are 8
+       bytes and training reads 16, a result carries the compare of the
+       cycle before
      - unbounded (PDR)
      - proved
    * - Arbiter
@@ -779,7 +897,7 @@ writes are reached by its cover alone.
    * - Power manager
      - a request is answered within 27 cycles and ``pwr_ack`` falls within
        17 cycles of the release (23 and 16 were reached)
-     - bounded, depth 45
+     - bounded, depth 60
      - no failure
    * - Power manager
      - both crossings, two CS of a channel through entry, an ``MNT`` wake
@@ -902,6 +1020,19 @@ maintenance slot, read-buffer reservation, page and wrap splits, CS# limit
 cuts from RWDS pauses, timeouts, odd bytes (DR-02 is covered by tests) and a
 second CS.
 
+``mnt_slot`` is a message model of one channel's maintenance slot with two
+CS: the power manager's entry and wake, training and its short verify, a
+tracker probe, ``MNT`` ops, and a commit with its drain, apply and ratio
+switch, built from the conditions of the RTL. It checks that no op reaches a
+sleeping or blocked CS, that no state gets a message it does not expect, that
+nothing deadlocks, and that every commit and every sleep cycle can finish. It
+explores about 942,000 states in about 45 s, with at most three firmware or
+SoC requests between two quiet points. What it leaves out is listed in the
+model notes, section "Maintenance-slot protocol model". Two planted faults are
+deliberate test faults: a draining commit that keeps its hold through a sleep
+request (the hang the RTL avoids), found as a deadlock, and an arbiter that
+ignores the power manager's block.
+
 Counterexamples as test cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -930,6 +1061,12 @@ Counterexamples as test cases
        is enqueued and R keeps W's bit (the row check fails here). With the
        check off, a younger read takes W's slot and R waits for it forever
      - ``sched_unit.enqueue_as_blocker_leaves``
+   * - ``mnt_slot`` with a draining commit that keeps its hold
+     - a commit drains while ``pwr_req`` rises, the entry waits for the
+       commit to let go of its channel and the drain waits for the ports the
+       entry has closed, so neither finishes
+     - ``mixed_found.sleep_in_commit_traffic``,
+       ``mixed_ci.mixed_sleep_crossings``
 
 Mutants
 -------
@@ -1167,46 +1304,70 @@ Known issues
 Each line is an open item of this landing and its reason. A test that fails
 stays in the suite and is listed here and in ``dv/known_failures.txt``.
 
-* ``drift_sensor.drift_seen_by_sensor``: with the drift followed by the
-  predictor and probes four times rarer, two devices per channel, the strobe
-  reaches 2.75 taps from the eye centre (target 2). With so few probes the
-  training's own error of up to 1.5 taps is corrected slowly.
-* ``drift_clk4.drift_quarter_clock``: at clk/4 with two devices per channel
-  the strobe reaches 6.6 taps from the centre and probes take 2.7% to 3.8% of
-  channel time. Only the one-device clk/2 case must meet 2% (DR-10), but the
-  strobe misses too, because each edge is probed half as often against a
-  beat twice as long in taps.
-* The drift targets pass at seeds 1 and 2 only. On seeds 3 to 8
-  ``drift_fixed`` puts bursts up to 3.17 taps and ``drift_variable`` up to
-  3.09 taps off centre, while probes stay at most 1.35% of channel time.
-* DR-43 and DR-51 are rules of the specification with no test.
+* The drift target is missed after the second attempt of the ladder-probe
+  tracker. With the reset loop settings, ``drift_fixed`` passes at seed 5
+  only and ``drift_variable`` at seeds 2 and 5. The worst bursts over seeds
+  1 to 8 are 3.10 taps (fixed, seed 6) and 3.29 taps (variable, seed 1) from
+  the eye centre, while probes take at most 1.52% of channel time and no
+  data miscompares. The misses come from the start of the drift: the rate
+  starts at 0 and needs 30,000 to 45,000 cycles to reach the drift, while
+  the strobe lags by 0.6 to 1.0 tap on average. After about 70,000 cycles
+  the error stays within 1.6 taps. Reading noise (about 0.36 tap), whole-tap
+  codes and the training's centre error (up to about 0.6 tap at 40 ps) add
+  to it. No loop gain that was tried removed the lag. The cases are listed
+  one per seed in ``dv/known_failures.txt``.
+* The same target in the other configurations, also after the second
+  attempt, with the worst burst from the eye centre: two devices per channel
+  at clk/2 3.83 taps, one device at clk/4 4.87 taps, two devices at clk/4
+  (TR-4) 7.30 taps with probes at 2.08% of channel time, fixed taps of 28
+  and 52 ps 2.33 and 2.49 taps, rungs left out 3.15 taps, drift followed by
+  the predictor 2.60 taps, residual skews (TR-3) 2.25 taps. A temperature
+  step of 12 to 24 codes, and a deep power-down with unseen drift and a step,
+  stay within 2 taps.
+* A short verify of a side whose reference is not taken (after an enable, a
+  set load or a training, before the first probe of that side) only brings
+  the edges back into the ladder, so it follows an eye step of 6 taps by 4
+  (``train_restore.train_restore``).
+* ``train_unit.wake_verify_shifts_late`` and ``wake_verify_shifts_early``:
+  after the edge references are taken and the eye moves 7 taps, the
+  verify's probe codes differ by one tap from the verify model on one side
+  and at the centre read. The cause was not found in this landing.
+* During this landing ``pwr_entry.entry_exit_under_traffic`` once saw a
+  probe start 102 cycles after ``pwr_req`` rose, on an intermediate RTL. It
+  passes on the final RTL, and the cause was not analysed.
+* The training budget of 289 pattern reads allows about 42,800 cycles at
+  fixed latency 16 in the worst case, over the 40,000 of the target. The
+  measured trainings at latency 6 take about 11,000 cycles.
 * ``make synth``, ``make pnr`` and the gate-level runs were made part way
   through this landing, on the RTL with the XIP R skid register, and were
   not run again after the later changes to the training, tracker,
   maintenance arbiter, power manager, stored sets, predictor and commit. The
   slack of DR-57 and DR-59 is therefore not measured.
-* DR-64 to DR-66 are style findings of the last review and were not acted
-  on.
 * ``els_regs_chk.c_refuse_range`` counts the latency, wrap, page, timeout
   and wake-pulse rules together, because the commit checks them in one
   stage, so the plan's point of a refusal per rule is met only for the
   range group as a whole.
 * The XIP and system port proofs are bounded and shallow (depths 16 and 11),
-  and PDR gave no answer for either within several minutes. At depth 11
-  the system port completes only the first few writes, and the XIP task
-  never evicts a valid line. Their unbounded counterparts are the checker
-  assertions in simulation.
-* The Murphi models do not cover the maintenance slot shared by training,
-  probes and sleep entry.
+  and PDR gave no answer for either within several minutes. Runs of 15
+  minutes aimed at depths 20 and 14 got one step past the task depths, with
+  no failure. At depth 11 the system port completes only the first few
+  writes, and the XIP task never evicts a valid line. Their unbounded
+  counterparts are the checker assertions in simulation.
 * Per-channel sleep is not offered: ``pwr_req`` puts every enabled device to
   sleep.
-* The bounded scheduler property for chaining order (DR-20) holds to depth
-  24, but the case needs depth 25 or more, which was too slow to run. The
-  unit test and the checker assertion cover it in simulation.
-* The power manager's progress bounds are checked to depth 45 only, on one
-  channel and with environment bounds of one cycle. PDR found no proof in
-  five minutes. Every step that waits on nothing outside the unit is proved
-  to follow in the next cycle, unbounded.
+* The scheduler property for chaining order (DR-20) is bounded. Checked
+  without the other ``bmc`` properties it holds to depth 28 in the
+  ``chain`` task, past the depth of 25 that the case needs, and to depth 31
+  in a run of 15 minutes. PDR gave no answer in 15 minutes.
+* The power manager's progress bounds are checked to depth 60, on one
+  channel and with environment bounds of one cycle. A run of 15 minutes
+  reached depth 82 with no failure, and PDR found no proof in five minutes.
+  Every step that waits on nothing outside the unit is proved to follow in
+  the next cycle, unbounded.
+* The splitter is proved unbounded on its own, with the room of a burst
+  formed from the configuration as the specification gives it. Inside the
+  scheduler, with the scheduler's own room and chaining, the CS# limit and
+  the pieces of an entry are checked to depth 24 only.
 * ``els_pwr_chk.a_ack_fall_awake`` now applies to enabled CS only. A
   disabled CS can be in the wake time of an ``MNT`` pulse when ``pwr_ack``
   falls, because ``MNT`` runs outside the handshake, and the proof found that
