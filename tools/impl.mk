@@ -4,8 +4,10 @@ SYNTH_DIR := $(BUILD)/synth
 SYNTH_SCRIPT := $(ROOT)/tools/synth.tcl
 SYNTH_SDC := $(ROOT)/syn/els_psramc.sdc
 SYNTH_THREADS ?= 2
-# ELS_RAM_MACRO maps the 128 x 64 buffers to the register-file macro instead of flops
+# The 128 x 64 buffers go to the register-file macro, or to flops with SYNTH_RAM=flops
+SYNTH_RAM ?= macro
 SYNTH_DEFINES ?=
+SYNTH_ALL_DEFINES = $(if $(filter macro,$(SYNTH_RAM)),ELS_RAM_MACRO) $(SYNTH_DEFINES)
 SYNTH_UNITS := els_sys_port els_xip els_addr_dec els_regs els_pred els_pwr els_sched els_seq \
   els_rdp els_wrp els_wbuf els_rbuf els_train els_trk els_mnt_arb els_chan
 SYNTH_REPORTS := summary.txt results.rpt cells.rpt paths.rpt reg2reg.rpt endpoints.rpt estimate.rpt
@@ -20,10 +22,10 @@ CELL_LIBS := $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
 
 PNR_CONFIG := $(ROOT)/syn/config.mk
 PNR_TOP ?= $(TOP)
-# els_chan is past 40,000 cells, so its units are routed instead of the whole
+# Unit by unit layout is a secondary check. els_chan is covered by its own units.
 PNR_UNITS ?= $(filter-out els_chan,$(SYNTH_UNITS))
-PNR_CORES ?= 2
-PNR_TIMEOUT ?= 1800
+PNR_CORES ?= 4
+PNR_TIMEOUT ?= 3600
 # Extra flow variables, such as CORE_UTILIZATION for a small unit
 PNR_ARGS ?=
 LAYPNR ?= /usr/local/bin/laypnr
@@ -51,12 +53,12 @@ space := $(subst ,, )
 # every report is there and the setup slack is not negative.
 define synth_one
 mkdir -p $(2) && cd $(2) && TMPDIR=/tmp gatesyn $(SYNTH_SCRIPT) $(1) $(RTL_F) $(SYNTH_SDC) $(2) \
-  $(SYNTH_THREADS) $(SYNTH_DEFINES) > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }; \
+  $(SYNTH_THREADS) $(SYNTH_ALL_DEFINES) > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }; \
 for report in $(SYNTH_REPORTS) $(1).v; do \
   test -s $(2)/$$report || { echo "missing report $(2)/$$report"; exit 1; }; \
 done; \
 mkdir -p $(2)/ref && gatesyn ref --top $(1) $(addprefix --lib ,$(CELL_LIBS)) -D ELS_ASAP7_CELLS \
-  $(addprefix -D ,$(SYNTH_DEFINES)) -o $(2)/ref/ref.v --findings $(2)/ref/findings.txt -F $(RTL_F) \
+  $(addprefix -D ,$(SYNTH_ALL_DEFINES)) -o $(2)/ref/ref.v --findings $(2)/ref/findings.txt -F $(RTL_F) \
   > $(2)/ref/ref.log 2>&1 || { tail $(2)/ref/ref.log; exit 1; }; \
 cat $(2)/summary.txt; \
 awk '$$1 == "worst_slack_ps" { found = 1; if ($$2 < 0) bad = 1 } \
@@ -85,70 +87,43 @@ synth-units:
 
 # PLACE AND ROUTE
 # The flow takes the netlist as it is and redoes every stage on each call.
-# The timing script is written as the recipe is expanded, so the flow and
-# the checks are steps of their own.
+# Its wall time is kept beside the reports.
 .PHONY: pnr pnr-flow pnr-check pnr-units
 pnr-flow: $(if $(filter $(TOP),$(PNR_TOP)),synth,synth-unit-$(PNR_TOP))
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	@start=$$(date +%s); \
 	cd $(PNR_DIR) && TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(PNR_FLOW) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  > $(PNR_DIR)/flow.log 2>&1 \
-	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	  || { tail -30 $(PNR_DIR)/flow.log; exit 1; }; \
+	echo "flow_seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/flow_time.txt
 
-# Setup and hold at each corner on the extracted routed layout, and nets
-# without wires. The flow's run target gives the script its settings.
-define PNR_TIMING_TCL
-source $$::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-read_spef $$::env(RESULTS_DIR)/6_final.spef
-set out [open $(PNR_DIR)/timing.txt w]
-foreach corner {WC BC} {
-  puts $$out "$${corner}_setup_slack_ps [format %.1f [worst_slack -max -corner $$corner]]"
-  puts $$out "$${corner}_hold_slack_ps [format %.1f [worst_slack -min -corner $$corner]]"
-}
-set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
-  if {[$$net getSigType] in {POWER GROUND}} {
-    continue
-  }
-  set pins [expr {[llength [$$net getITerms]] + [llength [$$net getBTerms]]}]
-  if {$$pins > 1 && [$$net getWire] eq "NULL"} {
-    incr unrouted
-  }
-}
-puts $$out "unrouted_nets $$unrouted"
-close $$out
-foreach corner {WC BC} {
-  report_checks -path_delay max -corner $$corner -format full_clock_expanded
-  report_checks -path_delay min -corner $$corner -format full_clock_expanded
-}
-endef
+# Area, utilization, macros, setup and hold at each corner on the extracted
+# layout and nets without wires come from syn/els_pnr_report.tcl, run by the
+# flow's run target. The DRC count comes from the router's report.
+PNR_FIGURES = $(PNR_DIR)/figures.txt
 
 pnr-check:
 	@for file in $(PNR_RESULTS)/6_final.gds $(PNR_RESULTS)/6_final.odb $(PNR_RESULTS)/6_final.v \
 	  $(PNR_RESULTS)/6_final.spef $(PNR_REPORTS)/6_finish.rpt $(PNR_REPORTS)/5_route_drc.rpt; do \
 	  test -e $$file || { echo "missing $$file"; exit 1; }; \
 	done
-	$(file >$(PNR_DIR)/timing.tcl,$(PNR_TIMING_TCL))
-	@rm -f $(PNR_DIR)/timing.txt
-	@cd $(PNR_DIR) && $(PNR_FLOW) RUN_SCRIPT=$(PNR_DIR)/timing.tcl RUN_LOG_NAME_STEM=timing run \
-	  > $(PNR_DIR)/timing.log 2>&1 \
-	  || { tail -20 $(PNR_DIR)/timing.log; exit 1; }
-	@echo "drc_violations $$(grep -c 'violation type' $(PNR_REPORTS)/5_route_drc.rpt)" >> $(PNR_DIR)/timing.txt
-	@cat $(PNR_DIR)/timing.txt
+	@rm -f $(PNR_FIGURES) $(PNR_REPORTS)/els_figures.txt
+	@cd $(PNR_DIR) && $(PNR_FLOW) RUN_SCRIPT=$(ROOT)/syn/els_pnr_report.tcl RUN_LOG_NAME_STEM=figures run \
+	  > $(PNR_DIR)/figures.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/figures.log; exit 1; }
+	@{ cat $(PNR_REPORTS)/els_figures.txt; \
+	  echo "drc_violations $$(grep -c 'violation type' $(PNR_REPORTS)/5_route_drc.rpt)"; \
+	  cat $(PNR_DIR)/flow_time.txt 2>/dev/null; } > $(PNR_FIGURES)
+	@cat $(PNR_FIGURES)
 	@awk '$$1 == "unrouted_nets" || $$1 == "drc_violations" { counts++; if ($$2 != 0) bad = 1 } \
 	  /_slack_ps/ { found++; if ($$2 < 0) bad = 1 } \
-	  END { if (found < 4 || counts < 2 || bad) exit 1 }' $(PNR_DIR)/timing.txt
+	  END { if (found < 4 || counts < 2 || bad) exit 1 }' $(PNR_FIGURES)
 
-# PNR_TOP through the flow, the layout checks and the equivalence of its routed netlist.
-# The whole design is past 40,000 cells, so it is routed unit by unit.
-ifeq ($(PNR_TOP),$(TOP))
-pnr:
-	@$(SUB_MAKE) pnr-units
-else
+# PNR_TOP, the whole design by default, through the flow, the layout checks
+# and the equivalence of its routed netlist
 pnr: pnr-flow
 	@$(SUB_MAKE) pnr-check
 	@$(SUB_MAKE) eqcheck EQ_NETLIST=routed
-endif
 
 # Every unit runs, then the target fails if any of them did
 pnr-units:
@@ -201,20 +176,24 @@ eqcheck: eqcheck-inputs
 	@grep Verdict $(EQ_DIR)/run.log | sed 's/.*Verdict/Verdict/'
 
 # GATE-LEVEL CHECKS
-# The synthesized netlist of the whole design in the simulator, four-state from
-# unknown values, with the kit's cell models and no specify paths. gls-smoke runs
-# one top-level cocotb test against it; gls-reset runs the reset check of
-# syn/els_gls_reset_tb.sv. Both take the netlist that make synth left.
-GLS_DIR := $(BUILD)/gls
-GLS_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
+# A netlist of the whole design in the simulator, four-state from unknown values,
+# with the kit's cell models, no specify paths and the register-file model.
+# gls-smoke runs one top-level cocotb test against it, gls-reset the reset check
+# of syn/els_gls_reset_tb.sv. GLS_FROM=routed (the default) takes the netlist
+# that make pnr left, GLS_FROM=synth the one of make synth.
+GLS_FROM ?= routed
+GLS_DIR = $(BUILD)/gls/$(GLS_FROM)
+GLS_NETLIST ?= $(if $(filter synth,$(GLS_FROM)),$(SYNTH_DIR)/$(TOP).v,\
+  $(BUILD)/pnr/$(TOP)/results/asap7/$(TOP)/base/6_final.v)
 GLS_TEST ?= top_smoke
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_CELLS := $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_CELLS := $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GLS_CELL_DIR)/empty.v \
+  $(ROOT)/dv/macros/fakeregfile_128x64.v
 GLS_SIM_ARGS := -nospecify --timescale 1ns/1ps
 
 .PHONY: gls gls-files gls-smoke gls-reset
 gls-files:
-	@test -s $(GLS_NETLIST) || { echo "missing netlist $(GLS_NETLIST), run make synth first"; exit 1; }
+	@test -s $(GLS_NETLIST) || { echo "missing netlist $(GLS_NETLIST)"; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	@printf -- '-v %s\n' $(GLS_CELLS) > $(GLS_DIR)/netlist.f
 	@echo $(GLS_NETLIST) >> $(GLS_DIR)/netlist.f

@@ -69,8 +69,13 @@ read_rtl {*}$rtl_options $files
 set_reset_inputs rst_n
 set_design_rules -same_polarity -no_loops
 set_thread_count $threads
-# The 1 KB buffers are built from flops
-set_memory_limit 8192
+# The flow refuses arrays past 4,096 bits, which go to the register-file macro.
+# The flop build of the 1 KB buffers needs the limit raised.
+if {"ELS_RAM_MACRO" in $defines} {
+  set_memory_limit 4096
+} else {
+  set_memory_limit 8192
+}
 
 read_sdc $sdc
 synthesize -stages $out/stages
