@@ -13,7 +13,9 @@ module els_ram_1r1w #(
     output wire [DATA_W-1:0] rd_data
 );
 
-  // Synthesis may place the ASAP7 register-file macro for 128 x 64 arrays
+  // 128 x 64 arrays map to the ASAP7 register-file macro when ELS_RAM_MACRO is
+  // defined, as synthesis does by default. RTL simulation keeps the flops unless
+  // it defines the same and loads the macro model.
 `ifdef ELS_RAM_MACRO
   localparam USE_MACRO = (DEPTH == 128) && (ADDR_W == 7) && (DATA_W == 64);
 `else

@@ -1,0 +1,2 @@
+# Placement has buffered the reset nets, so recovery and removal are timed again
+unset_path_exceptions -to [all_registers -async_pins]
