@@ -416,34 +416,46 @@ module els_trk_cs (
         {TRK_LOOP_FRAC{1'b0}}
       }
   );
-  reg signed [SUM_W-1:0] dt_offset_step;
+
+  // CANDIDATE SUMS
+  // Every candidate comes from registers alone, and the update of this cycle only selects
+  // among them, which keeps the tap-move decision off the adders.
+  wire signed [SUM_W-1:0] dt_offset_base = $signed(
+      {{(SUM_W - TRK_LOOP_W) {dt_offset_q[TRK_LOOP_W-1]}}, dt_offset_q}
+  ) + (dt_accrue ? dt_rate_ext : {SUM_W{1'b0}});
+  wire signed [SUM_W-1:0] dt_sum_apply = dt_offset_base - dt_whole_loop;
+  wire signed [SUM_W-1:0] dt_sum_add = dt_offset_base + dt_add_ext;
+  wire signed [SUM_W-1:0] dt_sum_up = dt_offset_base - LOOP_TAP;
+  wire signed [SUM_W-1:0] dt_sum_down = dt_offset_base + LOOP_TAP;
+  reg signed [SUM_W-1:0] dt_offset_sum;
 
   always @(*) begin
     if (dt_do_apply) begin
-      dt_offset_step = -dt_whole_loop;
+      dt_offset_sum = dt_sum_apply;
     end else if (lp_add_valid) begin
-      dt_offset_step = dt_add_ext;
+      dt_offset_sum = dt_sum_add;
     end else if (dt_move_up) begin
-      dt_offset_step = -LOOP_TAP;
+      dt_offset_sum = dt_sum_up;
     end else if (dt_move_down) begin
-      dt_offset_step = LOOP_TAP;
+      dt_offset_sum = dt_sum_down;
     end else begin
-      dt_offset_step = {SUM_W{1'b0}};
+      dt_offset_sum = dt_offset_base;
     end
   end
 
-  wire signed [SUM_W-1:0] dt_offset_sum = $signed(
-      {{(SUM_W - TRK_LOOP_W) {dt_offset_q[TRK_LOOP_W-1]}}, dt_offset_q}
-  ) + (dt_accrue ? dt_rate_ext : {SUM_W{1'b0}}) + dt_offset_step;
+  // The limits are the range of F, so its guard bits tell an overflow without a compare
+  wire [SUM_W-TRK_LOOP_W:0] dt_offset_top = dt_offset_sum[SUM_W-1:TRK_LOOP_W-1];
+  wire dt_offset_high = ~dt_offset_top[SUM_W-TRK_LOOP_W] & (|dt_offset_top);
+  wire dt_offset_low = dt_offset_top[SUM_W-TRK_LOOP_W] & ~(&dt_offset_top);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_offset_q <= {TRK_LOOP_W{1'b0}};
     end else if (dt_do_set || dt_do_fw) begin
       dt_offset_q <= {TRK_LOOP_W{1'b0}};
-    end else if (dt_offset_sum > LOOP_MAX) begin
+    end else if (dt_offset_high) begin
       dt_offset_q <= LOOP_MAX[TRK_LOOP_W-1:0];
-    end else if (dt_offset_sum < LOOP_MIN) begin
+    end else if (dt_offset_low) begin
       dt_offset_q <= LOOP_MIN[TRK_LOOP_W-1:0];
     end else begin
       dt_offset_q <= dt_offset_sum[TRK_LOOP_W-1:0];
