@@ -50,12 +50,25 @@ def elaborates(tree, log):
     return result.returncode == 0
 
 
+def known_failures():
+    """Cases of dv/known_failures.txt, which fail on the design itself and so judge no mutant."""
+    known = set()
+    for line in (ROOT / "dv" / "known_failures.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            known.add(line.split()[0])
+    return known
+
+
+KNOWN = known_failures()
+
+
 def results_of(folder, case=""):
     """'pass', 'fail' or 'error' from the results of one test run, and its seconds of test time."""
     try:
         cases = ET.parse(folder / "results.xml").getroot().findall(".//testcase")
     except (OSError, ET.ParseError):
         return "error", 0.0
+    cases = [c for c in cases if f"{folder.name}.{c.get('name')}" not in KNOWN]
     if case:
         cases = [c for c in cases if c.get("name") == case]
     if not cases:
@@ -75,8 +88,12 @@ def run_test(tree, test, out, seed, limit):
     out.mkdir(parents=True, exist_ok=True)
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     env.update(TMPDIR="/tmp", COCOTB_MAX_FAILURES="1", ELS_TREE_ID="")
+    skipped = [key.partition(".")[2] for key in KNOWN if key.partition(".")[0] == name]
     if case:
         env["COCOTB_TEST_FILTER"] = rf"\.{case}$"
+    elif skipped:
+        # a known failure would end the run at its first case, so it is left out
+        env["COCOTB_TEST_FILTER"] = r"^(?!.*\.(?:" + "|".join(map(re.escape, skipped)) + r")$)"
     try:
         with open(out / "make.log", "w") as stream:
             subprocess.run(["make", "-C", str(tree), f"test-{name}", f"BUILD={out}", f"SEED={seed}"],
