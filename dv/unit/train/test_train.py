@@ -915,6 +915,32 @@ async def wake_retrain_fail_clears_valid(dut):
     assert env.sets == stored, "a wake without a set load wrote a set"
 
 
+# TRACKER PROBE WITHOUT A READING
+@cocotb.test()
+async def probe_timeout_no_reading(dut):
+    """A probe to a device that stops driving RWDS ends on the timeout and counts as failed."""
+    env, _ = await full_training(dut, 74, 40, eye_kwargs=QUIET)
+    dut.cfg_trk_period.value = 600
+    dut.cfg_trk_en.value = 1
+    for _ in range(4000):
+        if (int(dut.dt_kref_ok.value) & 0b11) == 0b11:
+            break
+        await ClockCycles(dut.clk, 5)
+    else:
+        raise AssertionError("no reference on both sides 20,000 cycles after the training")
+    fails = int(dut.dt_fails.value) & 0xFFFFFFFF
+    env.phy.devices[0].no_rwds = True
+    for _ in range(4000):
+        if (int(dut.dt_fails.value) & 0xFFFFFFFF) != fails:
+            break
+        await ClockCycles(dut.clk, 5)
+    else:
+        raise AssertionError("no probe failed in 20,000 cycles with the device silent")
+    assert (int(dut.dt_fails.value) & 0xFFFFFFFF) == fails + 1, "one timed-out probe counted more than once"
+    dut.cfg_trk_en.value = 0
+    env.phy.devices[0].no_rwds = False
+
+
 # PENDING OFFSET BEFORE THE WRITE-BACK
 @cocotb.test()
 async def switch_applies_pending(dut):
