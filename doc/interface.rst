@@ -2122,9 +2122,10 @@ Bits [11:9] of ``TRK_LOOP`` are reserved and read 0. The reset values of the
 whole registers are 0x02080BB8 for ``TRK_CFG``, 0x02080100 for ``TRK_STARVE``
 and 0x000040F1 for ``TRK_LOOP``.
 
-The reset values meet the drift target with one device per channel at clk/2.
-With two devices per channel or at clk/4, firmware doubles PERIOD for each
-doubling of the load and raises RATE_SHIFT by one for each doubling.
+The reset values are set for one device per channel at clk/2, with probes
+at about 1.5% of channel time. With two devices per channel or at clk/4,
+firmware doubles PERIOD for each doubling of the load and raises RATE_SHIFT
+by one for each doubling.
 
 Predictor registers
 ~~~~~~~~~~~~~~~~~~~

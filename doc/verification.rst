@@ -389,8 +389,17 @@ in that mode (1, 3, 12, 13, 18 to 37, 50 and 51). Seeds 2, 4 to 6, 8, 10 and
 40 to 42 passed without it, and seeds 11 and 15 to 17 with sleep requests
 kept out of commits only.
 
-These seeds ran before the two fixes and were not run again after them. The
-``mixed_ci`` and ``mixed_found`` cases pass on the fixed design.
+Those seeds ran before the two fixes. On the RTL of this landing, after the
+tracker redesign and before only the last timing change of the tracker's
+loop offset (which keeps its function), seeds 1 to 52 all pass, in 47 to
+82 s each. One failure of seed 70 on an earlier tree was a testbench fault
+(a sleep request withdrawn before the run's only entry left the end-of-run
+check without a completed sleep cycle), fixed in the bench. Eight seeds (6,
+9, 13, 27, 33, 39, 41 and 42) run in CI as ``mixed_random_s6`` to
+``mixed_random_s42``. Between them they draw fixed and variable latency at
+counts 3, 4, 6 and 8 and every action and sleep kind. A run checks about 30
+to 180 transactions and 5 to 15 actions, because retraining four devices
+after the reset takes about half of its 40,000 cycles.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1266,39 +1275,19 @@ What was run
 ------------
 
 * ``.ci/run`` in a clean clone with an empty ``HOME``, on the RTL and tests
-  of this landing: lint, elaboration, every test, coverage, every proof task
-  and every mutant row, in one job pool of 8. It passed in 1,681 s
-  (28 minutes) on a machine shared with other runs.
-* ``make test`` in that run: 346 cases passed and 0 failed outside the two
-  known failures, ``drift_sensor`` and ``drift_clk4``, listed below and in
-  ``dv/known_failures.txt``.
-* ``make coverage`` in that run: line coverage 98.8% (3,693 of 3,739
-  lines), branch coverage 97.8% (1,497 of 1,531 arms), every one of the 111
-  cover points reached, no exclusion.
-* ``make formal`` in that run: all 17 tasks of the seven harnesses pass.
-  Run alone on a loaded machine, the XIP ``bmc`` task took 95 s to 214 s,
-  the scheduler ``bmc`` task 4.5 to 21 minutes and every other task under
-  2.5 minutes.
-* ``make mutants`` in that run: of 69 rows, 58 killed, 7 proved
-  equivalent, 2 waived and 2 gone with their lines. Before it, every row on
-  a file changed in this landing was run again on its own, and M22, M25 and
-  M26 were proved equivalent again on the changed files.
-* ``make synth``, on the RTL with the XIP R skid register and before the
-  later changes of this landing: 256,823 cells, 38,949 um2, worst slack
-  +84.1 ps and no negative slack. ``xip_rready`` reaches only the XIP
-  port's R and skid registers and its outstanding count, with +1,416 ps to
-  spare. Synthesis of ``els_pred`` was run before and after the changes of
-  DR-61 to DR-63.
-* ``make pnr`` on the same RTL, unit by unit (15 units, ``els_chan``
-  through its own units): every net routed, no DRC violation, positive
-  setup and hold slack at WC and BC, and every routed netlist proved equal
-  to its RTL. The smallest slacks are +85.1 ps setup at WC
-  (``els_addr_dec``) and +7.2 ps hold at BC (``els_pred``).
-* ``make gls-reset`` and ``make gls-smoke`` on the same netlist: it leaves
-  reset with every control output known and passes ``top_smoke``. ID,
-  response and last of the system port's R channel stay unknown until the
-  first beat and are judged only with their valid.
-* ``make model``: both models pass and each planted fault is found.
+  of this release: lint, elaboration, every test, coverage, every proof task
+  and every mutant row, in one job pool of 8. It ran for 2,253 s on a machine shared with layout and sweep runs. Lint, elaboration, test, formal and mutants passed. Coverage failed on one cover point, ``els_mnt_arb_chk.c_probe_bad`` (a tracker probe without a reading), which no test reached. The case ``train_unit.probe_timeout_no_reading`` was added after the run for it, and ``train_unit`` was run again on Verilator in the same build folder.
+* ``make test`` in that run: 371 cases passed and 0 failed outside the 24 known failures listed below and in ``dv/known_failures.txt``. The case added after the run passes on its own.
+* ``make coverage`` in that run: with ``train_unit`` run again as said above, line coverage 98.5% (3,992 of 4,054 lines), branch coverage 97.3% (1,563 of 1,606 arms), every one of the 125 cover points reached, no exclusion.
+* ``make formal`` in that run: all 22 tasks of the nine ``.sby`` files pass.
+* ``make mutants`` in that run: of 75 rows, 64 killed, 7 proved equivalent, 2 waived, 3 gone with their lines (M14, M43, M46) and 1 that no longer builds (M69). M75 survived ``trk_unit``, whose ladder never leaves out the rung of DQ4, and is killed by the new ``trk_probe_unit``.
+* ``make synth`` on the released RTL: 158,269 cells, 36,841 registers, 4
+  register-file macros, 25,441 um2, worst setup slack +6.6 ps (the
+  tracker's loop offset, after its candidate sums were moved ahead of the
+  select) and no negative slack. Before that change the same path missed by
+  49.7 to 198 ps.
+* ``make pnr`` and ``make gls``: on the released RTL. Layout of the whole block with every net routed, no DRC violation, setup +374.9 ps (WC) and +677.4 ps (BC), hold +40.7 ps (WC) and +7.4 ps (BC), the routed netlist proved equal to the RTL with the macros compared at their pins, and the routed netlist leaves reset with every control output known and passes ``top_smoke``. The macro pins were cleared of DRC errors by keeping vias off the pin edges (720 errors with the router's own placement, 1,505 and 1,516 in two other attempts).
+* ``make model``: the three models pass and each planted fault is found.
 * The mixed sweep and the drift seeds 1 to 8 as given above.
 
 Known issues
@@ -1341,11 +1330,6 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * The training budget of 289 pattern reads allows about 42,800 cycles at
   fixed latency 16 in the worst case, over the 40,000 of the target. The
   measured trainings at latency 6 take about 11,000 cycles.
-* ``make synth``, ``make pnr`` and the gate-level runs were made part way
-  through this landing, on the RTL with the XIP R skid register, and were
-  not run again after the later changes to the training, tracker,
-  maintenance arbiter, power manager, stored sets, predictor and commit. The
-  slack of DR-57 and DR-59 is therefore not measured.
 * ``els_regs_chk.c_refuse_range`` counts the latency, wrap, page, timeout
   and wake-pulse rules together, because the commit checks them in one
   stage, so the plan's point of a refusal per rule is met only for the

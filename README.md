@@ -1,4 +1,4 @@
-# Elsinore-PSRAMC
+# Elsinore-PSRAMC 1.0
 
 Elsinore-PSRAMC is a dual-channel x8 DDR PSRAM controller with two AXI4 slave ports (a read-only
 XIP port and a read/write system port) and an APB4 register block. Each channel serves two chip
@@ -16,8 +16,8 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
 
  els_chan: els_sched (queue, hazards, chaining, els_split) --> els_seq --> PHY out
            els_wbuf --> els_wrp --> PHY out      PHY in --> els_rdp --> els_rbuf / XIP line / compare
-           els_train (training, short verify) and els_trk (probes, live codes) share
-           the maintenance slot through els_mnt_arb
+           els_train (training, short verify) and els_trk (ladder probes, eye loop, live codes)
+           share the maintenance slot through els_mnt_arb
 ```
 
 ## Features
@@ -33,64 +33,71 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   read chaining, device wrap commands with wrap resume.
 - Template-driven sequencer with fixed and variable latency (refresh collisions), CK at clk/2 or
   clk/4, CS# limit cut, RWDS pauses, RWDS timeout with SLVERR, register writes and wake pulses.
-- Read training in four steps (taps per CK, round trip, strobe sweep, per-DQ deskew), truncated
-  windows reported as failures, a short verify of at most 9 reads, stored training sets per CS and
-  CK ratio with a drift term, and ratio switches that reload a set instead of retraining.
-- Drift tracking with idle-slot probes at alternating edges, rate-aided edge loops and one-tap
-  moves between bursts. Drift prediction from the 10-bit sensor code with a two-cell EV LUT
-  cascade segment index and a second-order Horner evaluator, loaded by firmware.
-- Power management: datapath, XIP line-store and predictor clock gates driven from flops, opened a
-  cycle ahead and closed after a programmable hold (4 cycles by default), a four-phase
-  `pwr_req`/`pwr_ack` handshake, deep power-down or hybrid sleep per CS, wake with the predicted
-  offset applied and a short verify, and a wake before the first access after reset.
+- Read training in four steps (taps per CK, round trip, strobe sweep, per-DQ deskew), with each
+  deskew edge taken between offsets that pass and fail three reads in a row, truncated windows
+  reported as failures, stored training sets per CS and CK ratio with a drift term, and ratio
+  switches that reload a set instead of retraining.
+- Drift tracking with ladder probes in idle slots: an 8-byte pattern read with the strobe at one
+  edge and the eight DQs spread over deskew rungs around it measures where the edge is, against a
+  reference taken after each training or load. One eye position, drift rate and width per CS, a
+  rate that carries the strobe between probes and through sleep, acquisition probes after a load,
+  and one-tap moves between bursts. Drift prediction from the 10-bit sensor code with a two-cell
+  EV LUT cascade segment index and a second-order Horner evaluator, loaded by firmware.
+- Power management: datapath, XIP line-store and predictor clock gates driven from flops, a
+  four-phase `pwr_req`/`pwr_ack` handshake, deep power-down or hybrid sleep per CS, wake with the
+  predicted offset and the drift rate applied and a short verify of at most 9 ladder-probe reads,
+  and a wake before the first access after reset.
 - APB4 registers with shadowed per-CS configuration, a draining commit, template table, training
-  control and results, stored sets, tracker and predictor tables, power control, sticky errors
-  and an interrupt.
+  control and results, stored sets, tracker loop settings and predictor tables, power control,
+  sticky errors and an interrupt.
 
-## Measured results
+## Results
 
-Figures come from `make test` at seed 1 unless a target is named.
+Figures come from the tests of `make test` at seed 1 unless a seed or target is named.
 
-| Figure | Result | Target | Measured by |
+| Requirement target | Result | Target | Measured by |
 |---|---|---|---|
+| Full training of one device at 166 MHz CK | 10,806 cycles at 28 ps, 9,168 at 40 ps, 8,760 at 52 ps (worst CS, 168, 147 and 136 pattern reads) | at most 40,000 cycles | `make test-train_time_28`, `_40`, `_52` |
+| Re-lock after deep power-down, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 548 cycles, 3 verify reads per device, at 28, 40 and 52 ps and in hybrid sleep; `pwr_req` fall to `pwr_ack` fall 1,935 cycles | at most 4,000 cycles | `make test-pwr_relock` |
+| Strobe within 2 taps of the eye centre over 100,000 cycles of random traffic, one device per channel, clk/2, latency 6, fixed and variable, seeds 1 to 8 | missed: fixed passes at seed 5 only, worst 3.10 taps (seed 6); variable passes at seeds 2 and 5, worst 3.29 taps (seed 1); no miscompare (a known issue) | within 2 taps, no miscompare | `make test-drift_fixed`, `drift_fixed_s2` to `_s8`, and the same for `drift_variable` |
+| Tracking probes, same runs | at most 1.52% of channel time | at most 2% | same |
 | Sequential 128-byte reads, fixed latency 6, CK at clk/2 | 95.2% (channel 0) and 95.3% (channel 1) of raw DQ bandwidth | at least 80% | `make test-traffic_bw` |
-| Full training of one device at clk/2 (166 MHz CK), worst CS | 9,708 cycles at 28 ps, 8,292 at 40 ps, 7,662 at 52 ps | at most 40,000 | `make test-train_time_28`, `_40`, `_52` |
-| Re-lock after deep power-down with the temperature stepped in sleep, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 464 / 464 / 464 cycles at 28 / 40 / 52 ps, 3 verify reads per device; `pwr_req` fall to `pwr_ack` fall 1,853 cycles | at most 4,000 | `make test-pwr_relock` |
-| Strobe against eye centre, 100,000 cycles of random traffic, one device per channel, clk/2, fixed latency 6 | seed 1: worst -1.84 taps, probes 1.25% and 1.22% of channel time; seeds 2 to 8, measured part way through this landing: worst 3.17 taps (a known issue), probes at most 1.35% | within 2 taps, probes at most 2% | `make test-drift_fixed SEED=N` |
-| Same, variable latency | seed 1: worst +1.76 taps, probes 1.01% and 0.91%; seeds 2 to 8, measured part way through this landing: worst 3.09 taps (a known issue), probes at most 1.04% | within 2 taps, at most 2% | `make test-drift_variable SEED=N` |
-| Drift seen by the sensor, probe period 9,600, two devices per channel | worst 2.75 taps, probes 0.66% and 0.73% (a known issue) | within 2 taps | `make test-drift_sensor` |
-| Two devices per channel, clk/4 | worst 6.57 taps, probes 2.73% and 3.77% (a known issue) | within 2 taps, probes reported | `make test-drift_clk4` |
-| Sparse load, one 32-byte read every 20,000 cycles, 200,000 cycles, two tracked devices per channel | clock enables low: channel 0 95.44%, channel 1 95.73%, XIP line store 100%, predictor 100% | at least 95% | `make test-pwr_sparse` |
-| Predictor over all 1,024 codes | within 0.73 ULP of NumPy; within the segmentation's acceptable error against the generated curves | 1 ULP | `make test-pred_unit` |
-| Unit, top-level and stress tests at seed 1 | 346 passed, 0 failed; 2 further cases fail as listed known issues | every test passes | `make test` |
-| Line and branch coverage of the shipped RTL, same tests on Verilator | lines 98.8%, branches 97.8%, 111 of 111 cover points, no exclusion | 90% each, every point | `make coverage` |
-| One-line RTL mutants | 69 drawn: 58 killed, 7 proved equivalent, 2 waived, 2 gone with their lines | no survivor, at most two waived | `make mutants` |
-| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | passed in 1,681 s on a shared machine | half an hour | `.ci/run` |
-| Scheduler properties | counts and dependency rows proved unbounded, ordering and nothing lost or duplicated to depth 24 | proved at small size | `make formal` |
-| Buffers, maintenance arbiter, power manager, decoder | buffer order and nothing lost, arbiter ownership and a 13-cycle grant bound, power handshake and blocking, decoder enqueue and wait bounds proved unbounded; power progress (27 and 17 cycles) to depth 45 | proved at small size | `make formal` |
-| XIP port and system port | XIP R order, line ownership, wrap revisit and progress to depth 16; system port per-ID order, write chunks, B and the close rule to depth 11 | proved at small size | `make formal` |
-| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset, 40,000 cycles | 42 seeds run before the fixes of this landing found two design faults, both fixed since and kept as `mixed_found` cases; the sweep was not run again | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
-| Protocol models | both pass, each planted fault found; they do not model the shared maintenance slot | pass | `make model` |
+| Sparse load, one 32-byte read every 20,000 cycles, datapath clock enables low | channel 0 95.85%, channel 1 95.94%, XIP line store and predictor 100% | at least 95% | `make test-pwr_sparse` |
+| Predictor over all 1,024 codes | within 0.73 ULP of NumPy, and within the segmentation's error bound against each generated curve | 1 ULP of NumPy, within the segmentation's error | `make test-pred_unit` |
+
+The other configurations held to the drift figures miss them too (two devices per channel at
+clk/2, clk/4, 28 and 52 ps taps, rungs left out, drift followed by the predictor, residual skews);
+their figures are in the known-issues list of `doc/verification.rst`. A temperature step of 12 to
+24 codes, and a deep power-down with unseen drift and a temperature step, stay within 2 taps.
+
+| Check | Result | Target | Measured by |
+|---|---|---|---|
+| Unit, top-level and stress tests | 371 cases passed and 0 failed in the CI run below, with 24 further cases failing as listed known issues (the drift target in 21 runs, `train_restore` and two `train_unit` cases); one case added after that run (`train_unit.probe_timeout_no_reading`) passes | every test passes | `make test` |
+| Line and branch coverage of the shipped RTL, same tests on Verilator | lines 98.5%, branches 97.3%, 125 of 125 cover points, no exclusion (the last point reached by the case added after the CI run, with `train_unit` run again) | 90% each, every point | `make coverage` |
+| One-line RTL mutants | 75 rows: 64 killed, 7 proved equivalent, 2 waived, 3 gone with their lines, 1 that no longer builds | no survivor, at most two waived | `make mutants` |
+| Proofs | 22 of 22 tasks pass: the splitter unbounded on its own and to depth 24 inside the scheduler, chaining order to depth 28, power-manager progress to depth 60, XIP and system port to depths 16 and 11, the rest unbounded | proved at small size | `make formal` |
+| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | seeds 1 to 52 pass, on the RTL of this release before its last timing change (which keeps the function of the tracker's loop offset); eight of them run in CI | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
+| Protocol models | all three pass (the maintenance slot in 942,046 states), each planted fault found | pass | `make model` |
+| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | 2,253 s for the whole pool on a machine shared with layout and sweep runs; in that run only coverage failed, on the one cover point that the case added after it reaches | half an hour | `.ci/run` |
 
 The failing cases and missed targets are listed, with their reasons, in the known-issues list of
 `doc/verification.rst`.
 
-### Implementation on ASAP7 at 333 MHz (3.0 ns), slow corner RVT libraries
+### Implementation on ASAP7 at 333 MHz (3.0 ns)
 
-The read and write buffers and the predictor tables are built from flops. The register-file macro
-can be selected (`SYNTH_DEFINES=ELS_RAM_MACRO`), but the router leaves DRC errors at its pins (see
-`doc/verification.rst`).
+The read and write buffers are placed on the platform's 128 x 64 register-file macro, through the
+RAM wrapper, with a simulation model of our own. `SYNTH_RAM=flops` builds them from flops instead.
+The whole block is laid out as one block at the slow (WC) and fast (BC) corners, with 100 ps of
+setup and 20 ps of hold uncertainty.
 
 | Step | Result | Measured by |
 |---|---|---|
-| Synthesis of `els_psramc` | 256,823 cells, 38,949 um2, worst setup slack +84.1 ps (XIP request FIFO through the decoder's prefetch lookup into the system port's AR stage) | `make synth` |
-| Layout, unit by unit (the design and `els_chan` are past 40,000 cells, so their 15 units are routed) | every net routed, no DRC violation, positive setup and hold slack at WC and BC; smallest +85.1 ps setup at WC (`els_addr_dec`) and +7.2 ps hold at BC (`els_pred`); every routed netlist proved equal to its RTL | `make pnr` |
-| Synthesized netlist started from unknown values | leaves reset with every control output known, and passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
+| Synthesis of `els_psramc`, slow corner, 3.0 ns | 158,269 cells, 36,841 registers, 4 macros, 25,441 um2; worst setup slack +6.6 ps (the tracker's loop offset), no negative slack | `make synth` |
+| Layout of the whole block | die 227.7 x 227.7 um, 183,798 cells (26,723 um2) and 4 macros (1,124 um2), 54.7% utilization; every net routed, no DRC violation; setup +374.9 ps at WC (`phy1_rx_valid` to the sequencer), +677.4 ps at BC; hold +40.7 ps at WC, +7.4 ps at BC (predictor pipeline); 1,399 s of flow time on 3 cores beside other runs | `make pnr` |
+| Routed netlist against the RTL, whole block | equivalent, macros compared at their pins | `make pnr` (its last step) |
+| Routed netlist from unknown values | leaves reset with every control output known; passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
 
-These runs were made part way through this landing, on the RTL with the XIP R skid register and
-before the later changes to the training, tracker, arbiter, power manager, stored sets, predictor
-and commit (see `doc/verification.rst`). The layout runs need `FLOW_HOME` to point at
-OpenROAD-flow-scripts.
+These runs were made on the released RTL. The layout script and its settings are in `syn/`.
 
 ## Using it
 
@@ -98,27 +105,28 @@ OpenROAD-flow-scripts.
 make lint      # Verilator -Wall and slang on the shipped file list
 make test      # every unit and top-level cocotb test, summarized as "N passed, N failed"
 make elab      # elaboration check: no latch, loop, undriven or multiply driven net
-make model     # Murphi protocol models (outside CI)
 make formal    # every SymbiYosys proof task under formal/, in parallel
 make mutants   # one-line RTL faults against the tests that should catch them
 make coverage  # the same tests on Verilator with line, branch and cover-point counts
+make model     # Murphi protocol models with rumur (outside CI)
 make synth     # synthesis of the whole design (outside CI)
-make pnr       # layout of every unit and equivalence of the routed netlists (outside CI)
-make gls       # the synthesized netlist from unknown values and under top_smoke (outside CI)
+make pnr       # layout of the whole block and equivalence of the routed netlist (outside CI)
+make gls       # the routed netlist from unknown values and under top_smoke (outside CI)
 make ci        # what CI runs: lint, elab, test, coverage, formal and mutants in one job pool
 ```
 
 `bash .ci/run` installs the Python packages of `dv/requirements.txt` into `build/venv` and runs
-`make ci`. The tools that run each step, and their versions, are listed in `tools/README.rst`.
+`make ci`. `make model`, `make synth`, `make pnr` and `make gls` stay outside CI. The tools that
+run each step, and their versions, are listed in `tools/README.rst`.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | design (`els_psramc.f`), checkers (`els_psramc_chk.f`), include files |
-| `dv/` | models, harness, unit and top-level tests, mutant scripts |
-| `doc/` | specification (`interface.rst`), architecture, design review, verification plan |
-| `model/` | Murphi models of the ordering rules |
-| `syn/` | timing constraints and flow settings |
+| `dv/` | models, harness, unit and top-level tests, mutant scripts, macro simulation model |
+| `doc/` | specification (`interface.rst`), architecture, design review, verification plan, models |
+| `model/` | Murphi models of the ordering rules and the maintenance slot |
+| `syn/` | timing constraints, layout settings and report scripts |
 | `sw/` | C register header |
 | `tools/` | tool-specific make include and scripts |
