@@ -1280,7 +1280,7 @@ What was run
 * ``make test`` in that run: 371 cases passed and 0 failed outside the 24 known failures listed below and in ``dv/known_failures.txt``. The case added after the run passes on its own.
 * ``make coverage`` in that run: with ``train_unit`` run again as said above, line coverage 98.5% (3,992 of 4,054 lines), branch coverage 97.3% (1,563 of 1,606 arms), every one of the 125 cover points reached, no exclusion.
 * ``make formal`` in that run: all 22 tasks of the nine ``.sby`` files pass.
-* ``make mutants`` in that run: of 75 rows, 64 killed, 7 proved equivalent, 2 waived, 3 gone with their lines (M14, M43, M46) and 1 that no longer builds (M69). M75 survived ``trk_unit``, whose ladder never leaves out the rung of DQ4, and is killed by the new ``trk_probe_unit``.
+* ``make mutants`` in that run: of 75 rows, 62 killed, 7 proved equivalent, 2 waived, 3 gone with their lines (M14, M43, M46) and 1 that no longer builds (M69). M75 survived ``trk_unit``, whose ladder never leaves out the rung of DQ4, and is killed by the new ``trk_probe_unit``.
 * ``make synth`` on the released RTL: 158,269 cells, 36,841 registers, 4
   register-file macros, 25,441 um2, worst setup slack +6.6 ps (the
   tracker's loop offset, after its candidate sums were moved ahead of the

@@ -74,7 +74,7 @@ their figures are in the known-issues list of `doc/verification.rst`. A temperat
 |---|---|---|---|
 | Unit, top-level and stress tests | 371 cases passed and 0 failed in the CI run below, with 24 further cases failing as listed known issues (the drift target in 21 runs, `train_restore` and two `train_unit` cases); one case added after that run (`train_unit.probe_timeout_no_reading`) passes | every test passes | `make test` |
 | Line and branch coverage of the shipped RTL, same tests on Verilator | lines 98.5%, branches 97.3%, 125 of 125 cover points, no exclusion (the last point reached by the case added after the CI run, with `train_unit` run again) | 90% each, every point | `make coverage` |
-| One-line RTL mutants | 75 rows: 64 killed, 7 proved equivalent, 2 waived, 3 gone with their lines, 1 that no longer builds | no survivor, at most two waived | `make mutants` |
+| One-line RTL mutants | 75 rows: 62 killed, 7 proved equivalent, 2 waived, 3 gone with their lines, 1 that no longer builds | no survivor, at most two waived | `make mutants` |
 | Proofs | 22 of 22 tasks pass: the splitter unbounded on its own and to depth 24 inside the scheduler; scheduler counts and dependency rows unbounded, its ordering and nothing lost or duplicated to depth 24, chaining order to depth 28; buffers, maintenance arbiter, power handshake and decoder unbounded, power-manager progress to depth 60; XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
 | Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | seeds 1 to 52 pass, on the RTL of this release before its last timing change (which keeps the function of the tracker's loop offset); eight of them run in CI | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
 | Protocol models | all three pass (the maintenance slot in 942,046 states), each planted fault found | pass | `make model` |
