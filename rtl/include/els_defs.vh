@@ -159,7 +159,14 @@ localparam integer TS_LATE_LSB = 56;
 localparam integer TS_ALIGN_LSB = 64;
 localparam integer TS_DRIFT_LSB = 74;
 localparam integer TS_VALID = 83;
-localparam integer TSET_W = 84;
+localparam integer TS_KREF_E_LSB = 84;  // early edge reference, signed, EDGE_FRAC fraction bits
+localparam integer TS_KREF_L_LSB = 96;
+localparam integer TS_FRAC_LSB = 108;  // centre estimate minus the strobe code
+localparam integer TS_WIDTH_LSB = 117;  // eye width, EDGE_FRAC fraction bits
+localparam integer TS_REF_OK = 133;  // both references hold a measurement
+localparam integer TSET_W = 134;
+localparam integer KREF_W = 12;  // signed taps, EDGE_FRAC fraction bits, -8 to +8
+localparam integer FRAC_W = 9;  // signed taps, EDGE_FRAC fraction bits, -1/2 to +1/2
 
 // TRACKER
 localparam integer TRK_PERIOD_W = 16;
@@ -183,6 +190,13 @@ localparam integer TRK_POS_SHIFT_W = 4;
 localparam integer TRK_RATE_SHIFT_W = 5;
 localparam integer TRK_WIDTH_SHIFT_W = 4;
 localparam integer TRK_RATE_SHIFT_MIN = 12;
+localparam integer TRK_ACQ_LEN_W = 5;  // log2 of the rate window in cycles
+localparam integer TRK_ACQ_THRESH_W = 8;  // taps with 4 fraction bits
+localparam integer TRK_ACQ_RUN_W = 4;  // same-sign readings that start an acquisition
+localparam integer TRK_ACQ_SETTLE_W = 4;  // readings before the rate window opens
+localparam integer ALLOW_SHARE_W = 8;  // probe allowance per cycle, 2^-12 of a cycle
+localparam integer ALLOW_FRAC = 12;
+localparam integer ALLOW_LEVEL_W = 16;  // whole cycles of allowance, as read by firmware
 
 // PREDICTOR
 localparam integer TEMP_W = 10;
