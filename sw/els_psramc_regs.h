@@ -40,7 +40,7 @@
 #define ELS_REG_TMPL_BASE   0x400u
 #define ELS_REG_TMPL(entry, word) (ELS_REG_TMPL_BASE + 16u * (entry) + 4u * (word))
 #define ELS_REG_TSET_BASE   0x800u
-#define ELS_TSET_STRIDE     0x010u
+#define ELS_TSET_STRIDE     0x020u
 #define ELS_TSET_INDEX(cs, ratio) (2u * (cs) + (ratio))
 #define ELS_REG_TSET(index, word) (ELS_REG_TSET_BASE + ELS_TSET_STRIDE * (index) + 4u * (word))
 #define ELS_REG_TRK_BASE    0xC00u
@@ -54,6 +54,14 @@
 #define ELS_TRK_OFFSET      0x18u
 #define ELS_TRK_LOOP        0x1Cu
 #define ELS_REG_TRK(cs, reg) (ELS_REG_TRK_BASE + ELS_TRK_STRIDE * (cs) + (reg))
+#define ELS_REG_TRK_ACQ_BASE 0xC80u
+#define ELS_TRK_ACQ_STRIDE  0x010u
+#define ELS_TRK_ACQ         0x0u
+#define ELS_TRK_REF         0x4u
+#define ELS_TRK_EST         0x8u
+#define ELS_REG_TRK_ACQ(cs, reg) (ELS_REG_TRK_ACQ_BASE + ELS_TRK_ACQ_STRIDE * (cs) + (reg))
+#define ELS_REG_TRK_ALLOW_BASE 0xCC0u
+#define ELS_REG_TRK_ALLOW(ch) (ELS_REG_TRK_ALLOW_BASE + 4u * (ch))
 #define ELS_REG_PRED_BASE   0x1000u
 #define ELS_REG_PRED_CTRL   0x1000u
 #define ELS_REG_PRED_OUT    0x1004u
@@ -137,7 +145,8 @@
 #define ELS_PWRS_RETRAINED_SHIFT 12
 #define ELS_PWRS_RETRAINED(cs)  (1u << (ELS_PWRS_RETRAINED_SHIFT + (cs)))
 
-/* TSET words: 0 STROBE, ALIGN, VALID; 1 DQ0..DQ5; 2 DQ6, DQ7, EARLY; 3 LATE, DRIFT */
+/* TSET words: 0 STROBE, ALIGN, VALID; 1 DQ0..DQ5; 2 DQ6, DQ7, EARLY; 3 LATE, DRIFT;
+   4 KREF_E, KREF_L, REF_OK; 5 FRAC, WIDTH; 6 and 7 reserved */
 #define ELS_TSW_ALIGN_SHIFT     8
 #define ELS_TSW_ALIGN_MASK      (0x3FFu << ELS_TSW_ALIGN_SHIFT)
 #define ELS_TSW_VALID           (1u << 31)
@@ -146,6 +155,15 @@
 #define ELS_TSW_LATE_MASK       0xFFu
 #define ELS_TSW_DRIFT_SHIFT     16 /* signed, 9 bits */
 #define ELS_TSW_DRIFT_MASK      (0x1FFu << ELS_TSW_DRIFT_SHIFT)
+#define ELS_TSW_KREF_E_SHIFT    0  /* signed taps, 8 fraction bits, 12 bits */
+#define ELS_TSW_KREF_E_MASK     (0xFFFu << ELS_TSW_KREF_E_SHIFT)
+#define ELS_TSW_KREF_L_SHIFT    16
+#define ELS_TSW_KREF_L_MASK     (0xFFFu << ELS_TSW_KREF_L_SHIFT)
+#define ELS_TSW_REF_OK          (1u << 31)
+#define ELS_TSW_FRAC_SHIFT      0  /* signed taps, 8 fraction bits, 9 bits */
+#define ELS_TSW_FRAC_MASK       (0x1FFu << ELS_TSW_FRAC_SHIFT)
+#define ELS_TSW_WIDTH_SHIFT     16 /* taps, 8 fraction bits */
+#define ELS_TSW_WIDTH_MASK      (0xFFFFu << ELS_TSW_WIDTH_SHIFT)
 
 /* TRK_CFG, TRK_STARVE, TRK_CODES, TRK_OFFSET, TRK_LOOP */
 #define ELS_TRKC_PERIOD_SHIFT   0
@@ -155,8 +173,6 @@
 #define ELS_TRKC_AUTO           (1u << 24)
 #define ELS_TRKC_EN             (1u << 25)
 #define ELS_TRK_STARVE_MASK     0xFFFFu
-#define ELS_TRK_ACQ_PROBES_SHIFT 16
-#define ELS_TRK_ACQ_PROBES_MASK (0xFFu << ELS_TRK_ACQ_PROBES_SHIFT)
 #define ELS_TRK_ACQ_SHIFT_SHIFT 24
 #define ELS_TRK_ACQ_SHIFT_MASK  (0xFu << ELS_TRK_ACQ_SHIFT_SHIFT)
 #define ELS_TRK_CODES_EARLY_SHIFT 0
@@ -174,6 +190,31 @@
 #define ELS_TRKL_WIDTH_SHIFT_MASK  (0xFu << ELS_TRKL_WIDTH_SHIFT_SHIFT)
 #define ELS_TRKL_RATE_SHIFT     16 /* signed, 2^-20 tap per cycle, read-only */
 #define ELS_TRKL_RATE_MASK      (0xFFFFu << ELS_TRKL_RATE_SHIFT)
+
+/* TRK_ACQ, TRK_REF, TRK_EST, TRK_ALLOW */
+#define ELS_TRKA_LEN_SHIFT      0 /* rate window of 2^LEN cycles */
+#define ELS_TRKA_LEN_MASK       (0x1Fu << ELS_TRKA_LEN_SHIFT)
+#define ELS_TRKA_POS_SHIFT_SHIFT 8
+#define ELS_TRKA_POS_SHIFT_MASK (0xFu << ELS_TRKA_POS_SHIFT_SHIFT)
+#define ELS_TRKA_THRESH_SHIFT   12 /* taps, 4 fraction bits */
+#define ELS_TRKA_THRESH_MASK    (0xFFu << ELS_TRKA_THRESH_SHIFT)
+#define ELS_TRKA_RUN_SHIFT      20 /* 0 disables */
+#define ELS_TRKA_RUN_MASK       (0xFu << ELS_TRKA_RUN_SHIFT)
+#define ELS_TRKA_SETTLE_SHIFT   24
+#define ELS_TRKA_SETTLE_MASK    (0xFu << ELS_TRKA_SETTLE_SHIFT)
+#define ELS_TRKR_KREF_E_SHIFT   0  /* signed taps, 8 fraction bits, 12 bits */
+#define ELS_TRKR_KREF_E_MASK    (0xFFFu << ELS_TRKR_KREF_E_SHIFT)
+#define ELS_TRKR_KREF_L_SHIFT   16
+#define ELS_TRKR_KREF_L_MASK    (0xFFFu << ELS_TRKR_KREF_L_SHIFT)
+#define ELS_TRKR_OK_E           (1u << 30)
+#define ELS_TRKR_OK_L           (1u << 31)
+#define ELS_TRKE_OFFSET_SHIFT   0  /* signed, 1/256 tap */
+#define ELS_TRKE_OFFSET_MASK    (0xFFFFu << ELS_TRKE_OFFSET_SHIFT)
+#define ELS_TRKE_ACQ            (1u << 16)
+#define ELS_ALLOW_SHARE_SHIFT   0  /* 2^-12 cycle per cycle */
+#define ELS_ALLOW_SHARE_MASK    (0xFFu << ELS_ALLOW_SHARE_SHIFT)
+#define ELS_ALLOW_LEVEL_SHIFT   16 /* whole cycles, read-only */
+#define ELS_ALLOW_LEVEL_MASK    (0xFFFFu << ELS_ALLOW_LEVEL_SHIFT)
 
 /* PRED_CTRL, PRED_OUT, tables (written whole, only while PRED_CTRL.EN = 0) */
 #define ELS_PRED_EN             (1u << 0)
@@ -279,7 +320,9 @@
 #define ELS_RST_CS_DESKEW_LO    0x21084210u
 #define ELS_RST_CS_DESKEW_HI    0x00000210u
 #define ELS_RST_TRK_CFG         0x02080BB8u
-#define ELS_RST_TRK_STARVE      0x02080100u
+#define ELS_RST_TRK_STARVE      0x02000100u
+#define ELS_RST_TRK_ACQ         0x0441810Eu
+#define ELS_RST_TRK_ALLOW       0x0000004Du
 #define ELS_RST_TRK_LOOP        0x000040F1u
 #define ELS_RST_PWR_CTRL        0x00000400u
 #define ELS_RST_PWR_STATUS      0x000000AAu

@@ -1,6 +1,7 @@
 """Register map of the APB block, kept by hand next to rtl/include/els_regmap.vh.
 
-Per-CS registers are addressed as ``REG_CS_BASE + cs * REG_CS_STRIDE + offset``.
+Per-CS registers are addressed as ``REG_CS_BASE + cs * REG_CS_STRIDE + offset``, and
+``reg_addr`` finds any register by name (with the channel for TRK_ALLOW).
 Template entries take four words each, bits [32k+31:32k] of the 128-bit entry at
 ``REG_TMPL_BASE + 16 * entry + 4 * k``.
 """
@@ -59,6 +60,19 @@ TRK = {
     "TRK_OFFSET": 0x18,
     "TRK_LOOP": 0x1C,
 }
+
+# ACQUISITION BLOCKS, at REG_TRK_ACQ_BASE + cs * REG_TRK_ACQ_STRIDE + offset
+REG_TRK_ACQ_BASE = 0xC80
+REG_TRK_ACQ_STRIDE = 0x010
+TRK_ACQ_REGS = {
+    "TRK_ACQ": 0x0,
+    "TRK_REF": 0x4,
+    "TRK_EST": 0x8,
+}
+
+# PROBE ALLOWANCE, at REG_TRK_ALLOW_BASE + 4 * ch
+REG_TRK_ALLOW_BASE = 0xCC0
+REG_TRK_END = 0xCC8  # end of the tracker region, exclusive
 
 # TABLES
 REG_TMPL_BASE = 0x400
@@ -129,9 +143,10 @@ REASON_TIMEOUT = 6
 REASON_NOT_READY = 7
 REASON_NAMES = ("NONE", "NO_WINDOW", "TRUNC_LOW", "TRUNC_HIGH", "NO_CK", "DESKEW_RANGE", "TIMEOUT", "NOT_READY")
 
-# STORED TRAINING SETS, one of four words per (CS, ratio)
+# STORED TRAINING SETS, six words and two reserved ones per (CS, ratio)
 TSET_SETS = 8
-TSET_STRIDE = 0x10
+TSET_STRIDE = 0x20
+TSET_WORDS = 6
 TS_STROBE_LSB = 0  # word 0
 TS_ALIGN_LSB = 8
 TS_VALID = 31
@@ -139,13 +154,20 @@ TS_EARLY_LSB = 16  # word 2, above DQ6 and DQ7
 TS_LATE_LSB = 0  # word 3
 TS_DRIFT_LSB = 16
 TS_DRIFT_W = 9
+TS_KREF_E_LSB = 0  # word 4
+TS_KREF_L_LSB = 16
+TS_REF_OK = 31
+TS_FRAC_LSB = 0  # word 5
+TS_WIDTH_LSB = 16
+KREF_W = 12
+FRAC_W = 9
+WIDTH_W = 16
 
 TRK_PERIOD_LSB = 0
 TRK_MIN_EYE_LSB = 16
 TRK_AUTO_RETRAIN = 24
 TRK_EN = 25
 TRK_STARVE_LSB = 0
-TRK_ACQ_PROBES_LSB = 16
 TRK_ACQ_SHIFT_LSB = 24
 TRK_PENDING_LSB = 0
 TRK_DRIFT_LSB = 16
@@ -156,6 +178,22 @@ TRK_RATE_LSB = 16
 TRK_RATE_W = 16
 TRK_PERIOD_RESET = 3000
 TRK_RATE_SHIFT_RESET = 15
+
+ACQ_LEN_LSB = 0
+ACQ_POS_SHIFT_LSB = 8
+ACQ_THRESH_LSB = 12
+ACQ_RUN_LSB = 20
+ACQ_SETTLE_LSB = 24
+REF_KREF_E_LSB = 0
+REF_KREF_L_LSB = 16
+REF_OK_E = 30
+REF_OK_L = 31
+EST_OFFSET_LSB = 0
+EST_OFFSET_W = 16
+EST_ACQ = 16
+ALLOW_SHARE_LSB = 0
+ALLOW_LEVEL_LSB = 16
+ALLOW_SHARE_RESET = 77
 
 PWR_MODE_LSB = 0
 PWR_HOLD_LSB = 8
@@ -181,8 +219,10 @@ RESET = {
     "CS_TR_CK": 0,
     "CS_TR_EYE": 0,
     "TRK_CFG": 0x0208_0BB8,
-    "TRK_STARVE": 0x0208_0100,
+    "TRK_STARVE": 0x0200_0100,
     "TRK_LOOP": 0x0000_40F1,
+    "TRK_ACQ": 0x0441_810E,
+    "TRK_ALLOW": 0x0000_004D,
 }
 
 # OP KINDS
@@ -238,6 +278,14 @@ def reg_addr(name, cs=None):
         if cs is None or not 0 <= cs < NUM_CS:
             raise ValueError(f"{name} needs a CS index 0 to {NUM_CS - 1}")
         return REG_TRK_BASE + cs * REG_TRK_STRIDE + TRK[name]
+    if name in TRK_ACQ_REGS:
+        if cs is None or not 0 <= cs < NUM_CS:
+            raise ValueError(f"{name} needs a CS index 0 to {NUM_CS - 1}")
+        return REG_TRK_ACQ_BASE + cs * REG_TRK_ACQ_STRIDE + TRK_ACQ_REGS[name]
+    if name == "TRK_ALLOW":
+        if cs is None or not 0 <= cs < NUM_CH:
+            raise ValueError(f"{name} needs a channel index 0 to {NUM_CH - 1}")
+        return REG_TRK_ALLOW_BASE + 4 * cs
     raise KeyError(f"unknown register {name}")
 
 
@@ -310,12 +358,14 @@ def tset_index(cs, ratio):
 
 
 def tset_addr(cs, ratio, word):
-    """APB address of word ``word`` (0 to 3) of the stored set of (``cs``, ``ratio``)."""
+    """APB address of word ``word`` (0 to 7, 6 and 7 reserved) of the stored set of (``cs``, ``ratio``)."""
     return REG_TSET_BASE + TSET_STRIDE * tset_index(cs, ratio) + 4 * word
 
 
-def tset_words(strobe=0, deskew=(0,) * 8, early=0, late=0, align=0, drift=0, valid=1):
-    """The four words of a stored set. ``drift`` is signed, in taps."""
+def tset_words(strobe=0, deskew=(0,) * 8, early=0, late=0, align=0, drift=0, valid=1,
+               kref_e=0, kref_l=0, ref_ok=0, frac=0, width=0):
+    """The six stored words of a set. ``drift`` is signed, in taps. ``kref_e``, ``kref_l`` and
+    ``frac`` are signed and ``width`` unsigned, all in 1/256 tap."""
     packed = 0
     for index, code in enumerate(deskew):
         packed |= (code & 0x1F) << (5 * index)
@@ -324,14 +374,16 @@ def tset_words(strobe=0, deskew=(0,) * 8, early=0, late=0, align=0, drift=0, val
         packed & 0x3FFF_FFFF,
         packed >> 30 | (early & 0xFF) << TS_EARLY_LSB,
         (late & 0xFF) << TS_LATE_LSB | (drift & 0x1FF) << TS_DRIFT_LSB,
+        (kref_e & 0xFFF) << TS_KREF_E_LSB | (kref_l & 0xFFF) << TS_KREF_L_LSB | (ref_ok & 1) << TS_REF_OK,
+        (frac & 0x1FF) << TS_FRAC_LSB | (width & 0xFFFF) << TS_WIDTH_LSB,
     ]
 
 
 def tset_fields(words):
-    """Fields of a stored set from its four words."""
+    """Fields of a stored set from its first four words, or from six with the references."""
     packed = (words[1] & 0x3FFF_FFFF) | (words[2] & 0x3FF) << 30
     drift = (words[3] >> TS_DRIFT_LSB) & 0x1FF
-    return dict(
+    fields = dict(
         strobe=(words[0] >> TS_STROBE_LSB) & 0xFF,
         align=(words[0] >> TS_ALIGN_LSB) & 0x3FF,
         valid=(words[0] >> TS_VALID) & 1,
@@ -340,10 +392,19 @@ def tset_fields(words):
         late=(words[3] >> TS_LATE_LSB) & 0xFF,
         drift=drift - (1 << TS_DRIFT_W) if drift >> (TS_DRIFT_W - 1) else drift,
     )
+    if len(words) >= TSET_WORDS:
+        fields.update(
+            kref_e=signed(words[4] >> TS_KREF_E_LSB & 0xFFF, KREF_W),
+            kref_l=signed(words[4] >> TS_KREF_L_LSB & 0xFFF, KREF_W),
+            ref_ok=words[4] >> TS_REF_OK & 1,
+            frac=signed(words[5] >> TS_FRAC_LSB & 0x1FF, FRAC_W),
+            width=words[5] >> TS_WIDTH_LSB & 0xFFFF,
+        )
+    return fields
 
 
-# Bits a stored set keeps; the others read zero
-TSET_WORD_MASK = (0x8003_FFFF, 0x3FFF_FFFF, 0x00FF_03FF, 0x01FF_00FF)
+# Bits a stored set keeps; the others read zero, as do words 6 and 7
+TSET_WORD_MASK = (0x8003_FFFF, 0x3FFF_FFFF, 0x00FF_03FF, 0x01FF_00FF, 0x8FFF_0FFF, 0xFFFF_01FF, 0, 0)
 
 
 def tr_status_fields(value):
@@ -376,14 +437,44 @@ def trk_cfg(period=TRK_PERIOD_RESET, min_eye=8, auto_retrain=0, en=1):
             | (auto_retrain & 1) << TRK_AUTO_RETRAIN | (en & 1) << TRK_EN)
 
 
-def trk_starve(starve=256, acq_probes=8, acq_shift=2):
-    return ((starve & 0xFFFF) << TRK_STARVE_LSB | (acq_probes & 0xFF) << TRK_ACQ_PROBES_LSB
-            | (acq_shift & 0xF) << TRK_ACQ_SHIFT_LSB)
+def trk_starve(starve=256, acq_probes=None, acq_shift=2):
+    """TRK_STARVE value. ``acq_probes`` is accepted for older callers and ignored, since the field is retired."""
+    del acq_probes
+    return (starve & 0xFFFF) << TRK_STARVE_LSB | (acq_shift & 0xF) << TRK_ACQ_SHIFT_LSB
 
 
 def trk_loop(pos_shift=1, rate_shift=TRK_RATE_SHIFT_RESET, width_shift=4):
     return ((pos_shift & 0xF) << TRK_POS_SHIFT_LSB | (rate_shift & 0x1F) << TRK_RATE_SHIFT_LSB
             | (width_shift & 0xF) << TRK_WIDTH_SHIFT_LSB)
+
+
+def trk_acq(length=14, pos_shift=1, thresh=0x18, run=4, settle=4):
+    """TRK_ACQ value. ``thresh`` is in taps with 4 fraction bits (0x18 is 1.5 taps)."""
+    return ((length & 0x1F) << ACQ_LEN_LSB | (pos_shift & 0xF) << ACQ_POS_SHIFT_LSB
+            | (thresh & 0xFF) << ACQ_THRESH_LSB | (run & 0xF) << ACQ_RUN_LSB
+            | (settle & 0xF) << ACQ_SETTLE_LSB)
+
+
+def trk_ref_fields(value):
+    """Edge references of a TRK_REF value, signed, in 1/256 tap."""
+    return dict(kref_e=signed(value >> REF_KREF_E_LSB & 0xFFF, KREF_W),
+                kref_l=signed(value >> REF_KREF_L_LSB & 0xFFF, KREF_W),
+                ok_e=value >> REF_OK_E & 1, ok_l=value >> REF_OK_L & 1)
+
+
+def trk_est_fields(value):
+    """Offset C - S in 1/256 tap, signed, and the acquiring flag of a TRK_EST value."""
+    return dict(offset=signed(value >> EST_OFFSET_LSB & 0xFFFF, EST_OFFSET_W), acq=value >> EST_ACQ & 1)
+
+
+def trk_allow(share=ALLOW_SHARE_RESET):
+    """TRK_ALLOW value to write. ``share`` is the allowance per cycle in 2^-12 cycle."""
+    return (share & 0xFF) << ALLOW_SHARE_LSB
+
+
+def trk_allow_level(value):
+    """Allowance in whole cycles from a TRK_ALLOW value."""
+    return value >> ALLOW_LEVEL_LSB & 0xFFFF
 
 
 def trk_rate(loop):

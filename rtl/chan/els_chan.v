@@ -87,11 +87,16 @@ module els_chan (
     cfg_trk_min_eye,
     cfg_trk_auto,
     cfg_trk_en,
-    cfg_trk_acq_probes,
     cfg_trk_acq_shift,
     cfg_trk_pos_shift,
     cfg_trk_rate_shift,
     cfg_trk_width_shift,
+    cfg_trk_acq_len,
+    cfg_trk_acq_pos_shift,
+    cfg_trk_acq_thresh,
+    cfg_trk_acq_run,
+    cfg_trk_acq_settle,
+    cfg_allow_share,
     rg_code_we,
     rg_code_strobe,
     rg_code_deskew,
@@ -110,6 +115,12 @@ module els_chan (
     dt_starved,
     dt_err,
     dt_rate,
+    dt_kref_e,
+    dt_kref_l,
+    dt_kref_ok,
+    dt_offset,
+    dt_acq,
+    ma_allow_level,
     pd_en,
     pd_valid,
     pd_src,
@@ -264,11 +275,16 @@ module els_chan (
   input wire [CS_PER_CH*EYE_W-1:0] cfg_trk_min_eye;
   input wire [CS_PER_CH-1:0] cfg_trk_auto;
   input wire [CS_PER_CH-1:0] cfg_trk_en;
-  input wire [CS_PER_CH*TRK_ACQ_W-1:0] cfg_trk_acq_probes;
   input wire [CS_PER_CH*TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
   input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_pos_shift;
   input wire [CS_PER_CH*TRK_RATE_SHIFT_W-1:0] cfg_trk_rate_shift;
   input wire [CS_PER_CH*TRK_WIDTH_SHIFT_W-1:0] cfg_trk_width_shift;
+  input wire [CS_PER_CH*TRK_ACQ_LEN_W-1:0] cfg_trk_acq_len;
+  input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_acq_pos_shift;
+  input wire [CS_PER_CH*TRK_ACQ_THRESH_W-1:0] cfg_trk_acq_thresh;
+  input wire [CS_PER_CH*TRK_ACQ_RUN_W-1:0] cfg_trk_acq_run;
+  input wire [CS_PER_CH*TRK_ACQ_SETTLE_W-1:0] cfg_trk_acq_settle;
+  input wire [ALLOW_SHARE_W-1:0] cfg_allow_share;
   input wire [CS_PER_CH-1:0] rg_code_we;
   input wire [STROBE_W-1:0] rg_code_strobe;
   input wire [DESKEW_BUS_W-1:0] rg_code_deskew;
@@ -287,6 +303,12 @@ module els_chan (
   output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_starved;
   output wire [CS_PER_CH-1:0] dt_err;
   output wire [CS_PER_CH*TRK_RATE_W-1:0] dt_rate;
+  output wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_e;
+  output wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_l;
+  output wire [CS_PER_CH*2-1:0] dt_kref_ok;
+  output wire [CS_PER_CH*TRKE_OFFSET_W-1:0] dt_offset;
+  output wire [CS_PER_CH-1:0] dt_acq;
+  output wire [ALLOW_LEVEL_W-1:0] ma_allow_level;
 
   // PREDICTOR
   input wire pd_en;
@@ -453,11 +475,15 @@ module els_chan (
   wire tr_ld_cs;
   wire [STROBE_W-1:0] tr_ld_strobe;
   wire [DESKEW_BUS_W-1:0] tr_ld_deskew;
-  wire [EYE_W-1:0] tr_ld_early;
-  wire [EYE_W-1:0] tr_ld_late;
   wire [TEMP_W-1:0] tr_ld_align;
   wire [DRIFT_W-1:0] tr_ld_drift_add;
   wire tr_ld_shift;
+  wire [FRAC_W-1:0] tr_ld_frac;
+  wire [TRK_WIDTH_W-1:0] tr_ld_width;
+  wire [KREF_W-1:0] tr_ld_kref_e;
+  wire [KREF_W-1:0] tr_ld_kref_l;
+  wire tr_ld_kref_ok;
+  wire [EDGE_FX_W-1:0] tr_ld_move;
   wire [CS_PER_CH-1:0] tr_apply;
   wire [CS_PER_CH-1:0] tr_invalidate;
   wire [CS_PER_CH-1:0] dt_ref_busy;
@@ -474,9 +500,8 @@ module els_chan (
   wire dt_res_bad;
   wire [CS_PER_CH*EDGE_FX_W-1:0] dt_early_fx;
   wire [CS_PER_CH*EDGE_FX_W-1:0] dt_late_fx;
-  wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_e;
-  wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_l;
-  wire [CS_PER_CH*2-1:0] dt_kref_ok;
+  wire [CS_PER_CH*FRAC_W-1:0] dt_frac;
+  wire [CS_PER_CH*TRK_WIDTH_W-1:0] dt_width;
   wire [CS_PER_CH*STROBE_W-1:0] dt_probe_code_e;
   wire [CS_PER_CH*STROBE_W-1:0] dt_probe_code_l;
   reg ch_cs_high_q;
@@ -762,58 +787,60 @@ module els_chan (
 
   // MAINTENANCE SLOT ARBITER
   els_mnt_arb u_mnt_arb (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pm_block      (pm_block),
-      .tr_lock       (tr_lock),
-      .dt_strobe     (dt_strobe),
-      .dt_deskew     (dt_deskew),
-      .pm_op_valid   (pm_op_valid),
-      .pm_op_ready   (pm_op_ready),
-      .pm_op_kind    (pm_op_kind),
-      .pm_op_cs      (pm_op_cs),
-      .pm_op_tmpl    (pm_op_tmpl),
-      .pm_op_done    (pm_op_done),
-      .tr_op_valid   (tr_op_valid),
-      .tr_op_ready   (tr_op_ready),
-      .tr_op_cs      (tr_op_cs),
-      .tr_op_short   (tr_op_short),
-      .tr_op_strobe  (tr_op_strobe),
-      .tr_op_deskew  (tr_op_deskew),
-      .tr_res_valid  (tr_res_valid),
-      .tr_res_fail   (tr_res_fail),
-      .tr_res_pass   (tr_res_pass),
-      .tr_res_timeout(tr_res_timeout),
-      .tr_res_bad    (tr_res_bad),
-      .mt_valid      (mt_valid),
-      .mt_ready      (mt_ready),
-      .mt_kind       (mt_kind),
-      .mt_cs         (mt_cs),
-      .mt_tmpl       (mt_tmpl),
-      .mt_done       (mt_done),
-      .dt_op_valid   (dt_op_valid),
-      .dt_op_ready   (dt_op_ready),
-      .dt_op_cs      (dt_op_cs),
-      .dt_op_strobe  (dt_op_strobe),
-      .dt_op_deskew  (dt_op_deskew),
-      .dt_res_valid  (dt_res_valid),
-      .dt_res_pass   (dt_res_pass),
-      .dt_res_bad    (dt_res_bad),
-      .ma_valid      (ma_valid),
-      .sc_mt_ready   (sc_mt_ready),
-      .ma_kind       (ma_kind),
-      .ma_cs         (ma_cs),
-      .ma_tmpl       (ma_tmpl),
-      .ma_len        (ma_len),
-      .ma_dest       (ma_dest),
-      .ma_strobe     (ma_strobe),
-      .ma_deskew     (ma_deskew),
-      .ma_busy       (ma_busy),
-      .sq_mt_end     (sq_mt_end),
-      .rp_cmp_valid  (rp_cmp_valid),
-      .rp_cmp_fail   (rp_cmp_fail),
-      .rp_cmp_pass   (rp_cmp_pass),
-      .rp_cpl_status (rp_cpl_status)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pm_block       (pm_block),
+      .tr_lock        (tr_lock),
+      .dt_strobe      (dt_strobe),
+      .dt_deskew      (dt_deskew),
+      .cfg_allow_share(cfg_allow_share),
+      .ma_allow_level (ma_allow_level),
+      .pm_op_valid    (pm_op_valid),
+      .pm_op_ready    (pm_op_ready),
+      .pm_op_kind     (pm_op_kind),
+      .pm_op_cs       (pm_op_cs),
+      .pm_op_tmpl     (pm_op_tmpl),
+      .pm_op_done     (pm_op_done),
+      .tr_op_valid    (tr_op_valid),
+      .tr_op_ready    (tr_op_ready),
+      .tr_op_cs       (tr_op_cs),
+      .tr_op_short    (tr_op_short),
+      .tr_op_strobe   (tr_op_strobe),
+      .tr_op_deskew   (tr_op_deskew),
+      .tr_res_valid   (tr_res_valid),
+      .tr_res_fail    (tr_res_fail),
+      .tr_res_pass    (tr_res_pass),
+      .tr_res_timeout (tr_res_timeout),
+      .tr_res_bad     (tr_res_bad),
+      .mt_valid       (mt_valid),
+      .mt_ready       (mt_ready),
+      .mt_kind        (mt_kind),
+      .mt_cs          (mt_cs),
+      .mt_tmpl        (mt_tmpl),
+      .mt_done        (mt_done),
+      .dt_op_valid    (dt_op_valid),
+      .dt_op_ready    (dt_op_ready),
+      .dt_op_cs       (dt_op_cs),
+      .dt_op_strobe   (dt_op_strobe),
+      .dt_op_deskew   (dt_op_deskew),
+      .dt_res_valid   (dt_res_valid),
+      .dt_res_pass    (dt_res_pass),
+      .dt_res_bad     (dt_res_bad),
+      .ma_valid       (ma_valid),
+      .sc_mt_ready    (sc_mt_ready),
+      .ma_kind        (ma_kind),
+      .ma_cs          (ma_cs),
+      .ma_tmpl        (ma_tmpl),
+      .ma_len         (ma_len),
+      .ma_dest        (ma_dest),
+      .ma_strobe      (ma_strobe),
+      .ma_deskew      (ma_deskew),
+      .ma_busy        (ma_busy),
+      .sq_mt_end      (sq_mt_end),
+      .rp_cmp_valid   (rp_cmp_valid),
+      .rp_cmp_fail    (rp_cmp_fail),
+      .rp_cmp_pass    (rp_cmp_pass),
+      .rp_cpl_status  (rp_cpl_status)
   );
 
   // TRAINING ENGINE
@@ -854,6 +881,8 @@ module els_chan (
       .dt_kref_e      (dt_kref_e),
       .dt_kref_l      (dt_kref_l),
       .dt_kref_ok     (dt_kref_ok),
+      .dt_frac        (dt_frac),
+      .dt_width       (dt_width),
       .dt_align       (dt_align),
       .dt_drift       (dt_drift),
       .dt_pending     (dt_pending),
@@ -866,11 +895,15 @@ module els_chan (
       .tr_ld_cs       (tr_ld_cs),
       .tr_ld_strobe   (tr_ld_strobe),
       .tr_ld_deskew   (tr_ld_deskew),
-      .tr_ld_early    (tr_ld_early),
-      .tr_ld_late     (tr_ld_late),
       .tr_ld_align    (tr_ld_align),
       .tr_ld_drift_add(tr_ld_drift_add),
       .tr_ld_shift    (tr_ld_shift),
+      .tr_ld_frac     (tr_ld_frac),
+      .tr_ld_width    (tr_ld_width),
+      .tr_ld_kref_e   (tr_ld_kref_e),
+      .tr_ld_kref_l   (tr_ld_kref_l),
+      .tr_ld_kref_ok  (tr_ld_kref_ok),
+      .tr_ld_move     (tr_ld_move),
       .tr_apply       (tr_apply),
       .tr_invalidate  (tr_invalidate),
       .tr_op_valid    (tr_op_valid),
@@ -996,81 +1029,93 @@ module els_chan (
   end
 
   els_trk u_trk (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ch_id              (ch_id),
-      .cfg_en             (cfg_en),
-      .cfg_trk_en         (cfg_trk_en),
-      .cfg_trk_auto       (cfg_trk_auto),
-      .cfg_trk_period     (cfg_trk_period),
-      .cfg_trk_starve     (cfg_trk_starve),
-      .cfg_trk_min_eye    (cfg_trk_min_eye),
-      .cfg_trk_acq_probes (cfg_trk_acq_probes),
-      .cfg_trk_acq_shift  (cfg_trk_acq_shift),
-      .cfg_trk_pos_shift  (cfg_trk_pos_shift),
-      .cfg_trk_rate_shift (cfg_trk_rate_shift),
-      .cfg_trk_width_shift(cfg_trk_width_shift),
-      .pd_en              (pd_en),
-      .pd_valid           (pd_valid),
-      .pd_src             (pd_src),
-      .pd_ch              (pd_ch),
-      .pd_tag             (pd_tag),
-      .pd_code            (pd_code),
-      .pd_value           (pd_value),
-      .pd_reload          (pd_reload),
-      .pd_last_code       (pd_last_code),
-      .dt_pd_req          (dt_pd_req),
-      .dt_pd_tag          (dt_pd_tag),
-      .dt_pd_code         (dt_pd_code),
-      .pd_req_ready       (pd_req_ready),
-      .rg_code_we         (ch_code_we),
-      .rg_code_strobe     (ch_code_strobe),
-      .rg_code_deskew     (ch_code_deskew),
-      .rg_code_valid      (ch_code_valid),
-      .tr_ld_valid        (tr_ld_valid),
-      .tr_ld_cs           (tr_ld_cs),
-      .tr_ld_shift        (tr_ld_shift),
-      .tr_ld_strobe       (tr_ld_strobe),
-      .tr_ld_deskew       (tr_ld_deskew),
-      .tr_ld_early        (tr_ld_early),
-      .tr_ld_late         (tr_ld_late),
-      .tr_ld_align        (tr_ld_align),
-      .tr_ld_drift_add    (tr_ld_drift_add),
-      .pm_block           (pm_block | {CS_PER_CH{pm_close}}),
-      .pm_apply           (pm_apply | tr_apply),
-      .ch_idle_slot       (ch_idle_slot),
-      .ch_boundary        (ch_boundary),
-      .dt_op_valid        (dt_op_valid),
-      .dt_op_ready        (dt_op_ready),
-      .dt_op_cs           (dt_op_cs),
-      .dt_op_strobe       (dt_op_strobe),
-      .dt_op_deskew       (dt_op_deskew),
-      .dt_res_valid       (dt_res_valid),
-      .dt_res_pass        (dt_res_pass),
-      .dt_res_bad         (dt_res_bad),
-      .dt_strobe          (dt_strobe),
-      .dt_deskew          (dt_deskew),
-      .dt_valid           (dt_valid),
-      .dt_tracked         (dt_tracked),
-      .dt_early           (dt_early),
-      .dt_late            (dt_late),
-      .dt_probe_code_e    (dt_probe_code_e),
-      .dt_probe_code_l    (dt_probe_code_l),
-      .dt_early_fx        (dt_early_fx),
-      .dt_late_fx         (dt_late_fx),
-      .dt_kref_e          (dt_kref_e),
-      .dt_kref_l          (dt_kref_l),
-      .dt_kref_ok         (dt_kref_ok),
-      .dt_rate            (dt_rate),
-      .dt_align           (dt_align),
-      .dt_pending         (dt_pending),
-      .dt_applied         (dt_applied),
-      .dt_drift           (dt_drift),
-      .dt_probes          (dt_probes),
-      .dt_fails           (dt_fails),
-      .dt_starved         (dt_starved),
-      .dt_err             (dt_err),
-      .dt_retrain_req     (dt_retrain_req)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ch_id                (ch_id),
+      .cfg_en               (cfg_en),
+      .cfg_trk_en           (cfg_trk_en),
+      .cfg_trk_auto         (cfg_trk_auto),
+      .cfg_trk_period       (cfg_trk_period),
+      .cfg_trk_starve       (cfg_trk_starve),
+      .cfg_trk_min_eye      (cfg_trk_min_eye),
+      .cfg_trk_acq_shift    (cfg_trk_acq_shift),
+      .cfg_trk_pos_shift    (cfg_trk_pos_shift),
+      .cfg_trk_rate_shift   (cfg_trk_rate_shift),
+      .cfg_trk_width_shift  (cfg_trk_width_shift),
+      .cfg_trk_acq_len      (cfg_trk_acq_len),
+      .cfg_trk_acq_pos_shift(cfg_trk_acq_pos_shift),
+      .cfg_trk_acq_thresh   (cfg_trk_acq_thresh),
+      .cfg_trk_acq_run      (cfg_trk_acq_run),
+      .cfg_trk_acq_settle   (cfg_trk_acq_settle),
+      .pd_en                (pd_en),
+      .pd_valid             (pd_valid),
+      .pd_src               (pd_src),
+      .pd_ch                (pd_ch),
+      .pd_tag               (pd_tag),
+      .pd_code              (pd_code),
+      .pd_value             (pd_value),
+      .pd_reload            (pd_reload),
+      .pd_last_code         (pd_last_code),
+      .dt_pd_req            (dt_pd_req),
+      .dt_pd_tag            (dt_pd_tag),
+      .dt_pd_code           (dt_pd_code),
+      .pd_req_ready         (pd_req_ready),
+      .rg_code_we           (ch_code_we),
+      .rg_code_strobe       (ch_code_strobe),
+      .rg_code_deskew       (ch_code_deskew),
+      .rg_code_valid        (ch_code_valid),
+      .tr_ld_valid          (tr_ld_valid),
+      .tr_ld_cs             (tr_ld_cs),
+      .tr_ld_shift          (tr_ld_shift),
+      .tr_ld_strobe         (tr_ld_strobe),
+      .tr_ld_deskew         (tr_ld_deskew),
+      .tr_ld_align          (tr_ld_align),
+      .tr_ld_drift_add      (tr_ld_drift_add),
+      .tr_ld_frac           (tr_ld_frac),
+      .tr_ld_width          (tr_ld_width),
+      .tr_ld_kref_e         (tr_ld_kref_e),
+      .tr_ld_kref_l         (tr_ld_kref_l),
+      .tr_ld_kref_ok        (tr_ld_kref_ok),
+      .tr_ld_move           (tr_ld_move),
+      .pm_block             (pm_block | {CS_PER_CH{pm_close}}),
+      .pm_apply             (pm_apply | tr_apply),
+      .ch_idle_slot         (ch_idle_slot),
+      .ch_boundary          (ch_boundary),
+      .dt_op_valid          (dt_op_valid),
+      .dt_op_ready          (dt_op_ready),
+      .dt_op_cs             (dt_op_cs),
+      .dt_op_strobe         (dt_op_strobe),
+      .dt_op_deskew         (dt_op_deskew),
+      .dt_res_valid         (dt_res_valid),
+      .dt_res_pass          (dt_res_pass),
+      .dt_res_bad           (dt_res_bad),
+      .dt_strobe            (dt_strobe),
+      .dt_deskew            (dt_deskew),
+      .dt_valid             (dt_valid),
+      .dt_tracked           (dt_tracked),
+      .dt_early             (dt_early),
+      .dt_late              (dt_late),
+      .dt_probe_code_e      (dt_probe_code_e),
+      .dt_probe_code_l      (dt_probe_code_l),
+      .dt_early_fx          (dt_early_fx),
+      .dt_late_fx           (dt_late_fx),
+      .dt_kref_e            (dt_kref_e),
+      .dt_kref_l            (dt_kref_l),
+      .dt_kref_ok           (dt_kref_ok),
+      .dt_offset            (dt_offset),
+      .dt_acq               (dt_acq),
+      .dt_frac              (dt_frac),
+      .dt_width             (dt_width),
+      .dt_rate              (dt_rate),
+      .dt_align             (dt_align),
+      .dt_pending           (dt_pending),
+      .dt_applied           (dt_applied),
+      .dt_drift             (dt_drift),
+      .dt_probes            (dt_probes),
+      .dt_fails             (dt_fails),
+      .dt_starved           (dt_starved),
+      .dt_err               (dt_err),
+      .dt_retrain_req       (dt_retrain_req)
   );
 
   // TRAFFIC TIMEOUT

@@ -6,6 +6,8 @@ module els_mnt_arb (
     tr_lock,
     dt_strobe,
     dt_deskew,
+    cfg_allow_share,
+    ma_allow_level,
     pm_op_valid,
     pm_op_ready,
     pm_op_kind,
@@ -77,6 +79,13 @@ module els_mnt_arb (
   input wire tr_lock;  // training owns the channel, so no probe
   input wire [CS_PER_CH*STROBE_W-1:0] dt_strobe;
   input wire [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
+
+  // PROBE ALLOWANCE
+  // The allowance does not gate probes yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ALLOW_SHARE_W-1:0] cfg_allow_share;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [ALLOW_LEVEL_W-1:0] ma_allow_level;
 
   // POWER MANAGER
   input wire pm_op_valid;
@@ -341,5 +350,6 @@ module els_mnt_arb (
   assign ma_strobe = ma_strobe_q;
   assign ma_deskew = ma_deskew_q;
   assign ma_busy = (ma_state_q != MA_IDLE);
+  assign ma_allow_level = {ALLOW_LEVEL_W{1'b0}};
 
 endmodule

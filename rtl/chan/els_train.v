@@ -34,6 +34,8 @@ module els_train (
     dt_kref_e,
     dt_kref_l,
     dt_kref_ok,
+    dt_frac,
+    dt_width,
     dt_align,
     dt_drift,
     dt_pending,
@@ -46,11 +48,15 @@ module els_train (
     tr_ld_cs,
     tr_ld_strobe,
     tr_ld_deskew,
-    tr_ld_early,
-    tr_ld_late,
     tr_ld_align,
     tr_ld_drift_add,
     tr_ld_shift,
+    tr_ld_frac,
+    tr_ld_width,
+    tr_ld_kref_e,
+    tr_ld_kref_l,
+    tr_ld_kref_ok,
+    tr_ld_move,
     tr_apply,
     tr_invalidate,
     tr_op_valid,
@@ -152,6 +158,11 @@ module els_train (
   input wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_e;
   input wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_l;
   input wire [CS_PER_CH*2-1:0] dt_kref_ok;
+  // Kept for the set write-back, which does not store them yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CS_PER_CH*FRAC_W-1:0] dt_frac;
+  input wire [CS_PER_CH*TRK_WIDTH_W-1:0] dt_width;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [CS_PER_CH*TEMP_W-1:0] dt_align;
   input wire [CS_PER_CH*DRIFT_W-1:0] dt_drift;
   input wire [CS_PER_CH*PRED_W-1:0] dt_pending;
@@ -168,11 +179,21 @@ module els_train (
   output wire tr_ld_cs;
   output wire [STROBE_W-1:0] tr_ld_strobe;
   output wire [DESKEW_BUS_W-1:0] tr_ld_deskew;
-  output wire [EYE_W-1:0] tr_ld_early;
-  output wire [EYE_W-1:0] tr_ld_late;
   output wire [TEMP_W-1:0] tr_ld_align;
   output wire [DRIFT_W-1:0] tr_ld_drift_add;
   output wire tr_ld_shift;
+  output wire [FRAC_W-1:0] tr_ld_frac;
+  output wire [TRK_WIDTH_W-1:0] tr_ld_width;
+  output wire [KREF_W-1:0] tr_ld_kref_e;
+  output wire [KREF_W-1:0] tr_ld_kref_l;
+  output wire tr_ld_kref_ok;
+  output wire [EDGE_FX_W-1:0] tr_ld_move;
+
+  // Edge codes of a load stay inside the engine, for its checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [EYE_W-1:0] tr_ld_early;
+  wire [EYE_W-1:0] tr_ld_late;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [CS_PER_CH-1:0] tr_apply;
   output wire [CS_PER_CH-1:0] tr_invalidate;  // clear the live VALID of the CS
 
@@ -396,6 +417,12 @@ module els_train (
       .tr_ld_align    (tr_ld_align),
       .tr_ld_drift_add(tr_ld_drift_add),
       .tr_ld_shift    (tr_ld_shift),
+      .tr_ld_frac     (tr_ld_frac),
+      .tr_ld_width    (tr_ld_width),
+      .tr_ld_kref_e   (tr_ld_kref_e),
+      .tr_ld_kref_l   (tr_ld_kref_l),
+      .tr_ld_kref_ok  (tr_ld_kref_ok),
+      .tr_ld_move     (tr_ld_move),
       .tr_apply       (tr_apply),
       .tr_taps_ck     (tr_taps_ck),
       .tr_early       (tr_early),

@@ -57,6 +57,12 @@ module els_train_load (
     tr_ld_align,
     tr_ld_drift_add,
     tr_ld_shift,
+    tr_ld_frac,
+    tr_ld_width,
+    tr_ld_kref_e,
+    tr_ld_kref_l,
+    tr_ld_kref_ok,
+    tr_ld_move,
     tr_apply,
     tr_taps_ck,
     tr_early,
@@ -150,6 +156,12 @@ module els_train_load (
   output wire [TEMP_W-1:0] tr_ld_align;
   output wire [DRIFT_W-1:0] tr_ld_drift_add;
   output wire tr_ld_shift;  // S moves, F, V, W and the references stay
+  output wire [FRAC_W-1:0] tr_ld_frac;
+  output wire [TRK_WIDTH_W-1:0] tr_ld_width;
+  output wire [KREF_W-1:0] tr_ld_kref_e;
+  output wire [KREF_W-1:0] tr_ld_kref_l;
+  output wire tr_ld_kref_ok;
+  output wire [EDGE_FX_W-1:0] tr_ld_move;
   output wire [CS_PER_CH-1:0] tr_apply;
 
   // LAST TRAINING
@@ -383,6 +395,14 @@ module els_train_load (
   assign tr_ld_align = ld_align_q;
   assign tr_ld_drift_add = ld_drift_add_q;
   assign tr_ld_shift = ld_shift_q;
+
+  // Window results are not measured yet, so every load carries no fraction, width or reference
+  assign tr_ld_frac = {FRAC_W{1'b0}};
+  assign tr_ld_width = {TRK_WIDTH_W{1'b0}};
+  assign tr_ld_kref_e = {KREF_W{1'b0}};
+  assign tr_ld_kref_l = {KREF_W{1'b0}};
+  assign tr_ld_kref_ok = 1'b0;
+  assign tr_ld_move = {EDGE_FX_W{1'b0}};
   assign tr_taps_ck = ld_taps_ck_q;
   assign tr_early = ld_eye_early_q;
   assign tr_late = ld_eye_late_q;

@@ -9,11 +9,15 @@ module els_trk (
     cfg_trk_period,
     cfg_trk_starve,
     cfg_trk_min_eye,
-    cfg_trk_acq_probes,
     cfg_trk_acq_shift,
     cfg_trk_pos_shift,
     cfg_trk_rate_shift,
     cfg_trk_width_shift,
+    cfg_trk_acq_len,
+    cfg_trk_acq_pos_shift,
+    cfg_trk_acq_thresh,
+    cfg_trk_acq_run,
+    cfg_trk_acq_settle,
     pd_en,
     pd_valid,
     pd_src,
@@ -36,10 +40,14 @@ module els_trk (
     tr_ld_shift,
     tr_ld_strobe,
     tr_ld_deskew,
-    tr_ld_early,
-    tr_ld_late,
     tr_ld_align,
     tr_ld_drift_add,
+    tr_ld_frac,
+    tr_ld_width,
+    tr_ld_kref_e,
+    tr_ld_kref_l,
+    tr_ld_kref_ok,
+    tr_ld_move,
     pm_block,
     pm_apply,
     ch_idle_slot,
@@ -65,6 +73,10 @@ module els_trk (
     dt_kref_e,
     dt_kref_l,
     dt_kref_ok,
+    dt_offset,
+    dt_acq,
+    dt_frac,
+    dt_width,
     dt_rate,
     dt_align,
     dt_pending,
@@ -79,6 +91,9 @@ module els_trk (
 
   `include "els_defs.vh"
 
+  localparam integer OFFSET_W = 16;  // C - S in 1/256 tap
+  localparam [TRK_ACQ_W-1:0] ACQ_PROBES = 8'd8;  // the retired ACQ_PROBES field at its reset
+
   input wire clk;
   input wire rst_n;
   input wire ch_id;
@@ -90,11 +105,24 @@ module els_trk (
   input wire [CS_PER_CH*TRK_PERIOD_W-1:0] cfg_trk_period;
   input wire [CS_PER_CH*TRK_STARVE_W-1:0] cfg_trk_starve;
   input wire [CS_PER_CH*EYE_W-1:0] cfg_trk_min_eye;
-  input wire [CS_PER_CH*TRK_ACQ_W-1:0] cfg_trk_acq_probes;
   input wire [CS_PER_CH*TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
   input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_pos_shift;
   input wire [CS_PER_CH*TRK_RATE_SHIFT_W-1:0] cfg_trk_rate_shift;
   input wire [CS_PER_CH*TRK_WIDTH_SHIFT_W-1:0] cfg_trk_width_shift;
+  // Acquisition settings and the window of a load are not used yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CS_PER_CH*TRK_ACQ_LEN_W-1:0] cfg_trk_acq_len;
+  input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_acq_pos_shift;
+  input wire [CS_PER_CH*TRK_ACQ_THRESH_W-1:0] cfg_trk_acq_thresh;
+  input wire [CS_PER_CH*TRK_ACQ_RUN_W-1:0] cfg_trk_acq_run;
+  input wire [CS_PER_CH*TRK_ACQ_SETTLE_W-1:0] cfg_trk_acq_settle;
+  input wire [FRAC_W-1:0] tr_ld_frac;
+  input wire [TRK_WIDTH_W-1:0] tr_ld_width;
+  input wire [KREF_W-1:0] tr_ld_kref_e;
+  input wire [KREF_W-1:0] tr_ld_kref_l;
+  input wire tr_ld_kref_ok;
+  input wire [EDGE_FX_W-1:0] tr_ld_move;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PREDICTOR
   input wire pd_en;
@@ -121,8 +149,6 @@ module els_trk (
   input wire tr_ld_shift;  // verify move: strobe and drift term only
   input wire [STROBE_W-1:0] tr_ld_strobe;
   input wire [DESKEW_BUS_W-1:0] tr_ld_deskew;
-  input wire [EYE_W-1:0] tr_ld_early;
-  input wire [EYE_W-1:0] tr_ld_late;
   input wire [TEMP_W-1:0] tr_ld_align;
   input wire [DRIFT_W-1:0] tr_ld_drift_add;  // signed taps counted into R, 0 for a plain load
 
@@ -158,6 +184,10 @@ module els_trk (
   output wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_e;
   output wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_l;
   output wire [CS_PER_CH*2-1:0] dt_kref_ok;
+  output wire [CS_PER_CH*OFFSET_W-1:0] dt_offset;  // C - S, signed, saturated
+  output wire [CS_PER_CH-1:0] dt_acq;
+  output wire [CS_PER_CH*FRAC_W-1:0] dt_frac;
+  output wire [CS_PER_CH*TRK_WIDTH_W-1:0] dt_width;
   output wire [CS_PER_CH*TRK_RATE_W-1:0] dt_rate;
   output wire [CS_PER_CH*TEMP_W-1:0] dt_align;
   output wire [CS_PER_CH*PRED_W-1:0] dt_pending;
@@ -184,8 +214,6 @@ module els_trk (
   reg dt_ld_shift_q;
   reg [STROBE_W-1:0] dt_ld_strobe_q;
   reg [DESKEW_BUS_W-1:0] dt_ld_deskew_q;
-  reg [EYE_W-1:0] dt_ld_early_q;
-  reg [EYE_W-1:0] dt_ld_late_q;
   reg [TEMP_W-1:0] dt_ld_align_q;
   reg [DRIFT_W-1:0] dt_ld_drift_add_q;
   reg [CS_PER_CH-1:0] dt_fw_we_q;
@@ -200,8 +228,6 @@ module els_trk (
       dt_ld_shift_q <= 1'b0;
       dt_ld_strobe_q <= {STROBE_W{1'b0}};
       dt_ld_deskew_q <= {DESKEW_BUS_W{1'b0}};
-      dt_ld_early_q <= {EYE_W{1'b0}};
-      dt_ld_late_q <= {EYE_W{1'b0}};
       dt_ld_align_q <= {TEMP_W{1'b0}};
       dt_ld_drift_add_q <= {DRIFT_W{1'b0}};
       dt_fw_we_q <= {CS_PER_CH{1'b0}};
@@ -216,8 +242,6 @@ module els_trk (
         dt_ld_shift_q <= tr_ld_shift;
         dt_ld_strobe_q <= tr_ld_strobe;
         dt_ld_deskew_q <= tr_ld_deskew;
-        dt_ld_early_q <= tr_ld_early;
-        dt_ld_late_q <= tr_ld_late;
         dt_ld_align_q <= tr_ld_align;
         dt_ld_drift_add_q <= tr_ld_drift_add;
       end
@@ -404,6 +428,8 @@ module els_trk (
   wire dt_rd_stale = dt_rd_stale_q | dt_reload_cs[dt_rd_cs_q];
 
   // CHIP SELECTS
+  // A load no longer carries edge codes, so the loops take zero edges until they form their
+  // window from the load's fraction and width.
   genvar cs;
   generate
     for (cs = 0; cs < CS_PER_CH; cs = cs + 1) begin : g_cs
@@ -416,7 +442,7 @@ module els_trk (
           .cfg_trk_period     (cfg_trk_period[cs*TRK_PERIOD_W+:TRK_PERIOD_W]),
           .cfg_trk_starve     (cfg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W]),
           .cfg_trk_min_eye    (cfg_trk_min_eye[cs*EYE_W+:EYE_W]),
-          .cfg_trk_acq_probes (cfg_trk_acq_probes[cs*TRK_ACQ_W+:TRK_ACQ_W]),
+          .cfg_trk_acq_probes (ACQ_PROBES),
           .cfg_trk_acq_shift  (cfg_trk_acq_shift[cs*TRK_ACQ_SHIFT_W+:TRK_ACQ_SHIFT_W]),
           .cfg_trk_pos_shift  (cfg_trk_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W]),
           .cfg_trk_rate_shift (cfg_trk_rate_shift[cs*TRK_RATE_SHIFT_W+:TRK_RATE_SHIFT_W]),
@@ -436,8 +462,8 @@ module els_trk (
           .ld_shift           (dt_ld_shift_q),
           .ld_strobe          (dt_ld_strobe_q),
           .ld_deskew          (dt_ld_deskew_q),
-          .ld_early           (dt_ld_early_q),
-          .ld_late            (dt_ld_late_q),
+          .ld_early           ({EYE_W{1'b0}}),
+          .ld_late            ({EYE_W{1'b0}}),
           .ld_align           (dt_ld_align_q),
           .ld_drift_add       (dt_ld_drift_add_q),
           .fw_we              (dt_fw_we_q[cs]),
@@ -496,5 +522,11 @@ module els_trk (
   assign dt_op_cs = dt_op_cs_q;
   assign dt_op_strobe = dt_op_strobe_q;
   assign dt_op_deskew = dt_op_deskew_q;
+
+  // Not estimated yet
+  assign dt_offset = {CS_PER_CH * OFFSET_W{1'b0}};
+  assign dt_acq = {CS_PER_CH{1'b0}};
+  assign dt_frac = {CS_PER_CH * FRAC_W{1'b0}};
+  assign dt_width = {CS_PER_CH * TRK_WIDTH_W{1'b0}};
 
 endmodule

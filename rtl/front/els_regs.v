@@ -57,6 +57,12 @@ module els_regs (
     dt_starved,
     dt_err,
     dt_rate,
+    dt_kref_e,
+    dt_kref_l,
+    dt_kref_ok,
+    dt_offset,
+    dt_acq,
+    ma_allow_level,
     rg_code_we,
     rg_code_strobe,
     rg_code_deskew,
@@ -66,11 +72,16 @@ module els_regs (
     rg_trk_min_eye,
     rg_trk_auto,
     rg_trk_en,
-    rg_trk_acq_probes,
     rg_trk_acq_shift,
     rg_trk_pos_shift,
     rg_trk_rate_shift,
     rg_trk_width_shift,
+    rg_trk_acq_len,
+    rg_trk_acq_pos_shift,
+    rg_trk_acq_thresh,
+    rg_trk_acq_run,
+    rg_trk_acq_settle,
+    rg_allow_share,
     rg_tr_start,
     tr_busy,
     tr_done,
@@ -119,6 +130,7 @@ module els_regs (
 );
 
   `include "els_defs.vh"
+  `include "els_regmap.vh"
 
   input wire clk;
   input wire rst_n;
@@ -195,6 +207,15 @@ module els_regs (
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_starved;
   input wire [NUM_CS-1:0] dt_err;
   input wire [NUM_CS*TRK_RATE_W-1:0] dt_rate;
+  input wire [NUM_CS*EDGE_FX_W-1:0] dt_kref_e;
+  input wire [NUM_CS*EDGE_FX_W-1:0] dt_kref_l;
+  input wire [NUM_CS*2-1:0] dt_kref_ok;
+  input wire [NUM_CS*TRKE_OFFSET_W-1:0] dt_offset;
+  input wire [NUM_CS-1:0] dt_acq;
+
+  // PROBE ALLOWANCE PER CHANNEL
+  output wire [NUM_CH*ALLOW_SHARE_W-1:0] rg_allow_share;
+  input wire [NUM_CH*ALLOW_LEVEL_W-1:0] ma_allow_level;
 
   // FIRMWARE CODE LOADS, ONE CS AT A TIME
   output wire [NUM_CS-1:0] rg_code_we;
@@ -208,11 +229,15 @@ module els_regs (
   output wire [NUM_CS*EYE_W-1:0] rg_trk_min_eye;
   output wire [NUM_CS-1:0] rg_trk_auto;
   output wire [NUM_CS-1:0] rg_trk_en;
-  output wire [NUM_CS*TRK_ACQ_W-1:0] rg_trk_acq_probes;
   output wire [NUM_CS*TRK_ACQ_SHIFT_W-1:0] rg_trk_acq_shift;
   output wire [NUM_CS*TRK_POS_SHIFT_W-1:0] rg_trk_pos_shift;
   output wire [NUM_CS*TRK_RATE_SHIFT_W-1:0] rg_trk_rate_shift;
   output wire [NUM_CS*TRK_WIDTH_SHIFT_W-1:0] rg_trk_width_shift;
+  output wire [NUM_CS*TRK_ACQ_LEN_W-1:0] rg_trk_acq_len;
+  output wire [NUM_CS*TRK_POS_SHIFT_W-1:0] rg_trk_acq_pos_shift;
+  output wire [NUM_CS*TRK_ACQ_THRESH_W-1:0] rg_trk_acq_thresh;
+  output wire [NUM_CS*TRK_ACQ_RUN_W-1:0] rg_trk_acq_run;
+  output wire [NUM_CS*TRK_ACQ_SETTLE_W-1:0] rg_trk_acq_settle;
 
   // TRAINING, PER CS AND PER CHANNEL
   output wire [NUM_CS-1:0] rg_tr_start;
@@ -268,9 +293,6 @@ module els_regs (
   input wire pd_src;
   input wire [TEMP_W-1:0] pd_code;
   input wire [PRED_W-1:0] pd_value;
-
-
-  `include "els_regmap.vh"
 
   localparam integer CFG_WORDS = 5;  // BASE, CFG, TIMING, WAKE_PULSE, WAKE_TIME
   localparam integer CFG_VEC_W = CFG_WORDS * APB_DATA_W;
@@ -478,42 +500,53 @@ module els_regs (
   wire [APB_DATA_W-1:0] rg_tab_rd_data;
 
   els_regs_tab u_tab (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .tb_wr_en          (rg_wr),
-      .tb_addr           (paddr[APB_ADDR_W-1:2]),
-      .tb_wr_data        (pwdata),
-      .tb_wr_strb        (pstrb),
-      .tb_hit            (rg_in_tab),
-      .tb_rd_data        (rg_tab_rd_data),
-      .ch_tt_idx         (ch_tt_idx),
-      .rg_tt_entry       (rg_tt_entry),
-      .tr_ts_we          (tr_ts_we),
-      .tr_ts_idx         (tr_ts_idx),
-      .tr_ts_wdata       (tr_ts_wdata),
-      .tr_ts_ridx        (tr_ts_ridx),
-      .ts_rdata          (ts_rdata),
-      .ts_valid          (rg_ts_valid),
-      .rg_trk_period     (rg_trk_period),
-      .rg_trk_starve     (rg_trk_starve),
-      .rg_trk_min_eye    (rg_trk_min_eye),
-      .rg_trk_auto       (rg_trk_auto),
-      .rg_trk_en         (rg_trk_en),
-      .rg_trk_acq_probes (rg_trk_acq_probes),
-      .rg_trk_acq_shift  (rg_trk_acq_shift),
-      .rg_trk_pos_shift  (rg_trk_pos_shift),
-      .rg_trk_rate_shift (rg_trk_rate_shift),
-      .rg_trk_width_shift(rg_trk_width_shift),
-      .dt_strobe         (dt_strobe),
-      .dt_tracked        (dt_tracked),
-      .dt_early          (dt_early),
-      .dt_late           (dt_late),
-      .dt_pending        (dt_pending),
-      .dt_drift          (dt_drift),
-      .dt_probes         (dt_probes),
-      .dt_fails          (dt_fails),
-      .dt_starved        (dt_starved),
-      .dt_rate           (dt_rate)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tb_wr_en            (rg_wr),
+      .tb_addr             (paddr[APB_ADDR_W-1:2]),
+      .tb_wr_data          (pwdata),
+      .tb_wr_strb          (pstrb),
+      .tb_hit              (rg_in_tab),
+      .tb_rd_data          (rg_tab_rd_data),
+      .ch_tt_idx           (ch_tt_idx),
+      .rg_tt_entry         (rg_tt_entry),
+      .tr_ts_we            (tr_ts_we),
+      .tr_ts_idx           (tr_ts_idx),
+      .tr_ts_wdata         (tr_ts_wdata),
+      .tr_ts_ridx          (tr_ts_ridx),
+      .ts_rdata            (ts_rdata),
+      .ts_valid            (rg_ts_valid),
+      .rg_trk_period       (rg_trk_period),
+      .rg_trk_starve       (rg_trk_starve),
+      .rg_trk_min_eye      (rg_trk_min_eye),
+      .rg_trk_auto         (rg_trk_auto),
+      .rg_trk_en           (rg_trk_en),
+      .rg_trk_acq_shift    (rg_trk_acq_shift),
+      .rg_trk_pos_shift    (rg_trk_pos_shift),
+      .rg_trk_rate_shift   (rg_trk_rate_shift),
+      .rg_trk_width_shift  (rg_trk_width_shift),
+      .rg_trk_acq_len      (rg_trk_acq_len),
+      .rg_trk_acq_pos_shift(rg_trk_acq_pos_shift),
+      .rg_trk_acq_thresh   (rg_trk_acq_thresh),
+      .rg_trk_acq_run      (rg_trk_acq_run),
+      .rg_trk_acq_settle   (rg_trk_acq_settle),
+      .rg_allow_share      (rg_allow_share),
+      .dt_strobe           (dt_strobe),
+      .dt_tracked          (dt_tracked),
+      .dt_early            (dt_early),
+      .dt_late             (dt_late),
+      .dt_pending          (dt_pending),
+      .dt_drift            (dt_drift),
+      .dt_probes           (dt_probes),
+      .dt_fails            (dt_fails),
+      .dt_starved          (dt_starved),
+      .dt_rate             (dt_rate),
+      .dt_kref_e           (dt_kref_e),
+      .dt_kref_l           (dt_kref_l),
+      .dt_kref_ok          (dt_kref_ok),
+      .dt_offset           (dt_offset),
+      .dt_acq              (dt_acq),
+      .ma_allow_level      (ma_allow_level)
   );
 
   // SINGLE REGISTERS

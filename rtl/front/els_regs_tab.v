@@ -21,11 +21,16 @@ module els_regs_tab (
     rg_trk_min_eye,
     rg_trk_auto,
     rg_trk_en,
-    rg_trk_acq_probes,
     rg_trk_acq_shift,
     rg_trk_pos_shift,
     rg_trk_rate_shift,
     rg_trk_width_shift,
+    rg_trk_acq_len,
+    rg_trk_acq_pos_shift,
+    rg_trk_acq_thresh,
+    rg_trk_acq_run,
+    rg_trk_acq_settle,
+    rg_allow_share,
     dt_strobe,
     dt_tracked,
     dt_early,
@@ -35,15 +40,21 @@ module els_regs_tab (
     dt_probes,
     dt_fails,
     dt_starved,
-    dt_rate
+    dt_rate,
+    dt_kref_e,
+    dt_kref_l,
+    dt_kref_ok,
+    dt_offset,
+    dt_acq,
+    ma_allow_level
 );
 
   `include "els_defs.vh"
   `include "els_regmap.vh"
 
   localparam integer TT_WORD_W = 6;
-  localparam integer TSET_WORD_W = 5;
-  localparam integer TRK_REG_W = 3;
+  localparam integer TSET_WORD_W = 6;
+  localparam integer TRK_WORD_W = 6;
 
   input wire clk;
   input wire rst_n;
@@ -74,11 +85,16 @@ module els_regs_tab (
   output wire [NUM_CS*EYE_W-1:0] rg_trk_min_eye;
   output wire [NUM_CS-1:0] rg_trk_auto;
   output wire [NUM_CS-1:0] rg_trk_en;
-  output wire [NUM_CS*TRK_ACQ_W-1:0] rg_trk_acq_probes;
   output wire [NUM_CS*TRK_ACQ_SHIFT_W-1:0] rg_trk_acq_shift;
   output wire [NUM_CS*TRK_POS_SHIFT_W-1:0] rg_trk_pos_shift;
   output wire [NUM_CS*TRK_RATE_SHIFT_W-1:0] rg_trk_rate_shift;
   output wire [NUM_CS*TRK_WIDTH_SHIFT_W-1:0] rg_trk_width_shift;
+  output wire [NUM_CS*TRK_ACQ_LEN_W-1:0] rg_trk_acq_len;
+  output wire [NUM_CS*TRK_POS_SHIFT_W-1:0] rg_trk_acq_pos_shift;
+  output wire [NUM_CS*TRK_ACQ_THRESH_W-1:0] rg_trk_acq_thresh;
+  output wire [NUM_CS*TRK_ACQ_RUN_W-1:0] rg_trk_acq_run;
+  output wire [NUM_CS*TRK_ACQ_SETTLE_W-1:0] rg_trk_acq_settle;
+  output wire [NUM_CH*ALLOW_SHARE_W-1:0] rg_allow_share;
   input wire [NUM_CS*STROBE_W-1:0] dt_strobe;
   input wire [NUM_CS-1:0] dt_tracked;
   input wire [NUM_CS*EYE_W-1:0] dt_early;
@@ -89,15 +105,21 @@ module els_regs_tab (
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_fails;
   input wire [NUM_CS*TRK_CNT_W-1:0] dt_starved;
   input wire [NUM_CS*TRK_RATE_W-1:0] dt_rate;
+  input wire [NUM_CS*EDGE_FX_W-1:0] dt_kref_e;
+  input wire [NUM_CS*EDGE_FX_W-1:0] dt_kref_l;
+  input wire [NUM_CS*2-1:0] dt_kref_ok;
+  input wire [NUM_CS*TRKE_OFFSET_W-1:0] dt_offset;
+  input wire [NUM_CS-1:0] dt_acq;
+  input wire [NUM_CH*ALLOW_LEVEL_W-1:0] ma_allow_level;
 
   // ADDRESS DECODE
   wire [TT_WORD_W-1:0] tb_tt_word = tb_addr[7:2];
-  wire [TSET_WORD_W-1:0] tb_ts_word = tb_addr[6:2];
-  wire [CS_IDX_W-1:0] tb_trk_cs = tb_addr[6:5];
-  wire [TRK_REG_W-1:0] tb_trk_reg = tb_addr[4:2];
+  wire [TSET_WORD_W-1:0] tb_ts_word = tb_addr[7:2];
+  wire [TRK_WORD_W-1:0] tb_trk_word = tb_addr[7:2];
   wire tb_in_tmpl = (tb_addr[APB_ADDR_W-1:8] == REG_TMPL_BASE[APB_ADDR_W-1:8]);
-  wire tb_in_tset = (tb_addr[APB_ADDR_W-1:7] == REG_TSET_BASE[APB_ADDR_W-1:7]);
-  wire tb_in_trk = (tb_addr[APB_ADDR_W-1:7] == REG_TRK_BASE[APB_ADDR_W-1:7]);
+  wire tb_in_tset = (tb_addr[APB_ADDR_W-1:8] == REG_TSET_BASE[APB_ADDR_W-1:8]);
+  wire tb_in_trk = (tb_addr[APB_ADDR_W-1:8] == REG_TRK_BASE[APB_ADDR_W-1:8]) &
+      (tb_addr[7:2] < REG_TRK_END[7:2]);
   assign tb_hit = tb_in_tmpl | tb_in_tset | tb_in_trk;
 
   // TEMPLATE TABLE
@@ -140,36 +162,45 @@ module els_regs_tab (
   wire [APB_DATA_W-1:0] tb_trk_rd_data;
 
   els_regs_trk u_trk (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .tk_wr_en          (tb_wr_en & tb_in_trk),
-      .tk_wr_cs          (tb_trk_cs),
-      .tk_wr_reg         (tb_trk_reg),
-      .tk_wr_data        (tb_wr_data),
-      .tk_wr_strb        (tb_wr_strb),
-      .tk_rd_cs          (tb_trk_cs),
-      .tk_rd_reg         (tb_trk_reg),
-      .tk_rd_data        (tb_trk_rd_data),
-      .rg_trk_period     (rg_trk_period),
-      .rg_trk_starve     (rg_trk_starve),
-      .rg_trk_min_eye    (rg_trk_min_eye),
-      .rg_trk_auto       (rg_trk_auto),
-      .rg_trk_en         (rg_trk_en),
-      .rg_trk_acq_probes (rg_trk_acq_probes),
-      .rg_trk_acq_shift  (rg_trk_acq_shift),
-      .rg_trk_pos_shift  (rg_trk_pos_shift),
-      .rg_trk_rate_shift (rg_trk_rate_shift),
-      .rg_trk_width_shift(rg_trk_width_shift),
-      .dt_strobe         (dt_strobe),
-      .dt_tracked        (dt_tracked),
-      .dt_early          (dt_early),
-      .dt_late           (dt_late),
-      .dt_pending        (dt_pending),
-      .dt_drift          (dt_drift),
-      .dt_probes         (dt_probes),
-      .dt_fails          (dt_fails),
-      .dt_starved        (dt_starved),
-      .dt_rate           (dt_rate)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tk_wr_en            (tb_wr_en & tb_in_trk),
+      .tk_wr_addr          (tb_trk_word),
+      .tk_wr_data          (tb_wr_data),
+      .tk_wr_strb          (tb_wr_strb),
+      .tk_rd_addr          (tb_trk_word),
+      .tk_rd_data          (tb_trk_rd_data),
+      .rg_trk_period       (rg_trk_period),
+      .rg_trk_starve       (rg_trk_starve),
+      .rg_trk_min_eye      (rg_trk_min_eye),
+      .rg_trk_auto         (rg_trk_auto),
+      .rg_trk_en           (rg_trk_en),
+      .rg_trk_acq_shift    (rg_trk_acq_shift),
+      .rg_trk_pos_shift    (rg_trk_pos_shift),
+      .rg_trk_rate_shift   (rg_trk_rate_shift),
+      .rg_trk_width_shift  (rg_trk_width_shift),
+      .rg_trk_acq_len      (rg_trk_acq_len),
+      .rg_trk_acq_pos_shift(rg_trk_acq_pos_shift),
+      .rg_trk_acq_thresh   (rg_trk_acq_thresh),
+      .rg_trk_acq_run      (rg_trk_acq_run),
+      .rg_trk_acq_settle   (rg_trk_acq_settle),
+      .rg_allow_share      (rg_allow_share),
+      .dt_strobe           (dt_strobe),
+      .dt_tracked          (dt_tracked),
+      .dt_early            (dt_early),
+      .dt_late             (dt_late),
+      .dt_pending          (dt_pending),
+      .dt_drift            (dt_drift),
+      .dt_probes           (dt_probes),
+      .dt_fails            (dt_fails),
+      .dt_starved          (dt_starved),
+      .dt_rate             (dt_rate),
+      .dt_kref_e           (dt_kref_e),
+      .dt_kref_l           (dt_kref_l),
+      .dt_kref_ok          (dt_kref_ok),
+      .dt_offset           (dt_offset),
+      .dt_acq              (dt_acq),
+      .ma_allow_level      (ma_allow_level)
   );
 
   // READ MULTIPLEXER

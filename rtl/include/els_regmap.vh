@@ -32,8 +32,8 @@ localparam [13:0] CSR_DESKEW_HI = 14'h1C;
 
 // TABLES
 localparam [13:0] REG_TMPL_BASE = 14'h400;  // 16 entries of four words
-localparam [13:0] REG_TSET_BASE = 14'h800;  // stored training sets, reserved
-localparam [13:0] REG_TRK_BASE = 14'hC00;  // tracker settings and counters, reserved
+localparam [13:0] REG_TSET_BASE = 14'h800;  // stored training sets
+localparam [13:0] REG_TRK_BASE = 14'hC00;  // tracker settings, counters and allowances
 localparam [13:0] REG_PRED_BASE = 14'h1000;  // predictor tables, reserved
 
 // CTRL FIELDS
@@ -100,8 +100,13 @@ localparam [13:0] REG_PWR_STATUS = 14'h074;
 localparam [13:0] CSR_TR_STATUS = 14'h20;
 localparam [13:0] CSR_TR_CK = 14'h24;
 localparam [13:0] CSR_TR_EYE = 14'h28;
-localparam [13:0] REG_TSET_STRIDE = 14'h010;
+localparam [13:0] REG_TSET_STRIDE = 14'h020;
 localparam [13:0] REG_TRK_STRIDE = 14'h020;
+localparam [13:0] REG_TRK_ACQ_BASE = 14'hC80;  // acquisition, reference and estimate per CS
+localparam [13:0] REG_TRK_ACQ_STRIDE = 14'h010;
+localparam [13:0] REG_TRK_ALLOW_BASE = 14'hCC0;  // probe allowance per channel
+localparam [13:0] REG_TRK_ALLOW_STRIDE = 14'h004;
+localparam [13:0] REG_TRK_END = 14'hCC8;
 localparam [13:0] TRK_CFG = 14'h00;
 localparam [13:0] TRK_STARVE = 14'h04;
 localparam [13:0] TRK_CODES = 14'h08;
@@ -110,6 +115,9 @@ localparam [13:0] TRK_FAILS = 14'h10;
 localparam [13:0] TRK_STARVED = 14'h14;
 localparam [13:0] TRK_OFFSET = 14'h18;
 localparam [13:0] TRK_LOOP = 14'h1C;
+localparam [13:0] TRK_ACQ = 14'h0;  // offsets in the acquisition block of a CS
+localparam [13:0] TRK_REF = 14'h4;
+localparam [13:0] TRK_EST = 14'h8;
 localparam [13:0] REG_PRED_CTRL = 14'h1000;
 localparam [13:0] REG_PRED_OUT = 14'h1004;
 localparam [13:0] REG_PRED_CELL1 = 14'h1200;
@@ -153,22 +161,48 @@ localparam integer TRKC_EN = 25;
 
 // TRK_STARVE AND TRK_LOOP FIELDS
 localparam integer TRKS_STARVE_LSB = 0;  // [15:0]
-localparam integer TRKS_ACQ_PROBES_LSB = 16;  // [23:16]
 localparam integer TRKS_ACQ_SHIFT_LSB = 24;  // [27:24]
 localparam integer TRKL_POS_SHIFT_LSB = 0;  // [3:0]
 localparam integer TRKL_RATE_SHIFT_LSB = 4;  // [8:4]
 localparam integer TRKL_WIDTH_SHIFT_LSB = 12;  // [15:12]
 localparam integer TRKL_RATE_LSB = 16;  // [31:16], read-only
 
+// TRK_ACQ FIELDS
+localparam integer TRKA_LEN_LSB = 0;  // [4:0] rate window of 2^LEN cycles
+localparam integer TRKA_POS_SHIFT_LSB = 8;  // [11:8]
+localparam integer TRKA_THRESH_LSB = 12;  // [19:12] taps, 4 fraction bits
+localparam integer TRKA_RUN_LSB = 20;  // [23:20] 0 disables
+localparam integer TRKA_SETTLE_LSB = 24;  // [27:24]
+
+// TRK_REF AND TRK_EST FIELDS, READ-ONLY
+localparam integer TRKR_KREF_E_LSB = 0;  // [11:0]
+localparam integer TRKR_KREF_L_LSB = 16;  // [27:16]
+localparam integer TRKR_OK_E = 30;
+localparam integer TRKR_OK_L = 31;
+localparam integer TRKE_OFFSET_LSB = 0;  // [15:0] C - S in 1/256 tap, signed
+localparam integer TRKE_OFFSET_W = 16;
+localparam integer TRKE_ACQ = 16;
+
+// TRK_ALLOW FIELDS
+localparam integer ALLOW_SHARE_LSB = 0;  // [7:0] per cycle, in 2^-12 cycle
+localparam integer ALLOW_LEVEL_LSB = 16;  // [31:16] read-only, whole cycles
 // TSET WORDS AND FIELDS
 localparam integer TSW_ALIGN_LSB = 8;  // word 0 [17:8]
 localparam integer TSW_VALID = 31;  // word 0
 localparam integer TSW_EARLY_LSB = 16;  // word 2 [23:16]
 localparam integer TSW_DRIFT_LSB = 16;  // word 3 [24:16]
+localparam integer TSW_KREF_E_LSB = 0;  // word 4 [11:0]
+localparam integer TSW_KREF_L_LSB = 16;  // word 4 [27:16]
+localparam integer TSW_REF_OK = 31;  // word 4
+localparam integer TSW_FRAC_LSB = 0;  // word 5 [8:0]
+localparam integer TSW_WIDTH_LSB = 16;  // word 5 [31:16]
+localparam integer TSET_WORDS = 8;  // six stored words, then two reserved ones
 
 // RESET VALUES OF THE NEW UNITS
 localparam [31:0] RST_TRK_CFG = 32'h0208_0BB8;  // enabled, minimum eye 8, period 3000
-localparam [31:0] RST_TRK_STARVE = 32'h0208_0100;  // acquisition shift 2, 8 probes, starve 256
+localparam [31:0] RST_TRK_STARVE = 32'h0200_0100;  // acquisition shift 2, starve 256
+localparam [31:0] RST_TRK_ACQ = 32'h0441_810E;  // settle 4, run 4, 1.5 taps, shift 1, 2^14 cycles
+localparam [31:0] RST_TRK_ALLOW = 32'h0000_004D;  // 77 / 4096 of each cycle, 1.88%
 localparam [31:0] RST_TRK_LOOP = 32'h0000_40F1;  // width shift 4, rate shift 15, position shift 1
 localparam [31:0] RST_PWR_CTRL = 32'h0000_0400;  // deep power-down, hold 4
 localparam [31:0] RST_PWR_STATUS = 32'h0000_00AA;  // every CS possibly asleep
