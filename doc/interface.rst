@@ -1500,20 +1500,26 @@ Map
    * - 0x400 to 0x4FF
      - TMPL
      - template table, 16 entries of four words
-   * - 0x800 + 0x10*n
+   * - 0x800 + 0x20*n
      - TSET
      - stored training sets, n = 2*cs + ratio = 0 to 7
    * - 0xC00 + 0x20*cs
      - TRK
      - tracker settings and counters, cs = 0 to 3
+   * - 0xC80 + 0x10*cs
+     - TRK_ACQ, TRK_REF, TRK_EST
+     - acquisition settings, edge references and offset estimate, cs = 0 to 3
+   * - 0xCC0 + 0x4*ch
+     - TRK_ALLOW
+     - probe allowance, ch = 0 or 1
    * - 0x1000 to 0x1BFF
      - PRED
      - predictor control, status and tables
 
 Every other address is unmapped, including 0x024, 0x030 to 0x03C, 0x050 to
 0x05C, 0x064 to 0x06C, 0x078 to 0x0FF, offsets 0x2C to 0x3C of each CS block,
-0x200 to 0x3FF, 0x500 to 0x7FF, 0x880 to 0xBFF,
-0xC80 to 0xFFF, 0x1008 to 0x11FF, 0x1C00 to 0x1FFF and 0x2000 to 0x3FFF.
+0x200 to 0x3FF, 0x500 to 0x7FF, 0x900 to 0xBFF,
+0xCC8 to 0xFFF, 0x1008 to 0x11FF, 0x1C00 to 0x1FFF and 0x2000 to 0x3FFF.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1937,8 +1943,13 @@ before the entry, and that of the switch when the switch runs after
 Stored training sets
 ~~~~~~~~~~~~~~~~~~~~
 
-Set ``n = 2*cs + ratio`` is at 0x800 + 0x10*n. Every field is RW and resets
-to 0, so every set starts with VALID = 0.
+Set ``n = 2*cs + ratio`` is at 0x800 + 0x20*n. Every field is RW and resets
+to 0, so every set starts with VALID = 0 and REF_OK = 0. Words +0x18
+and +0x1C are reserved. They read 0 and ignore writes.
+
+A training, a ratio switch and a set write-back write a whole set at once.
+When such a write and an APB write reach the same set in one cycle, the
+hardware's write is kept and the APB write is lost.
 
 .. list-table::
    :header-rows: 1
@@ -1980,6 +1991,27 @@ to 0, so every set starts with VALID = 0.
      - [24:16]
      - DRIFT
      - drift term R at the time the set was written, signed taps
+   * - +0x10
+     - [11:0]
+     - KREF_E
+     - reference of the early side, signed taps with 8 fraction bits
+   * - +0x10
+     - [27:16]
+     - KREF_L
+     - reference of the late side, in the same format
+   * - +0x10
+     - [31]
+     - REF_OK
+     - both references are measured ones. With 0, a load of the set leaves
+       the tracker to form its references from acquisition readings
+   * - +0x14
+     - [8:0]
+     - FRAC
+     - centre estimate minus STROBE, signed taps with 8 fraction bits
+   * - +0x14
+     - [31:16]
+     - WIDTH
+     - common eye width W, taps with 8 fraction bits
 
 Tracker registers
 ~~~~~~~~~~~~~~~~~
@@ -2026,12 +2058,6 @@ At 0xC00 + 0x20 * cs.
      - RW
      - 256
      - cycles a due probe waits for an idle slot
-   * - TRK_STARVE
-     - [23:16]
-     - ACQ_PROBES
-     - RW
-     - 8
-     - probes at the acquisition period after a training or set load
    * - TRK_STARVE
      - [27:24]
      - ACQ_SHIFT
@@ -2118,14 +2144,136 @@ At 0xC00 + 0x20 * cs.
      - 0
      - drift rate V, signed, in 2^-20 tap per cycle
 
-Bits [11:9] of ``TRK_LOOP`` are reserved and read 0. The reset values of the
-whole registers are 0x02080BB8 for ``TRK_CFG``, 0x02080100 for ``TRK_STARVE``
+Bits [11:9] of ``TRK_LOOP`` and bits [23:16] of ``TRK_STARVE``, which held
+the retired ACQ_PROBES field, are reserved and read 0. The reset values of the
+whole registers are 0x02080BB8 for ``TRK_CFG``, 0x02000100 for ``TRK_STARVE``
 and 0x000040F1 for ``TRK_LOOP``.
 
 The reset values are set for one device per channel at clk/2, with probes
 at about 1.5% of channel time. With two devices per channel or at clk/4,
 firmware doubles PERIOD for each doubling of the load and raises RATE_SHIFT
 by one for each doubling.
+
+Each CS also has an acquisition block at 0xC80 + 0x10 * cs. Its word +0xC is
+reserved and reads 0. A read of ``TRK_REF`` or ``TRK_EST`` shows the
+tracker's state in the first access cycle of the read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 8 10 40
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - TRK_ACQ (+0x0)
+     - [4:0]
+     - LEN
+     - RW
+     - 14
+     - the rate window is 2^LEN cycles
+   * - TRK_ACQ
+     - [11:8]
+     - POS_SHIFT
+     - RW
+     - 1
+     - position gain while the CS acquires
+   * - TRK_ACQ
+     - [19:12]
+     - THRESH
+     - RW
+     - 0x18
+     - error threshold, taps with 4 fraction bits (0x18 is 1.5 taps)
+   * - TRK_ACQ
+     - [23:20]
+     - RUN
+     - RW
+     - 4
+     - readings of one sign over THRESH in a row that start an
+       acquisition, 0 disables the start
+   * - TRK_ACQ
+     - [27:24]
+     - SETTLE
+     - RW
+     - 4
+     - readings of an acquisition before its rate window opens
+   * - TRK_REF (+0x4)
+     - [11:0]
+     - KREF_E
+     - RO
+     - 0
+     - reference K of the early side, signed taps with 8 fraction bits,
+       held to the range of the field (-8 to 2047/256 taps)
+   * - TRK_REF
+     - [27:16]
+     - KREF_L
+     - RO
+     - 0
+     - reference K of the late side, in the same format
+   * - TRK_REF
+     - [30]
+     - OK_E
+     - RO
+     - 0
+     - the early reference is taken
+   * - TRK_REF
+     - [31]
+     - OK_L
+     - RO
+     - 0
+     - the late reference is taken
+   * - TRK_EST (+0x8)
+     - [15:0]
+     - OFFSET
+     - RO
+     - 0
+     - predicted offset ``C - S`` in 1/256 tap, signed and saturated
+   * - TRK_EST
+     - [16]
+     - ACQ
+     - RO
+     - 0
+     - the CS is acquiring
+
+The reset value of the whole ``TRK_ACQ`` register is 0x0441810E. Unlisted
+bits of the block read 0 and ignore writes.
+
+Probe allowance
+~~~~~~~~~~~~~~~
+
+``TRK_ALLOW`` of channel ``ch`` is at 0xCC0 + 0x4 * ch. The allowance of a
+channel grows by SHARE / 4096 cycle in every clock cycle, and each tracker
+probe is charged the channel time it takes. A read shows LEVEL as it stands
+in the first access cycle of the read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 8 10 40
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - TRK_ALLOW
+     - [7:0]
+     - SHARE
+     - RW
+     - 77
+     - allowance gained per cycle, in 2^-12 cycle. 77 gives 1.88% of
+       channel time
+   * - TRK_ALLOW
+     - [31:16]
+     - LEVEL
+     - RO
+     - 0
+     - allowance held, in whole cycles
+
+Bits [15:8] are reserved and read 0. The reset value of the whole register
+is 0x0000004D.
 
 Predictor registers
 ~~~~~~~~~~~~~~~~~~~

@@ -37,10 +37,34 @@ module els_regs_chk (
     cm_wake_verify,
     cm_sw_req,
     pm_close,
-    pm_ack
+    pm_ack,
+    prdata,
+    pslverr,
+    rg_trk_acq_len,
+    rg_trk_acq_pos_shift,
+    rg_trk_acq_thresh,
+    rg_trk_acq_run,
+    rg_trk_acq_settle,
+    rg_allow_share,
+    dt_kref_e,
+    dt_kref_l,
+    dt_kref_ok,
+    dt_offset,
+    dt_acq,
+    ma_allow_level
 );
 
   `include "els_defs.vh"
+
+  localparam integer OFFSET_W = 16;
+
+  // ACQUISITION AND ALLOWANCE LAYOUT, AS SPECIFIED
+  localparam logic [13:0] ACQ_BASE = 14'hC80;
+  localparam logic [13:0] ALLOW_BASE = 14'hCC0;
+  localparam logic [31:0] ACQ_WRITABLE = 32'h0FFF_FF1F;
+  localparam logic [31:0] ACQ_RESET = {4'd0, 4'd4, 4'd4, 8'h18, 4'd1, 3'd0, 5'd14};
+  localparam logic [31:0] ALLOW_WRITABLE = 32'h0000_00FF;
+  localparam logic [31:0] ALLOW_RESET = 32'd77;
 
   input logic clk;
   input logic rst_n;
@@ -78,6 +102,20 @@ module els_regs_chk (
   input logic [NUM_CH-1:0] cm_sw_req;
   input logic pm_close;
   input logic pm_ack;
+  input logic [APB_DATA_W-1:0] prdata;
+  input logic pslverr;
+  input logic [NUM_CS*TRK_ACQ_LEN_W-1:0] rg_trk_acq_len;
+  input logic [NUM_CS*TRK_POS_SHIFT_W-1:0] rg_trk_acq_pos_shift;
+  input logic [NUM_CS*TRK_ACQ_THRESH_W-1:0] rg_trk_acq_thresh;
+  input logic [NUM_CS*TRK_ACQ_RUN_W-1:0] rg_trk_acq_run;
+  input logic [NUM_CS*TRK_ACQ_SETTLE_W-1:0] rg_trk_acq_settle;
+  input logic [NUM_CH*ALLOW_SHARE_W-1:0] rg_allow_share;
+  input logic [NUM_CS*EDGE_FX_W-1:0] dt_kref_e;
+  input logic [NUM_CS*EDGE_FX_W-1:0] dt_kref_l;
+  input logic [NUM_CS*2-1:0] dt_kref_ok;
+  input logic [NUM_CS*OFFSET_W-1:0] dt_offset;
+  input logic [NUM_CS-1:0] dt_acq;
+  input logic [NUM_CH*ALLOW_LEVEL_W-1:0] ma_allow_level;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -229,6 +267,113 @@ module els_regs_chk (
   // Counted in reset, so this one is not disabled by it
   c_reset_pending :
   cover property (disable iff (1'b0) !rst_n && pending_past != 0);
+
+  // TRACKER ACQUISITION, REFERENCE, ESTIMATE AND ALLOWANCE REGISTERS
+  // A model of the writable words follows the completed APB writes. A read returns the model,
+  // or the tracker's and arbiter's state in the cycle the read data is taken, and a reserved
+  // word reads 0. The configuration outputs always equal the model.
+  function automatic logic [KREF_W-1:0] held_ref(logic signed [EDGE_FX_W-1:0] value);
+    if (value > EDGE_FX_W'(2047)) return 12'h7FF;
+    if (value < -EDGE_FX_W'(2048)) return 12'h800;
+    return value[KREF_W-1:0];
+  endfunction
+
+  wire wr_done = psel && penable && pwrite && pready && !pslverr;
+  wire rd_done = psel && penable && !pwrite && pready;
+  wire [31:0] lanes = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  wire in_acq = paddr >= ACQ_BASE && paddr < ALLOW_BASE;
+  wire in_allow = paddr >= ALLOW_BASE && paddr < ALLOW_BASE + 14'h8;
+  wire in_tset_reserved = paddr >= 14'h800 && paddr < 14'h900 && paddr[4:3] == 2'b11;
+  wire [CS_IDX_W-1:0] acq_cs = paddr[5:4];
+  wire [1:0] acq_word = paddr[3:2];
+  wire allow_ch = paddr[2];
+
+  logic [NUM_CS*32-1:0] acq_model_q;
+  logic [NUM_CH*32-1:0] allow_model_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_model_q   <= {NUM_CS{ACQ_RESET}};
+      allow_model_q <= {NUM_CH{ALLOW_RESET}};
+    end else if (wr_done && in_acq && acq_word == 2'd0) begin
+      acq_model_q[acq_cs*32+:32] <= (acq_model_q[acq_cs*32+:32] & ~(lanes & ACQ_WRITABLE)) |
+          (pwdata & lanes & ACQ_WRITABLE);
+    end else if (wr_done && in_allow) begin
+      allow_model_q[allow_ch*32+:32] <= (allow_model_q[allow_ch*32+:32] &
+          ~(lanes & ALLOW_WRITABLE)) | (pwdata & lanes & ALLOW_WRITABLE);
+    end
+  end
+
+  logic [31:0] read_expect;
+  logic read_checked;
+  always_comb begin
+    read_expect  = '0;
+    read_checked = 1'b1;
+    if (in_acq) begin
+      case (acq_word)
+        2'd0: read_expect = acq_model_q[acq_cs*32+:32];
+        2'd1: begin
+          read_expect[11:0] = held_ref(dt_kref_e[acq_cs*EDGE_FX_W+:EDGE_FX_W]);
+          read_expect[27:16] = held_ref(dt_kref_l[acq_cs*EDGE_FX_W+:EDGE_FX_W]);
+          read_expect[30] = dt_kref_ok[acq_cs*2];
+          read_expect[31] = dt_kref_ok[acq_cs*2+1];
+        end
+        2'd2: begin
+          read_expect[15:0] = dt_offset[acq_cs*OFFSET_W+:OFFSET_W];
+          read_expect[16]   = dt_acq[acq_cs];
+        end
+        default: read_expect = '0;
+      endcase
+    end else if (in_allow) begin
+      read_expect = allow_model_q[allow_ch*32+:32];
+      read_expect[31:16] = ma_allow_level[allow_ch*ALLOW_LEVEL_W+:ALLOW_LEVEL_W];
+    end else if (!in_tset_reserved) begin
+      read_checked = 1'b0;
+    end
+  end
+
+  // Read data is taken in the first access cycle and shown in the next
+  logic [31:0] read_expect_q;
+  logic read_checked_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_expect_q  <= '0;
+      read_checked_q <= 1'b0;
+    end else begin
+      read_expect_q  <= read_expect;
+      read_checked_q <= read_checked;
+    end
+  end
+
+  a_trk_read :
+  assert property (rd_done && read_checked_q |-> prdata == read_expect_q && !pslverr);
+  a_trk_write_ok :
+  assert property (psel && penable && pwrite && pready && (in_acq || in_allow) |-> !pslverr);
+
+  generate
+    for (cs = 0; cs < NUM_CS; cs = cs + 1) begin : g_acq
+      a_acq_fields :
+      assert property (
+        rg_trk_acq_len[cs*TRK_ACQ_LEN_W+:TRK_ACQ_LEN_W] == acq_model_q[cs*32+:5] &&
+        rg_trk_acq_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W] == acq_model_q[cs*32+8+:4] &&
+        rg_trk_acq_thresh[cs*TRK_ACQ_THRESH_W+:TRK_ACQ_THRESH_W] == acq_model_q[cs*32+12+:8] &&
+        rg_trk_acq_run[cs*TRK_ACQ_RUN_W+:TRK_ACQ_RUN_W] == acq_model_q[cs*32+20+:4] &&
+        rg_trk_acq_settle[cs*TRK_ACQ_SETTLE_W+:TRK_ACQ_SETTLE_W] == acq_model_q[cs*32+24+:4]);
+    end
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_allow
+      a_allow_share :
+      assert property (rg_allow_share[ch*ALLOW_SHARE_W+:ALLOW_SHARE_W] == allow_model_q[ch*32+:8]);
+    end
+  endgenerate
+
+  c_acq_write :
+  cover property (wr_done && in_acq && acq_word == 2'd0 && pstrb != 4'hF && pstrb != 4'h0);
+  c_allow_read :
+  cover property (rd_done && read_checked_q && read_expect_q[31:16] != 0);
+  c_ref_held :
+  cover property (rd_done && in_acq && acq_word == 2'd1 &&
+                  (read_expect_q[11:0] == 12'h7FF || read_expect_q[11:0] == 12'h800));
+  c_reserved_read :
+  cover property (rd_done && in_tset_reserved);
 
 endmodule
 

@@ -1,4 +1,4 @@
-// Assertions for the stored training sets: hardware writes land whole and other sets stay put.
+// Assertions for the stored training sets: hardware writes land whole, APB words read and write their fields, and other sets stay put.
 // Assertions sample the asynchronous reset on the clock, which is intended here
 /* verilator lint_off SYNCASYNCNET */
 module els_tset_chk (
@@ -6,6 +6,10 @@ module els_tset_chk (
     rst_n,
     ts_wr_en,
     ts_wr_word,
+    ts_wr_data,
+    ts_wr_strb,
+    ts_rd_word,
+    ts_rd_data,
     tr_ts_we,
     tr_ts_idx,
     tr_ts_wdata,
@@ -25,16 +29,50 @@ module els_tset_chk (
   input logic clk;
   input logic rst_n;
   input logic ts_wr_en;
-  // The low bits pick the word inside a set, which these checks do not need
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic [WORD_SEL_W-1:0] ts_wr_word;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input logic [APB_DATA_W-1:0] ts_wr_data;
+  input logic [3:0] ts_wr_strb;
+  input logic [WORD_SEL_W-1:0] ts_rd_word;
+  input logic [APB_DATA_W-1:0] ts_rd_data;
   input logic [NUM_CH-1:0] tr_ts_we;
   input logic [NUM_CH*LOCAL_IDX_W-1:0] tr_ts_idx;
   input logic [NUM_CH*TSET_W-1:0] tr_ts_wdata;
   input logic [NUM_CH*LOCAL_IDX_W-1:0] tr_ts_ridx;
   input logic [NUM_CH*TSET_W-1:0] ts_rdata;
   input logic [TSET_NUM*TSET_W-1:0] ts_sets_q;
+
+  localparam integer SET_WORDS = 1 << WORD_IN_SET_W;
+
+  // REGISTER WORDS OF A RECORD, AS SPECIFIED
+  function automatic logic [SET_WORDS*32-1:0] words_of(logic [TSET_W-1:0] rec);
+    logic [SET_WORDS*32-1:0] words = '0;
+    words[0+:8] = rec[TS_STROBE_LSB+:STROBE_W];
+    words[8+:10] = rec[TS_ALIGN_LSB+:10];
+    words[31] = rec[TS_VALID];
+    words[32+:30] = rec[TS_DESKEW_LSB+:30];
+    words[64+:10] = rec[TS_DESKEW_LSB+30+:10];
+    words[64+16+:8] = rec[TS_EARLY_LSB+:EYE_W];
+    words[96+:8] = rec[TS_LATE_LSB+:EYE_W];
+    words[96+16+:9] = rec[TS_DRIFT_LSB+:DRIFT_W];
+    words[128+:12] = rec[TS_KREF_E_LSB+:KREF_W];
+    words[128+16+:12] = rec[TS_KREF_L_LSB+:KREF_W];
+    words[128+31] = rec[TS_REF_OK];
+    words[160+:9] = rec[TS_FRAC_LSB+:FRAC_W];
+    words[160+16+:16] = rec[TS_WIDTH_LSB+:TRK_WIDTH_W];
+    return words;
+  endfunction
+
+  // Every bit a word holds, so a write of all ones reads back as the mask
+  localparam logic [SET_WORDS*32-1:0] WRITABLE = {
+    32'h0,
+    32'h0,
+    32'hFFFF_01FF,
+    32'h8FFF_0FFF,
+    32'h01FF_00FF,
+    32'h00FF_03FF,
+    32'h3FFF_FFFF,
+    32'h8003_FFFF
+  };
 
   default clocking cb @(posedge clk);
   endclocking
@@ -64,6 +102,38 @@ module els_tset_chk (
     end
   end
 
+  // APB WORDS
+  // The expected words after an APB write are formed here for every set, and checked in the
+  // next cycle when the hardware did not write the same set.
+  logic [TSET_NUM*SET_WORDS*32-1:0] apb_expect;
+  logic [TSET_NUM*SET_WORDS*32-1:0] set_words;
+  wire [WORD_IN_SET_W-1:0] wr_index = ts_wr_word[WORD_IN_SET_W-1:0];
+  wire [31:0] wr_lanes = {
+    {8{ts_wr_strb[3]}}, {8{ts_wr_strb[2]}}, {8{ts_wr_strb[1]}}, {8{ts_wr_strb[0]}}
+  };
+  always_comb begin
+    for (int set = 0; set < TSET_NUM; set++) begin
+      automatic logic [SET_WORDS*32-1:0] words = words_of(ts_sets_q[set*TSET_W+:TSET_W]);
+      automatic logic [31:0] mask = wr_lanes & WRITABLE[wr_index*32+:32];
+      set_words[set*SET_WORDS*32+:SET_WORDS*32] = words;
+      words[wr_index*32+:32] = (words[wr_index*32+:32] & ~mask) | (ts_wr_data & mask);
+      apb_expect[set*SET_WORDS*32+:SET_WORDS*32] = words;
+    end
+  end
+
+  wire [TSET_IDX_W-1:0] rd_set = ts_rd_word[WORD_SEL_W-1:WORD_IN_SET_W];
+  wire [WORD_IN_SET_W-1:0] rd_index = ts_rd_word[WORD_IN_SET_W-1:0];
+
+  a_apb_read :
+  assert property (ts_rd_data == set_words[(int'(rd_set)*SET_WORDS+int'(rd_index))*32+:32]);
+  a_reserved_zero :
+  assert property (rd_index >= 3'd6 |-> ts_rd_data == '0);
+
+  c_ref_word_read :
+  cover property (rd_index == 3'd4 && ts_rd_data[31]);
+  c_width_word_read :
+  cover property (rd_index == 3'd5 && ts_rd_data[31:16] != '0);
+
   genvar set;
   generate
     for (set = 0; set < TSET_NUM; set = set + 1) begin : g_set
@@ -82,6 +152,16 @@ module els_tset_chk (
 
       c_clash :
       cover property (hw_hit[set] && apb_hit[set]);
+
+      // AN APB WRITE CHANGES ONLY THE WRITABLE BITS OF ITS STROBED BYTES
+      a_apb_write :
+      assert property (disable iff (span_off) apb_hit[set] && !hw_hit[set] |=>
+                       set_words[set*SET_WORDS*32+:SET_WORDS*32] == $past(
+          apb_expect[set*SET_WORDS*32+:SET_WORDS*32]
+      ));
+
+      c_ref_write :
+      cover property (apb_hit[set] && !hw_hit[set] && wr_index == 3'd4 && ts_wr_strb[3]);
     end
   endgenerate
 
