@@ -55,6 +55,7 @@ module els_regs_chk (
 );
 
   `include "els_defs.vh"
+  `include "els_regmap.vh"
 
   localparam integer OFFSET_W = 16;
 
@@ -62,9 +63,10 @@ module els_regs_chk (
   localparam logic [13:0] ACQ_BASE = 14'hC80;
   localparam logic [13:0] ALLOW_BASE = 14'hCC0;
   localparam logic [31:0] ACQ_WRITABLE = 32'h0FFF_FF1F;
-  localparam logic [31:0] ACQ_RESET = {4'd0, 4'd4, 4'd4, 8'h18, 4'd1, 3'd0, 5'd14};
+  // Reset values come from the map, so a retuned default needs no change here
+  localparam logic [31:0] ACQ_RESET = RST_TRK_ACQ;
   localparam logic [31:0] ALLOW_WRITABLE = 32'h0000_00FF;
-  localparam logic [31:0] ALLOW_RESET = 32'd77;
+  localparam logic [31:0] ALLOW_RESET = RST_TRK_ALLOW;
 
   input logic clk;
   input logic rst_n;
