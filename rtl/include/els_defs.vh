@@ -197,6 +197,7 @@ localparam integer TRK_ACQ_SETTLE_W = 4;  // readings before the rate window ope
 localparam integer ALLOW_SHARE_W = 8;  // probe allowance per cycle, 2^-12 of a cycle
 localparam integer ALLOW_FRAC = 12;
 localparam integer ALLOW_LEVEL_W = 16;  // whole cycles of allowance, as read by firmware
+localparam integer TRK_OFFSET_W = 16;  // C - S in 1/256 tap, as read by firmware
 
 // PREDICTOR
 localparam integer TEMP_W = 10;
