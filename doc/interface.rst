@@ -1081,29 +1081,148 @@ Drift tracker
 -------------
 
 Each CS keeps an estimate of where its eye is and how fast it moves. The
-estimate has four parts, all in taps:
+estimate is made of these parts, all in taps:
 
-* the live strobe S (0 to 255, a whole code);
-* the loop offset F (signed, 20 fraction bits), the part of the estimated eye
-  movement that S has not taken yet;
-* the drift rate V (signed, taps per cycle with 20 fraction bits, so one unit
-  is 2^-20 tap per cycle), limited to -1024 to +1024;
-* the eye width W (0 to 255 taps, 8 fraction bits).
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
 
-The eye centre estimate is ``C = S + P + F``, with P the pending predicted
-offset in whole taps (see Predicted offsets). The edge estimates are
-``E = C - W/2`` and ``L = C + W/2``. ``TRK_CODES.EARLY`` and ``TRK_CODES.LATE``
-read E and L rounded to the nearest code (a half rounds up) and held to 0 to
-255.
+   * - Part
+     - Format
+     - Meaning
+   * - S
+     - 0 to 255, whole codes
+     - live strobe
+   * - Pend
+     - signed, 8 fraction bits
+     - pending predicted offset ``P - REF`` (see Predicted offsets)
+   * - F
+     - signed 30 bits, 20 fraction bits, held to its range
+     - loop offset, the estimated movement that S and REF have not taken
+   * - V
+     - signed, 2^-20 tap per cycle, -1024 to +1024
+     - drift rate
+   * - W
+     - 0 to 255, 8 fraction bits
+     - eye width
+   * - K_E, K_L
+     - signed, 8 fraction bits, each with a taken flag
+     - edge references (see Loop)
 
-A successful training or a set load sets TRACKED, S from the result or the
-set, ``F = 0``, ``W = L_set - E_set`` (the whole-tap edge codes of the result
-or set), and marks both edge references as not taken. A firmware write of the
-live codes clears TRACKED, and sets ``F = 0`` and ``V = 0``. V is kept
-through a training, a set load, a wake and a ratio switch, and only a reset or
-a firmware write of the codes clears it. Tracking runs for a CS while it is
+The eye centre estimate is ``C = S + Pend + F``, kept at full precision, so
+no part of a predicted offset is lost to a rounding. The edge estimates are
+``E = C - W/2`` and ``L = C + W/2``, formed with F cut to 8 fraction bits
+(rounded towards minus infinity) and ``W/2`` to whole 1/256 taps.
+``TRK_CODES.EARLY`` and ``TRK_CODES.LATE`` read E and L rounded to the nearest
+code (a half rounds up) and held to 0 to 255.
+
+Every cycle in which the CS is VALID and TRACKED, asleep or awake, V is added
+to F, so the rate carries the estimate between probes and through sleep.
+
+The tracker reports these values of each CS to the registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Output
+     - Register
+     - Value
+   * - ``dt_offset``
+     - ``TRK_EST.OFFSET``
+     - ``C - S = Pend + F`` in 1/256 tap (F cut as for E), held to -32768
+       to +32767
+   * - ``dt_acq``
+     - ``TRK_EST.ACQ``
+     - the CS is acquiring (see Acquisition)
+   * - ``dt_frac``
+     - set FRAC at a write-back
+     - ``C - S`` as for ``dt_offset``, held to -256 to +255
+   * - ``dt_width``
+     - set WIDTH at a write-back
+     - W
+   * - ``dt_kref_e``, ``dt_kref_l``, ``dt_kref_ok``
+     - ``TRK_REF``, set KREF_E, KREF_L and REF_OK
+     - K_E, K_L and their taken flags
+
+A set written back after the whole pending offset has been applied stores
+``FRAC = C - S`` with ALIGN at the current sensor code, so loading it again
+gives the same C plus the predicted change since the write-back.
+
+Loads and writes
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Event
+     - Effect
+   * - training result or set load
+     - S from ``tr_ld_strobe``, ``F = tr_ld_frac``, ``W = tr_ld_width``. With
+       ``tr_ld_kref_ok`` = 1 both references are taken from
+       ``tr_ld_kref_e`` and ``tr_ld_kref_l``, with 0 neither is taken and
+       each side forms its own. R gains ``tr_ld_drift_add``. V is kept. An
+       acquisition starts. TRACKED is set.
+   * - verify move (``tr_ld_shift``)
+     - ``F = F + tr_ld_move``, then the estimate is applied at once as at a
+       wake (see Moves of the live strobe). Strobe, fraction, width,
+       references and ``tr_ld_drift_add`` are ignored, because the apply
+       counts the move into R. V is kept and no acquisition starts.
+   * - wake (``pm_apply``)
+     - the estimate is applied at once
+   * - firmware write of the live codes
+     - S from the write, ``F = 0``, ``V = 0``, neither reference taken, and
+       TRACKED cleared. An acquisition starts, and it proceeds once a
+       training or set load makes the CS tracked again (which starts a new
+       one).
+   * - reset
+     - every part 0, neither reference taken, no acquisition
+
+V is a property of the device and its board. It is kept through a training,
+a set load, a wake, a verify move and a ratio switch, and only a reset or a
+firmware write of the codes clears it. Tracking runs for a CS while it is
 enabled, VALID, TRACKED and awake, with ``TRK_CFG.EN`` = 1 and
 ``TRK_CFG.PERIOD`` other than 0.
+
+Moves of the live strobe
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+S follows the rounding of C, one tap per update, and only between bursts. An
+update is a burst boundary of the channel (the first cycle in which every
+CS# of the channel is high again after a burst), a probe result of the
+channel that is not a reading of this CS, or the end of the loop's work on a
+reading of this CS. In the cycle after an update, with ``X = Pend + F`` (F cut as for E), at most one
+of these is made:
+
+* ``X >= 1/2`` and S below 255: S moves one tap up. When ``Pend >= 1/2`` the
+  tap comes from Pend (REF gains one tap and R is unchanged), otherwise from
+  F (F loses one tap and R gains one).
+* ``X < -1/2`` and S above 0: S moves one tap down. When ``Pend < -1/2`` the
+  tap comes from Pend (REF loses one tap), otherwise from F (F gains one tap
+  and R loses one).
+* Otherwise, when ``Pend >= 1/2`` and ``F < -1/2``, a tap passes from Pend to
+  F: REF gains one tap, F gains one tap and R loses one. When
+  ``Pend < -1/2`` and ``F >= 1/2``, REF loses one tap, F loses one tap and R
+  gains one. S and C do not change. This keeps predicted taps out of R when
+  the prediction and the loop move the eye in opposite directions.
+
+An update is not saved for later. When a load, a firmware write, an apply,
+a loop change of F, or a change of REF in the cycle before blocks the move,
+the next update makes it.
+
+Applying the estimate at once, at a wake or after a verify move, takes the
+rounding of C into S in one step. With Pend and X as above, captured when no
+reference request of the CS is out:
+
+* ``p = floor(Pend + 1/2)`` taps go from Pend into S, and REF gains p taps;
+* ``m = floor(X + 1/2) - p`` taps go from F into S, F loses them and R gains
+  them.
+
+S takes ``S + p`` held to 0 to 255 first and then adds m held to 0 to 255.
+Only the part of m that S took leaves F and counts into R. The rate has
+carried F through a sleep, so the drift the probes did not see is counted
+once, in F.
 
 Probes
 ~~~~~~
@@ -1114,16 +1233,16 @@ DQs spread over a ladder of deskew offsets around it. DQ ``i`` is read with
 deskew ``D_i + 4 - i``, where ``D_i`` is its live deskew code, so it samples
 where a strobe of ``Q + i - 4`` would sample with the live deskew. Q is the
 probe code of the side, taken when the probe is picked. Once the side's
-reference K is taken (see Loop), Q is ``E + K`` for an early probe and
-``L + K`` for a late one, rounded to the nearest code (a half rounds up) and
-held to 0 to 255, so the ladder stays centred on where the probes see the
-edge. Before that, Q is ``TRK_CODES.EARLY - 2`` or ``TRK_CODES.LATE + 2``,
-held to 0 to 255, because a probe sees the edge in the middle of the noisy
-zone, outside the last code that passed every training read. A rung whose deskew code would
-leave 0 to 31 is left out: that DQ is read with ``D_i`` and its count is not
-used. The ladder codes go with the probe only. The live codes of the CS never
-take them, and the next op of the channel does not start until the probe's
-last word has returned.
+reference K is taken, Q is ``E + K`` for an early probe and ``L + K`` for a
+late one, rounded to the nearest code (a half rounds up) and held to 0 to
+255, so the ladder stays centred on where the probes see the edge. While a
+side forms its reference, Q is ``TRK_CODES.EARLY - 2`` or
+``TRK_CODES.LATE + 2``, held to 0 to 255, because a probe sees the edge in
+the middle of the noisy zone. A rung whose deskew code would leave 0 to 31 is
+left out: that DQ is read with ``D_i`` and its count is not used. The ladder
+codes go with the probe only. The live codes of the CS never take them, and
+the next op of the channel does not start until the probe's last word has
+returned.
 
 For every DQ the comparator counts the bytes of the probe whose bit matches
 the pattern, ``n_i`` from 0 to 8. The reading of the probe, in eighths of a
@@ -1139,41 +1258,50 @@ uses no rung in the noisy part of the ladder (every rung in use passed all 8
 bytes, or none passed any) is saturated: the edge lies outside the ladder.
 A probe that is cut at the CS# limit or times out gives no reading.
 
-Early and late probes alternate per CS, one every ``PERIOD`` cycles. The due
-times lie on a free-running grid, so a late probe does not push the next one
-back. A probe runs only in an idle slot, in which the queue is empty and no
-burst, training, verify or maintenance op runs. A probe that has waited
-``STARVE`` cycles without an idle slot takes the next burst boundary instead,
-and ``TRK_STARVED`` counts it. A probe is withdrawn when the power manager
-starts to hold its CS, and its result is dropped when the codes of its CS were
-loaded or written after it was picked.
-
-After a training or a set load the CS acquires: its next ``ACQ_PROBES``
-probes come at a period of ``PERIOD >> ACQ_SHIFT`` cycles, on a grid that
-restarts at the load, and then the grid returns to ``PERIOD``.
+Early and late probes alternate per CS, one every ``PERIOD`` cycles, or
+every ``PERIOD >> ACQ_SHIFT`` cycles (at least 1) while the CS acquires. The
+due times lie on a free-running grid, so a late probe does not push the next
+one back. The grid restarts at the short period when an acquisition starts,
+and returns to ``PERIOD`` when it ends. A probe runs only in an idle slot, in
+which the queue is empty and no burst, training, verify or maintenance op
+runs. A probe that has waited ``STARVE`` cycles without an idle slot takes
+the next burst boundary instead, and ``TRK_STARVED`` counts it. A probe is
+withdrawn when the power manager starts to hold its CS, and its result is
+dropped when the codes of its CS were loaded or written after it was picked.
 
 Loop
 ~~~~
 
-Each side keeps a reference K (taps, 8 fraction bits) and a flag telling
-whether it is taken. The first reading of a side after a training, set load or
-firmware write takes the reference and changes nothing else:
-``K = X/8 - E`` for an early probe, ``K = X/8 - L`` for a late one. Every
-later reading of that side gives an error, in taps with 8 fraction bits,
+A reading of a side whose reference is taken gives an error, in taps with 8
+fraction bits, held to -512 to +512 taps (less one unit):
 
-* ``e = X/8 - K - E`` for an early probe, ``e = X/8 - K - L`` for a late one,
+* ``e = X/8 - K_E - E`` for an early probe, ``e = X/8 - K_L - L`` for a late
+  one,
 
 where E and L are the estimates at the result. Per-DQ residuals after
-training appear in X and in K alike, so they cancel, and the loop follows the
-movement of the eye since its codes were set. The error updates the state,
-every shift being arithmetic and rounding towards minus infinity:
+training appear in X and in K alike, so they cancel. Training measures the
+references against the common window it centres on, so they carry no error of
+that centre.
 
-* ``F = F + e >> POS_SHIFT``;
-* ``V = V + (e << 12) >> RATE_SHIFT`` in units of 2^-20 tap per cycle
-  (``RATE_SHIFT + ACQ_SHIFT`` while the CS acquires), then held to -1024 to
-  +1024;
+A side without a taken reference forms one from its first 4 readings. Each
+gives ``d = X/8 - E`` (or ``X/8 - L``), the four are summed, and
+``K = sum >> 2`` (rounding towards minus infinity). These readings change
+nothing else, and no reading of that side updates the loop until its
+reference is taken. A later training or set load without references starts
+the count again.
+
+Outside an acquisition, the error updates the state, every shift being
+arithmetic and rounding towards minus infinity:
+
+* ``F = F + (e << 12) >> POS_SHIFT``, in F's units of 2^-20 tap;
+* ``V = V + (e << 12) >> RATE_SHIFT``, in units of 2^-20 tap per cycle
+  (values of RATE_SHIFT below 12 act as 12), then held to -1024 to +1024;
 * ``W = W - e >> WIDTH_SHIFT`` for an early probe and
   ``W = W + e >> WIDTH_SHIFT`` for a late one, held to 0 to 255 taps.
+
+The gains are per reading, so they are set for the probe period in use: one
+reading every PERIOD cycles, alternating sides. With the reset values the
+position takes half of each error and the rate ``e * 2^-16`` tap per cycle.
 
 A saturated reading updates the state like any other. A probe without a
 reading, or a saturated one, counts in ``TRK_FAILS``. When the whole taps of
@@ -1181,38 +1309,198 @@ W fall below ``TRK_CFG.MIN_EYE`` after an update, ``ERR.TRK_ERR[c]`` is set.
 With ``TRK_CFG.AUTO_RETRAIN`` = 1 a training of the CS is requested, once for
 each such event.
 
-Every cycle in which the CS is VALID and TRACKED, asleep or awake, V is added
-to F, so the rate carries the estimate between probes and through sleep.
+A persistent error starts an acquisition. Outside an acquisition, a reading
+with ``|e| > THRESH`` (THRESH in taps with 4 fraction bits) of the same sign
+as the run so far extends the run, one of the other sign starts a new run of
+1, and one with ``|e| <= THRESH`` ends the run. When the run reaches
+``TRK_ACQ.RUN`` readings, the reading's own update is made, the run ends and
+an acquisition starts. RUN = 0 disables this. A single reading never starts
+one, because a reading just after a drift step is a tap off by nature.
 
-The live strobe moves by at most one tap per update, and only between bursts.
-An update is a burst boundary of the channel or a probe result of the channel.
-At an update a pending predicted offset other than 0 takes one tap first.
-Otherwise, when ``F >= 1/2``, S moves one tap up and F loses one tap, and when
-``F < -1/2``, S moves one tap down and F gains one tap. A loop move at a code
-limit (S at 0 or 255) is not made and F keeps its value. Every loop move
-counts into the drift term R. Moves from predicted offsets do not.
+Acquisition
+~~~~~~~~~~~
+
+An acquisition learns the drift rate over a window long enough to hold
+several of the drift's whole-tap steps, while the position follows each step.
+It starts at a training result or set load, at a firmware write of the live
+codes, and on a persistent error (see Loop). A start while acquiring begins
+the acquisition again.
+
+While the CS acquires:
+
+* probes come every ``PERIOD >> ACQ_SHIFT`` cycles on a grid restarted at the
+  start;
+* each reading with a taken reference updates ``F = F + (e << 12) >>
+  TRK_ACQ.POS_SHIFT`` and W as in the loop, and leaves V as it is;
+* the readings that update the loop are counted, and the one that brings the
+  count to ``SETTLE`` opens the rate window after its update (with
+  SETTLE = 0 the window opens at the start);
+* while the window is open, the F step of every reading, ``(e << 12) >>
+  TRK_ACQ.POS_SHIFT``, is added to a sum A (signed 32 bits, held to its
+  range);
+* ``2^LEN`` cycles after the window opened, ``V = V + A >> LEN`` (arithmetic,
+  rounding towards minus infinity), held to -1024 to +1024. The acquisition
+  ends, and the probes return to PERIOD.
+
+The window's cycles are counted whether or not the CS is asleep. A is the
+movement of the eye over the window that V did not carry, so the shift by LEN
+turns it into taps per cycle without a divide. The steps the position
+followed are averaged over the whole window, and a single step does not move
+the rate. The rate's error after a window is at most about one step over
+``2^LEN`` cycles, and the loop's rate gain works off the rest.
+
+Reset values and their reasoning
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Field
+     - Reset
+     - Reason
+   * - ``TRK_LOOP.POS_SHIFT``
+     - 1
+     - position gain 1/2 per reading at PERIOD 3000
+   * - ``TRK_LOOP.RATE_SHIFT``
+     - 16
+     - rate gain ``2^-16`` tap per cycle per tap of error, about 0.05 of the
+       error per reading at PERIOD 3000
+   * - ``TRK_LOOP.WIDTH_SHIFT``
+     - 4
+     - unchanged
+   * - ``TRK_STARVE.ACQ_SHIFT``
+     - 1
+     - acquisition probes every 1,500 cycles
+   * - ``TRK_ACQ.LEN``
+     - 14
+     - rate window of 16,384 cycles, more than three steps at one tap per
+       5,000 cycles
+   * - ``TRK_ACQ.POS_SHIFT``
+     - 1
+     - position gain 1/2 per reading while acquiring
+   * - ``TRK_ACQ.THRESH``
+     - 12
+     - 0.75 tap
+   * - ``TRK_ACQ.RUN``
+     - 2
+     - two readings in a row
+   * - ``TRK_ACQ.SETTLE``
+     - 2
+     - the window opens after two readings
+
+The values come from a numerical model of one device per channel at clk/2:
+PERIOD 3000, probes charged 50 cycles against an allowance of 77/4096 of
+each cycle, drift of one tap per 5,000 cycles in whole-tap steps from a
+random phase, readings with a Gaussian error of 0.3 tap cut to eighths,
+sensor steps of 0.2 to 0.6 tap every 3,000 to 8,000 cycles that the
+predictor follows, a training centre error up to 0.25 tap that the
+references keep, reference errors up to 0.1 tap and a predictor error up to
+0.05 tap. Each setting was run at 40 seeds in both drift directions, with
+the drift starting 3,000, 25,000 and 40,000 cycles after the training, over
+100,000 cycles of drift.
+
+* Once the rate is known, a position gain of 1/2 and of 1/4 (RATE_SHIFT 17)
+  give the same worst strobe error in the model, 1.71 taps. A gain of 1/2
+  halves the lag of a drift that starts after the first acquisition has
+  ended: with the drift starting 25,000 and 40,000 cycles after the training,
+  the worst errors were 2.35 and 2.19 taps against 2.65 and 2.64, and 10 and
+  4 of 80 runs missed 2 taps against 30 and 31.
+* ACQ_SHIFT 1 rather than 2: the allowance holds back probes at a quarter
+  period after about a dozen of them. At 2 the model missed in 1, 13 and 7
+  runs against 0, 10 and 4, with 6 more probes per run.
+* LEN 14 rather than 15: LEN 15 brought the rate's error after the first
+  window from 18 % to 10 % of the true rate at the median (42 % to 20 % at
+  worst) and missed in 2 runs against 10 at the 25,000-cycle start, but in
+  11 against 4 at the 40,000-cycle start, for 5 more probes per run.
+* THRESH 0.75 and RUN 2: THRESH 0.5 missed in 8 and 2 runs at the late starts
+  against 10 and 4, but started 0.5 more acquisitions per run when nothing
+  had changed. RUN 3 missed in 11 and 8.
+* ACQ POS_SHIFT 1 and SETTLE 2: a gain of 1 while acquiring passed more
+  reading noise into the position (4 misses with the drift starting at
+  once), and SETTLE 4 missed in 8 and 9 runs at the late starts.
+* A rate taken from the difference of the means of A over the two halves of
+  the window, also divide-free, brought the rate's error after the first
+  window to 7 % at the median but no lower worst error, and it needs a sum
+  over every cycle of the window some 45 bits wide. The plain sum is used.
+
+With two devices per channel (PERIOD 6000, RATE_SHIFT 17) the model gives a
+worst error of 2.33 taps with the drift starting at once and 3.10 taps with
+it starting late, so that configuration is not held to 2 taps by these
+values.
 
 Predicted offsets
 ~~~~~~~~~~~~~~~~~
 
-Each CS keeps a reference prediction REF (Q7.8). While the predictor is
-enabled, every new prediction P gives each CS a pending offset of
-``round(P - REF)`` taps. At every burst boundary of the channel, and at every
-probe result, a pending offset other than 0 moves S one tap towards it (S
-clamped to 0 to 255) and REF one tap (256) in the same direction, so C does not
-change. A wake applies the whole pending offset and the whole taps of F
-(``round(F)``, a half rounding up) to S at once, and F keeps the rest. The alignment code of a CS is the
-sensor code of the last prediction whose offset has been fully applied, or the
-code of its training.
+Each CS keeps a reference prediction REF (Q7.8 with two guard bits). While
+the predictor is enabled, the pending offset is ``Pend = P - REF`` at full
+precision, with P the latest prediction. Pend is 0 while the predictor is
+disabled, and from a request for a reference until its answer. Pend is taken
+into S through the moves of the live strobe and the apply, which change REF
+by whole taps, so C does not change when a tap moves between Pend and S.
 
-When the predictor is enabled (``PRED_CTRL.EN`` going from 0 to 1), every
-tracker sets REF of each CS to the prediction of its alignment code before any
-offset is applied, so a trained strobe never moves by itself (design review
-DR-18). After any such request for a reference the pending offset of that CS
-stays 0 until the answer has arrived, and it is then computed from the latest
-prediction. A firmware write of the live codes zeroes the pending offset and
-sets REF to the latest prediction. While the predictor is disabled there is no
-pending offset.
+The alignment code of a CS is the sensor code of the last prediction for
+which ``floor(Pend + 1/2)`` was 0, or the code of its training or set. When the
+predictor is enabled (``PRED_CTRL.EN`` going from 0 to 1), every tracker sets
+REF of each CS to the prediction of its alignment code before any offset is
+applied, so a trained strobe never moves by itself (design review DR-18). A
+set load asks for the prediction of the set's ALIGN in the same way. After
+any such request the pending offset of that CS stays 0 until the answer has
+arrived, and it is then computed from the latest prediction. A firmware write
+of the live codes sets REF to the latest prediction, so Pend is 0 after it.
+
+Error budget
+~~~~~~~~~~~~
+
+The strobe's error in a burst is the distance from S to the eye's centre.
+Once the rate is known the estimate follows the midline of the drift's
+whole-tap steps, so the whole code (half a tap) and the steps (half a tap)
+give at most ``1 + b``, with b the distance from C to that midline. Just
+after a step that no probe has seen, while acquiring, the estimate follows
+the steps themselves and the error is at most ``1.5 + b``. The drift target
+of 2 taps therefore needs b below 1 tap once acquired and below half a tap
+while acquiring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 46
+
+   * - Part of b
+     - Assumed
+     - Model, worst
+     - Measured by
+   * - training's centre
+     - 0.25
+     - 0.30
+     - ``make test-drift_train_centre``
+   * - references
+     - 0.1
+     - 0.13
+     - ``make test-trk_unit`` (reference cases) and
+       ``make test-drift_residuals``
+   * - reading noise
+     - 0.3 per reading
+     - 0.60
+     - ``make test-trk_probe_unit`` and ``make test-drift_rungs``
+   * - the rate's residual, with the steps
+     - none
+     - 0.86
+     - ``make test-trk_unit`` (acquisition cases) and the drift runs
+       ``make test-drift_fixed``, ``make test-drift_variable`` and their
+       seeded targets
+   * - predictor error
+     - 0.05
+     - 0.10
+     - ``make test-pred_unit`` and ``make test-drift_sensor``
+
+Each figure is the model's worst distance of C from the midline with only
+that part present, after the first acquisition, at the reset values. With
+all parts present the model's worst b was 1.18 taps and its worst strobe
+error 1.96 taps, because the parts do not peak together. The reading noise
+and the rate's residual take most of the budget. With a position gain of
+1/2 the estimate follows part of each step, which counts as distance from the
+midline but brings S closer to the eye. The strobe error itself is what the
+drift runs measure against 2 taps.
 
 Drift predictor
 ---------------
