@@ -176,6 +176,20 @@ module els_trk (
   wire [CS_PER_CH-1:0] dt_cs_busy;
   wire [CS_PER_CH-1:0] dt_cs_run;
 
+  // Settings and load fields that reach the tracker once the register map carries them
+  localparam [TRK_ACQ_LEN_W-1:0] ACQ_LEN = 5'd14;
+  localparam [TRK_POS_SHIFT_W-1:0] ACQ_POS_SHIFT = 4'd1;
+  localparam [TRK_ACQ_THRESH_W-1:0] ACQ_THRESH = 8'd12;
+  localparam [TRK_ACQ_RUN_W-1:0] ACQ_RUN = 4'd2;
+  localparam [TRK_ACQ_SETTLE_W-1:0] ACQ_SETTLE = 4'd2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CS_PER_CH*TRK_ACQ_W-1:0] dt_unused_acq_probes = cfg_trk_acq_probes;
+  wire [CS_PER_CH*16-1:0] dt_cs_offset;
+  wire [CS_PER_CH-1:0] dt_cs_acq;
+  wire [CS_PER_CH*FRAC_W-1:0] dt_cs_frac;
+  wire [CS_PER_CH*TRK_WIDTH_W-1:0] dt_cs_width;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // LOAD PORTS
   // Loads and firmware writes are registered first, so their decode does
   // not share a cycle with the wide code updates behind it.
@@ -400,6 +414,10 @@ module els_trk (
     end
   end
 
+  wire [EYE_W:0] dt_ld_span = {1'b0, dt_ld_late_q} - {1'b0, dt_ld_early_q};
+  wire [TRK_WIDTH_W-1:0] dt_ld_width = dt_ld_span[EYE_W] ? {TRK_WIDTH_W{1'b0}} :
+      {dt_ld_span[EYE_W-1:0], {EDGE_FRAC{1'b0}}};
+
   wire [CS_PER_CH-1:0] dt_rd_done = {dt_rd_valid_q & dt_rd_cs_q, dt_rd_valid_q & ~dt_rd_cs_q};
   wire dt_rd_stale = dt_rd_stale_q | dt_reload_cs[dt_rd_cs_q];
 
@@ -416,8 +434,12 @@ module els_trk (
           .cfg_trk_period     (cfg_trk_period[cs*TRK_PERIOD_W+:TRK_PERIOD_W]),
           .cfg_trk_starve     (cfg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W]),
           .cfg_trk_min_eye    (cfg_trk_min_eye[cs*EYE_W+:EYE_W]),
-          .cfg_trk_acq_probes (cfg_trk_acq_probes[cs*TRK_ACQ_W+:TRK_ACQ_W]),
           .cfg_trk_acq_shift  (cfg_trk_acq_shift[cs*TRK_ACQ_SHIFT_W+:TRK_ACQ_SHIFT_W]),
+          .cfg_trk_acq_len    (ACQ_LEN),
+          .cfg_trk_acq_pos_shift(ACQ_POS_SHIFT),
+          .cfg_trk_acq_thresh (ACQ_THRESH),
+          .cfg_trk_acq_run    (ACQ_RUN),
+          .cfg_trk_acq_settle (ACQ_SETTLE),
           .cfg_trk_pos_shift  (cfg_trk_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W]),
           .cfg_trk_rate_shift (cfg_trk_rate_shift[cs*TRK_RATE_SHIFT_W+:TRK_RATE_SHIFT_W]),
           .cfg_trk_width_shift(cfg_trk_width_shift[cs*TRK_WIDTH_SHIFT_W+:TRK_WIDTH_SHIFT_W]),
@@ -436,8 +458,12 @@ module els_trk (
           .ld_shift           (dt_ld_shift_q),
           .ld_strobe          (dt_ld_strobe_q),
           .ld_deskew          (dt_ld_deskew_q),
-          .ld_early           (dt_ld_early_q),
-          .ld_late            (dt_ld_late_q),
+          .ld_frac            ({FRAC_W{1'b0}}),
+          .ld_width           (dt_ld_width),
+          .ld_kref_e          ({KREF_W{1'b0}}),
+          .ld_kref_l          ({KREF_W{1'b0}}),
+          .ld_kref_ok         (1'b0),
+          .ld_move            ({EDGE_FX_W{1'b0}}),
           .ld_align           (dt_ld_align_q),
           .ld_drift_add       (dt_ld_drift_add_q),
           .fw_we              (dt_fw_we_q[cs]),
@@ -445,6 +471,7 @@ module els_trk (
           .fw_deskew          (dt_fw_deskew_q),
           .fw_valid           (dt_fw_valid_q),
           .boundary           (ch_boundary),
+          .idle_slot          (ch_idle_slot),
           .res_any            (dt_rd_valid_q),
           .probe_take         (dt_probe_take[cs]),
           .probe_starved      (dt_op_starved_q),
@@ -479,6 +506,10 @@ module els_trk (
           .cs_pending         (dt_pending[cs*PRED_W+:PRED_W]),
           .cs_applied         (dt_applied[cs]),
           .cs_drift           (dt_drift[cs*DRIFT_W+:DRIFT_W]),
+          .cs_offset          (dt_cs_offset[cs*16+:16]),
+          .cs_acq             (dt_cs_acq[cs]),
+          .cs_frac            (dt_cs_frac[cs*FRAC_W+:FRAC_W]),
+          .cs_width           (dt_cs_width[cs*TRK_WIDTH_W+:TRK_WIDTH_W]),
           .cs_probes          (dt_probes[cs*TRK_CNT_W+:TRK_CNT_W]),
           .cs_fails           (dt_fails[cs*TRK_CNT_W+:TRK_CNT_W]),
           .cs_starve_count    (dt_starved[cs*TRK_CNT_W+:TRK_CNT_W]),

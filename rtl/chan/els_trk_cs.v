@@ -8,8 +8,12 @@ module els_trk_cs (
     cfg_trk_period,
     cfg_trk_starve,
     cfg_trk_min_eye,
-    cfg_trk_acq_probes,
     cfg_trk_acq_shift,
+    cfg_trk_acq_len,
+    cfg_trk_acq_pos_shift,
+    cfg_trk_acq_thresh,
+    cfg_trk_acq_run,
+    cfg_trk_acq_settle,
     cfg_trk_pos_shift,
     cfg_trk_rate_shift,
     cfg_trk_width_shift,
@@ -28,8 +32,12 @@ module els_trk_cs (
     ld_shift,
     ld_strobe,
     ld_deskew,
-    ld_early,
-    ld_late,
+    ld_frac,
+    ld_width,
+    ld_kref_e,
+    ld_kref_l,
+    ld_kref_ok,
+    ld_move,
     ld_align,
     ld_drift_add,
     fw_we,
@@ -37,6 +45,7 @@ module els_trk_cs (
     fw_deskew,
     fw_valid,
     boundary,
+    idle_slot,
     res_any,
     probe_take,
     probe_starved,
@@ -71,6 +80,10 @@ module els_trk_cs (
     cs_pending,
     cs_applied,
     cs_drift,
+    cs_offset,
+    cs_acq,
+    cs_frac,
+    cs_width,
     cs_probes,
     cs_fails,
     cs_starve_count,
@@ -79,21 +92,22 @@ module els_trk_cs (
 );
 
   `include "els_defs.vh"
+  `include "els_sat.vh"
 
-  localparam integer REF_W = PRED_W + 2;  // guard bits for a reference moved by a whole offset
-  localparam integer DIFF_W = REF_W + 1;
-  localparam integer PEND_W = DIFF_W - PRED_FRAC;
-  localparam integer WHOLE_W = TRK_LOOP_W - TRK_LOOP_FRAC + 1;  // round(F) in taps
+  localparam integer REF_W = PRED_W + 2;  // guard bits for a reference moved by whole taps
+  localparam integer PEND_FX_W = REF_W + 1;  // P - REF in 1/256 tap
+  localparam integer PEND_W = PEND_FX_W - PRED_FRAC;  // whole taps of Pend
+  localparam integer CUT_W = TRK_LOOP_W - (TRK_LOOP_FRAC - PRED_FRAC);  // F cut to 1/256 tap
+  localparam integer MIX_W = PEND_FX_W + 2;  // Pend + F in 1/256 tap
+  localparam integer WHOLE_W = MIX_W - PRED_FRAC + 1;  // taps of F in an apply
   localparam integer POS_W = WHOLE_W + 1;  // code plus offset before clamping
   localparam integer MOVED_W = STROBE_W + 2;
   localparam integer SUM_W = TRK_LOOP_W + 2;
   localparam integer DRIFT_SUM_W = DRIFT_W + 4;
-  localparam signed [DIFF_W-1:0] HALF_TAP = 1 <<< (PRED_FRAC - 1);
+  localparam integer OFFSET_W = 16;
+  localparam signed [MIX_W-1:0] HALF_TAP = 1 <<< (PRED_FRAC - 1);
   localparam signed [REF_W-1:0] REF_TAP = 1 <<< PRED_FRAC;
-  localparam signed [DRIFT_SUM_W-1:0] DRIFT_MAX = (1 <<< (DRIFT_W - 1)) - 1;
-  localparam signed [DRIFT_SUM_W-1:0] DRIFT_MIN = -(1 <<< (DRIFT_W - 1));
   localparam signed [SUM_W-1:0] LOOP_TAP = 1 <<< TRK_LOOP_FRAC;
-  localparam signed [TRK_LOOP_W:0] LOOP_HALF = 1 <<< (TRK_LOOP_FRAC - 1);
   localparam signed [SUM_W-1:0] LOOP_MAX = (1 <<< (TRK_LOOP_W - 1)) - 1;
   localparam signed [SUM_W-1:0] LOOP_MIN = -(1 <<< (TRK_LOOP_W - 1));
   localparam [STROBE_W-1:0] CODE_MAX = {STROBE_W{1'b1}};
@@ -111,8 +125,12 @@ module els_trk_cs (
   input wire [TRK_PERIOD_W-1:0] cfg_trk_period;
   input wire [TRK_STARVE_W-1:0] cfg_trk_starve;
   input wire [EYE_W-1:0] cfg_trk_min_eye;
-  input wire [TRK_ACQ_W-1:0] cfg_trk_acq_probes;
   input wire [TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
+  input wire [TRK_ACQ_LEN_W-1:0] cfg_trk_acq_len;
+  input wire [TRK_POS_SHIFT_W-1:0] cfg_trk_acq_pos_shift;
+  input wire [TRK_ACQ_THRESH_W-1:0] cfg_trk_acq_thresh;
+  input wire [TRK_ACQ_RUN_W-1:0] cfg_trk_acq_run;
+  input wire [TRK_ACQ_SETTLE_W-1:0] cfg_trk_acq_settle;
   input wire [TRK_POS_SHIFT_W-1:0] cfg_trk_pos_shift;
   input wire [TRK_RATE_SHIFT_W-1:0] cfg_trk_rate_shift;
   input wire [TRK_WIDTH_SHIFT_W-1:0] cfg_trk_width_shift;
@@ -132,11 +150,15 @@ module els_trk_cs (
 
   // CODE LOADS
   input wire ld_valid;
-  input wire ld_shift;  // verify move: strobe and drift term only
+  input wire ld_shift;  // verify move: F and the apply only
   input wire [STROBE_W-1:0] ld_strobe;
   input wire [DESKEW_BUS_W-1:0] ld_deskew;
-  input wire [EYE_W-1:0] ld_early;
-  input wire [EYE_W-1:0] ld_late;
+  input wire [FRAC_W-1:0] ld_frac;
+  input wire [TRK_WIDTH_W-1:0] ld_width;
+  input wire [KREF_W-1:0] ld_kref_e;
+  input wire [KREF_W-1:0] ld_kref_l;
+  input wire ld_kref_ok;
+  input wire [EDGE_FX_W-1:0] ld_move;  // signed taps, EDGE_FRAC fraction bits
   input wire [TEMP_W-1:0] ld_align;
   input wire [DRIFT_W-1:0] ld_drift_add;  // signed taps counted into R
   input wire fw_we;
@@ -146,6 +168,7 @@ module els_trk_cs (
 
   // PROBES
   input wire boundary;
+  input wire idle_slot;
   input wire res_any;  // probe result of any CS of the channel
   input wire probe_take;
   input wire probe_starved;  // the issued probe was taken without an idle slot
@@ -179,9 +202,13 @@ module els_trk_cs (
   output wire [1:0] cs_kref_ok;
   output wire [TRK_RATE_W-1:0] cs_rate;
   output wire [TEMP_W-1:0] cs_align;
-  output wire [PRED_W-1:0] cs_pending;
+  output wire [PRED_W-1:0] cs_pending;  // whole taps of Pend
   output wire cs_applied;  // no whole offset owed to an apply
   output wire [DRIFT_W-1:0] cs_drift;
+  output wire [OFFSET_W-1:0] cs_offset;  // C - S in 1/256 tap
+  output wire cs_acq;
+  output wire [FRAC_W-1:0] cs_frac;
+  output wire [TRK_WIDTH_W-1:0] cs_width;
   output wire [TRK_CNT_W-1:0] cs_probes;
   output wire [TRK_CNT_W-1:0] cs_fails;
   output wire [TRK_CNT_W-1:0] cs_starve_count;
@@ -201,70 +228,95 @@ module els_trk_cs (
   reg dt_need_ref_q;
   reg dt_ref_out_q;
   reg dt_ref_stale_q;
-  reg [1:0] dt_step_q;  // updates not yet used for a one-tap move
-  reg dt_apply_q;  // whole offset requested, taken once the reference is known
-  reg dt_apply_cap_q;  // pending offset and round(F) taken
-  reg dt_apply_sum_q;  // strobe moved by the pending offset
-  reg dt_apply_fit_q;  // strobe moved by round(F), and the part of it that fits
+  reg dt_apply_q;  // whole estimate requested, taken once the reference is known
+  reg dt_apply_cap_q;  // whole taps of Pend and of Pend + F taken
+  reg dt_apply_sum_q;  // strobe moved by Pend's taps, F's taps formed
+  reg dt_apply_fit_q;  // strobe moved by F's taps, and the part of them that fits
   reg dt_apply_go_q;  // moved in this cycle
   reg [1:0] dt_apply_tail_q;  // cycles until the estimates show the move
   reg signed [PEND_W-1:0] dt_apply_pend_q;
+  reg signed [WHOLE_W-1:0] dt_apply_mix_q;
   reg signed [WHOLE_W-1:0] dt_apply_whole_q;
   reg [STROBE_W-1:0] dt_apply_base_q;
   reg [STROBE_W-1:0] dt_apply_strobe_q;
   reg signed [MOVED_W-1:0] dt_apply_moved_q;
-  reg [TRK_ACQ_W-1:0] dt_acq_left_q;
-  reg dt_probe_acq_q;  // the probe in flight was an acquisition probe
   reg dt_err_state_q;
   reg dt_err_q;
   reg dt_retrain_q;
   reg [PRED_W-1:0] dt_pending_q;
+  reg signed [PEND_FX_W-1:0] dt_pend_q;
+  reg signed [MIX_W-1:0] dt_est_q;
 
   wire lp_add_valid;
   wire [TRK_LOOP_W-1:0] lp_add;
   wire [TRK_RATE_W-1:0] lp_rate;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the bound checker only
   wire [TRK_WIDTH_W-1:0] lp_width;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire lp_busy;
   wire lp_done;
   wire lp_eye_check;
   wire lp_eye_small;
-
-  // PENDING OFFSET
-  // Rounds half up to whole taps, by adding half a tap before the shift. The
-  // reference is invalid from every request until its answer, which holds the
-  // offset at zero meanwhile.
-  wire dt_pend_active = pd_en & pred_valid & dt_ref_valid_q & dt_valid_q;
+  wire lp_acquiring;
+  wire lp_acq_start;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The fraction bits below a tap are dropped by the rounding
-  wire signed [DIFF_W-1:0] dt_diff = $signed(
-      {{(DIFF_W - PRED_W) {pred_value[PRED_W-1]}}, pred_value}
-  ) - $signed(
-      {dt_ref_q[REF_W-1], dt_ref_q}
-  ) + HALF_TAP;
+  // Read by the bound checker only
+  wire lp_window;
+  wire lp_window_end;
+  wire lp_rate_step;
+  wire [EDGE_FX_W+1:0] lp_centre;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [PEND_W-1:0] dt_pend_raw = dt_diff[DIFF_W-1:PRED_FRAC];
-  wire signed [PEND_W-1:0] dt_pend = dt_pend_active ? dt_pend_raw : {PEND_W{1'b0}};
-  wire dt_pend_zero = (dt_pend == {PEND_W{1'b0}});
-  wire dt_pend_neg = dt_pend[PEND_W-1];
 
-  // LOOP MOVE CONDITIONS
+  // PENDING OFFSET AND THE ROUNDING OF C
+  // Pend = P - REF at full precision, 0 while the reference is awaited. Each
+  // sum below comes straight from registers, with its constant folded in, so
+  // the move decision sees one adder.
+  wire dt_pend_active = pd_en & pred_valid & dt_ref_valid_q & dt_valid_q;
+  wire signed [MIX_W-1:0] dt_pred_ext = dt_pend_active ? $signed(
+      {{(MIX_W - PRED_W) {pred_value[PRED_W-1]}}, pred_value}
+  ) : {MIX_W{1'b0}};
+  wire signed [MIX_W-1:0] dt_ref_ext = dt_pend_active ? $signed(
+      {{(MIX_W - REF_W) {dt_ref_q[REF_W-1]}}, dt_ref_q}
+  ) : {MIX_W{1'b0}};
+  wire signed [MIX_W-1:0] dt_cut_ext = $signed(
+      {{(MIX_W - CUT_W) {dt_offset_q[TRK_LOOP_W-1]}}, dt_offset_q[TRK_LOOP_W-1:TRK_LOOP_W-CUT_W]}
+  );
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Pend fits its register, the top guard bits are for the sums with F
+  wire signed [MIX_W-1:0] dt_pend_fx = dt_pred_ext - dt_ref_ext;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [MIX_W-1:0] dt_pend_high = dt_pred_ext - dt_ref_ext - HALF_TAP;  // Pend - 1/2
+  wire signed [MIX_W-1:0] dt_pend_low = dt_pred_ext - dt_ref_ext + HALF_TAP;  // Pend + 1/2
+  wire signed [MIX_W-1:0] dt_mix = dt_pred_ext - dt_ref_ext + dt_cut_ext;  // X = Pend + F
+  wire signed [MIX_W-1:0] dt_mix_high = dt_pred_ext - dt_ref_ext + dt_cut_ext - HALF_TAP;
+  wire signed [MIX_W-1:0] dt_mix_low = dt_pred_ext - dt_ref_ext + dt_cut_ext + HALF_TAP;
+  wire dt_x_up = ~dt_mix_high[MIX_W-1];  // X >= 1/2
+  wire dt_x_down = dt_mix_low[MIX_W-1];  // X < -1/2
+  wire dt_pend_up = ~dt_pend_high[MIX_W-1];  // Pend >= 1/2
+  wire dt_pend_down = dt_pend_low[MIX_W-1];  // Pend < -1/2
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Whole taps only, and the top guard bits of a Pend that always fits
+  wire signed [MIX_W-1:0] dt_pend_round = dt_pend_low;
+  wire signed [MIX_W-1:0] dt_mix_round = dt_mix_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [PEND_W-1:0] dt_pend_whole = dt_pend_round[PEND_FX_W-1:PRED_FRAC];
+  wire signed [WHOLE_W-1:0] dt_mix_whole = $signed(
+      {dt_mix_round[MIX_W-1], dt_mix_round[MIX_W-1:PRED_FRAC]}
+  );
+  wire dt_pend_zero = (dt_pend_whole == {PEND_W{1'b0}});
+
   // F >= 1/2 and F < -1/2 are read from the top bits of F alone
   wire dt_offset_up = ~dt_offset_q[TRK_LOOP_W-1] & (|dt_offset_q[TRK_LOOP_W-2:HALF_LSB]);
   wire dt_offset_down = dt_offset_q[TRK_LOOP_W-1] & ~(&dt_offset_q[TRK_LOOP_W-2:HALF_LSB]);
-  wire dt_loop_up = dt_offset_up & (dt_strobe_q != CODE_MAX);
-  wire dt_loop_down = dt_offset_down & (dt_strobe_q != CODE_MIN);
 
   // ACTION OF THIS CYCLE
   // One code update per cycle. A load or firmware write wins, then the whole
-  // offset, then the loop's F update and a one-tap move. The whole offset
-  // runs over three cycles (capture, sum, move), and F and S wait for it.
+  // estimate, then the loop's F update, then a one-tap move. The whole
+  // estimate runs over four cycles (capture, sum, fit, move), and F and S
+  // wait for it.
   wire dt_ref_idle = ~dt_need_ref_q & ~dt_ref_out_q;
   wire dt_accrue = dt_valid_q & dt_tracked_q;
   wire dt_do_load = ld_valid;
   wire dt_do_set = ld_valid & ~ld_shift;
+  wire dt_do_shift = ld_valid & ld_shift;
   wire dt_do_fw = ~dt_do_load & fw_we;
   wire dt_reload = dt_do_load | dt_do_fw;
   wire dt_set_reload = dt_do_set | dt_do_fw;  // codes replaced, references start again
@@ -272,12 +324,34 @@ module els_trk_cs (
   wire dt_do_apply = ~dt_reload & dt_apply_go_q;
   wire dt_do_capture = ~dt_reload & ~dt_apply_busy & dt_apply_q & dt_ref_idle;
   wire dt_hold = dt_reload | dt_apply_busy | dt_do_capture;
-  wire dt_step_work = ~dt_pend_zero | dt_loop_up | dt_loop_down;
-  wire dt_do_step = ~dt_hold & ~lp_add_valid & (dt_step_q != 2'd0) & dt_step_work;
-  wire dt_tap_step = dt_do_step & ~dt_pend_zero;
-  wire dt_loop_move = dt_do_step & dt_pend_zero;
-  wire dt_move_up = dt_loop_move & dt_loop_up;
-  wire dt_move_down = dt_loop_move & ~dt_loop_up;
+
+  // UPDATES
+  // A move is made only in the cycle of an update, while every CS# of the
+  // channel is high: a burst boundary, a result of another probe, or the end
+  // of this CS's reading in an idle slot. The CS's own result is left to the
+  // loop, so the move sees the new F.
+  wire dt_own_result = res_done & ~res_stale & ~dt_reload;
+  wire dt_own_reading = dt_own_result & ~res_bad;
+  wire dt_update = boundary | (res_any & ~dt_own_reading) | (lp_done & idle_slot);
+
+  wire dt_up = dt_x_up & (dt_strobe_q != CODE_MAX);
+  wire dt_down = dt_x_down & (dt_strobe_q != CODE_MIN);
+  wire dt_pass_fwd = ~dt_up & ~dt_down & dt_pend_up & dt_offset_down;
+  wire dt_pass_back = ~dt_up & ~dt_down & dt_pend_down & dt_offset_up;
+  wire dt_step_work = dt_up | dt_down | dt_pass_fwd | dt_pass_back;
+  wire dt_do_step = dt_update & ~dt_hold & ~lp_add_valid & dt_step_work;
+  wire dt_move_up = dt_do_step & dt_up;
+  wire dt_move_down = dt_do_step & dt_down;
+  wire dt_pend_move_up = dt_move_up & dt_pend_up;
+  wire dt_pend_move_down = dt_move_down & dt_pend_down;
+  wire dt_loop_up = dt_move_up & ~dt_pend_up;  // tap taken from F
+  wire dt_loop_down = dt_move_down & ~dt_pend_down;
+  wire dt_pass_up = dt_do_step & dt_pass_fwd;  // tap from Pend into F
+  wire dt_pass_down = dt_do_step & dt_pass_back;
+  wire dt_ref_up = dt_pend_move_up | dt_pass_up;
+  wire dt_ref_down = dt_pend_move_down | dt_pass_down;
+  wire dt_offset_minus = dt_loop_up | dt_pass_down;  // F loses a tap and R gains one
+  wire dt_offset_plus = dt_loop_down | dt_pass_up;
 
   // Clamp a moved code to the tap range
   function [STROBE_W-1:0] clamp_code;
@@ -293,45 +367,27 @@ module els_trk_cs (
     end
   endfunction
 
-  // One tap up or down, held at the tap range
-  function [STROBE_W-1:0] tap_code;
-    input [STROBE_W-1:0] code;
-    input down;
-    begin
-      if (down) begin
-        tap_code = (code == CODE_MIN) ? CODE_MIN : code - 1'b1;
-      end else begin
-        tap_code = (code == CODE_MAX) ? CODE_MAX : code + 1'b1;
-      end
-    end
-  endfunction
-
   // Add to the drift term, held to its range
+  /* verilator lint_off UNUSEDSIGNAL */
   function [DRIFT_W-1:0] drift_sum;
     input signed [DRIFT_W-1:0] drift;
     input signed [DRIFT_SUM_W-1:0] amount;
     reg signed [DRIFT_SUM_W-1:0] sum;
+    reg [SAT_W-1:0] held;
     begin
       sum = $signed({{(DRIFT_SUM_W - DRIFT_W) {drift[DRIFT_W-1]}}, drift}) + amount;
-      if (sum > DRIFT_MAX) begin
-        drift_sum = DRIFT_MAX[DRIFT_W-1:0];
-      end else if (sum < DRIFT_MIN) begin
-        drift_sum = DRIFT_MIN[DRIFT_W-1:0];
-      end else begin
-        drift_sum = sum[DRIFT_W-1:0];
-      end
+      held = sat_fit({{(SAT_W - DRIFT_SUM_W) {sum[DRIFT_SUM_W-1]}}, sum}, DRIFT_W);
+      drift_sum = held[DRIFT_W-1:0];
     end
   endfunction
-
-  // WHOLE OFFSET
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the whole taps of the rounded F are applied
-  wire signed [TRK_LOOP_W:0] dt_offset_round = $signed(
-      {dt_offset_q[TRK_LOOP_W-1], dt_offset_q}
-  ) + LOOP_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // WHOLE ESTIMATE
   wire signed [POS_W-1:0] dt_apply_pend_ext = $signed(
       {{(POS_W - PEND_W) {dt_apply_pend_q[PEND_W-1]}}, dt_apply_pend_q}
+  );
+  wire signed [WHOLE_W-1:0] dt_apply_pend_whole = $signed(
+      {{(WHOLE_W - PEND_W) {dt_apply_pend_q[PEND_W-1]}}, dt_apply_pend_q}
   );
   wire signed [POS_W-1:0] dt_apply_whole_ext = $signed(
       {dt_apply_whole_q[WHOLE_W-1], dt_apply_whole_q}
@@ -347,7 +403,7 @@ module els_trk_cs (
   wire signed [REF_W-1:0] dt_ref_tap_up = dt_ref_q + REF_TAP;
   wire signed [REF_W-1:0] dt_ref_tap_down = dt_ref_q - REF_TAP;
   wire signed [REF_W-1:0] dt_ref_moved = dt_do_apply ? dt_ref_whole :
-      dt_pend_neg ? dt_ref_tap_down : dt_ref_tap_up;
+      dt_ref_down ? dt_ref_tap_down : dt_ref_tap_up;
   wire signed [DRIFT_SUM_W-1:0] dt_whole_ext = $signed(
       {{(DRIFT_SUM_W - MOVED_W) {dt_apply_moved_q[MOVED_W-1]}}, dt_apply_moved_q}
   );
@@ -363,6 +419,7 @@ module els_trk_cs (
       dt_apply_go_q <= 1'b0;
       dt_apply_tail_q <= 2'd0;
       dt_apply_pend_q <= {PEND_W{1'b0}};
+      dt_apply_mix_q <= {WHOLE_W{1'b0}};
       dt_apply_whole_q <= {WHOLE_W{1'b0}};
       dt_apply_base_q <= CODE_MIN;
       dt_apply_strobe_q <= CODE_MIN;
@@ -378,14 +435,15 @@ module els_trk_cs (
         dt_apply_tail_q <= dt_apply_tail_q - 1'b1;
       end
       if (dt_do_capture) begin
-        dt_apply_pend_q <= dt_pend;
-        dt_apply_whole_q <= dt_accrue ? dt_offset_round[TRK_LOOP_W:TRK_LOOP_FRAC] : {WHOLE_W{1'b0}};
+        dt_apply_pend_q <= dt_pend_whole;
+        dt_apply_mix_q  <= dt_mix_whole;
       end
       if (dt_apply_cap_q) begin
-        dt_apply_base_q <= clamp_code(dt_strobe_pos + dt_apply_pend_ext);
+        dt_apply_base_q  <= clamp_code(dt_strobe_pos + dt_apply_pend_ext);
+        dt_apply_whole_q <= dt_accrue ? dt_apply_mix_q - dt_apply_pend_whole : {WHOLE_W{1'b0}};
       end
-      // Only the part of round(F) that fits the code range moves S and leaves F
-      if (dt_apply_sum_q) begin
+      // Only the part of F's taps that fits the code range moves S and leaves F
+      if (dt_apply_fit_q) begin
         if (dt_fit_low) begin
           dt_apply_strobe_q <= CODE_MIN;
           dt_apply_moved_q  <= -$signed({2'b00, dt_apply_base_q});
@@ -409,6 +467,13 @@ module els_trk_cs (
   wire signed [SUM_W-1:0] dt_add_ext = $signed(
       {{(SUM_W - TRK_LOOP_W) {lp_add[TRK_LOOP_W-1]}}, lp_add}
   );
+  wire signed [SUM_W-1:0] dt_move_ext = $signed(
+      {
+        {(SUM_W - EDGE_FX_W - TRK_LOOP_FRAC + EDGE_FRAC) {ld_move[EDGE_FX_W-1]}},
+        ld_move,
+        {(TRK_LOOP_FRAC - EDGE_FRAC) {1'b0}}
+      }
+  );
   wire signed [SUM_W-1:0] dt_whole_loop = $signed(
       {
         {(SUM_W - MOVED_W - TRK_LOOP_FRAC) {dt_apply_moved_q[MOVED_W-1]}},
@@ -416,6 +481,11 @@ module els_trk_cs (
         {TRK_LOOP_FRAC{1'b0}}
       }
   );
+  wire [TRK_LOOP_W-1:0] dt_frac_loop = {
+    {(TRK_LOOP_W - FRAC_W - TRK_LOOP_FRAC + EDGE_FRAC) {ld_frac[FRAC_W-1]}},
+    ld_frac,
+    {(TRK_LOOP_FRAC - EDGE_FRAC) {1'b0}}
+  };
 
   // CANDIDATE SUMS
   // Every candidate comes from registers alone, and the update of this cycle only selects
@@ -425,19 +495,22 @@ module els_trk_cs (
   ) + (dt_accrue ? dt_rate_ext : {SUM_W{1'b0}});
   wire signed [SUM_W-1:0] dt_sum_apply = dt_offset_base - dt_whole_loop;
   wire signed [SUM_W-1:0] dt_sum_add = dt_offset_base + dt_add_ext;
-  wire signed [SUM_W-1:0] dt_sum_up = dt_offset_base - LOOP_TAP;
-  wire signed [SUM_W-1:0] dt_sum_down = dt_offset_base + LOOP_TAP;
+  wire signed [SUM_W-1:0] dt_sum_move = dt_offset_base + dt_move_ext;
+  wire signed [SUM_W-1:0] dt_sum_minus = dt_offset_base - LOOP_TAP;
+  wire signed [SUM_W-1:0] dt_sum_plus = dt_offset_base + LOOP_TAP;
   reg signed [SUM_W-1:0] dt_offset_sum;
 
   always @(*) begin
-    if (dt_do_apply) begin
+    if (dt_do_shift) begin
+      dt_offset_sum = dt_sum_move;
+    end else if (dt_do_apply) begin
       dt_offset_sum = dt_sum_apply;
     end else if (lp_add_valid) begin
       dt_offset_sum = dt_sum_add;
-    end else if (dt_move_up) begin
-      dt_offset_sum = dt_sum_up;
-    end else if (dt_move_down) begin
-      dt_offset_sum = dt_sum_down;
+    end else if (dt_offset_minus) begin
+      dt_offset_sum = dt_sum_minus;
+    end else if (dt_offset_plus) begin
+      dt_offset_sum = dt_sum_plus;
     end else begin
       dt_offset_sum = dt_offset_base;
     end
@@ -451,7 +524,9 @@ module els_trk_cs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_offset_q <= {TRK_LOOP_W{1'b0}};
-    end else if (dt_do_set || dt_do_fw) begin
+    end else if (dt_do_set) begin
+      dt_offset_q <= dt_frac_loop;
+    end else if (dt_do_fw) begin
       dt_offset_q <= {TRK_LOOP_W{1'b0}};
     end else if (dt_offset_high) begin
       dt_offset_q <= LOOP_MAX[TRK_LOOP_W-1:0];
@@ -481,32 +556,30 @@ module els_trk_cs (
         dt_tracked_q <= 1'b1;
         dt_align_q   <= ld_align;
         dt_drift_q   <= drift_sum(dt_drift_q, dt_ld_drift_ext);
-      end else if (dt_do_load) begin
-        dt_strobe_q <= ld_strobe;
-        dt_drift_q  <= drift_sum(dt_drift_q, dt_ld_drift_ext);
       end else if (dt_do_fw) begin
         dt_strobe_q  <= fw_strobe;
         dt_deskew_q  <= fw_deskew;
         dt_valid_q   <= fw_valid;
         dt_tracked_q <= 1'b0;
         dt_align_q   <= (pd_en & pred_valid) ? pred_code : pd_last_code;
-      end else begin
+      end else if (!dt_do_shift) begin
         if (dt_do_apply) begin
           dt_strobe_q <= dt_apply_strobe_q;
           dt_drift_q  <= drift_sum(dt_drift_q, dt_whole_ext);
         end
-        if (dt_tap_step) begin
-          dt_strobe_q <= tap_code(dt_strobe_q, dt_pend_neg);
-        end
         if (dt_move_up) begin
           dt_strobe_q <= dt_strobe_q + 1'b1;
-          dt_drift_q  <= drift_sum(dt_drift_q, {{(DRIFT_SUM_W - 1) {1'b0}}, 1'b1});
         end
         if (dt_move_down) begin
           dt_strobe_q <= dt_strobe_q - 1'b1;
-          dt_drift_q  <= drift_sum(dt_drift_q, {DRIFT_SUM_W{1'b1}});
         end
-        // The alignment code advances once a prediction has nothing left to apply
+        if (dt_offset_minus) begin
+          dt_drift_q <= drift_sum(dt_drift_q, {{(DRIFT_SUM_W - 1) {1'b0}}, 1'b1});
+        end
+        if (dt_offset_plus) begin
+          dt_drift_q <= drift_sum(dt_drift_q, {DRIFT_SUM_W{1'b1}});
+        end
+        // The alignment code advances once a prediction rounds to no whole tap
         if (dt_pend_active && dt_pend_zero) begin
           dt_align_q <= pred_code;
         end
@@ -514,17 +587,11 @@ module els_trk_cs (
     end
   end
 
-  // UPDATE REQUESTS
-  // The CS's own reading is an update once the loop has worked it in, so the
-  // one-tap move that it allows sees the new F.
-  wire dt_own_result = res_done & ~res_stale & ~dt_reload;
-  wire dt_own_reading = dt_own_result & ~res_bad;
-  wire dt_step_event = boundary | (res_any & ~dt_own_reading) | lp_done;
+  // APPLY REQUESTS AND EYE ERRORS
   wire dt_new_err = lp_eye_check & lp_eye_small & ~dt_err_state_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dt_step_q <= 2'd0;
       dt_apply_q <= 1'b0;
       dt_err_state_q <= 1'b0;
       dt_err_q <= 1'b0;
@@ -532,15 +599,8 @@ module els_trk_cs (
     end else begin
       dt_err_q <= dt_new_err;
       dt_retrain_q <= dt_new_err & cfg_trk_auto;
-      if (!dt_step_work) begin
-        dt_step_q <= {1'b0, dt_step_event};
-      end else if (dt_step_event && !dt_do_step && dt_step_q != 2'd3) begin
-        dt_step_q <= dt_step_q + 1'b1;
-      end else if (!dt_step_event && dt_do_step) begin
-        dt_step_q <= dt_step_q - 1'b1;
-      end
-      // A reload that cancels a taken offset asks for it again
-      if (pm_apply || (dt_reload && dt_apply_busy)) begin
+      // A reload that cancels a taken estimate asks for it again
+      if (pm_apply || dt_do_shift || (dt_reload && dt_apply_busy)) begin
         dt_apply_q <= 1'b1;
       end else if (dt_do_capture) begin
         dt_apply_q <= 1'b0;
@@ -555,43 +615,54 @@ module els_trk_cs (
 
   // EYE ESTIMATE AND LOOP UPDATE
   els_trk_loop u_loop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_pos_shift  (cfg_trk_pos_shift),
-      .cfg_rate_shift (cfg_trk_rate_shift),
-      .cfg_width_shift(cfg_trk_width_shift),
-      .cfg_acq_shift  (cfg_trk_acq_shift),
-      .cfg_min_eye    (cfg_trk_min_eye),
-      .ld_set         (dt_do_set),
-      .ld_early       (ld_early),
-      .ld_late        (ld_late),
-      .fw_we          (dt_do_fw),
-      .reload         (dt_reload),
-      .strobe_d       (dt_strobe_d_q),
-      .pending_d      (dt_pending_q),
-      .offset         (dt_offset_q),
-      .hold           (dt_hold),
-      .res_valid      (dt_own_reading),
-      .res_side       (res_side),
-      .res_reading    (res_reading),
-      .res_acquiring  (dt_probe_acq_q),
-      .lp_add_valid   (lp_add_valid),
-      .lp_add         (lp_add),
-      .lp_rate        (lp_rate),
-      .lp_width       (lp_width),
-      .lp_early_fx    (cs_early_fx),
-      .lp_late_fx     (cs_late_fx),
-      .lp_early_code  (cs_early),
-      .lp_late_code   (cs_late),
-      .lp_early_probe (cs_probe_early),
-      .lp_late_probe  (cs_probe_late),
-      .lp_kref_e      (cs_kref_e),
-      .lp_kref_l      (cs_kref_l),
-      .lp_kref_ok     (cs_kref_ok),
-      .lp_busy        (lp_busy),
-      .lp_done        (lp_done),
-      .lp_eye_check   (lp_eye_check),
-      .lp_eye_small   (lp_eye_small)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_pos_shift    (cfg_trk_pos_shift),
+      .cfg_rate_shift   (cfg_trk_rate_shift),
+      .cfg_width_shift  (cfg_trk_width_shift),
+      .cfg_min_eye      (cfg_trk_min_eye),
+      .cfg_acq_len      (cfg_trk_acq_len),
+      .cfg_acq_pos_shift(cfg_trk_acq_pos_shift),
+      .cfg_acq_thresh   (cfg_trk_acq_thresh),
+      .cfg_acq_run      (cfg_trk_acq_run),
+      .cfg_acq_settle   (cfg_trk_acq_settle),
+      .ld_set           (dt_do_set),
+      .ld_width         (ld_width),
+      .ld_kref_e        (ld_kref_e),
+      .ld_kref_l        (ld_kref_l),
+      .ld_kref_ok       (ld_kref_ok),
+      .fw_we            (dt_do_fw),
+      .reload           (dt_reload),
+      .strobe_d         (dt_strobe_d_q),
+      .pending_d        (dt_pend_q),
+      .offset           (dt_offset_q),
+      .hold             (dt_hold),
+      .res_valid        (dt_own_reading),
+      .res_side         (res_side),
+      .res_reading      (res_reading),
+      .lp_add_valid     (lp_add_valid),
+      .lp_add           (lp_add),
+      .lp_rate          (lp_rate),
+      .lp_width         (lp_width),
+      .lp_early_fx      (cs_early_fx),
+      .lp_late_fx       (cs_late_fx),
+      .lp_early_code    (cs_early),
+      .lp_late_code     (cs_late),
+      .lp_early_probe   (cs_probe_early),
+      .lp_late_probe    (cs_probe_late),
+      .lp_kref_e        (cs_kref_e),
+      .lp_kref_l        (cs_kref_l),
+      .lp_kref_ok       (cs_kref_ok),
+      .lp_busy          (lp_busy),
+      .lp_done          (lp_done),
+      .lp_eye_check     (lp_eye_check),
+      .lp_eye_small     (lp_eye_small),
+      .lp_acquiring     (lp_acquiring),
+      .lp_acq_start     (lp_acq_start),
+      .lp_window        (lp_window),
+      .lp_window_end    (lp_window_end),
+      .lp_rate_step     (lp_rate_step),
+      .lp_centre        (lp_centre)
   );
 
   // REFERENCE PREDICTION
@@ -620,7 +691,7 @@ module els_trk_cs (
         dt_ref_q <= {{(REF_W - PRED_W) {ref_value[PRED_W-1]}}, ref_value};
       end else if (dt_do_fw) begin
         dt_ref_q <= {{(REF_W - PRED_W) {pred_value[PRED_W-1]}}, pred_value};
-      end else if (dt_do_apply | dt_tap_step) begin
+      end else if (dt_do_apply | dt_ref_up | dt_ref_down) begin
         dt_ref_q <= dt_ref_moved;
       end
       if (dt_ref_ask) begin
@@ -648,29 +719,40 @@ module els_trk_cs (
     end
   end
 
+  // REPORTED ESTIMATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_pending_q <= {PRED_W{1'b0}};
+      dt_pend_q <= {PEND_FX_W{1'b0}};
+      dt_est_q <= {MIX_W{1'b0}};
     end else begin
-      dt_pending_q <= {{(PRED_W - PEND_W) {dt_pend[PEND_W-1]}}, dt_pend};
+      dt_pending_q <= {{(PRED_W - PEND_W) {dt_pend_whole[PEND_W-1]}}, dt_pend_whole};
+      dt_pend_q <= dt_pend_fx[PEND_FX_W-1:0];
+      dt_est_q <= dt_mix;
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low bits of a held value are kept
+  wire [SAT_W-1:0] dt_offset_held = sat_fit({{(SAT_W - MIX_W) {dt_est_q[MIX_W-1]}}, dt_est_q}, OFFSET_W);
+  wire [SAT_W-1:0] dt_frac_held = sat_fit({{(SAT_W - MIX_W) {dt_est_q[MIX_W-1]}}, dt_est_q}, FRAC_W);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PROBE TIMING
   // Due points sit on a grid of PERIOD cycles that runs on through sleep, so
   // neither a late probe nor a blocked one shifts the next. A point that
-  // falls while a probe is still due is absorbed by it. A set load restarts
-  // the grid at the acquisition period for the next ACQ_PROBES results.
+  // falls while a probe is still due is absorbed by it. A set load or an
+  // acquisition started by a persistent error restarts the grid at the
+  // acquisition period, which holds until the acquisition ends.
   reg [TRK_PERIOD_W-1:0] dt_period_count_q;
   reg [TRK_PERIOD_W-1:0] dt_acq_period_q;
   reg [TRK_STARVE_W-1:0] dt_wait_q;
   reg dt_due_q;
   reg dt_side_q;
-  wire dt_acquiring = (dt_acq_left_q != {TRK_ACQ_W{1'b0}});
+  wire dt_acquiring = lp_acquiring;
+  wire dt_grid_restart = dt_do_set | lp_acq_start;
   wire [TRK_PERIOD_W-1:0] dt_acq_period = cfg_trk_period >> cfg_trk_acq_shift;
   wire [TRK_PERIOD_W-1:0] dt_period = dt_acquiring ? dt_acq_period_q : cfg_trk_period;
-  wire [TRK_PERIOD_W-1:0] dt_restart_period = (cfg_trk_acq_probes != {TRK_ACQ_W{1'b0}}) ?
-      dt_acq_period_q : cfg_trk_period;
   wire dt_grid_run = cfg_en & dt_valid_q & dt_tracked_q & cfg_trk_en &
       (cfg_trk_period != {TRK_PERIOD_W{1'b0}});
   wire dt_tracking = dt_grid_run & ~pm_block;
@@ -682,26 +764,14 @@ module els_trk_cs (
     if (!rst_n) begin
       dt_period_count_q <= {TRK_PERIOD_W{1'b0}};
       dt_acq_period_q <= {{(TRK_PERIOD_W - 1) {1'b0}}, 1'b1};
-      dt_acq_left_q <= {TRK_ACQ_W{1'b0}};
-      dt_probe_acq_q <= 1'b0;
       dt_due_q <= 1'b0;
       dt_wait_q <= {TRK_STARVE_W{1'b0}};
       dt_side_q <= 1'b0;
     end else begin
       dt_acq_period_q <= (dt_acq_period == {TRK_PERIOD_W{1'b0}}) ?
           {{(TRK_PERIOD_W - 1) {1'b0}}, 1'b1} : dt_acq_period;
-      if (dt_do_set) begin
-        dt_acq_left_q <= cfg_trk_acq_probes;
-      end else if (dt_do_fw) begin
-        dt_acq_left_q <= {TRK_ACQ_W{1'b0}};
-      end else if (probe_issue && dt_acquiring) begin
-        dt_acq_left_q <= dt_acq_left_q - 1'b1;
-      end
-      if (probe_issue) begin
-        dt_probe_acq_q <= dt_acquiring;
-      end
-      if (dt_do_set) begin
-        dt_period_count_q <= dt_restart_period - 1'b1;
+      if (dt_grid_restart) begin
+        dt_period_count_q <= dt_acq_period_q - 1'b1;
       end else if (!dt_grid_run || dt_period_end || dt_period_cut) begin
         dt_period_count_q <= dt_period - 1'b1;
       end else begin
@@ -779,6 +849,10 @@ module els_trk_cs (
   // The apply is reported once the pending offset and the edge estimates show it
   assign cs_applied = ~dt_apply_q & ~dt_apply_busy & (dt_apply_tail_q == 2'd0);
   assign cs_drift = dt_drift_q;
+  assign cs_offset = dt_offset_held[OFFSET_W-1:0];
+  assign cs_acq = lp_acquiring;
+  assign cs_frac = dt_frac_held[FRAC_W-1:0];
+  assign cs_width = lp_width;
   assign cs_probes = dt_probes_q;
   assign cs_fails = dt_fails_q;
   assign cs_starve_count = dt_starve_count_q;

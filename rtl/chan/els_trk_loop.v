@@ -1,15 +1,21 @@
-// Eye estimate of one chip select, with its edge references and the loop update of each probe reading.
+// Eye estimate of one chip select, with its edge references, the loop update of each probe reading and the rate acquisition.
 module els_trk_loop (
     clk,
     rst_n,
     cfg_pos_shift,
     cfg_rate_shift,
     cfg_width_shift,
-    cfg_acq_shift,
     cfg_min_eye,
+    cfg_acq_len,
+    cfg_acq_pos_shift,
+    cfg_acq_thresh,
+    cfg_acq_run,
+    cfg_acq_settle,
     ld_set,
-    ld_early,
-    ld_late,
+    ld_width,
+    ld_kref_e,
+    ld_kref_l,
+    ld_kref_ok,
     fw_we,
     reload,
     strobe_d,
@@ -19,7 +25,6 @@ module els_trk_loop (
     res_valid,
     res_side,
     res_reading,
-    res_acquiring,
     lp_add_valid,
     lp_add,
     lp_rate,
@@ -36,24 +41,35 @@ module els_trk_loop (
     lp_busy,
     lp_done,
     lp_eye_check,
-    lp_eye_small
+    lp_eye_small,
+    lp_acquiring,
+    lp_acq_start,
+    lp_window,
+    lp_window_end,
+    lp_rate_step,
+    lp_centre
 );
 
   `include "els_defs.vh"
+  `include "els_sat.vh"
 
+  localparam integer PEND_FX_W = PRED_W + 3;  // P - REF with the reference's guard bits
   localparam integer CENTRE_W = EDGE_FX_W + 2;  // guard bits before the estimates are held
   localparam integer DIFF_W = CENTRE_W + 1;
-  localparam integer PEND_TAP_W = CENTRE_W - EDGE_FRAC;
   localparam integer RATE_SUM_W = EDGE_FX_W + 1;
   localparam integer WIDTH_SUM_W = EDGE_FX_W + 1;
   localparam integer SHIFT_W = 6;
-  localparam integer FX_MAX_I = (1 << (EDGE_FX_W - 1)) - 1;
+  localparam integer REF_AVG_LOG = 2;  // a formed reference averages 2^REF_AVG_LOG readings
+  localparam integer REF_SUM_W = EDGE_FX_W + REF_AVG_LOG;
+  localparam integer ACQ_SUM_W = 32;
+  localparam integer WINDOW_W = 32;
+  localparam integer THRESH_FX_W = TRK_ACQ_THRESH_W + EDGE_FRAC - 4;
   localparam integer RATE_MAX_I = TRK_RATE_MAX;
   localparam integer WIDTH_MAX_I = (1 << TRK_WIDTH_W) - 1;
-  localparam signed [DIFF_W-1:0] FX_MAX = FX_MAX_I[DIFF_W-1:0];
-  localparam signed [DIFF_W-1:0] FX_MIN = -FX_MAX - 1;
   localparam signed [RATE_SUM_W-1:0] RATE_MAX = RATE_MAX_I[RATE_SUM_W-1:0];
   localparam signed [RATE_SUM_W-1:0] RATE_MIN = -RATE_MAX;
+  localparam signed [ACQ_SUM_W:0] WINDOW_RATE_MAX = {1'b0, RATE_MAX_I[ACQ_SUM_W-1:0]};
+  localparam signed [ACQ_SUM_W:0] WINDOW_RATE_MIN = -WINDOW_RATE_MAX;
   localparam signed [WIDTH_SUM_W-1:0] WIDTH_MAX = WIDTH_MAX_I[WIDTH_SUM_W-1:0];
   localparam [SHIFT_W-1:0] RATE_SHIFT_MIN = TRK_RATE_SHIFT_MIN[SHIFT_W-1:0];
   localparam integer SHIFT_TOP_I = EDGE_FX_W - 1;  // every larger shift gives the sign
@@ -61,6 +77,8 @@ module els_trk_loop (
   localparam signed [CENTRE_W-1:0] ROUND_HALF = 1 <<< (EDGE_FRAC - 1);
   localparam [EYE_W-1:0] CODE_MAX = {EYE_W{1'b1}};
   localparam [EYE_W-1:0] PROBE_GUARD = 8'd2;  // taps outside TRK_CODES until the side's reference is taken
+  localparam [REF_AVG_LOG-1:0] REF_LAST = {REF_AVG_LOG{1'b1}};
+  localparam [WINDOW_W-1:0] WINDOW_ONES = {WINDOW_W{1'b1}};
 
   // UPDATE STEPS
   localparam [2:0] UPD_IDLE = 3'd0;
@@ -78,21 +96,27 @@ module els_trk_loop (
   input wire [TRK_POS_SHIFT_W-1:0] cfg_pos_shift;
   input wire [TRK_RATE_SHIFT_W-1:0] cfg_rate_shift;
   input wire [TRK_WIDTH_SHIFT_W-1:0] cfg_width_shift;
-  input wire [TRK_ACQ_SHIFT_W-1:0] cfg_acq_shift;
   input wire [EYE_W-1:0] cfg_min_eye;
+  input wire [TRK_ACQ_LEN_W-1:0] cfg_acq_len;
+  input wire [TRK_POS_SHIFT_W-1:0] cfg_acq_pos_shift;
+  input wire [TRK_ACQ_THRESH_W-1:0] cfg_acq_thresh;
+  input wire [TRK_ACQ_RUN_W-1:0] cfg_acq_run;
+  input wire [TRK_ACQ_SETTLE_W-1:0] cfg_acq_settle;
 
   // LOADS
   input wire ld_set;  // training result or set load
-  input wire [EYE_W-1:0] ld_early;
-  input wire [EYE_W-1:0] ld_late;
+  input wire [TRK_WIDTH_W-1:0] ld_width;
+  input wire [KREF_W-1:0] ld_kref_e;
+  input wire [KREF_W-1:0] ld_kref_l;
+  input wire ld_kref_ok;
   input wire fw_we;
   input wire reload;  // any load or firmware write of the codes
 
   // ESTIMATE PARTS, strobe and pending offset one cycle late
   input wire [STROBE_W-1:0] strobe_d;
+  input wire [PEND_FX_W-1:0] pending_d;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The pending offset fits its low bits, and F below 2^-8 tap does not reach the edges
-  input wire [PRED_W-1:0] pending_d;
+  // F below 2^-8 tap does not reach the edges
   input wire [TRK_LOOP_W-1:0] offset;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire hold;
@@ -101,7 +125,6 @@ module els_trk_loop (
   input wire res_valid;
   input wire res_side;  // 0 early probe, 1 late probe
   input wire [READ_W-1:0] res_reading;
-  input wire res_acquiring;
 
   // LOOP STATE
   output wire lp_add_valid;
@@ -121,20 +144,12 @@ module els_trk_loop (
   output wire lp_done;
   output wire lp_eye_check;
   output wire lp_eye_small;
-
-  // Hold a wide signed value to the edge format
-  function [EDGE_FX_W-1:0] hold_fx;
-    input signed [DIFF_W-1:0] value;
-    begin
-      if (value > FX_MAX) begin
-        hold_fx = FX_MAX[EDGE_FX_W-1:0];
-      end else if (value < FX_MIN) begin
-        hold_fx = FX_MIN[EDGE_FX_W-1:0];
-      end else begin
-        hold_fx = value[EDGE_FX_W-1:0];
-      end
-    end
-  endfunction
+  output wire lp_acquiring;
+  output wire lp_acq_start;  // an acquisition started by a persistent error
+  output wire lp_window;  // the rate window is open
+  output wire lp_window_end;  // V takes the window's sum
+  output wire lp_rate_step;  // V takes a tracking reading
+  output wire [EDGE_FX_W+1:0] lp_centre;  // C as the edges see it
 
   // Edge held to the edge format, by its top bits alone
   function [EDGE_FX_W-1:0] edge_fx;
@@ -190,7 +205,7 @@ module els_trk_loop (
       {{(CENTRE_W - STROBE_W - EDGE_FRAC) {1'b0}}, strobe_d, {EDGE_FRAC{1'b0}}}
   );
   wire signed [CENTRE_W-1:0] dt_pending_fx = $signed(
-      {pending_d[PEND_TAP_W-1:0], {EDGE_FRAC{1'b0}}}
+      {{(CENTRE_W - PEND_FX_W) {pending_d[PEND_FX_W-1]}}, pending_d}
   );
   wire signed [CENTRE_W-1:0] dt_offset_ext = $signed(
       {{(CENTRE_W - EDGE_FX_W) {dt_offset_fx_q[EDGE_FX_W-1]}}, dt_offset_fx_q}
@@ -237,7 +252,7 @@ module els_trk_loop (
 
   // PROBE CODES
   // A side probes at E + K or L + K once its reference is taken, and a guard
-  // of two taps outside TRK_CODES before that.
+  // of two taps outside TRK_CODES while it forms one.
   wire [EYE_W-1:0] dt_early_code = edge_code(dt_early_round_q);
   wire [EYE_W-1:0] dt_late_code = edge_code(dt_late_round_q);
   wire [EYE_W-1:0] dt_early_guard = (dt_early_code < PROBE_GUARD) ? {EYE_W{1'b0}} :
@@ -260,7 +275,7 @@ module els_trk_loop (
   // step that changes F waits while the CS applies a whole offset.
   reg [2:0] dt_upd_q;
   reg dt_side_q;
-  reg dt_acq_q;
+  reg dt_acq_q;  // the reading arrived while the CS acquired
   reg [READ_W-1:0] dt_reading_q;
   reg signed [DIFF_W-1:0] dt_diff_q;
   reg signed [EDGE_FX_W-1:0] dt_error_q;
@@ -268,8 +283,13 @@ module els_trk_loop (
   reg signed [TRK_LOOP_W-1:0] dt_pos_step_q;
   reg signed [EDGE_FX_W-1:0] dt_rate_step_q;
   reg signed [EDGE_FX_W-1:0] dt_width_step_q;
+  reg dt_over_up_q;  // |e| above THRESH, by sign
+  reg dt_over_down_q;
   reg signed [RATE_SUM_W-1:0] dt_rate_sum_q;
   reg signed [WIDTH_SUM_W-1:0] dt_width_sum_q;
+
+  reg dt_acquiring_q;
+  reg dt_window_q;
 
   wire dt_ref_taken = dt_side_q ? dt_kref_ok_q[1] : dt_kref_ok_q[0];
   wire signed [EDGE_FX_W-1:0] dt_kref = dt_side_q ? dt_kref_l_q : dt_kref_e_q;
@@ -282,12 +302,23 @@ module els_trk_loop (
   wire signed [DIFF_W-1:0] dt_error_wide = dt_diff_q - $signed(
       {{(DIFF_W - EDGE_FX_W) {dt_kref[EDGE_FX_W-1]}}, dt_kref}
   );
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low bits of a held value are kept
+  wire [SAT_W-1:0] dt_error_held = sat_fit(
+      {{(SAT_W - DIFF_W) {dt_error_wide[DIFF_W-1]}}, dt_error_wide}, EDGE_FX_W
+  );
+  wire [SAT_W-1:0] dt_diff_held = sat_fit({{(SAT_W - DIFF_W) {dt_diff_q[DIFF_W-1]}}, dt_diff_q}, EDGE_FX_W);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Shift amounts, the rate one reduced by the 12 bits that e << 12 adds
-  wire [SHIFT_W-1:0] dt_rate_base = (cfg_rate_shift < RATE_SHIFT_MIN[TRK_RATE_SHIFT_W-1:0]) ?
+  wire [SHIFT_W-1:0] dt_rate_total = (cfg_rate_shift < RATE_SHIFT_MIN[TRK_RATE_SHIFT_W-1:0]) ?
       {SHIFT_W{1'b0}} : {1'b0, cfg_rate_shift} - RATE_SHIFT_MIN;
-  wire [SHIFT_W-1:0] dt_rate_total = dt_rate_base +
-      (dt_acq_q ? {{(SHIFT_W - TRK_ACQ_SHIFT_W) {1'b0}}, cfg_acq_shift} : {SHIFT_W{1'b0}});
+  wire [TRK_POS_SHIFT_W-1:0] dt_pos_amount = dt_acq_q ? cfg_acq_pos_shift : cfg_pos_shift;
+
+  // Threshold in the error's format, 1/256 tap
+  wire signed [EDGE_FX_W-1:0] dt_thresh_fx = $signed(
+      {{(EDGE_FX_W - THRESH_FX_W) {1'b0}}, cfg_acq_thresh, {(EDGE_FRAC - 4) {1'b0}}}
+  );
 
   wire signed [RATE_SUM_W-1:0] dt_rate_ext = $signed(
       {{(RATE_SUM_W - TRK_RATE_W) {dt_rate_q[TRK_RATE_W-1]}}, dt_rate_q}
@@ -318,6 +349,8 @@ module els_trk_loop (
       dt_pos_step_q <= {TRK_LOOP_W{1'b0}};
       dt_rate_step_q <= {EDGE_FX_W{1'b0}};
       dt_width_step_q <= {EDGE_FX_W{1'b0}};
+      dt_over_up_q <= 1'b0;
+      dt_over_down_q <= 1'b0;
       dt_rate_sum_q <= {RATE_SUM_W{1'b0}};
       dt_width_sum_q <= {WIDTH_SUM_W{1'b0}};
     end else if (reload) begin
@@ -328,7 +361,7 @@ module els_trk_loop (
           if (res_valid) begin
             dt_upd_q <= UPD_DIFF;
             dt_side_q <= res_side;
-            dt_acq_q <= res_acquiring;
+            dt_acq_q <= dt_acquiring_q;
             dt_reading_q <= res_reading;
           end
         end
@@ -341,13 +374,15 @@ module els_trk_loop (
         end
         UPD_ERROR: begin
           dt_upd_q   <= dt_ref_taken ? UPD_SHIFT : UPD_IDLE;
-          dt_error_q <= hold_fx(dt_error_wide);
+          dt_error_q <= dt_error_held[EDGE_FX_W-1:0];
         end
         UPD_SHIFT: begin
           dt_upd_q <= UPD_ADD;
-          dt_pos_step_q <= dt_error_loop >>> cfg_pos_shift;
+          dt_pos_step_q <= dt_error_loop >>> dt_pos_amount;
           dt_rate_step_q <= dt_error_q >>> dt_rate_amount_q;
           dt_width_step_q <= dt_error_q >>> cfg_width_shift;
+          dt_over_up_q <= (dt_error_q > dt_thresh_fx);
+          dt_over_down_q <= (dt_error_q < -dt_thresh_fx);
         end
         UPD_ADD: begin
           if (!hold) begin
@@ -367,22 +402,192 @@ module els_trk_loop (
     end
   end
 
-  // RATE, WIDTH AND REFERENCES
-  wire dt_take_ref = (dt_upd_q == UPD_ERROR) & ~dt_ref_taken & ~reload;
-  wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~reload;
-  wire [EYE_W:0] dt_load_width = {1'b0, ld_late} - {1'b0, ld_early};
+  // REFERENCES
+  // A side without a reference sums its first readings and takes their
+  // average. The last one is added in the cycle that takes the reference.
+  reg signed [REF_SUM_W-1:0] dt_ref_sum_e_q;
+  reg signed [REF_SUM_W-1:0] dt_ref_sum_l_q;
+  reg [REF_AVG_LOG-1:0] dt_ref_count_e_q;
+  reg [REF_AVG_LOG-1:0] dt_ref_count_l_q;
+
+  wire dt_form_ref = (dt_upd_q == UPD_ERROR) & ~dt_ref_taken & ~reload;
+  wire dt_form_e = dt_form_ref & ~dt_side_q;
+  wire dt_form_l = dt_form_ref & dt_side_q;
+  wire signed [REF_SUM_W-1:0] dt_ref_reading = $signed(
+      {{REF_AVG_LOG{dt_diff_held[EDGE_FX_W-1]}}, dt_diff_held[EDGE_FX_W-1:0]}
+  );
+  wire signed [REF_SUM_W-1:0] dt_ref_total_e = dt_ref_sum_e_q + dt_ref_reading;
+  wire signed [REF_SUM_W-1:0] dt_ref_total_l = dt_ref_sum_l_q + dt_ref_reading;
+  wire signed [EDGE_FX_W-1:0] dt_ld_kref_e_ext = $signed(
+      {{(EDGE_FX_W - KREF_W) {ld_kref_e[KREF_W-1]}}, ld_kref_e}
+  );
+  wire signed [EDGE_FX_W-1:0] dt_ld_kref_l_ext = $signed(
+      {{(EDGE_FX_W - KREF_W) {ld_kref_l[KREF_W-1]}}, ld_kref_l}
+  );
+  wire dt_ld_refs = ld_set & ld_kref_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dt_rate_q <= {TRK_RATE_W{1'b0}};
-      dt_width_q <= {TRK_WIDTH_W{1'b0}};
       dt_kref_e_q <= {EDGE_FX_W{1'b0}};
       dt_kref_l_q <= {EDGE_FX_W{1'b0}};
       dt_kref_ok_q <= 2'b00;
+      dt_ref_sum_e_q <= {REF_SUM_W{1'b0}};
+      dt_ref_sum_l_q <= {REF_SUM_W{1'b0}};
+      dt_ref_count_e_q <= {REF_AVG_LOG{1'b0}};
+      dt_ref_count_l_q <= {REF_AVG_LOG{1'b0}};
+    end else if (ld_set || fw_we) begin
+      dt_kref_e_q <= dt_ld_refs ? dt_ld_kref_e_ext : {EDGE_FX_W{1'b0}};
+      dt_kref_l_q <= dt_ld_refs ? dt_ld_kref_l_ext : {EDGE_FX_W{1'b0}};
+      dt_kref_ok_q <= {dt_ld_refs, dt_ld_refs};
+      dt_ref_sum_e_q <= {REF_SUM_W{1'b0}};
+      dt_ref_sum_l_q <= {REF_SUM_W{1'b0}};
+      dt_ref_count_e_q <= {REF_AVG_LOG{1'b0}};
+      dt_ref_count_l_q <= {REF_AVG_LOG{1'b0}};
+    end else begin
+      if (dt_form_e) begin
+        dt_ref_sum_e_q   <= dt_ref_total_e;
+        dt_ref_count_e_q <= dt_ref_count_e_q + 1'b1;
+        if (dt_ref_count_e_q == REF_LAST) begin
+          dt_kref_ok_q[0] <= 1'b1;
+          dt_kref_e_q <= dt_ref_total_e[REF_SUM_W-1:REF_AVG_LOG];
+        end
+      end
+      if (dt_form_l) begin
+        dt_ref_sum_l_q   <= dt_ref_total_l;
+        dt_ref_count_l_q <= dt_ref_count_l_q + 1'b1;
+        if (dt_ref_count_l_q == REF_LAST) begin
+          dt_kref_ok_q[1] <= 1'b1;
+          dt_kref_l_q <= dt_ref_total_l[REF_SUM_W-1:REF_AVG_LOG];
+        end
+      end
+    end
+  end
+
+  // ACQUISITION
+  // A persistent error counts readings of one sign over THRESH. While the
+  // CS acquires, the F steps of the readings in the rate window add up in A,
+  // and at the window's end A scaled by 2^-LEN goes into V.
+  reg [TRK_ACQ_RUN_W-1:0] dt_run_q;
+  reg dt_run_up_q;  // sign of the run, 1 for errors above +THRESH
+  reg dt_start_q;  // the reading in CHECK starts an acquisition
+  reg [TRK_ACQ_SETTLE_W-1:0] dt_settle_q;
+  reg signed [ACQ_SUM_W-1:0] dt_acc_q;
+  reg [WINDOW_W-1:0] dt_window_count_q;
+  reg dt_window_end_q;
+  reg signed [ACQ_SUM_W-1:0] dt_window_rate_q;
+  reg dt_window_add_q;
+
+  wire dt_run_over = dt_over_up_q | dt_over_down_q;
+  wire dt_run_same = (dt_run_q != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_up_q == dt_over_up_q);
+  wire [TRK_ACQ_RUN_W-1:0] dt_run_next = !dt_run_over ? {TRK_ACQ_RUN_W{1'b0}} :
+      dt_run_same ? dt_run_q + 1'b1 : {{(TRK_ACQ_RUN_W - 1) {1'b0}}, 1'b1};
+  wire dt_run_full = (cfg_acq_run != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_next == cfg_acq_run);
+  wire dt_run_step = dt_add_go & ~dt_acq_q & ~reload;
+  wire dt_persist_start = (dt_upd_q == UPD_CHECK) & dt_start_q & ~reload;
+  wire dt_acq_begin = ld_set | fw_we | dt_persist_start;
+  wire dt_settle_zero = (cfg_acq_settle == {TRK_ACQ_SETTLE_W{1'b0}});
+  wire [WINDOW_W-1:0] dt_window_len = ~(WINDOW_ONES << cfg_acq_len);
+  wire dt_acq_step = dt_add_go & dt_acq_q & dt_acquiring_q & ~reload;
+  wire dt_open = dt_acq_step & ~dt_window_q &
+      ({1'b0, dt_settle_q} + 1'b1 >= {1'b0, cfg_acq_settle});
+  wire dt_window_done = dt_window_q & (dt_window_count_q == {WINDOW_W{1'b0}});
+  wire signed [ACQ_SUM_W:0] dt_acc_sum = $signed(
+      {dt_acc_q[ACQ_SUM_W-1], dt_acc_q}
+  ) + $signed(
+      {{(ACQ_SUM_W + 1 - TRK_LOOP_W) {dt_pos_step_q[TRK_LOOP_W-1]}}, dt_pos_step_q}
+  );
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low bits of a held value are kept
+  wire [SAT_W-1:0] dt_acc_held = sat_fit(
+      {{(SAT_W - ACQ_SUM_W - 1) {dt_acc_sum[ACQ_SUM_W]}}, dt_acc_sum}, ACQ_SUM_W
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_run_q <= {TRK_ACQ_RUN_W{1'b0}};
+      dt_run_up_q <= 1'b0;
+      dt_start_q <= 1'b0;
+      dt_acquiring_q <= 1'b0;
+      dt_window_q <= 1'b0;
+      dt_settle_q <= {TRK_ACQ_SETTLE_W{1'b0}};
+      dt_acc_q <= {ACQ_SUM_W{1'b0}};
+      dt_window_count_q <= {WINDOW_W{1'b0}};
+      dt_window_end_q <= 1'b0;
+      dt_window_rate_q <= {ACQ_SUM_W{1'b0}};
+      dt_window_add_q <= 1'b0;
+    end else begin
+      // The window's end takes two stages: the shift by LEN, then the add to V
+      dt_window_end_q <= dt_window_done & ~dt_acq_begin;
+      dt_window_add_q <= dt_window_end_q & ~dt_acq_begin;
+      if (dt_window_end_q) begin
+        dt_window_rate_q <= dt_acc_q >>> cfg_acq_len;
+      end
+
+      if (dt_acq_begin) begin
+        dt_run_q <= {TRK_ACQ_RUN_W{1'b0}};
+        dt_start_q <= 1'b0;
+      end else if (dt_run_step) begin
+        dt_run_q <= dt_run_full ? {TRK_ACQ_RUN_W{1'b0}} : dt_run_next;
+        dt_run_up_q <= dt_over_up_q;
+        dt_start_q <= dt_run_full;
+      end else if (reload) begin
+        dt_start_q <= 1'b0;
+      end
+
+      if (dt_acq_begin) begin
+        dt_acquiring_q <= 1'b1;
+        dt_window_q <= dt_settle_zero;
+        dt_settle_q <= {TRK_ACQ_SETTLE_W{1'b0}};
+        dt_acc_q <= {ACQ_SUM_W{1'b0}};
+        dt_window_count_q <= dt_window_len;
+      end else begin
+        if (dt_window_add_q) begin
+          dt_acquiring_q <= 1'b0;
+        end
+        if (dt_window_done) begin
+          dt_window_q <= 1'b0;
+        end else if (dt_open) begin
+          dt_window_q <= 1'b1;
+          dt_window_count_q <= dt_window_len;
+        end else if (dt_window_q) begin
+          dt_window_count_q <= dt_window_count_q - 1'b1;
+        end
+        if (dt_acq_step && !dt_window_q) begin
+          dt_settle_q <= dt_settle_q + 1'b1;
+        end
+        if (dt_acq_step && dt_window_q && !dt_window_done) begin
+          dt_acc_q <= dt_acc_held[ACQ_SUM_W-1:0];
+        end
+      end
+    end
+  end
+
+  // RATE AND WIDTH
+  wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~reload;
+  wire dt_rate_take = dt_settle & ~dt_acq_q;
+  wire signed [ACQ_SUM_W:0] dt_window_sum = $signed(
+      {{(ACQ_SUM_W + 1 - TRK_RATE_W) {dt_rate_q[TRK_RATE_W-1]}}, dt_rate_q}
+  ) + $signed(
+      {dt_window_rate_q[ACQ_SUM_W-1], dt_window_rate_q}
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_rate_q  <= {TRK_RATE_W{1'b0}};
+      dt_width_q <= {TRK_WIDTH_W{1'b0}};
     end else begin
       if (fw_we) begin
         dt_rate_q <= {TRK_RATE_W{1'b0}};
-      end else if (dt_settle) begin
+      end else if (dt_window_add_q) begin
+        if (dt_window_sum > WINDOW_RATE_MAX) begin
+          dt_rate_q <= RATE_MAX[TRK_RATE_W-1:0];
+        end else if (dt_window_sum < WINDOW_RATE_MIN) begin
+          dt_rate_q <= RATE_MIN[TRK_RATE_W-1:0];
+        end else begin
+          dt_rate_q <= dt_window_sum[TRK_RATE_W-1:0];
+        end
+      end else if (dt_rate_take) begin
         if (dt_rate_sum_q > RATE_MAX) begin
           dt_rate_q <= RATE_MAX[TRK_RATE_W-1:0];
         end else if (dt_rate_sum_q < RATE_MIN) begin
@@ -392,8 +597,7 @@ module els_trk_loop (
         end
       end
       if (ld_set) begin
-        dt_width_q <= dt_load_width[EYE_W] ? {TRK_WIDTH_W{1'b0}} :
-            {dt_load_width[EYE_W-1:0], {EDGE_FRAC{1'b0}}};
+        dt_width_q <= ld_width;
       end else if (dt_settle) begin
         if (dt_width_sum_q[WIDTH_SUM_W-1]) begin
           dt_width_q <= {TRK_WIDTH_W{1'b0}};
@@ -402,15 +606,6 @@ module els_trk_loop (
         end else begin
           dt_width_q <= dt_width_sum_q[TRK_WIDTH_W-1:0];
         end
-      end
-      if (ld_set || fw_we) begin
-        dt_kref_ok_q <= 2'b00;
-      end else if (dt_take_ref && !dt_side_q) begin
-        dt_kref_ok_q[0] <= 1'b1;
-        dt_kref_e_q <= hold_fx(dt_diff_q);
-      end else if (dt_take_ref && dt_side_q) begin
-        dt_kref_ok_q[1] <= 1'b1;
-        dt_kref_l_q <= hold_fx(dt_diff_q);
       end
     end
   end
@@ -430,8 +625,14 @@ module els_trk_loop (
   assign lp_kref_l = dt_kref_l_q;
   assign lp_kref_ok = dt_kref_ok_q;
   assign lp_busy = (dt_upd_q != UPD_IDLE);
-  assign lp_done = ((dt_upd_q == UPD_CHECK) | dt_take_ref) & ~reload;
+  assign lp_done = ((dt_upd_q == UPD_CHECK) | dt_form_ref) & ~reload;
   assign lp_eye_check = (dt_upd_q == UPD_CHECK) & ~reload;
   assign lp_eye_small = (dt_width_q[EDGE_FRAC+:EYE_W] < cfg_min_eye);
+  assign lp_acquiring = dt_acquiring_q;
+  assign lp_acq_start = dt_persist_start;
+  assign lp_window = dt_window_q;
+  assign lp_window_end = dt_window_add_q;
+  assign lp_rate_step = dt_rate_take;
+  assign lp_centre = dt_centre_q;
 
 endmodule

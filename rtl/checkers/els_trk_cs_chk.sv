@@ -5,14 +5,21 @@ module els_trk_cs_chk (
     cfg_en,
     cfg_trk_en,
     cfg_trk_period,
-    cfg_trk_acq_probes,
     cfg_trk_acq_shift,
+    cfg_trk_acq_len,
+    cfg_trk_acq_run,
+    cfg_trk_acq_settle,
     cfg_trk_min_eye,
     pm_block,
     pd_en,
+    pred_value,
     ref_grant,
+    ref_answer,
     ld_shift,
+    ld_frac,
+    ld_move,
     boundary,
+    idle_slot,
     res_any,
     probe_issue,
     probe_starved,
@@ -23,6 +30,8 @@ module els_trk_cs_chk (
     cs_due,
     cs_pending,
     cs_drift,
+    cs_offset,
+    cs_acq,
     cs_probes,
     cs_fails,
     cs_starve_count,
@@ -33,20 +42,23 @@ module els_trk_cs_chk (
     dt_need_ref_q,
     dt_ref_out_q,
     dt_ref_stale_q,
+    dt_ref_q,
     dt_offset_q,
-    dt_apply_whole_q,
+    dt_pend_active,
     lp_rate,
     lp_width,
     lp_add_valid,
     lp_done,
     lp_eye_check,
-    dt_pend_zero,
+    lp_acquiring,
+    lp_acq_start,
+    lp_window,
+    lp_window_end,
+    lp_rate_step,
+    lp_centre,
     dt_accrue,
-    dt_acquiring,
-    dt_acq_left_q,
     dt_own_reading,
     dt_grid_run,
-    dt_tracking,
     dt_period_end,
     dt_period_count_q,
     dt_period,
@@ -54,13 +66,19 @@ module els_trk_cs_chk (
     dt_err_q,
     dt_do_load,
     dt_do_set,
+    dt_do_shift,
     dt_do_fw,
     dt_do_apply,
     dt_do_capture,
     dt_do_step,
-    dt_loop_move,
     dt_move_up,
-    dt_move_down
+    dt_move_down,
+    dt_pend_move_up,
+    dt_pend_move_down,
+    dt_pass_up,
+    dt_pass_down,
+    dt_offset_minus,
+    dt_offset_plus
 );
 
   `include "els_defs.vh"
@@ -70,14 +88,21 @@ module els_trk_cs_chk (
   input logic cfg_en;
   input logic cfg_trk_en;
   input logic [TRK_PERIOD_W-1:0] cfg_trk_period;
-  input logic [TRK_ACQ_W-1:0] cfg_trk_acq_probes;
   input logic [TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
+  input logic [TRK_ACQ_LEN_W-1:0] cfg_trk_acq_len;
+  input logic [TRK_ACQ_RUN_W-1:0] cfg_trk_acq_run;
+  input logic [TRK_ACQ_SETTLE_W-1:0] cfg_trk_acq_settle;
   input logic [EYE_W-1:0] cfg_trk_min_eye;
   input logic pm_block;
   input logic pd_en;
+  input logic [PRED_W-1:0] pred_value;
   input logic ref_grant;
+  input logic ref_answer;
   input logic ld_shift;
+  input logic [FRAC_W-1:0] ld_frac;
+  input logic [EDGE_FX_W-1:0] ld_move;
   input logic boundary;
+  input logic idle_slot;
   input logic res_any;
   input logic probe_issue;
   input logic probe_starved;
@@ -88,6 +113,8 @@ module els_trk_cs_chk (
   input logic cs_due;
   input logic [PRED_W-1:0] cs_pending;
   input logic [DRIFT_W-1:0] cs_drift;
+  input logic [15:0] cs_offset;
+  input logic cs_acq;
   input logic [TRK_CNT_W-1:0] cs_probes;
   input logic [TRK_CNT_W-1:0] cs_fails;
   input logic [TRK_CNT_W-1:0] cs_starve_count;
@@ -98,20 +125,23 @@ module els_trk_cs_chk (
   input logic dt_need_ref_q;
   input logic dt_ref_out_q;
   input logic dt_ref_stale_q;
+  input logic signed [PRED_W+1:0] dt_ref_q;
   input logic signed [TRK_LOOP_W-1:0] dt_offset_q;
-  input logic signed [TRK_LOOP_W-TRK_LOOP_FRAC:0] dt_apply_whole_q;
+  input logic dt_pend_active;
   input logic [TRK_RATE_W-1:0] lp_rate;
   input logic [TRK_WIDTH_W-1:0] lp_width;
   input logic lp_add_valid;
   input logic lp_done;
   input logic lp_eye_check;
-  input logic dt_pend_zero;
+  input logic lp_acquiring;
+  input logic lp_acq_start;
+  input logic lp_window;
+  input logic lp_window_end;
+  input logic lp_rate_step;
+  input logic [EDGE_FX_W+1:0] lp_centre;
   input logic dt_accrue;
-  input logic dt_acquiring;
-  input logic [TRK_ACQ_W-1:0] dt_acq_left_q;
   input logic dt_own_reading;
   input logic dt_grid_run;
-  input logic dt_tracking;
   input logic dt_period_end;
   input logic [TRK_PERIOD_W-1:0] dt_period_count_q;
   input logic [TRK_PERIOD_W-1:0] dt_period;
@@ -119,13 +149,19 @@ module els_trk_cs_chk (
   input logic dt_err_q;
   input logic dt_do_load;
   input logic dt_do_set;
+  input logic dt_do_shift;
   input logic dt_do_fw;
   input logic dt_do_apply;
   input logic dt_do_capture;
   input logic dt_do_step;
-  input logic dt_loop_move;
   input logic dt_move_up;
   input logic dt_move_down;
+  input logic dt_pend_move_up;
+  input logic dt_pend_move_down;
+  input logic dt_pass_up;
+  input logic dt_pass_down;
+  input logic dt_offset_minus;
+  input logic dt_offset_plus;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -142,19 +178,25 @@ module els_trk_cs_chk (
 
   localparam longint LOOP_ONE = longint'(1) << TRK_LOOP_FRAC;
   localparam longint LOOP_TOP = (longint'(1) << (TRK_LOOP_W - 1)) - 1;
+  localparam longint TAP = 256;  // one tap in 1/256 tap
   localparam int WIDTH_TOP = 255 << EDGE_FRAC;
+  localparam int CUT = TRK_LOOP_FRAC - EDGE_FRAC;
 
-  logic [STROBE_W-1:0] strobe_before;
-  always_ff @(posedge clk) strobe_before <= dt_strobe_q;
-  wire [STROBE_W-1:0] strobe_delta = dt_strobe_q - strobe_before;
-  wire strobe_one_tap = (strobe_delta == 8'd0) || (strobe_delta == 8'd1) || (strobe_delta == 8'hFF);
-  wire [5:0] actions = {dt_do_load, dt_do_fw, dt_do_apply, dt_do_capture, dt_do_step, lp_add_valid};
-  wire tracking = cfg_en && dt_valid_q && dt_tracked_q && cfg_trk_en && !pm_block &&
-      cfg_trk_period != '0;
+  // ESTIMATE PARTS
+  // Pend, X and the sum S - REF + F that no move may change, formed here from
+  // the registered parts at full width.
   wire signed [TRK_RATE_W-1:0] rate = $signed(lp_rate);
   wire signed [TRK_LOOP_W-1:0] offset = $signed(dt_offset_q);
+  wire signed [PRED_W+1:0] ref_value = $signed(dt_ref_q);
+  wire signed [PRED_W-1:0] pred = $signed(pred_value);
+  wire signed [63:0] pend = dt_pend_active ? longint'(pred) - longint'(ref_value) : 0;
+  wire signed [63:0] cut = longint'(offset) >>> CUT;
+  wire signed [63:0] mix = pend + cut;
+  wire signed [63:0] kept = (longint'(dt_strobe_q) << TRK_LOOP_FRAC) - (longint'(ref_value) << CUT) +
+      longint'(offset);
   wire offset_clear = (longint'(offset) + longint'(rate) + 2 * LOOP_ONE < LOOP_TOP) &&
       (longint'(offset) + longint'(rate) - 2 * LOOP_ONE > -LOOP_TOP);
+  wire signed [63:0] accrual = dt_accrue ? longint'(rate) : 0;
 
   function automatic int drift_add(logic [DRIFT_W-1:0] drift, int add);
     int sum = int'($signed(drift)) + add;
@@ -163,92 +205,173 @@ module els_trk_cs_chk (
     return sum;
   endfunction
 
-  // Updates (burst boundaries and probe results) not yet spent on a one-tap
-  // move. The CS's own reading counts when the loop has worked it in. They
-  // lapse while nothing is pending, F is within half a tap and no reading is open.
-  localparam logic [3:0] BUDGET_MAX = 4'd7;
-  logic [2:0] tap_budget;
-  logic reading_open;
-  logic reading_added;
-  wire [2:0] updates = 3'(boundary) + 3'(res_any && !dt_own_reading) + 3'(lp_done);
-  wire loop_due = (longint'(offset) >= LOOP_ONE / 2) || (longint'(offset) < -LOOP_ONE / 2);
-  wire nothing_left = dt_pend_zero && !loop_due && !reading_open;
-  wire [3:0] budget_sum = 4'(tap_budget) + 4'(updates);
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tap_budget <= '0;
-    else if (nothing_left) tap_budget <= updates;
-    else tap_budget <= 3'((budget_sum > BUDGET_MAX) ? BUDGET_MAX : budget_sum) - 3'(dt_do_step);
-  end
+  function automatic longint hold16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return value;
+  endfunction
 
-  // One loop update per reading
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reading_open  <= 1'b0;
-      reading_added <= 1'b0;
-    end else if (dt_do_load || dt_do_fw) begin
-      reading_open  <= 1'b0;
-      reading_added <= 1'b0;
-    end else if (dt_own_reading) begin
-      reading_open  <= 1'b1;
-      reading_added <= 1'b0;
-    end else if (lp_done) begin
-      reading_open <= 1'b0;
-    end else if (lp_add_valid) begin
-      reading_added <= 1'b1;
-    end
-  end
+  // The loop's C is rebuilt from S, Pend and F two cycles back
+  wire signed [63:0] centre_parts = (longint'(dt_strobe_q) << EDGE_FRAC) + pend + cut;
+  wire signed [63:0] centre = longint'($signed(lp_centre));
 
-  // ONE ACTION PER CYCLE, ONE TAP PER UPDATE
+  a_centre_parts :
+  assert property (disable iff (span_off) ##2 1'b1 |-> centre == $past(centre_parts, 2));
+  a_offset_reported :
+  assert property (disable iff (span_off) ##1 1'b1 |-> longint'($signed(cs_offset)) == hold16($past(mix)));
+
+  // ONE ACTION PER CYCLE, ONE TAP PER UPDATE, BETWEEN BURSTS
+  // A move is made only in a cycle the tracker knows every CS# of the channel
+  // to be high: a burst boundary, a probe result, or an idle slot.
+  logic [STROBE_W-1:0] strobe_before;
+  always_ff @(posedge clk) strobe_before <= dt_strobe_q;
+  wire [STROBE_W-1:0] strobe_delta = dt_strobe_q - strobe_before;
+  wire strobe_one_tap = (strobe_delta == 8'd0) || (strobe_delta == 8'd1) || (strobe_delta == 8'hFF);
+  wire [5:0] actions = {dt_do_load, dt_do_fw, dt_do_apply, dt_do_capture, dt_do_step, lp_add_valid};
+  wire cs_high = boundary || res_any || idle_slot;
+
   a_one_action :
   assert property ($onehot0(actions));
   a_strobe_one_tap :
   assert property (disable iff (span_off) !(dt_do_load || dt_do_fw || dt_do_apply) |=> strobe_one_tap);
-  a_tap_per_update :
-  assert property (dt_do_step |-> tap_budget != 0);
-  a_reading_single :
-  assert property (dt_own_reading |-> !reading_open);
-  a_done_per_reading :
-  assert property (lp_done |-> reading_open);
-  a_add_per_reading :
-  assert property (lp_add_valid |-> reading_open && !reading_added);
+  a_step_cs_high :
+  assert property (dt_do_step |-> cs_high);
+  a_strobe_moves_cs_high :
+  assert property (disable iff (span_off) !(dt_do_load || dt_do_fw || dt_do_apply) ##1
+                   dt_strobe_q != $past(dt_strobe_q) |-> $past(cs_high));
+  a_step_own_reading :
+  assert property (dt_do_step && !boundary && !res_any |-> lp_done && idle_slot);
 
-  // LOOP MOVES
-  a_loop_up_half :
-  assert property (dt_move_up |-> dt_pend_zero && longint'(offset) >= LOOP_ONE / 2 && dt_strobe_q != '1);
-  a_loop_down_half :
-  assert property (dt_move_down |-> dt_pend_zero && longint'(offset) < -LOOP_ONE / 2 &&
-                   dt_strobe_q != '0);
-  a_loop_up_moves :
-  assert property (disable iff (span_off) dt_move_up |=> dt_strobe_q == $past(dt_strobe_q) + 1'b1 &&
+  // MOVES
+  a_up_rounds :
+  assert property (dt_move_up |-> mix >= TAP / 2 && dt_strobe_q != '1);
+  a_down_rounds :
+  assert property (dt_move_down |-> mix < -TAP / 2 && dt_strobe_q != '0);
+  a_up_source :
+  assert property (dt_move_up |-> (pend >= TAP / 2) == dt_pend_move_up);
+  a_down_source :
+  assert property (dt_move_down |-> (pend < -TAP / 2) == dt_pend_move_down);
+  a_pass_up :
+  assert property (dt_pass_up |-> !dt_move_up && !dt_move_down && pend >= TAP / 2 &&
+                   longint'(offset) < -LOOP_ONE / 2);
+  a_pass_down :
+  assert property (dt_pass_down |-> !dt_move_up && !dt_move_down && pend < -TAP / 2 &&
+                   longint'(offset) >= LOOP_ONE / 2);
+  a_no_move_inside :
+  assert property (dt_do_step |-> !(mix >= -TAP / 2 && mix < TAP / 2 && !dt_pass_up && !dt_pass_down));
+  a_move_keeps_estimate :
+  assert property (disable iff (span_off) dt_do_step && offset_clear && !ref_answer |=>
+                   kept == $past(kept) + $past(accrual));
+  a_apply_keeps_estimate :
+  assert property (disable iff (span_off) dt_do_apply && offset_clear && !ref_answer |=>
+                   dt_strobe_q == '0 || dt_strobe_q == '1 || kept == $past(kept) + $past(accrual));
+  a_drift_moves :
+  assert property (disable iff (span_off) dt_offset_minus |=>
                    int'($signed(cs_drift)) == drift_add($past(cs_drift), 1));
-  a_loop_down_moves :
-  assert property (disable iff (span_off) dt_move_down |=> dt_strobe_q == $past(dt_strobe_q) - 1'b1 &&
+  a_drift_moves_down :
+  assert property (disable iff (span_off) dt_offset_plus |=>
                    int'($signed(cs_drift)) == drift_add($past(cs_drift), -1));
-  a_loop_move_offset :
-  assert property (disable iff (span_off) dt_loop_move && offset_clear |=>
-                   longint'(offset) == longint'($past(offset)) + ($past(dt_accrue) ? longint'($past(rate)) : 0) +
-                   ($past(dt_move_up) ? -LOOP_ONE : LOOP_ONE));
-  a_drift_loop_only :
-  assert property (disable iff (span_off) !dt_loop_move && !dt_do_load && !dt_do_apply |=> $stable(cs_drift));
+  a_drift_sources :
+  assert property (disable iff (span_off) !dt_offset_minus && !dt_offset_plus && !dt_do_set &&
+                   !dt_do_apply |=> $stable(cs_drift));
+  a_pend_move_no_drift :
+  assert property (disable iff (span_off) (dt_pend_move_up || dt_pend_move_down) |=> $stable(cs_drift));
 
   // RATE AND OFFSET
+  // V changes only at the end of a rate window, by a reading that began
+  // outside an acquisition, or by a firmware write.
+  logic reading_acq_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reading_acq_q <= 1'b0;
+    else if (dt_own_reading) reading_acq_q <= lp_acquiring;
+  end
+
   a_rate_limit :
   assert property (int'(rate) <= TRK_RATE_MAX && int'(rate) >= -TRK_RATE_MAX);
   a_width_range :
   assert property (int'(lp_width) <= WIDTH_TOP);
+  a_rate_sources :
+  assert property (disable iff (span_off) !lp_window_end && !lp_rate_step && !dt_do_fw |=> $stable(lp_rate));
+  a_rate_step_tracking :
+  assert property (lp_rate_step |-> !reading_acq_q);
+  a_rate_one_source :
+  assert property (!(lp_window_end && lp_rate_step));
   a_rate_accrues :
-  assert property (disable iff (span_off) !lp_add_valid && !dt_do_step && !dt_do_apply && !dt_do_set &&
-                   !dt_do_fw && offset_clear |=> longint'(offset) == longint'($past(offset)) +
-                   ($past(dt_accrue) ? longint'($past(rate)) : 0));
+  assert property (disable iff (span_off) !lp_add_valid && !dt_do_step && !dt_do_apply && !dt_do_load &&
+                   !dt_do_fw && offset_clear |=> longint'(offset) == longint'($past(offset)) + $past(accrual));
   a_rate_kept_at_load :
-  assert property (disable iff (span_off) dt_do_load |=> $stable(lp_rate));
+  assert property (disable iff (span_off) dt_do_load && !lp_window_end |=> $stable(lp_rate));
   a_rate_cleared_by_write :
   assert property (disable iff (span_off) dt_do_fw |=> lp_rate == '0);
+  a_offset_from_load :
+  assert property (disable iff (span_off) dt_do_set |=>
+                   longint'(offset) == longint'($past($signed(ld_frac))) << CUT);
   a_offset_cleared :
-  assert property (disable iff (span_off) dt_do_set || dt_do_fw |=> dt_offset_q == '0);
-  a_offset_kept_at_verify :
-  assert property (disable iff (span_off) dt_do_load && ld_shift && offset_clear |=>
-                   longint'(offset) == longint'($past(offset)) + ($past(dt_accrue) ? longint'($past(rate)) : 0));
+  assert property (disable iff (span_off) dt_do_fw |=> dt_offset_q == '0);
+  a_verify_move :
+  assert property (disable iff (span_off) dt_do_shift && offset_clear &&
+                   longint'($signed(ld_move)) < 4096 && longint'($signed(ld_move)) > -4096 |=>
+                   longint'(offset) == longint'($past(offset)) + $past(accrual) +
+                   (longint'($past($signed(ld_move))) << CUT));
+  a_verify_keeps_strobe :
+  assert property (disable iff (span_off) dt_do_shift |=> $stable(dt_strobe_q) && $stable(cs_drift));
+
+  // ACQUISITION
+  // Every start makes the CS acquire, and an acquisition ends only after its
+  // window has been open for 2^LEN cycles.
+  longint window_cycles;
+  logic window_full_q;
+  wire acq_begin = dt_do_set || dt_do_fw || lp_acq_start;
+  wire signed [63:0] window_len = longint'(1) << cfg_trk_acq_len;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_cycles <= 0;
+    else if (!lp_window) window_cycles <= 0;
+    else window_cycles <= window_cycles + 1;
+  end
+  logic acq_before_q;
+  logic window_before_q;
+  logic begin_before_q;
+  longint window_cycles_before_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_before_q <= 1'b0;
+      window_before_q <= 1'b0;
+      begin_before_q <= 1'b0;
+      window_cycles_before_q <= 0;
+    end else begin
+      acq_before_q <= lp_acquiring;
+      window_before_q <= lp_window;
+      begin_before_q <= acq_begin;
+      window_cycles_before_q <= window_cycles;
+    end
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_full_q <= 1'b0;
+    else if (acq_begin) window_full_q <= 1'b0;
+    else if (lp_window && window_cycles + 1 >= window_len) window_full_q <= 1'b1;
+  end
+
+  a_acq_after_set :
+  assert property (disable iff (span_off) dt_do_set || dt_do_fw |=> lp_acquiring && cs_acq);
+  a_acq_persistent_run :
+  assert property (lp_acq_start |-> cfg_trk_acq_run != '0);
+  logic window_full_before_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_full_before_q <= 1'b0;
+    else window_full_before_q <= window_full_q;
+  end
+  a_acq_ends_after_window :
+  assert property (acq_before_q && !lp_acquiring |-> window_full_before_q);
+  a_window_length :
+  assert property (window_before_q && !lp_window && !begin_before_q |-> window_cycles_before_q + 1 == window_len);
+  a_window_inside_acq :
+  assert property (lp_window |-> lp_acquiring);
+  a_window_end_in_acq :
+  assert property (lp_window_end |-> lp_acquiring);
+  a_window_open_at_start :
+  assert property (disable iff (span_off) (dt_do_set || dt_do_fw) && cfg_trk_acq_settle == '0 |=> lp_window);
+  a_window_closed_at_start :
+  assert property (disable iff (span_off) (dt_do_set || dt_do_fw) && cfg_trk_acq_settle != '0 |=> !lp_window);
 
   // LIVE CODES
   // Deskew codes change only with a set load or a firmware write, never with a probe's ladder
@@ -257,7 +380,7 @@ module els_trk_cs_chk (
   a_set_load :
   assert property (disable iff (span_off) dt_do_set |=> dt_valid_q && dt_tracked_q);
   a_verify_keeps_tracked :
-  assert property (disable iff (span_off) dt_do_load && ld_shift |=> $stable(dt_tracked_q) && $stable(dt_valid_q));
+  assert property (disable iff (span_off) dt_do_shift |=> $stable(dt_tracked_q) && $stable(dt_valid_q));
   a_write_untracks :
   assert property (disable iff (span_off) dt_do_fw |=> !dt_tracked_q);
 
@@ -270,42 +393,36 @@ module els_trk_cs_chk (
   assert property (ref_grant |-> !dt_ref_out_q);
   a_no_offset_without_ref :
   assert property (disable iff (span_off) dt_need_ref_q || (dt_ref_out_q && !dt_ref_stale_q) |=> cs_pending == '0);
+  a_no_pend_without_ref :
+  assert property (dt_need_ref_q || (dt_ref_out_q && !dt_ref_stale_q) |-> pend == 0);
 
-  // PROBES AND ACQUISITION
+  // PROBES
+  wire tracking = cfg_en && dt_valid_q && dt_tracked_q && cfg_trk_en && !pm_block &&
+      cfg_trk_period != '0;
   a_due_tracking :
   assert property (cs_due |-> tracking);
 
   // GRID MODEL
-  // An own count of the due grid: restarted at each set load, reloaded with
-  // PERIOD >> ACQ_SHIFT (at least 1) for the first ACQ_PROBES probes and with
-  // PERIOD after them. The acquisition period follows the settings one cycle
-  // late, as a registered value. A due flag rises exactly when the count
-  // expires while the CS tracks.
-  logic [TRK_ACQ_W-1:0] grid_acq_left_q;
+  // An own count of the due grid: restarted at the acquisition period by a
+  // set load or a persistent-error start, reloaded with PERIOD >> ACQ_SHIFT
+  // (at least 1) while the CS acquires and with PERIOD after. The
+  // acquisition period follows the settings one cycle late, as a registered
+  // value. A due flag rises exactly when the count expires while the CS tracks.
   logic [TRK_PERIOD_W-1:0] grid_acq_period_q;
   logic [TRK_PERIOD_W-1:0] grid_count_q;
   wire grid_on = cfg_en && dt_valid_q && dt_tracked_q && cfg_trk_en && cfg_trk_period != '0;
   wire [TRK_PERIOD_W-1:0] grid_acq_period = cfg_trk_period >> cfg_trk_acq_shift;
-  wire [TRK_PERIOD_W-1:0] grid_period = (grid_acq_left_q != '0) ? grid_acq_period_q : cfg_trk_period;
-  wire [TRK_PERIOD_W-1:0] grid_restart = (cfg_trk_acq_probes != '0) ? grid_acq_period_q : cfg_trk_period;
+  wire [TRK_PERIOD_W-1:0] grid_period = lp_acquiring ? grid_acq_period_q : cfg_trk_period;
   wire grid_expiry = (grid_count_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grid_acq_left_q <= '0;
       grid_acq_period_q <= TRK_PERIOD_W'(1);
       grid_count_q <= '0;
     end else begin
       grid_acq_period_q <= (grid_acq_period == '0) ? TRK_PERIOD_W'(1) : grid_acq_period;
-      if (dt_do_set) begin
-        grid_acq_left_q <= cfg_trk_acq_probes;
-      end else if (dt_do_fw) begin
-        grid_acq_left_q <= '0;
-      end else if (probe_issue && grid_acq_left_q != '0) begin
-        grid_acq_left_q <= grid_acq_left_q - 1'b1;
-      end
-      if (dt_do_set) begin
-        grid_count_q <= grid_restart - 1'b1;
+      if (dt_do_set || lp_acq_start) begin
+        grid_count_q <= grid_acq_period_q - 1'b1;
       end else if (!grid_on || grid_expiry || grid_count_q >= grid_period) begin
         grid_count_q <= grid_period - 1'b1;
       end else begin
@@ -319,13 +436,8 @@ module els_trk_cs_chk (
   a_due_only_at_expiry :
   assert property (disable iff (span_off) !$past(dt_due_q) && dt_due_q |-> $past(grid_expiry));
   a_grid_free_running :
-  assert property (disable iff (span_off) dt_grid_run && !dt_do_set && !dt_period_end &&
+  assert property (disable iff (span_off) dt_grid_run && !dt_do_set && !lp_acq_start && !dt_period_end &&
                    dt_period_count_q < dt_period |=> dt_period_count_q == $past(dt_period_count_q) - 1'b1);
-  a_acquisition_start :
-  assert property (disable iff (span_off) dt_do_set |=> dt_acq_left_q == $past(cfg_trk_acq_probes));
-  a_acquisition_count :
-  assert property (disable iff (span_off) dt_acq_left_q != $past(dt_acq_left_q) && !$past(dt_do_set) &&
-                   !$past(dt_do_fw) |-> dt_acq_left_q == $past(dt_acq_left_q) - 1'b1);
 
   // EYE CHECK
   // An update whose W leaves fewer whole taps than MIN_EYE raises the error
@@ -390,15 +502,19 @@ module els_trk_cs_chk (
   c_rate_bottom :
   cover property (int'(rate) == -TRK_RATE_MAX);
   c_acquisition_run :
-  cover property (dt_own_reading && dt_acquiring ##[1:$] dt_own_reading && !dt_acquiring);
+  cover property (lp_window ##[1:$] lp_window_end);
+  c_persistent_start :
+  cover property (lp_acq_start);
+  c_pend_up :
+  cover property (dt_pend_move_up);
   c_loop_up :
-  cover property (dt_move_up);
+  cover property (dt_move_up && !dt_pend_move_up);
   c_loop_down :
-  cover property (dt_move_down);
-  c_apply_with_offset :
-  cover property (dt_do_apply && dt_apply_whole_q != '0);
+  cover property (dt_move_down && !dt_pend_move_down);
+  c_pass :
+  cover property (dt_pass_up || dt_pass_down);
   c_verify_move :
-  cover property (dt_do_load && ld_shift && dt_tracked_q);
+  cover property (dt_do_shift && dt_tracked_q);
   c_ref_cancelled :
   cover property (ref_grant && !dt_need_ref_q);
 
