@@ -9,11 +9,15 @@ module els_trk (
     cfg_trk_period,
     cfg_trk_starve,
     cfg_trk_min_eye,
-    cfg_trk_acq_probes,
     cfg_trk_acq_shift,
     cfg_trk_pos_shift,
     cfg_trk_rate_shift,
     cfg_trk_width_shift,
+    cfg_trk_acq_len,
+    cfg_trk_acq_pos_shift,
+    cfg_trk_acq_thresh,
+    cfg_trk_acq_run,
+    cfg_trk_acq_settle,
     pd_en,
     pd_valid,
     pd_src,
@@ -36,10 +40,14 @@ module els_trk (
     tr_ld_shift,
     tr_ld_strobe,
     tr_ld_deskew,
-    tr_ld_early,
-    tr_ld_late,
     tr_ld_align,
     tr_ld_drift_add,
+    tr_ld_frac,
+    tr_ld_width,
+    tr_ld_kref_e,
+    tr_ld_kref_l,
+    tr_ld_kref_ok,
+    tr_ld_move,
     pm_block,
     pm_apply,
     ch_idle_slot,
@@ -65,6 +73,10 @@ module els_trk (
     dt_kref_e,
     dt_kref_l,
     dt_kref_ok,
+    dt_offset,
+    dt_acq,
+    dt_frac,
+    dt_width,
     dt_rate,
     dt_align,
     dt_pending,
@@ -79,6 +91,8 @@ module els_trk (
 
   `include "els_defs.vh"
 
+  localparam integer OFFSET_W = 16;  // C - S in 1/256 tap
+
   input wire clk;
   input wire rst_n;
   input wire ch_id;
@@ -90,11 +104,21 @@ module els_trk (
   input wire [CS_PER_CH*TRK_PERIOD_W-1:0] cfg_trk_period;
   input wire [CS_PER_CH*TRK_STARVE_W-1:0] cfg_trk_starve;
   input wire [CS_PER_CH*EYE_W-1:0] cfg_trk_min_eye;
-  input wire [CS_PER_CH*TRK_ACQ_W-1:0] cfg_trk_acq_probes;
   input wire [CS_PER_CH*TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
   input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_pos_shift;
   input wire [CS_PER_CH*TRK_RATE_SHIFT_W-1:0] cfg_trk_rate_shift;
   input wire [CS_PER_CH*TRK_WIDTH_SHIFT_W-1:0] cfg_trk_width_shift;
+  input wire [CS_PER_CH*TRK_ACQ_LEN_W-1:0] cfg_trk_acq_len;
+  input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_acq_pos_shift;
+  input wire [CS_PER_CH*TRK_ACQ_THRESH_W-1:0] cfg_trk_acq_thresh;
+  input wire [CS_PER_CH*TRK_ACQ_RUN_W-1:0] cfg_trk_acq_run;
+  input wire [CS_PER_CH*TRK_ACQ_SETTLE_W-1:0] cfg_trk_acq_settle;
+  input wire [FRAC_W-1:0] tr_ld_frac;
+  input wire [TRK_WIDTH_W-1:0] tr_ld_width;
+  input wire [KREF_W-1:0] tr_ld_kref_e;
+  input wire [KREF_W-1:0] tr_ld_kref_l;
+  input wire tr_ld_kref_ok;
+  input wire [EDGE_FX_W-1:0] tr_ld_move;  // verify move, signed taps
 
   // PREDICTOR
   input wire pd_en;
@@ -118,11 +142,9 @@ module els_trk (
   input wire rg_code_valid;
   input wire tr_ld_valid;
   input wire tr_ld_cs;
-  input wire tr_ld_shift;  // verify move: strobe and drift term only
+  input wire tr_ld_shift;  // verify move: F and the apply only
   input wire [STROBE_W-1:0] tr_ld_strobe;
   input wire [DESKEW_BUS_W-1:0] tr_ld_deskew;
-  input wire [EYE_W-1:0] tr_ld_early;
-  input wire [EYE_W-1:0] tr_ld_late;
   input wire [TEMP_W-1:0] tr_ld_align;
   input wire [DRIFT_W-1:0] tr_ld_drift_add;  // signed taps counted into R, 0 for a plain load
 
@@ -158,6 +180,10 @@ module els_trk (
   output wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_e;
   output wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_l;
   output wire [CS_PER_CH*2-1:0] dt_kref_ok;
+  output wire [CS_PER_CH*OFFSET_W-1:0] dt_offset;  // C - S, signed, saturated
+  output wire [CS_PER_CH-1:0] dt_acq;
+  output wire [CS_PER_CH*FRAC_W-1:0] dt_frac;
+  output wire [CS_PER_CH*TRK_WIDTH_W-1:0] dt_width;
   output wire [CS_PER_CH*TRK_RATE_W-1:0] dt_rate;
   output wire [CS_PER_CH*TEMP_W-1:0] dt_align;
   output wire [CS_PER_CH*PRED_W-1:0] dt_pending;
@@ -176,19 +202,6 @@ module els_trk (
   wire [CS_PER_CH-1:0] dt_cs_busy;
   wire [CS_PER_CH-1:0] dt_cs_run;
 
-  // Settings and load fields that reach the tracker once the register map carries them
-  localparam [TRK_ACQ_LEN_W-1:0] ACQ_LEN = 5'd14;
-  localparam [TRK_POS_SHIFT_W-1:0] ACQ_POS_SHIFT = 4'd1;
-  localparam [TRK_ACQ_THRESH_W-1:0] ACQ_THRESH = 8'd12;
-  localparam [TRK_ACQ_RUN_W-1:0] ACQ_RUN = 4'd2;
-  localparam [TRK_ACQ_SETTLE_W-1:0] ACQ_SETTLE = 4'd2;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CS_PER_CH*TRK_ACQ_W-1:0] dt_unused_acq_probes = cfg_trk_acq_probes;
-  wire [CS_PER_CH*16-1:0] dt_cs_offset;
-  wire [CS_PER_CH-1:0] dt_cs_acq;
-  wire [CS_PER_CH*FRAC_W-1:0] dt_cs_frac;
-  wire [CS_PER_CH*TRK_WIDTH_W-1:0] dt_cs_width;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // LOAD PORTS
   // Loads and firmware writes are registered first, so their decode does
@@ -198,10 +211,14 @@ module els_trk (
   reg dt_ld_shift_q;
   reg [STROBE_W-1:0] dt_ld_strobe_q;
   reg [DESKEW_BUS_W-1:0] dt_ld_deskew_q;
-  reg [EYE_W-1:0] dt_ld_early_q;
-  reg [EYE_W-1:0] dt_ld_late_q;
   reg [TEMP_W-1:0] dt_ld_align_q;
   reg [DRIFT_W-1:0] dt_ld_drift_add_q;
+  reg [FRAC_W-1:0] dt_ld_frac_q;
+  reg [TRK_WIDTH_W-1:0] dt_ld_width_q;
+  reg [KREF_W-1:0] dt_ld_kref_e_q;
+  reg [KREF_W-1:0] dt_ld_kref_l_q;
+  reg dt_ld_kref_ok_q;
+  reg [EDGE_FX_W-1:0] dt_ld_move_q;
   reg [CS_PER_CH-1:0] dt_fw_we_q;
   reg [STROBE_W-1:0] dt_fw_strobe_q;
   reg [DESKEW_BUS_W-1:0] dt_fw_deskew_q;
@@ -214,10 +231,14 @@ module els_trk (
       dt_ld_shift_q <= 1'b0;
       dt_ld_strobe_q <= {STROBE_W{1'b0}};
       dt_ld_deskew_q <= {DESKEW_BUS_W{1'b0}};
-      dt_ld_early_q <= {EYE_W{1'b0}};
-      dt_ld_late_q <= {EYE_W{1'b0}};
       dt_ld_align_q <= {TEMP_W{1'b0}};
       dt_ld_drift_add_q <= {DRIFT_W{1'b0}};
+      dt_ld_frac_q <= {FRAC_W{1'b0}};
+      dt_ld_width_q <= {TRK_WIDTH_W{1'b0}};
+      dt_ld_kref_e_q <= {KREF_W{1'b0}};
+      dt_ld_kref_l_q <= {KREF_W{1'b0}};
+      dt_ld_kref_ok_q <= 1'b0;
+      dt_ld_move_q <= {EDGE_FX_W{1'b0}};
       dt_fw_we_q <= {CS_PER_CH{1'b0}};
       dt_fw_strobe_q <= {STROBE_W{1'b0}};
       dt_fw_deskew_q <= {DESKEW_BUS_W{1'b0}};
@@ -230,10 +251,14 @@ module els_trk (
         dt_ld_shift_q <= tr_ld_shift;
         dt_ld_strobe_q <= tr_ld_strobe;
         dt_ld_deskew_q <= tr_ld_deskew;
-        dt_ld_early_q <= tr_ld_early;
-        dt_ld_late_q <= tr_ld_late;
         dt_ld_align_q <= tr_ld_align;
         dt_ld_drift_add_q <= tr_ld_drift_add;
+        dt_ld_frac_q <= tr_ld_frac;
+        dt_ld_width_q <= tr_ld_width;
+        dt_ld_kref_e_q <= tr_ld_kref_e;
+        dt_ld_kref_l_q <= tr_ld_kref_l;
+        dt_ld_kref_ok_q <= tr_ld_kref_ok;
+        dt_ld_move_q <= tr_ld_move;
       end
       if (|rg_code_we) begin
         dt_fw_strobe_q <= rg_code_strobe;
@@ -414,10 +439,6 @@ module els_trk (
     end
   end
 
-  wire [EYE_W:0] dt_ld_span = {1'b0, dt_ld_late_q} - {1'b0, dt_ld_early_q};
-  wire [TRK_WIDTH_W-1:0] dt_ld_width = dt_ld_span[EYE_W] ? {TRK_WIDTH_W{1'b0}} :
-      {dt_ld_span[EYE_W-1:0], {EDGE_FRAC{1'b0}}};
-
   wire [CS_PER_CH-1:0] dt_rd_done = {dt_rd_valid_q & dt_rd_cs_q, dt_rd_valid_q & ~dt_rd_cs_q};
   wire dt_rd_stale = dt_rd_stale_q | dt_reload_cs[dt_rd_cs_q];
 
@@ -426,95 +447,95 @@ module els_trk (
   generate
     for (cs = 0; cs < CS_PER_CH; cs = cs + 1) begin : g_cs
       els_trk_cs u_cs (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .cfg_en             (cfg_en[cs]),
-          .cfg_trk_en         (cfg_trk_en[cs]),
-          .cfg_trk_auto       (cfg_trk_auto[cs]),
-          .cfg_trk_period     (cfg_trk_period[cs*TRK_PERIOD_W+:TRK_PERIOD_W]),
-          .cfg_trk_starve     (cfg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W]),
-          .cfg_trk_min_eye    (cfg_trk_min_eye[cs*EYE_W+:EYE_W]),
-          .cfg_trk_acq_shift  (cfg_trk_acq_shift[cs*TRK_ACQ_SHIFT_W+:TRK_ACQ_SHIFT_W]),
-          .cfg_trk_acq_len    (ACQ_LEN),
-          .cfg_trk_acq_pos_shift(ACQ_POS_SHIFT),
-          .cfg_trk_acq_thresh (ACQ_THRESH),
-          .cfg_trk_acq_run    (ACQ_RUN),
-          .cfg_trk_acq_settle (ACQ_SETTLE),
-          .cfg_trk_pos_shift  (cfg_trk_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W]),
-          .cfg_trk_rate_shift (cfg_trk_rate_shift[cs*TRK_RATE_SHIFT_W+:TRK_RATE_SHIFT_W]),
-          .cfg_trk_width_shift(cfg_trk_width_shift[cs*TRK_WIDTH_SHIFT_W+:TRK_WIDTH_SHIFT_W]),
-          .pm_block           (pm_block[cs]),
-          .pm_apply           (pm_apply[cs]),
-          .pd_en              (pd_en),
-          .pd_reload          (pd_reload),
-          .pd_last_code       (pd_last_code),
-          .pred_valid         (dt_pred_valid_q),
-          .pred_value         (dt_pred_value_q),
-          .pred_code          (dt_pred_code_q),
-          .ref_grant          (dt_ref_grant[cs]),
-          .ref_answer         (dt_ref_answer[cs]),
-          .ref_value          (pd_value),
-          .ld_valid           (dt_ld_cs[cs]),
-          .ld_shift           (dt_ld_shift_q),
-          .ld_strobe          (dt_ld_strobe_q),
-          .ld_deskew          (dt_ld_deskew_q),
-          .ld_frac            ({FRAC_W{1'b0}}),
-          .ld_width           (dt_ld_width),
-          .ld_kref_e          ({KREF_W{1'b0}}),
-          .ld_kref_l          ({KREF_W{1'b0}}),
-          .ld_kref_ok         (1'b0),
-          .ld_move            ({EDGE_FX_W{1'b0}}),
-          .ld_align           (dt_ld_align_q),
-          .ld_drift_add       (dt_ld_drift_add_q),
-          .fw_we              (dt_fw_we_q[cs]),
-          .fw_strobe          (dt_fw_strobe_q),
-          .fw_deskew          (dt_fw_deskew_q),
-          .fw_valid           (dt_fw_valid_q),
-          .boundary           (ch_boundary),
-          .idle_slot          (ch_idle_slot),
-          .res_any            (dt_rd_valid_q),
-          .probe_take         (dt_probe_take[cs]),
-          .probe_starved      (dt_op_starved_q),
-          .probe_issue        (dt_probe_issue[cs]),
-          .res_done           (dt_rd_done[cs]),
-          .res_stale          (dt_rd_stale),
-          .res_side           (dt_rd_side_q),
-          .res_bad            (dt_rd_bad_q),
-          .res_saturated      (dt_rd_sat_q),
-          .res_reading        (dt_rd_reading_q),
-          .cs_due             (dt_cs_due[cs]),
-          .cs_starved         (dt_cs_starved[cs]),
-          .cs_side            (dt_cs_side[cs]),
-          .cs_need_ref        (dt_cs_need_ref[cs]),
-          .cs_busy            (dt_cs_busy[cs]),
-          .cs_run             (dt_cs_run[cs]),
-          .cs_strobe          (dt_strobe[cs*STROBE_W+:STROBE_W]),
-          .cs_deskew          (dt_deskew[cs*DESKEW_BUS_W+:DESKEW_BUS_W]),
-          .cs_valid           (dt_valid[cs]),
-          .cs_tracked         (dt_tracked[cs]),
-          .cs_early           (dt_early[cs*EYE_W+:EYE_W]),
-          .cs_late            (dt_late[cs*EYE_W+:EYE_W]),
-          .cs_probe_early     (dt_probe_code_e[cs*STROBE_W+:STROBE_W]),
-          .cs_probe_late      (dt_probe_code_l[cs*STROBE_W+:STROBE_W]),
-          .cs_early_fx        (dt_early_fx[cs*EDGE_FX_W+:EDGE_FX_W]),
-          .cs_late_fx         (dt_late_fx[cs*EDGE_FX_W+:EDGE_FX_W]),
-          .cs_kref_e          (dt_kref_e[cs*EDGE_FX_W+:EDGE_FX_W]),
-          .cs_kref_l          (dt_kref_l[cs*EDGE_FX_W+:EDGE_FX_W]),
-          .cs_kref_ok         (dt_kref_ok[cs*2+:2]),
-          .cs_rate            (dt_rate[cs*TRK_RATE_W+:TRK_RATE_W]),
-          .cs_align           (dt_align[cs*TEMP_W+:TEMP_W]),
-          .cs_pending         (dt_pending[cs*PRED_W+:PRED_W]),
-          .cs_applied         (dt_applied[cs]),
-          .cs_drift           (dt_drift[cs*DRIFT_W+:DRIFT_W]),
-          .cs_offset          (dt_cs_offset[cs*16+:16]),
-          .cs_acq             (dt_cs_acq[cs]),
-          .cs_frac            (dt_cs_frac[cs*FRAC_W+:FRAC_W]),
-          .cs_width           (dt_cs_width[cs*TRK_WIDTH_W+:TRK_WIDTH_W]),
-          .cs_probes          (dt_probes[cs*TRK_CNT_W+:TRK_CNT_W]),
-          .cs_fails           (dt_fails[cs*TRK_CNT_W+:TRK_CNT_W]),
-          .cs_starve_count    (dt_starved[cs*TRK_CNT_W+:TRK_CNT_W]),
-          .cs_err             (dt_err[cs]),
-          .cs_retrain         (dt_retrain_req[cs])
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .cfg_en               (cfg_en[cs]),
+          .cfg_trk_en           (cfg_trk_en[cs]),
+          .cfg_trk_auto         (cfg_trk_auto[cs]),
+          .cfg_trk_period       (cfg_trk_period[cs*TRK_PERIOD_W+:TRK_PERIOD_W]),
+          .cfg_trk_starve       (cfg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W]),
+          .cfg_trk_min_eye      (cfg_trk_min_eye[cs*EYE_W+:EYE_W]),
+          .cfg_trk_acq_shift    (cfg_trk_acq_shift[cs*TRK_ACQ_SHIFT_W+:TRK_ACQ_SHIFT_W]),
+          .cfg_trk_acq_len      (cfg_trk_acq_len[cs*TRK_ACQ_LEN_W+:TRK_ACQ_LEN_W]),
+          .cfg_trk_acq_pos_shift(cfg_trk_acq_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W]),
+          .cfg_trk_acq_thresh   (cfg_trk_acq_thresh[cs*TRK_ACQ_THRESH_W+:TRK_ACQ_THRESH_W]),
+          .cfg_trk_acq_run      (cfg_trk_acq_run[cs*TRK_ACQ_RUN_W+:TRK_ACQ_RUN_W]),
+          .cfg_trk_acq_settle   (cfg_trk_acq_settle[cs*TRK_ACQ_SETTLE_W+:TRK_ACQ_SETTLE_W]),
+          .cfg_trk_pos_shift    (cfg_trk_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W]),
+          .cfg_trk_rate_shift   (cfg_trk_rate_shift[cs*TRK_RATE_SHIFT_W+:TRK_RATE_SHIFT_W]),
+          .cfg_trk_width_shift  (cfg_trk_width_shift[cs*TRK_WIDTH_SHIFT_W+:TRK_WIDTH_SHIFT_W]),
+          .pm_block             (pm_block[cs]),
+          .pm_apply             (pm_apply[cs]),
+          .pd_en                (pd_en),
+          .pd_reload            (pd_reload),
+          .pd_last_code         (pd_last_code),
+          .pred_valid           (dt_pred_valid_q),
+          .pred_value           (dt_pred_value_q),
+          .pred_code            (dt_pred_code_q),
+          .ref_grant            (dt_ref_grant[cs]),
+          .ref_answer           (dt_ref_answer[cs]),
+          .ref_value            (pd_value),
+          .ld_valid             (dt_ld_cs[cs]),
+          .ld_shift             (dt_ld_shift_q),
+          .ld_strobe            (dt_ld_strobe_q),
+          .ld_deskew            (dt_ld_deskew_q),
+          .ld_frac              (dt_ld_frac_q),
+          .ld_width             (dt_ld_width_q),
+          .ld_kref_e            (dt_ld_kref_e_q),
+          .ld_kref_l            (dt_ld_kref_l_q),
+          .ld_kref_ok           (dt_ld_kref_ok_q),
+          .ld_move              (dt_ld_move_q),
+          .ld_align             (dt_ld_align_q),
+          .ld_drift_add         (dt_ld_drift_add_q),
+          .fw_we                (dt_fw_we_q[cs]),
+          .fw_strobe            (dt_fw_strobe_q),
+          .fw_deskew            (dt_fw_deskew_q),
+          .fw_valid             (dt_fw_valid_q),
+          .boundary             (ch_boundary),
+          .idle_slot            (ch_idle_slot),
+          .res_any              (dt_rd_valid_q),
+          .probe_take           (dt_probe_take[cs]),
+          .probe_starved        (dt_op_starved_q),
+          .probe_issue          (dt_probe_issue[cs]),
+          .res_done             (dt_rd_done[cs]),
+          .res_stale            (dt_rd_stale),
+          .res_side             (dt_rd_side_q),
+          .res_bad              (dt_rd_bad_q),
+          .res_saturated        (dt_rd_sat_q),
+          .res_reading          (dt_rd_reading_q),
+          .cs_due               (dt_cs_due[cs]),
+          .cs_starved           (dt_cs_starved[cs]),
+          .cs_side              (dt_cs_side[cs]),
+          .cs_need_ref          (dt_cs_need_ref[cs]),
+          .cs_busy              (dt_cs_busy[cs]),
+          .cs_run               (dt_cs_run[cs]),
+          .cs_strobe            (dt_strobe[cs*STROBE_W+:STROBE_W]),
+          .cs_deskew            (dt_deskew[cs*DESKEW_BUS_W+:DESKEW_BUS_W]),
+          .cs_valid             (dt_valid[cs]),
+          .cs_tracked           (dt_tracked[cs]),
+          .cs_early             (dt_early[cs*EYE_W+:EYE_W]),
+          .cs_late              (dt_late[cs*EYE_W+:EYE_W]),
+          .cs_probe_early       (dt_probe_code_e[cs*STROBE_W+:STROBE_W]),
+          .cs_probe_late        (dt_probe_code_l[cs*STROBE_W+:STROBE_W]),
+          .cs_early_fx          (dt_early_fx[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_late_fx           (dt_late_fx[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_kref_e            (dt_kref_e[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_kref_l            (dt_kref_l[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_kref_ok           (dt_kref_ok[cs*2+:2]),
+          .cs_rate              (dt_rate[cs*TRK_RATE_W+:TRK_RATE_W]),
+          .cs_align             (dt_align[cs*TEMP_W+:TEMP_W]),
+          .cs_pending           (dt_pending[cs*PRED_W+:PRED_W]),
+          .cs_applied           (dt_applied[cs]),
+          .cs_drift             (dt_drift[cs*DRIFT_W+:DRIFT_W]),
+          .cs_offset            (dt_offset[cs*OFFSET_W+:OFFSET_W]),
+          .cs_acq               (dt_acq[cs]),
+          .cs_frac              (dt_frac[cs*FRAC_W+:FRAC_W]),
+          .cs_width             (dt_width[cs*TRK_WIDTH_W+:TRK_WIDTH_W]),
+          .cs_probes            (dt_probes[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_fails             (dt_fails[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_starve_count      (dt_starved[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_err               (dt_err[cs]),
+          .cs_retrain           (dt_retrain_req[cs])
       );
     end
   endgenerate

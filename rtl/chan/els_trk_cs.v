@@ -734,8 +734,12 @@ module els_trk_cs (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the low bits of a held value are kept
-  wire [SAT_W-1:0] dt_offset_held = sat_fit({{(SAT_W - MIX_W) {dt_est_q[MIX_W-1]}}, dt_est_q}, OFFSET_W);
-  wire [SAT_W-1:0] dt_frac_held = sat_fit({{(SAT_W - MIX_W) {dt_est_q[MIX_W-1]}}, dt_est_q}, FRAC_W);
+  wire [SAT_W-1:0] dt_offset_held = sat_fit(
+      {{(SAT_W - MIX_W) {dt_est_q[MIX_W-1]}}, dt_est_q}, OFFSET_W
+  );
+  wire [SAT_W-1:0] dt_frac_held = sat_fit(
+      {{(SAT_W - MIX_W) {dt_est_q[MIX_W-1]}}, dt_est_q}, FRAC_W
+  );
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PROBE TIMING

@@ -307,7 +307,9 @@ module els_trk_loop (
   wire [SAT_W-1:0] dt_error_held = sat_fit(
       {{(SAT_W - DIFF_W) {dt_error_wide[DIFF_W-1]}}, dt_error_wide}, EDGE_FX_W
   );
-  wire [SAT_W-1:0] dt_diff_held = sat_fit({{(SAT_W - DIFF_W) {dt_diff_q[DIFF_W-1]}}, dt_diff_q}, EDGE_FX_W);
+  wire [SAT_W-1:0] dt_diff_held = sat_fit(
+      {{(SAT_W - DIFF_W) {dt_diff_q[DIFF_W-1]}}, dt_diff_q}, EDGE_FX_W
+  );
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Shift amounts, the rate one reduced by the 12 bits that e << 12 adds
@@ -525,7 +527,7 @@ module els_trk_loop (
       end
 
       if (dt_acq_begin) begin
-        dt_run_q <= {TRK_ACQ_RUN_W{1'b0}};
+        dt_run_q   <= {TRK_ACQ_RUN_W{1'b0}};
         dt_start_q <= 1'b0;
       end else if (dt_run_step) begin
         dt_run_q <= dt_run_full ? {TRK_ACQ_RUN_W{1'b0}} : dt_run_next;
