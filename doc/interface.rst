@@ -1301,7 +1301,7 @@ arithmetic and rounding towards minus infinity:
 
 The gains are per reading, so they are set for the probe period in use: one
 reading every PERIOD cycles, alternating sides. With the reset values the
-position takes half of each error and the rate ``e * 2^-16`` tap per cycle.
+position takes half of each error and the rate ``e * 2^-15`` tap per cycle.
 
 A saturated reading updates the state like any other. A probe without a
 reading, or a saturated one, counts in ``TRK_FAILS``. When the whole taps of
@@ -1363,8 +1363,8 @@ Reset values and their reasoning
      - 1
      - position gain 1/2 per reading at PERIOD 3000
    * - ``TRK_LOOP.RATE_SHIFT``
-     - 16
-     - rate gain ``2^-16`` tap per cycle per tap of error, about 0.05 of the
+     - 15
+     - rate gain ``2^-15`` tap per cycle per tap of error, about 0.09 of the
        error per reading at PERIOD 3000
    * - ``TRK_LOOP.WIDTH_SHIFT``
      - 4
@@ -1400,34 +1400,39 @@ references keep, reference errors up to 0.1 tap and a predictor error up to
 the drift starting 3,000, 25,000 and 40,000 cycles after the training, over
 100,000 cycles of drift.
 
-* Once the rate is known, a position gain of 1/2 and of 1/4 (RATE_SHIFT 17)
-  give the same worst strobe error in the model, 1.71 taps. A gain of 1/2
-  halves the lag of a drift that starts after the first acquisition has
-  ended: with the drift starting 25,000 and 40,000 cycles after the training,
-  the worst errors were 2.35 and 2.19 taps against 2.65 and 2.64, and 10 and
-  4 of 80 runs missed 2 taps against 30 and 31.
+* Once the rate is known, a position gain of 1/2 (RATE_SHIFT 15) and of 1/4
+  (RATE_SHIFT 16) give about the same worst strobe error in the model, 1.71
+  and 1.73 taps. The higher gains halve the lag of a drift that starts after
+  the first acquisition has ended: with the drift starting 25,000 and 40,000
+  cycles after the training, the worst errors were 2.35 and 1.97 taps against
+  2.64 and 2.64, and 5 and 0 of 80 runs missed 2 taps against 29 and 24.
+  RATE_SHIFT 16 with a gain of 1/2 missed in 10 and 4.
 * ACQ_SHIFT 1 rather than 2: the allowance holds back probes at a quarter
-  period after about a dozen of them. At 2 the model missed in 1, 13 and 7
-  runs against 0, 10 and 4, with 6 more probes per run.
+  period after about a dozen of them. At 2 the model missed in 1, 4 and 3
+  runs against 0, 5 and 0, with 3 to 8 more probes per run.
 * LEN 14 rather than 15: LEN 15 brought the rate's error after the first
   window from 18 % to 10 % of the true rate at the median (42 % to 20 % at
-  worst) and missed in 2 runs against 10 at the 25,000-cycle start, but in
-  11 against 4 at the 40,000-cycle start, for 5 more probes per run.
-* THRESH 0.75 and RUN 2: THRESH 0.5 missed in 8 and 2 runs at the late starts
-  against 10 and 4, but started 0.5 more acquisitions per run when nothing
-  had changed. RUN 3 missed in 11 and 8.
+  worst) and missed in 2 runs against 5 at the 25,000-cycle start, but in 4
+  against 0 at the 40,000-cycle start, for about 6 more probes per run.
+* THRESH 0.75 and RUN 2: THRESH 0.5 missed in 4 runs against 5 at the
+  25,000-cycle start but started 0.5 more acquisitions per run when nothing
+  had changed. RUN 3 missed in 5 and 2.
 * ACQ POS_SHIFT 1 and SETTLE 2: a gain of 1 while acquiring passed more
   reading noise into the position (4 misses with the drift starting at
-  once), and SETTLE 4 missed in 8 and 9 runs at the late starts.
+  once), and SETTLE 4 missed in 4 and 7 runs at the late starts.
 * A rate taken from the difference of the means of A over the two halves of
   the window, also divide-free, brought the rate's error after the first
-  window to 7 % at the median but no lower worst error, and it needs a sum
-  over every cycle of the window some 45 bits wide. The plain sum is used.
+  window to 7 % at the median and missed in 4 runs against 5 at the
+  25,000-cycle start, with the same worst error. It needs a sum over every
+  cycle of the window some 45 bits wide, so the plain sum is used.
 
-With two devices per channel (PERIOD 6000, RATE_SHIFT 17) the model gives a
-worst error of 2.33 taps with the drift starting at once and 3.10 taps with
-it starting late, so that configuration is not held to 2 taps by these
-values.
+Probes that wait for an idle slot cost more than any setting. With each
+probe delayed by a random wait of 1,000 cycles on average (at most 8,192),
+the reset values gave worst errors of 2.84, 2.78 and 2.29 taps at the three
+starts, with 6, 9 and 11 of 80 runs missing 2 taps. With two devices per
+channel (PERIOD 6000, RATE_SHIFT 16) the model gives a worst error of 2.33
+taps with the drift starting at once and 3.19 taps with it starting late, so
+these values do not hold that configuration to 2 taps.
 
 Predicted offsets
 ~~~~~~~~~~~~~~~~~
@@ -1471,7 +1476,7 @@ while acquiring.
      - Measured by
    * - training's centre
      - 0.25
-     - 0.30
+     - 0.31
      - ``make test-drift_train_centre``
    * - references
      - 0.1
@@ -1480,7 +1485,7 @@ while acquiring.
        ``make test-drift_residuals``
    * - reading noise
      - 0.3 per reading
-     - 0.60
+     - 0.68
      - ``make test-trk_probe_unit`` and ``make test-drift_rungs``
    * - the rate's residual, with the steps
      - none
@@ -1490,7 +1495,7 @@ while acquiring.
        seeded targets
    * - predictor error
      - 0.05
-     - 0.10
+     - 0.11
      - ``make test-pred_unit`` and ``make test-drift_sensor``
 
 Each figure is the model's worst distance of C from the midline with only
