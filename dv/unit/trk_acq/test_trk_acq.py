@@ -1,0 +1,239 @@
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from acq_model import CsModel, Settings
+
+CLK_NS = 3
+READING_GAP = 40  # cycles between two readings, longer than the loop's update
+SETTLE_CYCLES = 12  # cycles after an event before its effect is compared
+
+INPUTS = dict(cfg_en=1, cfg_trk_en=1, cfg_trk_auto=0, cfg_trk_period=0, cfg_trk_starve=256, cfg_trk_min_eye=0,
+              cfg_trk_acq_shift=2, pm_block=0, pm_apply=0, pd_en=0, pd_reload=0, pd_last_code=0, pred_valid=0,
+              pred_value=0, pred_code=0, ref_grant=0, ref_answer=0, ref_value=0, ld_valid=0, ld_shift=0,
+              ld_strobe=0, ld_deskew=0, ld_frac=0, ld_width=0, ld_kref_e=0, ld_kref_l=0, ld_kref_ok=0,
+              ld_move=0, ld_align=0, ld_drift_add=0, fw_we=0, fw_strobe=0, fw_deskew=0, fw_valid=0, boundary=0,
+              idle_slot=0, res_any=0, probe_take=0, probe_starved=0, probe_issue=0, res_done=0, res_stale=0,
+              res_side=0, res_bad=0, res_saturated=0, res_reading=0)
+
+
+def signed(value, width):
+    value = int(value) & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def unsigned(value, width):
+    return value & ((1 << width) - 1)
+
+
+class Bench:
+    def __init__(self, dut, settings):
+        self.dut = dut
+        self.cfg = settings
+        self.model = CsModel(settings)
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLK_NS, units="ns").start())
+        for name, value in INPUTS.items():
+            getattr(dut, name).value = value
+        cfg = self.cfg
+        dut.cfg_trk_pos_shift.value = cfg.pos_shift
+        dut.cfg_trk_rate_shift.value = cfg.rate_shift
+        dut.cfg_trk_width_shift.value = cfg.width_shift
+        dut.cfg_trk_acq_len.value = cfg.acq_len
+        dut.cfg_trk_acq_pos_shift.value = cfg.acq_pos_shift
+        dut.cfg_trk_acq_thresh.value = cfg.acq_thresh
+        dut.cfg_trk_acq_run.value = cfg.acq_run
+        dut.cfg_trk_acq_settle.value = cfg.acq_settle
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 3)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await ClockCycles(dut.clk, 2)
+        await FallingEdge(dut.clk)
+
+    async def pulse(self, **levels):
+        dut = self.dut
+        for name, value in levels.items():
+            getattr(dut, name).value = value
+        await FallingEdge(dut.clk)
+        for name in levels:
+            if name in ("ld_valid", "res_done", "res_any", "boundary", "pm_apply", "ref_grant", "ref_answer",
+                        "fw_we"):
+                getattr(dut, name).value = 0
+
+    async def wait(self, cycles):
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+
+    async def set_load(self, strobe, frac=0, width=10 * 256, kref=(0, 0), kref_ok=1):
+        await self.pulse(ld_valid=1, ld_shift=0, ld_strobe=strobe, ld_frac=unsigned(frac, 9), ld_width=width,
+                         ld_kref_e=unsigned(kref[0], 12), ld_kref_l=unsigned(kref[1], 12), ld_kref_ok=kref_ok)
+        self.model.set_load(strobe, frac, width, kref[0], kref[1], kref_ok)
+        await self.wait(SETTLE_CYCLES)
+
+    async def reading(self, late, x):
+        """A probe result; returns a few cycles later, once the loop has worked it in."""
+        error = self.model.reading(late, x)
+        await self.pulse(res_done=1, res_any=1, res_side=int(late), res_reading=unsigned(x, 13))
+        await self.wait(SETTLE_CYCLES)
+        return error
+
+    def state(self):
+        dut = self.dut
+        return dict(strobe=int(dut.cs_strobe.value), offset=signed(dut.cs_offset.value, 16),
+                    rate=signed(dut.cs_rate.value, 16), acq=int(dut.cs_acq.value),
+                    kref_ok=int(dut.cs_kref_ok.value), kref_e=signed(dut.cs_kref_e.value, 18),
+                    kref_l=signed(dut.cs_kref_l.value, 18), drift=signed(dut.cs_drift.value, 9),
+                    width=int(dut.cs_width.value), pending=signed(dut.cs_pending.value, 16))
+
+    def expected(self):
+        m = self.model
+        return dict(strobe=m.strobe, offset=max(-32768, min(32767, m.mix())), rate=m.rate, acq=int(m.acquiring),
+                    kref_ok=int(m.kref_ok[0]) | int(m.kref_ok[1]) << 1, kref_e=m.kref[0], kref_l=m.kref[1],
+                    drift=m.drift, width=m.width, pending=(m.pend() + 128) >> 8)
+
+    def check(self, where, names=None):
+        got, want = self.state(), self.expected()
+        names = names or list(want)
+        diff = {name: (got[name], want[name]) for name in names if got[name] != want[name]}
+        assert not diff, f"{where}: (got, model) {diff}"
+
+
+def ramp_reading(centre_256, half_width_256, late):
+    """An edge reading in eighths of a tap for a centre in 1/256 tap, rounded down."""
+    edge = centre_256 + half_width_256 if late else centre_256 - half_width_256
+    return edge >> 5
+
+
+@cocotb.test()
+async def window_learns_rate(dut):
+    """While acquiring, readings move F by e >> ACQ POS_SHIFT and leave V; the readings in the rate window sum into
+    A, and at its end V gains A >> LEN and the acquisition ends."""
+    settings = Settings(acq_len=11, acq_pos_shift=1, acq_settle=2, acq_run=0)
+    gap = 400
+    bench = Bench(dut, settings)
+    await bench.start()
+    await bench.set_load(100, frac=0, width=10 * 256)
+    bench.check("after the load")
+    centre = 100 * 256
+    # the window opens at the second reading and lasts 2048 cycles, which hold the next five readings
+    for index in range(7):
+        centre += 77  # 0.3 tap per reading
+        await bench.reading(index % 2 == 1, ramp_reading(centre, 5 * 256, index % 2 == 1))
+        bench.check(f"reading {index}", ["offset", "rate", "acq", "width"])
+        await bench.wait(gap - SETTLE_CYCLES - 1)
+    await bench.wait(2048 - 5 * gap)
+    bench.model.window_end()
+    bench.check("window end", ["rate", "acq"])
+    assert bench.model.rate > 0, "the model's window learned no rate"
+
+
+@cocotb.test()
+async def settle_zero_window(dut):
+    """With SETTLE = 0 the window opens at the load, and with no readings V is unchanged at its end."""
+    settings = Settings(acq_len=4, acq_settle=0, acq_run=0)
+    bench = Bench(dut, settings)
+    await bench.start()
+    await bench.set_load(80)
+    await bench.wait(16)
+    bench.model.window_end()
+    bench.check("window end", ["rate", "acq", "offset"])
+
+
+@cocotb.test()
+async def persistent_error_starts(dut):
+    """Outside an acquisition, RUN readings of one sign over THRESH start one; a reading under THRESH ends a run."""
+    settings = Settings(acq_len=0, acq_settle=0, acq_run=3, acq_thresh=12, rate_shift=31, pos_shift=3)
+    bench = Bench(dut, settings)
+    await bench.start()
+    await bench.set_load(100, width=10 * 256)
+    await bench.wait(8)
+    bench.model.window_end()
+    bench.check("tracking", ["acq", "rate"])
+    # the acquisition this run starts lasts long enough to be seen
+    dut.cfg_trk_acq_len.value = 12
+    settings.acq_len = 12
+    offsets = (300, 300, 40, 300, 300)  # 1/256 tap above the edge estimate
+    for index, extra in enumerate(offsets):
+        late = index % 2 == 1
+        x = (bench.model.edge(late) + extra) >> 5
+        await bench.reading(late, x)
+        bench.check(f"reading {index}", ["acq", "offset", "rate"])
+        await bench.wait(READING_GAP)
+    assert not bench.model.acquiring
+    late = len(offsets) % 2 == 1
+    await bench.reading(late, (bench.model.edge(late) + 300) >> 5)
+    bench.check("third reading of the run", ["acq", "offset", "rate"])
+    assert bench.model.acquiring, "the model did not start an acquisition"
+
+
+@cocotb.test()
+async def references_averaged(dut):
+    """A load without references has each side average its first four readings, changing nothing else."""
+    settings = Settings(acq_settle=15, acq_run=0)
+    bench = Bench(dut, settings)
+    await bench.start()
+    await bench.set_load(120, frac=40, width=12 * 256, kref_ok=0)
+    for index, bias in enumerate((50, 70, 65, 90, 88, 40, 55, 71)):
+        late = index % 2 == 1
+        x = (bench.model.edge(late) + bias + (index % 3) * 11) >> 5
+        error = await bench.reading(late, x)
+        assert error is None
+        bench.check(f"reading {index}", ["offset", "kref_ok", "kref_e", "kref_l", "width"])
+    assert bench.model.kref_ok == [True, True]
+    await bench.reading(False, (bench.model.edge(False) + 200) >> 5)
+    bench.check("first loop reading", ["offset", "kref_e", "kref_l", "width"])
+
+
+@cocotb.test()
+async def moves_follow_rounding(dut):
+    """At each update S follows the rounding of Pend + F by one tap, taking it from Pend when Pend holds half a tap;
+    a wake applies the whole estimate and a verify move goes into F before it."""
+    settings = Settings(acq_settle=15, acq_run=0)
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    dut.pd_en.value = 1
+    dut.pred_valid.value = 1
+    dut.pred_value.value = 1000
+    await bench.set_load(100, frac=192)
+    # the load asks for the reference of its alignment code
+    await bench.pulse(ref_grant=1)
+    await bench.wait(3)
+    await bench.pulse(ref_answer=1, ref_value=1000)
+    model.pred, model.ref, model.pend_on = 1000, 1000, True
+    await bench.wait(4)
+    bench.check("reference taken")
+    steps = [None, None, 1000 + 700, None, None, None, None, 1000 + 700 - 420, None, None]
+    for index, prediction in enumerate(steps):
+        if prediction is not None:
+            dut.pred_value.value = unsigned(prediction, 16)
+            model.pred = prediction
+            await bench.wait(3)
+        await bench.pulse(boundary=1)
+        model.update()
+        await bench.wait(4)
+        bench.check(f"update {index}")
+    # a prediction that pulls against F makes a tap pass from Pend to F
+    model.offset = model.offset  # unchanged, stated for the reader
+    dut.pred_value.value = unsigned(model.pred + 600, 16)
+    model.pred += 600
+    await bench.wait(3)
+    for index in range(4):
+        await bench.pulse(boundary=1)
+        model.update()
+        await bench.wait(4)
+        bench.check(f"late update {index}")
+    dut.pred_value.value = unsigned(model.pred + 1500, 16)
+    model.pred += 1500
+    await bench.wait(3)
+    await bench.pulse(pm_apply=1)
+    model.apply()
+    await bench.wait(SETTLE_CYCLES)
+    bench.check("wake")
+    await bench.pulse(ld_valid=1, ld_shift=1, ld_move=unsigned(-700, 18))
+    model.verify_move(-700)
+    await bench.wait(SETTLE_CYCLES)
+    bench.check("verify move")
