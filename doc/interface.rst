@@ -1188,12 +1188,14 @@ enabled, VALID, TRACKED and awake, with ``TRK_CFG.EN`` = 1 and
 Moves of the live strobe
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-S follows the rounding of C, one tap per update, and only between bursts. An
-update is a burst boundary of the channel (the first cycle in which every
-CS# of the channel is high again after a burst), a probe result of the
-channel that is not a reading of this CS, or the end of the loop's work on a
-reading of this CS. In the cycle after an update, with ``X = Pend + F`` (F cut as for E), at most one
-of these is made:
+S follows the rounding of C, one tap per update, and only while every CS# of
+the channel is high. An update is a cycle with a burst boundary of the
+channel (the first cycle in which every CS# is high again after a burst), a
+probe result of the channel that is not a reading of this CS, or the end of
+the loop's work on a reading of this CS while the channel has an idle slot.
+In the cycle of an update, with ``X = Pend + F`` (F cut as for E) formed from
+the parts of that cycle, at most one of these is made, and S shows it from
+the next cycle:
 
 * ``X >= 1/2`` and S below 255: S moves one tap up. When ``Pend >= 1/2`` the
   tap comes from Pend (REF gains one tap and R is unchanged), otherwise from
@@ -1207,9 +1209,9 @@ of these is made:
   gains one. S and C do not change. This keeps predicted taps out of R when
   the prediction and the loop move the eye in opposite directions.
 
-An update is not saved for later. When a load, a firmware write, an apply,
-a loop change of F, or a change of REF in the cycle before blocks the move,
-the next update makes it.
+An update is not saved for later. When a load, a firmware write, an apply or
+a loop change of F in the same cycle blocks the move, the next update makes
+it.
 
 Applying the estimate at once, at a wake or after a verify move, takes the
 rounding of C into S in one step. With Pend and X as above, captured when no
@@ -1217,7 +1219,7 @@ reference request of the CS is out:
 
 * ``p = floor(Pend + 1/2)`` taps go from Pend into S, and REF gains p taps;
 * ``m = floor(X + 1/2) - p`` taps go from F into S, F loses them and R gains
-  them.
+  them (m is 0 unless the CS is VALID and TRACKED).
 
 S takes ``S + p`` held to 0 to 255 first and then adds m held to 0 to 255.
 Only the part of m that S took leaves F and counts into R. The rate has
