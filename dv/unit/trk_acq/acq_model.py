@@ -46,6 +46,7 @@ class CsModel:
         self.acc = 0
         self.run = 0
         self.run_up = False
+        self.moves = dict(pend=0, loop=0, passed=0)
 
     # ESTIMATE
     def pend(self):
@@ -135,24 +136,30 @@ class CsModel:
             self.strobe += 1
             if pend >= HALF:
                 self.ref += ONE_TAP
+                self.moves["pend"] += 1
             else:
                 self.offset -= 1 << 20
                 self.drift += 1
+                self.moves["loop"] += 1
         elif mix < -HALF and self.strobe > 0:
             self.strobe -= 1
             if pend < -HALF:
                 self.ref -= ONE_TAP
+                self.moves["pend"] += 1
             else:
                 self.offset += 1 << 20
                 self.drift -= 1
+                self.moves["loop"] += 1
         elif pend >= HALF and f_half_down:
             self.ref += ONE_TAP
             self.offset += 1 << 20
             self.drift -= 1
+            self.moves["passed"] += 1
         elif pend < -HALF and f_half_up:
             self.ref -= ONE_TAP
             self.offset -= 1 << 20
             self.drift += 1
+            self.moves["passed"] += 1
 
     def apply(self):
         whole_pend = (self.pend() + HALF) >> 8

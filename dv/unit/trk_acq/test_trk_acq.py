@@ -237,3 +237,32 @@ async def moves_follow_rounding(dut):
     model.verify_move(-700)
     await bench.wait(SETTLE_CYCLES)
     bench.check("verify move")
+    assert model.moves["pend"] and model.moves["loop"], f"the model made {model.moves}"
+
+
+@cocotb.test()
+async def tap_passes_to_loop(dut):
+    """With Pend above half a tap and F below minus half a tap, an update passes a tap from Pend to F and leaves S."""
+    settings = Settings(acq_settle=15, acq_run=0)
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    dut.pd_en.value = 1
+    dut.pred_valid.value = 1
+    dut.pred_value.value = 300
+    await bench.set_load(60, frac=-179)
+    await bench.pulse(ref_grant=1)
+    await bench.wait(3)
+    await bench.pulse(ref_answer=1, ref_value=300)
+    model.pred, model.ref, model.pend_on = 300, 300, True
+    await bench.wait(4)
+    dut.pred_value.value = 300 + 154
+    model.pred = 300 + 154
+    await bench.wait(3)
+    bench.check("before the update")
+    for index in range(2):
+        await bench.pulse(boundary=1)
+        model.update()
+        await bench.wait(4)
+        bench.check(f"update {index}")
+    assert model.moves == dict(pend=0, loop=0, passed=1), f"the model made {model.moves}"
