@@ -1286,7 +1286,7 @@ references against the common window it centres on, so they carry no error of
 that centre.
 
 A side without a taken reference forms one from its first 4 readings. Each
-gives ``d = X/8 - E`` (or ``X/8 - L``), the four are summed, and
+gives ``d = X/8 - E`` (or ``X/8 - L``) held like e, the four are summed, and
 ``K = sum >> 2`` (rounding towards minus infinity). These readings change
 nothing else, and no reading of that side updates the loop until its
 reference is taken. A later training or set load without references starts
@@ -1344,7 +1344,10 @@ While the CS acquires:
   rounding towards minus infinity), held to -1024 to +1024. The acquisition
   ends, and the probes return to PERIOD.
 
-The window's cycles are counted whether or not the CS is asleep. A is the
+A reading is worked in by the state at its result: one that arrives while
+the CS acquires takes the acquisition's rules even if the window ends while
+it is worked in. The window's cycles are counted whether or not the CS is
+asleep. A is the
 movement of the eye over the window that V did not carry, so the shift by LEN
 turns it into taps per cycle without a divide. The steps the position
 followed are averaged over the whole window, and a single step does not move
