@@ -3,8 +3,8 @@
 
 localparam integer SAT_W = 40;  // widest value any caller passes
 
-// Every module that includes this file has its own copy, and Verilator takes
-// the copy of an inlined child for one of the parent's.
+// Every module that includes this file has its own copy. Verilator reports the
+// copy in a child instance as hiding the parent's, so that warning is waived.
 /* verilator lint_off VARHIDDEN */
 
 // Hold a signed value to the range of a signed width, 2 to SAT_W bits. The
