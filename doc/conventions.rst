@@ -39,8 +39,11 @@ Include files
    * - ``rtl/include/els_regmap.vh``
      - register offsets, field positions and reset values. The software
        header in ``sw/`` carries the same map
+   * - ``rtl/include/els_sat.vh``
+     - the saturating narrowing of a signed sum, shared by the tracker's
+       drift sum and loop
 
-Both are included inside module bodies and hold only localparams. A number
+They are included inside module bodies. The first two hold only localparams, and the third one function. A number
 used in more than one unit belongs in one of them.
 
 Names

@@ -2360,9 +2360,8 @@ At 0xC00 + 0x20 * cs.
      - [27:24]
      - ACQ_SHIFT
      - RW
-     - 2
-     - the acquisition period is ``PERIOD >> ACQ_SHIFT``, and ACQ_SHIFT is
-       added to RATE_SHIFT while the CS acquires
+     - 1
+     - the probe period while the CS acquires is ``PERIOD >> ACQ_SHIFT``
    * - TRK_CODES (+0x08)
      - [7:0]
      - EARLY
@@ -2444,7 +2443,7 @@ At 0xC00 + 0x20 * cs.
 
 Bits [11:9] of ``TRK_LOOP`` and bits [23:16] of ``TRK_STARVE``, which held
 the retired ACQ_PROBES field, are reserved and read 0. The reset values of the
-whole registers are 0x02080BB8 for ``TRK_CFG``, 0x02000100 for ``TRK_STARVE``
+whole registers are 0x02080BB8 for ``TRK_CFG``, 0x01000100 for ``TRK_STARVE``
 and 0x000040F1 for ``TRK_LOOP``.
 
 The reset values are set for one device per channel at clk/2, with probes
@@ -2482,20 +2481,20 @@ tracker's state in the first access cycle of the read.
      - [19:12]
      - THRESH
      - RW
-     - 0x18
-     - error threshold, taps with 4 fraction bits (0x18 is 1.5 taps)
+     - 0x0C
+     - error threshold, taps with 4 fraction bits (0x0C is 0.75 tap)
    * - TRK_ACQ
      - [23:20]
      - RUN
      - RW
-     - 4
+     - 2
      - readings of one sign over THRESH in a row that start an
        acquisition, 0 disables the start
    * - TRK_ACQ
      - [27:24]
      - SETTLE
      - RW
-     - 4
+     - 2
      - readings of an acquisition before its rate window opens
    * - TRK_REF (+0x4)
      - [11:0]
@@ -2527,7 +2526,8 @@ tracker's state in the first access cycle of the read.
      - OFFSET
      - RO
      - 0
-     - predicted offset ``C - S`` in 1/256 tap, signed and saturated
+     - offset of the centre estimate from the strobe, ``C - S = Pend + F``,
+       in 1/256 tap, signed and saturated
    * - TRK_EST
      - [16]
      - ACQ
@@ -2535,7 +2535,7 @@ tracker's state in the first access cycle of the read.
      - 0
      - the CS is acquiring
 
-The reset value of the whole ``TRK_ACQ`` register is 0x0441810E. Unlisted
+The reset value of the whole ``TRK_ACQ`` register is 0x0220C10E. Unlisted
 bits of the block read 0 and ignore writes.
 
 Probe allowance

@@ -219,9 +219,9 @@ RESET = {
     "CS_TR_CK": 0,
     "CS_TR_EYE": 0,
     "TRK_CFG": 0x0208_0BB8,
-    "TRK_STARVE": 0x0200_0100,
+    "TRK_STARVE": 0x0100_0100,
     "TRK_LOOP": 0x0000_40F1,
-    "TRK_ACQ": 0x0441_810E,
+    "TRK_ACQ": 0x0220_C10E,
     "TRK_ALLOW": 0x0000_004D,
 }
 
