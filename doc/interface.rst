@@ -830,14 +830,14 @@ Training
 A training finds the codes of one CS. Each channel trains one CS at a time,
 and the two channels train in parallel. The training takes its channel
 between bursts as described under the ordering rules. Every read is a pattern
-read (template 4) of 16 bytes at device word 0 whose data goes to the
-comparator, so no user data is touched. The expected bytes are PATTERN0 to 3.
-With a compare shift of 0, byte ``i`` of the read is checked against pattern
-byte ``i``. A shift of +1 checks it against pattern byte ``(i + 1) mod 16``
-and a shift of -1 against ``(i - 1) mod 16``. Each read carries its own
-codes, and the live codes of the CS do not change until the training ends.
-A training latches the ratio of its CS, and so the stored set it will write,
-when it starts.
+read (template 4) at device word 0 whose data goes to the comparator, so no
+user data is touched. Steps 1 to 4 read 16 bytes and step 5 reads 8 bytes.
+The expected bytes are PATTERN0 to 3. With a compare shift of 0, byte ``i``
+of the read is checked against pattern byte ``i``. A shift of +1 checks it
+against pattern byte ``(i + 1) mod 16`` and a shift of -1 against
+``(i - 1) mod 16``. Each read carries its own codes, and the live codes of
+the CS do not change until the training ends. A training latches the ratio
+of its CS, and so the stored set it will write, when it starts.
 
 A training is started by ``TRAIN.START[c]`` or by ``TRAIN.ALL``, which starts
 every CS whose active ``EN`` is 1. Requests queue per CS and run in CS order.
@@ -851,18 +851,25 @@ other, and a refresh collision only lengthens a read.
 A 16-byte pattern read must fit under the CS# limit, so training needs
 ``CS_MAX >= (CA + 2*LAT + 8 + 6) * K`` cycles, with CA the CA periods of
 template 4 and K the period length. A training read that the CS# limit cuts
-counts as a failing read.
+counts as a failing read, and in step 5 as a read in which no byte matched.
 
 Steps
 ~~~~~
 
 1. Taps per CK. Always at clk/2, whatever the ratio of the CS, with every
-   deskew code at 16. The strobe is swept in steps of 4 and then in steps of
-   1 at each edge, to find the pass window of the intended beat (shift 0)
-   and that of a neighbouring beat (shift +1, or -1 when the +1 window lies
-   out of range). Taps per beat is the distance between the two window
-   centres, and taps per CK is twice that. The clk/4 value is four times taps
-   per beat.
+   deskew code at 16. The strobe is swept upwards from code 0 in steps of 8
+   with compare shift 0 until a read fails after a pass. A binary search
+   between that pass and that failure (three reads) gives the late edge of
+   the intended beat. The sweep then goes on in steps of 8 from 8 codes
+   above that edge with shift +1. When its first read fails, the window was
+   a stray pass of the intended beat, and the sweep returns to shift 0 at
+   the same code. The window of shift +1 ends at two failing reads in a row
+   or at code 255, and a binary search gives its late edge. When the sweep
+   reaches code 255 before a window has closed, the early edge of the
+   intended beat is found by a binary search instead, and the sweep goes
+   down from 8 codes below it with shift -1 to the early edge of the
+   previous beat, found the same way. Taps per beat is the distance between the two edges, and taps
+   per CK is twice that. The clk/4 value is four times taps per beat.
 2. Round trip. The cycles from the ``ck_en`` of the first CA period of a
    pattern read to the ``rx_valid`` of its first returned word are written to
    ``CHn.RX_DELAY`` when they are measured. A later failure of the same
@@ -928,27 +935,124 @@ Steps
      number). Its deskew code becomes ``d_i + floor(r_i + 1/2)``, and
      DESKEW_RANGE ends the training when that lies outside 0 to 31.
 
-5. Results. The live codes of the CS (strobe S, eight deskew codes, VALID =
-   1) are loaded, together with its edge estimates for the tracker,
-   ``E = S - w / 2`` and ``L = S + w / 2`` (rounded down), where ``w`` is the
-   narrowest per-DQ window ``late_i - early_i``. ``TR_CK``, ``TR_EYE`` and
-   ``TR_STATUS`` are updated. The stored set of the CS at the ratio latched at
-   the start takes the codes and edges, VALID = 1, ALIGN = the alignment code
-   of step 3 and DRIFT = the current drift term R of the CS. A training that
-   replaces VALID live codes of the same ratio adds the strobe change
-   (new S - old S) into R.
+5. Window (design review TR-6, TR-9 and TR-14). With the strobe S and the
+   deskew codes of step 4, every DQ's own early and late edge is measured
+   to a fraction of a tap from pass counts, and the common window is taken
+   from them. The reads are the tracker's probe read (8 bytes, four data
+   periods, compare shift 0), but with the same deskew code for all eight
+   rungs of a DQ, so each is a flat read at one strobe code. For every DQ the
+   comparator counts the bytes whose bit matched the pattern, ``n_i`` from 0
+   to 8, as it does for a probe.
+
+   * Zones. ``h = min(e_i + l_i) / 2`` is half the narrowest DQ window of the
+     confirming sweep (a multiple of a quarter tap). The early zone is the
+     eight codes from ``Q_E = S - 3 - ceil(h)``, the late zone the eight
+     codes from ``Q_L = S - 4 + floor(h)``. TRUNC_LOW ends the training when
+     ``Q_E < 0`` and TRUNC_HIGH when ``Q_L + 7 > 255``, so a window within
+     four taps of either end of the tap range is never centred.
+   * Reads. Every code of the early zone from ``Q_E`` upwards and then every
+     code of the late zone from ``Q_L`` upwards is read twice in a row, 32
+     reads in all. ``N_i(c)`` is the sum of the two counts of DQ ``i`` at
+     code ``c`` (0 to 16), and ``T_i`` the sum of ``N_i`` over the zone (0
+     to 128).
+   * Range. DESKEW_RANGE ends the training when an edge lies outside its
+     zone: on the early side a DQ with ``N_i(Q_E) = 16`` or
+     ``N_i(Q_E + 7) = 0``, on the late side one with ``N_i(Q_L + 7) = 16``
+     or ``N_i(Q_L) = 0``.
+   * Edges. The values below are in 1/256 tap and exact. DQ ``i`` has the
+     early edge ``E_i = 256*Q_E + 1920 - 16*T_i`` and the late edge
+     ``L_i = 256*Q_L - 128 + 16*T_i``. A sharp edge between two codes gives
+     their midpoint, and each matching byte in the noisy zone moves the edge
+     by 1/16 tap.
+   * Common window. ``E = max(E_i)`` and ``L = min(L_i)``, and NO_WINDOW ends
+     the training when ``L <= E``. The centre is ``C = (E + L) / 2``. The new
+     strobe is ``S' = floor((C + 128) / 256)``, the fraction
+     ``F0 = C - 256*S'`` (-128 to +127) and the width ``W0 = L - E``. The
+     whole-code edges are ``floor((E + 128) / 256)`` and
+     ``floor((L + 128) / 256)``.
+   * References. A ladder probe at code Q reads DQ ``i`` at ``Q + i - 4``
+     (see Probes under Drift tracker), so the flat reads hold its reading
+     ``X`` for each of the two repeats, by the Probes formula with every
+     rung in use. A code outside the zone counts as 8 matching bytes per
+     read when it lies inside the eye (above the early zone, below the late
+     zone) and as 0 when it lies outside. On the early side, with
+     ``Q_a = floor(E / 256)`` held to ``Q_E`` to ``Q_E + 7``, ``U(Q)`` is the
+     sum over the DQs of ``N_i(Q + i - 4)``, and the reference is the mean of
+     the four readings at ``Q_a`` and ``Q_a + 1`` less the edge:
+     ``K_E = 128*(2*Q_a + 1) + 896 - 8*(U(Q_a) + U(Q_a + 1)) - E``. On the
+     late side, with ``Q_a = floor(L / 256)`` held to ``Q_L`` to
+     ``Q_L + 7``, ``K_L = 128*(2*Q_a + 1) - 1152 + 8*(U(Q_a) + U(Q_a + 1)) -
+     L``. Both are held to -2048 to +2047 (-8 to +8 taps less 1/256). A
+     reference is thus the average ladder reading that the probes will give
+     at the trained centre, against the common window, and it leaves the
+     centre to the common window.
+
+6. Results. The tracker of the CS is loaded with the strobe ``S'``, the
+   deskew codes of step 4, the alignment code of step 3, the fraction
+   ``F0``, the width ``W0`` and the references ``K_E`` and ``K_L``, marked as
+   measured. ``STROBE.VALID`` becomes 1. ``TR_CK`` and ``TR_STATUS`` are
+   updated, and ``TR_EYE`` takes the common window of step 3
+   (``max(early_i)``, ``min(late_i)`` and its centre S). The stored set of
+   the CS at the ratio latched at the start takes STROBE = ``S'``, the
+   deskew codes, EARLY and LATE = the whole-code edges of step 5,
+   KREF_E = ``K_E``, KREF_L = ``K_L``, FRAC = ``F0``, WIDTH = ``W0``,
+   REF_OK = 1, VALID = 1, ALIGN = the alignment code of step 3 and DRIFT =
+   the drift term R of the CS after this training. A training that replaces
+   VALID live codes of the same ratio adds the strobe change (``S'`` - old
+   S) into R.
+
+Read budget
+~~~~~~~~~~~
 
 A full training of one device at clk/2 takes at most 40,000 cycles from the
-``TRAIN`` write to ``TR_STATUS.DONE``, at every tap size from 28 to 52 ps, and
-at most 289 pattern reads, of which the confirming sweep of step 4 takes at
-most 42.
+``TRAIN`` write to ``TR_STATUS.DONE``, at every tap size from 28 to 52 ps and
+every latency from 3 to 16 in both modes. The slowest read is at fixed
+latency 16 (or variable latency 16 with a refresh collision), so the budget
+is counted there. At 166 MHz a beat spans 57 to 108 taps over that range, so
+the coarse step of step 3 is 7 to 13 codes. The reads per step are at most:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Step
+     - Reads
+     - Bound
+   * - 1, taps per CK
+     - 64
+     - upwards 33 codes, 2 more after the jumps above an edge, two binary
+       searches and the re-read of one stray window; then either a third
+       binary search, or for the previous beat a binary search, 16 codes
+       downwards and another search
+   * - 3, strobe
+     - 125
+     - coarse ``floor(255/s) + 2``, each search ``D + s - 1`` with ``D`` the
+       spread of ``first_i`` (or ``last_i``), at most 32 codes rounded up to
+       a multiple of s while the deskew codes stay in range
+   * - 4, confirming sweep
+     - 42
+     - two sides of 7 offsets of 3 reads
+   * - 5, window
+     - 32
+     - two zones of 8 codes of 2 reads, 8 bytes each
+
+That is at most 231 reads of 16 bytes and 32 of 8 bytes. At fixed latency 16
+and clk/2 a read holds CS# low for ``(CA + 2*16 + D) * 2`` cycles, with
+``CA = 3`` and ``D`` = 8 data periods for 16 bytes or 4 for 8 bytes, 86 or
+78 cycles. With ``T_pat`` as under Entry (the CS# high time, a receive delay
+of up to 31 cycles and the compare), a read takes at most 148 cycles, or
+140 for 8 bytes, and the training at most ``231 * 148 + 32 * 140 = 38,668``
+cycles, the last load and the request taking fewer than 100 more. With the
+device model's receive delay a 16-byte read takes 104 cycles and an 8-byte
+read 96 cycles from one read's start to the next, so the worst case comes to
+about 27,100 cycles.
 
 Outcome
 ~~~~~~~
 
 On success ``TR_STATUS.DONE`` and ``ERR.TRAIN_DONE[c]`` are set. On a failure
-the live codes, the edge estimates and the stored set keep their previous
-values, and ``TR_STATUS.FAIL``, ``TR_STATUS.REASON`` and
+the live codes, the tracker's estimate and the stored set keep their
+previous values, and ``TR_STATUS.FAIL``, ``TR_STATUS.REASON`` and
 ``ERR.TRAIN_FAIL[c]`` are set.
 
 .. list-table::
@@ -963,21 +1067,24 @@ values, and ``TR_STATUS.FAIL``, ``TR_STATUS.REASON`` and
      - success
    * - 1
      - NO_WINDOW
-     - no DQ passes anywhere in the strobe sweep, or the common window is
-       empty
+     - no DQ passes anywhere in the strobe sweep, or the common window of
+       step 3 or step 5 is empty
    * - 2
      - TRUNC_LOW
-     - a DQ window touches code 0
+     - a DQ window touches code 0, or the early zone of step 5 would start
+       below code 0
    * - 3
      - TRUNC_HIGH
-     - a DQ window touches code 255
+     - a DQ window touches code 255, or the late zone of step 5 would end
+       above code 255
    * - 4
      - NO_CK
      - taps per CK not found in step 1
    * - 5
      - DESKEW_RANGE
-     - a deskew code outside 0 to 31, or in the confirming sweep of step 4 a
-       strobe outside 0 to 255 or a DQ without an edge on one side
+     - a deskew code outside 0 to 31, in the confirming sweep of step 4 a
+       strobe outside 0 to 255 or a DQ without an edge on one side, or in
+       step 5 a DQ edge outside its zone
    * - 6
      - TIMEOUT
      - an RWDS timeout in any read of the training
@@ -1022,9 +1129,28 @@ Stored training sets and ratio switching
 
 Eight stored sets hold codes per CS and CK ratio, at index ``2*cs + ratio``
 (ratio 0 for clk/2, 1 for clk/4). Each holds the strobe and deskew codes, the
-early and late edge estimates, VALID, ALIGN (the sensor code at which the
-codes were aligned) and DRIFT. Firmware can read and write them to save and
-restore a training.
+early and late edges as whole codes, VALID, ALIGN (the sensor code at which
+the codes were aligned), DRIFT, and the tracker's view of the eye: the
+references KREF_E and KREF_L with REF_OK, the fraction FRAC (centre
+estimate minus strobe) and the width WIDTH. Firmware can read and write them
+to save and restore a training.
+
+The hardware writes a set at two points:
+
+* A successful training writes the set of its ratio as step 6 of Training
+  describes, with the references, fraction and width it measured and
+  REF_OK = 1.
+* A write-back (step 1 of a ratio switch) stores the live strobe, deskew
+  codes and ``TRK_CODES.EARLY`` and ``LATE`` of the CS, its references held
+  to -2048 to +2047 (1/256 tap), REF_OK = 1 only when both references are
+  taken, its fraction (the centre estimate minus S, held to -128 to +127)
+  and its width W.
+
+A set load gives the tracker the set's strobe (moved as step 2 below
+describes), deskew codes, ALIGN, FRAC, WIDTH, KREF_E, KREF_L and REF_OK as
+they are. The load rounds nothing, so a switch away and back restores the
+centre estimate with its fraction. With REF_OK = 0 the tracker forms the
+references itself from its first readings.
 
 Each CS keeps a signed drift term R in taps. Since reset it sums every
 live-strobe move made by the tracker's loop, every displacement found by
@@ -1047,14 +1173,14 @@ while the channel is still held, the switch runs these steps:
 
 1. The whole pending predicted offset of the CS is applied. A reference
    request of the tracker that is still out is answered first, so the offset
-   is complete. The live codes and
-   edges are then written back into the set of the old ratio, with ALIGN = the
-   current sensor code, DRIFT = R, and VALID = 1 only if the live codes were
-   VALID.
+   is complete. The live codes and the tracker's view of the eye are then
+   written back into the set of the old ratio as described above, with
+   ALIGN = the current sensor code, DRIFT = R, and VALID = 1 only if the live
+   codes were VALID.
 2. If the set of the new ratio is VALID, its codes are loaded. The live strobe
-   becomes ``STROBE + (R - DRIFT)`` clamped to 0 to 255, the edge estimates
-   move by the same amount, the deskew codes come from the set, and the
-   alignment code of the CS becomes the set's ALIGN. The tracker then asks the
+   becomes ``STROBE + (R - DRIFT)`` clamped to 0 to 255, the deskew codes,
+   fraction, width and references come from the set, and the alignment code
+   of the CS becomes the set's ALIGN. The tracker then asks the
    predictor for the reference prediction of ALIGN, and the predicted change
    since ALIGN becomes a pending offset, which is applied at once. A short
    verify follows.
