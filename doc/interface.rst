@@ -944,12 +944,14 @@ Steps
    comparator counts the bytes whose bit matched the pattern, ``n_i`` from 0
    to 8, as it does for a probe.
 
-   * Zones. ``h = min(e_i + l_i) / 2`` is half the narrowest DQ window of the
-     confirming sweep (a multiple of a quarter tap). The early zone is the
-     eight codes from ``Q_E = S - 3 - ceil(h)``, the late zone the eight
-     codes from ``Q_L = S - 4 + floor(h)``. TRUNC_LOW ends the training when
-     ``Q_E < 0`` and TRUNC_HIGH when ``Q_L + 7 > 255``, so a window within
-     four taps of either end of the tap range is never centred.
+   * Zones. With ``w`` the narrowest per-DQ window of step 3, the early
+     zone is the eight codes from ``Q_E = S - floor(w/2) - 4`` and the late
+     zone the eight codes from ``Q_L = S + floor(w/2) - 3``. An edge lies
+     about half a tap outside the last code that passed in step 3, so each
+     zone is centred where the common edge is expected, with room for the
+     noisy zone on both sides. TRUNC_LOW ends the training when ``Q_E < 0``
+     and TRUNC_HIGH when ``Q_L + 7 > 255``, so a window within four taps of
+     either end of the tap range is never centred.
    * Reads. Every code of the early zone from ``Q_E`` upwards and then every
      code of the late zone from ``Q_L`` upwards is read twice in a row, 32
      reads in all. ``N_i(c)`` is the sum of the two counts of DQ ``i`` at
