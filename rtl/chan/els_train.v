@@ -108,6 +108,7 @@ module els_train (
   localparam [4:0] JB_INVALIDATE = 5'd14;
   localparam [4:0] JB_END = 5'd15;
   localparam [4:0] JB_GAP = 5'd16;
+  localparam [4:0] JB_WINDOW = 5'd17;  // window measurement after the sweeps
 
   localparam integer KIND_W = 2;
   localparam [1:0] KIND_TRAIN = 2'd0;
@@ -238,6 +239,7 @@ module els_train (
   reg [CS_PER_CH-1:0] tr_vf_done_q;
   reg tr_sw_start_q;
   reg tr_vf_start_q;
+  reg tr_window_start_q;
   reg tr_invalidate_q;
 
   // SELECTED CS
@@ -278,6 +280,13 @@ module els_train (
   wire [EYE_W-1:0] vf_new_late;
 
   wire verifying = (tr_job_q == JB_VERIFY);
+  wire windowing = (tr_job_q == JB_WINDOW);
+
+  wire meas_op_valid;
+  wire meas_op_short;
+  wire [STROBE_W-1:0] meas_op_strobe;
+  wire [DESKEW_BUS_W-1:0] meas_op_deskew;
+  wire [CMP_SHIFT_W-1:0] meas_cmp_shift;
 
   els_train_meas u_meas (
       .clk(clk),
@@ -297,13 +306,13 @@ module els_train (
       .vf_kref_ok(cs_kref_ok),
       .vf_probe_early(cs_probe_early),
       .vf_probe_late(cs_probe_late),
-      .tr_op_valid(tr_op_valid),
+      .tr_op_valid(meas_op_valid),
       .tr_op_ready(tr_op_ready),
-      .tr_op_short(tr_op_short),
-      .tr_op_strobe(tr_op_strobe),
-      .tr_op_deskew(tr_op_deskew),
-      .tr_cmp_shift(tr_cmp_shift),
-      .tr_res_valid(tr_res_valid),
+      .tr_op_short(meas_op_short),
+      .tr_op_strobe(meas_op_strobe),
+      .tr_op_deskew(meas_op_deskew),
+      .tr_cmp_shift(meas_cmp_shift),
+      .tr_res_valid(tr_res_valid && !windowing),
       .tr_res_fail(tr_res_fail),
       .tr_res_pass(tr_res_pass),
       .tr_res_timeout(tr_res_timeout),
@@ -333,6 +342,52 @@ module els_train (
       .vf_new_early(vf_new_early),
       .vf_new_late(vf_new_late)
   );
+
+  // WINDOW MEASUREMENT
+  wire tw_op_valid;
+  wire [STROBE_W-1:0] tw_op_strobe;
+  wire tw_done;
+  wire tw_fail;
+  wire [REASON_W-1:0] tw_reason;
+  wire [STROBE_W-1:0] tw_strobe;
+  wire [FRAC_W-1:0] tw_frac;
+  wire [TRK_WIDTH_W-1:0] tw_width;
+  wire [KREF_W-1:0] tw_kref_e;
+  wire [KREF_W-1:0] tw_kref_l;
+  wire [EYE_W-1:0] tw_early;
+  wire [EYE_W-1:0] tw_late;
+
+  els_train_window u_window (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tw_start      (tr_window_start_q),
+      .sw_early      (sw_early),
+      .sw_late       (sw_late),
+      .tw_op_valid   (tw_op_valid),
+      .tr_op_ready   (tr_op_ready),
+      .tw_op_strobe  (tw_op_strobe),
+      .tr_res_valid  (tr_res_valid),
+      .tr_res_pass   (tr_res_pass),
+      .tr_res_timeout(tr_res_timeout),
+      .tw_done       (tw_done),
+      .tw_fail       (tw_fail),
+      .tw_reason     (tw_reason),
+      .tw_strobe     (tw_strobe),
+      .tw_frac       (tw_frac),
+      .tw_width      (tw_width),
+      .tw_kref_e     (tw_kref_e),
+      .tw_kref_l     (tw_kref_l),
+      .tw_early      (tw_early),
+      .tw_late       (tw_late)
+  );
+
+  // PATTERN READS
+  // The window reads are the tracker's 8-byte probe read, flat at the final deskew codes.
+  assign tr_op_valid  = windowing ? tw_op_valid : meas_op_valid;
+  assign tr_op_short  = windowing || meas_op_short;
+  assign tr_op_strobe = windowing ? tw_op_strobe : meas_op_strobe;
+  assign tr_op_deskew = windowing ? sw_deskew : meas_op_deskew;
+  assign tr_cmp_shift = windowing ? CMP_SHIFT_NONE : meas_cmp_shift;
 
   wire set_valid;
   wire applied;
@@ -370,10 +425,10 @@ module els_train (
       .ld_live_late   (cs_late),
       .ld_live_align  (cs_align),
       .ld_live_drift  (cs_drift),
-      .sw_strobe      (sw_strobe),
+      .sw_strobe      (tw_strobe),
       .sw_deskew      (sw_deskew),
-      .sw_early       (sw_early),
-      .sw_late        (sw_late),
+      .sw_early       (tw_early),
+      .sw_late        (tw_late),
       .sw_com_early   (sw_com_early),
       .sw_com_late    (sw_com_late),
       .sw_taps_ck     (sw_taps_ck),
@@ -439,6 +494,7 @@ module els_train (
       tr_vf_done_q <= {CS_PER_CH{1'b0}};
       tr_sw_start_q <= 1'b0;
       tr_vf_start_q <= 1'b0;
+      tr_window_start_q <= 1'b0;
       tr_invalidate_q <= 1'b0;
     end else begin
       tr_done_q <= 1'b0;
@@ -447,6 +503,7 @@ module els_train (
       tr_vf_done_q <= {CS_PER_CH{1'b0}};
       tr_sw_start_q <= 1'b0;
       tr_vf_start_q <= 1'b0;
+      tr_window_start_q <= 1'b0;
       tr_invalidate_q <= 1'b0;
       // A request made during a sleep cycle is held back until the wake has ended, so the
       // entry does not wait for it. Trainings queued before the request still run first.
@@ -501,6 +558,18 @@ module els_train (
             tr_ok_q <= sw_ok;
             tr_reason_q <= sw_reason;
             if (sw_ok) begin
+              tr_window_start_q <= 1'b1;
+              tr_job_q <= JB_WINDOW;
+            end else begin
+              tr_job_q <= tr_retrain_q ? JB_INVALIDATE : JB_END;
+            end
+          end
+        end
+        JB_WINDOW: begin
+          if (tw_done) begin
+            tr_ok_q <= !tw_fail;
+            tr_reason_q <= tw_reason;
+            if (!tw_fail) begin
               tr_job_q <= JB_STORE_PREP;
             end else begin
               tr_job_q <= tr_retrain_q ? JB_INVALIDATE : JB_END;

@@ -61,7 +61,8 @@ module els_train_chk (
   input logic [CS_PER_CH-1:0] tr_invalidate;
   input logic [4:0] tr_job_q;
 
-  localparam [4:0] JB_VERIFY = 5'd13;
+  localparam [4:0] JB_VERIFY = 5'd13;  // values of els_train
+  localparam [4:0] JB_WINDOW = 5'd17;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -118,11 +119,15 @@ module els_train_chk (
   a_no_load_in_flight :
   assert property (tr_ld_valid || tr_ts_we |-> !in_flight_q);
 
-  // SHORT VERIFY
-  // Verify reads are the short ones, and only a verify round moves the codes by a shift load.
+  // SHORT READS
+  // Verify and window reads are the short ones, and only a verify round moves the codes by a
+  // shift load.
   wire verifying = (tr_job_q == JB_VERIFY);
+  wire windowing = (tr_job_q == JB_WINDOW);
   a_short_in_verify :
-  assert property (tr_op_valid |-> tr_op_short == verifying);
+  assert property (tr_op_valid |-> tr_op_short == (verifying || windowing));
+  a_window_flat :
+  assert property (tr_op_valid && windowing |-> tr_cmp_shift == CMP_SHIFT_NONE);
   a_shift_in_verify :
   assert property (tr_ld_valid && tr_ld_shift |-> verifying && tr_ld_drift_add != '0);
   c_shift_load :
