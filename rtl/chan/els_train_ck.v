@@ -24,7 +24,7 @@ module els_train_ck (
   localparam [3:0] ST_READ = 4'd1;
   localparam [3:0] ST_BIS = 4'd2;
   localparam [3:0] ST_BIS_EVAL = 4'd3;
-  localparam [3:0] ST_COARSE = 4'd4;  // intended beat, step 4 upwards
+  localparam [3:0] ST_COARSE = 4'd4;  // intended beat, coarse steps upwards
   localparam [3:0] ST_LATE = 4'd5;
   localparam [3:0] ST_NEXT = 4'd6;  // next beat upwards
   localparam [3:0] ST_NEXT_EDGE = 4'd7;
@@ -38,7 +38,7 @@ module els_train_ck (
   localparam integer CODE_W = STROBE_W;
   localparam integer SUM_W = CODE_W + 1;
   localparam [CODE_W-1:0] CODE_TOP = {CODE_W{1'b1}};
-  localparam [CODE_W-1:0] CK_STEP = 8'd4;
+  localparam [CODE_W-1:0] CK_STEP = 8'd8;
 
   input wire clk;
   input wire rst_n;
