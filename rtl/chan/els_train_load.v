@@ -358,7 +358,8 @@ module els_train_load (
       if (ld_invalidate) begin
         ld_ts_we_q <= ld_set_loaded;
         ld_ts_idx_q <= {ld_cs, ld_ratio};
-        ld_ts_wdata_q <= {1'b0, ld_set_q[TSET_W-2:0]};
+        ld_ts_wdata_q <= ld_set_q;
+        ld_ts_wdata_q[TS_VALID] <= 1'b0;
       end
     end
   end

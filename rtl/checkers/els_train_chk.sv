@@ -23,6 +23,10 @@ module els_train_chk (
     tr_ld_shift,
     tr_ld_drift_add,
     tr_ts_we,
+    tr_ts_wdata,
+    tw_done,
+    tw_fail,
+    tw_strobe,
     tr_vf_done,
     tr_sw_done,
     tr_busy,
@@ -55,6 +59,10 @@ module els_train_chk (
   input logic tr_ld_shift;
   input logic [DRIFT_W-1:0] tr_ld_drift_add;
   input logic tr_ts_we;
+  input logic [TSET_W-1:0] tr_ts_wdata;
+  input logic tw_done;
+  input logic tw_fail;
+  input logic [STROBE_W-1:0] tw_strobe;
   input logic [CS_PER_CH-1:0] tr_vf_done;
   input logic tr_sw_done;
   input logic [CS_PER_CH-1:0] tr_busy;
@@ -63,6 +71,8 @@ module els_train_chk (
 
   localparam [4:0] JB_VERIFY = 5'd13;  // values of els_train
   localparam [4:0] JB_WINDOW = 5'd17;
+  localparam [4:0] JB_IDLE = 5'd0;
+  localparam [4:0] JB_STORE = 5'd4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -144,8 +154,32 @@ module els_train_chk (
   a_invalidate_no_load :
   assert property (|tr_invalidate |-> !tr_ld_valid);
 
+  // WINDOW RESULTS
+  // A failed window, a truncated one among them, loads nothing and writes no VALID set before
+  // its job ends. A training load carries the window's strobe.
+  logic window_failed_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_failed_q <= 1'b0;
+    end else if (tw_done && tw_fail) begin
+      window_failed_q <= 1'b1;
+    end else if (tr_job_q == JB_IDLE) begin
+      window_failed_q <= 1'b0;
+    end
+  end
+
+  a_window_in_job :
+  assert property (tw_done |-> windowing);
+  a_failed_window_no_load :
+  assert property (window_failed_q |-> !tr_ld_valid && !(tr_ts_we && tr_ts_wdata[TS_VALID]));
+  a_training_load_window :
+  assert property ((tr_job_q == JB_STORE) |=> tr_ld_valid && !tr_ld_shift &&
+      (tr_ld_strobe == tw_strobe) && (tr_ts_wdata[TS_STROBE_LSB+:STROBE_W] == tw_strobe));
+
   c_fail :
   cover property (tr_fail);
+  c_window_fail :
+  cover property (tw_done && tw_fail);
   c_switch :
   cover property (tr_sw_done);
   c_invalidate :
