@@ -38,7 +38,8 @@ module els_train_ck (
   localparam integer CODE_W = STROBE_W;
   localparam integer SUM_W = CODE_W + 1;
   localparam [CODE_W-1:0] CODE_TOP = {CODE_W{1'b1}};
-  localparam [CODE_W-1:0] CK_STEP = 8'd8;
+  localparam [CODE_W-1:0] CK_COARSE = 8'd8;  // intended beat
+  localparam [CODE_W-1:0] CK_STEP = 8'd4;  // neighbouring beats
 
   input wire clk;
   input wire rst_n;
@@ -81,6 +82,8 @@ module els_train_ck (
   reg [CODE_W-1:0] ck_tpb_q;
 
   // COARSE STEPS
+  wire [SUM_W-1:0] up_coarse = {1'b0, ck_code_q} + {1'b0, CK_COARSE};
+  wire [CODE_W-1:0] next_up_coarse = up_coarse[CODE_W] ? CODE_TOP : up_coarse[CODE_W-1:0];
   wire [SUM_W-1:0] up_ck = {1'b0, ck_code_q} + {1'b0, CK_STEP};
   wire [CODE_W-1:0] next_up_ck = up_ck[CODE_W] ? CODE_TOP : up_ck[CODE_W-1:0];
   wire [CODE_W-1:0] next_down_ck = (ck_code_q < CK_STEP) ? {CODE_W{1'b0}} : (ck_code_q - CK_STEP);
@@ -183,7 +186,7 @@ module els_train_ck (
             if (at_top) begin
               ck_state_q <= ST_FALLBACK;
             end else begin
-              ck_code_q  <= next_up_ck;
+              ck_code_q  <= next_up_coarse;
               ck_state_q <= ST_READ;
             end
           end
@@ -199,6 +202,9 @@ module els_train_ck (
         end
 
         // LATE EDGE OF THE NEXT BEAT
+        // The neighbouring beats keep the finer step. Just below the window of the beat after the
+        // next one, a DQ in its noisy zone can still take the next beat, and a step of 8 can land
+        // there past the two failing reads that end this window.
         // Near the late edge of the previous beat's window a DQ can sample the intended beat,
         // far below the intended window. The next beat then fails right above that pass, so a
         // failing first read sends the sweep back to shift 0 above the false window.

@@ -19,7 +19,7 @@ module els_train_ck_chk (
   `include "els_defs.vh"
 
   localparam logic [3:0] ST_BIS = 4'd2;  // encoding of els_train_ck
-  localparam logic [STROBE_W-1:0] CK_STEP = 8'd8;
+  localparam logic [STROBE_W-1:0] CK_COARSE = 8'd8;
 
   input logic clk;
   input logic rst_n;
@@ -66,7 +66,7 @@ module els_train_ck_chk (
   assert property (ck_state_q == ST_BIS |-> ck_lo_q < ck_hi_q);
   // A search never spans more than one coarse step, so it takes at most three reads
   a_bisect_span :
-  assert property (ck_state_q == ST_BIS |-> ck_hi_q - ck_lo_q <= CK_STEP);
+  assert property (ck_state_q == ST_BIS |-> ck_hi_q - ck_lo_q <= CK_COARSE);
   a_code_home :
   assert property (ck_end |=> ck_code == '0 && ck_shift == CMP_SHIFT_NONE);
 
