@@ -159,11 +159,8 @@ module els_train (
   input wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_e;
   input wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_l;
   input wire [CS_PER_CH*2-1:0] dt_kref_ok;
-  // Kept for the set write-back, which does not store them yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CS_PER_CH*FRAC_W-1:0] dt_frac;
   input wire [CS_PER_CH*TRK_WIDTH_W-1:0] dt_width;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [CS_PER_CH*TEMP_W-1:0] dt_align;
   input wire [CS_PER_CH*DRIFT_W-1:0] dt_drift;
   input wire [CS_PER_CH*PRED_W-1:0] dt_pending;
@@ -190,11 +187,6 @@ module els_train (
   output wire tr_ld_kref_ok;
   output wire [EDGE_FX_W-1:0] tr_ld_move;
 
-  // Edge codes of a load stay inside the engine, for its checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [EYE_W-1:0] tr_ld_early;
-  wire [EYE_W-1:0] tr_ld_late;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire [CS_PER_CH-1:0] tr_apply;
   output wire [CS_PER_CH-1:0] tr_invalidate;  // clear the live VALID of the CS
 
@@ -277,6 +269,8 @@ module els_train (
   wire [EDGE_FX_W-1:0] cs_kref_e = dt_kref_e[tr_cs_q*EDGE_FX_W+:EDGE_FX_W];
   wire [EDGE_FX_W-1:0] cs_kref_l = dt_kref_l[tr_cs_q*EDGE_FX_W+:EDGE_FX_W];
   wire [1:0] cs_kref_ok = dt_kref_ok[tr_cs_q*2+:2];
+  wire [FRAC_W-1:0] cs_frac = dt_frac[tr_cs_q*FRAC_W+:FRAC_W];
+  wire [TRK_WIDTH_W-1:0] cs_width = dt_width[tr_cs_q*TRK_WIDTH_W+:TRK_WIDTH_W];
 
   // SWEEPS AND VERIFY
   wire sw_step1;
@@ -294,11 +288,22 @@ module els_train (
 
   wire vf_done;
   wire vf_pass;
-  wire vf_move;
-  wire [DRIFT_W-1:0] vf_shift;
+  wire vf_shift;
+  wire [EDGE_FX_W-1:0] vf_move;
+
+  // The verify still reports its move in whole taps with moved codes. Its whole taps go to the
+  // load as a move with no fraction until the verify hands over the full-precision move.
+  wire vf_round;
+  wire [DRIFT_W-1:0] vf_round_taps;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [STROBE_W-1:0] vf_new_strobe;
   wire [EYE_W-1:0] vf_new_early;
   wire [EYE_W-1:0] vf_new_late;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign vf_shift = vf_round;
+  assign vf_move = {
+    {(EDGE_FX_W - DRIFT_W - EDGE_FRAC) {vf_round_taps[DRIFT_W-1]}}, vf_round_taps, {EDGE_FRAC{1'b0}}
+  };
 
   wire verifying = (tr_job_q == JB_VERIFY);
   wire windowing = (tr_job_q == JB_WINDOW);
@@ -357,8 +362,8 @@ module els_train (
       .sw_taps_ck(sw_taps_ck),
       .vf_done(vf_done),
       .vf_pass(vf_pass),
-      .vf_move(vf_move),
-      .vf_shift(vf_shift),
+      .vf_move(vf_round),
+      .vf_shift(vf_round_taps),
       .vf_new_strobe(vf_new_strobe),
       .vf_new_early(vf_new_early),
       .vf_new_late(vf_new_late)
@@ -423,7 +428,7 @@ module els_train (
       .ld_set_read    (tr_job_q == JB_SET_READ),
       .ld_set_move    (tr_job_q == JB_SET_MOVE),
       .ld_set_load    (tr_job_q == JB_SET_CLAMP),
-      .ld_verify      (vf_move),
+      .ld_verify      (vf_shift),
       .ld_invalidate  (tr_job_q == JB_INVALIDATE),
       .ld_apply       (tr_job_q == JB_APPLY),
       .ld_apply_wait  (tr_job_q == JB_APPLY_WAIT),
@@ -446,17 +451,24 @@ module els_train (
       .ld_live_late   (cs_late),
       .ld_live_align  (cs_align),
       .ld_live_drift  (cs_drift),
-      .sw_strobe      (tw_strobe),
+      .ld_live_kref_e (cs_kref_e),
+      .ld_live_kref_l (cs_kref_l),
+      .ld_live_kref_ok(cs_kref_ok),
+      .ld_live_frac   (cs_frac),
+      .ld_live_width  (cs_width),
+      .sw_strobe      (sw_strobe),
       .sw_deskew      (sw_deskew),
-      .sw_early       (tw_early),
-      .sw_late        (tw_late),
       .sw_com_early   (sw_com_early),
       .sw_com_late    (sw_com_late),
       .sw_taps_ck     (sw_taps_ck),
-      .vf_shift       (vf_shift),
-      .vf_new_strobe  (vf_new_strobe),
-      .vf_new_early   (vf_new_early),
-      .vf_new_late    (vf_new_late),
+      .tw_strobe      (tw_strobe),
+      .tw_frac        (tw_frac),
+      .tw_width       (tw_width),
+      .tw_kref_e      (tw_kref_e),
+      .tw_kref_l      (tw_kref_l),
+      .tw_early       (tw_early),
+      .tw_late        (tw_late),
+      .vf_move        (vf_move),
       .ts_rdata       (ts_rdata),
       .ld_set_valid   (set_valid),
       .ld_applied     (applied),
@@ -467,8 +479,6 @@ module els_train (
       .tr_ld_valid    (tr_ld_valid),
       .tr_ld_strobe   (tr_ld_strobe),
       .tr_ld_deskew   (tr_ld_deskew),
-      .tr_ld_early    (tr_ld_early),
-      .tr_ld_late     (tr_ld_late),
       .tr_ld_align    (tr_ld_align),
       .tr_ld_drift_add(tr_ld_drift_add),
       .tr_ld_shift    (tr_ld_shift),

@@ -31,17 +31,24 @@ module els_train_load (
     ld_live_late,
     ld_live_align,
     ld_live_drift,
+    ld_live_kref_e,
+    ld_live_kref_l,
+    ld_live_kref_ok,
+    ld_live_frac,
+    ld_live_width,
     sw_strobe,
     sw_deskew,
-    sw_early,
-    sw_late,
     sw_com_early,
     sw_com_late,
     sw_taps_ck,
-    vf_shift,
-    vf_new_strobe,
-    vf_new_early,
-    vf_new_late,
+    tw_strobe,
+    tw_frac,
+    tw_width,
+    tw_kref_e,
+    tw_kref_l,
+    tw_early,
+    tw_late,
+    vf_move,
     ts_rdata,
     ld_set_valid,
     ld_applied,
@@ -52,8 +59,6 @@ module els_train_load (
     tr_ld_valid,
     tr_ld_strobe,
     tr_ld_deskew,
-    tr_ld_early,
-    tr_ld_late,
     tr_ld_align,
     tr_ld_drift_add,
     tr_ld_shift,
@@ -124,19 +129,26 @@ module els_train_load (
   input wire [EYE_W-1:0] ld_live_late;
   input wire [TEMP_W-1:0] ld_live_align;
   input wire [DRIFT_W-1:0] ld_live_drift;
+  input wire [EDGE_FX_W-1:0] ld_live_kref_e;
+  input wire [EDGE_FX_W-1:0] ld_live_kref_l;
+  input wire [1:0] ld_live_kref_ok;  // late, early
+  input wire [FRAC_W-1:0] ld_live_frac;
+  input wire [TRK_WIDTH_W-1:0] ld_live_width;
 
-  // RESULTS OF THE SWEEPS AND THE VERIFY
-  input wire [STROBE_W-1:0] sw_strobe;
+  // RESULTS OF THE SWEEPS, THE WINDOW AND THE VERIFY
+  input wire [STROBE_W-1:0] sw_strobe;  // centre of the common window of step 3
   input wire [DESKEW_BUS_W-1:0] sw_deskew;
-  input wire [EYE_W-1:0] sw_early;
-  input wire [EYE_W-1:0] sw_late;
   input wire [EYE_W-1:0] sw_com_early;
   input wire [EYE_W-1:0] sw_com_late;
   input wire [TAPS_CK_W-1:0] sw_taps_ck;
-  input wire [DRIFT_W-1:0] vf_shift;
-  input wire [STROBE_W-1:0] vf_new_strobe;
-  input wire [EYE_W-1:0] vf_new_early;
-  input wire [EYE_W-1:0] vf_new_late;
+  input wire [STROBE_W-1:0] tw_strobe;
+  input wire [FRAC_W-1:0] tw_frac;
+  input wire [TRK_WIDTH_W-1:0] tw_width;
+  input wire [KREF_W-1:0] tw_kref_e;
+  input wire [KREF_W-1:0] tw_kref_l;
+  input wire [EYE_W-1:0] tw_early;
+  input wire [EYE_W-1:0] tw_late;
+  input wire [EDGE_FX_W-1:0] vf_move;  // signed taps, EDGE_FRAC fraction bits
 
   // STORED SETS
   input wire [TSET_W-1:0] ts_rdata;
@@ -151,11 +163,9 @@ module els_train_load (
   output wire tr_ld_valid;
   output wire [STROBE_W-1:0] tr_ld_strobe;
   output wire [DESKEW_BUS_W-1:0] tr_ld_deskew;
-  output wire [EYE_W-1:0] tr_ld_early;
-  output wire [EYE_W-1:0] tr_ld_late;
   output wire [TEMP_W-1:0] tr_ld_align;
   output wire [DRIFT_W-1:0] tr_ld_drift_add;
-  output wire tr_ld_shift;  // S moves, F, V, W and the references stay
+  output wire tr_ld_shift;  // only the move counts, S, F, V, W and the references stay
   output wire [FRAC_W-1:0] tr_ld_frac;
   output wire [TRK_WIDTH_W-1:0] tr_ld_width;
   output wire [KREF_W-1:0] tr_ld_kref_e;
@@ -176,9 +186,13 @@ module els_train_load (
   reg ld_valid_q;
   reg [STROBE_W-1:0] ld_strobe_q;
   reg [DESKEW_BUS_W-1:0] ld_deskew_q;
-  reg [EYE_W-1:0] ld_early_q;
-  reg [EYE_W-1:0] ld_late_q;
   reg [TEMP_W-1:0] ld_align_q;
+  reg [FRAC_W-1:0] ld_frac_q;
+  reg [TRK_WIDTH_W-1:0] ld_width_q;
+  reg [KREF_W-1:0] ld_kref_e_q;
+  reg [KREF_W-1:0] ld_kref_l_q;
+  reg ld_kref_ok_q;
+  reg [EDGE_FX_W-1:0] ld_vf_move_q;
   reg signed [DRIFT_W-1:0] ld_drift_add_q;
   reg ld_shift_q;
   reg [TAPS_CK_W-1:0] ld_taps_ck_q;
@@ -194,15 +208,16 @@ module els_train_load (
   reg [TSET_W-1:0] ld_set_q;
   reg signed [MOVE_W-1:0] ld_move_q;
   reg signed [WIDE_W-1:0] ld_set_strobe_q;
-  reg signed [WIDE_W-1:0] ld_set_early_q;
-  reg signed [WIDE_W-1:0] ld_set_late_q;
 
   // STORED SET FIELDS
   wire [STROBE_W-1:0] set_strobe = ld_set_q[TS_STROBE_LSB+:STROBE_W];
   wire [DESKEW_BUS_W-1:0] set_deskew = ld_set_q[TS_DESKEW_LSB+:DESKEW_BUS_W];
-  wire [EYE_W-1:0] set_early = ld_set_q[TS_EARLY_LSB+:EYE_W];
-  wire [EYE_W-1:0] set_late = ld_set_q[TS_LATE_LSB+:EYE_W];
   wire [TEMP_W-1:0] set_align = ld_set_q[TS_ALIGN_LSB+:TEMP_W];
+  wire [FRAC_W-1:0] set_frac = ld_set_q[TS_FRAC_LSB+:FRAC_W];
+  wire [TRK_WIDTH_W-1:0] set_width = ld_set_q[TS_WIDTH_LSB+:TRK_WIDTH_W];
+  wire [KREF_W-1:0] set_kref_e = ld_set_q[TS_KREF_E_LSB+:KREF_W];
+  wire [KREF_W-1:0] set_kref_l = ld_set_q[TS_KREF_L_LSB+:KREF_W];
+  wire set_ref_ok = ld_set_q[TS_REF_OK];
 
   // DRIFT TERM AFTER A TRAINING LOAD
   // The tracker adds the strobe move of a training into R, so the stored set takes R after
@@ -215,7 +230,7 @@ module els_train_load (
   wire [DRIFT_W-1:0] drift_new = (drift_sum > DRIFT_TOP) ? DRIFT_TOP[DRIFT_W-1:0] :
       (drift_sum < DRIFT_BOTTOM) ? DRIFT_BOTTOM[DRIFT_W-1:0] : drift_sum[DRIFT_W-1:0];
   wire signed [DRIFT_W-1:0] strobe_move = $signed(
-      {1'b0, sw_strobe}
+      {1'b0, tw_strobe}
   ) - $signed(
       {1'b0, ld_live_strobe}
   );
@@ -233,7 +248,26 @@ module els_train_load (
     end
   endfunction
 
+  // A reference of the tracker is held to the set's field, KREF_W bits
+  function automatic [KREF_W-1:0] kref_held;
+    input [EDGE_FX_W-1:0] value;
+    begin
+      if (!value[EDGE_FX_W-1] && (value[EDGE_FX_W-2:KREF_W-1] != 0)) begin
+        kref_held = {1'b0, {(KREF_W - 1) {1'b1}}};
+      end else if (value[EDGE_FX_W-1] && !(&value[EDGE_FX_W-2:KREF_W-1])) begin
+        kref_held = {1'b1, {(KREF_W - 1) {1'b0}}};
+      end else begin
+        kref_held = value[KREF_W-1:0];
+      end
+    end
+  endfunction
+
   function automatic [TSET_W-1:0] set_record;
+    input ref_ok;
+    input [TRK_WIDTH_W-1:0] width;
+    input [FRAC_W-1:0] frac;
+    input [KREF_W-1:0] kref_l;
+    input [KREF_W-1:0] kref_e;
     input valid;
     input [DRIFT_W-1:0] drift;
     input [TEMP_W-1:0] align;
@@ -242,7 +276,9 @@ module els_train_load (
     input [DESKEW_BUS_W-1:0] deskew;
     input [STROBE_W-1:0] strobe;
     begin
-      set_record = {valid, drift, align, late, early, deskew, strobe};
+      set_record = {
+        ref_ok, width, frac, kref_l, kref_e, valid, drift, align, late, early, deskew, strobe
+      };
     end
   endfunction
 
@@ -254,9 +290,13 @@ module els_train_load (
       ld_valid_q <= 1'b0;
       ld_strobe_q <= {STROBE_W{1'b0}};
       ld_deskew_q <= {DQ_BITS{DESKEW_HOME}};
-      ld_early_q <= {EYE_W{1'b0}};
-      ld_late_q <= {EYE_W{1'b0}};
       ld_align_q <= {TEMP_W{1'b0}};
+      ld_frac_q <= {FRAC_W{1'b0}};
+      ld_width_q <= {TRK_WIDTH_W{1'b0}};
+      ld_kref_e_q <= {KREF_W{1'b0}};
+      ld_kref_l_q <= {KREF_W{1'b0}};
+      ld_kref_ok_q <= 1'b0;
+      ld_vf_move_q <= {EDGE_FX_W{1'b0}};
       ld_drift_add_q <= {DRIFT_W{1'b0}};
       ld_shift_q <= 1'b0;
       ld_taps_ck_q <= {TAPS_CK_W{1'b0}};
@@ -266,8 +306,6 @@ module els_train_load (
       ld_set_q <= {TSET_W{1'b0}};
       ld_move_q <= {MOVE_W{1'b0}};
       ld_set_strobe_q <= {WIDE_W{1'b0}};
-      ld_set_early_q <= {WIDE_W{1'b0}};
-      ld_set_late_q <= {WIDE_W{1'b0}};
       ld_train_align_q <= {TEMP_W{1'b0}};
       ld_apply_q <= 1'b0;
       ld_wait_q <= {WAIT_W{1'b0}};
@@ -303,14 +341,28 @@ module els_train_load (
         ld_ts_we_q <= 1'b1;
         ld_ts_idx_q <= {ld_cs, ld_ratio};
         ld_ts_wdata_q <= set_record(
-            1'b1, drift_new, ld_train_align_q, sw_late, sw_early, sw_deskew, sw_strobe
+            1'b1,
+            tw_width,
+            tw_frac,
+            tw_kref_l,
+            tw_kref_e,
+            1'b1,
+            drift_new,
+            ld_train_align_q,
+            tw_late,
+            tw_early,
+            sw_deskew,
+            tw_strobe
         );
         ld_valid_q <= 1'b1;
-        ld_strobe_q <= sw_strobe;
+        ld_strobe_q <= tw_strobe;
         ld_deskew_q <= sw_deskew;
-        ld_early_q <= sw_early;
-        ld_late_q <= sw_late;
         ld_align_q <= ld_train_align_q;
+        ld_frac_q <= tw_frac;
+        ld_width_q <= tw_width;
+        ld_kref_e_q <= tw_kref_e;
+        ld_kref_l_q <= tw_kref_l;
+        ld_kref_ok_q <= 1'b1;
         ld_taps_ck_q <= sw_taps_ck;
         ld_eye_early_q <= sw_com_early;
         ld_eye_late_q <= sw_com_late;
@@ -322,6 +374,15 @@ module els_train_load (
         ld_ts_we_q <= 1'b1;
         ld_ts_idx_q <= {ld_cs, ld_old_ratio};
         ld_ts_wdata_q <= set_record(
+            &ld_live_kref_ok,
+            ld_live_width,
+            ld_live_frac,
+            kref_held(
+                ld_live_kref_l
+            ),
+            kref_held(
+                ld_live_kref_e
+            ),
             ld_live_valid,
             ld_live_drift,
             pd_last_code,
@@ -341,28 +402,31 @@ module els_train_load (
       end
       if (ld_set_move) begin
         ld_set_strobe_q <= $signed({3'b000, set_strobe}) + ld_move_q;
-        ld_set_early_q  <= $signed({3'b000, set_early}) + ld_move_q;
-        ld_set_late_q   <= $signed({3'b000, set_late}) + ld_move_q;
       end
+      // The set's fraction, width and references go to the tracker as stored, so a switch away
+      // and back leaves the centre estimate where it was.
       if (ld_set_load) begin
         ld_valid_q <= 1'b1;
         ld_strobe_q <= clamp(ld_set_strobe_q);
         ld_deskew_q <= set_deskew;
-        ld_early_q <= clamp(ld_set_early_q);
-        ld_late_q <= clamp(ld_set_late_q);
         ld_align_q <= set_align;
+        ld_frac_q <= set_frac;
+        ld_width_q <= set_width;
+        ld_kref_e_q <= set_kref_e;
+        ld_kref_l_q <= set_kref_l;
+        ld_kref_ok_q <= set_ref_ok;
         ld_drift_add_q <= {DRIFT_W{1'b0}};
       end
 
       // VERIFY MOVE
+      // The tracker counts the move into R itself, so a shift load adds nothing to the drift.
       if (ld_verify) begin
         ld_valid_q <= 1'b1;
-        ld_strobe_q <= vf_new_strobe;
+        ld_strobe_q <= ld_live_strobe;
         ld_deskew_q <= ld_live_deskew;
-        ld_early_q <= vf_new_early;
-        ld_late_q <= vf_new_late;
         ld_align_q <= ld_live_align;
-        ld_drift_add_q <= vf_shift;
+        ld_vf_move_q <= vf_move;
+        ld_drift_add_q <= {DRIFT_W{1'b0}};
       end
 
       // The retraining after a failed verify, or after a switch found no set, also failed,
@@ -391,19 +455,15 @@ module els_train_load (
   assign tr_ld_valid = ld_valid_q;
   assign tr_ld_strobe = ld_strobe_q;
   assign tr_ld_deskew = ld_deskew_q;
-  assign tr_ld_early = ld_early_q;
-  assign tr_ld_late = ld_late_q;
   assign tr_ld_align = ld_align_q;
   assign tr_ld_drift_add = ld_drift_add_q;
   assign tr_ld_shift = ld_shift_q;
-
-  // Window results are not measured yet, so every load carries no fraction, width or reference
-  assign tr_ld_frac = {FRAC_W{1'b0}};
-  assign tr_ld_width = {TRK_WIDTH_W{1'b0}};
-  assign tr_ld_kref_e = {KREF_W{1'b0}};
-  assign tr_ld_kref_l = {KREF_W{1'b0}};
-  assign tr_ld_kref_ok = 1'b0;
-  assign tr_ld_move = {EDGE_FX_W{1'b0}};
+  assign tr_ld_frac = ld_frac_q;
+  assign tr_ld_width = ld_width_q;
+  assign tr_ld_kref_e = ld_kref_e_q;
+  assign tr_ld_kref_l = ld_kref_l_q;
+  assign tr_ld_kref_ok = ld_kref_ok_q;
+  assign tr_ld_move = ld_vf_move_q;
   assign tr_taps_ck = ld_taps_ck_q;
   assign tr_early = ld_eye_early_q;
   assign tr_late = ld_eye_late_q;

@@ -18,8 +18,14 @@ module els_train_chk (
     tr_reason,
     tr_ld_valid,
     tr_ld_strobe,
-    tr_ld_early,
-    tr_ld_late,
+    tr_ld_deskew,
+    tr_ld_align,
+    tr_ld_frac,
+    tr_ld_width,
+    tr_ld_kref_e,
+    tr_ld_kref_l,
+    tr_ld_kref_ok,
+    tr_ld_move,
     tr_ld_shift,
     tr_ld_drift_add,
     tr_ts_we,
@@ -27,6 +33,10 @@ module els_train_chk (
     tw_done,
     tw_fail,
     tw_strobe,
+    tw_frac,
+    tw_width,
+    tw_kref_e,
+    tw_kref_l,
     tr_vf_done,
     tr_sw_done,
     tr_busy,
@@ -54,8 +64,14 @@ module els_train_chk (
   input logic [REASON_W-1:0] tr_reason;
   input logic tr_ld_valid;
   input logic [STROBE_W-1:0] tr_ld_strobe;
-  input logic [EYE_W-1:0] tr_ld_early;
-  input logic [EYE_W-1:0] tr_ld_late;
+  input logic [DESKEW_BUS_W-1:0] tr_ld_deskew;
+  input logic [TEMP_W-1:0] tr_ld_align;
+  input logic [FRAC_W-1:0] tr_ld_frac;
+  input logic [TRK_WIDTH_W-1:0] tr_ld_width;
+  input logic [KREF_W-1:0] tr_ld_kref_e;
+  input logic [KREF_W-1:0] tr_ld_kref_l;
+  input logic tr_ld_kref_ok;
+  input logic [EDGE_FX_W-1:0] tr_ld_move;
   input logic tr_ld_shift;
   input logic [DRIFT_W-1:0] tr_ld_drift_add;
   input logic tr_ts_we;
@@ -63,6 +79,10 @@ module els_train_chk (
   input logic tw_done;
   input logic tw_fail;
   input logic [STROBE_W-1:0] tw_strobe;
+  input logic [FRAC_W-1:0] tw_frac;
+  input logic [TRK_WIDTH_W-1:0] tw_width;
+  input logic [KREF_W-1:0] tw_kref_e;
+  input logic [KREF_W-1:0] tw_kref_l;
   input logic [CS_PER_CH-1:0] tr_vf_done;
   input logic tr_sw_done;
   input logic [CS_PER_CH-1:0] tr_busy;
@@ -123,9 +143,21 @@ module els_train_chk (
   assert property (tr_done |-> tr_reason == TR_OK);
   a_fail_reason :
   assert property (tr_fail |-> tr_reason != TR_OK);
-  a_load_ordered :
-  assert property (tr_ld_valid && !tr_ld_shift |->
-      (tr_ld_early <= tr_ld_strobe) && (tr_ld_strobe <= tr_ld_late));
+  // The tracker takes a load's fields only with its valid, so they change only then
+  a_load_fields_with_valid :
+  assert property (!$stable(
+      {
+        tr_ld_strobe,
+        tr_ld_deskew,
+        tr_ld_align,
+        tr_ld_frac,
+        tr_ld_width,
+        tr_ld_kref_e,
+        tr_ld_kref_l,
+        tr_ld_kref_ok,
+        tr_ld_move
+      }
+  ) |-> tr_ld_valid);
   a_no_load_in_flight :
   assert property (tr_ld_valid || tr_ts_we |-> !in_flight_q);
 
@@ -139,7 +171,7 @@ module els_train_chk (
   a_window_flat :
   assert property (tr_op_valid && windowing |-> tr_cmp_shift == CMP_SHIFT_NONE);
   a_shift_in_verify :
-  assert property (tr_ld_valid && tr_ld_shift |-> verifying && tr_ld_drift_add != '0);
+  assert property (tr_ld_valid && tr_ld_shift |-> verifying && tr_ld_drift_add == '0);
   c_shift_load :
   cover property (tr_ld_valid && tr_ld_shift);
 
@@ -172,9 +204,17 @@ module els_train_chk (
   assert property (tw_done |-> windowing);
   a_failed_window_no_load :
   assert property (window_failed_q |-> !tr_ld_valid && !(tr_ts_we && tr_ts_wdata[TS_VALID]));
+  wire [STROBE_W-1:0] set_strobe = tr_ts_wdata[TS_STROBE_LSB+:STROBE_W];
+  wire [EYE_W-1:0] set_early = tr_ts_wdata[TS_EARLY_LSB+:EYE_W];
+  wire [EYE_W-1:0] set_late = tr_ts_wdata[TS_LATE_LSB+:EYE_W];
   a_training_load_window :
-  assert property ((tr_job_q == JB_STORE) |=> tr_ld_valid && !tr_ld_shift &&
-      (tr_ld_strobe == tw_strobe) && (tr_ts_wdata[TS_STROBE_LSB+:STROBE_W] == tw_strobe));
+  assert property ((tr_job_q == JB_STORE) |=> tr_ld_valid && !tr_ld_shift && tr_ld_kref_ok &&
+      (tr_ld_strobe == tw_strobe) && (tr_ld_frac == tw_frac) && (tr_ld_width == tw_width) &&
+      (tr_ld_kref_e == tw_kref_e) && (tr_ld_kref_l == tw_kref_l));
+  a_training_set_window :
+  assert property ((tr_job_q == JB_STORE) |=> tr_ts_we && tr_ts_wdata[TS_REF_OK] &&
+      (set_strobe == tw_strobe) && (set_early <= set_strobe) && (set_strobe <= set_late) &&
+      (tr_ts_wdata[TS_FRAC_LSB+:FRAC_W] == tw_frac));
 
   c_fail :
   cover property (tr_fail);

@@ -12,8 +12,21 @@ module els_train_load_chk (
     ld_invalidate,
     ld_set_loaded,
     tr_ts_we,
-    tr_ld_valid
+    tr_ts_wdata,
+    tr_ld_valid,
+    tr_ld_shift,
+    tr_ld_frac,
+    tr_ld_width,
+    tr_ld_kref_e,
+    tr_ld_kref_l,
+    tr_ld_kref_ok,
+    tr_ld_move,
+    ld_set_q,
+    ld_live_kref_ok,
+    vf_move
 );
+
+  `include "els_defs.vh"
 
   input logic clk;
   input logic rst_n;
@@ -27,7 +40,18 @@ module els_train_load_chk (
   input logic ld_invalidate;
   input logic ld_set_loaded;
   input logic tr_ts_we;
+  input logic [TSET_W-1:0] tr_ts_wdata;
   input logic tr_ld_valid;
+  input logic tr_ld_shift;
+  input logic [FRAC_W-1:0] tr_ld_frac;
+  input logic [TRK_WIDTH_W-1:0] tr_ld_width;
+  input logic [KREF_W-1:0] tr_ld_kref_e;
+  input logic [KREF_W-1:0] tr_ld_kref_l;
+  input logic tr_ld_kref_ok;
+  input logic [EDGE_FX_W-1:0] tr_ld_move;
+  input logic [TSET_W-1:0] ld_set_q;
+  input logic [1:0] ld_live_kref_ok;
+  input logic [EDGE_FX_W-1:0] vf_move;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -56,6 +80,22 @@ module els_train_load_chk (
   assert property (ld_store |=> tr_ts_we && tr_ld_valid);
   a_set_moved_in_order :
   assert property (ld_set_move |-> $past(ld_set_read));
+
+  // A set load passes the set's view of the eye as stored, and a write-back stores REF_OK only
+  // when both references are taken.
+  a_set_load_as_stored :
+  assert property (ld_set_load |=> tr_ld_valid && !tr_ld_shift &&
+      (tr_ld_kref_ok == ld_set_q[TS_REF_OK]) &&
+      (tr_ld_frac == ld_set_q[TS_FRAC_LSB+:FRAC_W]) &&
+      (tr_ld_width == ld_set_q[TS_WIDTH_LSB+:TRK_WIDTH_W]) &&
+      (tr_ld_kref_e == ld_set_q[TS_KREF_E_LSB+:KREF_W]) &&
+      (tr_ld_kref_l == ld_set_q[TS_KREF_L_LSB+:KREF_W]));
+  a_write_back_ref_ok :
+  assert property (ld_write_back |=> tr_ts_we && (tr_ts_wdata[TS_REF_OK] == $past(
+      &ld_live_kref_ok
+  )));
+  a_verify_move :
+  assert property (ld_verify |=> tr_ld_valid && tr_ld_shift && (tr_ld_move == $past(vf_move)));
 
 endmodule
 
