@@ -860,16 +860,20 @@ Steps
    deskew code at 16. The strobe is swept upwards from code 0 in steps of 8
    with compare shift 0 until a read fails after a pass. A binary search
    between that pass and that failure (three reads) gives the late edge of
-   the intended beat. The sweep then goes on in steps of 8 from 8 codes
+   the intended beat. The sweep then goes on in steps of 4 from 4 codes
    above that edge with shift +1. When its first read fails, the window was
-   a stray pass of the intended beat, and the sweep returns to shift 0 at
-   the same code. The window of shift +1 ends at two failing reads in a row
-   or at code 255, and a binary search gives its late edge. When the sweep
-   reaches code 255 before a window has closed, the early edge of the
-   intended beat is found by a binary search instead, and the sweep goes
-   down from 8 codes below it with shift -1 to the early edge of the
-   previous beat, found the same way. Taps per beat is the distance between the two edges, and taps
-   per CK is twice that. The clk/4 value is four times taps per beat.
+   a stray pass of the intended beat, and the sweep returns to shift 0 and
+   steps of 8 at the same code. The window of shift +1 ends at two failing
+   reads in a row or at code 255, and a binary search (two reads) gives its
+   late edge. The neighbouring beats keep the step of 4 because a DQ in the
+   noisy zone below the window of the beat after the next one can still
+   take the next beat, and a step of 8 can land there past the two failing
+   reads. When the sweep reaches code 255 before a window has closed, the
+   early edge of the intended beat is found by a binary search instead, and
+   the sweep goes down in steps of 4 from 4 codes below it with shift -1 to
+   the early edge of the previous beat, found the same way. Taps per beat is
+   the distance between the two edges, and taps per CK is twice that. The
+   clk/4 value is four times taps per beat.
 2. Round trip. The cycles from the ``ck_en`` of the first CA period of a
    pattern read to the ``rx_valid`` of its first returned word are written to
    ``CHn.RX_DELAY`` when they are measured. A later failure of the same
@@ -1021,11 +1025,13 @@ the coarse step of step 3 is 7 to 13 codes. The reads per step are at most:
      - Reads
      - Bound
    * - 1, taps per CK
-     - 64
-     - upwards 33 codes, 2 more after the jumps above an edge, two binary
-       searches and the re-read of one stray window; then either a third
-       binary search, or for the previous beat a binary search, 16 codes
-       downwards and another search
+     - 92
+     - with ``L`` the late edge of the intended beat and one stray window:
+       ``L/8 + 2`` reads at step 8, ``(255 - L)/4 + 1`` at step 4 up to code
+       255, the previous beat over ``taps_per_beat/4 + 3`` reads, binary
+       searches of 3, 3 and 2 reads, and 5 for the stray window. The shift +1
+       window reaches code 255 only when ``L + taps_per_beat > 253``, which
+       gives the maximum at 108 taps per beat
    * - 3, strobe
      - 125
      - coarse ``floor(255/s) + 2``, each search ``D + s - 1`` with ``D`` the
@@ -1038,16 +1044,17 @@ the coarse step of step 3 is 7 to 13 codes. The reads per step are at most:
      - 32
      - two zones of 8 codes of 2 reads, 8 bytes each
 
-That is at most 231 reads of 16 bytes and 32 of 8 bytes. At fixed latency 16
+That is at most 259 reads of 16 bytes and 32 of 8 bytes. At fixed latency 16
 and clk/2 a read holds CS# low for ``(CA + 2*16 + D) * 2`` cycles, with
-``CA = 3`` and ``D`` = 8 data periods for 16 bytes or 4 for 8 bytes, 86 or
-78 cycles. With ``T_pat`` as under Entry (the CS# high time, a receive delay
-of up to 31 cycles and the compare), a read takes at most 148 cycles, or
-140 for 8 bytes, and the training at most ``231 * 148 + 32 * 140 = 38,668``
-cycles, the last load and the request taking fewer than 100 more. With the
-device model's receive delay a 16-byte read takes 104 cycles and an 8-byte
-read 96 cycles from one read's start to the next, so the worst case comes to
-about 27,100 cycles.
+``CA = 3`` and ``D`` = 8 data periods for 16 bytes or 4 for 8 bytes, so 86 or
+78 cycles. The next read starts ``max(HMIN, 1) + R + 10`` cycles later, with
+R the receive delay of step 2 and 10 cycles for the compare and the issue of
+the next read. With ``HMIN = 2`` a 16-byte read thus takes ``98 + R`` cycles
+and an 8-byte read ``90 + R``. For the device model (R from 4 to 10) that is
+at most 108 and 100 cycles, and the training takes at most ``259 * 108 + 32
+* 100 = 31,172`` cycles. At the largest receive delay of 31 cycles it takes
+``259 * 129 + 32 * 121 = 37,283`` cycles. The request, the reductions
+between steps and the final load add fewer than 200 cycles.
 
 Outcome
 ~~~~~~~
