@@ -943,10 +943,10 @@ Steps
    deskew codes of step 4, every DQ's own early and late edge is measured
    to a fraction of a tap from pass counts, and the common window is taken
    from them. The reads are the tracker's probe read (8 bytes, four data
-   periods, compare shift 0), but with the same deskew code for all eight
-   rungs of a DQ, so each is a flat read at one strobe code. For every DQ the
-   comparator counts the bytes whose bit matched the pattern, ``n_i`` from 0
-   to 8, as it does for a probe.
+   periods, compare shift 0), but with every DQ at its deskew code of step 4
+   instead of a ladder, so each read samples the eight DQs at one strobe
+   code. For every DQ the comparator counts the bytes whose bit matched the
+   pattern, ``n_i`` from 0 to 8, as it does for a probe.
 
    * Zones. With ``w`` the narrowest per-DQ window of step 3, the early
      zone is the eight codes from ``Q_E = S - floor(w/2) - 4`` and the late
