@@ -990,22 +990,41 @@ Short verify
 
 A short verify checks codes that were loaded without a training, after a ratio
 switch, a wake or an enable. It measures both edges with ladder probes (the
-tracker's probe, described under Drift tracker) and recentres the strobe
-before traffic, in at most 9 pattern reads per device, each of 8 bytes.
+tracker's probe, described under Drift tracker) and moves the tracker's centre
+estimate onto the measured centre before traffic, in at most 9 pattern reads
+per device, each of 8 bytes. What the verify measures goes into the position of
+the estimate, never into the drift rate V, and it is counted once: the wake
+has already applied the predicted offset and the whole taps of F, which the
+rate carried through the sleep, so the verify adds only the shift that neither
+of them saw.
 
-1. Up to four rounds, each an early and a late probe at the current probe
-   codes of the two sides (see Probes under Drift tracker). Each probe gives its error e as
-   the tracker computes it when the side's reference is taken. A side without
-   a reference gives ``e = 0``, unless its probe is saturated, when e is
-   computed with ``K = 0``. Its reading is biased by the residuals of the DQs
-   (design review TR-3), so it only brings an edge back into the ladder, and
-   the tracker's first probes take the reference afterwards. The round's
-   displacement is ``d = (e_E + e_L) / 2``.
-   E, L and S move by ``round(d)`` whole taps (a half rounds up, S held to 0
-   to 255), and the move counts into the drift term R. F, V, W and the
-   references are unchanged. The rounds end after a round with neither probe
-   saturated and ``|d| < 1``.
-2. A read at the live codes (the centre), which must pass on every DQ.
+Rounds
+~~~~~~
+
+1. Up to four rounds, each an early and then a late probe. A probe takes the
+   current probe code of its side (see Probes under Drift tracker) when it is
+   issued, and the late probe is issued after the early one has its result.
+2. Each probe gives its error against the tracker's estimate at its result,
+   ``e = X/8 - K - E`` for an early probe and ``e = X/8 - K - L`` for a late
+   one, with K the reference of the side, or ``K = 0`` when the side has none.
+   A saturated probe gives its error by the same rule, so it pulls the
+   estimate as far as its ladder reaches towards the edge.
+3. The displacement of the round is ``d = (e_E + e_L) / 2``, rounded to the
+   nearest 1/256 tap (a half rounds up). A round whose d is not 0 sends d to
+   the tracker as a shift load. The tracker adds d to F and then applies the
+   whole taps of F to S at once, and those taps count into the drift term R.
+   V, W and the references are unchanged.
+4. The rounds end after a round in which neither probe is saturated and
+   ``|d| < 1`` tap. Both edges then lie within a tap of where the probes were
+   placed, well inside the ladders, where a reading is most accurate, and a
+   further round would only measure the reading noise again. The d of that
+   last round is applied in full like any other, so the live strobe ends at
+   the rounding of the centre that round measured.
+5. A read at the live codes (the centre), which must pass on every DQ.
+
+The probes of a round are picked 24 cycles or more after the shift load of
+the round before, so the tracker must show a shift load in its probe codes
+and edge estimates within 24 cycles of the load leaving the verify.
 
 The verify fails when the fourth round still has a saturated probe or
 ``|d| >= 1``, when any read times out or is cut, when the centre read fails,
@@ -1016,6 +1035,67 @@ training of the CS and sets ``TR_STATUS.RETRAINED``. Each update of
 also fails sets ``ERR.TRAIN_FAIL[c]`` like any failed training, clears the
 live VALID of the CS (its traffic then gets SLVERR) and the VALID of the
 stored set that had been loaded, and sets ``ERR.WAKE_ERR[c]``.
+
+The verify hands each shift load to the training's load step as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``vf_shift``
+     - 1
+     - one-cycle request for a shift load of the CS being verified
+   * - ``vf_move``
+     - ``EDGE_FX_W``
+     - d of the round, signed taps with 8 fraction bits, held from the
+       request until the next request or the next verify
+
+Sides without a reference
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Codes written by firmware and a stored set whose ``REF_OK`` is 0 carry no
+edge references. Such a side probes at its guard code (``TRK_CODES.EARLY -
+2`` or ``TRK_CODES.LATE + 2``), and its error is taken with ``K = 0``, so the
+verify recentres on where the ladders see the two edges. That differs from
+the common window in two ways.
+
+* A probe sees its edge in the noisy zone outside the last code that passed
+  every training read, roughly a tap outside the edge estimate on each side.
+  This part has opposite signs on the two sides and cancels in d. It only
+  widens the measured eye.
+* The ladder reads each DQ at its own rung, so a reading places the edge at
+  the average of the DQ edges, while the common window runs from the latest
+  early edge to the earliest late edge (design review TR-3). This part has the
+  same sign on both sides and goes into d in full. With whole-tap deskew codes
+  each DQ centre lies within half a tap of the strobe, and for DQ windows of
+  equal width the average of the eight centres lies at most 3/8 tap from the
+  middle of the common window.
+
+A verify without references therefore leaves the centre estimate up to about
+3/8 tap from the common window's centre, plus the reading noise. We accept
+this because it is a small part of the error budget (b under one tap), it
+applies only to codes that lack a measurement, and the next training removes
+it. The tracker then forms the references from averaged readings at the new
+centre, so the loop keeps this offset until that training. Taking ``e = 0``
+for such a side instead would ignore every shift within the ladder's reach.
+
+Re-lock time
+~~~~~~~~~~~~
+
+The longest verify has four rounds and the centre read, 9 pattern reads. Each
+read takes at most ``T_pat`` (see Entry under Power management), and each
+round adds at most 40 cycles for its error, displacement, shift load and the
+wait for the tracker, so a verify takes at most ``9 * T_pat + 160`` cycles.
+
+At clk/2 and fixed latency 16 (``CA`` = 3, ``K`` = 2, ``HMIN`` up to 15),
+``T_pat`` is 161 cycles and a verify at most 1,609 cycles. With the apply of
+the pending offset before it (at most 72 cycles) a device is verified within
+1,681 cycles, and the second device on the channel within 3,362 cycles of the
+end of the wake time, under the 4,000-cycle re-lock budget. A verify that
+fails is followed by a full training and is not covered by this budget.
 
 Stored training sets and ratio switching
 ----------------------------------------
