@@ -5,8 +5,6 @@ module els_train_verify (
     vf_start,
     vf_strobe,
     vf_deskew,
-    vf_early,
-    vf_late,
     vf_early_fx,
     vf_late_fx,
     vf_kref_e,
@@ -21,11 +19,8 @@ module els_train_verify (
     tr_res_fail,
     tr_res_pass,
     tr_res_bad,
-    vf_move,
     vf_shift,
-    vf_new_strobe,
-    vf_new_early,
-    vf_new_late,
+    vf_move,
     vf_done,
     vf_pass
 );
@@ -50,23 +45,18 @@ module els_train_verify (
   localparam integer ROUND_W = 2;
   localparam [ROUND_W-1:0] ROUND_LAST = 2'd3;
 
-  // Errors and sums in taps with EDGE_FRAC fraction bits. The sum e_E + e_L is twice the
-  // displacement d, so it carries one more fraction bit of d.
+  // Errors and sums in taps with EDGE_FRAC fraction bits. The sum e_E + e_L is twice d.
   localparam integer ERR_W = EDGE_FX_W + 3;
   localparam integer XK_SHIFT = EDGE_FRAC - 3;  // a reading counts eighths of a tap
-  localparam signed [ERR_W-1:0] SUM_HALF = 256;  // d of one half tap
   localparam signed [ERR_W-1:0] SUM_ONE = 512;  // d of one tap
   localparam signed [ERR_W-1:0] EYE_MIN = 2048;  // eight taps
-  localparam integer MOVE_SHIFT = EDGE_FRAC + 1;
-  localparam integer WIDE_W = STROBE_W + 2;
-  localparam signed [ERR_W-1:0] MOVE_TOP = 255;  // held to the drift range
-  localparam signed [ERR_W-1:0] MOVE_BOTTOM = -255;
+  localparam signed [ERR_W-1:0] MOVE_TOP = (1 <<< (EDGE_FX_W - 1)) - 1;
+  localparam signed [ERR_W-1:0] MOVE_BOTTOM = -(1 <<< (EDGE_FX_W - 1));
 
-  // A shift load passes the load register and the tracker's input and state registers before
-  // the tracker's probe codes show it, one cycle after TRK_CODES. The next probe waits
-  // MOVE_WAIT cycles so that it takes the moved codes.
-  localparam integer WAIT_W = 4;
-  localparam [WAIT_W-1:0] MOVE_WAIT = 4'd10;
+  // The tracker must show a shift load in its probe codes within 24 cycles. The next probe
+  // code is taken MOVE_WAIT + 2 cycles after vf_shift.
+  localparam integer WAIT_W = 5;
+  localparam [WAIT_W-1:0] MOVE_WAIT = 5'd22;
 
   input wire clk;
   input wire rst_n;
@@ -75,9 +65,7 @@ module els_train_verify (
   // TRACKER STATE OF THE CS
   input wire [STROBE_W-1:0] vf_strobe;
   input wire [DESKEW_BUS_W-1:0] vf_deskew;
-  input wire [EYE_W-1:0] vf_early;  // TRK_CODES
-  input wire [EYE_W-1:0] vf_late;
-  input wire [EDGE_FX_W-1:0] vf_early_fx;
+  input wire [EDGE_FX_W-1:0] vf_early_fx;  // E and L at full precision
   input wire [EDGE_FX_W-1:0] vf_late_fx;
   input wire [EDGE_FX_W-1:0] vf_kref_e;
   input wire [EDGE_FX_W-1:0] vf_kref_l;
@@ -94,12 +82,9 @@ module els_train_verify (
   input wire [DQ_BITS*PASS_CNT_W-1:0] tr_res_pass;
   input wire tr_res_bad;
 
-  // MOVES INTO THE TRACKER
-  output wire vf_move;
-  output wire [DRIFT_W-1:0] vf_shift;
-  output wire [STROBE_W-1:0] vf_new_strobe;
-  output wire [EYE_W-1:0] vf_new_early;
-  output wire [EYE_W-1:0] vf_new_late;
+  // SHIFT LOADS INTO THE TRACKER
+  output wire vf_shift;
+  output wire [EDGE_FX_W-1:0] vf_move;  // d, signed
 
   // RESULT
   output wire vf_done;
@@ -116,8 +101,7 @@ module els_train_verify (
   reg [DQ_BITS-1:0] vf_fail_q;
   reg vf_bad_q;
   reg signed [EDGE_FX_W-1:0] vf_edge_q;  // E or L at the result
-  reg signed [EDGE_FX_W-1:0] vf_kref_q;
-  reg vf_kref_ok_q;  // the side's reference is taken
+  reg signed [EDGE_FX_W-1:0] vf_kref_q;  // 0 for a side without a reference
   reg signed [EDGE_FX_W-1:0] vf_width_edge_q;  // the other estimate, for W
   reg signed [READ_W-1:0] vf_reading_q;
   reg vf_sat_q;
@@ -130,13 +114,10 @@ module els_train_verify (
   reg signed [ERR_W-1:0] vf_spread_q;  // e_L - e_E
   reg signed [ERR_W-1:0] vf_width_q;  // W = L - E
   reg [ERR_W-1:0] vf_eye_q;  // signed, W + e_L - e_E
-  reg signed [ERR_W-1:0] vf_round_sum_q;  // e_E + e_L + one half tap of d
   reg vf_settled_q;
-  reg signed [DRIFT_W-1:0] vf_shift_q;
-  reg vf_move_q;
-  reg [STROBE_W-1:0] vf_new_strobe_q;
-  reg [EYE_W-1:0] vf_new_early_q;
-  reg [EYE_W-1:0] vf_new_late_q;
+  reg signed [EDGE_FX_W-1:0] vf_disp_q;  // d of the round
+  reg vf_shift_q;
+  reg signed [EDGE_FX_W-1:0] vf_move_q;
   reg [WAIT_W-1:0] vf_wait_q;
   reg vf_pass_q;
   reg vf_done_q;
@@ -175,35 +156,13 @@ module els_train_verify (
   wire signed [ERR_W-1:0] other_wide = $signed(
       {{(ERR_W - EDGE_FX_W) {vf_width_edge_q[EDGE_FX_W-1]}}, vf_width_edge_q}
   );
-  wire signed [ERR_W-1:0] vf_err_now = (vf_kref_ok_q || vf_sat_q) ? (vf_xk_q - edge_wide) :
-      {ERR_W{1'b0}};
-  wire signed [ERR_W-1:0] move_full = vf_round_sum_q >>> MOVE_SHIFT;
-  wire signed [DRIFT_W-1:0] move_held = (move_full > MOVE_TOP) ? MOVE_TOP[DRIFT_W-1:0] :
-      ((move_full < MOVE_BOTTOM) ? MOVE_BOTTOM[DRIFT_W-1:0] : move_full[DRIFT_W-1:0]);
+  wire signed [ERR_W-1:0] vf_err_now = vf_xk_q - edge_wide;
+
+  // d to the nearest 1/256 tap, a half up
+  wire signed [ERR_W-1:0] disp_full = (vf_sum_q + 1) >>> 1;
+  wire signed [EDGE_FX_W-1:0] disp_held = (disp_full > MOVE_TOP) ? MOVE_TOP[EDGE_FX_W-1:0] :
+      ((disp_full < MOVE_BOTTOM) ? MOVE_BOTTOM[EDGE_FX_W-1:0] : disp_full[EDGE_FX_W-1:0]);
   wire settled = !vf_sat_e_q && !vf_sat_l_q && (vf_sum_q > -SUM_ONE) && (vf_sum_q < SUM_ONE);
-  wire signed [WIDE_W-1:0] shift_wide = $signed(
-      {{(WIDE_W - DRIFT_W) {vf_shift_q[DRIFT_W-1]}}, vf_shift_q}
-  );
-
-  function automatic [STROBE_W-1:0] clamp;
-    input signed [WIDE_W-1:0] value;
-    begin
-      if (value < 0) begin
-        clamp = {STROBE_W{1'b0}};
-      end else if (value > 255) begin
-        clamp = {STROBE_W{1'b1}};
-      end else begin
-        clamp = value[STROBE_W-1:0];
-      end
-    end
-  endfunction
-
-  function automatic signed [WIDE_W-1:0] widen;
-    input [STROBE_W-1:0] code;
-    begin
-      widen = $signed({2'b00, code});
-    end
-  endfunction
 
   // SEQUENCE
   always @(posedge clk or negedge rst_n) begin
@@ -220,7 +179,6 @@ module els_train_verify (
       vf_bad_q <= 1'b0;
       vf_edge_q <= {EDGE_FX_W{1'b0}};
       vf_kref_q <= {EDGE_FX_W{1'b0}};
-      vf_kref_ok_q <= 1'b0;
       vf_width_edge_q <= {EDGE_FX_W{1'b0}};
       vf_reading_q <= {READ_W{1'b0}};
       vf_sat_q <= 1'b0;
@@ -233,19 +191,16 @@ module els_train_verify (
       vf_spread_q <= {ERR_W{1'b0}};
       vf_width_q <= {ERR_W{1'b0}};
       vf_eye_q <= {ERR_W{1'b0}};
-      vf_round_sum_q <= {ERR_W{1'b0}};
       vf_settled_q <= 1'b0;
-      vf_shift_q <= {DRIFT_W{1'b0}};
-      vf_move_q <= 1'b0;
-      vf_new_strobe_q <= {STROBE_W{1'b0}};
-      vf_new_early_q <= {EYE_W{1'b0}};
-      vf_new_late_q <= {EYE_W{1'b0}};
+      vf_disp_q <= {EDGE_FX_W{1'b0}};
+      vf_shift_q <= 1'b0;
+      vf_move_q <= {EDGE_FX_W{1'b0}};
       vf_wait_q <= {WAIT_W{1'b0}};
       vf_pass_q <= 1'b0;
       vf_done_q <= 1'b0;
     end else begin
-      vf_done_q <= 1'b0;
-      vf_move_q <= 1'b0;
+      vf_done_q  <= 1'b0;
+      vf_shift_q <= 1'b0;
       case (vf_state_q)
         VS_IDLE: begin
           if (vf_start) begin
@@ -279,10 +234,8 @@ module els_train_verify (
             vf_width_edge_q <= $signed(vf_late_q ? vf_early_fx : vf_late_fx);
             if (vf_late_q) begin
               vf_kref_q <= vf_kref_ok[1] ? $signed(vf_kref_l) : {EDGE_FX_W{1'b0}};
-              vf_kref_ok_q <= vf_kref_ok[1];
             end else begin
               vf_kref_q <= vf_kref_ok[0] ? $signed(vf_kref_e) : {EDGE_FX_W{1'b0}};
-              vf_kref_ok_q <= vf_kref_ok[0];
             end
             vf_state_q <= vf_centre_q ? VS_CENTRE : VS_READING;
           end
@@ -298,8 +251,6 @@ module els_train_verify (
           vf_xk_q <= reading_fx - kref_wide;
           vf_state_q <= VS_ERROR;
         end
-        // Without a reference an unsaturated reading is biased by the DQ residuals, so
-        // only an edge outside the ladder moves the strobe.
         VS_ERROR: begin
           if (vf_late_q) begin
             vf_err_l_q <= vf_err_now;
@@ -318,24 +269,26 @@ module els_train_verify (
         VS_SUM: begin
           vf_sum_q <= vf_err_e_q + vf_err_l_q;
           vf_spread_q <= vf_err_l_q - vf_err_e_q;
-          vf_round_sum_q <= vf_err_e_q + vf_err_l_q + SUM_HALF;
           vf_state_q <= VS_JUDGE;
         end
         VS_JUDGE: begin
           vf_eye_q <= vf_width_q + vf_spread_q;
           vf_settled_q <= settled;
-          vf_shift_q <= move_held;
+          vf_disp_q <= disp_held;
           vf_state_q <= VS_MOVE;
         end
 
-        // MOVE OF S, E AND L
+        // SHIFT LOAD
+        // vf_move changes only with a request, so it holds while the load is pending.
         VS_MOVE: begin
-          vf_new_strobe_q <= clamp(widen(vf_strobe) + shift_wide);
-          vf_new_early_q <= clamp(widen(vf_early) + shift_wide);
-          vf_new_late_q <= clamp(widen(vf_late) + shift_wide);
-          vf_move_q <= (vf_shift_q != {DRIFT_W{1'b0}});
-          vf_wait_q <= MOVE_WAIT;
-          vf_state_q <= VS_WAIT;
+          if (vf_disp_q != {EDGE_FX_W{1'b0}}) begin
+            vf_shift_q <= 1'b1;
+            vf_move_q  <= vf_disp_q;
+            vf_wait_q  <= MOVE_WAIT;
+            vf_state_q <= VS_WAIT;
+          end else begin
+            vf_state_q <= VS_NEXT;
+          end
         end
         VS_WAIT: begin
           if (vf_wait_q != {WAIT_W{1'b0}}) begin
@@ -374,11 +327,8 @@ module els_train_verify (
   assign vf_rd_req = (vf_state_q == VS_READ);
   assign vf_rd_strobe = vf_code_q;
   assign vf_rd_deskew = vf_deskew_q;
-  assign vf_move = vf_move_q;
   assign vf_shift = vf_shift_q;
-  assign vf_new_strobe = vf_new_strobe_q;
-  assign vf_new_early = vf_new_early_q;
-  assign vf_new_late = vf_new_late_q;
+  assign vf_move = vf_move_q;
   assign vf_done = vf_done_q;
   assign vf_pass = vf_pass_q;
 
