@@ -49,6 +49,7 @@ module els_train_verify (
   localparam integer ERR_W = EDGE_FX_W + 3;
   localparam integer XK_SHIFT = EDGE_FRAC - 3;  // a reading counts eighths of a tap
   localparam signed [ERR_W-1:0] SUM_ONE = 512;  // d of one tap
+  localparam signed [ERR_W-1:0] SUM_ROUND = 1;  // half of the last bit of d
   localparam signed [ERR_W-1:0] EYE_MIN = 2048;  // eight taps
   localparam signed [ERR_W-1:0] MOVE_TOP = (1 <<< (EDGE_FX_W - 1)) - 1;
   localparam signed [ERR_W-1:0] MOVE_BOTTOM = -(1 <<< (EDGE_FX_W - 1));
@@ -111,6 +112,7 @@ module els_train_verify (
   reg vf_sat_e_q;
   reg vf_sat_l_q;
   reg signed [ERR_W-1:0] vf_sum_q;
+  reg signed [ERR_W-1:0] vf_sum_up_q;  // rounding of d
   reg signed [ERR_W-1:0] vf_spread_q;  // e_L - e_E
   reg signed [ERR_W-1:0] vf_width_q;  // W = L - E
   reg [ERR_W-1:0] vf_eye_q;  // signed, W + e_L - e_E
@@ -159,7 +161,7 @@ module els_train_verify (
   wire signed [ERR_W-1:0] vf_err_now = vf_xk_q - edge_wide;
 
   // d to the nearest 1/256 tap, a half up
-  wire signed [ERR_W-1:0] disp_full = (vf_sum_q + 1) >>> 1;
+  wire signed [ERR_W-1:0] disp_full = vf_sum_up_q >>> 1;
   wire signed [EDGE_FX_W-1:0] disp_held = (disp_full > MOVE_TOP) ? MOVE_TOP[EDGE_FX_W-1:0] :
       ((disp_full < MOVE_BOTTOM) ? MOVE_BOTTOM[EDGE_FX_W-1:0] : disp_full[EDGE_FX_W-1:0]);
   wire settled = !vf_sat_e_q && !vf_sat_l_q && (vf_sum_q > -SUM_ONE) && (vf_sum_q < SUM_ONE);
@@ -188,6 +190,7 @@ module els_train_verify (
       vf_sat_e_q <= 1'b0;
       vf_sat_l_q <= 1'b0;
       vf_sum_q <= {ERR_W{1'b0}};
+      vf_sum_up_q <= {ERR_W{1'b0}};
       vf_spread_q <= {ERR_W{1'b0}};
       vf_width_q <= {ERR_W{1'b0}};
       vf_eye_q <= {ERR_W{1'b0}};
@@ -268,6 +271,7 @@ module els_train_verify (
         // DISPLACEMENT AND EYE OF THE ROUND
         VS_SUM: begin
           vf_sum_q <= vf_err_e_q + vf_err_l_q;
+          vf_sum_up_q <= vf_err_e_q + vf_err_l_q + SUM_ROUND;
           vf_spread_q <= vf_err_l_q - vf_err_e_q;
           vf_state_q <= VS_JUDGE;
         end

@@ -87,12 +87,12 @@ module els_train_verify_chk (
   logic [3:0] probes_q;  // probe results since the start or the last shift load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reads_q <= '0;
-      moves_q <= '0;
+      reads_q  <= '0;
+      moves_q  <= '0;
       probes_q <= '0;
     end else if (vf_start && vf_state_q == VS_IDLE) begin
-      reads_q <= '0;
-      moves_q <= '0;
+      reads_q  <= '0;
+      moves_q  <= '0;
       probes_q <= '0;
     end else begin
       if (vf_rd_done && reads_q != '1) reads_q <= reads_q + 1'b1;
@@ -122,7 +122,7 @@ module els_train_verify_chk (
 
   // The next probe takes its code after the tracker has had 24 cycles for the load
   a_wait_after_shift :
-  assert property (vf_shift |-> !(vf_state_q == VS_ISSUE) [*24]);
+  assert property (vf_shift |-> !(vf_state_q == VS_ISSUE) [* 24]);
 
   // OUTCOMES
   // A cut or timed-out read ends the verify as failed. A pass needs a centre read, which only a
