@@ -993,10 +993,10 @@ switch, a wake or an enable. It measures both edges with ladder probes (the
 tracker's probe, described under Drift tracker) and moves the tracker's centre
 estimate onto the measured centre before traffic, in at most 9 pattern reads
 per device, each of 8 bytes. What the verify measures goes into the position of
-the estimate, never into the drift rate V, and it is counted once: the wake
-has already applied the predicted offset and the whole taps of F, which the
-rate carried through the sleep, so the verify adds only the shift that neither
-of them saw.
+the estimate, never into the drift rate V. It is counted once, because the
+wake has already applied the predicted offset and the whole taps of F that
+the rate carried through the sleep, so the verify adds only the shift that
+neither of them saw.
 
 Rounds
 ~~~~~~
