@@ -1012,8 +1012,9 @@ Rounds
 3. The displacement of the round is ``d = (e_E + e_L) / 2``, rounded to the
    nearest 1/256 tap (a half rounds up). A round whose d is not 0 sends d to
    the tracker as a shift load. The tracker adds d to F and then applies the
-   whole taps of F to S at once, and those taps count into the drift term R.
-   V, W and the references are unchanged.
+   estimate at once, as at a wake (see Drift tracker), and the taps that S
+   takes from F count into the drift term R. V, W and the references are
+   unchanged.
 4. The rounds end after a round in which neither probe is saturated and
    ``|d| < 1`` tap. Both edges then lie within a tap of where the probes were
    placed, well inside the ladders, where a reading is most accurate, and a
