@@ -1141,12 +1141,22 @@ A probe that is cut at the CS# limit or times out gives no reading.
 
 Early and late probes alternate per CS, one every ``PERIOD`` cycles. The due
 times lie on a free-running grid, so a late probe does not push the next one
-back. A probe runs only in an idle slot, in which the queue is empty and no
+back.
+
+A due probe is picked in an idle slot, in which the queue is empty and no
 burst, training, verify or maintenance op runs. A probe that has waited
-``STARVE`` cycles without an idle slot takes the next burst boundary instead,
-and ``TRK_STARVED`` counts it. A probe is withdrawn when the power manager
-starts to hold its CS, and its result is dropped when the codes of its CS were
-loaded or written after it was picked.
+``STARVE`` cycles from its due point without an idle slot is picked at the next
+burst boundary instead, and ``TRK_STARVED`` counts it. A picked probe keeps its
+place until the channel's probe allowance covers its bound (see Probe
+allowance). That wait is not counted as starvation. Once the allowance is
+there, the probe runs at the next burst boundary, whether the slot is idle or
+not: traffic is held from the point the running burst can take no further
+chained piece, and the channel takes the probe once the sequencer is idle, so
+a probe never waits behind a burst after it has been taken. A picked probe that
+has not been taken is withdrawn when a sleep entry begins (see Entry) or when
+the power manager starts to hold its CS. Its CS then waits for its next due
+point. The result of a probe is dropped when the codes of its CS were loaded or
+written after it was picked.
 
 After a training or a set load the CS acquires: its next ``ACQ_PROBES``
 probes come at a period of ``PERIOD >> ACQ_SHIFT`` cycles, on a grid that
@@ -1213,6 +1223,90 @@ stays 0 until the answer has arrived, and it is then computed from the latest
 prediction. A firmware write of the live codes zeroes the pending offset and
 sets REF to the latest prediction. While the predictor is disabled there is no
 pending offset.
+
+Probe allowance
+~~~~~~~~~~~~~~~
+
+Every channel keeps a probe allowance that limits the channel time its
+tracker probes take. The allowance is a count of cycles with 12 fraction bits.
+It gains ``SHARE / 4096`` cycle in every cycle (``TRK_ALLOW.SHARE`` of the
+channel, 77 at reset, which is 1.88%), and every tracker probe, acquisition
+probes included, pays one cycle for each cycle of its channel time. Training
+and verify reads do not draw on it. The allowance is 0 after reset and
+``TRK_ALLOW.LEVEL`` reads its whole cycles.
+
+The channel takes a tracker probe only when the allowance is at least the
+probe's bound ``B``, and a probe's channel time never exceeds ``B``, so the
+allowance never goes below zero. The probes of a channel therefore take at
+most ``SHARE / 4096`` of its cycles counted from reset, and at most that share
+plus the cap in any window. With ``SHARE`` = 0 no tracker probe runs.
+
+Channel time
+  A probe's channel time starts in the cycle its CS# falls. It ends in the
+  first cycle in which both of these hold: both CS# have been high for
+  ``max(HMIN, 1)`` cycles, and the probe's last word returned (``rx_valid``)
+  at least 5 cycles earlier. It also ends in a cycle in which the next burst's
+  CS# falls, if that comes first. The probe pays for every cycle from its
+  start up to, not including, its end. With ``t_fall`` the cycle CS# falls,
+  ``t_rise`` the first cycle both CS# are high again and ``t_last`` the cycle
+  of the last word, that is ``max(t_rise + max(HMIN, 1), t_last + 5) - t_fall``
+  cycles. The 5 cycles after the last word are the read path's drain, after
+  which the sequencer can start the next op.
+
+Bound
+  A tracker probe has a CS# limit of its own, ``L = min(CS_MAX, (2*LAT + 10)
+  * K + 1)`` cycles: the longest CA phase (4 periods), both latency counts in
+  either latency mode, the 4 data periods and 2 spare periods for RWDS pauses.
+  A probe that would pass ``L`` is cut and gives no reading, like a probe cut
+  at ``CS_MAX``. The bound is ``B = L + 36 - K``: after CS# rises the last
+  word returns at most ``31 - K`` cycles later, because the channel allows a
+  receive delay of at most 31 cycles, and the drain adds 5. ``HMIN`` is at
+  most 15 and always fits in that time. ``LAT``, ``CS_MAX`` and ``K`` are
+  those of the probe's CS.
+
+Cap
+  The allowance gains only while its whole part is below the cap, the larger
+  ``B`` of the enabled CS of the channel. It can pass the cap by two gains,
+  less than one eighth of a cycle, so ``TRK_ALLOW.LEVEL`` never reads more
+  than the cap. A full allowance pays for one probe, so probes do not bunch
+  after a long wait, and the share in a window exceeds ``SHARE / 4096`` by at
+  most the cap.
+
+The figures for one device per channel at clk/2 (``K`` = 2) with fixed
+latency 6, ``HMIN`` up to 7 and the PHY model's receive delay ``r`` of 4 to 10
+cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Quantity
+     - Value
+     - Note
+   * - CS# low of a probe
+     - 39 cycles
+     - 3 CA, 12 latency and 4 data periods, plus one cycle
+   * - Channel time
+     - 46 to 52 cycles
+     - ``39 + r + 3``
+   * - ``L``, ``B`` and cap
+     - 45, 79, 79 cycles
+     -
+   * - Allowance gained per 3,000 cycles
+     - 56.4 cycles
+     - one probe every ``PERIOD`` = 3,000 cycles finds it full
+   * - Probes sustained
+     - one per 2,660 cycles
+     - at 50 cycles a probe
+   * - Share in 100,000 cycles
+     - at most 1.96%
+     - ``1.88% + 79 / 100,000``
+
+An acquisition probes faster than the allowance pays for once it has spent
+the cap, so its probes come at the sustained rate, about one per 2,660 cycles
+here, and normal probing leaves room for about 4 extra probes per 100,000
+cycles. Two devices on a channel, or clk/4, share the allowance at a longer
+``PERIOD``.
 
 Drift predictor
 ---------------
@@ -1281,7 +1375,13 @@ When ``pwr_req`` rises:
 * ``sys_awready`` and ``xip_arready`` fall at once. ``sys_arready`` falls
   once every accepted write has all its data (design review DR-16). W, R and
   B keep flowing.
-* Prefetch and tracker probes stop. The entry starts only when no training,
+* Prefetch and tracker probes stop. No tracker probe's CS# falls later than
+  ``6 + max(HMIN, 1)`` cycles after the first rising edge of ``clk`` at which
+  ``pwr_req`` is high, with ``HMIN`` of the probe's CS. A probe that the
+  channel took before that still runs. The channel takes a probe only with
+  the sequencer idle, so its CS# falls at most ``5 + max(HMIN, 1)`` cycles
+  after the take. A probe picked but not taken is withdrawn, and no probe is
+  picked again until ``pwr_ack`` has fallen. The entry starts only when no training,
   verify or ratio switch runs or waits on either channel.
 * The entry starts when both channels are idle (queues empty, nothing
   outstanding on either port, no op running on the PHY), no commit holds
