@@ -2,7 +2,14 @@
 module els_mnt_arb_formal (
     clk,
     rst_n,
+    cfg_allow_share,
+    cfg_en,
+    cfg_lat,
+    cfg_ck_div,
+    cfg_cs_max,
+    cfg_hmin,
     pm_block,
+    pm_close,
     tr_lock,
     pm_op_valid,
     pm_op_kind,
@@ -16,17 +23,24 @@ module els_mnt_arb_formal (
     dt_op_valid,
     dt_op_cs,
     sc_mt_ready,
+    sq_idle,
+    sq_burst_open,
     sq_mt_end,
     rp_cmp_valid,
     rp_cmp_fail,
     rp_cmp_pass,
-    rp_cpl_status
+    rp_cpl_status,
+    phy_cs_n,
+    phy_ck_en,
+    phy_rx_valid
 );
 
   `include "els_defs.vh"
 
-  // Scheduler bounds: an offer is refused at most TAKE_MAX cycles in a row,
-  // and a taken op ends at most RUN_MAX cycles after the take. A probe never
+  // Scheduler bounds: an offer whose owner asks is not taken for at most
+  // TAKE_MAX cycles in a row, a probe's hidden while the sequencer is busy
+  // included, and a taken op ends at most RUN_MAX cycles after the take. A
+  // probe never
   // waits behind a refused offer, because any other offer is withdrawn once
   // its owner is no longer eligible, at once when the owner lets go and one
   // cycle later when its CS is blocked. An offer can be taken in that cycle.
@@ -38,7 +52,14 @@ module els_mnt_arb_formal (
 
   input logic clk;
   input logic rst_n;
+  input logic [ALLOW_SHARE_W-1:0] cfg_allow_share;
+  input logic [CS_PER_CH-1:0] cfg_en;
+  input logic [CS_PER_CH*LAT_W-1:0] cfg_lat;
+  input logic [CS_PER_CH-1:0] cfg_ck_div;
+  input logic [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
+  input logic [CS_PER_CH*CS_HMIN_W-1:0] cfg_hmin;
   input logic [CS_PER_CH-1:0] pm_block;
+  input logic pm_close;
   input logic tr_lock;
   input logic pm_op_valid;
   input logic [OP_KIND_W-1:0] pm_op_kind;
@@ -52,11 +73,16 @@ module els_mnt_arb_formal (
   input logic dt_op_valid;
   input logic dt_op_cs;
   input logic sc_mt_ready;
+  input logic sq_idle;
+  input logic sq_burst_open;
   input logic sq_mt_end;
   input logic rp_cmp_valid;
   input logic [DQ_BITS-1:0] rp_cmp_fail;
   input logic [DQ_BITS*PASS_CNT_W-1:0] rp_cmp_pass;
   input logic [CPL_W-1:0] rp_cpl_status;
+  input logic [CS_PER_CH-1:0] phy_cs_n;
+  input logic phy_ck_en;
+  input logic phy_rx_valid;
 
   // DESIGN
   logic pm_op_ready;
@@ -82,12 +108,22 @@ module els_mnt_arb_formal (
   logic [STROBE_W-1:0] ma_strobe;
   logic [DESKEW_BUS_W-1:0] ma_deskew;
   logic ma_busy;
+  logic ma_hold;
+  logic [CS_PER_CH*CS_MAX_W-1:0] ma_cs_max;
+  logic [ALLOW_LEVEL_W-1:0] ma_allow_level;
 
   els_mnt_arb u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pm_block      (pm_block),
-      .tr_lock       (tr_lock),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_allow_share(cfg_allow_share),
+      .cfg_en         (cfg_en),
+      .cfg_lat        (cfg_lat),
+      .cfg_ck_div     (cfg_ck_div),
+      .cfg_cs_max     (cfg_cs_max),
+      .cfg_hmin       (cfg_hmin),
+      .pm_block       (pm_block),
+      .pm_close       (pm_close),
+      .tr_lock        (tr_lock),
       .dt_strobe     ('0),
       .dt_deskew     ('0),
       .pm_op_valid   (pm_op_valid),
@@ -131,11 +167,19 @@ module els_mnt_arb_formal (
       .ma_strobe     (ma_strobe),
       .ma_deskew     (ma_deskew),
       .ma_busy       (ma_busy),
+      .ma_hold       (ma_hold),
+      .ma_cs_max     (ma_cs_max),
+      .ma_allow_level(ma_allow_level),
+      .sq_idle       (sq_idle),
+      .sq_burst_open (sq_burst_open),
       .sq_mt_end     (sq_mt_end),
       .rp_cmp_valid  (rp_cmp_valid),
       .rp_cmp_fail   (rp_cmp_fail),
       .rp_cmp_pass   (rp_cmp_pass),
-      .rp_cpl_status (rp_cpl_status)
+      .rp_cpl_status (rp_cpl_status),
+      .phy_cs_n      (phy_cs_n),
+      .phy_ck_en     (phy_ck_en),
+      .phy_rx_valid  (phy_rx_valid)
   );
 
   // RESET IN THE FIRST CYCLE ONLY
@@ -148,6 +192,7 @@ module els_mnt_arb_formal (
   // It holds one taken op and reports its end once, a compare result for a
   // pattern read and an op end for the others.
   wire take = ma_valid && sc_mt_ready;
+  wire asking = u_dut.offer && u_dut.owner_asks;
   wire sched_end = sq_mt_end || rp_cmp_valid;
   logic sched_op_q;
   logic sched_pat_q;
@@ -166,7 +211,7 @@ module els_mnt_arb_formal (
       end else if (sched_end) begin
         sched_op_q <= 1'b0;
       end
-      refuse_q <= (ma_valid && !sc_mt_ready) ? refuse_q + 1'b1 : '0;
+      refuse_q <= (asking && !take) ? refuse_q + 1'b1 : '0;
       busy_q   <= (sched_op_q && !sched_end) ? busy_q + 1'b1 : '0;
     end
   end
@@ -175,8 +220,18 @@ module els_mnt_arb_formal (
     assume (!sq_mt_end || (sched_op_q && !sched_pat_q));
     assume (!rp_cmp_valid || (sched_op_q && sched_pat_q));
     assume (!sc_mt_ready || !sched_op_q);
-    assume (!(ma_valid && refuse_q == CNT_W'(TAKE_MAX)) || sc_mt_ready);
+    assume (!(asking && refuse_q == CNT_W'(TAKE_MAX)) || (sc_mt_ready && sq_idle));
     assume (!(sched_op_q && busy_q == CNT_W'(RUN_MAX)) || sched_end);
+  end
+
+  // CONFIGURATION
+  // It changes only at a commit, with the channel idle, so it is held for the whole run.
+  localparam integer CFG_W = ALLOW_SHARE_W + CS_PER_CH * (2 + LAT_W + CS_MAX_W + CS_HMIN_W);
+  wire [CFG_W-1:0] cfg = {cfg_allow_share, cfg_en, cfg_lat, cfg_ck_div, cfg_cs_max, cfg_hmin};
+  logic [CFG_W-1:0] cfg_q;
+  always_ff @(posedge clk) cfg_q <= cfg;
+  always_comb begin
+    if (run) assume (cfg == cfg_q);
   end
 
   // REQUESTERS
@@ -217,7 +272,7 @@ module els_mnt_arb_formal (
   wire pm_elig = pm_op_valid;
   wire tr_elig = tr_op_valid && !pm_block[tr_op_cs];
   wire mt_elig = mt_valid && !pm_block[mt_cs];
-  wire dt_elig = dt_op_valid && !tr_lock && !pm_block[dt_op_cs];
+  wire dt_elig = dt_op_valid && !tr_lock && !pm_close && !pm_block[dt_op_cs] && u_dut.al_ok;
   wire [3:0] elig = {dt_elig, mt_elig, tr_elig, pm_elig};
   wire [3:0] above = {pm_elig || tr_elig || mt_elig, pm_elig || tr_elig, pm_elig, 1'b0};
   wire [3:0] grant = {dt_op_ready, mt_ready, tr_op_ready, pm_op_ready};
@@ -233,7 +288,7 @@ module els_mnt_arb_formal (
   end
 
   wire [3:0] grantable = {
-    dt_op_valid && !tr_lock && !block_q[dt_op_cs],
+    dt_op_valid && !tr_lock && !pm_close && !block_q[dt_op_cs] && u_dut.al_ok,
     mt_valid && !block_q[mt_cs],
     tr_op_valid && !block_q[tr_op_cs],
     pm_op_valid
@@ -377,7 +432,7 @@ module els_mnt_arb_formal (
   // adds at most two.
   logic [CNT_W-1:0] wait_q[4];
   logic [CNT_W-1:0] own_q[4];
-  wire sched_turn = (ma_valid && !sc_mt_ready) || u_dut.ma_state_q == 2'd2;
+  wire sched_turn = (asking && !take) || u_dut.ma_state_q == 2'd2;
   for (genvar g = 0; g < 4; g++) begin : g_wait
     localparam integer BOUND = (g == 3) ? WAIT_PROBE : WAIT_MAX;
     wire waiting = elig[g] && !above[g] && !grant[g];
@@ -400,9 +455,36 @@ module els_mnt_arb_formal (
     end
   end
 
+  // PROBE ALLOWANCE
+  // With the allowance's level kept, a charge never takes it below zero. The
+  // level always covers what the probe in flight may still be charged, which
+  // is the invariant that carries the proof.
+`ifdef ALLOW_PROOF
+  always_comb begin
+    if (run) begin
+      assert (!u_dut.u_allow.al_level_q[ALLOW_LEVEL_W+ALLOW_FRAC]);
+      assert (u_dut.u_allow.al_level_q >= $signed({1'b0, u_dut.u_allow.al_left_q, ALLOW_FRAC'(0)}));
+    end
+  end
+`endif
+
+  // A probe is taken only with the allowance covering it and the sequencer
+  // idle, and never once pm_close is up
+  always_comb begin
+    if (run) begin
+      assert (!dt_op_ready || (u_dut.al_ok && sq_idle && !pm_close));
+      assert (!ma_hold || (u_dut.ma_state_q == 2'd1 && u_dut.ma_owner_q == 2'd3 && !ma_valid));
+    end
+  end
+
   // REACHABILITY
+  logic hold_q;
+  always_ff @(posedge clk) hold_q <= ma_hold;
+
   always_ff @(posedge clk) begin
     if (run) begin
+      cover (dt_op_ready && hold_q);
+      cover (u_dut.withdraw && u_dut.ma_owner_q == 2'd3 && pm_close);
       cover (wait_q[3] == CNT_W'(WAIT_PROBE) && dt_op_ready);
       cover (wait_q[2] == CNT_W'(WAIT_MAX) && mt_ready);
       cover (wait_q[0] == CNT_W'(WAIT_MAX) && pm_op_ready);

@@ -452,6 +452,8 @@ module els_chan (
   wire [STROBE_W-1:0] ma_strobe;
   wire [DESKEW_BUS_W-1:0] ma_deskew;
   wire ma_busy;
+  wire ma_hold;
+  wire [CS_PER_CH*CS_MAX_W-1:0] ma_cs_max;
 
   // TRAINING AND TRACKER
   wire tr_op_valid;
@@ -589,7 +591,7 @@ module els_chan (
       .rp_cpl_valid (rp_cpl_valid),
       .rp_cpl_status(rp_cpl_status),
       .rp_cpl_bytes (rp_cpl_bytes),
-      .sc_hold      (pm_hold || tr_hold),
+      .sc_hold      (pm_hold || tr_hold || ma_hold),
       .sc_block     (pm_block | tr_block),
       .mt_valid     (ma_valid),
       .mt_ready     (sc_mt_ready),
@@ -639,15 +641,18 @@ module els_chan (
   );
 
   // SEQUENCER
+  // Training forces the ratio of a CS it switches
+  wire [CS_PER_CH-1:0] ch_ck_div = (cfg_ck_div & ~tr_ck_force) | (tr_ck_ratio & tr_ck_force);
+
   els_seq u_seq (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_var_lat    (cfg_var_lat),
       .cfg_lat        (cfg_lat),
-      .cfg_ck_div     ((cfg_ck_div & ~tr_ck_force) | (tr_ck_ratio & tr_ck_force)),
+      .cfg_ck_div     (ch_ck_div),
       .cfg_wrap_lg    (cfg_wrap_lg),
       .cfg_page_lg    (cfg_page_lg),
-      .cfg_cs_max     (cfg_cs_max),
+      .cfg_cs_max     (ma_cs_max),
       .cfg_hmin       (cfg_hmin),
       .cfg_timeout    (cfg_timeout),
       .cfg_wake_pulse (cfg_wake_pulse),
@@ -789,12 +794,17 @@ module els_chan (
   els_mnt_arb u_mnt_arb (
       .clk            (clk),
       .rst_n          (rst_n),
+      .cfg_allow_share(cfg_allow_share),
+      .cfg_en         (cfg_en),
+      .cfg_lat        (cfg_lat),
+      .cfg_ck_div     (ch_ck_div),
+      .cfg_cs_max     (cfg_cs_max),
+      .cfg_hmin       (cfg_hmin),
       .pm_block       (pm_block),
+      .pm_close       (pm_close),
       .tr_lock        (tr_lock),
       .dt_strobe      (dt_strobe),
       .dt_deskew      (dt_deskew),
-      .cfg_allow_share(cfg_allow_share),
-      .ma_allow_level (ma_allow_level),
       .pm_op_valid    (pm_op_valid),
       .pm_op_ready    (pm_op_ready),
       .pm_op_kind     (pm_op_kind),
@@ -836,11 +846,19 @@ module els_chan (
       .ma_strobe      (ma_strobe),
       .ma_deskew      (ma_deskew),
       .ma_busy        (ma_busy),
+      .ma_hold        (ma_hold),
+      .ma_cs_max      (ma_cs_max),
+      .ma_allow_level (ma_allow_level),
+      .sq_idle        (sq_idle),
+      .sq_burst_open  (sq_burst_open),
       .sq_mt_end      (sq_mt_end),
       .rp_cmp_valid   (rp_cmp_valid),
       .rp_cmp_fail    (rp_cmp_fail),
       .rp_cmp_pass    (rp_cmp_pass),
-      .rp_cpl_status  (rp_cpl_status)
+      .rp_cpl_status  (rp_cpl_status),
+      .phy_cs_n       (phy_cs_n),
+      .phy_ck_en      (phy_ck_en),
+      .phy_rx_valid   (phy_rx_valid)
   );
 
   // TRAINING ENGINE

@@ -2,12 +2,17 @@
 module els_mnt_arb (
     clk,
     rst_n,
+    cfg_allow_share,
+    cfg_en,
+    cfg_lat,
+    cfg_ck_div,
+    cfg_cs_max,
+    cfg_hmin,
     pm_block,
+    pm_close,
     tr_lock,
     dt_strobe,
     dt_deskew,
-    cfg_allow_share,
-    ma_allow_level,
     pm_op_valid,
     pm_op_ready,
     pm_op_kind,
@@ -49,11 +54,19 @@ module els_mnt_arb (
     ma_strobe,
     ma_deskew,
     ma_busy,
+    ma_hold,
+    ma_cs_max,
+    ma_allow_level,
+    sq_idle,
+    sq_burst_open,
     sq_mt_end,
     rp_cmp_valid,
     rp_cmp_fail,
     rp_cmp_pass,
-    rp_cpl_status
+    rp_cpl_status,
+    phy_cs_n,
+    phy_ck_en,
+    phy_rx_valid
 );
 
   `include "els_defs.vh"
@@ -75,17 +88,20 @@ module els_mnt_arb (
 
   input wire clk;
   input wire rst_n;
+
+  // CONFIGURATION FOR THE PROBE ALLOWANCE
+  input wire [ALLOW_SHARE_W-1:0] cfg_allow_share;
+  input wire [CS_PER_CH-1:0] cfg_en;
+  input wire [CS_PER_CH*LAT_W-1:0] cfg_lat;
+  input wire [CS_PER_CH-1:0] cfg_ck_div;  // ratio the sequencer uses
+  input wire [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
+  input wire [CS_PER_CH*CS_HMIN_W-1:0] cfg_hmin;
+
   input wire [CS_PER_CH-1:0] pm_block;
+  input wire pm_close;  // sleep entry or exit in progress, no tracker probes
   input wire tr_lock;  // training owns the channel, so no probe
   input wire [CS_PER_CH*STROBE_W-1:0] dt_strobe;
   input wire [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
-
-  // PROBE ALLOWANCE
-  // The allowance does not gate probes yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [ALLOW_SHARE_W-1:0] cfg_allow_share;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output wire [ALLOW_LEVEL_W-1:0] ma_allow_level;
 
   // POWER MANAGER
   input wire pm_op_valid;
@@ -137,6 +153,11 @@ module els_mnt_arb (
   output wire [STROBE_W-1:0] ma_strobe;
   output wire [DESKEW_BUS_W-1:0] ma_deskew;
   output wire ma_busy;
+  output wire ma_hold;  // keep traffic back until a waiting probe's burst boundary
+  output wire [CS_PER_CH*CS_MAX_W-1:0] ma_cs_max;  // CS# limits for the sequencer
+  output wire [ALLOW_LEVEL_W-1:0] ma_allow_level;
+  input wire sq_idle;
+  input wire sq_burst_open;
 
   // COMPLETIONS
   input wire sq_mt_end;
@@ -144,6 +165,11 @@ module els_mnt_arb (
   input wire [DQ_BITS-1:0] rp_cmp_fail;
   input wire [DQ_BITS*PASS_CNT_W-1:0] rp_cmp_pass;
   input wire [CPL_W-1:0] rp_cpl_status;
+
+  // PHY PINS, FOR A PROBE'S CHANNEL TIME
+  input wire [CS_PER_CH-1:0] phy_cs_n;
+  input wire phy_ck_en;
+  input wire phy_rx_valid;
 
   reg [1:0] ma_state_q;
   reg [OWNER_W-1:0] ma_owner_q;
@@ -157,13 +183,39 @@ module els_mnt_arb (
   reg [DQ_BITS*PASS_CNT_W-1:0] ma_pass_q;
   reg ma_bad_q;
 
+  // PROBE ALLOWANCE
+  wire al_ok;
+  wire [CS_MAX_W-1:0] al_probe_cs_max;
+
+  els_mnt_allow u_allow (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_allow_share(cfg_allow_share),
+      .cfg_en         (cfg_en),
+      .cfg_lat        (cfg_lat),
+      .cfg_ck_div     (cfg_ck_div),
+      .cfg_cs_max     (cfg_cs_max),
+      .cfg_hmin       (cfg_hmin),
+      .al_cs          (dt_op_cs),
+      .al_grant       (dt_op_ready),
+      .al_ok          (al_ok),
+      .al_probe_cs_max(al_probe_cs_max),
+      .al_level       (ma_allow_level),
+      .phy_cs_n       (phy_cs_n),
+      .phy_ck_en      (phy_ck_en),
+      .phy_rx_valid   (phy_rx_valid)
+  );
+
   // REQUESTS
   // A requester whose CS is blocked by the power manager waits with its request up, so it is
-  // taken after the wake. The power manager's own ops are never blocked.
+  // taken after the wake. The power manager's own ops are never blocked. A probe waits with
+  // its request up until the allowance pays for its bound, and is dropped from the cycle
+  // pm_close rises, one cycle before the tracker withdraws it.
+  wire dt_asks = dt_op_valid && !tr_lock && !pm_close;
   wire pm_elig = pm_op_valid;
   wire tr_elig = tr_op_valid && !pm_block[tr_op_cs];
   wire mt_elig = mt_valid && !pm_block[mt_cs];
-  wire dt_elig = dt_op_valid && !tr_lock && !pm_block[dt_op_cs];
+  wire dt_elig = dt_asks && !pm_block[dt_op_cs] && al_ok;
   wire any_elig = pm_elig || tr_elig || mt_elig || dt_elig;
   wire [OWNER_W-1:0] winner = pm_elig ? OWN_PM : (tr_elig ? OWN_TR : (mt_elig ? OWN_MT : OWN_DT));
   wire winner_pat = (winner == OWN_TR) || (winner == OWN_DT);
@@ -234,13 +286,28 @@ module els_mnt_arb (
       OWN_PM:  owner_asks = pm_op_valid;
       OWN_TR:  owner_asks = tr_op_valid;
       OWN_MT:  owner_asks = mt_valid;
-      default: owner_asks = dt_op_valid && !tr_lock;
+      default: owner_asks = dt_asks && al_ok;
     endcase
+  end
+
+  // A probe is shown to the scheduler only with the sequencer idle, so it never waits behind a
+  // burst once taken. Until then traffic is held from the cycle the running burst can no longer
+  // take a chained piece, so the boundary goes to the probe. The scheduler sees that a burst is
+  // open one cycle late, hence the registered copy.
+  reg ma_open_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ma_open_q <= 1'b0;
+    end else begin
+      ma_open_q <= sq_burst_open;
+    end
   end
 
   wire slot_blocked = (ma_owner_q != OWN_PM) && pm_block[ma_cs_q];
   wire offer = (ma_state_q == MA_OFFER);
-  wire taken = offer && owner_asks && sc_mt_ready;
+  wire dt_offer = offer && (ma_owner_q == OWN_DT) && owner_asks;
+  wire shown = offer && owner_asks && ((ma_owner_q != OWN_DT) || sq_idle);
+  wire taken = shown && sc_mt_ready;
   wire withdraw = offer && !taken && (!owner_asks || slot_blocked);
   wire start = (ma_state_q == MA_IDLE) && any_elig;
   wire run = (ma_state_q == MA_RUN);
@@ -341,7 +408,7 @@ module els_mnt_arb (
   assign dt_res_pass = ma_pass_q;
   assign dt_res_bad = ma_bad_q;
 
-  assign ma_valid = offer && owner_asks;
+  assign ma_valid = shown;
   assign ma_kind = ma_kind_q;
   assign ma_cs = ma_cs_q;
   assign ma_tmpl = ma_tmpl_q;
@@ -350,6 +417,7 @@ module els_mnt_arb (
   assign ma_strobe = ma_strobe_q;
   assign ma_deskew = ma_deskew_q;
   assign ma_busy = (ma_state_q != MA_IDLE);
-  assign ma_allow_level = {ALLOW_LEVEL_W{1'b0}};
+  assign ma_hold = dt_offer && !sq_idle && !(sq_burst_open && ma_open_q);
+  assign ma_cs_max = (run && (ma_owner_q == OWN_DT)) ? {CS_PER_CH{al_probe_cs_max}} : cfg_cs_max;
 
 endmodule

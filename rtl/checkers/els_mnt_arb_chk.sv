@@ -48,7 +48,16 @@ module els_mnt_arb_chk (
     rp_cmp_valid,
     rp_cmp_fail,
     rp_cmp_pass,
-    rp_cpl_status
+    rp_cpl_status,
+    pm_close,
+    al_ok,
+    al_probe_cs_max,
+    sq_idle,
+    ma_hold,
+    ma_cs_max,
+    cfg_cs_max,
+    cfg_hmin,
+    phy_cs_n
 );
 
   `include "els_defs.vh"
@@ -102,9 +111,19 @@ module els_mnt_arb_chk (
   input logic [DQ_BITS-1:0] rp_cmp_fail;
   input logic [DQ_BITS*PASS_CNT_W-1:0] rp_cmp_pass;
   input logic [CPL_W-1:0] rp_cpl_status;
+  input logic pm_close;
+  input logic al_ok;
+  input logic [CS_MAX_W-1:0] al_probe_cs_max;
+  input logic sq_idle;
+  input logic ma_hold;
+  input logic [CS_PER_CH*CS_MAX_W-1:0] ma_cs_max;
+  input logic [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
+  input logic [CS_PER_CH*CS_HMIN_W-1:0] cfg_hmin;
+  input logic [CS_PER_CH-1:0] phy_cs_n;
 
   localparam [LEN_W-1:0] PROBE_LEN = LEN_W'(PAT_PROBE_LEN - 1);
   localparam [LEN_W-1:0] TRAIN_LEN = LEN_W'(PAT_TRAIN_LEN - 1);
+  localparam integer PROBE_START = 6;  // cycles from a probe's take to its CS# fall, HMIN aside
 
   default clocking cb @(posedge clk);
   endclocking
@@ -148,12 +167,14 @@ module els_mnt_arb_chk (
       2'd0: owner_asks = pm_op_valid;
       2'd1: owner_asks = tr_op_valid;
       2'd2: owner_asks = mt_valid;
-      default: owner_asks = dt_op_valid && !tr_lock;
+      default: owner_asks = dt_op_valid && !tr_lock && !pm_close && al_ok;
     endcase
   end
 
+  // A probe's offer is also hidden while the sequencer is busy
   a_offer_held :
-  assert property (ma_valid && !sc_mt_ready && !slot_blocked |=> ma_valid || !owner_asks);
+  assert property (ma_valid && !sc_mt_ready && !slot_blocked |=>
+      ma_valid || !owner_asks || (ma_owner_q == 2'd3 && !sq_idle));
   a_offer_asked :
   assert property (ma_valid |-> owner_asks);
   a_block_ends_offer :
@@ -257,14 +278,15 @@ module els_mnt_arb_chk (
   // stays eligible with none above it waits at most two cycles that are not spent on an offer
   // refused by the scheduler or on a running op.
   wire [3:0] elig = {
-    dt_op_valid && !tr_lock && !pm_block[dt_op_cs],
+    dt_op_valid && !tr_lock && !pm_close && !pm_block[dt_op_cs] && al_ok,
     mt_valid && !pm_block[mt_cs],
     tr_op_valid && !pm_block[tr_op_cs],
     pm_op_valid
   };
   wire [3:0] first = elig & ~(elig - 4'd1);
   wire [3:0] above = {|elig[2:0], |elig[1:0], elig[0], 1'b0};
-  wire sched_turn = (ma_valid && !sc_mt_ready) || ma_state_q == 2'd2;
+  wire sched_turn = (ma_state_q == 2'd1 && owner_asks && !(ma_valid && sc_mt_ready)) ||
+      ma_state_q == 2'd2;
 
   a_idle_to_first :
   assert property (!ma_busy && elig != '0 |=> ma_busy && 4'(1 << ma_owner_q) == $past(first));
@@ -283,6 +305,52 @@ module els_mnt_arb_chk (
     a_wait_own :
     assert property (own_q <= 3'd2);
   end
+
+  // PROBES
+  // A probe is taken only with the sequencer idle and never once pm_close is up. Until it is
+  // taken, traffic is held only for it. While it runs the sequencer sees its CS# limit.
+  a_probe_seq_idle :
+  assert property (dt_op_ready |-> sq_idle);
+  a_probe_not_closed :
+  assert property (dt_op_ready |-> !pm_close);
+  a_probe_allowed :
+  assert property (dt_op_ready |-> al_ok);
+  a_hold_for_probe :
+  assert property (ma_hold |-> ma_state_q == 2'd1 && ma_owner_q == 2'd3 && owner_asks && !ma_valid);
+  a_probe_cs_max :
+  assert property (ma_state_q == 2'd2 && ma_owner_q == 2'd3 |->
+      ma_cs_max == {CS_PER_CH{al_probe_cs_max}});
+  a_other_cs_max :
+  assert property (!(ma_state_q == 2'd2 && ma_owner_q == 2'd3) |-> ma_cs_max == cfg_cs_max);
+
+  // PROBES AFTER PM_CLOSE
+  // pm_close rises two cycles after the first clock edge that samples pwr_req high, so the last
+  // probe is taken one cycle after that edge. It starts PROBE_START cycles after its take, or
+  // once the sequencer's CS# high minimum has passed.
+  localparam integer CLOSE_W = 6;
+  logic [CLOSE_W-1:0] closed_q;
+  logic low_q;
+  logic probe_cs_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= '0;
+      low_q <= 1'b0;
+      probe_cs_q <= 1'b0;
+    end else begin
+      closed_q <= !pm_close ? '0 : ((closed_q == '1) ? closed_q : closed_q + 1'b1);
+      low_q <= !(&phy_cs_n);
+      if (dt_op_ready) probe_cs_q <= dt_op_cs;
+    end
+  end
+
+  wire probe_fall = ma_state_q == 2'd2 && ma_owner_q == 2'd3 && !(&phy_cs_n) && !low_q;
+  wire [CS_HMIN_W-1:0] probe_hmin = cfg_hmin[probe_cs_q*CS_HMIN_W+:CS_HMIN_W];
+  wire [CLOSE_W-1:0] probe_hold = (probe_hmin == '0) ? CLOSE_W'(1) : CLOSE_W'(probe_hmin);
+
+  a_probe_start_after_close :
+  assert property (probe_fall && pm_close |-> closed_q + CLOSE_W'(2) <= probe_hold + CLOSE_W'(PROBE_START));
+  c_probe_after_close :
+  cover property (probe_fall && pm_close);
 
   c_withdrawn_blocked :
   cover property (withdraw && slot_blocked);
