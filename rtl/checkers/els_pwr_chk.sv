@@ -4,6 +4,7 @@
 module els_pwr_chk (
     clk,
     rst_n,
+    pwr_req,
     pwr_ack,
     rg_cs_en,
     rg_cs_wake_time,
@@ -59,6 +60,7 @@ module els_pwr_chk (
 
   input logic clk;
   input logic rst_n;
+  input logic pwr_req;
   input logic pwr_ack;
   input logic [NUM_CS-1:0] rg_cs_en;
   input logic [NUM_CS*WAKE_TIME_W-1:0] rg_cs_wake_time;
@@ -160,6 +162,12 @@ module els_pwr_chk (
   a_drain_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
     pm_phase_q == PhaseRun && pm_req_s |=> pm_phase_q == PhaseDrain && pm_close);
+
+  // The channels stop taking probes when pm_close rises, which the probe rule after pwr_req
+  // counts as two cycles after the first edge that samples the request
+  a_close_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pm_phase_q == PhaseRun && !pm_req_s && $rose(pwr_req) ##1 pwr_req |-> !pm_close [*2] ##1 pm_close);
 
   a_ack_rise_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
