@@ -4,6 +4,7 @@ const
   BUDGET: 3;           -- firmware and SoC requests between two quiet points
   DRAIN_YIELD: true;   -- false keeps a draining commit's hold through a sleep entry
   BLOCK_ELIG: true;    -- false lets a requester of a blocked CS win the slot
+  CLOSE_DROP: true;    -- false leaves a waiting probe to the tracker's withdrawal alone
 
 type
   Cs: 0..1;
@@ -81,6 +82,7 @@ var
   -- TRACKER
   dt: ReadState;
   dt_cs: Cs;
+  allow: boolean;            -- the probe allowance covers a probe's bound
 
 -- DERIVED SIGNALS
 
@@ -209,9 +211,16 @@ begin
   return mp = PORT_ISSUE & !held(mp_cs);
 end;
 
+-- A probe asks for the slot only while the allowance covers it, and the arbiter lets go of
+-- it in the cycle pm_close rises, ahead of the tracker.
+function dt_asks(): boolean;
+begin
+  return dt = RD_WANT & job = JB_IDLE & allow & !(CLOSE_DROP & pm_close());
+end;
+
 function dt_elig(): boolean;
 begin
-  return dt = RD_WANT & job = JB_IDLE & !held(dt_cs);
+  return dt_asks() & !held(dt_cs);
 end;
 
 function owner_asks(): boolean;
@@ -220,7 +229,7 @@ begin
   case OWN_PM: return pp = PORT_ISSUE;
   case OWN_TR: return job != JB_IDLE & rd = RD_WANT;
   case OWN_MT: return mp = PORT_ISSUE;
-  else return dt = RD_WANT & job = JB_IDLE;
+  else return dt_asks();
   end;
 end;
 
@@ -562,6 +571,11 @@ rule "slot op taken"
 ==>
 begin
   check_op(ma_cs, ma_kind, ma_own);
+  if ma_own = OWN_DT then
+    if !allow then error "probe taken without the allowance"; end;
+    if pm_close() then error "probe taken after pm_close"; end;
+    allow := false;
+  end;
   ma := MA_RUN;
   switch ma_own
   case OWN_PM: pp := PORT_WAIT;
@@ -660,6 +674,15 @@ rule "tracker drops its probe"
 begin
   dt := RD_NONE;
   undefine dt_cs;
+end;
+
+-- The allowance gains in every cycle and a taken probe spends it, so it covers the next probe
+-- at some later time. Only whether it covers a probe matters here.
+rule "allowance covers a probe"
+  !allow
+==>
+begin
+  allow := true;
 end;
 
 -- RULES: MNT
@@ -891,6 +914,7 @@ begin
   job_end();
   dt := RD_NONE;
   undefine dt_cs;
+  allow := false;
 end;
 
 invariant "one op on the PHY at a time"

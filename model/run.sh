@@ -68,6 +68,7 @@ check sched_pipe_enq_nobypass "$here/sched_pipe.m" fail ENQ_BYPASS false
 check mnt_slot "$here/mnt_slot.m" pass
 check mnt_slot_drain_hold "$here/mnt_slot.m" fail DRAIN_YIELD false
 check mnt_slot_block_ignored "$here/mnt_slot.m" fail BLOCK_ELIG false
+check mnt_slot_close_ignored "$here/mnt_slot.m" fail CLOSE_DROP false
 
 if [ "$failures" -ne 0 ]; then
   echo "models: $failures check(s) failed"
