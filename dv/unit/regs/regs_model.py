@@ -42,16 +42,27 @@ DESKEW_HOME = 0x8421084210  # every DQ at 16
 
 TMPL_BASE, TMPL_WORDS = 0x400, 64
 
-# Stored sets: 8 sets of four words, writable bits per word
-TSET_BASE, TSET_NUM = 0x800, 8
-TSET_MASKS = (0x8003FFFF, 0x3FFFFFFF, 0x00FF03FF, 0x01FF00FF)
+# Stored sets: 8 sets of eight words, writable bits per word, the last two reserved
+TSET_BASE, TSET_NUM, TSET_STRIDE, TSET_WORDS = 0x800, 8, 0x20, 8
+TSET_MASKS = (0x8003FFFF, 0x3FFFFFFF, 0x00FF03FF, 0x01FF00FF, 0x8FFF0FFF, 0xFFFF01FF, 0, 0)
 
 # Tracker blocks at 0xC00 + 0x20 * cs
 TRK_BASE, TRK_STRIDE = 0xC00, 0x20
 TRK_CFG, TRK_STARVE, TRK_CODES, TRK_PROBES, TRK_FAILS, TRK_STARVED, TRK_OFFSET, TRK_LOOP = range(0, 0x20, 4)
-TRK_RW = {TRK_CFG: (0x03FFFFFF, 0x02080BB8), TRK_STARVE: (0x0FFFFFFF, 0x02080100),
-          TRK_LOOP: (0x0000F1FF, 0x000040F1)}
+# ACQ_SHIFT 1, RATE_SHIFT 16 and TRK_ACQ take the tracker's tuned reset values
+TRK_RW = {TRK_CFG: (0x03FFFFFF, 0x02080BB8), TRK_STARVE: (0x0F00FFFF, 0x01000100),
+          TRK_LOOP: (0x0000F1FF, 0x00004101)}
 TRK_RATE_LSB = 16  # TRK_LOOP [31:16], read-only
+
+# Acquisition, references and estimate at 0xC80 + 0x10 * cs
+ACQ_BASE, ACQ_STRIDE = 0xC80, 0x10
+TRK_ACQ, TRK_REF, TRK_EST, ACQ_RESERVED = 0x0, 0x4, 0x8, 0xC
+TRK_ACQ_MASK, TRK_ACQ_RESET = 0x0FFFFF1F, 0x0220C10E
+
+# Probe allowance at 0xCC0 + 0x4 * ch: SHARE read-write, LEVEL read-only
+ALLOW_BASE = 0xCC0
+ALLOW_SHARE_MASK, ALLOW_SHARE_RESET, ALLOW_LEVEL_LSB = 0xFF, 77, 16
+NUM_CH = 2
 
 # Predictor region
 PRED_CTRL, PRED_OUT = 0x1000, 0x1004
@@ -124,10 +135,14 @@ class RegModel:
                      "taps": 0, "eye": 0} for _ in range(NUM_CS)]
         self.tr_busy = 0
         self.train = 0
-        self.tset = [[0] * 4 for _ in range(TSET_NUM)]
+        self.tset = [[0] * TSET_WORDS for _ in range(TSET_NUM)]
         self.trk_rw = [{ofs: reg[1] for ofs, reg in TRK_RW.items()} for _ in range(NUM_CS)]
         self.trk_ro = [{TRK_CODES: 0, TRK_PROBES: 0, TRK_FAILS: 0, TRK_STARVED: 0, TRK_OFFSET: 0,
                         TRK_LOOP: 0} for _ in range(NUM_CS)]
+        self.acq = [TRK_ACQ_RESET] * NUM_CS
+        self.acq_ro = [{TRK_REF: 0, TRK_EST: 0} for _ in range(NUM_CS)]
+        self.share = [ALLOW_SHARE_RESET] * NUM_CH
+        self.level = [0] * NUM_CH
         self.pred_en = 0
         self.pred_out = 0
         self.pred_tab = {}
@@ -147,12 +162,18 @@ class RegModel:
                 return ("cs", (cs, ofs))
         if TMPL_BASE <= addr < TMPL_BASE + 4 * TMPL_WORDS:
             return ("tmpl", (addr - TMPL_BASE) // 4)
-        if TSET_BASE <= addr < TSET_BASE + 16 * TSET_NUM:
-            return ("tset", divmod((addr - TSET_BASE) // 4, 4))
+        if TSET_BASE <= addr < TSET_BASE + TSET_STRIDE * TSET_NUM:
+            return ("tset", divmod((addr - TSET_BASE) // 4, TSET_WORDS))
         if TRK_BASE <= addr < TRK_BASE + NUM_CS * TRK_STRIDE:
             cs, ofs = divmod(addr - TRK_BASE, TRK_STRIDE)
             if ofs <= TRK_LOOP:
                 return ("trk", (cs, ofs))
+        if ACQ_BASE <= addr < ACQ_BASE + NUM_CS * ACQ_STRIDE:
+            cs, ofs = divmod(addr - ACQ_BASE, ACQ_STRIDE)
+            if ofs <= ACQ_RESERVED:
+                return ("acq", (cs, ofs))
+        if ALLOW_BASE <= addr < ALLOW_BASE + 4 * NUM_CH:
+            return ("allow", (addr - ALLOW_BASE) // 4)
         if addr in (PRED_CTRL, PRED_OUT):
             return ("pred", addr)
         if PRED_TAB_LO <= addr < PRED_TAB_HI:
@@ -218,6 +239,13 @@ class RegModel:
             if ofs == TRK_CODES:
                 return self.trk_ro[cs][ofs] & ~0xFF0000 | self.live[cs]["strobe"] << 16, False
             return self.trk_ro[cs][ofs], False
+        if kind == "acq":
+            cs, ofs = where
+            if ofs == TRK_ACQ:
+                return self.acq[cs], False
+            return self.acq_ro[cs].get(ofs, 0), False
+        if kind == "allow":
+            return self.share[where] | self.level[where] << ALLOW_LEVEL_LSB, False
         if kind == "pred":
             return (self.pred_en if where == PRED_CTRL else self.pred_out), False
         if kind == "ptab":
@@ -268,6 +296,16 @@ class RegModel:
             if ofs in TRK_RW:
                 mask = TRK_RW[ofs][0] & lane
                 self.trk_rw[cs][ofs] = (self.trk_rw[cs][ofs] & ~mask) | (data & mask)
+            return False, None
+        if kind == "acq":
+            cs, ofs = where
+            if ofs == TRK_ACQ:
+                mask = TRK_ACQ_MASK & lane
+                self.acq[cs] = (self.acq[cs] & ~mask) | (data & mask)
+            return False, None
+        if kind == "allow":
+            mask = ALLOW_SHARE_MASK & lane
+            self.share[where] = (self.share[where] & ~mask) | (data & mask)
             return False, None
         if kind == "pred":
             if where == PRED_CTRL and strb & 1:
@@ -371,9 +409,12 @@ class RegModel:
         for cs in range(NUM_CS):
             addrs += [CS_BASE_ADDR + cs * CS_STRIDE + ofs for ofs in list(CS_REGS) + list(CS_RO)]
         addrs += [TMPL_BASE + 4 * i for i in range(TMPL_WORDS)]
-        addrs += [TSET_BASE + 4 * i for i in range(4 * TSET_NUM)]
+        addrs += [TSET_BASE + 4 * i for i in range(TSET_WORDS * TSET_NUM)]
         for cs in range(NUM_CS):
             addrs += [TRK_BASE + cs * TRK_STRIDE + ofs for ofs in range(0, TRK_LOOP + 4, 4)]
+        for cs in range(NUM_CS):
+            addrs += [ACQ_BASE + cs * ACQ_STRIDE + ofs for ofs in (TRK_ACQ, TRK_REF, TRK_EST, ACQ_RESERVED)]
+        addrs += [ALLOW_BASE + 4 * ch for ch in range(NUM_CH)]
         addrs += [PRED_CTRL, PRED_OUT]
         if tables:
             addrs += list(range(PRED_TAB_LO, PRED_TAB_HI, 4))

@@ -43,7 +43,8 @@ LIVE_PORTS = {
 IDLE_INPUTS = {
     "tb_move_we": 0, "tb_move_strobe": 0, "dt_tracked": 0, "dt_early": 0, "dt_late": 0,
     "dt_pending": 0, "dt_drift": 0, "dt_probes": 0, "dt_fails": 0, "dt_starved": 0, "dt_err": 0,
-    "dt_rate": 0,
+    "dt_rate": 0, "dt_kref_e": 0, "dt_kref_l": 0, "dt_kref_ok": 0, "dt_offset": 0, "dt_acq": 0,
+    "ma_allow_level": 0,
     "tr_busy": 0, "tr_done": 0, "tr_fail": 0, "tr_cs": 0, "tr_reason": 0, "tr_verified": 0,
     "tr_retrained": 0, "tr_taps_ck": 0, "tr_early": 0, "tr_late": 0, "tr_centre": 0,
     "tr_rxdly_we": 0, "tr_rxdly": 0, "tr_ts_we": 0, "tr_ts_idx": 0, "tr_ts_wdata": 0,
@@ -318,8 +319,15 @@ class Env:
             assert field(dut, "rg_trk_auto", cs, 1) == cfg >> 24 & 1
             assert field(dut, "rg_trk_en", cs, 1) == cfg >> 25 & 1
             assert field(dut, "rg_trk_starve", cs, 16) == starve & 0xFFFF
-            assert field(dut, "rg_trk_acq_probes", cs, 8) == starve >> 16 & 0xFF
             assert field(dut, "rg_trk_acq_shift", cs, 4) == starve >> 24 & 0xF
+            acq = model.acq[cs]
+            assert field(dut, "rg_trk_acq_len", cs, 5) == acq & 0x1F
+            assert field(dut, "rg_trk_acq_pos_shift", cs, 4) == acq >> 8 & 0xF
+            assert field(dut, "rg_trk_acq_thresh", cs, 8) == acq >> 12 & 0xFF
+            assert field(dut, "rg_trk_acq_run", cs, 4) == acq >> 20 & 0xF
+            assert field(dut, "rg_trk_acq_settle", cs, 4) == acq >> 24 & 0xF
+        for ch in range(NUM_CH):
+            assert field(dut, "rg_allow_share", ch, 8) == model.share[ch]
             loop = model.trk_rw[cs][rm.TRK_LOOP]
             assert field(dut, "rg_trk_pos_shift", cs, 4) == loop & 0xF
             assert field(dut, "rg_trk_width_shift", cs, 4) == loop >> 12 & 0xF
@@ -403,7 +411,7 @@ async def unmapped_offsets(dut):
     env = Env(dut, 13)
     await env.start(20000)
     unmapped = [0x024, 0x030, 0x03C, 0x050, 0x05C, 0x064, 0x06C, 0x078, 0x0FC, 0x12C, 0x13C,
-                0x16C, 0x1FC, 0x200, 0x3FC, 0x500, 0x7FC, 0x880, 0xBFC, 0xC80, 0xFFC, 0x1008,
+                0x16C, 0x1FC, 0x200, 0x3FC, 0x500, 0x7FC, 0x900, 0xBFC, 0xCC8, 0xCFC, 0xFFC, 0x1008,
                 0x11FC, 0x1C00, 0x1FFC, 0x2000, 0x2ABC, 0x3FFC]
     for addr in unmapped:
         assert env.model.decode(addr)[0] == "unmapped", hex(addr)
@@ -1031,7 +1039,7 @@ async def header_matches_map(dut):
         "TRK_CFG": "ELS_TRK_CFG", "TRK_STARVE": "ELS_TRK_STARVE", "TRK_CODES": "ELS_TRK_CODES",
         "TRK_PROBES": "ELS_TRK_PROBES", "TRK_FAILS": "ELS_TRK_FAILS",
         "TRK_STARVED": "ELS_TRK_STARVED", "TRK_OFFSET": "ELS_TRK_OFFSET", "TRK_LOOP": "ELS_TRK_LOOP",
-        "TRKS_ACQ_PROBES_LSB": "ELS_TRK_ACQ_PROBES_SHIFT", "TRKS_ACQ_SHIFT_LSB": "ELS_TRK_ACQ_SHIFT_SHIFT",
+        "TRKS_ACQ_SHIFT_LSB": "ELS_TRK_ACQ_SHIFT_SHIFT",
         "TRKL_POS_SHIFT_LSB": "ELS_TRKL_POS_SHIFT_SHIFT", "TRKL_RATE_SHIFT_LSB": "ELS_TRKL_RATE_SHIFT_SHIFT",
         "TRKL_WIDTH_SHIFT_LSB": "ELS_TRKL_WIDTH_SHIFT_SHIFT", "TRKL_RATE_LSB": "ELS_TRKL_RATE_SHIFT",
         "REG_PRED_CTRL": "ELS_REG_PRED_CTRL", "REG_PRED_OUT": "ELS_REG_PRED_OUT",
@@ -1043,7 +1051,16 @@ async def header_matches_map(dut):
         "TSW_EARLY_LSB": "ELS_TSW_EARLY_SHIFT", "TSW_DRIFT_LSB": "ELS_TSW_DRIFT_SHIFT",
         "TRKC_PERIOD_LSB": "ELS_TRKC_PERIOD_SHIFT", "TRKC_MIN_EYE_LSB": "ELS_TRKC_MIN_EYE_SHIFT",
         "RST_TRK_CFG": "ELS_RST_TRK_CFG", "RST_TRK_STARVE": "ELS_RST_TRK_STARVE",
-        "RST_TRK_LOOP": "ELS_RST_TRK_LOOP",
+        "RST_TRK_LOOP": "ELS_RST_TRK_LOOP", "RST_TRK_ACQ": "ELS_RST_TRK_ACQ", "RST_TRK_ALLOW": "ELS_RST_TRK_ALLOW",
+        "REG_TRK_ACQ_BASE": "ELS_REG_TRK_ACQ_BASE", "REG_TRK_ACQ_STRIDE": "ELS_TRK_ACQ_STRIDE",
+        "REG_TRK_ALLOW_BASE": "ELS_REG_TRK_ALLOW_BASE", "TRK_ACQ": "ELS_TRK_ACQ", "TRK_REF": "ELS_TRK_REF",
+        "TRK_EST": "ELS_TRK_EST", "TRKA_LEN_LSB": "ELS_TRKA_LEN_SHIFT", "TRKA_POS_SHIFT_LSB": "ELS_TRKA_POS_SHIFT_SHIFT",
+        "TRKA_THRESH_LSB": "ELS_TRKA_THRESH_SHIFT", "TRKA_RUN_LSB": "ELS_TRKA_RUN_SHIFT",
+        "TRKA_SETTLE_LSB": "ELS_TRKA_SETTLE_SHIFT", "TRKR_KREF_E_LSB": "ELS_TRKR_KREF_E_SHIFT",
+        "TRKR_KREF_L_LSB": "ELS_TRKR_KREF_L_SHIFT", "TRKE_OFFSET_LSB": "ELS_TRKE_OFFSET_SHIFT",
+        "ALLOW_SHARE_LSB": "ELS_ALLOW_SHARE_SHIFT", "ALLOW_LEVEL_LSB": "ELS_ALLOW_LEVEL_SHIFT",
+        "TSW_KREF_E_LSB": "ELS_TSW_KREF_E_SHIFT", "TSW_KREF_L_LSB": "ELS_TSW_KREF_L_SHIFT",
+        "TSW_FRAC_LSB": "ELS_TSW_FRAC_SHIFT", "TSW_WIDTH_LSB": "ELS_TSW_WIDTH_SHIFT",
         "RST_PWR_CTRL": "ELS_RST_PWR_CTRL", "RST_PWR_STATUS": "ELS_RST_PWR_STATUS",
     }
     for vh_name, sw_name in pairs.items():
@@ -1054,12 +1071,14 @@ async def header_matches_map(dut):
     assert rm.TRK_RW[rm.TRK_CFG][1] == rtl["RST_TRK_CFG"] and rm.GLOBAL_RW[0x070][2] == rtl["RST_PWR_CTRL"]
     assert rm.TRK_RW[rm.TRK_STARVE][1] == rtl["RST_TRK_STARVE"]
     assert rm.TRK_RW[rm.TRK_LOOP][1] == rtl["RST_TRK_LOOP"]
+    assert rm.TRK_ACQ_RESET == rtl["RST_TRK_ACQ"] and rm.ALLOW_SHARE_RESET == rtl["RST_TRK_ALLOW"]
     # single-bit fields as masks
     bits = {"STATUS_TRAIN_BUSY": "ELS_STATUS_TRAIN_BUSY", "TRAIN_ALL": "ELS_TRAIN_ALL",
             "TRS_BUSY": "ELS_TRS_BUSY", "TRS_DONE": "ELS_TRS_DONE", "TRS_FAIL": "ELS_TRS_FAIL",
             "TRS_VERIFIED": "ELS_TRS_VERIFIED", "TRS_RETRAINED": "ELS_TRS_RETRAINED",
             "PWRS_ACK": "ELS_PWRS_ACK", "TSW_VALID": "ELS_TSW_VALID", "TRKC_AUTO": "ELS_TRKC_AUTO",
-            "TRKC_EN": "ELS_TRKC_EN"}
+            "TRKC_EN": "ELS_TRKC_EN", "TSW_REF_OK": "ELS_TSW_REF_OK", "TRKR_OK_E": "ELS_TRKR_OK_E",
+            "TRKR_OK_L": "ELS_TRKR_OK_L", "TRKE_ACQ": "ELS_TRKE_ACQ"}
     masks = {m.group(1): int(m.group(2)) for m in
              re.finditer(r"#define\s+(ELS_\w+)\s+\(1u << (\d+)\)", hdr)}
     for vh_name, sw_name in bits.items():
@@ -1273,13 +1292,19 @@ async def training_status(dut):
     env.check_outputs()
 
 
+TSET_W = 134
+
+
 def tset_words(record):
-    """Register words of one stored-set record (TSET_W = 84 bits)."""
+    """Register words of one stored-set record, the two reserved words included."""
     strobe, deskew = record & 0xFF, record >> 8 & (1 << 40) - 1
     early, late = record >> 48 & 0xFF, record >> 56 & 0xFF
     align, drift, valid = record >> 64 & 0x3FF, record >> 74 & 0x1FF, record >> 83 & 1
+    kref_e, kref_l = record >> 84 & 0xFFF, record >> 96 & 0xFFF
+    frac, width, ref_ok = record >> 108 & 0x1FF, record >> 117 & 0xFFFF, record >> 133 & 1
     return [strobe | align << 8 | valid << 31, deskew & 0x3FFFFFFF,
-            deskew >> 30 | early << 16, late | drift << 16]
+            deskew >> 30 | early << 16, late | drift << 16,
+            kref_e | kref_l << 16 | ref_ok << 31, frac | width << 16, 0, 0]
 
 
 @cocotb.test()
@@ -1288,19 +1313,20 @@ async def stored_sets(dut):
     env = Env(dut, 33)
     await env.start(60000)
     rng, model = env.rng, env.model
+    words = rm.TSET_WORDS
     for index in range(rm.TSET_NUM):
-        for word in range(4):
-            await env.read_check(rm.TSET_BASE + 16 * index + 4 * word)
-    for _ in range(150):
-        addr = rm.TSET_BASE + 4 * rng.randrange(4 * rm.TSET_NUM)
+        for word in range(words):
+            await env.read_check(rm.TSET_BASE + rm.TSET_STRIDE * index + 4 * word)
+    for _ in range(250):
+        addr = rm.TSET_BASE + 4 * rng.randrange(words * rm.TSET_NUM)
         await env.write(addr, rng.getrandbits(32), strb=rng.randint(0, 15))
-        await env.read_check(rm.TSET_BASE + 4 * rng.randrange(4 * rm.TSET_NUM))
+        await env.read_check(rm.TSET_BASE + 4 * rng.randrange(words * rm.TSET_NUM))
 
     def check_ports():
         for ch in range(NUM_CH):
             index = 4 * ch + field(dut, "tr_ts_ridx", ch, 2)
-            words = tset_words(field(dut, "ts_rdata", ch, 84))
-            assert words == model.tset[index], f"channel {ch} set {index}: {words}"
+            seen = tset_words(field(dut, "ts_rdata", ch, TSET_W))
+            assert seen == model.tset[index], f"channel {ch} set {index}: {seen}"
 
     for _ in range(60):
         await FallingEdge(dut.clk)
@@ -1308,13 +1334,13 @@ async def stored_sets(dut):
         await FallingEdge(dut.clk)
         check_ports()  # registered read of the addressed set
         ch, local = rng.randrange(NUM_CH), rng.randrange(4)
-        record = rng.getrandbits(84)
+        record = rng.getrandbits(TSET_W)
         clash = rng.random() < 0.3
         set_field(dut, "tr_ts_idx", ch, 2, local)
-        set_field(dut, "tr_ts_wdata", ch, 84, record)
+        set_field(dut, "tr_ts_wdata", ch, TSET_W, record)
         if clash:
             # the APB access phase of a write to the same set lands in the hardware write cycle
-            addr = rm.TSET_BASE + 16 * (4 * ch + local) + 4 * rng.randrange(4)
+            addr = rm.TSET_BASE + rm.TSET_STRIDE * (4 * ch + local) + 4 * rng.randrange(words)
             env.apb.write_nowait(addr, rng.getrandbits(32))
             while not (int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value)):
                 await FallingEdge(dut.clk)
@@ -1324,8 +1350,8 @@ async def stored_sets(dut):
         if clash:
             await env.apb.wait()
         model.tset[4 * ch + local] = tset_words(record)
-        for word in range(4):
-            await env.read_check(rm.TSET_BASE + 16 * (4 * ch + local) + 4 * word)
+        for word in range(words):
+            await env.read_check(rm.TSET_BASE + rm.TSET_STRIDE * (4 * ch + local) + 4 * word)
         check_ports()
 
 
@@ -1380,6 +1406,65 @@ async def tracker_registers(dut):
     await env.read_check(rm.ERR)
     await env.write(rm.ERR, 1 << rm.ERR_TRK)
     await env.read_check(rm.ERR)
+
+
+def held(value, width, to):
+    """A signed ``width``-bit value held to a signed ``to``-bit field, as its bits."""
+    if value >> (width - 1):
+        value -= 1 << width
+    value = max(-(1 << (to - 1)), min((1 << (to - 1)) - 1, value))
+    return value & ((1 << to) - 1)
+
+
+@cocotb.test()
+async def acquisition_registers(dut):
+    """TRK_ACQ drives the acquisition settings, TRK_REF and TRK_EST show the trackers' references and
+    estimate, and TRK_ALLOW sets the share and shows the level of each channel."""
+    env = Env(dut, 37)
+    await env.start(60000)
+    rng, model = env.rng, env.model
+    rw = [rm.ACQ_BASE + cs * rm.ACQ_STRIDE + rm.TRK_ACQ for cs in range(rm.NUM_CS)]
+    rw += [rm.ALLOW_BASE + 4 * ch for ch in range(NUM_CH)]
+    for addr in rw:
+        await env.read_check(addr)
+    for _ in range(80):
+        await env.write(rng.choice(rw), rng.getrandbits(32), strb=rng.randint(0, 15))
+        await env.read_check(rng.choice(rw))
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+
+    # Values at the ends of each range, the references past the 12-bit field both ways
+    corners = {"dt_kref_e": [0x1FFFF, 0x20000, 0x007FF, 0x3F800], "dt_kref_l": [0x00800, 0x3F7FF, 0, 0x3FFFF],
+               "dt_offset": [0x7FFF, 0x8000, 0, 0xFFFF]}
+    for trial in range(24):
+        values = {}
+        for name, width in (("dt_kref_e", 18), ("dt_kref_l", 18), ("dt_kref_ok", 2), ("dt_offset", 16),
+                            ("dt_acq", 1)):
+            if trial == 0 and name in corners:
+                values[name] = corners[name]
+            else:
+                values[name] = [rng.getrandbits(width) for _ in range(rm.NUM_CS)]
+            getattr(dut, name).value = sum(v << (i * width) for i, v in enumerate(values[name]))
+        levels = [rng.getrandbits(16) for _ in range(NUM_CH)]
+        dut.ma_allow_level.value = sum(v << (16 * ch) for ch, v in enumerate(levels))
+        for cs in range(rm.NUM_CS):
+            v = {name: values[name][cs] for name in values}
+            model.acq_ro[cs] = {
+                rm.TRK_REF: (held(v["dt_kref_e"], 18, 12) | held(v["dt_kref_l"], 18, 12) << 16
+                             | v["dt_kref_ok"] << 30),
+                rm.TRK_EST: v["dt_offset"] | v["dt_acq"] << 16}
+        model.level = levels
+        for cs in range(rm.NUM_CS):
+            for ofs in (rm.TRK_REF, rm.TRK_EST, 0xC):
+                addr = rm.ACQ_BASE + cs * rm.ACQ_STRIDE + ofs
+                await env.write(addr, rng.getrandbits(32))
+                await env.read_check(addr)
+        for ch in range(NUM_CH):
+            addr = rm.ALLOW_BASE + 4 * ch
+            await env.write(addr, rng.getrandbits(32), strb=rng.randint(0, 15))
+            await env.read_check(addr)
+        await FallingEdge(dut.clk)
+        env.check_outputs()
 
 
 @cocotb.test()
@@ -1540,7 +1625,7 @@ async def commit_wake_and_switch(dut):
     for set_valid in (True, False):
         new_ck_div = 1 - (model.active[3][0x04] >> 3 & 1)
         index = 2 * 3 + new_ck_div
-        await env.write(rm.TSET_BASE + 16 * index, int(set_valid) << 31)
+        await env.write(rm.TSET_BASE + rm.TSET_STRIDE * index, int(set_valid) << 31)
         model.tset[index][0] = int(set_valid) << 31
         await env.write(rm.ERR, rm.ERR_MASK)
         model.err = 0
