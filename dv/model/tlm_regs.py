@@ -21,11 +21,16 @@ CS_STRIDE = 0x40
 TMPL_BASE = 0x400
 TMPL_END = 0x500
 TSET_BASE = 0x800
-TSET_STRIDE = 0x10
-TSET_END = 0x880
+TSET_STRIDE = 0x20
+TSET_END = 0x900
 TRK_BASE = 0xC00
 TRK_STRIDE = 0x20
 TRK_END = 0xC80
+ACQ_BASE = 0xC80
+ACQ_STRIDE = 0x10
+ACQ_END = 0xCC0
+ALLOW_BASE = 0xCC0
+NUM_CH = 2
 PRED_CTRL = 0x1000
 PRED_OUT = 0x1004
 CELL1_BASE = 0x1200
@@ -71,20 +76,33 @@ PER_CS = {
 }
 STROBE, TR_STATUS = 0x14, 0x20
 
-# stored set words, every field RW and reset to zero
-TSET_FIELDS = (0x8003_FFFF, 0x3FFF_FFFF, 0x00FF_03FF, 0x01FF_00FF)
+# stored set words, every field RW and reset to zero, the last two words reserved
+TSET_FIELDS = (0x8003_FFFF, 0x3FFF_FFFF, 0x00FF_03FF, 0x01FF_00FF, 0x8FFF_0FFF, 0xFFFF_01FF, 0, 0)
 
 # tracker registers: offset inside the block -> (name, field bits, reset, access)
 TRK = {
     0x00: ("TRK_CFG", 0x03FF_FFFF, 0x0208_0BB8, "rw"),
-    0x04: ("TRK_STARVE", 0x0FFF_FFFF, 0x0208_0100, "rw"),
+    0x04: ("TRK_STARVE", 0x0F00_FFFF, 0x0100_0100, "rw"),
     0x08: ("TRK_CODES", 0x01FF_FFFF, 0, "codes"),
     0x0C: ("TRK_PROBES", FULL, 0, "trained"),
     0x10: ("TRK_FAILS", FULL, 0, "trained"),
     0x14: ("TRK_STARVED", FULL, 0, "trained"),
     0x18: ("TRK_OFFSET", 0x01FF_FFFF, 0, "offset"),
-    0x1C: ("TRK_LOOP", 0xFFFF_F1FF, 0x0000_40F1, "loop"),
+    0x1C: ("TRK_LOOP", 0xFFFF_F1FF, 0x0000_4101, "loop"),
 }
+# acquisition, references and estimate at 0xC80 + 0x10 * cs
+TRK_ACQ_RESET = 0x0220_C10E
+TRK_EST_OFFSET = 0xFFFF
+TRK_EST_ACQ = 1 << 16
+ACQ = {
+    0x0: ("TRK_ACQ", 0x0FFF_FF1F, TRK_ACQ_RESET, "rw"),
+    0x4: ("TRK_REF", 0xCFFF_0FFF, 0, "tracked"),
+    0x8: ("TRK_EST", 0x0001_FFFF, 0, "estimate"),
+    0xC: ("reserved", 0, 0, "ro"),
+}
+TRK_ALLOW_FIELDS = 0xFFFF_00FF
+TRK_ALLOW_SHARE = 0xFF
+TRK_ALLOW_RESET = 77
 TRK_CODES_EDGES = 0xFFFF
 TRK_CODES_LIVE_LSB = 16
 TRK_CODES_TRACKED = 1 << 24
@@ -153,6 +171,10 @@ class RegisterModel:
                 self.known[CS_BLOCK + CS_STRIDE * cs + offset] = fields
             for offset, (_name, _fields, reset, _kind) in TRK.items():
                 self.values[TRK_BASE + TRK_STRIDE * cs + offset] = reset
+            for offset, (_name, _fields, reset, _kind) in ACQ.items():
+                self.values[ACQ_BASE + ACQ_STRIDE * cs + offset] = reset
+        for ch in range(NUM_CH):
+            self.values[ALLOW_BASE + 4 * ch] = TRK_ALLOW_RESET
         for address in range(TMPL_BASE, TMPL_END, 4):
             self.values[address] = 0
         for address in range(TSET_BASE, TSET_END, 4):
@@ -166,6 +188,7 @@ class RegisterModel:
         self.mnt_may_be_busy = False
         self.channel_used = False
         self.trained = [False] * NUM_CS
+        self.codes_written = [False] * NUM_CS
         self.committed = [False] * NUM_CS
         self.power_touched = [False] * NUM_CS
         self.pred_used = False
@@ -192,13 +215,21 @@ class RegisterModel:
         if TMPL_BASE <= address < TMPL_END:
             return "rw", FULL, None
         if TSET_BASE <= address < TSET_END:
-            return "tset", TSET_FIELDS[(address >> 2) & 3], (address - TSET_BASE) // TSET_STRIDE // 2
+            return "tset", TSET_FIELDS[(address >> 2) & 7], (address - TSET_BASE) // TSET_STRIDE // 2
         if TRK_BASE <= address < TRK_END:
             cs, offset = divmod(address - TRK_BASE, TRK_STRIDE)
             if offset in TRK:
                 _name, fields, _reset, kind = TRK[offset]
                 return kind, fields, cs
             return None
+        if ACQ_BASE <= address < ACQ_END:
+            cs, offset = divmod(address - ACQ_BASE, ACQ_STRIDE)
+            if offset in ACQ:
+                _name, fields, _reset, kind = ACQ[offset]
+                return kind, fields, cs
+            return None
+        if ALLOW_BASE <= address < ALLOW_BASE + 4 * NUM_CH:
+            return "allow", TRK_ALLOW_FIELDS, None
         if address in PRED_FIELDS:
             fields, _reset, kind = PRED_FIELDS[address]
             return kind, fields, None
@@ -242,7 +273,11 @@ class RegisterModel:
             return {0}
         if kind == "mnt":
             return self._write_mnt(address, data, strb, lanes, slverr, enabled)
-        if kind in ("ro", "trained", "codes", "offset", "pred_out"):
+        if kind in ("ro", "trained", "codes", "offset", "pred_out", "tracked", "estimate"):
+            return {0}
+        if kind == "allow":
+            settable = lanes & TRK_ALLOW_SHARE
+            self.values[address] = (self.values[address] & ~settable) | (data & settable)
             return {0}
         if kind == "loop":
             settable = lanes & TRK_LOOP_SETTINGS
@@ -267,6 +302,8 @@ class RegisterModel:
         self.values[address] = (self.values[address] & ~(lanes & fields)) | written
         if kind == "live":
             self.known[address] |= lanes & fields
+            if strb:
+                self.codes_written[cs] = True
         if address == PRED_CTRL and self.pred_enabled():
             # Predicted offsets can move every CS's live codes from now on.
             self.pred_used = True
@@ -330,8 +367,19 @@ class RegisterModel:
             return self.table.get(address, 0), self.table_known.get(address, 0)
         if kind == "live":
             return self.values[address], 0 if self.codes_moving(cs) else self.known[address]
-        if kind in ("trained", "tset"):
+        if kind in ("trained", "tset", "tracked"):
             return self.values.get(address, 0), 0 if self.trained[cs] else fields
+        if kind == "estimate":
+            # A write of the live codes starts an acquisition that waits for a training
+            known = fields
+            if self.codes_moving(cs):
+                known &= ~TRK_EST_OFFSET
+            if self.trained[cs] or self.codes_written[cs]:
+                known &= ~TRK_EST_ACQ
+            return 0, known
+        if kind == "allow":
+            # LEVEL accrues from reset on, so only SHARE is known
+            return self.values[address], TRK_ALLOW_SHARE
         if kind == "codes":
             return self._trk_codes(cs)
         if kind == "offset":
