@@ -1,11 +1,13 @@
+import math
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from trk_model import (DQ_BITS, LOOP_FRAC, PROBE_BYTES, ChannelModel, LoopSettings, deskew_bus, deskew_codes,
-                       ladder, starved_takes, to_code)
+from trk_model import (DQ_BITS, EDGE_FRAC, HALF_TAP, LOOP_FRAC, LOOP_TO_EDGE, ONE_TAP, PROBE_BYTES,
+                       ChannelModel, LoopSettings, deskew_bus, deskew_codes, ladder, signed, starved_takes,
+                       to_code, whole_taps)
 
 CLK_NS = 3
 CS_COUNT = 2
@@ -19,7 +21,7 @@ DUE_LATENCY = 2  # cycles from a due point to a starved take, beyond the starvat
 # Cycles from the falling edge that drives an event to the one at which the tracker shows its effect.
 # They are pipeline depths of the tracker, which the specification leaves open, and they matter only
 # because the rate is added to F every cycle.
-EFFECT_DELAY = dict(load=2, firmware=2, shift=2, issue=2, result=7, move=8, boundary=1, apply=6, pred=2,
+EFFECT_DELAY = dict(load=2, firmware=2, shift=6, issue=2, result=7, move=8, boundary=1, apply=6, pred=2,
                     answer_apply=7)
 EDGE_LAG = 2  # cycles by which dt_early_fx and dt_late_fx follow the loop state
 READ_EDGE_AT = 1  # cycle after the result whose edge estimate the reading is compared with
@@ -30,19 +32,19 @@ SETTLE = 10  # cycles after an event before the edge outputs are compared
 # F and the model's drift apart by less than one edge LSB and their moves can fall one update apart. Edge
 # and rate outputs are held to these limits, and the strobe may differ by a tap for a short while only.
 LOOP_SLACK = {"strobe": 1, "early": 1, "late": 1, "code_e": 1, "code_l": 1, "early_fx": 4, "late_fx": 4,
-              "dt_kref_e": 4, "dt_kref_l": 4, "rate": 4, "drift": 1}
+              "dt_kref_e": 4, "dt_kref_l": 4, "rate": 4, "drift": 1, "offset": 4, "frac": 4, "pending": 1}
 STROBE_APART_MAX = 400
 
 # Compared every 16 cycles, because the rate moves them between events
 LOOP_STATE = ("strobe", "early", "late", "code_e", "code_l", "early_fx", "late_fx", "rate", "kref_ok", "dt_kref_e",
-              "dt_kref_l")
+              "dt_kref_l", "offset", "frac", "width", "acq")
 
 PULSES = ("tr_ld_valid", "rg_code_we", "pm_apply", "pd_valid", "pd_reload", "ch_boundary",
           "dt_res_valid", "dt_op_ready", "pd_req_ready")
 LEVELS = ("pd_en", "pd_src", "pd_ch", "pd_tag", "pd_code", "pd_value", "pd_last_code", "rg_code_strobe",
-          "rg_code_deskew", "rg_code_valid", "tr_ld_cs", "tr_ld_strobe", "tr_ld_deskew", "tr_ld_early",
-          "tr_ld_late", "tr_ld_align", "tr_ld_drift_add", "tr_ld_shift", "pm_block", "ch_idle_slot",
-          "dt_res_pass", "dt_res_bad")
+          "rg_code_deskew", "rg_code_valid", "tr_ld_cs", "tr_ld_strobe", "tr_ld_deskew", "tr_ld_frac",
+          "tr_ld_width", "tr_ld_kref_e", "tr_ld_kref_l", "tr_ld_kref_ok", "tr_ld_move", "tr_ld_align",
+          "tr_ld_drift_add", "tr_ld_shift", "pm_block", "ch_idle_slot", "dt_res_pass", "dt_res_bad")
 
 
 def tap_value(code):
@@ -66,19 +68,26 @@ def set_loop(dut, settings):
     dut.cfg_trk_pos_shift.value = pack([s.pos_shift for s in settings], 4)
     dut.cfg_trk_rate_shift.value = pack([s.rate_shift for s in settings], 5)
     dut.cfg_trk_width_shift.value = pack([s.width_shift for s in settings], 4)
-    dut.cfg_trk_acq_probes.value = pack([s.acq_probes for s in settings], 8)
     dut.cfg_trk_acq_shift.value = pack([s.acq_shift for s in settings], 4)
     dut.cfg_trk_min_eye.value = pack([s.min_eye for s in settings], 8)
+    dut.cfg_trk_acq_len.value = pack([s.acq_len for s in settings], 5)
+    dut.cfg_trk_acq_pos_shift.value = pack([s.acq_pos_shift for s in settings], 4)
+    dut.cfg_trk_acq_thresh.value = pack([s.acq_thresh for s in settings], 8)
+    dut.cfg_trk_acq_run.value = pack([s.acq_run for s in settings], 4)
+    dut.cfg_trk_acq_settle.value = pack([s.acq_settle for s in settings], 4)
 
 
 class EyeStandIn:
-    """Pass window of one CS in strobe codes, with per-DQ residual skews and a noisy zone past each edge."""
+    """Pass window of one CS in strobe codes, with per-DQ residual skews and either a flat half-pass zone
+    of ``noise`` taps past each edge or, with ``jitter``, a pass rate that falls as a Gaussian of that
+    standard deviation across each edge (the edge where it is one half)."""
 
-    def __init__(self, low=0.0, high=0.0, residual=None, noise=0.0):
+    def __init__(self, low=0.0, high=0.0, residual=None, noise=0.0, jitter=0.0):
         self.low = low
         self.high = high
         self.residual = list(residual or [0.0] * DQ_BITS)
         self.noise = noise
+        self.jitter = jitter
 
     def shift(self, taps):
         self.low += taps
@@ -90,12 +99,19 @@ class EyeStandIn:
 
     def count(self, dq, position, rng):
         low, high = self.low + self.residual[dq], self.high + self.residual[dq]
+        if self.jitter:
+            rate = min(gauss_below(position - low, self.jitter), gauss_below(high - position, self.jitter))
+            return sum(rng.random() < rate for _ in range(PROBE_BYTES))
         if low <= position <= high:
             return PROBE_BYTES
         outside = low - position if position < low else position - high
         if outside <= self.noise:
             return sum(rng.random() < 0.5 for _ in range(PROBE_BYTES))
         return 0
+
+
+def gauss_below(distance, sigma):
+    return 0.5 * (1.0 + math.erf(distance / (sigma * math.sqrt(2.0))))
 
 
 class Env:
@@ -135,13 +151,25 @@ class Env:
         self.offset_sum = [0.0] * CS_COUNT
         self.offset_cycles = 0
         self.settle_from = None
+        self.worst_loop = [0.0] * CS_COUNT  # |F| in taps, from settle_from on
+        self.worst_rate = [0] * CS_COUNT  # |V|, from settle_from on
+        self.acq_seen = 0  # dt_acq of the last cycle
+        self.acq_rises = []  # (cycle, cs) of every rise of dt_acq
+        self.acq_falls = []
+        self.acq_model = [False] * CS_COUNT
+        self.acq_changed = [-100] * CS_COUNT  # last cycle the model's acquisition state changed
+        self.worst_estimate = [0.0] * CS_COUNT  # |C - eye centre| in taps, from settle_from on
+        self.glitch = [0.0] * CS_COUNT  # taps the eye is off for the next probe of a CS only
 
     def later(self, kind, function):
         self.effects.append((self.cycle + EFFECT_DELAY[kind], function))
 
     # SCENARIO ACTIONS
-    def load(self, cs, strobe, early, late, align, deskew=None, anytime=False, drift_add=0, shift=False):
+    def load(self, cs, strobe, width=40.0, align=0, frac=0, kref=None, deskew=None, anytime=False, drift_add=0):
+        """Training result or set load: ``width`` in taps, ``frac`` and ``kref`` in 1/256 tap, ``kref`` None
+        for a load whose references the tracker forms itself."""
         deskew = self.rng.getrandbits(40) if deskew is None else deskew
+        width = round(width * ONE_TAP)
 
         def act():
             dut = self.dut
@@ -149,16 +177,36 @@ class Env:
             dut.tr_ld_cs.value = cs
             dut.tr_ld_strobe.value = strobe
             dut.tr_ld_deskew.value = deskew
-            dut.tr_ld_early.value = early
-            dut.tr_ld_late.value = late
+            dut.tr_ld_frac.value = frac & 0x1FF
+            dut.tr_ld_width.value = width
+            dut.tr_ld_kref_e.value = (kref[0] if kref else 0) & 0xFFF
+            dut.tr_ld_kref_l.value = (kref[1] if kref else 0) & 0xFFF
+            dut.tr_ld_kref_ok.value = int(kref is not None)
             dut.tr_ld_align.value = align
             dut.tr_ld_drift_add.value = drift_add & 0x1FF
-            dut.tr_ld_shift.value = int(shift)
-            self.later("shift" if shift else "load",
-                       lambda: self.model.load(cs, strobe, deskew, early, late, align, drift_add, shift))
-            if self.probe and self.probe["cs"] == cs and not shift:
+            dut.tr_ld_shift.value = 0
+            self.later("load", lambda: self.model.load(cs, strobe, deskew, frac, width, align, kref, drift_add))
+            if self.probe and self.probe["cs"] == cs:
                 self.probe["stale"] = True
         (self.anytime if anytime else self.actions).append(act)
+
+    def shift(self, cs, move):
+        """Verify move of ``move`` 1/256 taps, sent with codes and a drift term the tracker must ignore."""
+        def act():
+            dut = self.dut
+            dut.tr_ld_valid.value = 1
+            dut.tr_ld_cs.value = cs
+            dut.tr_ld_shift.value = 1
+            dut.tr_ld_move.value = move & 0x3FFFF
+            dut.tr_ld_strobe.value = self.rng.randrange(256)
+            dut.tr_ld_frac.value = self.rng.getrandbits(9)
+            dut.tr_ld_width.value = self.rng.getrandbits(16)
+            dut.tr_ld_kref_e.value = self.rng.getrandbits(12)
+            dut.tr_ld_kref_l.value = self.rng.getrandbits(12)
+            dut.tr_ld_kref_ok.value = 1
+            dut.tr_ld_drift_add.value = self.rng.getrandbits(9)
+            self.later("shift", lambda: self.model.shift(cs, move))
+        self.actions.append(act)
 
     def firmware(self, cs, strobe, valid):
         deskew = self.rng.getrandbits(40)
@@ -237,6 +285,10 @@ class Env:
                 "deskew": field(dut, "dt_deskew", cs, 40),
                 "align": field(dut, "dt_align", cs, 10),
                 "pending": field(dut, "dt_pending", cs, 16, signed=True),
+                "offset": field(dut, "dt_offset", cs, 16, signed=True),
+                "frac": field(dut, "dt_frac", cs, 9, signed=True),
+                "width": field(dut, "dt_width", cs, 16),
+                "acq": field(dut, "dt_acq", cs, 1),
                 "drift": field(dut, "dt_drift", cs, 9, signed=True),
                 "probes": field(dut, "dt_probes", cs, 32),
                 "fails": field(dut, "dt_fails", cs, 32),
@@ -249,8 +301,9 @@ class Env:
                 "early_fx": early_fx, "late_fx": late_fx, "rate": want.rate,
                 "kref_ok": int(want.kref_ok[0]) | int(want.kref_ok[1]) << 1, "valid": want.valid,
                 "tracked": want.tracked, "deskew": want.deskew, "align": want.align,
-                "pending": model.pending(cs), "drift": want.drift, "probes": want.probes,
-                "fails": want.fails, "starved": want.starved,
+                "pending": whole_taps(model.pending(cs)), "drift": want.drift, "probes": want.probes,
+                "fails": want.fails, "starved": want.starved, "offset": model.offset_out(cs),
+                "frac": model.frac_out(cs), "width": want.width, "acq": int(want.acquiring),
             }
             for side, name in enumerate(("dt_kref_e", "dt_kref_l")):
                 if want.kref_ok[side]:
@@ -259,6 +312,9 @@ class Env:
             if self.cycle - self.last_event < SETTLE:
                 for name in ("early", "late", "early_fx", "late_fx", "code_e", "code_l"):
                     del got[name]
+            # The window's end may fall a few cycles apart, as the tracker's pipeline places it
+            if self.cycle - self.acq_changed[cs] < SETTLE:
+                del got["acq"]
             diff = {k: (got[k], expect[k]) for k in got
                     if abs(got[k] - expect[k]) > LOOP_SLACK.get(k, 0) and (names is None or k in names)}
             assert not diff, f"cycle {self.cycle} CS{cs}: (got, model) {diff}"
@@ -276,7 +332,8 @@ class Env:
         """Match counts of a probe, from the DQ positions its codes give against the eye stand-in."""
         live = deskew_codes(self.model.cs[cs].deskew)
         rungs = deskew_codes(probe_bus)
-        return [self.eye[cs].count(dq, code + live[dq] - rungs[dq], self.rng) for dq in range(DQ_BITS)]
+        glitch, self.glitch[cs] = self.glitch[cs], 0.0
+        return [self.eye[cs].count(dq, code + live[dq] - rungs[dq] - glitch, self.rng) for dq in range(DQ_BITS)]
 
     # CHANNEL AND PREDICTOR STAND-IN
     async def run(self):
@@ -296,6 +353,18 @@ class Env:
                 effect[1]()
             self.history[self.cycle] = [(model.early_fx(cs), model.late_fx(cs)) for cs in range(CS_COUNT)]
             self.history.pop(self.cycle - 64, None)
+
+            # Acquisitions as the tracker shows them
+            acq = int(dut.dt_acq.value)
+            for cs in range(CS_COUNT):
+                if acq >> cs & 1 and not self.acq_seen >> cs & 1:
+                    self.acq_rises.append((self.cycle, cs))
+                elif self.acq_seen >> cs & 1 and not acq >> cs & 1:
+                    self.acq_falls.append((self.cycle, cs))
+                if model.cs[cs].acquiring != self.acq_model[cs]:
+                    self.acq_model[cs] = model.cs[cs].acquiring
+                    self.acq_changed[cs] = self.cycle
+            self.acq_seen = acq
 
             # Error events
             err = int(dut.dt_err.value)
@@ -317,7 +386,7 @@ class Env:
             op_valid = int(dut.dt_op_valid.value)
             if self.probe is None and op_valid:
                 cs = int(dut.dt_op_cs.value)
-                side, _, bus, use = model.take(cs)
+                side, _, bus, use = model.take_probe(cs)
                 want = model.probe_code(cs, side, self.history[self.cycle - PICK_LAG][cs][side])
                 got = int(dut.dt_op_strobe.value)
                 assert abs(got - want) <= LOOP_SLACK["early"] or self.cycle - self.last_event < SETTLE, \
@@ -370,8 +439,8 @@ class Env:
                         probe["edge"] = model.late_fx(cs) if probe["side"] else model.early_fx(cs)
                     self.effects.append((self.cycle + READ_EDGE_AT, edge))
                     self.later("result", lambda cs=cs, code=code, probe=probe, passes=passes, bad=bad: model.result(
-                        cs, probe["side"], code, probe["use"], passes, bad, probe["stale"], probe["acquiring"],
-                        probe["edge"], moves=False))
+                        cs, probe["side"], code, probe["use"], passes, bad, probe["stale"], probe["edge"],
+                        moves=False))
                     self.later("move", model.boundary)
                     self.stale_results += int(probe["stale"])
                     self.probe = None
@@ -434,11 +503,15 @@ class Env:
                         distance = model.cs[cs].strobe - self.eye[cs].centre
                         self.worst[cs] = max(self.worst[cs], abs(distance))
                         self.offset_sum[cs] += distance
+                        self.worst_loop[cs] = max(self.worst_loop[cs], abs(model.cs[cs].offset) / (1 << LOOP_FRAC))
+                        self.worst_rate[cs] = max(self.worst_rate[cs], abs(model.cs[cs].rate))
+                        estimate = model.centre_fx(cs) / ONE_TAP - self.eye[cs].centre
+                        self.worst_estimate[cs] = max(self.worst_estimate[cs], abs(estimate))
 
 
 async def start(dut, seed, period=(64, 80), starve=(256, 256), min_eye=(8, 8), auto=(0, 0), settings=None):
     rng = random.Random(seed)
-    settings = settings or [LoopSettings(min_eye=eye) for eye in min_eye]
+    settings = settings or [quick(min_eye=eye) for eye in min_eye]
     cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
     dut.rst_n.value = 0
     dut.ch_id.value = 0
@@ -458,24 +531,61 @@ async def start(dut, seed, period=(64, 80), starve=(256, 256), min_eye=(8, 8), a
     return env, rng
 
 
+def quick(**fields):
+    """Settings of one CS whose acquisition closes 16 cycles after a load at the normal period, with no
+    start on a persistent error, unless given."""
+    for name, value in (("acq_len", 4), ("acq_settle", 0), ("acq_run", 0), ("acq_shift", 0)):
+        fields.setdefault(name, value)
+    return LoopSettings(**fields)
+
+
 def flat(**fields):
-    """Loop settings of both CS, acquisition off unless given."""
-    fields.setdefault("acq_probes", 0)
-    return [LoopSettings(**fields) for _ in range(CS_COUNT)]
+    return [quick(**fields) for _ in range(CS_COUNT)]
+
+
+def mean_reading(eye, late, code, bus, live):
+    """The reading a probe gives on average, from the stand-in's pass rates, in 1/256 tap."""
+    _, use = ladder(bus)
+    rungs = deskew_codes(bus)
+    rates = []
+    for dq in range(DQ_BITS):
+        position = code + live[dq] - rungs[dq]
+        low, high = eye.low + eye.residual[dq], eye.high + eye.residual[dq]
+        rates.append(min(gauss_below(position - low, eye.jitter), gauss_below(high - position, eye.jitter)))
+    total = sum(PROBE_BYTES * rate for rate, used in zip(rates, use) if used)
+    value = 8 * code - 36 + total if late else 8 * code + 28 - total
+    return round(value * ONE_TAP / 8)
+
+
+def measured_references(eye, strobe, frac, width, deskew):
+    """The references a training's measurement would give for this stand-in: the mean reading of each side
+    at its probe code, less the edge estimate."""
+    live = deskew_codes(deskew)
+    bus, _ = ladder(deskew)
+    centre = (strobe << EDGE_FRAC) + frac
+    edges = (centre - (width >> 1), centre + (width >> 1))
+    kref = [0, 0]
+    for _ in range(3):
+        kref = [mean_reading(eye, side, to_code(edges[side] + kref[side]), bus, live) - edges[side]
+                for side in (0, 1)]
+    return kref
 
 
 # LOOP
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def loop_readings(dut):
-    """The first reading of each side takes its reference, later ones update F, V and W by the shifts."""
+    """Without measured references each side averages its first four readings into one, and only the
+    readings after that update F, V and W by the loop's shifts."""
     settings = flat(pos_shift=2, rate_shift=13, width_shift=3)
     env, rng = await start(dut, 40, period=(50, 0), settings=settings)
-    env.eye = [EyeStandIn(101.3, 139.6, noise=2.0), EyeStandIn()]
-    env.load(0, 120, 100, 140, 0)
-    await env.cycles(300)
+    env.eye = [EyeStandIn(101.3, 139.6, jitter=0.5), EyeStandIn()]
+    env.load(0, 120, 40)
+    await env.cycles(700)
     await env.quiet()
     cs = env.model.cs[0]
-    assert cs.kref_ok == [True, True] and len(cs.readings) >= 4
+    formed = [reading for reading in cs.readings if reading[3] is None]
+    assert cs.kref_ok == [True, True] and len(formed) == 8 and len(cs.readings) > 8, \
+        f"references {cs.kref_ok} after {len(cs.readings)} readings, {len(formed)} of them averaged"
     kref = [field(dut, name, 0, 18, signed=True) for name in ("dt_kref_e", "dt_kref_l")]
     assert kref == cs.kref, f"references {kref}, model {cs.kref}"
 
@@ -485,10 +595,44 @@ async def loop_readings(dut):
     await env.cycles(1500)
     await env.quiet()
     errors = [error for _, _, _, error in cs.readings[first:] if error is not None]
-    assert errors and max(errors) > 256, f"errors after a step of three taps: {errors[:6]}"
+    assert errors and max(errors) > 2 * ONE_TAP, f"errors after a step of three taps: {errors[:6]}"
     assert field(dut, "dt_rate", 0, 16, signed=True) == cs.rate != 0
     assert field(dut, "dt_strobe", 0, 8) == cs.strobe > 120, f"strobe {cs.strobe} after the eye moved up"
     assert env.compares > 50
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def measured_references_taken(dut):
+    """References, fraction and width that come with a load are taken at once: the first reading of each
+    side already updates the loop, and residual skews leave the strobe on the common-window centre."""
+    settings = flat()
+    env, rng = await start(dut, 47, period=(60, 70), settings=settings)
+    residual = [1.0] + [-1.0] * 7
+    env.eye = [EyeStandIn(100.3, 139.9, residual, jitter=0.5), EyeStandIn(80.7, 120.1, residual, jitter=0.5)]
+    deskew = deskew_bus([16] * DQ_BITS)
+    loads = []
+    for cs, strobe in ((0, 120), (1, 100)):
+        eye = env.eye[cs]
+        frac = round((eye.centre - strobe) * ONE_TAP)
+        width = round((eye.high - eye.low) * ONE_TAP)
+        kref = measured_references(eye, strobe, frac, width, deskew)
+        loads.append((frac, width, kref))
+        env.load(cs, strobe, width / ONE_TAP, frac=frac, kref=tuple(kref), deskew=deskew)
+    await env.quiet()
+    for cs, (frac, width, kref) in enumerate(loads):
+        assert field(dut, "dt_kref_ok", cs, 2) == 3, f"CS{cs}: references not taken with the load"
+        seen = [field(dut, name, cs, 18, signed=True) for name in ("dt_kref_e", "dt_kref_l")]
+        assert seen == kref, f"CS{cs}: references {seen}, loaded {kref}"
+        assert field(dut, "dt_width", cs, 16) == width
+    env.settle_from = env.cycle
+    await env.cycles(5000)
+    await env.quiet()
+    for cs in range(CS_COUNT):
+        readings = env.model.cs[cs].readings
+        assert readings and all(reading[3] is not None for reading in readings), \
+            f"CS{cs}: a reading formed a reference although the load gave both"
+    mean = [total / env.offset_cycles for total in env.offset_sum]
+    assert all(abs(value) < 0.5 for value in mean), f"mean strobe offsets {mean} from the common-window centre"
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -498,8 +642,8 @@ async def ladder_limits(dut):
     env.eye = [EyeStandIn(99.6, 140.4, noise=1.0), EyeStandIn(79.6, 120.4, noise=1.0)]
     low = deskew_bus([5, 5, 5, 5, 0, 0, 1, 2])  # DQ5 to DQ7 out below 0
     high = deskew_bus([31, 30, 28, 27, 31, 31, 30, 31])  # DQ0 and DQ1 out above 31
-    env.load(0, 120, 100, 140, 0, deskew=low)
-    env.load(1, 100, 80, 120, 0, deskew=high)
+    env.load(0, 120, 40, deskew=low)
+    env.load(1, 100, 40, deskew=high)
     await env.cycles(2000)
     await env.quiet()
     for cs, bus, out in ((0, low, [5, 6, 7]), (1, high, [0, 1])):
@@ -518,7 +662,7 @@ async def saturated_and_bad(dut):
     env, rng = await start(dut, 42, period=(40, 0), settings=flat())
     env.eye = [EyeStandIn(99.6, 140.4), EyeStandIn()]
     env.bad_rate = 0.3
-    env.load(0, 120, 100, 140, 0)
+    env.load(0, 120, 40)
     await env.cycles(1500)
     # Far from the edges every rung passes or fails, so the readings saturate
     env.eye[0] = EyeStandIn(60.0, 200.0)
@@ -532,37 +676,38 @@ async def saturated_and_bad(dut):
 
 @cocotb.test(timeout_time=3, timeout_unit="ms")
 async def follows_drift(dut):
-    """Eyes drifting one tap per 2,500 cycles, up on CS0 and down on CS1: the rate takes up the drift
-    after the acquisition probes, and the strobe then stays within two taps of the centre."""
-    settings = [LoopSettings(acq_probes=8, acq_shift=2, rate_shift=13) for _ in range(CS_COUNT)]
+    """Eyes drifting one tap per 2,500 cycles, up on CS0 and down on CS1: the acquisition after the load
+    learns the rate, and the strobe then stays within two taps of the centre."""
+    settings = [LoopSettings(acq_shift=1, acq_len=13, rate_shift=13, acq_run=0) for _ in range(CS_COUNT)]
     env, rng = await start(dut, 36, period=(200, 240), settings=settings)
     env.burst_rate = 0.03
-    env.eye = [EyeStandIn(100.2, 140.7, noise=2.0), EyeStandIn(90.6, 130.1, noise=2.0)]
-    env.load(0, 120, 100, 140, 300)
-    env.load(1, 110, 91, 130, 310)
+    env.eye = [EyeStandIn(100.2, 140.7, jitter=0.5), EyeStandIn(90.6, 130.1, jitter=0.5)]
+    env.load(0, 120, 40, align=300)
+    env.load(1, 110, 39, align=310)
     await env.quiet()
     for step in range(60):
         await env.cycles(250)
         for cs, move in enumerate((1, -1)):
             env.eye[cs].shift(move / 10)
-        if step == 30:
+        if step == 40:
             env.settle_from = env.cycle
     await env.quiet()
     assert max(env.worst) <= 2, f"strobe up to {env.worst} taps from the centre"
     rates = [env.model.cs[cs].rate for cs in range(CS_COUNT)]
     assert rates[0] > 0 > rates[1], f"rates {rates} against a drift of +/-{(1 << LOOP_FRAC) // 2500}"
+    assert all(cs.rate_updates for cs in env.model.cs), "no acquisition window closed"
     assert env.compares > 500
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def residual_bias(dut):
     """Residual skews after training, DQ0 +1 and DQ1 to DQ7 -1 around a centre of 0, do not move the
-    strobe: the references take them in, so a still eye gives errors around zero (TR-3)."""
+    strobe: the averaged references take them in, so a still eye gives errors around zero (TR-3)."""
     env, rng = await start(dut, 43, period=(60, 70), settings=flat())
     residual = [1.0] + [-1.0] * 7
     env.eye = [EyeStandIn(100.0, 140.0, residual, noise=2.0), EyeStandIn(80.0, 120.0, residual, noise=2.0)]
-    env.load(0, 120, 100, 140, 0, deskew=deskew_bus([16] * DQ_BITS))
-    env.load(1, 100, 80, 120, 0, deskew=deskew_bus([16] * DQ_BITS))
+    env.load(0, 120, 40, deskew=deskew_bus([16] * DQ_BITS))
+    env.load(1, 100, 40, deskew=deskew_bus([16] * DQ_BITS))
     await env.quiet()
     env.settle_from = env.cycle
     await env.cycles(6000)
@@ -575,37 +720,14 @@ async def residual_bias(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
-async def acquisition_period(dut):
-    """After a load the first ACQ_PROBES probes come at PERIOD >> ACQ_SHIFT, then the period returns."""
-    settings = [LoopSettings(acq_probes=6, acq_shift=2), LoopSettings(acq_probes=0)]
-    env, rng = await start(dut, 44, period=(400, 0), settings=settings)
-    env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn()]
-    env.load(0, 120, 100, 140, 0)
-    await env.cycles(4000)
-    await env.quiet()
-    takes = [c for c, cs, _ in env.takes if cs == 0]
-    gaps = [b - a for a, b in zip(takes, takes[1:])]
-    assert len(takes) >= 12
-    assert gaps[:5] == [100] * 5, f"acquisition gaps {gaps[:6]}"
-    assert all(gap == 400 for gap in gaps[6:]), f"gaps after acquisition {gaps[6:]}"
-
-    # A new load restarts the acquisition grid
-    env.load(0, 121, 101, 141, 0)
-    await env.quiet()
-    mark = len(env.takes)
-    await env.cycles(1200)
-    await env.quiet()
-    takes = [c for c, cs, _ in env.takes[mark:] if cs == 0]
-    assert [b - a for a, b in zip(takes, takes[1:])][:4] == [100] * 4
-
-
-@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def verify_shift(dut):
-    """A verify move sets the strobe and adds to R, and keeps F, V, W, the references and TRACKED."""
+    """A verify move goes into F and the estimate is applied at once: S takes the rounding of C, the whole
+    taps from F count into R, and V, W, the references, TRACKED and the acquisition state stay. The
+    strobe, fraction, width, references and drift term sent with it are ignored."""
     settings = flat(rate_shift=12)
     env, rng = await start(dut, 45, period=(60, 0), settings=settings)
-    env.eye = [EyeStandIn(100.3, 140.2, noise=1.0), EyeStandIn()]
-    env.load(0, 120, 100, 140, 0)
+    env.eye = [EyeStandIn(100.3, 140.2, jitter=0.5), EyeStandIn()]
+    env.load(0, 120, 40)
     await env.cycles(800)
     env.eye[0].shift(2.0)
     await env.cycles(800)
@@ -615,15 +737,24 @@ async def verify_shift(dut):
     dut.cfg_trk_en.value = 2
     await env.cycles(100)
     await env.quiet()
-    before = (cs.width, cs.rate, list(cs.kref), cs.drift)
-    env.load(0, cs.strobe + 2, 0, 0, 0, drift_add=2, shift=True)
-    await env.quiet()
-    assert (cs.width, cs.rate, cs.kref) == tuple(before[:3])
-    assert field(dut, "dt_drift", 0, 9, signed=True) == before[3] + 2 == cs.drift
-    assert field(dut, "dt_tracked", 0, 1)
+    for move in (2 * ONE_TAP + 77, -3 * ONE_TAP - 140, 90, -1000):
+        before = (cs.width, cs.rate, list(cs.kref), cs.acquiring, cs.strobe, cs.drift)
+        env.shift(0, move)
+        await env.quiet()
+        assert (cs.width, cs.rate, cs.kref, cs.acquiring) == tuple(before[:4])
+        moved = cs.strobe - before[4]
+        assert moved == cs.drift - before[5] and moved != 0, f"move {move}: strobe {moved}, R {cs.drift - before[5]}"
+        assert field(dut, "dt_strobe", 0, 8) == cs.strobe
+        assert field(dut, "dt_drift", 0, 9, signed=True) == cs.drift
+        assert -HALF_TAP <= model_offset(env, 0) < HALF_TAP, "the apply left a whole tap in C - S"
+        assert field(dut, "dt_tracked", 0, 1)
     dut.cfg_trk_en.value = 3
     await env.cycles(400)
     await env.quiet()
+
+
+def model_offset(env, cs):
+    return env.model.estimate(cs)
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -631,8 +762,9 @@ async def rate_through_sleep(dut):
     """The rate is added to F while the CS is blocked, and a wake takes the whole taps of F at once."""
     settings = flat(rate_shift=12)
     env, rng = await start(dut, 46, period=(80, 0), settings=settings)
-    env.eye = [EyeStandIn(100.4, 140.1, noise=1.0), EyeStandIn()]
-    env.load(0, 120, 100, 140, 0)
+    env.eye = [EyeStandIn(100.4, 140.1, jitter=0.5), EyeStandIn()]
+    env.load(0, 120, 40)
+    await env.cycles(800)
     for _ in range(12):
         await env.cycles(200)
         env.eye[0].shift(0.5)
@@ -648,9 +780,243 @@ async def rate_through_sleep(dut):
     env.apply(0)
     await env.quiet()
     assert field(dut, "dt_strobe", 0, 8) == cs.strobe > strobe + 1
+    assert -HALF_TAP <= model_offset(env, 0) < HALF_TAP
     dut.pm_block.value = 0
     await env.cycles(400)
     await env.quiet()
+
+
+# ACQUISITION
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def acquisition_period(dut):
+    """A load starts an acquisition with probes every PERIOD >> ACQ_SHIFT on a grid restarted at the load.
+    The window opens at the SETTLE-th loop reading and closes 2^LEN cycles later, and then the probes
+    return to PERIOD. A second load starts the acquisition again."""
+    settings = [quick(acq_shift=2, acq_len=10, acq_settle=3), quick()]
+    env, rng = await start(dut, 44, period=(400, 0), settings=settings)
+    env.eye = [EyeStandIn(100.0, 140.0, jitter=0.5), EyeStandIn()]
+    env.load(0, 120, 40, kref=(0, 0))
+    await env.quiet()
+    loaded = env.cycle
+    await env.cycles(5000)
+    await env.quiet()
+    falls = [cycle for cycle, cs in env.acq_falls if cs == 0]
+    assert len(falls) == 1, f"acquisition ends {falls}"
+    takes = [c for c, cs, _ in env.takes if cs == 0]
+    during = [c for c in takes if c < falls[0]]
+    after = [c for c in takes if c > falls[0]]
+    gaps = [b - a for a, b in zip(during, during[1:])]
+    assert len(during) >= 10 and set(gaps) == {100}, f"acquisition gaps {gaps}"
+    gaps = [b - a for a, b in zip(after, after[1:])]
+    assert len(after) >= 4 and set(gaps) == {400}, f"gaps after the acquisition {gaps}"
+    # The window opens at the third reading and holds 1,024 cycles
+    readings = [c for c, cs, *_ in env.results if cs == 0 and c > loaded]
+    assert abs(falls[0] - readings[2] - 1024) <= 16, f"window closed {falls[0] - readings[2]} cycles after the third reading"
+
+    # A new load restarts the acquisition grid
+    env.load(0, 121, 40, kref=(0, 0))
+    await env.quiet()
+    mark = len(env.takes)
+    await env.cycles(1200)
+    await env.quiet()
+    takes = [c for c, cs, _ in env.takes[mark:] if cs == 0]
+    assert [b - a for a, b in zip(takes, takes[1:])][:4] == [100] * 4
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def acquisition_learns_rate(dut):
+    """Eyes moving in whole-tap steps, one tap per 2,048 cycles from a random phase, up on CS0 and down on
+    CS1. One acquisition window of 2^13 cycles must bring V within one tap per window (128 units) of the
+    true rate of 512, and V does not move while the window is open."""
+    settings = [LoopSettings(acq_len=13, acq_run=0) for _ in range(CS_COUNT)]
+    env, rng = await start(dut, 48, period=(256, 256), settings=settings)
+    env.eye = [EyeStandIn(100.0, 140.0, jitter=0.5), EyeStandIn(80.0, 120.0, jitter=0.5)]
+    deskew = deskew_bus([16] * DQ_BITS)
+    env.load(0, 120, 40, kref=tuple(measured_references(env.eye[0], 120, 0, 40 * ONE_TAP, deskew)),
+             deskew=deskew)
+    env.load(1, 100, 40, kref=tuple(measured_references(env.eye[1], 100, 0, 40 * ONE_TAP, deskew)),
+             deskew=deskew)
+    phase = rng.randrange(2048)
+    rates = []
+    for cycle in range(12000):
+        await env.cycles(1)
+        if (cycle + phase) % 2048 == 0:
+            env.eye[0].shift(1.0)
+            env.eye[1].shift(-1.0)
+        rates.append([env.model.cs[cs].rate for cs in range(CS_COUNT)])
+        if all(env.model.cs[cs].rate_updates for cs in range(CS_COUNT)) and not any(
+                env.model.cs[cs].acquiring for cs in range(CS_COUNT)):
+            break
+    await env.quiet()
+    true_rate = (1 << LOOP_FRAC) // 2048
+    for cs, sign in ((0, 1), (1, -1)):
+        updates = env.model.cs[cs].rate_updates
+        assert len(updates) == 1, f"CS{cs}: {len(updates)} windows closed"
+        before, window_sum, after = updates[0]
+        assert before == 0, f"CS{cs}: V moved to {before} while acquiring"
+        seen = field(dut, "dt_rate", cs, 16, signed=True)
+        assert seen == after, f"CS{cs}: rate {seen}, model {after}"
+        assert abs(after - sign * true_rate) <= (1 << LOOP_FRAC) >> 13, \
+            f"CS{cs}: rate {after} after the window, true {sign * true_rate}, sum {window_sum}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def persistent_error_acquires(dut):
+    """A step of three taps gives readings over THRESH of one sign: the second of them starts an
+    acquisition on CS0 (RUN 2), and none starts on CS1 (RUN 0)."""
+    settings = [quick(acq_run=2, acq_thresh=12), quick(acq_run=0, acq_thresh=12)]
+    env, rng = await start(dut, 49, period=(100, 100), settings=settings)
+    env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn(80.0, 120.0)]
+    env.load(0, 120, 40, kref=(-HALF_TAP, HALF_TAP))
+    env.load(1, 100, 40, kref=(-HALF_TAP, HALF_TAP))
+    await env.cycles(1500)
+    await env.quiet()
+    assert not any(cs.acquiring for cs in env.model.cs)
+    rises = len(env.acq_rises)
+    stepped = env.cycle
+    for cs in range(CS_COUNT):
+        env.eye[cs].shift(3.0)
+    await env.cycles(1500)
+    await env.quiet()
+    new = env.acq_rises[rises:]
+    assert [cs for _, cs in new] == [0], f"acquisitions started {new}"
+    results = [c for c, cs, *_ in env.results if cs == 0 and c > stepped]
+    assert results[1] < new[0][0] < results[2], \
+        f"acquisition at {new[0][0]}, readings after the step at {results[:3]}"
+    assert env.model.cs[0].acquisitions == 2 and env.model.cs[1].acquisitions == 1
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def single_reading_no_acquisition(dut):
+    """One reading a tap off, as just after a drift step, followed by readings that follow the eye back,
+    starts no acquisition, at either sign and on either side."""
+    settings = flat(acq_run=2, acq_thresh=12)
+    env, rng = await start(dut, 50, period=(100, 120), settings=settings)
+    env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn(80.0, 120.0)]
+    env.load(0, 120, 40, kref=(-HALF_TAP, HALF_TAP))
+    env.load(1, 100, 40, kref=(-HALF_TAP, HALF_TAP))
+    await env.cycles(1500)
+    await env.quiet()
+    rises = len(env.acq_rises)
+    marks = [len(cs.readings) for cs in env.model.cs]
+    for trial in range(8):
+        cs = trial % CS_COUNT
+        env.glitch[cs] = 1.0 if trial % 4 < 2 else -1.0
+        await env.cycles(800)
+        await env.quiet()
+    large = sum(1 for cs, mark in zip(env.model.cs, marks) for reading in cs.readings[mark:]
+                if reading[3] is not None and abs(reading[3]) > 12 << 4)
+    assert large == 8, f"{large} readings over THRESH from 8 single readings a tap off"
+    assert env.acq_rises[rises:] == [], f"acquisitions started at {env.acq_rises[rises:]}"
+    assert all(cs.acquisitions == 1 for cs in env.model.cs)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def sensor_steps_no_drift(dut):
+    """Sensor steps of 0.2 to 0.6 tap every 3,000 to 8,000 cycles that the predictor follows exactly, and no
+    drift. Pend carries each step at full precision, so the estimate C stays within the reading noise's
+    share of the error budget (0.6 tap) of the eye centre, and V within one tap per acquisition window
+    (2^-14 tap per cycle, 64 units). F holds only the part of C under half a tap that the strobe's moves
+    took from it, so |F| stays below one tap plus that share."""
+    settings = [LoopSettings() for _ in range(CS_COUNT)]
+    env, rng = await start(dut, 51, period=(1000, 1100), settings=settings)
+    env.eye = [EyeStandIn(100.0, 140.0, jitter=0.5), EyeStandIn(80.3, 119.9, jitter=0.5)]
+    deskew = deskew_bus([16] * DQ_BITS)
+    for cs, strobe in ((0, 120), (1, 100)):
+        eye = env.eye[cs]
+        frac = round((eye.centre - strobe) * ONE_TAP)
+        width = round((eye.high - eye.low) * ONE_TAP)
+        env.load(cs, strobe, width / ONE_TAP, align=500, frac=frac,
+                 kref=tuple(measured_references(eye, strobe, frac, width, deskew)), deskew=deskew)
+    env.enable(True)
+    env.sensor(500)
+    await env.quiet()
+    code = 500
+    steps = 0
+    while env.cycle < 130000:
+        await env.cycles(rng.randrange(3000, 8000))
+        delta = rng.choice((-4, -3, -2, 2, 3, 4))
+        if not 420 <= code + delta <= 580:
+            delta = -delta
+        moved = (tap_value(code + delta) - tap_value(code)) / ONE_TAP
+        code += delta
+        for eye in env.eye:
+            eye.shift(moved)
+        env.sensor(code)
+        steps += 1
+        if env.settle_from is None and not any(cs.acquiring for cs in env.model.cs):
+            env.settle_from = env.cycle
+    await env.quiet()
+    assert env.settle_from is not None and steps >= 15
+    assert max(env.worst_estimate) <= 0.6, f"C up to {env.worst_estimate} taps from the eye centre"
+    assert max(env.worst_rate) <= 64, f"|V| up to {env.worst_rate} with no drift"
+    assert max(env.worst_loop) < 1.6, f"|F| up to {env.worst_loop} taps with no drift"
+    assert all(cs.offset_moves >= 3 for cs in env.model.cs), "the sensor steps moved the strobe too little"
+
+
+# ESTIMATE
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def estimate_parts(dut):
+    """TRK_EST.OFFSET is Pend + F at full precision and the edges lie W/2 either side of S + OFFSET, over
+    loads, loop readings, drift and sensor steps. Then OFFSET and FRAC saturate on a pending offset of
+    about 148 taps both ways, and the apply holds S at 255 while REF takes every whole tap of Pend."""
+    settings = [LoopSettings(acq_len=10, rate_shift=13) for _ in range(CS_COUNT)]
+    env, rng = await start(dut, 52, period=(300, 330), settings=settings)
+    env.burst_rate = 0.02
+    env.eye = [EyeStandIn(100.2, 139.6, jitter=0.5), EyeStandIn(90.0, 131.0, jitter=0.5)]
+    env.load(0, 120, 39.5, align=400, frac=-77)
+    env.load(1, 110, 41, align=400, frac=100)
+    env.enable(True)
+    env.sensor(400)
+    await env.quiet()
+    mismatches = []
+    code = 400
+    for round_ in range(40):
+        for _ in range(rng.randrange(300, 900)):
+            await env.cycles(1)
+            if env.cycle - env.last_event > SETTLE and not env.effects:
+                for cs in range(CS_COUNT):
+                    early = field(dut, "dt_early_fx", cs, 18, signed=True)
+                    late = field(dut, "dt_late_fx", cs, 18, signed=True)
+                    centre = (field(dut, "dt_strobe", cs, 8) << EDGE_FRAC) + field(dut, "dt_offset", cs, 16, signed=True)
+                    half = field(dut, "dt_width", cs, 16) >> 1
+                    if abs(early - (centre - half)) > 4 or abs(late - (centre + half)) > 4:
+                        mismatches.append((env.cycle, cs, early, late, centre, half))
+        env.eye[0].shift(rng.choice((0.25, -0.25, 0.5)))
+        if round_ % 5 == 0:
+            delta = rng.choice((-3, 3, 5))
+            moved = (tap_value(code + delta) - tap_value(code)) / ONE_TAP
+            code += delta
+            for eye in env.eye:
+                eye.shift(moved)
+            env.sensor(code)
+    assert not mismatches, f"edges apart from S + OFFSET -/+ W/2: {mismatches[:4]}"
+
+    # Saturation, with no updates while the pending offset builds up
+    dut.cfg_trk_en.value = 0
+    env.burst_rate = 0.0
+    await env.quiet()
+    env.load(0, 120, 40, align=0)
+    env.enable(False)
+    await env.quiet()
+    env.enable(True)
+    env.sensor(0)
+    await env.quiet()
+    env.sensor(1023)
+    await env.quiet()
+    want = tap_value(1023) - tap_value(0)
+    assert env.model.pending(0) == want > 32767
+    assert field(dut, "dt_offset", 0, 16, signed=True) == 32767 == env.model.offset_out(0)
+    assert field(dut, "dt_frac", 0, 9, signed=True) == 255
+    env.apply(0)
+    await env.quiet()
+    assert field(dut, "dt_strobe", 0, 8) == 255 == env.model.cs[0].strobe
+    assert env.model.pending(0) == want - whole_taps(want) * ONE_TAP
+    assert field(dut, "dt_offset", 0, 16, signed=True) == env.model.offset_out(0)
+    env.sensor(0)
+    await env.quiet()
+    assert field(dut, "dt_offset", 0, 16, signed=True) == -32768 == env.model.offset_out(0)
+    assert field(dut, "dt_frac", 0, 9, signed=True) == -256
 
 
 # PROBES
@@ -659,8 +1025,8 @@ async def probe_period(dut):
     """With idle slots only, the probes of one CS come exactly one period apart, alternating sides."""
     env, rng = await start(dut, 22, period=(97, 0), settings=flat())
     env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn()]
-    env.load(0, 120, 100, 140, 0)
-    env.load(1, 120, 100, 140, 0)
+    env.load(0, 120, 40)
+    env.load(1, 120, 40)
     await env.cycles(2000)
     await env.quiet()
     takes = [c for c, cs, _ in env.takes if cs == 0]
@@ -679,8 +1045,8 @@ async def probes_take_turns(dut):
     env.ready_wait = 30
     env.idle_while_raised = True
     env.eye = [EyeStandIn(100.0, 140.0, noise=1.0), EyeStandIn(60.0, 90.0, noise=1.0)]
-    env.load(0, 120, 100, 140, 0)
-    env.load(1, 75, 60, 90, 0)
+    env.load(0, 120, 40)
+    env.load(1, 75, 30)
     await env.cycles(4000)
     await env.quiet()
     counts = [sum(1 for t in env.takes if t[1] == cs) for cs in range(CS_COUNT)]
@@ -693,8 +1059,8 @@ async def min_eye_errors(dut):
     settings = flat(width_shift=1, min_eye=8)
     env, rng = await start(dut, 23, period=(40, 50), auto=(1, 0), settings=settings)
     env.eye = [EyeStandIn(110.0, 135.0), EyeStandIn(105.0, 130.0)]
-    env.load(0, 122, 110, 135, 0)
-    env.load(1, 117, 105, 130, 0)
+    env.load(0, 122, 25)
+    env.load(1, 117, 25)
     await env.cycles(600)
     env.eye = [EyeStandIn(120.0, 123.0), EyeStandIn(116.0, 119.0)]
     await env.cycles(3000)
@@ -713,8 +1079,8 @@ async def probe_stops(dut):
     env, rng = await start(dut, 24, period=(60, 70))
     env.burst_rate = 0.02
     env.eye = [EyeStandIn(100.0, 140.0, noise=1.0), EyeStandIn(90.0, 130.0, noise=1.0)]
-    env.load(0, 120, 100, 140, 0)
-    env.load(1, 110, 90, 130, 0)
+    env.load(0, 120, 40)
+    env.load(1, 110, 40)
     await env.cycles(1000)
 
     async def window(length):
@@ -742,7 +1108,7 @@ async def probe_stops(dut):
     env.firmware(0, 66, False)
     got = await window(1500)
     assert not got, "probe of an invalid CS"
-    env.load(1, 110, 90, 130, 0)
+    env.load(1, 110, 40)
     got = await window(1500)
     assert 1 in got, "no probe after a load"
 
@@ -754,8 +1120,8 @@ async def starved_probes(dut):
     env.never_idle = True
     env.burst_rate = 1.0
     env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn(90.0, 130.0)]
-    env.load(0, 120, 100, 140, 0)
-    env.load(1, 110, 90, 130, 0)
+    env.load(0, 120, 40)
+    env.load(1, 110, 40)
     await env.cycles(6000)
     await env.quiet()
     assert len(env.takes) >= 8
@@ -773,7 +1139,7 @@ async def probe_grid(dut):
     env.never_idle = True
     env.burst_rate = 1.0
     env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn()]
-    env.load(0, 120, 100, 140, 0)
+    env.load(0, 120, 40)
 
     async def phase(length):
         first = len(env.takes)
@@ -811,7 +1177,7 @@ async def withdrawn_probe(dut):
     """A probe waiting for the arbiter is withdrawn when its CS is blocked; it is neither run nor counted."""
     env, rng = await start(dut, 30, period=(60, 0), settings=flat())
     env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn()]
-    env.load(0, 120, 100, 140, 0)
+    env.load(0, 120, 40)
     await env.cycles(400)
     await env.quiet()
     for attempt in range(3):
@@ -843,11 +1209,11 @@ async def stale_probe_result(dut):
     """A load while a probe is in flight keeps the loaded codes; the result only counts."""
     env, rng = await start(dut, 27, period=(50, 0), settings=flat())
     env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn()]
-    env.load(0, 120, 100, 140, 0)
+    env.load(0, 120, 40)
     await env.cycles(200)
     for strobe in (90, 150, 110):
         env.eye[0] = EyeStandIn(strobe - 20.0, strobe + 20.0)
-        env.load(0, strobe, strobe - 20, strobe + 20, 0, anytime=True)
+        env.load(0, strobe, 40, anytime=True)
         await env.quiet()
     assert env.stale_results == 3
     await env.cycles(1000)
@@ -877,10 +1243,9 @@ async def reload_at_take(dut):
         strobe, early, late = codes[index]
         dut.tr_ld_valid.value = 1
         dut.tr_ld_strobe.value = strobe
-        dut.tr_ld_early.value = early
-        dut.tr_ld_late.value = late
+        dut.tr_ld_width.value = (late - early) << EDGE_FRAC
         dut.tr_ld_deskew.value = deskew[index]
-        model.load(0, strobe, deskew[index], early, late, 0)
+        model.load(0, strobe, deskew[index], 0, (late - early) << EDGE_FRAC, 0)
         await FallingEdge(dut.clk)
         dut.tr_ld_valid.value = 0
 
@@ -888,7 +1253,7 @@ async def reload_at_take(dut):
     for _ in range(60):
         await FallingEdge(dut.clk)
     assert int(dut.dt_op_valid.value) == 0
-    side, old_code, old_bus, use = model.take(0)
+    side, old_code, old_bus, use = model.take_probe(0)
     await load(1)
     dut.ch_idle_slot.value = 1
     await FallingEdge(dut.clk)
@@ -896,7 +1261,7 @@ async def reload_at_take(dut):
     assert int(dut.dt_op_valid.value) == 1, "probe not taken with the load"
     assert int(dut.dt_op_strobe.value) == old_code and int(dut.dt_op_deskew.value) == old_bus
     dut.dt_op_ready.value = 1
-    acquiring = model.issue(0, False)
+    model.issue(0, False)
     await FallingEdge(dut.clk)
     dut.dt_op_ready.value = 0
     for _ in range(8):
@@ -905,7 +1270,7 @@ async def reload_at_take(dut):
     dut.dt_res_valid.value = 1
     dut.dt_res_pass.value = pack(passes, 4)
     dut.dt_res_bad.value = 0
-    model.result(0, side, old_code, use, passes, stale=True, acquiring=acquiring)
+    model.result(0, side, old_code, use, passes, stale=True)
     await FallingEdge(dut.clk)
     dut.dt_res_valid.value = 0
     for _ in range(8):
@@ -975,8 +1340,7 @@ async def bare_start(dut, period):
     dut.rst_n.value = 1
     dut.tr_ld_valid.value = 1
     dut.tr_ld_strobe.value = 120
-    dut.tr_ld_early.value = 100
-    dut.tr_ld_late.value = 140
+    dut.tr_ld_width.value = 40 << EDGE_FRAC
     await FallingEdge(dut.clk)
     dut.tr_ld_valid.value = 0
 
@@ -988,8 +1352,8 @@ async def predicted_offsets(dut):
     env, rng = await start(dut, 26, period=(300, 350))
     env.burst_rate = 0.05
     env.eye = [EyeStandIn(60.0, 200.0), EyeStandIn(60.0, 200.0)]
-    env.load(0, 120, 100, 140, 300)
-    env.load(1, 110, 90, 130, 310)
+    env.load(0, 120, 40, align=300)
+    env.load(1, 110, 40, align=310)
     await env.quiet()
 
     # Enabling never moves a trained strobe by itself
@@ -1008,7 +1372,7 @@ async def predicted_offsets(dut):
     assert env.model.pending(0) != 0 or env.model.pending(1) != 0
     await env.cycles(3000)
     await env.quiet()
-    assert env.model.pending(0) == 0 and env.model.pending(1) == 0, "offset left after many boundaries"
+    assert settled(env, 0) and settled(env, 1), "a whole tap of C left after many boundaries"
     assert [field(dut, "dt_strobe", cs, 8) for cs in range(CS_COUNT)] != strobes
 
     # No boundaries: the whole offset goes at once on apply
@@ -1017,20 +1381,20 @@ async def predicted_offsets(dut):
     env.sensor(250)
     await env.quiet()
     before = [env.model.pending(cs) for cs in range(CS_COUNT)]
-    assert abs(before[1]) > 3
+    assert abs(before[1]) > 3 * ONE_TAP
     env.apply(1)
     await env.quiet()
-    assert env.model.pending(1) == 0 and env.model.pending(0) == before[0]
+    assert whole_taps(env.model.pending(1)) == 0 and env.model.pending(0) == before[0]
 
     # An apply right after a load waits for the new reference; a second load drops the first answer
-    env.load(0, 130, 110, 150, 600)
+    env.load(0, 130, 40, align=600)
     env.apply(0)
-    env.load(1, 100, 80, 120, 700)
-    env.load(1, 101, 81, 121, 650)
+    env.load(1, 100, 40, align=700)
+    env.load(1, 101, 40, align=650)
     await env.quiet()
     for cs in range(CS_COUNT):
         assert env.model.cs[cs].ref is not None
-    assert env.model.pending(0) == 0
+    assert whole_taps(env.model.pending(0)) == 0
 
     # Disable clears every offset, a new enable recomputes the references
     env.sensor(700)
@@ -1048,12 +1412,19 @@ async def predicted_offsets(dut):
     await env.quiet()
 
 
+def settled(env, cs):
+    """S holds the rounding of C: -1/2 <= C - S < 1/2, or S at a code limit."""
+    strobe = env.model.cs[cs].strobe
+    return -HALF_TAP <= env.model.estimate(cs) < HALF_TAP or strobe in (0, 255)
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
-async def offset_before_loop(dut):
-    """Each update moves the strobe by one tap at most, and a pending predicted tap goes before a loop move."""
+async def moves_follow_rounding(dut):
+    """The strobe follows the rounding of C by one tap per update, a tap of Pend going before a tap of F, with
+    the eye and the prediction moving apart."""
     env, rng = await start(dut, 31, period=(40, 0), settings=flat(pos_shift=0))
     env.eye = [EyeStandIn(100.0, 140.0, noise=1.0), EyeStandIn()]
-    env.load(0, 120, 100, 140, 300)
+    env.load(0, 120, 40, align=300)
     await env.quiet()
     env.enable(True)
     env.sensor(300)
@@ -1065,7 +1436,49 @@ async def offset_before_loop(dut):
     await env.quiet()
     cs = env.model.cs[0]
     assert cs.loop_moves >= 5 and cs.offset_moves >= 5, f"loop moves {cs.loop_moves}, offset moves {cs.offset_moves}"
-    assert env.model.pending(0) == 0
+    assert settled(env, 0)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def pending_against_loop(dut):
+    """A prediction three taps up while the rate carried F three taps down, with no update in between: each
+    update then passes a tap from Pend to F and takes one from R, and S stays where it is."""
+    settings = flat(rate_shift=12)
+    env, rng = await start(dut, 53, period=(80, 0), settings=settings)
+    env.eye = [EyeStandIn(100.4, 140.1, jitter=0.5), EyeStandIn()]
+    env.load(0, 120, 40, align=400)
+    env.enable(True)
+    env.sensor(400)
+    await env.cycles(800)
+    for _ in range(12):
+        await env.cycles(200)
+        env.eye[0].shift(-0.5)
+    await env.quiet()
+    cs = env.model.cs[0]
+    assert cs.rate < -64, f"rate {cs.rate} learned from the drift"
+
+    # Blocked, with no bursts, F runs down while the prediction moves up
+    dut.pm_block.value = 1
+    await env.quiet()
+    loop_taps = -cs.offset / (1 << LOOP_FRAC)
+    await env.cycles(int((3.2 - loop_taps) * (1 << LOOP_FRAC) / -cs.rate))
+    env.sensor(421)
+    await env.quiet()
+    assert env.model.pending(0) >= 2 * ONE_TAP and cs.offset < -2 * (1 << LOOP_FRAC), \
+        f"Pend {env.model.pending(0)}, F {cs.offset / (1 << LOOP_FRAC):.2f} taps"
+    strobe, drift, transfers = cs.strobe, cs.drift, cs.transfers
+    for _ in range(4):
+        env.burst_rate = 1.0
+        await env.cycles(1)
+        env.burst_rate = 0.0
+        await env.quiet()
+    assert cs.transfers - transfers >= 2, "no tap passed from Pend to F"
+    assert cs.strobe == strobe == field(dut, "dt_strobe", 0, 8)
+    assert cs.drift == drift - (cs.transfers - transfers) == field(dut, "dt_drift", 0, 9, signed=True)
+    assert whole_taps(env.model.pending(0)) == 0
+    dut.pm_block.value = 0
+    await env.cycles(400)
+    await env.quiet()
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -1074,17 +1487,18 @@ async def reference_wait(dut):
     env, rng = await start(dut, 32, period=(300, 300))
     dut.cfg_trk_en.value = 0
     env.eye = [EyeStandIn(60.0, 200.0), EyeStandIn(60.0, 200.0)]
-    env.load(0, 120, 100, 140, 300)
-    env.load(1, 110, 90, 130, 300)
+    env.load(0, 120, 40, align=300)
+    env.load(1, 110, 40, align=300)
     env.enable(True)
     env.sensor(300)
     await env.quiet()
     env.sensor(420)
     await env.quiet()
-    assert env.model.pending(0) > 10 and field(dut, "dt_pending", 0, 16, signed=True) == env.model.pending(0)
+    pending = whole_taps(env.model.pending(0))
+    assert pending > 10 and field(dut, "dt_pending", 0, 16, signed=True) == pending
 
     env.req_ready_rate = 0.0
-    env.load(0, 125, 105, 145, 360)
+    env.load(0, 125, 40, align=360)
     env.sensor(520)
     while env.actions:
         await env.cycles(1)
@@ -1093,15 +1507,17 @@ async def reference_wait(dut):
         await env.cycles(1)
         assert field(dut, "dt_pending", 0, 16, signed=True) == 0, f"cycle {env.cycle}: offset before the reference"
     assert env.model.cs[0].awaiting
-    assert field(dut, "dt_pending", 1, 16, signed=True) == env.model.pending(1) != 0
+    assert field(dut, "dt_pending", 1, 16, signed=True) == whole_taps(env.model.pending(1)) != 0
     env.req_ready_rate = 1.0
     for _ in range(100):
         await env.cycles(1)
-        assert field(dut, "dt_pending", 0, 16, signed=True) == env.model.pending(0) or env.cooldown or env.effects
+        assert field(dut, "dt_pending", 0, 16, signed=True) == whole_taps(env.model.pending(0)) or env.cooldown \
+            or env.effects
     assert not env.model.cs[0].awaiting
     await env.quiet()
-    want = (tap_value(520) - tap_value(360) + 128) >> 8
-    assert env.model.pending(0) == want == field(dut, "dt_pending", 0, 16, signed=True)
+    want = tap_value(520) - tap_value(360)
+    assert env.model.pending(0) == want and field(dut, "dt_pending", 0, 16, signed=True) == whole_taps(want)
+    assert field(dut, "dt_offset", 0, 16, signed=True) == env.model.offset_out(0)
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -1110,8 +1526,8 @@ async def firmware_reference(dut):
     env, rng = await start(dut, 33, period=(200, 200), settings=flat(rate_shift=12))
     env.burst_rate = 0.05
     env.eye = [EyeStandIn(100.3, 140.2, noise=1.0), EyeStandIn(100.6, 139.9, noise=1.0)]
-    env.load(0, 120, 100, 140, 300)
-    env.load(1, 120, 100, 140, 300)
+    env.load(0, 120, 40, align=300)
+    env.load(1, 120, 40, align=300)
     for _ in range(8):
         await env.cycles(300)
         env.eye[1].shift(0.5)
@@ -1134,7 +1550,7 @@ async def firmware_reference(dut):
 
     # A write cancels a reference request that still waits for the predictor, whose answer is then dropped
     env.req_ready_rate = 0.0
-    env.load(1, 100, 80, 120, 410)
+    env.load(1, 100, 40, align=410)
     env.firmware(1, 95, True)
     while env.actions:
         await env.cycles(1)
@@ -1162,15 +1578,15 @@ async def load_drift_term(dut):
     env, rng = await start(dut, 35, period=(50, 60), settings=flat(pos_shift=0))
     env.burst_rate = 0.03
     env.eye = [EyeStandIn(100.0, 140.0, noise=1.0), EyeStandIn(90.0, 130.0, noise=1.0)]
-    env.load(0, 120, 100, 140, 0, drift_add=7)
-    env.load(1, 110, 90, 130, 0, drift_add=-20)
+    env.load(0, 120, 40, drift_add=7)
+    env.load(1, 110, 40, drift_add=-20)
     await env.cycles(400)
     env.eye[0].shift(4.0)
     await env.cycles(1500)
     await env.quiet()
     assert env.model.cs[0].drift != 7, "no loop move counted"
     for add in (200, 200, -3, -255, -255, -255, 1):
-        env.load(rng.randrange(2), 110, 90, 130, 0, drift_add=add)
+        env.load(rng.randrange(2), 110, 40, drift_add=add)
         await env.quiet()
         await env.cycles(rng.randrange(200))
     await env.quiet()
@@ -1186,8 +1602,8 @@ async def apply_reported_after_move(dut):
     cannot let a verify read them earlier (DR-58)."""
     env, rng = await start(dut, 41, period=(300, 350))
     env.eye = [EyeStandIn(60.0, 200.0), EyeStandIn(60.0, 200.0)]
-    env.load(0, 120, 100, 140, 300)
-    env.load(1, 110, 90, 130, 310)
+    env.load(0, 120, 40, align=300)
+    env.load(1, 110, 40, align=310)
     env.enable(True)
     env.sensor(300)
     await env.quiet()
@@ -1215,7 +1631,7 @@ async def apply_reported_after_move(dut):
 
     # The predictor takes no request until released, so the load's reference stays out
     env.req_ready_rate = 0.0
-    env.load(0, 130, 110, 150, 300)
+    env.load(0, 130, 40, align=300)
     env.apply(0)
     while env.actions:
         await env.cycles(1)
@@ -1231,4 +1647,4 @@ async def apply_reported_after_move(dut):
     assert watch["report"] is not None and watch["report"] > released + PRED_LATENCY, f"report {watch}"
     assert want != [130, 110, 150], "the offset is zero, so the case shows nothing"
     assert watch["codes"] == want, f"codes {watch['codes']} at the report, model {want}"
-    assert env.model.pending(0) == 0
+    assert whole_taps(env.model.pending(0)) == 0

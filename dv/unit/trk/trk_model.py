@@ -6,21 +6,38 @@ DESKEW_BITS = 5
 DESKEW_MAX = 31
 RUNG_HALF = 4
 PROBE_BYTES = 8
-PROBE_OUTSIDE = 2  # taps outside the edge code of the first probe of a side
+PROBE_OUTSIDE = 2  # taps outside the edge code while a side forms its reference
+REF_READINGS = 4  # readings averaged into a formed reference
 
-EDGE_FRAC = 8  # K, e, W, E and L
+EDGE_FRAC = 8  # Pend, K, e, W, E and L
 ONE_TAP = 1 << EDGE_FRAC  # also one tap of a Q7.8 prediction
+HALF_TAP = ONE_TAP >> 1
 LOOP_FRAC = 20  # F and V
 LOOP_ONE = 1 << LOOP_FRAC
-LOOP_HALF = LOOP_ONE >> 1
 LOOP_TO_EDGE = LOOP_FRAC - EDGE_FRAC
+LOOP_MIN = -(1 << 29)  # F is 30 bits
+LOOP_MAX = (1 << 29) - 1
 RATE_MAX = 1024
 RATE_SHIFT_MIN = 12
 WIDTH_MAX = (1 << 16) - 1
+ERROR_MAX = 512 * ONE_TAP - 1
+SUM_MIN = -(1 << 31)
+SUM_MAX = (1 << 31) - 1
+OFFSET_MIN = -(1 << 15)
+OFFSET_MAX = (1 << 15) - 1
+FRAC_MIN = -256
+FRAC_MAX = 255
+THRESH_FRAC = 4
+KREF_W = 12
 
 
 def clamp(value, low=0, high=CODE_MAX):
     return max(low, min(high, value))
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
 
 
 def deskew_codes(bus):
@@ -59,17 +76,29 @@ def reading(late, code, passes, use):
 
 def to_code(fixed):
     """An edge with EDGE_FRAC fraction bits as TRK_CODES shows it: nearest code, a half up, held to 0 to 255."""
-    return clamp((fixed + ONE_TAP // 2) >> EDGE_FRAC)
+    return clamp((fixed + HALF_TAP) >> EDGE_FRAC)
+
+
+def whole_taps(fixed):
+    """floor(x + 1/2) of a value with EDGE_FRAC fraction bits."""
+    return (fixed + HALF_TAP) >> EDGE_FRAC
 
 
 class LoopSettings:
-    def __init__(self, pos_shift=1, rate_shift=15, width_shift=4, acq_probes=8, acq_shift=2, min_eye=8):
+    """Per-CS settings, at their reset values unless given."""
+
+    def __init__(self, pos_shift=1, rate_shift=16, width_shift=4, acq_shift=1, min_eye=8, acq_len=14,
+                 acq_pos_shift=1, acq_thresh=12, acq_run=2, acq_settle=2):
         self.pos_shift = pos_shift
         self.rate_shift = rate_shift
         self.width_shift = width_shift
-        self.acq_probes = acq_probes
         self.acq_shift = acq_shift
         self.min_eye = min_eye
+        self.acq_len = acq_len
+        self.acq_pos_shift = acq_pos_shift
+        self.acq_thresh = acq_thresh
+        self.acq_run = acq_run
+        self.acq_settle = acq_settle
 
 
 class CsModel:
@@ -83,21 +112,32 @@ class CsModel:
         self.width = 0  # W
         self.kref = [0, 0]
         self.kref_ok = [False, False]
+        self.ref_sum = [0, 0]
+        self.ref_count = [0, 0]
         self.align = 0
-        self.drift = 0
-        self.ref = None
+        self.drift = 0  # R
+        self.ref = None  # REF, None while no reference prediction is held
         self.awaiting = False
         self.apply_wanted = False
         self.side = 0  # next probe: 0 early, 1 late
-        self.acquire = 0  # acquisition probes still to come
         self.probes = 0
         self.fails = 0
         self.starved = 0
         self.err_state = False
         self.errors = 0
+        self.run = 0
+        self.run_sign = 0
+        self.acquiring = False
+        self.acq_count = 0
+        self.window_open = False
+        self.window_cycles = 0
+        self.window_sum = 0  # A
+        self.acquisitions = 0
+        self.rate_updates = []  # (V before, A, V after) of every window end
         self.readings = []  # (side, X, saturated, e or None) of every reading used
         self.loop_moves = 0
         self.offset_moves = 0
+        self.transfers = 0
 
 
 class ChannelModel:
@@ -109,14 +149,27 @@ class ChannelModel:
 
     # ESTIMATES
     def pending(self, index):
+        """Pend at full precision, 8 fraction bits."""
         cs = self.cs[index]
-        if not (self.pd_en and self.pred and cs.ref is not None and cs.valid):
+        if not (self.pd_en and self.pred and cs.ref is not None and cs.valid) or cs.awaiting:
             return 0
-        return (self.pred[0] - cs.ref + ONE_TAP // 2) >> EDGE_FRAC
+        return self.pred[0] - cs.ref
+
+    def loop_cut(self, index):
+        return self.cs[index].offset >> LOOP_TO_EDGE
+
+    def estimate(self, index):
+        """C - S = Pend + F, F cut to 8 fraction bits."""
+        return self.pending(index) + self.loop_cut(index)
+
+    def offset_out(self, index):
+        return clamp(self.estimate(index), OFFSET_MIN, OFFSET_MAX)
+
+    def frac_out(self, index):
+        return clamp(self.estimate(index), FRAC_MIN, FRAC_MAX)
 
     def centre_fx(self, index):
-        cs = self.cs[index]
-        return ((cs.strobe + self.pending(index)) << EDGE_FRAC) + (cs.offset >> LOOP_TO_EDGE)
+        return (self.cs[index].strobe << EDGE_FRAC) + self.estimate(index)
 
     def early_fx(self, index):
         return self.centre_fx(index) - (self.cs[index].width >> 1)
@@ -132,46 +185,102 @@ class ChannelModel:
 
     # EVERY CYCLE
     def tick(self):
-        for cs in self.cs:
+        for index, cs in enumerate(self.cs):
             if cs.valid and cs.tracked:
-                cs.offset += cs.rate
+                cs.offset = clamp(cs.offset + cs.rate, LOOP_MIN, LOOP_MAX)
+                if cs.acquiring and cs.window_open:
+                    cs.window_cycles += 1
+                    if cs.window_cycles >= 1 << self.settings[index].acq_len:
+                        self.window_end(index)
+
+    def window_end(self, index):
+        cs = self.cs[index]
+        before = cs.rate
+        cs.rate = clamp(cs.rate + (cs.window_sum >> self.settings[index].acq_len), -RATE_MAX, RATE_MAX)
+        cs.rate_updates.append((before, cs.window_sum, cs.rate))
+        cs.acquiring = False
+        cs.window_open = False
+        cs.run = 0
+
+    # ACQUISITION
+    def acquire(self, index):
+        cs = self.cs[index]
+        cs.acquiring = True
+        cs.acquisitions += 1
+        cs.acq_count = 0
+        cs.window_sum = 0
+        cs.window_cycles = 0
+        cs.window_open = self.settings[index].acq_settle == 0
+        cs.run = 0
 
     # PREDICTED OFFSET
     def settle(self, index):
-        """An offset fully applied makes the prediction's code the alignment code."""
+        """The prediction's code becomes the alignment code once floor(Pend + 1/2) is 0."""
         cs = self.cs[index]
-        if self.pd_en and self.pred and cs.ref is not None and cs.valid and self.pending(index) == 0:
+        if (self.pd_en and self.pred and cs.ref is not None and cs.valid and not cs.awaiting
+                and whole_taps(self.pending(index)) == 0):
             cs.align = self.pred[1]
 
-    def offset_tap(self, index, taps):
-        cs = self.cs[index]
-        cs.strobe = clamp(cs.strobe + taps)
-        cs.ref += taps * ONE_TAP
+    def count_drift(self, cs, taps):
+        cs.drift = clamp(cs.drift + taps, DRIFT_MIN, DRIFT_MAX)
 
     # UPDATES
     def update(self, index):
-        """One strobe move at most: a pending predicted tap first, else a loop move when |F| reaches half a tap."""
+        """At most one tap: S follows the rounding of C, a predicted tap first, else a loop tap, else a
+        tap passes from Pend to F when the two point apart."""
         cs = self.cs[index]
         pend = self.pending(index)
-        if pend:
-            self.offset_tap(index, 1 if pend > 0 else -1)
-            cs.offset_moves += 1
-        elif cs.valid and cs.tracked:
-            step = 0
-            if cs.offset >= LOOP_HALF and cs.strobe < CODE_MAX:
-                step = 1
-            elif cs.offset < -LOOP_HALF and cs.strobe > 0:
-                step = -1
-            if step:
-                cs.strobe += step
-                cs.offset -= step * LOOP_ONE
-                cs.drift = clamp(cs.drift + step, DRIFT_MIN, DRIFT_MAX)
-                cs.loop_moves += 1
+        loop = self.loop_cut(index)
+        total = pend + loop
+        if total >= HALF_TAP and cs.strobe < CODE_MAX:
+            cs.strobe += 1
+            self.take(cs, index, pend >= HALF_TAP, 1)
+        elif total < -HALF_TAP and cs.strobe > 0:
+            cs.strobe -= 1
+            self.take(cs, index, pend < -HALF_TAP, -1)
+        elif pend >= HALF_TAP and loop < -HALF_TAP:
+            cs.ref += ONE_TAP
+            cs.offset += LOOP_ONE
+            self.count_drift(cs, -1)
+            cs.transfers += 1
+        elif pend < -HALF_TAP and loop >= HALF_TAP:
+            cs.ref -= ONE_TAP
+            cs.offset -= LOOP_ONE
+            self.count_drift(cs, 1)
+            cs.transfers += 1
         self.settle(index)
+
+    def take(self, cs, index, predicted, step):
+        if predicted:
+            cs.ref += step * ONE_TAP
+            cs.offset_moves += 1
+        else:
+            cs.offset -= step * LOOP_ONE
+            self.count_drift(cs, step)
+            cs.loop_moves += 1
 
     def boundary(self):
         for index in range(len(self.cs)):
             self.update(index)
+
+    def apply(self, index):
+        """Wake or verify move: the rounding of C into S in one step."""
+        cs = self.cs[index]
+        if cs.awaiting:
+            cs.apply_wanted = True
+            return
+        cs.apply_wanted = False
+        pend = self.pending(index)
+        predicted = whole_taps(pend)
+        looped = whole_taps(pend + self.loop_cut(index)) - predicted
+        if cs.ref is not None:
+            cs.ref += predicted * ONE_TAP
+        cs.strobe = clamp(cs.strobe + predicted)
+        taken = clamp(cs.strobe + looped) - cs.strobe
+        cs.strobe += taken
+        cs.offset -= taken * LOOP_ONE
+        self.count_drift(cs, taken)
+        self.settle(index)
 
     # EVENTS
     def enable(self, on):
@@ -189,21 +298,31 @@ class ChannelModel:
                 cs.ref = None
                 cs.awaiting = True
 
-    def load(self, index, strobe, deskew, early, late, align, drift_add=0, shift=False):
+    def load(self, index, strobe, deskew, frac, width, align, kref=None, drift_add=0):
+        """Training result or set load. ``kref`` is the pair of measured references, or None."""
         cs = self.cs[index]
-        cs.drift = clamp(cs.drift + drift_add, DRIFT_MIN, DRIFT_MAX)
-        if shift:
-            cs.strobe = strobe
-            return
+        self.count_drift(cs, drift_add)
         cs.strobe, cs.deskew, cs.align = strobe, deskew, align
         cs.valid = cs.tracked = True
-        cs.offset = 0
-        cs.width = clamp((late - early) << EDGE_FRAC, 0, WIDTH_MAX)
-        cs.kref_ok = [False, False]
-        cs.acquire = self.settings[index].acq_probes
+        cs.offset = frac << LOOP_TO_EDGE
+        cs.width = width
+        if kref is None:
+            cs.kref_ok = [False, False]
+        else:
+            cs.kref = list(kref)
+            cs.kref_ok = [True, True]
+        cs.ref_sum = [0, 0]
+        cs.ref_count = [0, 0]
         cs.ref = None
         cs.awaiting = self.pd_en
         cs.err_state = False
+        self.acquire(index)
+
+    def shift(self, index, move):
+        """Verify move: F takes the move, then the estimate is applied at once."""
+        cs = self.cs[index]
+        cs.offset = clamp(cs.offset + (move << LOOP_TO_EDGE), LOOP_MIN, LOOP_MAX)
+        self.apply(index)
 
     def firmware(self, index, strobe, deskew, valid, last_code):
         """Codes as written; the latest prediction becomes the reference, or the last code's is asked for."""
@@ -213,7 +332,9 @@ class ChannelModel:
         cs.offset = 0
         cs.rate = 0
         cs.kref_ok = [False, False]
-        cs.acquire = 0
+        cs.ref_sum = [0, 0]
+        cs.ref_count = [0, 0]
+        self.acquire(index)
         if self.pd_en and self.pred:
             cs.ref, cs.align = self.pred
             cs.awaiting = False
@@ -239,25 +360,10 @@ class ChannelModel:
         for index in range(len(self.cs)):
             self.settle(index)
 
-    def apply(self, index):
-        """Wake: the whole pending offset and the whole taps of F at once."""
-        cs = self.cs[index]
-        if cs.awaiting:
-            cs.apply_wanted = True
-            return
-        cs.apply_wanted = False
-        pend = self.pending(index)
-        if pend:
-            self.offset_tap(index, pend)
-        if cs.valid and cs.tracked:
-            taps = (cs.offset + LOOP_HALF) >> LOOP_FRAC
-            moved = clamp(cs.strobe + taps) - cs.strobe
-            cs.strobe += moved
-            cs.offset -= moved * LOOP_ONE
-            cs.drift = clamp(cs.drift + moved, DRIFT_MIN, DRIFT_MAX)
-        self.settle(index)
-
     # PROBES
+    def period(self, index, period):
+        return max(1, period >> self.settings[index].acq_shift) if self.cs[index].acquiring else period
+
     def probe_code(self, index, side, edge=None):
         """Q of a side: the edge estimate plus the side's reference once that is taken, else the edge code
         moved two taps outwards. ``edge`` is the estimate to use, by default the present one."""
@@ -268,28 +374,25 @@ class ChannelModel:
             return to_code(edge + cs.kref[side])
         return clamp(to_code(edge) + (PROBE_OUTSIDE if side else -PROBE_OUTSIDE))
 
-    def take(self, index):
+    def take_probe(self, index):
         """Side, code, deskew bus and rungs of the probe picked now; nothing changes until it is issued."""
         cs = self.cs[index]
         bus, use = ladder(cs.deskew)
         return cs.side, self.probe_code(index, cs.side), bus, use
 
     def issue(self, index, starved):
-        """The arbiter took the probe. Returns whether it is an acquisition probe."""
+        """The arbiter took the probe. Returns whether the CS acquires."""
         cs = self.cs[index]
         cs.side ^= 1
         cs.probes += 1
         cs.starved += int(starved)
-        acquiring = cs.acquire > 0
-        cs.acquire = max(0, cs.acquire - 1)
-        return acquiring
+        return cs.acquiring
 
-    def result(self, index, side, code, use, passes, bad=False, stale=False, acquiring=False, edge=None, moves=True):
-        """A probe result: the reading updates the loop of the probed CS, then every CS takes an update.
-        ``edge`` is the edge estimate the reading is compared with, by default the present one, and with
-        ``moves`` false the update is left to a separate call of boundary()."""
+    def result(self, index, side, code, use, passes, bad=False, stale=False, edge=None, moves=True):
+        """A probe result: the reading updates the probed CS, then every CS takes an update. ``edge`` is
+        the edge estimate the reading is compared with, by default the present one, and with ``moves``
+        false the update is left to a separate call of boundary()."""
         cs = self.cs[index]
-        settings = self.settings[index]
         if bad and not stale:
             cs.fails += 1
         elif not stale:
@@ -299,23 +402,59 @@ class ChannelModel:
                 edge = self.late_fx(index) if side else self.early_fx(index)
             seen = value << (EDGE_FRAC - 3)
             if not cs.kref_ok[side]:
-                cs.kref[side] = seen - edge
-                cs.kref_ok[side] = True
+                self.form_reference(cs, side, seen - edge)
                 cs.readings.append((side, value, saturated, None))
             else:
-                error = seen - cs.kref[side] - edge
+                error = clamp(seen - cs.kref[side] - edge, -ERROR_MAX - 1, ERROR_MAX)
                 cs.readings.append((side, value, saturated, error))
-                cs.offset += (error << LOOP_TO_EDGE) >> settings.pos_shift
-                rate_shift = max(settings.rate_shift, RATE_SHIFT_MIN) + (settings.acq_shift if acquiring else 0)
-                cs.rate = clamp(cs.rate + ((error << LOOP_TO_EDGE) >> rate_shift), -RATE_MAX, RATE_MAX)
-                step = error >> settings.width_shift
-                cs.width = clamp(cs.width + (step if side else -step), 0, WIDTH_MAX)
-                small = cs.width >> EDGE_FRAC < settings.min_eye
-                if small and not cs.err_state:
-                    cs.errors += 1
-                cs.err_state = small
+                self.loop(index, side, error)
         if moves:
             self.boundary()
+
+    def form_reference(self, cs, side, distance):
+        cs.ref_sum[side] += distance
+        cs.ref_count[side] += 1
+        if cs.ref_count[side] == REF_READINGS:
+            cs.kref[side] = cs.ref_sum[side] >> 2
+            cs.kref_ok[side] = True
+
+    def loop(self, index, side, error):
+        cs = self.cs[index]
+        settings = self.settings[index]
+        fine = error << LOOP_TO_EDGE
+        if cs.acquiring:
+            step = fine >> settings.acq_pos_shift
+            cs.offset = clamp(cs.offset + step, LOOP_MIN, LOOP_MAX)
+            if cs.window_open:
+                cs.window_sum = clamp(cs.window_sum + step, SUM_MIN, SUM_MAX)
+            cs.acq_count += 1
+            if not cs.window_open and cs.acq_count == settings.acq_settle:
+                cs.window_open = True
+        else:
+            cs.offset = clamp(cs.offset + (fine >> settings.pos_shift), LOOP_MIN, LOOP_MAX)
+            rate_shift = max(settings.rate_shift, RATE_SHIFT_MIN)
+            cs.rate = clamp(cs.rate + (fine >> rate_shift), -RATE_MAX, RATE_MAX)
+        width_step = error >> settings.width_shift
+        cs.width = clamp(cs.width + (width_step if side else -width_step), 0, WIDTH_MAX)
+        small = cs.width >> EDGE_FRAC < settings.min_eye
+        if small and not cs.err_state:
+            cs.errors += 1
+        cs.err_state = small
+        if not cs.acquiring:
+            self.persistence(index, error)
+
+    def persistence(self, index, error):
+        """Readings over THRESH of one sign in a row start an acquisition once they number RUN."""
+        cs = self.cs[index]
+        settings = self.settings[index]
+        if abs(error) <= settings.acq_thresh << (EDGE_FRAC - THRESH_FRAC):
+            cs.run = 0
+            return
+        sign = 1 if error > 0 else -1
+        cs.run = cs.run + 1 if cs.run and sign == cs.run_sign else 1
+        cs.run_sign = sign
+        if settings.acq_run and cs.run >= settings.acq_run:
+            self.acquire(index)
 
 
 def starved_takes(first, period, starve, count, latency):
