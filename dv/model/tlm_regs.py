@@ -88,7 +88,7 @@ TRK = {
     0x10: ("TRK_FAILS", FULL, 0, "trained"),
     0x14: ("TRK_STARVED", FULL, 0, "trained"),
     0x18: ("TRK_OFFSET", 0x01FF_FFFF, 0, "offset"),
-    0x1C: ("TRK_LOOP", 0xFFFF_F1FF, 0x0000_4101, "loop"),
+    0x1C: ("TRK_LOOP", 0xFFFF_F1FF, 0x0000_40F1, "loop"),
 }
 # acquisition, references and estimate at 0xC80 + 0x10 * cs
 TRK_ACQ_RESET = 0x0220_C10E

@@ -49,9 +49,9 @@ TSET_MASKS = (0x8003FFFF, 0x3FFFFFFF, 0x00FF03FF, 0x01FF00FF, 0x8FFF0FFF, 0xFFFF
 # Tracker blocks at 0xC00 + 0x20 * cs
 TRK_BASE, TRK_STRIDE = 0xC00, 0x20
 TRK_CFG, TRK_STARVE, TRK_CODES, TRK_PROBES, TRK_FAILS, TRK_STARVED, TRK_OFFSET, TRK_LOOP = range(0, 0x20, 4)
-# ACQ_SHIFT 1, RATE_SHIFT 16 and TRK_ACQ take the tracker's tuned reset values
+# ACQ_SHIFT 1 and TRK_ACQ take the tracker's tuned reset values
 TRK_RW = {TRK_CFG: (0x03FFFFFF, 0x02080BB8), TRK_STARVE: (0x0F00FFFF, 0x01000100),
-          TRK_LOOP: (0x0000F1FF, 0x00004101)}
+          TRK_LOOP: (0x0000F1FF, 0x000040F1)}
 TRK_RATE_LSB = 16  # TRK_LOOP [31:16], read-only
 
 # Acquisition, references and estimate at 0xC80 + 0x10 * cs

@@ -87,7 +87,7 @@ def whole_taps(fixed):
 class LoopSettings:
     """Per-CS settings, at their reset values unless given."""
 
-    def __init__(self, pos_shift=1, rate_shift=16, width_shift=4, acq_shift=1, min_eye=8, acq_len=14,
+    def __init__(self, pos_shift=1, rate_shift=15, width_shift=4, acq_shift=1, min_eye=8, acq_len=14,
                  acq_pos_shift=1, acq_thresh=12, acq_run=2, acq_settle=2):
         self.pos_shift = pos_shift
         self.rate_shift = rate_shift
@@ -272,7 +272,7 @@ class ChannelModel:
         cs.apply_wanted = False
         pend = self.pending(index)
         predicted = whole_taps(pend)
-        looped = whole_taps(pend + self.loop_cut(index)) - predicted
+        looped = whole_taps(pend + self.loop_cut(index)) - predicted if cs.valid and cs.tracked else 0
         if cs.ref is not None:
             cs.ref += predicted * ONE_TAP
         cs.strobe = clamp(cs.strobe + predicted)
