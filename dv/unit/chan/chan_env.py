@@ -36,9 +36,10 @@ IDLE_INPUTS = {
     "pd_code": 0, "pd_value": 0, "pd_reload": 0, "pd_last_code": 0, "pd_req_ready": 1,
     "pm_block": 0, "pm_op_valid": 0, "pm_op_kind": 0, "pm_op_cs": 0, "pm_op_tmpl": 0,
     "pm_apply": 0, "pm_hold": 0, "pm_close": 0,
-    # loop settings at their reset values, per CS of the channel
-    "cfg_trk_acq_probes": 0x0808, "cfg_trk_acq_shift": 0x22, "cfg_trk_pos_shift": 0x11,
-    "cfg_trk_rate_shift": 15 | 15 << 5, "cfg_trk_width_shift": 0x44,
+    # loop and acquisition settings at their reset values, per CS of the channel
+    "cfg_trk_acq_shift": 0x11, "cfg_trk_pos_shift": 0x11, "cfg_trk_rate_shift": 15 | 15 << 5,
+    "cfg_trk_width_shift": 0x44, "cfg_trk_acq_len": 14 | 14 << 5, "cfg_trk_acq_pos_shift": 0x11,
+    "cfg_trk_acq_thresh": 0x0C0C, "cfg_trk_acq_run": 0x22, "cfg_trk_acq_settle": 0x22, "cfg_allow_share": 77,
 }
 
 
