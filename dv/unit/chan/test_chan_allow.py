@@ -1,0 +1,178 @@
+import cocotb
+from allow_env import ALLOW_FRAC, AllowEnv
+
+SCALE = 1 << ALLOW_FRAC
+
+
+def gained(share, cycles):
+    return share * cycles / SCALE
+
+
+async def trained(dut, seed, share, cfg=None, cs1=None):
+    """Reset with the given share, train CS0 and return the environment. ``cs1`` overrides the
+    configuration of CS1, which stays untrained and unprobed."""
+    env = AllowEnv(dut, seed, cfg=cfg, share=share)
+    if cs1:
+        for key, value in cs1.items():
+            setattr(env.cfg[1], key, value)
+    await env.start()
+    await env.train(0)
+    return env
+
+
+async def probe_window(env, period, cycles, cs_mask=0b01):
+    env.tracking(period, cs_mask)
+    start = env.now
+    await env.wait_cycles(cycles)
+    env.tracking(0, 0)
+    await env.wait_cycles(200)
+    return start
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def level_and_cap(dut):
+    """From reset the level gains SHARE / 4096 cycle per cycle, reads its whole cycles and stops at the
+    cap, the larger bound of the enabled CS. No probe runs, so nothing is charged."""
+    share = 200
+    env = AllowEnv(dut, 60, share=share)
+    env.cfg[1].ck_div = 1
+    env.cfg[1].cs_max = 400
+    await env.start()
+    cap = env.cap()
+    assert cap == max(env.bound(0), env.bound(1)) == 121, f"cap {cap}"
+    await env.wait_cycles(cap * SCALE // share + 500)
+    levels = env.levels
+    assert max(levels) == cap and levels[-1] == cap, f"level reached {max(levels)}, ends at {levels[-1]}, cap {cap}"
+
+    # Below the cap the level is floor(share * (t - t0) / 4096) for one start cycle t0 near the reset
+    rising = [t for t, level in enumerate(levels) if level < cap]
+    fits = [t0 for t0 in range(-20, 60)
+            if all(levels[t] == max(0, share * (t - t0)) // SCALE for t in rising)]
+    assert fits, f"level not a steady gain of {share}/4096: {levels[:8]} ... {levels[rising[-1] - 4:rising[-1] + 2]}"
+
+    # With the share at 0 the level stays at the cap
+    dut.cfg_allow_share.value = 0
+    await env.wait_cycles(300)
+    assert set(env.levels[-280:]) == {cap}
+    env.check_phy()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def probe_charge(dut):
+    """Each probe pays its full channel time, from CS# fall to the end of the CS# high minimum or of the
+    read path's drain after its last word. At fixed latency 6 and clk/2 that is 39 + r + 3 cycles, r the
+    receive delay. CS1 at clk/4 raises the cap above the bound of CS0, so every probe starts below the cap
+    and the level's change across a probe is its gain less the charge."""
+    share = 255
+    env = await trained(dut, 61, share, cs1=dict(ck_div=1))
+    assert env.cap() > env.bound(0)
+    start = await probe_window(env, 400, 12000)
+    probes = env.probes(start)
+    assert len(probes) >= 8, f"{len(probes)} probes"
+    delay = env.phy.rx_delay
+    hmin = max(env.cfg[0].hmin, 1)
+    bad = []
+    measured = 0
+    for burst in probes:
+        time = env.channel_time(burst)
+        low = burst.rise - burst.fall
+        if low != 39 or time != 39 + delay + 3:
+            bad.append(f"probe at {burst.fall}: CS# low {low}, channel time {time}, receive delay {delay}")
+            continue
+        before = burst.fall - 8 - hmin
+        after = burst.fall + time + 8
+        # At the cap the level gains nothing, so only probes that start below it show their charge
+        if env.levels[before] >= env.cap() - 1:
+            continue
+        measured += 1
+        charge = env.levels[before] - env.levels[after] + gained(share, after - before)
+        if abs(charge - time) > 1.5:
+            bad.append(f"probe at {burst.fall}: charged about {charge:.1f} cycles, channel time {time}")
+    assert not bad, "; ".join(bad[:4])
+    assert measured >= 6, f"only {measured} probes started below the cap"
+    env.check_phy()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def probe_charge_hmin(dut):
+    """With a CS# high minimum of 15 and the PHY's longest receive delay checked by the same rule, the
+    charge follows the channel time as the PHY shows it."""
+    share = 255
+    env = await trained(dut, 62, share, cfg=dict(hmin=15), cs1=dict(ck_div=1))
+    start = await probe_window(env, 400, 12000)
+    probes = env.probes(start)
+    assert len(probes) >= 8, f"{len(probes)} probes"
+    bad = []
+    for burst in probes:
+        time = env.channel_time(burst)
+        assert time <= env.bound(0), f"probe at {burst.fall}: channel time {time} over the bound {env.bound(0)}"
+        before = burst.fall - 8 - 15
+        after = burst.fall + time + 8
+        if env.levels[before] >= env.cap() - 1:
+            continue
+        charge = env.levels[before] - env.levels[after] + gained(share, after - before)
+        if abs(charge - time) > 1.5:
+            bad.append(f"probe at {burst.fall}: charged about {charge:.1f} cycles, channel time {time}")
+    assert not bad, "; ".join(bad[:4])
+    env.check_phy()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def no_probe_while_short(dut):
+    """With a small share the probes due every 200 cycles wait for the allowance: none starts below its
+    bound, and in any window the probes take no more than the share of its cycles plus the cap."""
+    share = 24
+    env = await trained(dut, 63, share)
+    bound = env.bound(0)
+    start = await probe_window(env, 200, 40000)
+    probes = env.probes(start)
+    assert 2 <= len(probes), f"{len(probes)} probes"
+    short = []
+    for burst in probes:
+        taken = max(env.levels[burst.fall - 12 - max(env.cfg[0].hmin, 1):burst.fall + 1])
+        if taken < bound:
+            short.append(f"probe at {burst.fall} with the level at most {taken}, bound {bound}")
+    assert not short, "; ".join(short[:4])
+    cap = env.cap()
+    for first in range(len(probes)):
+        spent = 0
+        for burst in probes[first:]:
+            spent += env.channel_time(burst)
+            window = burst.fall + env.channel_time(burst) - probes[first].fall
+            assert spent <= gained(share, window) + cap, \
+                f"probes took {spent} of {window} cycles from the probe at {probes[first].fall}"
+    gaps = [b.fall - a.fall for a, b in zip(probes, probes[1:])]
+    least = min(env.channel_time(burst) for burst in probes) * SCALE // share
+    assert all(gap >= least for gap in gaps), f"probe gaps {gaps}, the share pays one per {least} cycles"
+    env.check_phy()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def no_share_no_probe(dut):
+    """With SHARE = 0 the level stays 0 and no tracker probe runs, while training is not held back."""
+    env = await trained(dut, 64, 0)
+    start = await probe_window(env, 200, 15000)
+    assert not env.probes(start), f"{len(env.probes(start))} probes with SHARE = 0"
+    assert set(env.levels) == {0}
+    assert int(dut.dt_probes.value) == 0
+    env.check_phy()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def cap_limits_burst(dut):
+    """After a long wait at the cap a full allowance pays for one probe, so probes due together do not
+    bunch: both CS trained and due at once take turns at the rate the share pays for."""
+    share = 64
+    env = await trained(dut, 65, share)
+    await env.train(1)
+    cap = env.cap()
+    await env.wait_cycles(cap * SCALE // share + 200)
+    assert env.levels[-1] == cap
+    start = await probe_window(env, 150, 8000, cs_mask=0b11)
+    probes = env.probes(start)
+    assert len(probes) >= 2
+    first, second = probes[0], probes[1]
+    wait = (env.channel_time(first) + env.bound(second.cs) - cap) * SCALE // share
+    assert second.fall - first.fall >= wait - 2, \
+        f"second probe {second.fall - first.fall} cycles after the first, the allowance needs {wait}"
+    env.check_phy()
