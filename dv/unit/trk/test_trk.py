@@ -437,10 +437,11 @@ class Env:
 
                     def edge(cs=cs, probe=probe):
                         probe["edge"] = model.late_fx(cs) if probe["side"] else model.early_fx(cs)
+                        probe["acquiring"] = model.cs[cs].acquiring
                     self.effects.append((self.cycle + READ_EDGE_AT, edge))
                     self.later("result", lambda cs=cs, code=code, probe=probe, passes=passes, bad=bad: model.result(
                         cs, probe["side"], code, probe["use"], passes, bad, probe["stale"], probe["edge"],
-                        moves=False))
+                        moves=False, acquiring=probe["acquiring"]))
                     self.later("move", model.boundary)
                     self.stale_results += int(probe["stale"])
                     self.probe = None

@@ -388,10 +388,11 @@ class ChannelModel:
         cs.starved += int(starved)
         return cs.acquiring
 
-    def result(self, index, side, code, use, passes, bad=False, stale=False, edge=None, moves=True):
+    def result(self, index, side, code, use, passes, bad=False, stale=False, edge=None, moves=True, acquiring=None):
         """A probe result: the reading updates the probed CS, then every CS takes an update. ``edge`` is
-        the edge estimate the reading is compared with, by default the present one, and with ``moves``
-        false the update is left to a separate call of boundary()."""
+        the edge estimate the reading is compared with and ``acquiring`` the state it is worked in by, both
+        as they stood at the result and by default the present ones. With ``moves`` false the update is
+        left to a separate call of boundary()."""
         cs = self.cs[index]
         if bad and not stale:
             cs.fails += 1
@@ -402,12 +403,12 @@ class ChannelModel:
                 edge = self.late_fx(index) if side else self.early_fx(index)
             seen = value << (EDGE_FRAC - 3)
             if not cs.kref_ok[side]:
-                self.form_reference(cs, side, seen - edge)
+                self.form_reference(cs, side, clamp(seen - edge, -ERROR_MAX - 1, ERROR_MAX))
                 cs.readings.append((side, value, saturated, None))
             else:
                 error = clamp(seen - cs.kref[side] - edge, -ERROR_MAX - 1, ERROR_MAX)
                 cs.readings.append((side, value, saturated, error))
-                self.loop(index, side, error)
+                self.loop(index, side, error, cs.acquiring if acquiring is None else acquiring)
         if moves:
             self.boundary()
 
@@ -418,17 +419,17 @@ class ChannelModel:
             cs.kref[side] = cs.ref_sum[side] >> 2
             cs.kref_ok[side] = True
 
-    def loop(self, index, side, error):
+    def loop(self, index, side, error, acquiring):
         cs = self.cs[index]
         settings = self.settings[index]
         fine = error << LOOP_TO_EDGE
-        if cs.acquiring:
+        if acquiring:
             step = fine >> settings.acq_pos_shift
             cs.offset = clamp(cs.offset + step, LOOP_MIN, LOOP_MAX)
             if cs.window_open:
                 cs.window_sum = clamp(cs.window_sum + step, SUM_MIN, SUM_MAX)
             cs.acq_count += 1
-            if not cs.window_open and cs.acq_count == settings.acq_settle:
+            if cs.acquiring and not cs.window_open and cs.acq_count == settings.acq_settle:
                 cs.window_open = True
         else:
             cs.offset = clamp(cs.offset + (fine >> settings.pos_shift), LOOP_MIN, LOOP_MAX)
@@ -440,7 +441,7 @@ class ChannelModel:
         if small and not cs.err_state:
             cs.errors += 1
         cs.err_state = small
-        if not cs.acquiring:
+        if not acquiring:
             self.persistence(index, error)
 
     def persistence(self, index, error):
