@@ -10,7 +10,7 @@ from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, TIMEO
                        TRUNC_HIGH, TRUNC_LOW, TrainEnv, common_window, expected_deskew,
                        expected_outcome, narrowest_window, pack, sample_beat, set_fields,
                        set_record, signed)
-from verify_model import code_of, expected_verify, watch_words
+from verify_model import code_of, expected_verify, first_readings, watch_words
 
 BUDGET_CYCLES = 40000
 BUDGET_READS = 220
@@ -295,13 +295,13 @@ async def wake_verify(env, cs):
 QUIET = [dict(edge_noise=0.0), dict(edge_noise=0.0)]
 
 
-def check_verify(env, end, reads, codes, loads_before, drift_before):
+def check_verify(env, end, reads, codes, loads_before, drift_before, kref=(None, None)):
     """The verify read, moved and ended as the rules give for the data the PHY returned.
 
-    ``codes`` are the live codes when the verify started, with no reference taken.
+    ``codes`` are the live codes when the verify started, ``kref`` the references taken.
     """
     expect = expected_verify(env.word_log, reads, codes["strobe"], codes["deskew"], codes["early"],
-                             codes["late"])
+                             codes["late"], *kref)
     count = len(expect.codes)
     assert expect.complete, f"the verify stopped after {len(reads)} reads, the rules ask for more"
     assert count <= VERIFY_READS
@@ -343,6 +343,9 @@ async def verify_shift(dut, seed, move):
     """Move the eye by ``move`` taps, more than the ladder spans, and check the rounds follow it."""
     env, _ = await full_training(dut, seed, 40, eye_kwargs=[dict(edge_noise=0.0, eye_frac=0.8),
                                                             {}])
+    trained = env.live(0)
+    log = watch_words(env)
+    since = env.phy.cycle
     # Both sides take their references first, so the verify measures the move itself
     dut.cfg_trk_period.value = 600
     dut.cfg_trk_en.value = 1
@@ -356,10 +359,16 @@ async def verify_shift(dut, seed, move):
     dut.cfg_trk_en.value = 0
     await ClockCycles(dut.clk, 200)
     codes = env.live(0)
+    half = Fraction(trained["late"] - trained["early"], 2)
+    kref = first_readings(log, env.pattern_bursts(since), trained["strobe"], trained["deskew"],
+                          trained["strobe"] - half, trained["strobe"] + half)
+    dut._log.info(f"edges {float(trained['strobe'] - half)}..{float(trained['strobe'] + half)}, "
+                  f"references {float(kref[0])} and {float(kref[1])} taps")
     before, drift = len(env.loads), env.drift(0)
     env.phy.devices[0].eye.step_taps += move
     end, fail, bad, reads = await wake_verify(env, 0)
-    expect = check_verify(env, end, reads, codes, before, drift)
+    expect = check_verify(env, end, reads, dict(codes, early=trained["strobe"] - half,
+                                                late=trained["strobe"] + half), before, drift, kref)
     assert expect.passed and not fail, "the verify did not follow the moved eye"
     assert expect.rounds > 1, "the move fitted one ladder, so this case checks no second round"
     assert abs(sum(expect.moves) - move) <= 1, f"moves {expect.moves} for an eye moved {move}"

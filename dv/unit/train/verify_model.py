@@ -98,6 +98,29 @@ def watch_words(env):
     return env.word_log
 
 
+# REFERENCES
+def first_readings(log, bursts, strobe, deskew, early, late):
+    """References of both sides from the first tracker probe of each, in taps.
+
+    ``bursts`` are the pattern reads after the load in order, ``early`` and ``late`` the edge
+    estimates at those probes. A probe is told from other reads by its ladder deskew codes.
+    """
+    probe, use = ladder(deskew)
+    kref = {}
+    for burst in bursts:
+        code, bus = burst["codes"]
+        if bus != pack_deskew(probe) or burst["data_periods"] != PROBE_BYTES // 2:
+            continue
+        late_side = code > strobe
+        if late_side in kref:
+            continue
+        x, _ = reading(late_side, code, match_counts(log.data(burst)), use)
+        kref[late_side] = Fraction(x, 8) - Fraction(late if late_side else early)
+        if len(kref) == 2:
+            break
+    return kref.get(False), kref.get(True)
+
+
 # VERIFY
 class Expect:
     """What the specification gives for one verify: reads, moves and the outcome."""
