@@ -339,6 +339,17 @@ async def wake_verify_pass(dut):
     env.check_phy()
 
 
+def trained_edges(env, codes):
+    """Live codes with the edge estimates a training leaves, S -/+ W/2 at full precision."""
+    half = Fraction(codes["late"] - codes["early"], 2)
+    return dict(codes, early=codes["strobe"] - half, late=codes["strobe"] + half)
+
+
+def training_references(env):
+    """References a training hands the tracker: none, so the verify's probes take none either."""
+    return None, None
+
+
 async def verify_shift(dut, seed, move):
     """Move the eye by ``move`` taps, more than the ladder spans, and check the rounds follow it."""
     env, _ = await full_training(dut, seed, 40, eye_kwargs=[dict(edge_noise=0.0, eye_frac=0.8),
@@ -384,6 +395,33 @@ async def wake_verify_shifts_late(dut):
 @cocotb.test()
 async def wake_verify_shifts_early(dut):
     await verify_shift(dut, 24, -7)
+
+
+async def verify_shift_unprobed(dut, seed, move):
+    """Move the eye by ``move`` taps straight after the training, before any tracker probe."""
+    env, _ = await full_training(dut, seed, 40, eye_kwargs=[dict(edge_noise=0.0, eye_frac=0.8),
+                                                            {}])
+    codes = env.live(0)
+    kref = training_references(env)
+    before, drift = len(env.loads), env.drift(0)
+    env.phy.devices[0].eye.step_taps += move
+    end, fail, bad, reads = await wake_verify(env, 0)
+    expect = check_verify(env, end, reads, trained_edges(env, codes), before, drift, kref)
+    assert expect.passed and not fail, "the verify did not follow the moved eye"
+    assert expect.rounds > 1, "the move fitted one ladder, so this case checks no second round"
+    assert abs(sum(expect.moves) - move) <= 1, f"moves {expect.moves} for an eye moved {move}"
+    check_centred(env, 0, tol=CENTRE_TOL + 1)
+    env.check_phy()
+
+
+@cocotb.test()
+async def wake_verify_shifts_late_unprobed(dut):
+    await verify_shift_unprobed(dut, 22, 7)
+
+
+@cocotb.test()
+async def wake_verify_shifts_early_unprobed(dut):
+    await verify_shift_unprobed(dut, 24, -7)
 
 
 @cocotb.test()
