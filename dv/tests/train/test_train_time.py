@@ -3,29 +3,39 @@ from cocotbext.axi import AxiResp
 
 from train_bench import MB, TRAIN_BUDGET, TrainBench, tap_plusarg
 
-REGIONS = {0: dict(base=0 * MB), 2: dict(base=2 * MB)}
+BASES = {0: 0 * MB, 2: 2 * MB}
+
+
+def latency_plusargs():
+    """Latency count and mode from the +LAT and +VAR_LAT plusargs, fixed 6 by default."""
+    return int(cocotb.plusargs.get("LAT", 6)), int(cocotb.plusargs.get("VAR_LAT", 0))
 
 
 @cocotb.test()
 async def train_time(dut):
     """Full training of one device per channel at clk/2 on strict eyes, timed against the budget."""
     tap_ps = tap_plusarg()
-    target = f"test-train_time_{tap_ps:.0f}"
-    bench = await TrainBench.create(dut, REGIONS, tap_ps=tap_ps)
+    lat, var_lat = latency_plusargs()
+    mode = "variable" if var_lat else "fixed"
+    target = f"test-train_time_{tap_ps:.0f}" if lat == 6 and not var_lat else \
+        f"test-train_time_{mode}{lat}_{tap_ps:.0f}"
+    regions = {cs: dict(base=base, lat=lat, var_lat=var_lat) for cs, base in BASES.items()}
+    bench = await TrainBench.create(dut, regions, tap_ps=tap_ps)
     env = bench.env
-    for cs in REGIONS:
+    for cs in regions:
         eye = bench.eye(cs)
         dut._log.info("CS%d eye: tap %.0f ps, insertion %.1f, skew %s", cs, eye.tap_ps, eye.insertion, eye.skew)
 
     # UNTRAINED CS ANSWER SLVERR
-    result = await env.sys.read(REGIONS[0]["base"] + 0x100, 16)
+    result = await env.sys.read(BASES[0] + 0x100, 16)
     assert result.resp == AxiResp.SLVERR, f"a read of an untrained CS was answered {result.resp}"
 
     # BOTH CHANNELS IN PARALLEL
     results = await bench.train(0b0101)
     for cs, outcome in results.items():
-        dut._log.info("%s: CS%d trained in %d cycles (first irq after %s), %d pattern reads, budget %d",
-                      target, cs, outcome.cycles, outcome.irq_cycles, len(outcome.pattern_reads), TRAIN_BUDGET)
+        dut._log.info("%s: CS%d at %s latency %d trained in %d cycles (first irq after %s), %d pattern reads, "
+                      "budget %d", target, cs, mode, lat, outcome.cycles, outcome.irq_cycles,
+                      len(outcome.pattern_reads), TRAIN_BUDGET)
     for cs, outcome in results.items():
         bench.expect_done(outcome, ck_div=0)
         assert outcome.cycles <= TRAIN_BUDGET, \
@@ -35,7 +45,7 @@ async def train_time(dut):
     assert spans[0][0] < spans[1][1] and spans[1][0] < spans[0][1], f"the channels did not train in parallel: {spans}"
 
     # RANDOM TRAFFIC ON THE TRAINED CODES
-    await bench.traffic(list(REGIONS), operations=40)
-    for cs in REGIONS:
+    await bench.traffic(list(regions), operations=40)
+    for cs in regions:
         await bench.expect_centred(cs)
     await bench.finish()

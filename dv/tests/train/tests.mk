@@ -4,6 +4,14 @@ TESTS += $(TRAIN_TIME)
 $(foreach t,28 40 52,$(eval train_time_$(t)_MODULE := test_train_time))
 $(foreach t,28 40 52,$(eval train_time_$(t)_ARGS := +TAP_PS=$(t)))
 
+# TRAINING TIME AT LATENCY 16, the slowest pattern read, fixed and variable
+TRAIN_TIME_LAT := $(foreach m,fixed variable,$(foreach t,28 40 52,train_time_$(m)16_$(t)))
+TRAIN_TIME += $(TRAIN_TIME_LAT)
+TESTS += $(TRAIN_TIME_LAT)
+$(foreach t,28 40 52,$(eval train_time_fixed16_$(t)_ARGS := +TAP_PS=$(t) +LAT=16 +VAR_LAT=0))
+$(foreach t,28 40 52,$(eval train_time_variable16_$(t)_ARGS := +TAP_PS=$(t) +LAT=16 +VAR_LAT=1))
+$(foreach t,$(TRAIN_TIME_LAT),$(eval $(t)_MODULE := test_train_time))
+
 # TRAINING MODES, FAILURES, STORED SETS AND CORNER CASES
 TRAIN_REST := train_modes train_fail train_tset train_corner
 TESTS += $(TRAIN_REST)
