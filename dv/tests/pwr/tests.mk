@@ -10,3 +10,13 @@ pwr_xip_MODULE := test_pwr_xip
 $(foreach t,entry wake reset relock sparse xip,$(eval pwr_$(t)_TOP := els_psramc))
 $(foreach t,entry wake reset relock sparse xip,$(eval pwr_$(t)_FLIST := dv/tests/top/files.f))
 $(foreach t,entry wake reset relock sparse xip,$(eval pwr_$(t)_PYPATH := dv/tests/pwr))
+
+# PROBES AFTER pwr_req, at the make seed and at seeds 2 and 3, each over 24 scenarios
+PWR_PROBE := pwr_probe pwr_probe_s2 pwr_probe_s3
+TESTS += $(PWR_PROBE)
+$(foreach t,$(PWR_PROBE),$(eval $(t)_MODULE := test_pwr_probe))
+$(foreach t,$(PWR_PROBE),$(eval $(t)_TOP := els_psramc))
+$(foreach t,$(PWR_PROBE),$(eval $(t)_FLIST := dv/tests/top/files.f))
+$(foreach t,$(PWR_PROBE),$(eval $(t)_PYPATH := dv/tests/pwr))
+pwr_probe_s2_ARGS := +PROBE_SEED=2
+pwr_probe_s3_ARGS := +PROBE_SEED=3

@@ -1,0 +1,136 @@
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from env import regmap as rm
+from env.els_env import test_seed
+from pwr_bench import ALL_HYBRID, MODE_DPD, REGIONS, PwrBench, keep_busy
+
+SCENARIOS = 24
+KINDS = ("due", "acquire", "starve")
+PROBE_PERIODS = 4  # an 8-byte ladder probe
+ALL_CS = 0xF
+PERIOD = rm.TRK_PERIOD_RESET
+STARVE = 256
+SPREAD = 200  # pwr_req lands this many cycles either side of a due time
+NEAR = 12  # or, in half the scenarios, this many
+WAIT_LIMIT = 20_000
+# Latest start of a tracker probe after pwr_req rises at the pin, in cycles. The power manager's
+# section does not give it yet, so only the entry sequence bounds a probe.
+PROBE_BOUND = None
+
+
+def probes(bench, cs, after):
+    return [b for b in bench.bursts(cs, "pattern", after) if b["data_periods"] == PROBE_PERIODS]
+
+
+async def next_probe(bench, cs, after, limit=WAIT_LIMIT):
+    """Start cycle of the first probe of ``cs`` that starts after ``after``, or None."""
+    for _ in range(0, limit, 16):
+        found = [b["start"] for b in probes(bench, cs, after) if b["start"] > after]
+        if found:
+            return min(found)
+        await ClockCycles(bench.dut.clk, 16)
+    return None
+
+
+async def until(bench, cycle):
+    now = bench.watch.cycle()
+    if cycle > now:
+        await ClockCycles(bench.dut.clk, cycle - now)
+
+
+def offset(rng):
+    spread = NEAR if rng.random() < 0.5 else SPREAD
+    return rng.randint(-spread, spread)
+
+
+async def aim(bench, rng, kind, cs):
+    """Bring the bench to the situation of ``kind`` and return the cycle to raise pwr_req at."""
+    now = bench.watch.cycle()
+    if kind == "acquire":
+        await bench.train(1 << cs, pause_monitor=False)
+        now = bench.watch.cycle()
+        first = await next_probe(bench, cs, now)
+        second = await next_probe(bench, cs, first) if first is not None else None
+        if second is None:
+            bench.log.info("pwr_probe: CS%d took fewer than two probes after its training", cs)
+            return now + rng.randrange(2 * SPREAD)
+        return second + (second - first) + offset(rng)
+    last = await next_probe(bench, cs, now)
+    if last is None:
+        bench.log.info("pwr_probe: no probe of CS%d within %d cycles", cs, WAIT_LIMIT)
+        return bench.watch.cycle() + rng.randrange(2 * SPREAD)
+    if kind == "starve":
+        # A due probe of a busy channel waits STARVE cycles for an idle slot and then takes the
+        # next burst boundary, so aim at the due time or at the end of that wait
+        return last + PERIOD + rng.choice((0, STARVE)) + offset(rng)
+    return last + PERIOD + offset(rng)
+
+
+async def scenario(bench, seed, index):
+    rng = random.Random(f"pwr-probe:{seed}:{index}")
+    kind = KINDS[index % len(KINDS)]
+    cs = rng.choice(sorted(REGIONS))
+    env = bench.env
+    stop = []
+    traffic = None
+    if kind == "starve":
+        traffic = cocotb.start_soon(keep_busy(bench, rng.randrange(1 << 16), stop, in_flight=12))
+        await ClockCycles(bench.dut.clk, 200)
+    target = await aim(bench, rng, kind, cs)
+    await until(bench, target)
+    await bench.set_modes(rng.choice((ALL_HYBRID, MODE_DPD)))
+    bench.request(1)
+    rose = bench.watch.cycle()
+    stop.append(True)
+    acked = await bench.wait_ack(1)
+
+    # PATTERN READS AFTER THE RISE
+    entries = [b["start"] for c in REGIONS for b in bench.sleep_entries(c, rose)]
+    assert entries, f"scenario {index}: no entry op between pwr_req rising at {rose} and pwr_ack at {acked}"
+    entry = min(entries)
+    late = []
+    for c in REGIONS:
+        for burst in bench.bursts(c, "pattern", rose):
+            if burst["start"] >= rose:
+                late.append((c, burst["start"] - rose, burst["data_periods"]))
+    after_entry = [(c, delay) for c, delay, _ in late if rose + delay >= entry]
+    bench.log.info("pwr_probe: scenario %d (%s, CS%d, seed %d): entry %d cycles and pwr_ack %d cycles after "
+                   "pwr_req, pattern reads started after it at %s", index, kind, cs, seed, entry - rose,
+                   acked - rose, [(c, delay) for c, delay, _ in late])
+    assert not after_entry, \
+        f"scenario {index} ({kind}): pattern reads of {after_entry} (CS, cycles after pwr_req) started after the " \
+        f"entry sequence began {entry - rose} cycles after pwr_req"
+    if PROBE_BOUND is not None:
+        slow = [(c, delay) for c, delay, periods in late if periods == PROBE_PERIODS and delay > PROBE_BOUND]
+        assert not slow, f"scenario {index} ({kind}): probes of {slow} (CS, cycles after pwr_req) started " \
+                         f"later than {PROBE_BOUND} cycles after pwr_req"
+
+    # WAKE
+    await ClockCycles(bench.dut.clk, rng.randrange(200, 2000))
+    await bench.leave(limit=120_000)
+    if traffic is not None:
+        await traffic
+    await bench.check_wake_clean(ALL_CS)
+    bench.check(f"scenario {index} ({kind})")
+    return max((delay for _, delay, periods in late if periods == PROBE_PERIODS), default=None)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def probes_after_pwr_req(dut):
+    """pwr_req rises around probe due times, in acquisitions and in starvation, over many scenarios."""
+    seed = int(cocotb.plusargs.get("PROBE_SEED", test_seed()))
+    bench = PwrBench(dut, seed=seed)
+    await bench.start(watchdog=12_000_000)
+    env = bench.env
+    for cs in REGIONS:
+        await env.write_reg("TRK_CFG", rm.trk_cfg(period=PERIOD), cs)
+    delays = []
+    for index in range(SCENARIOS):
+        delays.append(await scenario(bench, seed, index))
+    seen = [delay for delay in delays if delay is not None]
+    bench.log.info("pwr_probe: %d scenarios, a probe started after pwr_req in %d, latest %s cycles after it",
+                   SCENARIOS, len(seen), max(seen) if seen else None)
+    await bench.finish()
