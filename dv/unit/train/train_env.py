@@ -30,6 +30,15 @@ TS_LATE = 56
 TS_ALIGN = 64
 TS_DRIFT = 74
 TS_VALID = 83
+TS_KREF_E = 84
+TS_KREF_L = 96
+TS_FRAC = 108
+TS_WIDTH = 117
+TS_REF_OK = 133
+KREF_W = 12
+FRAC_W = 9
+WIDTH_W = 16
+FX_ONE = 256  # edge fractions carry 8 bits
 
 
 def template(cmd, rd=False, wr=False):
@@ -60,17 +69,27 @@ def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-def set_record(strobe, deskew, early, late, align=0, drift=0, valid=1):
+def set_record(strobe, deskew, early, late, align=0, drift=0, valid=1, kref_e=0, kref_l=0,
+               frac=0, width=None, ref_ok=0):
+    """One stored set. References, fraction and width are in 1/256 tap; the width defaults to
+    the edge codes' distance."""
+    if width is None:
+        width = (late - early) * FX_ONE
     return (strobe << TS_STROBE | pack(deskew, 5) << TS_DESKEW | early << TS_EARLY
             | late << TS_LATE | align << TS_ALIGN | (drift & 0x1FF) << TS_DRIFT
-            | valid << TS_VALID)
+            | valid << TS_VALID | (kref_e & 0xFFF) << TS_KREF_E | (kref_l & 0xFFF) << TS_KREF_L
+            | (frac & 0x1FF) << TS_FRAC | (width & 0xFFFF) << TS_WIDTH | ref_ok << TS_REF_OK)
 
 
 def set_fields(record):
     return dict(strobe=record & 0xFF, deskew=unpack(record >> TS_DESKEW, 5, 8),
                 early=(record >> TS_EARLY) & 0xFF, late=(record >> TS_LATE) & 0xFF,
                 align=(record >> TS_ALIGN) & 0x3FF, drift=(record >> TS_DRIFT) & 0x1FF,
-                valid=(record >> TS_VALID) & 1)
+                valid=(record >> TS_VALID) & 1,
+                kref_e=signed((record >> TS_KREF_E) & 0xFFF, KREF_W),
+                kref_l=signed((record >> TS_KREF_L) & 0xFFF, KREF_W),
+                frac=signed((record >> TS_FRAC) & 0x1FF, FRAC_W),
+                width=(record >> TS_WIDTH) & 0xFFFF, ref_ok=(record >> TS_REF_OK) & 1)
 
 
 class PhyView:
