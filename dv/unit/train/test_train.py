@@ -1,6 +1,4 @@
-import math
 import random
-from fractions import Fraction
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
@@ -10,19 +8,28 @@ from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, TIMEO
                        TRUNC_HIGH, TRUNC_LOW, TrainEnv, common_window, expected_deskew,
                        expected_outcome, narrowest_window, pack, sample_beat, set_fields,
                        set_record, signed)
-from verify_model import code_of, expected_verify, first_readings, watch_words
+from verify_model import Estimate, code_of, expected_verify, watch_words
+from window_model import expected_window
 
 BUDGET_CYCLES = 40000
-BUDGET_READS = 220
+BUDGET_LONG_READS = 231  # 16-byte reads of steps 1 to 4
+WINDOW_READS = 32  # 8-byte reads of step 5
 VERIFY_READS = 9
 PROBE_PERIODS = 4  # 8-byte verify reads and probes
+LONG_PERIODS = 8
 # The model's random zone reaches 2 taps past each window edge. A read landing there can pass,
 # which widens a measured window by up to 2 taps on one side and moves its centre by one, on top
 # of half a tap of code rounding.
 CENTRE_TOL = 1.5
+# Step 5 places a sharp edge at the midpoint of two codes, so the centre is within half a tap. A
+# flat random zone hides the fraction of an edge, which allows a whole tap.
+WINDOW_TOL_SHARP = 0.5
+WINDOW_TOL_FLAT = 1.0
 # Eye positions are sums of real tap values, so a sample exactly on the bound can land a few ulps past it
 ROUNDING = 1e-9
 TAPS_CK_TOL = 4
+# Step 3 measures windows up to the random zone wider than the model's own on each side
+NARROWEST_SLACK = 4
 
 
 def check_centred(env, cs, tol=CENTRE_TOL):
@@ -46,35 +53,88 @@ def check_taps_ck(env, end):
         f"taps per CK {end.taps_ck}, the model has {expect:.1f}"
 
 
-def check_stored(env, cs, index, align=0):
-    """The last write of set ``index`` holds the live codes with VALID set."""
+def check_stored(env, cs, index, align=0, window=None):
+    """The last write of set ``index`` holds the live codes with VALID set, and with ``window``
+    the references, fraction and width step 5 measured."""
     writes = [w for w in env.set_writes if w[1] == index]
     assert writes, f"set {index} never written"
     record = set_fields(writes[-1][2])
     live = env.live(cs)
     assert record["valid"] == 1
-    for key in ("strobe", "deskew", "early", "late"):
+    for key in ("strobe", "deskew") if window else ("strobe", "deskew", "early", "late"):
         assert record[key] == live[key], f"set {index} {key} {record[key]}, live {live[key]}"
     assert record["drift"] == 0 and record["align"] == align, \
         f"set {index} DRIFT {record['drift']} ALIGN {record['align']:#x}"
+    if window is not None:
+        expect = dict(strobe=window.strobe, early=window.early_code, late=window.late_code,
+                      kref_e=window.kref_e, kref_l=window.kref_l, frac=window.frac,
+                      width=window.width, ref_ok=1)
+        seen = {key: record[key] for key in expect}
+        assert seen == expect, f"set {index} holds {seen}, step 5 gives {expect}"
     return record
 
 
 SENSOR_CODE = 0x2A7
 
 
-def check_edges(env, cs, exact=False):
-    """Edge estimates lie half the narrowest DQ window either side of the strobe.
+def step4_strobe(end):
+    """S of step 4, the centre of the common window of step 3 that TR_EYE reports."""
+    return end.early + (end.late - end.early) // 2
 
-    Noise passes widen a measured window by up to 2 taps on each side, so without ``exact`` the
-    half width may exceed the noise-free one by 2.
-    """
+
+def window_step(env, cs, end, reads, deskew):
+    """Step 5 by the model over the 8-byte reads of a training, with its zones placed from the
+    step-4 strobe and the narrowest window the first zone read implies."""
+    eye = env.phy.devices[cs].eye
+    ck_div = env.cfg[cs].ck_div
+    window_reads = [b for b in reads if b["data_periods"] == PROBE_PERIODS]
+    assert window_reads, "no 8-byte read at the end of the training"
+    strobe = step4_strobe(end)
+    half = strobe - 4 - window_reads[0]["codes"][0]
+    env.dut._log.info(f"TR_EYE {end.early}..{end.late} centre {end.centre}, zones from "
+                      f"{window_reads[0]['codes'][0]} and {window_reads[len(window_reads) // 2]['codes'][0]}")
+    model = narrowest_window(eye, ck_div)
+    assert model // 2 <= half <= (model + NARROWEST_SLACK) // 2, \
+        f"early zone from {window_reads[0]['codes'][0]} around strobe {strobe}: half window " \
+        f"{half}, the model's narrowest DQ window is {model}"
+    window = expected_window(env.word_log, window_reads, strobe, deskew, 2 * half)
+    seen = [tuple(b["codes"]) for b in window_reads]
+    assert window.complete and seen == window.codes, \
+        f"window read codes {seen}, expected {window.codes}"
+    return window
+
+
+def check_window(env, cs, window, quiet):
+    """The measured common window against the model's, at the final deskew codes."""
     live = env.live(cs)
-    half = narrowest_window(env.phy.devices[cs].eye, env.cfg[cs].ck_div) // 2
-    low, high = live["strobe"] - live["early"], live["late"] - live["strobe"]
-    assert low == high, f"edges {live['early']}..{live['late']} not centred on {live['strobe']}"
-    assert half <= high <= half + (0 if exact else 2), \
-        f"half eye {high} taps, the narrowest DQ window gives {half}"
+    eye = env.phy.devices[cs].eye
+    centre = eye.centre_strobe(live["deskew"], env.cfg[cs].ck_div, env.phy.cycle)
+    error = window.centre / 256 - centre
+    tol = WINDOW_TOL_SHARP if quiet else WINDOW_TOL_FLAT
+    env.dut._log.info(f"window {window.early / 256:.3f}..{window.late / 256:.3f}, centre "
+                      f"{window.centre / 256:.3f} against the model's {centre:.3f}, references "
+                      f"{window.kref_e / 256:+.3f} and {window.kref_l / 256:+.3f}")
+    assert abs(error) <= tol + ROUNDING, \
+        f"step 5 centre {window.centre / 256:.3f}, the model's common window centre {centre:.3f}"
+    assert (live["strobe"], live["early"], live["late"]) == \
+        (window.strobe, window.early_code, window.late_code), \
+        f"live codes {live}, step 5 gives strobe {window.strobe} and edges {window.early_code}.." \
+        f"{window.late_code}"
+
+
+def check_load(env, before, window):
+    """The training's load carries what step 5 measured, references marked as measured."""
+    loads = [load for load in env.loads[before:] if not load["shift"]]
+    assert loads, "the training loaded nothing"
+    load = loads[-1]
+    expect = dict(strobe=window.strobe, frac=window.frac, width=window.width, kref_e=window.kref_e,
+                  kref_l=window.kref_l, kref_ok=1)
+    seen = {key: load[key] for key in expect}
+    assert seen == expect, f"training load {seen}, step 5 gives {expect}"
+
+
+def trained_estimate(window):
+    return Estimate(window.strobe, window.frac, window.width, window.kref_e, window.kref_l)
 
 
 async def full_training(dut, seed, taps, ck_div=0, cs=0, var_lat=0, lat=6, rx_delay=None,
@@ -90,11 +150,15 @@ async def full_training(dut, seed, taps, ck_div=0, cs=0, var_lat=0, lat=6, rx_de
         eye.step_taps = shift(eye)
     assert expected_outcome(eye, ck_div) == TR_OK, "the drawn eye cannot be trained"
     await env.start()
+    watch_words(env)
     dut.pd_last_code.value = SENSOR_CODE
+    before = len(env.loads)
     end, cycles, since = await env.train(cs)
     reads = env.pattern_bursts(since)
+    long_reads = [b for b in reads if b["data_periods"] == LONG_PERIODS]
     dut._log.info(f"training at {taps:.1f} ps, clk/{2 * (1 + ck_div)}: {cycles} cycles, "
-                  f"{len(reads)} pattern reads, taps per CK {end.taps_ck}")
+                  f"{len(long_reads)} 16-byte and {len(reads) - len(long_reads)} 8-byte pattern "
+                  f"reads, taps per CK {end.taps_ck}")
     assert end.ok and end.reason == TR_OK and end.cs == cs, f"training failed, reason {end.reason}"
     assert end.retrained == 0 and end.verified == 0
     worst = check_centred(env, cs)
@@ -102,18 +166,27 @@ async def full_training(dut, seed, taps, ck_div=0, cs=0, var_lat=0, lat=6, rx_de
     check_taps_ck(env, end)
     assert env.rxdly_writes and env.rxdly_writes[-1] == env.phy.rx_delay, \
         f"RX_DELAY {env.rxdly_writes}, the PHY returns after {env.phy.rx_delay} cycles"
-    check_stored(env, cs, 2 * cs + ck_div, align=SENSOR_CODE)
     early, late = common_window(eye, ck_div)
     assert abs(end.early - early) <= 2 and abs(end.late - late) <= 2, \
         f"common window {end.early}..{end.late}, the model has {early}..{late}"
     live = env.live(cs)
-    assert end.centre == live["strobe"] and live["valid"] == 1
+    assert live["valid"] == 1
+    window = window_step(env, cs, end, reads, live["deskew"])
+    assert window.reason == TR_OK, f"step 5 gives reason {window.reason} for a passed training"
+    check_stored(env, cs, 2 * cs + ck_div, align=SENSOR_CODE, window=window)
+    check_load(env, before, window)
+    check_window(env, cs, window, quiet=eye.edge_noise == 0)
     assert live["early"] < live["strobe"] < live["late"]
-    check_edges(env, cs)
-    assert len(reads) <= BUDGET_READS, f"{len(reads)} pattern reads"
-    assert all(b["data_periods"] == 8 for b in reads), "a training read is not 16 bytes"
+    assert end.centre == step4_strobe(end), \
+        f"TR_EYE centre {end.centre}, the centre S of its window {end.early}..{end.late} is " \
+        f"{step4_strobe(end)}"
+    assert reads[-WINDOW_READS:] == [b for b in reads if b["data_periods"] == PROBE_PERIODS] \
+        and len(reads) - len(long_reads) == WINDOW_READS, \
+        "the training did not end with the 32 8-byte reads of step 5"
+    assert len(long_reads) <= BUDGET_LONG_READS, f"{len(long_reads)} 16-byte pattern reads"
     assert cycles <= BUDGET_CYCLES, f"training took {cycles} cycles"
     env.check_phy()
+    env.window = window
     return env, end
 
 
@@ -293,15 +366,16 @@ async def wake_verify(env, cs):
 # The verify tests run without the random zone at the window edges, so that a read at a given
 # code passes or fails as the model's window says and each case has one expected outcome.
 QUIET = [dict(edge_noise=0.0), dict(edge_noise=0.0)]
+# A wider eye than the strict one, so that a move of 7 taps keeps the trained codes' deskew in range
+WIDE_QUIET = [dict(edge_noise=0.0, eye_frac=0.8), {}]
 
 
-def check_verify(env, end, reads, codes, loads_before, drift_before, kref=(None, None)):
+def check_verify(env, end, reads, estimate, deskew, loads_before, drift_before):
     """The verify read, moved and ended as the rules give for the data the PHY returned.
 
-    ``codes`` are the live codes when the verify started, ``kref`` the references taken.
+    ``estimate`` is the tracker's view when the verify started, and the model moves it.
     """
-    expect = expected_verify(env.word_log, reads, codes["strobe"], codes["deskew"], codes["early"],
-                             codes["late"], *kref)
+    expect = expected_verify(env.word_log, reads, estimate, deskew)
     count = len(expect.codes)
     assert expect.complete, f"the verify stopped after {len(reads)} reads, the rules ask for more"
     assert count <= VERIFY_READS
@@ -309,81 +383,74 @@ def check_verify(env, end, reads, codes, loads_before, drift_before, kref=(None,
     assert seen == expect.codes, f"verify read codes {seen}, expected {expect.codes}"
     assert all(b["data_periods"] == PROBE_PERIODS for b in reads[:count]), \
         f"verify read data periods {[b['data_periods'] for b in reads[:count]]}"
-    moves = [load["drift_add"] for load in env.loads[loads_before:] if load["shift"]]
-    assert moves == expect.moves, f"verify moves {moves}, expected {expect.moves}"
-    env.dut._log.info(f"verify: {expect.rounds} rounds, moves {expect.moves}, "
-                      f"eye {float(expect.eye):.2f} taps, centre pass {expect.centre_pass}")
+    moves = [load["move"] for load in env.loads[loads_before:] if load["shift"]]
+    assert moves == expect.moves, f"verify moves {moves}, expected {expect.moves} (1/256 tap)"
+    env.dut._log.info(f"verify: {expect.rounds} rounds, moves {[m / 256 for m in expect.moves]} taps, "
+                      f"{expect.taps} whole taps into S, eye {expect.eye / 256:.2f} taps, "
+                      f"centre pass {expect.centre_pass}")
     if expect.passed:
         assert end.ok and end.verified == 1 and end.retrained == 0, "the verify did not pass"
         assert len(reads) == count, "pattern reads after a passed verify"
         live = env.live(0)
         assert {key: live[key] for key in expect.final} == expect.final, \
             f"live codes {live}, expected {expect.final}"
-        assert live["deskew"] == codes["deskew"]
-        assert env.drift(0) == drift_before + sum(expect.moves), \
-            f"R {drift_before} -> {env.drift(0)}, verify moves {expect.moves}"
+        assert live["deskew"] == deskew
+        assert env.drift(0) == drift_before + expect.taps, \
+            f"R {drift_before} -> {env.drift(0)}, the verify took {expect.taps} taps into S"
     else:
         assert end.retrained == 1 and end.verified == 0, "no retraining after a failed verify"
         assert len(reads) > count, "no full training after the failed verify"
     return expect
 
 
+def set_estimate(record, drift):
+    """The tracker's view after a load of ``record`` (fields) with the drift term at ``drift``."""
+    strobe = min(255, max(0, record["strobe"] + drift - signed(record["drift"], 9)))
+    if record["ref_ok"]:
+        return Estimate(strobe, record["frac"], record["width"], record["kref_e"], record["kref_l"])
+    return Estimate(strobe, record["frac"], record["width"])
+
+
+async def train_and_measure(env, cs):
+    """A training through TRAIN.START, with step 5 taken by the model from its reads."""
+    watch_words(env)
+    end, _, since = await env.train(cs)
+    assert end.ok, f"training failed, reason {end.reason}"
+    window = window_step(env, cs, end, env.pattern_bursts(since), env.live(cs)["deskew"])
+    env.window = window
+    return end, window
+
+
 @cocotb.test()
 async def wake_verify_pass(dut):
     env, _ = await full_training(dut, 21, 40, eye_kwargs=QUIET)
-    codes = env.live(0)
+    deskew = env.live(0)["deskew"]
     before, drift = len(env.loads), env.drift(0)
     end, fail, bad, reads = await wake_verify(env, 0)
-    expect = check_verify(env, end, reads, codes, before, drift)
+    expect = check_verify(env, end, reads, trained_estimate(env.window), deskew, before, drift)
     assert expect.passed and not fail and not bad, "the verify of freshly trained codes failed"
     env.check_phy()
 
 
-def trained_edges(env, codes):
-    """Live codes with the edge estimates a training leaves, S -/+ W/2 at full precision."""
-    half = Fraction(codes["late"] - codes["early"], 2)
-    return dict(codes, early=codes["strobe"] - half, late=codes["strobe"] + half)
-
-
-def training_references(env):
-    """References a training hands the tracker: none, so the verify's probes take none either."""
-    return None, None
+def check_followed(env, expect, move):
+    assert expect.passed, "the verify did not follow the moved eye"
+    assert expect.rounds > 1, "the move fitted one ladder, so this case checks no second round"
+    assert abs(expect.taps - move) <= 1, \
+        f"the verify took {expect.taps} taps into S for an eye moved {move}"
+    check_centred(env, 0, tol=CENTRE_TOL + 1)
 
 
 async def verify_shift(dut, seed, move):
-    """Move the eye by ``move`` taps, more than the ladder spans, and check the rounds follow it."""
-    env, _ = await full_training(dut, seed, 40, eye_kwargs=[dict(edge_noise=0.0, eye_frac=0.8),
-                                                            {}])
-    trained = env.live(0)
-    log = watch_words(env)
-    since = env.phy.cycle
-    # Both sides take their references first, so the verify measures the move itself
-    dut.cfg_trk_period.value = 600
-    dut.cfg_trk_en.value = 1
-    # Tracking stops at once, before a probe with an error can move F and then the strobe
-    for _ in range(4000):
-        if (int(dut.dt_kref_ok.value) & 0b11) == 0b11:
-            break
-        await ClockCycles(dut.clk, 5)
-    else:
-        raise AssertionError("no reference on both sides 20,000 cycles after the training")
-    dut.cfg_trk_en.value = 0
-    await ClockCycles(dut.clk, 200)
-    codes = env.live(0)
-    half = Fraction(trained["late"] - trained["early"], 2)
-    kref = first_readings(log, env.pattern_bursts(since), trained["strobe"], trained["deskew"],
-                          trained["strobe"] - half, trained["strobe"] + half)
-    dut._log.info(f"edges {float(trained['strobe'] - half)}..{float(trained['strobe'] + half)}, "
-                  f"references {float(kref[0])} and {float(kref[1])} taps")
+    """The eye moves by ``move`` taps, more than the ladder spans, after the training measured
+    both references, and the rounds follow it."""
+    env, _ = await full_training(dut, seed, 40, eye_kwargs=WIDE_QUIET)
+    deskew = env.live(0)["deskew"]
     before, drift = len(env.loads), env.drift(0)
     env.phy.devices[0].eye.step_taps += move
     end, fail, bad, reads = await wake_verify(env, 0)
-    expect = check_verify(env, end, reads, dict(codes, early=trained["strobe"] - half,
-                                                late=trained["strobe"] + half), before, drift, kref)
-    assert expect.passed and not fail, "the verify did not follow the moved eye"
-    assert expect.rounds > 1, "the move fitted one ladder, so this case checks no second round"
-    assert abs(sum(expect.moves) - move) <= 1, f"moves {expect.moves} for an eye moved {move}"
-    check_centred(env, 0, tol=CENTRE_TOL + 1)
+    expect = check_verify(env, end, reads, trained_estimate(env.window), deskew, before, drift)
+    assert not fail
+    check_followed(env, expect, move)
     env.check_phy()
 
 
@@ -397,31 +464,40 @@ async def wake_verify_shifts_early(dut):
     await verify_shift(dut, 24, -7)
 
 
-async def verify_shift_unprobed(dut, seed, move):
-    """Move the eye by ``move`` taps straight after the training, before any tracker probe."""
-    env, _ = await full_training(dut, seed, 40, eye_kwargs=[dict(edge_noise=0.0, eye_frac=0.8),
-                                                            {}])
-    codes = env.live(0)
-    kref = training_references(env)
+async def verify_shift_unreferenced(dut, seed, move):
+    """The same move on codes that carry no reference: the clk/2 set is loaded back with
+    REF_OK = 0, so both sides probe at their guard codes and recentre against K = 0."""
+    env, _ = await full_training(dut, seed, 40, eye_kwargs=WIDE_QUIET)
+    await switch(env, 0, 0, 1)
+    stored = set_fields(env.sets[0])
+    stored.update(kref_e=0, kref_l=0, ref_ok=0)
+    env.sets[0] = set_record(stored["strobe"], stored["deskew"], stored["early"], stored["late"],
+                             align=stored["align"], drift=signed(stored["drift"], 9),
+                             frac=stored["frac"], width=stored["width"])
+    before, drift = len(env.loads), env.drift(0)
+    end, reads = await switch(env, 0, 1, 0)
+    estimate = set_estimate(stored, drift)
+    expect = check_verify(env, end, reads, estimate, stored["deskew"], before, drift)
+    assert expect.passed, "the unreferenced set did not verify on the unmoved eye"
+
+    # no probe has run, so neither side has a reference when the eye moves
     before, drift = len(env.loads), env.drift(0)
     env.phy.devices[0].eye.step_taps += move
     end, fail, bad, reads = await wake_verify(env, 0)
-    expect = check_verify(env, end, reads, trained_edges(env, codes), before, drift, kref)
-    assert expect.passed and not fail, "the verify did not follow the moved eye"
-    assert expect.rounds > 1, "the move fitted one ladder, so this case checks no second round"
-    assert abs(sum(expect.moves) - move) <= 1, f"moves {expect.moves} for an eye moved {move}"
-    check_centred(env, 0, tol=CENTRE_TOL + 1)
+    expect = check_verify(env, end, reads, estimate, stored["deskew"], before, drift)
+    assert not fail
+    check_followed(env, expect, move)
     env.check_phy()
 
 
 @cocotb.test()
-async def wake_verify_shifts_late_unprobed(dut):
-    await verify_shift_unprobed(dut, 22, 7)
+async def wake_verify_shifts_late_unreferenced(dut):
+    await verify_shift_unreferenced(dut, 22, 7)
 
 
 @cocotb.test()
-async def wake_verify_shifts_early_unprobed(dut):
-    await verify_shift_unprobed(dut, 24, -7)
+async def wake_verify_shifts_early_unreferenced(dut):
+    await verify_shift_unreferenced(dut, 24, -7)
 
 
 @cocotb.test()
@@ -432,14 +508,14 @@ async def wake_verify_retrains(dut):
     env.phy.devices[0].eye.step_taps += 40
     before = len(env.loads)
     end, fail, bad, reads = await wake_verify(env, 0)
-    expect = check_verify(env, end, reads, old, before, drift)
+    expect = check_verify(env, end, reads, trained_estimate(env.window), old["deskew"], before, drift)
     assert not expect.passed, "the verify passed an eye moved by 40 taps"
     assert end.ok and end.retrained == 1 and end.verified == 0, "no retraining after the verify"
     assert fail == 1 and bad == 0
     check_centred(env, 0)
     # the retraining replaced the moved strobe, so its move counts into R after the verify's
-    moved_strobe = old["strobe"] + sum(expect.moves)
-    drift += sum(expect.moves)
+    moved_strobe = old["strobe"] + expect.taps
+    drift += expect.taps
     new = env.live(0)
     move = new["strobe"] - moved_strobe
     training = [load for load in env.loads[before:] if not load["shift"]]
@@ -459,11 +535,10 @@ async def wake_verify_after_applied_offset(dut):
     cocotb.start_soon(env.predictor())
     dut.pd_en.value = 1
     dut.pd_last_code.value = SENSOR_CODE
-    end, _, _ = await env.train(0)
-    assert end.ok
+    _, window = await train_and_measure(env, 0)
     await env.wait_cycles(40)
     assert env.ref_requests, "the load did not ask for the reference of ALIGN"
-    codes = env.live(0)
+    deskew = env.live(0)["deskew"]
     drift = env.drift(0)
     before = len(env.loads)
 
@@ -475,13 +550,13 @@ async def wake_verify_after_applied_offset(dut):
 
     # the wake applies the whole pending offset, then verifies
     await env.pulse("pm_apply", 1)
+    estimate = trained_estimate(window)
+    assert estimate.apply(256 * move) == 0, "the model's apply took loop taps from F0"
     end, fail, bad, reads = await wake_verify(env, 0)
-    expect = check_verify(env, end, reads, moved(codes, move) | dict(deskew=codes["deskew"]),
-                          before, drift)
+    expect = check_verify(env, end, reads, estimate, deskew, before, drift)
     assert expect.passed and not fail and not bad
-    assert expect.rounds == 1 and not expect.moves, \
-        f"the offset matched the eye, yet the verify moved it by {expect.moves}"
-    assert len(env.loads) == before, "a verify that found no displacement loaded codes"
+    assert expect.rounds == 1 and expect.taps == 0, \
+        f"the offset matched the eye, yet the verify moved it by {expect.taps} taps"
     assert env.drift(0) == drift, "the predicted move counted into R"
     env.check_phy()
 
@@ -490,12 +565,13 @@ async def wake_verify_after_applied_offset(dut):
 async def wake_verify_cut_read(dut):
     """A verify probe cut at the CS# limit fails the verify at once, and the retraining runs."""
     env, _ = await full_training(dut, 34, 40, eye_kwargs=QUIET)
-    codes = env.live(0)
+    first = trained_estimate(env.window).probe_code(False)
     env.cfg[0].cs_max = 24
     env.apply_cfg()
     end, fail, bad, reads = await wake_verify(env, 0)
     assert reads and reads[0]["data_periods"] < PROBE_PERIODS, "the first probe was not cut"
-    assert reads[0]["codes"][0] == max(0, codes["early"] - 2), "the first probe is not two taps below the early edge code"
+    assert reads[0]["codes"][0] == first, \
+        f"the first probe at {reads[0]['codes'][0]}, E + K_E of the training gives {first}"
     # every read of the retraining is cut as well, so it counts as failing and step 1 finds no CK
     assert len(reads) > 1 and reads[1]["codes"][1] == pm.DESKEW_RESET, \
         "the verify read on after its cut probe"
@@ -510,17 +586,17 @@ async def switch_verify_narrow_eye(dut):
     env, _ = await full_training(dut, 33, 40, eye_kwargs=QUIET)
     await switch(env, 0, 0, 1)
     stored = set_fields(env.sets[0])
-    codes = dict(strobe=stored["strobe"], deskew=stored["deskew"], early=stored["strobe"] - 2,
-                 late=stored["strobe"] + 2)
-    env.sets[0] = set_record(codes["strobe"], codes["deskew"], codes["early"], codes["late"],
-                             align=stored["align"], drift=signed(stored["drift"], 9))
+    env.sets[0] = set_record(stored["strobe"], stored["deskew"], stored["strobe"] - 2,
+                             stored["strobe"] + 2, align=stored["align"],
+                             drift=signed(stored["drift"], 9))
     eye = env.phy.devices[0].eye
     eye.eye_frac = 5 / eye.beat_taps(0)
     before, drift = len(env.loads), env.drift(0)
     end, reads = await switch(env, 0, 1, 0)
-    expect = check_verify(env, end, reads, codes, before, drift)
-    assert expect.settled and expect.eye < 8 and expect.centre_pass is None, \
-        f"the rounds measured an eye of {float(expect.eye):.2f} taps, so no width check ran"
+    estimate = set_estimate(set_fields(env.sets[0]), drift)
+    expect = check_verify(env, end, reads, estimate, stored["deskew"], before, drift)
+    assert expect.settled and expect.eye < 8 * 256 and expect.centre_pass is None, \
+        f"the rounds measured an eye of {expect.eye / 256:.2f} taps, so no width check ran"
     env.check_phy()
 
 
@@ -562,6 +638,12 @@ async def ratio_switch_and_back(dut):
     assert back["valid"] == 1 and back["strobe"] == at_half["strobe"] \
         and back["deskew"] == at_half["deskew"], "codes of clk/2 not written back"
     assert back["align"] == SENSOR_CODE, "write-back ALIGN is not the current sensor code"
+    # tracking is off, so the tracker's view is still the one the training loaded
+    window = env.window
+    expect = dict(early=window.early_code, late=window.late_code, kref_e=window.kref_e,
+                  kref_l=window.kref_l, frac=window.frac, width=window.width, ref_ok=1)
+    seen = {key: back[key] for key in expect}
+    assert seen == expect, f"write-back of the clk/2 set {seen}, the training loaded {expect}"
     check_stored(env, 0, 1, align=SENSOR_CODE)
     at_quarter = env.live(0)
 
@@ -570,7 +652,7 @@ async def ratio_switch_and_back(dut):
     end, reads = await switch(env, 0, 1, 0)
     assert end.ok and end.verified == 1 and end.retrained == 0, "switch back retrained"
     assert len(reads) <= VERIFY_READS, f"{len(reads)} pattern reads for a set load"
-    check_verify(env, end, reads, at_half, before, drift)
+    check_verify(env, end, reads, set_estimate(back, drift), back["deskew"], before, drift)
     check_centred(env, 0)
     assert set_fields(env.sets[1])["strobe"] == at_quarter["strobe"]
     env.check_phy()
@@ -583,13 +665,16 @@ async def ratio_switch_drift(dut):
     await switch(env, 0, 0, 1)
     stored = set_fields(env.sets[0])
     env.sets[0] = set_record(stored["strobe"], stored["deskew"], stored["early"], stored["late"],
-                             align=0x155, drift=-3)
+                             align=0x155, drift=-3, kref_e=stored["kref_e"],
+                             kref_l=stored["kref_l"], frac=stored["frac"], width=stored["width"],
+                             ref_ok=stored["ref_ok"])
     before = len(env.loads)
     end, reads = await switch(env, 0, 1, 0)
-    load = env.loads[before]
-    assert load == dict(cs=0, strobe=stored["strobe"] + 3, deskew=stored["deskew"],
-                        early=stored["early"] + 3, late=stored["late"] + 3, align=0x155,
-                        drift_add=0, shift=0), \
+    load = {key: value for key, value in env.loads[before].items() if key != "move"}
+    assert load == dict(cs=0, strobe=stored["strobe"] + 3, deskew=stored["deskew"], align=0x155,
+                        drift_add=0, shift=0, frac=stored["frac"], width=stored["width"],
+                        kref_e=stored["kref_e"], kref_l=stored["kref_l"],
+                        kref_ok=stored["ref_ok"]), \
         f"set load {load}, stored {stored}"
     assert end.ok and end.retrained == 0, "the moved set did not verify"
     env.check_phy()
@@ -696,16 +781,23 @@ async def training_waits_for_wake(dut):
 
 # EDGE ESTIMATES AND DESKEW
 @cocotb.test()
-async def edges_from_narrowest_dq(dut):
-    # Without the random zone the measured windows are the model's own, so the half eye is exact
+async def edges_from_window(dut):
+    # Without the random zone step 5 places every DQ edge within half a tap of the model's own
     skew = [-9, -4, 0, 3, 5, 8, -2, 9]
     env, _ = await full_training(dut, 61, 36, eye_kwargs=[dict(edge_noise=0.0, skew=skew), {}])
     eye = env.phy.devices[0].eye
-    check_edges(env, 0, exact=True)
-    early, late = common_window(eye, 0)
-    live = env.live(0)
-    assert live["late"] - live["early"] > late - early + 8, \
-        "edge estimates no wider than the common window at deskew 16"
+    window = env.window
+    deskew = env.live(0)["deskew"]
+    half = eye.half_width(0)
+    centres = [eye.centre_code(bit, 0, env.phy.cycle, deskew[bit]) for bit in range(8)]
+    for bit, (early, late) in enumerate(window.edges):
+        assert abs(early / 256 - (centres[bit] - half)) <= 0.5 + ROUNDING and \
+            abs(late / 256 - (centres[bit] + half)) <= 0.5 + ROUNDING, \
+            f"DQ{bit} edges {early / 256:.3f}..{late / 256:.3f}, the model's window " \
+            f"{centres[bit] - half:.3f}..{centres[bit] + half:.3f}"
+    width = min(centres) - max(centres) + 2 * half
+    assert abs(window.width / 256 - width) <= 1 + ROUNDING, \
+        f"measured width {window.width / 256:.3f}, the model's common window {width:.3f}"
 
 
 @cocotb.test()
@@ -746,8 +838,8 @@ async def confirm_sweep_clamped(dut):
     assert all(b["codes"][1] == pack(deskew, 5) for b in confirm), "confirm reads without the step-4 deskew codes"
     assert reads[-len(expect_codes) - 1]["codes"][1] == pm.DESKEW_RESET, "more confirm reads than expected"
     live = env.live(0)
-    assert live["strobe"] == centre and live["deskew"] == final, \
-        f"live codes {live['strobe']} {live['deskew']}, expected {centre} {final}"
+    assert step4_strobe(end) == centre and live["deskew"] == final, \
+        f"step-4 strobe {step4_strobe(end)} and live deskew {live['deskew']}, expected {centre} {final}"
     check_centred(env, 0)
     env.check_phy()
 
@@ -996,9 +1088,7 @@ async def switch_applies_pending(dut):
     cocotb.start_soon(env.predictor())
     dut.pd_en.value = 1
     dut.pd_last_code.value = SENSOR_CODE
-    end, _, _ = await env.train(0)
-    assert end.ok
-    trained = env.loads[-1]
+    _, window = await train_and_measure(env, 0)
     await env.wait_cycles(40)
     assert env.ref_requests, "the load did not ask for the reference of ALIGN"
     # the reference answered 0, so a prediction of 5 taps leaves 5 taps pending
@@ -1008,17 +1098,19 @@ async def switch_applies_pending(dut):
     codes = env.live(0)
     drift = env.drift(0)
 
-    # The edge estimates sit around C = S + P + F, so they hold the pending taps already and
-    # stay where they are when the offset moves S. Tracking is off, so F is 0.
-    half = Fraction(trained["late"] - trained["early"], 2)
-    strobe = codes["strobe"] + 5
-    expect = dict(strobe=strobe, early=code_of(strobe - half), late=code_of(strobe + half))
-    assert (codes["early"], codes["late"]) == (expect["early"], expect["late"]), \
-        f"edges {codes['early']}..{codes['late']} with 5 taps pending, expected {expect}"
+    # The edge estimates sit around C = S + Pend + F, so they hold the pending taps already and
+    # stay where they are when the offset moves S. Tracking is off, so F is still F0.
+    estimate = trained_estimate(window)
+    edges = (code_of(estimate.early + 5 * 256), code_of(estimate.late + 5 * 256))
+    assert (codes["early"], codes["late"]) == edges, \
+        f"edges {codes['early']}..{codes['late']} with 5 taps pending, expected {edges}"
+    estimate.apply(5 * 256)
+    expect = dict(strobe=estimate.strobe, early=edges[0], late=edges[1], frac=estimate.frac,
+                  width=estimate.width, kref_e=estimate.kref_e, kref_l=estimate.kref_l, ref_ok=1)
     end, _ = await switch(env, 0, 0, 1)
     back = [w for w in env.set_writes if w[1] == 0][-1]
     record = set_fields(back[2])
-    for key in ("strobe", "early", "late"):
+    for key in expect:
         assert record[key] == expect[key], \
             f"write-back {key} {record[key]}, expected {expect[key]} after the 5 pending taps"
     assert record["deskew"] == codes["deskew"] and record["valid"] == 1
@@ -1205,9 +1297,9 @@ def check_written_back(env, index, since, live, move, align, drift):
 
 def check_set_verified(env, end, reads, stored, drift, move, loads_before):
     """The set was loaded at STROBE + (R - DRIFT), moved by ``move`` and verified there."""
-    codes = moved(stored, drift - signed(stored["drift"], 9) + move)
-    codes["deskew"] = stored["deskew"]
-    expect = check_verify(env, end, reads, codes, loads_before, drift)
+    estimate = set_estimate(stored, drift)
+    estimate.apply(256 * move)
+    expect = check_verify(env, end, reads, estimate, stored["deskew"], loads_before, drift)
     assert expect.passed, "the loaded set did not verify"
 
 

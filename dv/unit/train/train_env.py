@@ -38,6 +38,7 @@ TS_REF_OK = 133
 KREF_W = 12
 FRAC_W = 9
 WIDTH_W = 16
+MOVE_W = 18  # verify move, signed taps with 8 fraction bits
 FX_ONE = 256  # edge fractions carry 8 bits
 
 
@@ -177,8 +178,11 @@ class TrainEnv:
         idle = dict(ch_id=0, cfg_gate_hold=16, rg_tr_start=0, cm_sw_req=0, cm_sw_cs=0,
                     cm_sw_old_ratio=0, cm_sw_new_ratio=0, pm_vf_req=0, ts_rdata=0,
                     cfg_trk_period=0, cfg_trk_starve=0, cfg_trk_min_eye=0, cfg_trk_auto=0,
-                    cfg_trk_en=0, cfg_trk_acq_probes=pack([8, 8], 8), cfg_trk_acq_shift=pack([2, 2], 4),
-                    cfg_trk_pos_shift=pack([1, 1], 4), cfg_trk_rate_shift=pack([15, 15], 5),
+                    cfg_trk_en=0, cfg_trk_acq_shift=pack([1, 1], 4),
+                    cfg_trk_acq_len=pack([14, 14], 5), cfg_trk_acq_pos_shift=pack([1, 1], 4),
+                    cfg_trk_acq_thresh=pack([12, 12], 8), cfg_trk_acq_run=pack([2, 2], 4),
+                    cfg_trk_acq_settle=pack([2, 2], 4), cfg_allow_share=77,
+                    cfg_trk_pos_shift=pack([1, 1], 4), cfg_trk_rate_shift=pack([16, 16], 5),
                     cfg_trk_width_shift=pack([4, 4], 4), rg_code_we=0, rg_code_strobe=0, rg_code_deskew=0,
                     rg_code_valid=0, pd_en=0, pd_valid=0, pd_src=0, pd_ch=0, pd_tag=0, pd_code=0,
                     pd_value=0, pd_reload=0, pd_last_code=0, pd_req_ready=1, pm_block=0,
@@ -244,11 +248,15 @@ class TrainEnv:
             if int(dut.tr_ld_valid.value):
                 self.loads.append(dict(cs=int(dut.tr_ld_cs.value), strobe=int(dut.tr_ld_strobe.value),
                                        deskew=unpack(int(dut.tr_ld_deskew.value), 5, 8),
-                                       early=int(dut.tr_ld_early.value),
-                                       late=int(dut.tr_ld_late.value),
                                        align=int(dut.tr_ld_align.value),
                                        drift_add=signed(int(dut.tr_ld_drift_add.value), 9),
-                                       shift=int(dut.tr_ld_shift.value)))
+                                       shift=int(dut.tr_ld_shift.value),
+                                       frac=signed(int(dut.tr_ld_frac.value), FRAC_W),
+                                       width=int(dut.tr_ld_width.value),
+                                       kref_e=signed(int(dut.tr_ld_kref_e.value), KREF_W),
+                                       kref_l=signed(int(dut.tr_ld_kref_l.value), KREF_W),
+                                       kref_ok=int(dut.tr_ld_kref_ok.value),
+                                       move=signed(int(dut.tr_ld_move.value), MOVE_W)))
             self.busy.append(int(dut.tr_busy.value))
             rb_valid = int(dut.rb_valid.value)
             if rb_valid:

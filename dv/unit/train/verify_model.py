@@ -1,8 +1,5 @@
 """Reference of the short verify, fed with the words the PHY model returned for each read."""
 
-import math
-from fractions import Fraction
-
 import cocotb
 from cocotb.triggers import FallingEdge
 
@@ -54,8 +51,8 @@ def reading(late, code, counts, use):
 
 
 def code_of(edge):
-    """TRK_CODES value of an edge estimate: nearest code, a half up, held to 0 to 255."""
-    return min(255, max(0, math.floor(edge + Fraction(1, 2))))
+    """TRK_CODES value of an edge estimate in 1/256 tap: nearest code, a half up, held to 0 to 255."""
+    return min(255, max(0, (edge + 128) >> 8))
 
 
 # RETURNED WORDS
@@ -98,27 +95,55 @@ def watch_words(env):
     return env.word_log
 
 
-# REFERENCES
-def first_readings(log, bursts, strobe, deskew, early, late):
-    """References of both sides from the first tracker probe of each, in taps.
+# TRACKER ESTIMATE
+class Estimate:
+    """The tracker's view of one CS in 1/256 tap, with no pending offset and no drift rate.
 
-    ``bursts`` are the pattern reads after the load in order, ``early`` and ``late`` the edge
-    estimates at those probes. A probe is told from other reads by its ladder deskew codes.
+    ``kref_e`` and ``kref_l`` are None for a side whose reference is not taken.
     """
-    probe, use = ladder(deskew)
-    kref = {}
-    for burst in bursts:
-        code, bus = burst["codes"]
-        if bus != pack_deskew(probe) or burst["data_periods"] != PROBE_BYTES // 2:
-            continue
-        late_side = code > strobe
-        if late_side in kref:
-            continue
-        x, _ = reading(late_side, code, match_counts(log.data(burst)), use)
-        kref[late_side] = Fraction(x, 8) - Fraction(late if late_side else early)
-        if len(kref) == 2:
-            break
-    return kref.get(False), kref.get(True)
+
+    def __init__(self, strobe, frac, width, kref_e=None, kref_l=None):
+        self.strobe = strobe
+        self.frac = frac
+        self.width = width
+        self.kref_e = kref_e
+        self.kref_l = kref_l
+
+    @property
+    def early(self):
+        return 256 * self.strobe + self.frac - (self.width >> 1)
+
+    @property
+    def late(self):
+        return 256 * self.strobe + self.frac + (self.width >> 1)
+
+    def codes(self):
+        return dict(strobe=self.strobe, early=code_of(self.early), late=code_of(self.late))
+
+    def probe_code(self, late):
+        kref = self.kref_l if late else self.kref_e
+        edge = self.late if late else self.early
+        if kref is None:
+            # the guard code, outside the last code that passed every training read
+            return min(255, max(0, code_of(edge) + (2 if late else -2)))
+        return code_of(edge + kref)
+
+    def apply(self, pend):
+        """A wake's apply of the pending offset ``pend``: its rounding and then the rest of the
+        centre's rounding into S at once. Returns the taps F gave, which count into R."""
+        taps = (pend + 128) >> 8
+        whole = ((pend + self.frac + 128) >> 8) - taps
+        self.strobe = min(255, max(0, self.strobe + taps))
+        moved = min(255, max(0, self.strobe + whole))
+        self.frac -= 256 * (moved - self.strobe)
+        taken = moved - self.strobe
+        self.strobe = moved
+        return taken
+
+    def shift(self, move):
+        """A verify move: into F at full precision, then the whole taps of F into S at once."""
+        self.frac += move
+        return self.apply(0)
 
 
 # VERIFY
@@ -127,37 +152,29 @@ class Expect:
 
     def __init__(self):
         self.codes = []  # (strobe, deskew bus) of every read
-        self.moves = []  # round(d) of every round that moved
+        self.moves = []  # d of every round that sent one, in 1/256 tap
+        self.taps = 0  # whole taps the moves took into S, counted into R
         self.rounds = 0
         self.settled = False
-        self.eye = None
+        self.eye = None  # measured eye of the last round, 1/256 tap
         self.centre_pass = None
         self.passed = False
         self.complete = True  # every read the rules ask for was seen
+        self.final = None
 
 
-def expected_verify(log, reads, strobe, deskew, early, late, kref_e=None, kref_l=None):
-    """Run the verify rules over ``reads`` (pattern bursts in order) from the tracker state.
-
-    ``log`` is the word log of the PHY, ``early`` and ``late`` are the edge estimates E and L in
-    taps, ``kref_e`` and ``kref_l`` the references when taken.
-    """
+def expected_verify(log, reads, estimate, deskew):
+    """Run the verify rules over ``reads`` (pattern bursts in order) from ``estimate``, which the
+    moves update in place."""
     out = Expect()
     index = 0
-    s, e_est, l_est = strobe, Fraction(early), Fraction(late)
+    probe, use = ladder(deskew)
     for _ in range(ROUNDS):
         out.rounds += 1
         errors = {}
         saturated = {}
         for late_side in (False, True):
-            edge = l_est if late_side else e_est
-            kref = kref_l if late_side else kref_e
-            if kref is None:
-                # Without its reference a side probes two taps outside its edge code
-                code = min(255, max(0, code_of(edge) + (2 if late_side else -2)))
-            else:
-                code = code_of(edge + kref)
-            probe, use = ladder(deskew)
+            code = estimate.probe_code(late_side)
             out.codes.append((code, pack_deskew(probe)))
             if index >= len(reads):
                 out.complete = False
@@ -165,26 +182,21 @@ def expected_verify(log, reads, strobe, deskew, early, late, kref_e=None, kref_l
             counts = match_counts(log.data(reads[index]))
             index += 1
             x, saturated[late_side] = reading(late_side, code, counts, use)
-            if kref is None and not saturated[late_side]:
-                errors[late_side] = Fraction(0)
-            else:
-                errors[late_side] = Fraction(x, 8) - (kref or 0) - edge
-        d = (errors[False] + errors[True]) / 2
-        move = math.floor(d + Fraction(1, 2))
-        if move:
-            out.moves.append(move)
-            moved = min(255, max(0, s + move))
-            e_est += moved - s
-            l_est += moved - s
-            s = moved
-        out.eye = (l_est - e_est) + errors[True] - errors[False]
-        if not saturated[False] and not saturated[True] and abs(d) < 1:
+            kref = (estimate.kref_l if late_side else estimate.kref_e) or 0
+            edge = estimate.late if late_side else estimate.early
+            errors[late_side] = 32 * x - kref - edge
+        d = (errors[False] + errors[True] + 1) >> 1
+        out.eye = estimate.width + errors[True] - errors[False]
+        if d:
+            out.moves.append(d)
+            out.taps += estimate.shift(d)
+        if not saturated[False] and not saturated[True] and abs(d) < 256:
             out.settled = True
             break
-    out.final = dict(strobe=s, early=code_of(e_est), late=code_of(l_est))
-    if not out.settled or out.eye < EYE_MIN:
+    out.final = estimate.codes()
+    if not out.settled or out.eye < 256 * EYE_MIN:
         return out
-    out.codes.append((s, pack_deskew(deskew)))
+    out.codes.append((estimate.strobe, pack_deskew(deskew)))
     if index >= len(reads):
         out.complete = False
         return out
