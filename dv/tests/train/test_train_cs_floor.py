@@ -13,7 +13,8 @@ PATTERN_BYTES = 16
 SETTINGS = {0: dict(ck_div=0, lat=6), 2: dict(ck_div=1, lat=4)}
 BASES = {0: 0 * MB, 2: 2 * MB}
 FIRMWARE_CODES = {0: (61, [15, 16, 17, 18, 14, 13, 16, 19]), 2: (118, [17, 17, 16, 15, 16, 18, 14, 16])}
-FIRMWARE_SET = dict(strobe=88, deskew=[12, 13, 14, 15, 16, 17, 18, 19], early=70, late=106, align=9, drift=3, valid=1)
+FIRMWARE_SET = dict(strobe=88, deskew=[12, 13, 14, 15, 16, 17, 18, 19], early=70, late=106, align=9, drift=3, valid=1,
+                    width=36 * 256)
 
 
 def period(ck_div):

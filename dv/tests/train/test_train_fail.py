@@ -5,7 +5,8 @@ from train_bench import MB, TrainBench, strict_eyes
 
 TARGET = "test-train_fail"
 FIRMWARE_CODES = {0: (37, [10, 11, 12, 13, 14, 15, 16, 17]), 2: (141, [20, 19, 18, 17, 16, 15, 14, 13])}
-FIRMWARE_SET = dict(strobe=99, deskew=[3, 4, 5, 6, 7, 8, 9, 30], early=80, late=120, align=7, drift=-2, valid=1)
+FIRMWARE_SET = dict(strobe=99, deskew=[3, 4, 5, 6, 7, 8, 9, 30], early=80, late=120, align=7, drift=-2, valid=1,
+                    width=40 * 256)
 
 
 async def load_previous(bench, cs, ratio):

@@ -1,5 +1,4 @@
 import cocotb
-from cocotb.triggers import ClockCycles
 
 from env import regmap as rm
 from model.psram_phy import ModelError
@@ -10,6 +9,7 @@ BASES = {0: 0 * MB, 2: 2 * MB}
 FIRMWARE_OFFSET = {0: -9, 2: 7}
 # The eye then moves this far, which the verify of a later enable adds to R but to no set
 EYE_STEP = {0: 6, 2: -6}
+SET_FIELDS = ("strobe", "deskew", "early", "late", "align", "valid", "kref_e", "kref_l", "ref_ok", "frac", "width")
 DRIFT_RANGE = (-(1 << (rm.TS_DRIFT_W - 1)), (1 << (rm.TS_DRIFT_W - 1)) - 1)
 
 
@@ -44,19 +44,12 @@ async def train_restore(dut):
     await bench.traffic(list(BASES), operations=8, max_length=64)
 
     # REFERENCES OF BOTH SIDES
-    # The first probe of each side after the switch's load takes that side's reference. Without
-    # it a verify only brings the edges back into the ladder, so the step would not be followed.
-    # Tracking is on only until then, so that no later probe moves a code.
+    # The clk/4 training measured both references, so the verify of the enable below follows the
+    # step without any tracker probe first
     for cs in BASES:
-        start = await bench.env.read_reg("TRK_PROBES", cs)
-        await bench.env.write_reg("TRK_CFG", rm.trk_cfg(en=1), cs)
-        for _ in range(1000):
-            if (await bench.env.read_reg("TRK_PROBES", cs) - start) & 0xFFFFFFFF >= 2:
-                break
-            await ClockCycles(dut.clk, 20)
-        else:
-            raise AssertionError(f"CS{cs}: fewer than two probes in 20,000 cycles after the switch")
-        await bench.env.write_reg("TRK_CFG", rm.trk_cfg(en=0), cs)
+        refs = await env.read_reg("TRK_REF", cs)
+        assert refs >> rm.REF_OK_E & 1 and refs >> rm.REF_OK_L & 1, \
+            f"CS{cs}: TRK_REF {refs:#x} after the clk/4 training, both references expected"
 
     # THE EYE MOVES, AND THE VERIFY OF AN ENABLE FOLLOWS IT
     for cs, step in EYE_STEP.items():
@@ -90,7 +83,7 @@ async def train_restore(dut):
         for ratio, fields in saved[cs]["sets"].items():
             drift = fields["drift"] - saved[cs]["drift"]
             assert DRIFT_RANGE[0] <= drift <= DRIFT_RANGE[1], f"CS{cs}: restored DRIFT {drift} does not fit the field"
-            values = {name: fields[name] for name in ("strobe", "deskew", "early", "late", "align", "valid")}
+            values = {name: fields[name] for name in SET_FIELDS}
             await bench.write_set(cs, ratio, drift=drift, **values)
             restored[(cs, ratio)] = dict(values, drift=drift)
         assert await bench.drift(cs) == 0, f"CS{cs}: R moved to {await bench.drift(cs)} before the enable"

@@ -1,7 +1,7 @@
 import cocotb
 from cocotbext.axi import AxiResp
 
-from train_bench import MB, TRAIN_BUDGET, TrainBench, tap_plusarg
+from train_bench import MB, TRAIN_BUDGET, VERIFY_READ_BYTES, TrainBench, tap_plusarg
 
 BASES = {0: 0 * MB, 2: 2 * MB}
 
@@ -33,9 +33,11 @@ async def train_time(dut):
     # BOTH CHANNELS IN PARALLEL
     results = await bench.train(0b0101)
     for cs, outcome in results.items():
-        dut._log.info("%s: CS%d at %s latency %d trained in %d cycles (first irq after %s), %d pattern reads, "
-                      "budget %d", target, cs, mode, lat, outcome.cycles, outcome.irq_cycles,
-                      len(outcome.pattern_reads), TRAIN_BUDGET)
+        short = sum(1 for burst in outcome.pattern_reads if burst["bytes_read"] <= VERIFY_READ_BYTES)
+        dut._log.info("%s: CS%d at %s latency %d trained in %d cycles (first irq after %s), %d pattern reads "
+                      "(%d of 16 bytes, %d of 8), budget %d", target, cs, mode, lat, outcome.cycles,
+                      outcome.irq_cycles, len(outcome.pattern_reads), len(outcome.pattern_reads) - short, short,
+                      TRAIN_BUDGET)
     for cs, outcome in results.items():
         bench.expect_done(outcome, ck_div=0)
         assert outcome.cycles <= TRAIN_BUDGET, \

@@ -135,7 +135,9 @@ async def tset_firmware(dut):
 
     # GOOD SET FOR CS0 AT CLK/4
     good, deskew, early, late = aligned_codes(bench, 0, 1)
-    await bench.write_set(0, 1, strobe=good, deskew=deskew, early=early, late=late, align=SENSOR_CODE)
+    # Firmware gives the set its width, the edges' distance, and no references
+    await bench.write_set(0, 1, strobe=good, deskew=deskew, early=early, late=late, align=SENSOR_CODE,
+                          width=(late - early) * 256)
     switched = await bench.switch(0, 1)
     expect_verified(switched)
     expect_loaded(switched, dict(strobe=good, deskew=deskew, drift=0))
@@ -149,7 +151,8 @@ async def tset_firmware(dut):
     wrong = strobe + math.ceil(1.3 * bench.eye(2).half_width(1))
     assert wrong <= 255
     await env.write_reg("ERR", 0xF << rm.ERR_VERIFY_FAIL_LSB)
-    await bench.write_set(2, 1, strobe=wrong, deskew=deskew, early=wrong - 20, late=wrong + 20, align=SENSOR_CODE)
+    await bench.write_set(2, 1, strobe=wrong, deskew=deskew, early=wrong - 20, late=wrong + 20, align=SENSOR_CODE,
+                          width=40 * 256)
     switched = await bench.switch(2, 1)
     dut._log.info("%s: CS2 switch with a bad set took %d cycles", TARGET, switched.cycles)
     assert switched.status["retrained"] and switched.status["done"] and not switched.status["verified"], \

@@ -13,11 +13,16 @@ from model import psram_phy as pm
 
 MB = 1 << 20
 TRAIN_BUDGET = 40_000  # cycles from the START write to DONE, one device at clk/2
-TRAIN_READS_MAX = 289
+TRAIN_LONG_READS_MAX = 231  # 16-byte reads of steps 1 to 4
+WINDOW_READS = 32  # 8-byte reads of the window step
+KREF_LIMIT = 2048  # references are held to 8 taps, in 1/256 tap
+FRAC_RANGE = (-128, 127)
 VERIFY_READS_MAX = 9
 VERIFY_READ_BYTES = 8  # a ladder probe or the centre read of a verify
 TAPS_CK_TOLERANCE = 4  # two window centres of one tap each, doubled
 EDGE_TOLERANCE = 2  # the noisy zone outside each window
+# A flat noisy zone hides an edge's fraction of a tap, and pass counts add their own noise
+CENTRE_TOLERANCE = 1.0
 TRAIN_LIMIT = 150_000  # polling gives up here, well past any budget
 SENSOR_CODE = 512  # the harness sensor reports this code
 
@@ -187,7 +192,7 @@ class TrainBench:
         return strobe & 0xFF, strobe >> rm.STROBE_VALID & 1, deskew
 
     async def read_set(self, cs, ratio):
-        words = [await self.env.read_addr(rm.tset_addr(cs, ratio, word)) for word in range(4)]
+        words = [await self.env.read_addr(rm.tset_addr(cs, ratio, word)) for word in range(rm.TSET_WORDS)]
         fields = rm.tset_fields(words)
         fields["words"] = words
         return fields
@@ -307,6 +312,14 @@ class TrainBench:
         low, high = self.eye(cs).window(bit, ck_div, self.cycle)
         return math.ceil(low), math.floor(high)
 
+    def model_final_window(self, cs, ck_div, deskew):
+        """Common pass window of the eight DQs at ``deskew``, as real strobe codes."""
+        eye = self.eye(cs)
+        cycle = self.cycle
+        low = max(eye.window(bit, ck_div, cycle, deskew[bit])[0] for bit in range(8))
+        high = min(eye.window(bit, ck_div, cycle, deskew[bit])[1] for bit in range(8))
+        return low, high
+
     def model_window(self, cs, ck_div):
         """Common pass window of the eight DQs at deskew 16, as integer strobe codes."""
         eye = self.eye(cs)
@@ -322,8 +335,13 @@ class TrainBench:
         assert status["done"] and not status["fail"] and not status["busy"] and status["reason"] == rm.REASON_NONE, \
             f"CS{cs}: TR_STATUS {status} after training, reason {rm.REASON_NAMES[status['reason']]}"
         assert result.valid, f"CS{cs}: STROBE.VALID is clear after a successful training"
-        assert len(result.pattern_reads) <= TRAIN_READS_MAX, \
-            f"CS{cs}: {len(result.pattern_reads)} pattern reads, at most {TRAIN_READS_MAX} allowed"
+        long_reads = [burst for burst in result.pattern_reads if burst["bytes_read"] > VERIFY_READ_BYTES]
+        short_reads = result.pattern_reads[len(long_reads):]
+        assert len(long_reads) <= TRAIN_LONG_READS_MAX, \
+            f"CS{cs}: {len(long_reads)} 16-byte pattern reads, at most {TRAIN_LONG_READS_MAX} allowed"
+        assert len(short_reads) == WINDOW_READS and long_reads == result.pattern_reads[:len(long_reads)], \
+            f"CS{cs}: the training did not end with {WINDOW_READS} 8-byte window reads " \
+            f"({len(short_reads)} reads after the last 16-byte one)"
         assert all(burst["bytes_read"] >= 16 for burst in result.pattern_reads[:1]), \
             f"CS{cs}: the first training read is not a 16-byte pattern read"
 
@@ -339,6 +357,8 @@ class TrainBench:
         assert abs(seen["early"] - early) <= EDGE_TOLERANCE and abs(seen["late"] - late) <= EDGE_TOLERANCE, \
             f"CS{cs}: TR_EYE {seen}, the model's common window is {early} to {late}"
         assert abs(seen["centre"] - (seen["early"] + seen["late"]) // 2) <= 1, f"CS{cs}: TR_EYE centre {seen}"
+        assert abs(result.strobe - seen["centre"]) <= 1, \
+            f"CS{cs}: strobe {result.strobe}, more than the window step's rounding from TR_EYE centre {seen['centre']}"
 
         stored = result.sets[ck_div]
         assert stored["valid"], f"CS{cs}: the set of ratio {ck_div} is not VALID after training"
@@ -346,14 +366,21 @@ class TrainBench:
             f"CS{cs}: set of ratio {ck_div} holds {stored['strobe']} {stored['deskew']}, " \
             f"live codes are {result.strobe} {result.deskew}"
 
-        # Edge estimates come from the narrowest per-DQ window, which the noisy zone can widen on both sides
-        narrowest = min(self.model_dq_window(cs, ck_div, bit)[1] - self.model_dq_window(cs, ck_div, bit)[0]
-                        for bit in range(8))
-        low, high = narrowest // 2, (narrowest + 2 * EDGE_TOLERANCE) // 2
-        assert result.strobe - high <= stored["early"] <= result.strobe - low and \
-            result.strobe + low <= stored["late"] <= result.strobe + high, \
-            f"CS{cs}: set edges {stored['early']} and {stored['late']} around strobe {result.strobe}, " \
-            f"the model's narrowest DQ window is {narrowest} taps"
+        # The window step measures every DQ's edges at the final deskew codes, to within the noisy zone
+        early, late = self.model_final_window(cs, ck_div, result.deskew)
+        assert abs(stored["early"] - early) <= EDGE_TOLERANCE + 0.5 and abs(stored["late"] - late) <= EDGE_TOLERANCE + 0.5, \
+            f"CS{cs}: set edges {stored['early']} and {stored['late']}, the model's common window at the " \
+            f"trained deskew codes is {early:.2f} to {late:.2f}"
+        assert stored["ref_ok"] == 1, f"CS{cs}: set REF_OK {stored['ref_ok']} after a training"
+        assert FRAC_RANGE[0] <= stored["frac"] <= FRAC_RANGE[1], f"CS{cs}: set FRAC {stored['frac']}"
+        assert all(-KREF_LIMIT <= stored[key] < KREF_LIMIT for key in ("kref_e", "kref_l")), \
+            f"CS{cs}: set references {stored['kref_e']} and {stored['kref_l']}"
+        centre = (256 * stored["strobe"] + stored["frac"]) / 256
+        width = stored["width"] / 256
+        assert abs(centre - (early + late) / 2) <= CENTRE_TOLERANCE and abs(width - (late - early)) <= 2 * EDGE_TOLERANCE, \
+            f"CS{cs}: set centre {centre:.2f} and width {width:.2f}, the model's window {early:.2f} to {late:.2f}"
+        self.log.info("CS%d window: set centre %.3f width %.3f references %+.3f %+.3f, the model's window %.2f to %.2f",
+                      cs, centre, width, stored["kref_e"] / 256, stored["kref_l"] / 256, early, late)
         assert stored["align"] == SENSOR_CODE, f"CS{cs}: set ALIGN {stored['align']}, sensor code {SENSOR_CODE}"
 
         # A training that replaces VALID codes adds its strobe change to the drift term
