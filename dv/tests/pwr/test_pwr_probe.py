@@ -16,9 +16,9 @@ STARVE = 256
 SPREAD = 200  # pwr_req lands this many cycles either side of a due time
 NEAR = 12  # or, in half the scenarios, this many
 WAIT_LIMIT = 20_000
-# Latest start of a tracker probe after pwr_req rises at the pin, in cycles. The power manager's
-# section does not give it yet, so only the entry sequence bounds a probe.
-PROBE_BOUND = None
+# A probe's CS# falls at most 6 + max(HMIN, 1) cycles after the first rising edge of clk that
+# sees pwr_req high
+PROBE_SLACK = 6
 
 
 def probes(bench, cs, after):
@@ -82,10 +82,12 @@ async def scenario(bench, seed, index):
     target = await aim(bench, rng, kind, cs)
     await until(bench, target)
     await bench.set_modes(rng.choice((ALL_HYBRID, MODE_DPD)))
+    mark = bench.watch.cycle()
     bench.request(1)
-    rose = bench.watch.cycle()
     stop.append(True)
     acked = await bench.wait_ack(1)
+    # The watch samples at a rising edge, and the PHY numbers the cycle after it one higher
+    rose = bench.watch.first("req_rise", after=mark) + 1
 
     # PATTERN READS AFTER THE RISE
     entries = [b["start"] for c in REGIONS for b in bench.sleep_entries(c, rose)]
@@ -103,10 +105,10 @@ async def scenario(bench, seed, index):
     assert not after_entry, \
         f"scenario {index} ({kind}): pattern reads of {after_entry} (CS, cycles after pwr_req) started after the " \
         f"entry sequence began {entry - rose} cycles after pwr_req"
-    if PROBE_BOUND is not None:
-        slow = [(c, delay) for c, delay, periods in late if periods == PROBE_PERIODS and delay > PROBE_BOUND]
-        assert not slow, f"scenario {index} ({kind}): probes of {slow} (CS, cycles after pwr_req) started " \
-                         f"later than {PROBE_BOUND} cycles after pwr_req"
+    slow = [(c, delay) for c, delay, periods in late
+            if periods == PROBE_PERIODS and delay > PROBE_SLACK + max(env.cs_cfg[c].hmin, 1)]
+    assert not slow, f"scenario {index} ({kind}): probes of {slow} (CS, cycles after pwr_req) started later " \
+                     f"than {PROBE_SLACK} + max(HMIN, 1) cycles after pwr_req"
 
     # WAKE
     await ClockCycles(bench.dut.clk, rng.randrange(200, 2000))

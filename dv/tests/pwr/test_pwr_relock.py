@@ -64,8 +64,11 @@ async def relock(dut, tap_ps, mode=MODE_DPD):
         codes = await env.read_reg("TRK_CODES", cs)
         deskew = deskew_codes(await env.read_reg("CS_DESKEW_LO", cs), await env.read_reg("CS_DESKEW_HI", cs))
         offset = await env.read_reg("TRK_OFFSET", cs)
+        refs = await env.read_reg("TRK_REF", cs)
         asleep[cs] = dict(early=codes & 0xFF, late=codes >> 8 & 0xFF, strobe=codes >> 16 & 0xFF,
-                          deskew=deskew, pending=rm.signed(offset & 0xFFFF, 16), drift=rm.trk_drift(offset))
+                          deskew=deskew, pending=rm.signed(offset & 0xFFFF, 16), drift=rm.trk_drift(offset),
+                          kref_early=rm.signed(refs & 0xFFF, 12) if refs >> rm.REF_OK_E & 1 else None,
+                          kref_late=rm.signed(refs >> 16 & 0xFFF, 12) if refs >> rm.REF_OK_L & 1 else None)
 
         # Probe code of each side at its last tracker probe, None while the side has no reference
         probes = [b["codes"][0] for b in bench.bursts(cs, "pattern", 0, asked)
@@ -117,9 +120,11 @@ async def relock(dut, tap_ps, mode=MODE_DPD):
     # codes of the two sides moved by the step. A side with its reference probes at E + K, where
     # its last tracker probe stood, and the rate carries the estimate through the sleep, which may
     # move a code by one tap more. The result of that last probe moved E once more after its code
-    # was picked, which allows a second tap. A side without a reference probes two taps outside
-    # its edge code. A round moves E and L together, so every round keeps the spacing of the
-    # first, give or take the rounding of each code.
+    # was picked, which allows a second tap. Without a tracker probe since the training, E + K
+    # comes from the edge code and the reference, each rounded, so two taps are allowed there as
+    # well. A side without a reference probes two taps outside its edge code. A round moves E and
+    # L together, so every round keeps the spacing of the first, give or take the rounding of
+    # each code.
     for cs, reads in verifies.items():
         before = asleep[cs]
         seen = [(code, deskew_codes(bus & (1 << 30) - 1, bus >> 30)) for code, bus in (b["codes"] for b in reads)]
@@ -132,8 +137,13 @@ async def relock(dut, tap_ps, mode=MODE_DPD):
             f"CS{cs}: probe deskew codes {[d for _, d in probes]}, the ladder gives {ladder(before['deskew'])}"
         assert seen[-1][1] == before["deskew"], f"CS{cs}: centre read with deskew {seen[-1][1]}"
         for side, seen_code, outside in (("early", probes[0][0], -2), ("late", probes[1][0], 2)):
-            last = before[f"probe_{side}"]
-            expect, slack = (before[side] + outside, 1) if last is None else (last, 2)
+            last, kref = before[f"probe_{side}"], before[f"kref_{side}"]
+            if last is not None:
+                expect, slack = last, 2
+            elif kref is not None:
+                expect, slack = before[side] + round(kref / 256), 2
+            else:
+                expect, slack = before[side] + outside, 1
             assert abs(seen_code - (expect + STEP_TAPS)) <= slack, \
                 f"CS{cs}: first {side} probe at {seen_code}, expected {expect} moved by {STEP_TAPS} " \
                 f"(edge code {before[side]}, last tracker probe {last})"
