@@ -8,7 +8,8 @@ from train_env import TIMEOUT, TR_OK, TrainEnv, expected_outcome
 
 TAPS_CK_TOL = 4
 CENTRE_TOL = 1.5
-COARSE = 4
+INTENDED_STEP = 8  # upward sweep of the intended beat
+NEIGHBOUR_STEP = 4  # sweeps of the next and previous beats
 
 
 class OtherBeat:
@@ -36,7 +37,7 @@ def runs(flags):
 
 def stray_pass(eye):
     """A coarse code well below the intended window where a DQ takes the intended beat."""
-    passes = [0 in beats(eye, code) for code in range(0, 256, COARSE)]
+    passes = [0 in beats(eye, code) for code in range(0, 256, INTENDED_STEP)]
     found = runs(passes)
     window = max(found, key=lambda run: run[1])
     return found[0][0] + 2 < window[0]
@@ -45,7 +46,7 @@ def stray_pass(eye):
 def next_beat_gap(eye):
     """A coarse read of the next beat, inside its window, where every DQ misses."""
     late = max(code for code in range(256) if 0 in beats(eye, code))
-    passes = [1 in beats(eye, code) for code in range(late + COARSE, 256, COARSE)]
+    passes = [1 in beats(eye, code) for code in range(late + NEIGHBOUR_STEP, 256, NEIGHBOUR_STEP)]
     found = runs(passes)
     return len(found) >= 2 and found[0][0] == 0
 
