@@ -9,7 +9,7 @@ from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, TIMEO
                        expected_outcome, narrowest_window, pack, sample_beat, set_fields,
                        set_record, signed)
 from verify_model import Estimate, code_of, expected_verify, watch_words
-from window_model import expected_window
+from window_model import expected_window, zones
 
 BUDGET_CYCLES = 40000
 BUDGET_LONG_READS = 231  # 16-byte reads of steps 1 to 4
@@ -256,8 +256,11 @@ async def full_training_variable_latency(dut):
 
 
 async def failing_training(dut, seed, expect, taps=40, ck_div=0, shift=None, eye_kwargs=None,
-                           setup=None):
-    """A training that must fail with ``expect`` and leave the live codes and every set alone."""
+                           setup=None, window=False):
+    """A training that must fail with ``expect`` and leave the live codes and every set alone.
+
+    With ``window`` steps 1 to 4 pass on the model and step 5 gives the failure.
+    """
     cfg = [dict(ck_div=ck_div)] * 2
     env = TrainEnv(dut, seed, tap_ps=float(taps), cfg=cfg, eye_kwargs=eye_kwargs)
     eye = env.phy.devices[0].eye
@@ -266,8 +269,10 @@ async def failing_training(dut, seed, expect, taps=40, ck_div=0, shift=None, eye
     if setup:
         setup(env)
     if expect != TIMEOUT and expect != NOT_READY:
-        assert expected_outcome(eye, ck_div) == expect, \
-            f"the model eye gives reason {expected_outcome(eye, ck_div)}"
+        reason = expected_outcome(eye, ck_div)
+        if window and reason == TR_OK:
+            reason = window_outcome(eye, ck_div)
+        assert reason == expect, f"the model eye gives reason {reason}"
     await env.start()
     deskew = [14, 15, 16, 17, 18, 19, 20, 21]
     await env.load_codes(0, 97, deskew)
@@ -283,6 +288,17 @@ async def failing_training(dut, seed, expect, taps=40, ck_div=0, shift=None, eye
     assert env.sets[ck_div] == stored and not env.set_writes, "a failed training wrote a set"
     env.check_phy()
     return env, end, since
+
+
+def window_outcome(eye, ck_div):
+    """Reason of step 5 on a quiet eye, from its zones alone."""
+    deskew, strobe = expected_deskew(eye, ck_div)
+    q_e, q_l = zones(strobe, narrowest_window(eye, ck_div))
+    if q_e < 0:
+        return TRUNC_LOW
+    if q_l + 7 > 255:
+        return TRUNC_HIGH
+    return TR_OK
 
 
 def centre_code(eye, ck_div, pick):
@@ -307,6 +323,27 @@ async def truncated_high(dut):
 async def truncated_high_clk4(dut):
     await failing_training(dut, 13, TRUNC_HIGH, taps=36, ck_div=1,
                            shift=lambda eye: 250 - centre_code(eye, 1, max))
+
+
+@cocotb.test()
+async def window_zone_below_code_0(dut):
+    # every DQ window starts at code 3, which step 3 accepts, so the early zone starts below 0
+    env, _, since = await failing_training(
+        dut, 17, TRUNC_LOW, window=True, eye_kwargs=[dict(edge_noise=0.0, skew=[0] * 8), {}],
+        shift=lambda eye: 2.6 - min(eye.window(bit, 0, 0)[0] for bit in range(8)))
+    window_reads = [b["codes"][0] for b in env.pattern_bursts(since) if b["data_periods"] == PROBE_PERIODS]
+    assert not window_reads, f"window reads at {window_reads} although the early zone starts below code 0"
+
+
+@cocotb.test()
+async def window_zone_above_code_255(dut):
+    # every DQ window ends at code 252, so the late zone ends above 255
+    env, _, since = await failing_training(
+        dut, 18, TRUNC_HIGH, taps=45, window=True,
+        eye_kwargs=[dict(edge_noise=0.0, skew=[0] * 8), {}],
+        shift=lambda eye: 252.4 - max(eye.window(bit, 0, 0)[1] for bit in range(8)))
+    window_reads = [b["codes"][0] for b in env.pattern_bursts(since) if b["data_periods"] == PROBE_PERIODS]
+    assert not window_reads, f"window reads at {window_reads} although the late zone ends above code 255"
 
 
 @cocotb.test()
