@@ -13,6 +13,7 @@ from window_model import expected_window, zones
 
 BUDGET_CYCLES = 40000
 BUDGET_LONG_READS = 231  # 16-byte reads of steps 1 to 4
+BUDGET_STEP_READS = (64, 125, 42)  # steps 1 and 2, step 3, step 4
 WINDOW_READS = 32  # 8-byte reads of step 5
 VERIFY_READS = 9
 PROBE_PERIODS = 4  # 8-byte verify reads and probes
@@ -133,6 +134,21 @@ def check_load(env, before, window):
     assert seen == expect, f"training load {seen}, step 5 gives {expect}"
 
 
+def step_reads(long_reads):
+    """16-byte reads of steps 1 and 2, of step 3 and of step 4.
+
+    Step 4 reads with the new deskew codes. Step 3 starts its coarse sweep at code 0, and its
+    searches stay above code 0 because a window at code 0 fails, so its first read is the last
+    one at code 0.
+    """
+    home = pack([pm.DESKEW_HOME] * 8, 5)
+    swept = [b for b in long_reads if b["codes"][1] == home]
+    confirm = len(long_reads) - len(swept)
+    starts = [index for index, b in enumerate(swept) if b["codes"][0] == 0]
+    step3 = starts[-1] if starts else 0
+    return step3, len(swept) - step3, confirm
+
+
 def trained_estimate(window):
     return Estimate(window.strobe, window.frac, window.width, window.kref_e, window.kref_l)
 
@@ -184,6 +200,11 @@ async def full_training(dut, seed, taps, ck_div=0, cs=0, var_lat=0, lat=6, rx_de
         and len(reads) - len(long_reads) == WINDOW_READS, \
         "the training did not end with the 32 8-byte reads of step 5"
     assert len(long_reads) <= BUDGET_LONG_READS, f"{len(long_reads)} 16-byte pattern reads"
+    steps = step_reads(long_reads)
+    dut._log.info(f"16-byte reads per step: {steps[0]} in steps 1 and 2, {steps[1]} in step 3, "
+                  f"{steps[2]} in step 4")
+    assert all(count <= bound for count, bound in zip(steps, BUDGET_STEP_READS)), \
+        f"16-byte reads per step {steps}, at most {BUDGET_STEP_READS}"
     assert cycles <= BUDGET_CYCLES, f"training took {cycles} cycles"
     env.check_phy()
     env.window = window
