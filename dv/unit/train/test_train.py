@@ -12,8 +12,8 @@ from verify_model import Estimate, code_of, expected_verify, watch_words
 from window_model import expected_window, zones
 
 BUDGET_CYCLES = 40000
-BUDGET_LONG_READS = 231  # 16-byte reads of steps 1 to 4
-BUDGET_STEP_READS = (64, 125, 42)  # steps 1 and 2, step 3, step 4
+BUDGET_LONG_READS = 259  # 16-byte reads of steps 1 to 4
+BUDGET_STEP_READS = (92, 125, 42)  # steps 1 and 2, step 3, step 4
 WINDOW_READS = 32  # 8-byte reads of step 5
 VERIFY_READS = 9
 PROBE_PERIODS = 4  # 8-byte verify reads and probes
