@@ -265,8 +265,36 @@ intended beat when ``|p_i - m*B| <= W/2``, so it is correct only with
 ``m = 0``. Outside every window it is in the transition between beat ``m``
 and the neighbouring beat on the side of ``p_i``. There it takes the beat
 farther from the intended one, so a sample just outside the eye takes the
-neighbouring beat's value. Within ``N`` taps of either window the result is
-random between the two beats. Beats outside the burst carry random bytes.
+neighbouring beat's value. Beats outside the burst carry random bytes.
+
+Every edge has a noisy zone of ``N`` taps just outside the window, where the
+result is random between the two beats. The eye has two kinds of zone
+(``Eye.edges``):
+
+* Flat. Within ``N`` taps of either window a sample takes either beat with
+  probability one half, drawn once per bit for both beats of a returned
+  word. The pass rate is a step from 1 to 1/2 at the window edge and from
+  1/2 to 0 at ``N`` taps past it. Since strobe and deskew codes are whole
+  taps, the expected pass count of a code changes only when an edge crosses
+  a whole code, so no number of reads finds an edge to better than a tap.
+* Jitter. The sample position gets a Gaussian sampling jitter of
+  ``sigma = N / 4.11`` taps, drawn for every bit of every beat, and the
+  windows are sharp with their edges in the middle of the zone, at
+  ``W/2 + N/2`` from the centre. The pass rate of a sample at ``p`` from the
+  window centre is therefore
+
+  .. code-block:: text
+
+     Phi((W/2 + N/2 - p) / sigma) - Phi((-W/2 - N/2 - p) / sigma)
+
+  with ``Phi`` the standard normal CDF. It falls from 98% at the window edge
+  to 2% at ``N`` taps past it (4.11 is twice the 98% point of ``Phi``), and
+  the fraction of a tap at which an edge lies shows in the pass counts.
+
+Both kinds put the 50% point of an edge at ``N/2`` taps outside the window,
+so they give the same centre and the same mean width. ``N`` = 0 gives sharp
+windows at ``W/2`` for both. ``Eye.pass_rate(p, ck_div)`` returns the pass
+rate at a sample position for either kind.
 
 The eye offset is ``o = drift + step + c * (code - code0)``. Drift adds one
 tap, in the direction of ``drift_sign``, every ``drift_period`` cycles.
@@ -293,9 +321,12 @@ sensor code, where ``code0`` is the code at start and ``c`` is
    * - Per-DQ skew ``k_i``
      - 0
      - drawn, integer, -12 to +12 taps
-   * - Random zone ``N``
+   * - Noisy zone ``N``
      - 0
      - 2 taps
+   * - Zone kind
+     - flat
+     - flat, jitter in the drift tests (``sigma`` 0.49 tap)
    * - Drift
      - off
      - off unless set
@@ -335,6 +366,11 @@ Drift and temperature
 ~~~~~~~~~~~~~~~~~~~~~
 
 Drift counts from ``Eye.drift_start``, the PHY cycle at which it starts.
+A test can instead give ``Eye.drift_plan``, a list of ``(cycle, sign)`` from
+which the drift runs up (+1), stops (0) or runs down (-1). The eye then
+moves by the whole taps of the signed distance travelled, rounded towards
+zero, so after a reversal it steps back as the drift recrosses each whole
+tap.
 ``Eye.set_temperature(code)`` gives the eye the sensor code, and the first
 code it sees becomes ``code0``. With ``Eye.temp_curve`` set, the sensor term
 is ``curve(code) - curve(code0)`` instead of the linear coefficient, so a test
@@ -474,6 +510,12 @@ Knobs and measurements
    * - ``Eye.drift_start``
      - 0
      - cycle at which drift starts
+   * - ``Eye.drift_plan``
+     - none
+     - ``(cycle, sign)`` changes of the drift direction
+   * - ``Eye.edges``
+     - ``"flat"``
+     - kind of noisy zone, ``"flat"`` or ``"jitter"`` (``set_edges``)
    * - ``PsramDevice.dpd_unknown``
      - off
      - bytes lost in deep power-down read random values
@@ -490,8 +532,15 @@ Knobs and measurements
 Each PHY keeps the counters ``cycles``, ``ck_periods``, ``data_periods``,
 ``cs_low_cycles`` and ``ck_en_cycles`` and one summary per burst (CS, start
 and end cycle, CS# low cycles, periods, command, word address, collision,
-data periods, bytes read and written). The harness takes differences of
-these around a stretch of traffic (``snapshot`` and ``since``).
+data periods, bytes read and written, the CS# high minimum in force after
+it, and the cycle its last word was returned). The harness takes differences
+of these around a stretch of traffic (``snapshot`` and ``since``).
+
+``PsramPhy.channel_time(burst)`` is the channel time of a burst: from its
+CS# fall to the first cycle in which the next CS# could fall. That is the
+later of the CS# rise plus the high minimum of the burst's CS, and the cycle
+after its last word was returned, because the model fails a CS# fall in the
+cycle that word comes back. The drift tests count every probe at this cost.
 
 Three helpers serve the training and drift tests. ``pattern_reads(cs)``
 returns the pattern-read bursts of a CS. ``live_codes(cs)`` returns the codes

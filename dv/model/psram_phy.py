@@ -13,6 +13,7 @@ task, which fails the running test. Every violation is also kept in
 
 import random
 from collections import deque
+from statistics import NormalDist
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -57,6 +58,11 @@ SYNC_EDGES = 2  # the logic leaves reset on the second rising edge after rst_n r
 DESKEW_HOME = 16
 DESKEW_RESET = sum(DESKEW_HOME << (5 * bit) for bit in range(8))
 
+# EDGE KINDS
+EDGES = ("flat", "jitter")
+JITTER_SPAN = 2 * NormalDist().inv_cdf(0.98)  # sigmas from 2% to 98% pass
+JITTER_REACH = 8.0  # sigmas past which a draw cannot change the sampled beat
+
 
 class ModelError(AssertionError):
     """Protocol or invariant violation seen by the device or PHY model."""
@@ -92,11 +98,18 @@ class Eye:
     the RWDS edge of its beat. The bit is valid in a window of ``eye_frac`` of the
     beat time centred ``beat / 2 + skew[i] + offset`` taps after that edge, where
     ``offset`` is drift plus the sensor-driven shift.
+
+    ``edges`` sets the noisy zone of ``edge_noise`` taps outside every window:
+    "flat" passes half the time anywhere in it, "jitter" adds Gaussian sampling
+    jitter so that the pass rate falls from 98% to 2% across it.
     """
 
     def __init__(self, rng, tap_ps=None, eye_frac=0.8, insertion=None, skew=None,
-                 edge_noise=0.0, drift_period=0, drift_sign=1, temp_taps_per_code=1.0 / 16):
+                 edge_noise=0.0, drift_period=0, drift_sign=1, temp_taps_per_code=1.0 / 16, edges="flat"):
+        if edges not in EDGES:
+            raise ValueError(f"edges must be one of {EDGES}, not {edges}")
         self.rng = rng
+        self.edges = edges
         if tap_ps is None:
             tap_ps = TAP_NOMINAL_PS * (1.0 + rng.uniform(-TAP_SPREAD, TAP_SPREAD))
         self.tap_ps = tap_ps
@@ -110,6 +123,7 @@ class Eye:
         self.drift_period = drift_period  # cycles per tap, 0 for none
         self.drift_sign = drift_sign
         self.drift_start = 0  # PHY cycle at which the drift starts counting
+        self.drift_plan = None  # [(cycle, sign), ...] rate changes, instead of drift_start and drift_sign
         self.temp_taps_per_code = temp_taps_per_code
         self.temp_curve = None  # eye shift in taps as a function of the code, instead of the coefficient
         self.temp_code = None
@@ -147,11 +161,31 @@ class Eye:
         else:
             self.sensor_taps = (code - self.temp_ref) * self.temp_taps_per_code
 
+    @property
+    def jitter(self):
+        """RMS sampling jitter in taps (0 for flat edges)."""
+        return self.edge_noise / JITTER_SPAN if self.edges == "jitter" else 0.0
+
+    def drift_taps(self, cycle):
+        """Whole taps the eye has drifted by ``cycle``."""
+        if not self.drift_period:
+            return 0
+        if self.drift_plan:
+            travelled = 0
+            for (start, sign), (stop, _) in zip(self.drift_plan, self.drift_plan[1:] + [(cycle, 0)]):
+                if start >= cycle:
+                    break
+                travelled += sign * (min(stop, cycle) - start)
+        elif cycle >= self.drift_start:
+            travelled = self.drift_sign * (cycle - self.drift_start)
+        else:
+            return 0
+        # Whole taps toward zero, so a reversal steps back only when the drift recrosses a tap
+        taps = abs(travelled) // self.drift_period
+        return taps if travelled >= 0 else -taps
+
     def offset(self, cycle):
-        drift = 0.0
-        if self.drift_period and cycle >= self.drift_start:
-            drift = self.drift_sign * ((cycle - self.drift_start) // self.drift_period)
-        return drift + self.sensor_taps + self.step_taps
+        return self.drift_taps(cycle) + self.sensor_taps + self.step_taps
 
     def position(self, bit, strobe, deskew, ck_div, cycle):
         """Sample position of a bit relative to the centre of its own beat's window, in taps."""
@@ -213,6 +247,8 @@ class Eye:
 
     def pick(self, position, ck_div):
         """Beat offset whose value the sample takes, relative to the intended beat."""
+        if self.edges == "jitter" and self.edge_noise:
+            return self._pick_jitter(position, ck_div)
         beat = self.beat_taps(ck_div)
         half = self.eye_frac * beat / 2
         nearest = round(position / beat)
@@ -226,6 +262,40 @@ class Eye:
         if self.edge_noise and (outside <= self.edge_noise or before_next <= self.edge_noise):
             return nearest if self.rng.random() < 0.5 else other
         return other if abs(other) > abs(nearest) else nearest
+
+    def _pick_jitter(self, position, ck_div):
+        # Sharp windows at the middle of the noisy zone, sampled at a jittered position
+        beat = self.beat_taps(ck_div)
+        half = self.eye_frac * beat / 2 + self.edge_noise / 2
+        sigma = self.jitter
+        nearest = round(position / beat)
+        rest = abs(position - nearest * beat)
+        if min(abs(rest - half), beat - rest - half) < JITTER_REACH * sigma:
+            position += self.rng.gauss(0.0, sigma)
+            nearest = round(position / beat)
+        rest = position - nearest * beat
+        if abs(rest) <= half:
+            return nearest
+        other = nearest + (1 if rest > 0 else -1)
+        return other if abs(other) > abs(nearest) else nearest
+
+    def pass_rate(self, position, ck_div):
+        """Chance that a sample at ``position`` takes its intended beat."""
+        beat = self.beat_taps(ck_div)
+        half = self.eye_frac * beat / 2
+        if self.edges == "jitter" and self.edge_noise:
+            normal = NormalDist(position, self.jitter)
+            half += self.edge_noise / 2
+            return normal.cdf(half) - normal.cdf(-half)
+        outside = abs(position) - half
+        if outside <= 0:
+            return 1.0
+        return 0.5 if outside <= self.edge_noise else 0.0
+
+    def set_edges(self, edges):
+        if edges not in EDGES:
+            raise ValueError(f"edges must be one of {EDGES}, not {edges}")
+        self.edges = edges
 
 
 class Burst:
@@ -256,13 +326,16 @@ class Burst:
         self.wake = False
         self.timing_flagged = False
         self.access_flagged = False
+        self.last_return = None  # cycle the last word of the burst came back
+        self.record = None  # summary kept by the PHY, once CS# has risen
 
     def summary(self):
         return dict(cs=self.cs, start=self.start, end=self.end, low_cycles=self.low_cycles,
                     periods=self.periods, cmd=self.cmd, kind=self.kind, word_addr=self.word_addr,
                     long_latency=self.long_latency, data_start=self.data_start,
                     data_periods=self.data_periods, bytes_read=self.bytes_read,
-                    bytes_written=self.bytes_written, ck_div=self.ck_div, codes=self.codes)
+                    bytes_written=self.bytes_written, ck_div=self.ck_div, codes=self.codes,
+                    last_return=self.last_return)
 
 
 class PsramDevice:
@@ -807,7 +880,10 @@ class PsramPhy:
                     self._probe_seq = self._seq - 1
                 if finished.kind in ("read", "write") and not in_reset:
                     self._check_strobe(device, finished)
-                self.bursts.append(finished.summary())
+                record = finished.summary()
+                record["hmin"] = self.cs_hmin[local] or 0
+                finished.record = record
+                self.bursts.append(record)
                 self._high_since = cycle
                 self._high_limit = self.cs_hmin[local]
         self._cs_prev = cs_n
@@ -820,6 +896,10 @@ class PsramPhy:
         # RETURNED WORD
         if self._pending and self._pending[0].due <= cycle:
             word = self._pending.popleft()
+            if word.burst is not None:
+                word.burst.last_return = cycle
+                if word.burst.record is not None:
+                    word.burst.record["last_return"] = cycle
             if self._probe_seq is not None and word.seq >= self._probe_seq:
                 self._probe_seq = None
             self.returned += 1
@@ -905,15 +985,22 @@ class PsramPhy:
             return word.levels, word.beats[0] | word.beats[1] << 8
         eye = self.device(word.device).eye
         deskew = [(deskew_bus >> (5 * i)) & 0x1F for i in range(8)]
-        offsets = [eye.pick(eye.position(i, strobe, deskew[i], word.ck_div, cycle), word.ck_div)
-                   for i in range(8)]
-        if not any(offsets):
+        positions = [eye.position(i, strobe, deskew[i], word.ck_div, cycle) for i in range(8)]
+
+        # Jitter is drawn for every beat, the flat zone once for both beats of the word
+        offsets = [eye.pick(position, word.ck_div) for position in positions]
+        if eye.jitter:
+            offsets = [offsets, [eye.pick(position, word.ck_div) for position in positions]]
+        else:
+            offsets = [offsets, offsets]
+        if not any(offsets[0]) and not any(offsets[1]):
             return word.levels, word.beats[0] | word.beats[1] << 8
+
         dq = 0
         for beat in range(2):
             index = 2 * word.seq + beat
             value = 0
-            for bit, offset in enumerate(offsets):
+            for bit, offset in enumerate(offsets[beat]):
                 source = word.beats[beat] if offset == 0 else self._beat_value(index + offset)
                 value |= source & (1 << bit)
             dq |= value << (8 * beat)
@@ -944,6 +1031,15 @@ class PsramPhy:
         """Fix the tap size of the channel's delay lines, shared by both devices."""
         for device in self.devices:
             device.eye.set_tap(tap_ps)
+
+    @staticmethod
+    def channel_time(record):
+        """Cycles a burst holds its channel: from its CS# fall until the next CS# may fall, after the
+        CS# high minimum and after the return of its last word."""
+        free = record["end"] + record["hmin"]
+        if record["last_return"] is not None:
+            free = max(free, record["last_return"] + 1)
+        return free - record["start"]
 
     def pattern_reads(self, cs, first=0):
         """Summaries of the pattern-read bursts of ``cs`` from burst index ``first`` on."""
