@@ -26,9 +26,12 @@ STARVE = 8192
 # Runs start from training. With DRIFT_START=sets they load the model's centre codes as a stored
 # set instead, through a ratio switch, for runs where training is not available.
 START_BY = os.environ.get("DRIFT_START", "train")
+EDGES = "jitter"  # eye edges of the drift runs, +DRIFT_EDGES=flat for the flat half-pass zone
 
 TRK_LIVE_LSB = 16  # TRK_CODES fields above EARLY and LATE
 TRK_TRACKED = 24
+TRK_EST_OFFSET_W = 16
+TRK_EST_ACQ = 16
 PWR_STATE_ASLEEP = 2
 
 
@@ -40,6 +43,10 @@ def run_seed():
     """Seed of the run: +DRIFT_SEED=N when a test target names its own, else the make seed."""
     value = cocotb.plusargs.get("DRIFT_SEED")
     return int(value) if value is not None else test_seed()
+
+
+def run_edges():
+    return cocotb.plusargs.get("DRIFT_EDGES", EDGES)
 
 
 def loop_settings(devices_per_channel, ck_div):
@@ -226,8 +233,9 @@ class DriftBench:
     """One els_psramc with strict eyes that follow the sensor curve, a sensor, and the tracking set-up."""
 
     def __init__(self, dut, css, ck_div=0, var_lat=0, flush_on_reset=True, tap_ps=None, rx_delay=None,
-                 start_by=START_BY):
+                 start_by=START_BY, edges=None):
         self.dut = dut
+        self.edges = edges or run_edges()
         self.start_by = start_by
         self.residuals = None  # per-DQ offsets from the centre that a set load leaves, in whole taps
         self.seed = run_seed()
@@ -241,6 +249,9 @@ class DriftBench:
                 phy.set_tap(tap_ps)
             for device in phy.devices:
                 device.eye.temp_curve = eye_curve
+                device.eye.set_edges(self.edges)
+        self.log.info("seed %d, %s eye edges, tap size %s ps", self.seed, self.edges,
+                      " and ".join(f"{phy.devices[0].eye.tap_ps:.1f}" for phy in self.env.phy))
         self.fields = dict(ck_div=ck_div, var_lat=var_lat, lat=6, size_lg=8)
         self.sensor = Sensor(self.env)
         self.table = pt.PredTable.from_function(eye_curve, PRED_ERROR)
@@ -295,6 +306,11 @@ class DriftBench:
             deskew = await self.deskew(cs)
             self.log.info("CS%d: live strobe %d, deskew %s, eye centre %.1f, edges %d and %d", cs, strobe & 0xFF,
                           deskew, self.centre(cs, deskew), codes & 0xFF, codes >> 8 & 0xFF)
+
+    async def estimate(self, cs):
+        """Centre estimate minus live strobe in taps, and whether the CS acquires, from TRK_EST."""
+        value = await self.env.read_reg("TRK_EST", cs)
+        return signed(value & (1 << TRK_EST_OFFSET_W) - 1, TRK_EST_OFFSET_W) / 256, bool(value >> TRK_EST_ACQ & 1)
 
     async def deskew(self, cs):
         packed = await self.env.read_reg("CS_DESKEW_LO", cs) | (await self.env.read_reg("CS_DESKEW_HI", cs)) << 30
@@ -422,12 +438,14 @@ class DriftBench:
             phy.strobe_limit = None
             phy.strobe_defer = False
 
-        figures = dict(cycles=end - start, probe_share={}, worst={}, counters={}, mean={},
+        figures = dict(start=start, end=end, cycles=end - start, probe_share={}, worst={}, counters={}, mean={},
                        checked=sum(phy.strobe_checked for phy in env.phy),
                        misses=[text for phy in env.phy for text in phy.strobe_misses])
         figures["busy"] = {}
+        figures["probe_low"] = {}
         for ch, probes in self.probe_bursts(start, end).items():
-            figures["probe_share"][ch] = sum(b["low_cycles"] for b in probes) / (end - start)
+            figures["probe_share"][ch] = sum(env.phy[ch].channel_time(b) for b in probes) / (end - start)
+            figures["probe_low"][ch] = sum(b["low_cycles"] for b in probes) / (end - start)
             busy = sum(b["low_cycles"] for b in env.phy[ch].bursts if start <= b["start"] < end)
             figures["busy"][ch] = busy / (end - start)
         bursts = self.probe_bursts(start, counted)
@@ -447,8 +465,8 @@ class DriftBench:
                  figures["cycles"], traffic.counts["write"], traffic.counts["read"], traffic.counts["xip"],
                  self.sensor.readings, self.sensor.code)
         for ch, share in figures["probe_share"].items():
-            log.info("channel %d: probes took %.2f%% of channel time (CS# low of pattern reads), all bursts %.1f%%",
-                     ch, 100 * share, 100 * figures["busy"][ch])
+            log.info("channel %d: probes took %.2f%% of channel time in full (%.2f%% with CS# low), all bursts "
+                     "%.1f%% with CS# low", ch, 100 * share, 100 * figures["probe_low"][ch], 100 * figures["busy"][ch])
         log.info("%d read and write bursts measured, %d of them more than %d taps from the eye centre",
                  figures["checked"], len(figures["misses"]), STROBE_LIMIT)
         for text in figures["misses"][:5]:
@@ -459,6 +477,11 @@ class DriftBench:
                      "%d starved, rate %d (%.2f taps per 5,000 cycles)", cs, figures["worst"][cs], figures["mean"][cs],
                      count["probes"], count["pattern_bursts"], count["fails"], count["starved"], figures["rate"][cs],
                      figures["rate"][cs] * DRIFT_PERIOD / (1 << 20))
+        worst = max(figures["worst"], key=lambda cs: abs(figures["worst"][cs]))
+        share = max(figures["probe_share"], key=figures["probe_share"].get)
+        log.info("DRIFT FIGURES: worst %+.2f taps (CS%d), %d of %d bursts past %d taps, probe share %.2f%% "
+                 "(channel %d), %s edges", figures["worst"][worst], worst, len(figures["misses"]), figures["checked"],
+                 STROBE_LIMIT, 100 * figures["probe_share"][share], share, self.edges)
 
     def check(self, figures, traffic, share_limit=PROBE_SHARE_MAX, strobe=True):
         """The drift target: no miscompare, strobe within the limit (checked per burst by the PHY model), probe share.
@@ -514,6 +537,18 @@ def ramp_with_steps(bench, taps_per_cycle=1.0 / DRIFT_PERIOD, every=(3_000, 8_00
             target = base + (cycle - start) * taps_per_cycle
             ramp_code = int(np.argmin(np.abs(curve - target)))
             bench.sensor.code = int(np.clip(ramp_code + offset, 0, pt.CODES - 1))
+    return scenario
+
+
+def with_steps(bench, extra, steps=random_steps):
+    """The sensor steps of ``steps`` together with the coroutine ``extra(start, end)``."""
+    async def scenario(start, end):
+        task = cocotb.start_soon(steps(bench)(start, end))
+        try:
+            await extra(start, end)
+            await ClockCycles(bench.dut.clk, max(1, end - bench.cycle + 1))
+        finally:
+            task.cancel()
     return scenario
 
 
