@@ -296,6 +296,10 @@ so they give the same centre and the same mean width. ``N`` = 0 gives sharp
 windows at ``W/2`` for both. ``Eye.pass_rate(p, ck_div)`` returns the pass
 rate at a sample position for either kind.
 
+The drift tests run on jittered edges, or on flat ones when given
+``+DRIFT_EDGES=flat``. Every other test keeps the flat zone that its expected
+results were written for.
+
 The eye offset is ``o = drift + step + c * (code - code0)``. Drift adds one
 tap, in the direction of ``drift_sign``, every ``drift_period`` cycles.
 ``step_taps`` is a step set by a test. The last term follows the temperature

@@ -227,6 +227,8 @@ class DriftTraffic:
                 raise WatchdogTimeout(f"{self.in_flight} transactions still open {limit} cycles after the traffic stopped")
             await ClockCycles(self.env.dut.clk, 16)
             waited += 16
+        # B is posted, so the last writes may still be queued when their responses are in
+        await self.env.wait_idle()
 
 
 class DriftBench:
@@ -430,8 +432,6 @@ class DriftBench:
         if task is not None:
             task.cancel()
         await traffic.drain()
-        # B is posted, so the last writes may still be queued when their responses are in
-        await self.env.wait_idle()
         after = await self.counters()
         counted = self.cycle
         for phy in env.phy:
