@@ -540,11 +540,12 @@ data periods, bytes read and written, the CS# high minimum in force after
 it, and the cycle its last word was returned). The harness takes differences
 of these around a stretch of traffic (``snapshot`` and ``since``).
 
-``PsramPhy.channel_time(burst)`` is the channel time of a burst: from its
-CS# fall to the first cycle in which the next CS# could fall. That is the
-later of the CS# rise plus the high minimum of the burst's CS, and the cycle
-after its last word was returned, because the model fails a CS# fall in the
-cycle that word comes back. The drift tests count every probe at this cost.
+``PsramPhy.channel_time(burst, next_start)`` is the channel time of a burst
+as the interface specification counts it for the probe allowance: from its
+CS# fall until CS# has been high for ``max(HMIN, 1)`` cycles and the burst's
+last word was returned at least 5 cycles earlier, or until the next CS# fall
+of the channel when that comes first. ``HMIN`` is the high minimum of the
+burst's own CS. The drift tests count every probe at this cost.
 
 Three helpers serve the training and drift tests. ``pattern_reads(cs)``
 returns the pattern-read bursts of a CS. ``live_codes(cs)`` returns the codes

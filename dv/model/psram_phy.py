@@ -54,6 +54,7 @@ TAP_NOMINAL_PS = 40.0
 TAP_SPREAD = 0.30
 RX_DELAY_RANGE = (4, 10)
 RESET_QUIET = 31  # cycles from the end of reset to the first CS# fall
+READ_DRAIN = 5  # cycles from the last returned word until the next op can start
 SYNC_EDGES = 2  # the logic leaves reset on the second rising edge after rst_n rises
 DESKEW_HOME = 16
 DESKEW_RESET = sum(DESKEW_HOME << (5 * bit) for bit in range(8))
@@ -1033,12 +1034,15 @@ class PsramPhy:
             device.eye.set_tap(tap_ps)
 
     @staticmethod
-    def channel_time(record):
-        """Cycles a burst holds its channel: from its CS# fall until the next CS# may fall, after the
-        CS# high minimum and after the return of its last word."""
-        free = record["end"] + record["hmin"]
+    def channel_time(record, next_start=None):
+        """Channel time of a burst as the probe allowance counts it: from its CS# fall until CS# has been
+        high for max(HMIN, 1) cycles and its last word returned 5 cycles before, or until the next
+        CS# fall of the channel (``next_start``) when that comes first."""
+        free = record["end"] + max(record["hmin"], 1)
         if record["last_return"] is not None:
-            free = max(free, record["last_return"] + 1)
+            free = max(free, record["last_return"] + READ_DRAIN)
+        if next_start is not None:
+            free = min(free, next_start)
         return free - record["start"]
 
     def pattern_reads(self, cs, first=0):

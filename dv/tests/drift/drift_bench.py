@@ -30,8 +30,6 @@ EDGES = "jitter"  # eye edges of the drift runs, +DRIFT_EDGES=flat for the flat 
 
 TRK_LIVE_LSB = 16  # TRK_CODES fields above EARLY and LATE
 TRK_TRACKED = 24
-TRK_EST_OFFSET_W = 16
-TRK_EST_ACQ = 16
 PWR_STATE_ASLEEP = 2
 
 
@@ -49,12 +47,12 @@ def run_edges():
     return cocotb.plusargs.get("DRIFT_EDGES", EDGES)
 
 
-def loop_settings(devices_per_channel, ck_div):
-    """PERIOD and RATE_SHIFT as firmware programs them: the probe period grows with the devices that
-    share a channel and with the CK period, so that probes keep the same share of channel time, and
-    RATE_SHIFT rises by one for each doubling of PERIOD."""
-    doublings = (devices_per_channel * (1 + ck_div)).bit_length() - 1
-    return dict(period=PERIOD_DEFAULT << doublings, rate_shift=rm.TRK_RATE_SHIFT_RESET + doublings)
+def loop_settings(devices_per_channel, ck_div, rate_shift, doublings=0):
+    """PERIOD and RATE_SHIFT as firmware programs them from the reset RATE_SHIFT: the probe period grows
+    with the devices that share a channel and with the CK period, so that probes keep the same share of
+    channel time, and RATE_SHIFT rises by one for each doubling of PERIOD."""
+    doublings += (devices_per_channel * (1 + ck_div)).bit_length() - 1
+    return dict(period=PERIOD_DEFAULT << doublings, rate_shift=rate_shift + doublings)
 
 
 def eye_curve(code):
@@ -259,6 +257,7 @@ class DriftBench:
         self.table = pt.PredTable.from_function(eye_curve, PRED_ERROR)
         self.mirror = None
         self.train_cycles = None
+        self.rate_shift_reset = None
 
     @property
     def cycle(self):
@@ -272,6 +271,7 @@ class DriftBench:
         env = self.env
         await env.start()
         env.start_watchdog(watchdog)
+        self.rate_shift_reset = (await env.read_reg("TRK_LOOP", self.css[0])) >> rm.TRK_RATE_SHIFT_LSB & 0x1F
         self.sensor.start()
         for phy in env.phy:
             phy.check_probe_return = True
@@ -312,7 +312,8 @@ class DriftBench:
     async def estimate(self, cs):
         """Centre estimate minus live strobe in taps, and whether the CS acquires, from TRK_EST."""
         value = await self.env.read_reg("TRK_EST", cs)
-        return signed(value & (1 << TRK_EST_OFFSET_W) - 1, TRK_EST_OFFSET_W) / 256, bool(value >> TRK_EST_ACQ & 1)
+        offset = signed(value >> rm.EST_OFFSET_LSB & (1 << rm.EST_OFFSET_W) - 1, rm.EST_OFFSET_W)
+        return offset / 256, bool(value >> rm.EST_ACQ & 1)
 
     async def deskew(self, cs):
         packed = await self.env.read_reg("CS_DESKEW_LO", cs) | (await self.env.read_reg("CS_DESKEW_HI", cs)) << 30
@@ -370,16 +371,25 @@ class DriftBench:
     def devices_per_channel(self):
         return max(sum(1 for cs in self.css if cs >> 1 == ch) for ch in self.channels())
 
-    async def set_tracking(self, css=None, starve=STARVE, acq_probes=8, acq_shift=2, pos_shift=1,
-                           rate_shift=rm.TRK_RATE_SHIFT_RESET, width_shift=4, **fields):
+    async def set_tracking(self, css=None, starve=STARVE, acq_shift=None, pos_shift=None, rate_shift=None,
+                           width_shift=None, **fields):
+        """TRK_STARVE, TRK_LOOP and TRK_CFG of every CS. Shifts not given keep the values they hold."""
+        env = self.env
         for cs in css or self.css:
-            await self.env.write_reg("TRK_STARVE", rm.trk_starve(starve, acq_probes, acq_shift), cs)
-            await self.env.write_reg("TRK_LOOP", rm.trk_loop(pos_shift, rate_shift, width_shift), cs)
-            await self.env.write_reg("TRK_CFG", rm.trk_cfg(**fields), cs)
+            held = await env.read_reg("TRK_STARVE", cs)
+            acq = held >> rm.TRK_ACQ_SHIFT_LSB & 0xF if acq_shift is None else acq_shift
+            await env.write_reg("TRK_STARVE", rm.trk_starve(starve, acq_shift=acq), cs)
+            held = await env.read_reg("TRK_LOOP", cs)
+            shifts = [held >> rm.TRK_POS_SHIFT_LSB & 0xF if pos_shift is None else pos_shift,
+                      held >> rm.TRK_RATE_SHIFT_LSB & 0x1F if rate_shift is None else rate_shift,
+                      held >> rm.TRK_WIDTH_SHIFT_LSB & 0xF if width_shift is None else width_shift]
+            await env.write_reg("TRK_LOOP", rm.trk_loop(*shifts), cs)
+            await env.write_reg("TRK_CFG", rm.trk_cfg(**fields), cs)
 
-    async def set_firmware_tracking(self, **fields):
-        """Tracking as firmware sets it for this bench's devices per channel and CK ratio."""
-        settings = loop_settings(self.devices_per_channel(), self.fields["ck_div"])
+    async def set_firmware_tracking(self, doublings=0, **fields):
+        """Tracking as firmware sets it for this bench's devices per channel and CK ratio, with the probe
+        period doubled ``doublings`` more times."""
+        settings = loop_settings(self.devices_per_channel(), self.fields["ck_div"], self.rate_shift_reset, doublings)
         settings.update(fields)
         self.log.info("tracking with PERIOD %d and RATE_SHIFT %d", settings["period"], settings["rate_shift"])
         await self.set_tracking(**settings)
@@ -408,6 +418,18 @@ class DriftBench:
         """Pattern-read bursts per channel that started in [first, last)."""
         return {ch: [b for b in self.env.phy[ch].bursts if b["kind"] == "pattern" and first <= b["start"] < last]
                 for ch in self.channels()}
+
+    def probe_time(self, ch, first, last):
+        """Channel time of the pattern reads of a channel that started in [first, last), each counted until
+        the next op could start."""
+        phy = self.env.phy[ch]
+        bursts = phy.bursts
+        total = 0
+        for index, burst in enumerate(bursts):
+            if burst["kind"] == "pattern" and first <= burst["start"] < last:
+                following = bursts[index + 1]["start"] if index + 1 < len(bursts) else None
+                total += phy.channel_time(burst, following)
+        return total
 
     async def run_window(self, traffic, scenario=None, drift=True, cycles=WINDOW):
         """Traffic for ``cycles`` cycles with the strobe check on; returns the figures of the window."""
@@ -444,7 +466,7 @@ class DriftBench:
         figures["busy"] = {}
         figures["probe_low"] = {}
         for ch, probes in self.probe_bursts(start, end).items():
-            figures["probe_share"][ch] = sum(env.phy[ch].channel_time(b) for b in probes) / (end - start)
+            figures["probe_share"][ch] = self.probe_time(ch, start, end) / (end - start)
             figures["probe_low"][ch] = sum(b["low_cycles"] for b in probes) / (end - start)
             busy = sum(b["low_cycles"] for b in env.phy[ch].bursts if start <= b["start"] < end)
             figures["busy"][ch] = busy / (end - start)
