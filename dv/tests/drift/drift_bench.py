@@ -361,8 +361,14 @@ class DriftBench:
             strobe = round((max(centres) + min(centres)) / 2)
             residuals = self.residuals or [0] * 8
             deskew = [round(16 + strobe - centre + residual) for centre, residual in zip(centres, residuals)]
-            half = int(eye.half_width(ratio))
-            words = rm.tset_words(strobe, deskew, max(0, strobe - half), min(255, strobe + half), self.sensor.code)
+
+            # Common window between the 50% points of the edges, as a training measures it, without references
+            codes = [eye.centre_code(bit, ratio, self.cycle, deskew[bit]) for bit in range(8)]
+            half = eye.half_width(ratio) + eye.edge_noise / 2
+            early, late = max(codes) - half, min(codes) + half
+            frac = round(256 * ((early + late) / 2 - strobe))
+            words = rm.tset_words(strobe, deskew, max(0, round(early)), min(255, round(late)), self.sensor.code,
+                                  frac=frac, width=round(256 * (late - early)), ref_ok=0)
             for word, value in enumerate(words):
                 await self.write(rm.tset_addr(cs, ratio, word), value)
             await env.configure_cs(cs, send=False, base=cfg.base, valid=1, strobe=strobe, deskew=deskew,
