@@ -92,7 +92,6 @@ module els_trk (
   `include "els_defs.vh"
 
   localparam integer OFFSET_W = 16;  // C - S in 1/256 tap
-  localparam [TRK_ACQ_W-1:0] ACQ_PROBES = 8'd8;  // the retired ACQ_PROBES field at its reset
 
   input wire clk;
   input wire rst_n;
@@ -109,8 +108,6 @@ module els_trk (
   input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_pos_shift;
   input wire [CS_PER_CH*TRK_RATE_SHIFT_W-1:0] cfg_trk_rate_shift;
   input wire [CS_PER_CH*TRK_WIDTH_SHIFT_W-1:0] cfg_trk_width_shift;
-  // Acquisition settings and the window of a load are not used yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CS_PER_CH*TRK_ACQ_LEN_W-1:0] cfg_trk_acq_len;
   input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_acq_pos_shift;
   input wire [CS_PER_CH*TRK_ACQ_THRESH_W-1:0] cfg_trk_acq_thresh;
@@ -121,8 +118,7 @@ module els_trk (
   input wire [KREF_W-1:0] tr_ld_kref_e;
   input wire [KREF_W-1:0] tr_ld_kref_l;
   input wire tr_ld_kref_ok;
-  input wire [EDGE_FX_W-1:0] tr_ld_move;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [EDGE_FX_W-1:0] tr_ld_move;  // verify move, signed taps
 
   // PREDICTOR
   input wire pd_en;
@@ -146,7 +142,7 @@ module els_trk (
   input wire rg_code_valid;
   input wire tr_ld_valid;
   input wire tr_ld_cs;
-  input wire tr_ld_shift;  // verify move: strobe and drift term only
+  input wire tr_ld_shift;  // verify move: F and the apply only
   input wire [STROBE_W-1:0] tr_ld_strobe;
   input wire [DESKEW_BUS_W-1:0] tr_ld_deskew;
   input wire [TEMP_W-1:0] tr_ld_align;
@@ -206,6 +202,7 @@ module els_trk (
   wire [CS_PER_CH-1:0] dt_cs_busy;
   wire [CS_PER_CH-1:0] dt_cs_run;
 
+
   // LOAD PORTS
   // Loads and firmware writes are registered first, so their decode does
   // not share a cycle with the wide code updates behind it.
@@ -216,6 +213,12 @@ module els_trk (
   reg [DESKEW_BUS_W-1:0] dt_ld_deskew_q;
   reg [TEMP_W-1:0] dt_ld_align_q;
   reg [DRIFT_W-1:0] dt_ld_drift_add_q;
+  reg [FRAC_W-1:0] dt_ld_frac_q;
+  reg [TRK_WIDTH_W-1:0] dt_ld_width_q;
+  reg [KREF_W-1:0] dt_ld_kref_e_q;
+  reg [KREF_W-1:0] dt_ld_kref_l_q;
+  reg dt_ld_kref_ok_q;
+  reg [EDGE_FX_W-1:0] dt_ld_move_q;
   reg [CS_PER_CH-1:0] dt_fw_we_q;
   reg [STROBE_W-1:0] dt_fw_strobe_q;
   reg [DESKEW_BUS_W-1:0] dt_fw_deskew_q;
@@ -230,6 +233,12 @@ module els_trk (
       dt_ld_deskew_q <= {DESKEW_BUS_W{1'b0}};
       dt_ld_align_q <= {TEMP_W{1'b0}};
       dt_ld_drift_add_q <= {DRIFT_W{1'b0}};
+      dt_ld_frac_q <= {FRAC_W{1'b0}};
+      dt_ld_width_q <= {TRK_WIDTH_W{1'b0}};
+      dt_ld_kref_e_q <= {KREF_W{1'b0}};
+      dt_ld_kref_l_q <= {KREF_W{1'b0}};
+      dt_ld_kref_ok_q <= 1'b0;
+      dt_ld_move_q <= {EDGE_FX_W{1'b0}};
       dt_fw_we_q <= {CS_PER_CH{1'b0}};
       dt_fw_strobe_q <= {STROBE_W{1'b0}};
       dt_fw_deskew_q <= {DESKEW_BUS_W{1'b0}};
@@ -244,6 +253,12 @@ module els_trk (
         dt_ld_deskew_q <= tr_ld_deskew;
         dt_ld_align_q <= tr_ld_align;
         dt_ld_drift_add_q <= tr_ld_drift_add;
+        dt_ld_frac_q <= tr_ld_frac;
+        dt_ld_width_q <= tr_ld_width;
+        dt_ld_kref_e_q <= tr_ld_kref_e;
+        dt_ld_kref_l_q <= tr_ld_kref_l;
+        dt_ld_kref_ok_q <= tr_ld_kref_ok;
+        dt_ld_move_q <= tr_ld_move;
       end
       if (|rg_code_we) begin
         dt_fw_strobe_q <= rg_code_strobe;
@@ -428,88 +443,99 @@ module els_trk (
   wire dt_rd_stale = dt_rd_stale_q | dt_reload_cs[dt_rd_cs_q];
 
   // CHIP SELECTS
-  // A load no longer carries edge codes, so the loops take zero edges until they form their
-  // window from the load's fraction and width.
   genvar cs;
   generate
     for (cs = 0; cs < CS_PER_CH; cs = cs + 1) begin : g_cs
       els_trk_cs u_cs (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .cfg_en             (cfg_en[cs]),
-          .cfg_trk_en         (cfg_trk_en[cs]),
-          .cfg_trk_auto       (cfg_trk_auto[cs]),
-          .cfg_trk_period     (cfg_trk_period[cs*TRK_PERIOD_W+:TRK_PERIOD_W]),
-          .cfg_trk_starve     (cfg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W]),
-          .cfg_trk_min_eye    (cfg_trk_min_eye[cs*EYE_W+:EYE_W]),
-          .cfg_trk_acq_probes (ACQ_PROBES),
-          .cfg_trk_acq_shift  (cfg_trk_acq_shift[cs*TRK_ACQ_SHIFT_W+:TRK_ACQ_SHIFT_W]),
-          .cfg_trk_pos_shift  (cfg_trk_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W]),
-          .cfg_trk_rate_shift (cfg_trk_rate_shift[cs*TRK_RATE_SHIFT_W+:TRK_RATE_SHIFT_W]),
-          .cfg_trk_width_shift(cfg_trk_width_shift[cs*TRK_WIDTH_SHIFT_W+:TRK_WIDTH_SHIFT_W]),
-          .pm_block           (pm_block[cs]),
-          .pm_apply           (pm_apply[cs]),
-          .pd_en              (pd_en),
-          .pd_reload          (pd_reload),
-          .pd_last_code       (pd_last_code),
-          .pred_valid         (dt_pred_valid_q),
-          .pred_value         (dt_pred_value_q),
-          .pred_code          (dt_pred_code_q),
-          .ref_grant          (dt_ref_grant[cs]),
-          .ref_answer         (dt_ref_answer[cs]),
-          .ref_value          (pd_value),
-          .ld_valid           (dt_ld_cs[cs]),
-          .ld_shift           (dt_ld_shift_q),
-          .ld_strobe          (dt_ld_strobe_q),
-          .ld_deskew          (dt_ld_deskew_q),
-          .ld_early           ({EYE_W{1'b0}}),
-          .ld_late            ({EYE_W{1'b0}}),
-          .ld_align           (dt_ld_align_q),
-          .ld_drift_add       (dt_ld_drift_add_q),
-          .fw_we              (dt_fw_we_q[cs]),
-          .fw_strobe          (dt_fw_strobe_q),
-          .fw_deskew          (dt_fw_deskew_q),
-          .fw_valid           (dt_fw_valid_q),
-          .boundary           (ch_boundary),
-          .res_any            (dt_rd_valid_q),
-          .probe_take         (dt_probe_take[cs]),
-          .probe_starved      (dt_op_starved_q),
-          .probe_issue        (dt_probe_issue[cs]),
-          .res_done           (dt_rd_done[cs]),
-          .res_stale          (dt_rd_stale),
-          .res_side           (dt_rd_side_q),
-          .res_bad            (dt_rd_bad_q),
-          .res_saturated      (dt_rd_sat_q),
-          .res_reading        (dt_rd_reading_q),
-          .cs_due             (dt_cs_due[cs]),
-          .cs_starved         (dt_cs_starved[cs]),
-          .cs_side            (dt_cs_side[cs]),
-          .cs_need_ref        (dt_cs_need_ref[cs]),
-          .cs_busy            (dt_cs_busy[cs]),
-          .cs_run             (dt_cs_run[cs]),
-          .cs_strobe          (dt_strobe[cs*STROBE_W+:STROBE_W]),
-          .cs_deskew          (dt_deskew[cs*DESKEW_BUS_W+:DESKEW_BUS_W]),
-          .cs_valid           (dt_valid[cs]),
-          .cs_tracked         (dt_tracked[cs]),
-          .cs_early           (dt_early[cs*EYE_W+:EYE_W]),
-          .cs_late            (dt_late[cs*EYE_W+:EYE_W]),
-          .cs_probe_early     (dt_probe_code_e[cs*STROBE_W+:STROBE_W]),
-          .cs_probe_late      (dt_probe_code_l[cs*STROBE_W+:STROBE_W]),
-          .cs_early_fx        (dt_early_fx[cs*EDGE_FX_W+:EDGE_FX_W]),
-          .cs_late_fx         (dt_late_fx[cs*EDGE_FX_W+:EDGE_FX_W]),
-          .cs_kref_e          (dt_kref_e[cs*EDGE_FX_W+:EDGE_FX_W]),
-          .cs_kref_l          (dt_kref_l[cs*EDGE_FX_W+:EDGE_FX_W]),
-          .cs_kref_ok         (dt_kref_ok[cs*2+:2]),
-          .cs_rate            (dt_rate[cs*TRK_RATE_W+:TRK_RATE_W]),
-          .cs_align           (dt_align[cs*TEMP_W+:TEMP_W]),
-          .cs_pending         (dt_pending[cs*PRED_W+:PRED_W]),
-          .cs_applied         (dt_applied[cs]),
-          .cs_drift           (dt_drift[cs*DRIFT_W+:DRIFT_W]),
-          .cs_probes          (dt_probes[cs*TRK_CNT_W+:TRK_CNT_W]),
-          .cs_fails           (dt_fails[cs*TRK_CNT_W+:TRK_CNT_W]),
-          .cs_starve_count    (dt_starved[cs*TRK_CNT_W+:TRK_CNT_W]),
-          .cs_err             (dt_err[cs]),
-          .cs_retrain         (dt_retrain_req[cs])
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .cfg_en               (cfg_en[cs]),
+          .cfg_trk_en           (cfg_trk_en[cs]),
+          .cfg_trk_auto         (cfg_trk_auto[cs]),
+          .cfg_trk_period       (cfg_trk_period[cs*TRK_PERIOD_W+:TRK_PERIOD_W]),
+          .cfg_trk_starve       (cfg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W]),
+          .cfg_trk_min_eye      (cfg_trk_min_eye[cs*EYE_W+:EYE_W]),
+          .cfg_trk_acq_shift    (cfg_trk_acq_shift[cs*TRK_ACQ_SHIFT_W+:TRK_ACQ_SHIFT_W]),
+          .cfg_trk_acq_len      (cfg_trk_acq_len[cs*TRK_ACQ_LEN_W+:TRK_ACQ_LEN_W]),
+          .cfg_trk_acq_pos_shift(cfg_trk_acq_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W]),
+          .cfg_trk_acq_thresh   (cfg_trk_acq_thresh[cs*TRK_ACQ_THRESH_W+:TRK_ACQ_THRESH_W]),
+          .cfg_trk_acq_run      (cfg_trk_acq_run[cs*TRK_ACQ_RUN_W+:TRK_ACQ_RUN_W]),
+          .cfg_trk_acq_settle   (cfg_trk_acq_settle[cs*TRK_ACQ_SETTLE_W+:TRK_ACQ_SETTLE_W]),
+          .cfg_trk_pos_shift    (cfg_trk_pos_shift[cs*TRK_POS_SHIFT_W+:TRK_POS_SHIFT_W]),
+          .cfg_trk_rate_shift   (cfg_trk_rate_shift[cs*TRK_RATE_SHIFT_W+:TRK_RATE_SHIFT_W]),
+          .cfg_trk_width_shift  (cfg_trk_width_shift[cs*TRK_WIDTH_SHIFT_W+:TRK_WIDTH_SHIFT_W]),
+          .pm_block             (pm_block[cs]),
+          .pm_apply             (pm_apply[cs]),
+          .pd_en                (pd_en),
+          .pd_reload            (pd_reload),
+          .pd_last_code         (pd_last_code),
+          .pred_valid           (dt_pred_valid_q),
+          .pred_value           (dt_pred_value_q),
+          .pred_code            (dt_pred_code_q),
+          .ref_grant            (dt_ref_grant[cs]),
+          .ref_answer           (dt_ref_answer[cs]),
+          .ref_value            (pd_value),
+          .ld_valid             (dt_ld_cs[cs]),
+          .ld_shift             (dt_ld_shift_q),
+          .ld_strobe            (dt_ld_strobe_q),
+          .ld_deskew            (dt_ld_deskew_q),
+          .ld_frac              (dt_ld_frac_q),
+          .ld_width             (dt_ld_width_q),
+          .ld_kref_e            (dt_ld_kref_e_q),
+          .ld_kref_l            (dt_ld_kref_l_q),
+          .ld_kref_ok           (dt_ld_kref_ok_q),
+          .ld_move              (dt_ld_move_q),
+          .ld_align             (dt_ld_align_q),
+          .ld_drift_add         (dt_ld_drift_add_q),
+          .fw_we                (dt_fw_we_q[cs]),
+          .fw_strobe            (dt_fw_strobe_q),
+          .fw_deskew            (dt_fw_deskew_q),
+          .fw_valid             (dt_fw_valid_q),
+          .boundary             (ch_boundary),
+          .idle_slot            (ch_idle_slot),
+          .res_any              (dt_rd_valid_q),
+          .probe_take           (dt_probe_take[cs]),
+          .probe_starved        (dt_op_starved_q),
+          .probe_issue          (dt_probe_issue[cs]),
+          .res_done             (dt_rd_done[cs]),
+          .res_stale            (dt_rd_stale),
+          .res_side             (dt_rd_side_q),
+          .res_bad              (dt_rd_bad_q),
+          .res_saturated        (dt_rd_sat_q),
+          .res_reading          (dt_rd_reading_q),
+          .cs_due               (dt_cs_due[cs]),
+          .cs_starved           (dt_cs_starved[cs]),
+          .cs_side              (dt_cs_side[cs]),
+          .cs_need_ref          (dt_cs_need_ref[cs]),
+          .cs_busy              (dt_cs_busy[cs]),
+          .cs_run               (dt_cs_run[cs]),
+          .cs_strobe            (dt_strobe[cs*STROBE_W+:STROBE_W]),
+          .cs_deskew            (dt_deskew[cs*DESKEW_BUS_W+:DESKEW_BUS_W]),
+          .cs_valid             (dt_valid[cs]),
+          .cs_tracked           (dt_tracked[cs]),
+          .cs_early             (dt_early[cs*EYE_W+:EYE_W]),
+          .cs_late              (dt_late[cs*EYE_W+:EYE_W]),
+          .cs_probe_early       (dt_probe_code_e[cs*STROBE_W+:STROBE_W]),
+          .cs_probe_late        (dt_probe_code_l[cs*STROBE_W+:STROBE_W]),
+          .cs_early_fx          (dt_early_fx[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_late_fx           (dt_late_fx[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_kref_e            (dt_kref_e[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_kref_l            (dt_kref_l[cs*EDGE_FX_W+:EDGE_FX_W]),
+          .cs_kref_ok           (dt_kref_ok[cs*2+:2]),
+          .cs_rate              (dt_rate[cs*TRK_RATE_W+:TRK_RATE_W]),
+          .cs_align             (dt_align[cs*TEMP_W+:TEMP_W]),
+          .cs_pending           (dt_pending[cs*PRED_W+:PRED_W]),
+          .cs_applied           (dt_applied[cs]),
+          .cs_drift             (dt_drift[cs*DRIFT_W+:DRIFT_W]),
+          .cs_offset            (dt_offset[cs*OFFSET_W+:OFFSET_W]),
+          .cs_acq               (dt_acq[cs]),
+          .cs_frac              (dt_frac[cs*FRAC_W+:FRAC_W]),
+          .cs_width             (dt_width[cs*TRK_WIDTH_W+:TRK_WIDTH_W]),
+          .cs_probes            (dt_probes[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_fails             (dt_fails[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_starve_count      (dt_starved[cs*TRK_CNT_W+:TRK_CNT_W]),
+          .cs_err               (dt_err[cs]),
+          .cs_retrain           (dt_retrain_req[cs])
       );
     end
   endgenerate
@@ -522,11 +548,5 @@ module els_trk (
   assign dt_op_cs = dt_op_cs_q;
   assign dt_op_strobe = dt_op_strobe_q;
   assign dt_op_deskew = dt_op_deskew_q;
-
-  // Not estimated yet
-  assign dt_offset = {CS_PER_CH * OFFSET_W{1'b0}};
-  assign dt_acq = {CS_PER_CH{1'b0}};
-  assign dt_frac = {CS_PER_CH * FRAC_W{1'b0}};
-  assign dt_width = {CS_PER_CH * TRK_WIDTH_W{1'b0}};
 
 endmodule
