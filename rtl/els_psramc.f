@@ -37,6 +37,7 @@ chan/els_rbuf.v
 chan/els_seq.v
 chan/els_rdp.v
 chan/els_wrp.v
+chan/els_mnt_allow.v
 chan/els_mnt_arb.v
 chan/els_train_edge.v
 chan/els_train_side.v
@@ -46,6 +47,7 @@ chan/els_train_sweep.v
 chan/els_train_verify.v
 chan/els_train_load.v
 chan/els_train_meas.v
+chan/els_train_window.v
 chan/els_train.v
 chan/els_trk_ladder.v
 chan/els_trk_reading.v

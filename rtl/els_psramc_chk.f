@@ -17,6 +17,7 @@ checkers/els_sched_issue_chk.sv
 checkers/els_split_chk.sv
 checkers/els_chan_chk.sv
 checkers/els_mnt_arb_chk.sv
+checkers/els_mnt_allow_chk.sv
 checkers/els_train_chk.sv
 checkers/els_train_edge_chk.sv
 checkers/els_train_side_chk.sv
@@ -25,6 +26,7 @@ checkers/els_train_ck_chk.sv
 checkers/els_train_read_chk.sv
 checkers/els_train_verify_chk.sv
 checkers/els_train_load_chk.sv
+checkers/els_train_window_chk.sv
 checkers/els_trk_cs_chk.sv
 checkers/els_trk_chk.sv
 checkers/els_pred_chk.sv
