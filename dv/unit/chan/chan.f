@@ -12,6 +12,7 @@
 ../../../rtl/chan/els_seq.v
 ../../../rtl/chan/els_rdp.v
 ../../../rtl/chan/els_wrp.v
+../../../rtl/chan/els_mnt_allow.v
 ../../../rtl/chan/els_mnt_arb.v
 ../../../rtl/chan/els_train_edge.v
 ../../../rtl/chan/els_train_side.v
@@ -21,6 +22,7 @@
 ../../../rtl/chan/els_train_verify.v
 ../../../rtl/chan/els_train_load.v
 ../../../rtl/chan/els_train_meas.v
+../../../rtl/chan/els_train_window.v
 ../../../rtl/chan/els_train.v
 ../../../rtl/chan/els_trk_ladder.v
 ../../../rtl/chan/els_trk_reading.v
@@ -38,6 +40,7 @@
 ../../../rtl/checkers/els_sched_issue_chk.sv
 ../../../rtl/checkers/els_split_chk.sv
 ../../../rtl/checkers/els_mnt_arb_chk.sv
+../../../rtl/checkers/els_mnt_allow_chk.sv
 ../../../rtl/checkers/els_train_chk.sv
 ../../../rtl/checkers/els_train_edge_chk.sv
 ../../../rtl/checkers/els_train_side_chk.sv
@@ -46,6 +49,7 @@
 ../../../rtl/checkers/els_train_read_chk.sv
 ../../../rtl/checkers/els_train_verify_chk.sv
 ../../../rtl/checkers/els_train_load_chk.sv
+../../../rtl/checkers/els_train_window_chk.sv
 ../../../rtl/checkers/els_trk_chk.sv
 ../../../rtl/checkers/els_trk_cs_chk.sv
 ../../../rtl/checkers/els_chan_chk.sv

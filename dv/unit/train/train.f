@@ -12,6 +12,7 @@
 ../../../rtl/chan/els_seq.v
 ../../../rtl/chan/els_rdp.v
 ../../../rtl/chan/els_wrp.v
+../../../rtl/chan/els_mnt_allow.v
 ../../../rtl/chan/els_mnt_arb.v
 ../../../rtl/chan/els_train_sweep.v
 ../../../rtl/chan/els_train_verify.v
@@ -31,6 +32,7 @@
 ../../../rtl/checkers/els_sched_issue_chk.sv
 ../../../rtl/checkers/els_split_chk.sv
 ../../../rtl/checkers/els_mnt_arb_chk.sv
+../../../rtl/checkers/els_mnt_allow_chk.sv
 ../../../rtl/checkers/els_train_chk.sv
 ../../../rtl/checkers/els_trk_chk.sv
 ../../../rtl/checkers/els_trk_cs_chk.sv
@@ -45,6 +47,8 @@
 ../../../rtl/checkers/els_train_read_chk.sv
 ../../../rtl/checkers/els_train_verify_chk.sv
 ../../../rtl/checkers/els_train_load_chk.sv
+../../../rtl/checkers/els_train_window_chk.sv
 ../../../rtl/chan/els_train_meas.v
+../../../rtl/chan/els_train_window.v
 ../../../rtl/chan/els_train_ck.v
 ../../../rtl/checkers/els_train_ck_chk.sv
