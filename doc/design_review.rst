@@ -8,7 +8,7 @@ added DR-15 to DR-18, a review of the changes made while the RTL was
 written added DR-19 to DR-33, and a review of the plan for training, stored
 sets, tracking, prediction and power management added DR-34 to DR-53. A
 review of the tracker, maintenance arbiter, power manager, stored sets and
-predictor RTL before tape-out added DR-54 to DR-68. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5. Tests are named by their ``make test-NAME`` target and,
+predictor RTL before tape-out added DR-54 to DR-68. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, and a review of its drift logs and of the revised plan added TR-6 to TR-16. Tests are named by their ``make test-NAME`` target and,
 after a dot, the test case. "Not yet run" means no test exercises the case in
 this landing, usually because the unit is not built. Those entries also stand
 in the known-issues list of the verification plan.
@@ -534,3 +534,58 @@ in the known-issues list of the verification plan.
      - high
      - the rate keeps accruing through sleep, and the verify measures both edges with ladder probes and recentres before traffic, within 9 reads per device
      - ``drift_wake.drift_wake_after_unseen_drift``, ``drift_dpd_step``, ``train_unit.wake_verify_shifts_late``, ``pwr_relock``
+   * - TR-6
+     - Seed 7 trains CS0 to strobe 80 with the eye centre at 80.9. The first reading of each side becomes its reference, so the loop follows the movement since training and the 0.9 tap stays for the whole run
+     - high
+     - training ends with flat reads at the final codes that place every DQ's edges to 1/16 tap. The common window sets S, its fraction, W and both references in one step, and the set stores them
+     - ``drift_train_centre.drift_trained_centre``, ``train_unit``, ``trk_unit.measured_references_taken``
+   * - TR-7
+     - A sensor step of 0.3 tap gives a pending offset of round(P - REF) = 0. The eye has moved 0.3 tap and the estimate has not, so the next readings push F and V after it, and the next step flips the rounding back
+     - high
+     - the pending offset is kept in 1/256 tap and C = S + Pend + F. S follows the rounding of C, taking predicted taps first
+     - ``trk_unit.sensor_steps_no_drift``, ``trk_unit.moves_follow_rounding``, ``trk_acq_unit.moves_follow_rounding``, ``drift_sensor``
+   * - TR-8
+     - While acquiring, probes come four times as often and the rate shift grows by ACQ_SHIFT, so the rate's gain per cycle falls. Every acquisition ends before the drift starts, and the onset is learned at the normal period
+     - high
+     - an acquisition sums the position corrections over a window of 2^LEN cycles and adds the sum, shifted by LEN, to V. It also starts on a persistent error
+     - ``trk_unit.acquisition_learns_rate``, ``trk_acq_unit.window_learns_rate``, ``drift_onset.drift_onset``, ``drift_rate_change.drift_rate_change``
+   * - TR-9
+     - A reading's error is about 0.3 tap, and a side's reference is its first reading, so that error stays in the side for the whole run
+     - medium
+     - references come from training's flat reads (four ladder readings averaged), from the stored set, or from the first four readings of the side averaged
+     - ``trk_unit.firmware_reference``, ``trk_acq_unit.references_averaged``, ``train_unit``
+   * - TR-10
+     - The reset period of 3,000 cycles gave 1.0% to 1.5% of channel time counting CS# low only, and nothing bounds acquisitions and starved probes together
+     - medium
+     - a per-channel allowance gains SHARE/4096 cycle per cycle and every probe pays its full channel time against a bound it cannot pass (a probe CS# limit of its own). The drift bench counts the same time
+     - ``chan_unit.probe_charge``, ``chan_unit.no_probe_while_short``, ``chan_unit.level_and_cap``, assertions of ``els_mnt_allow_chk``, every drift run
+   * - TR-11
+     - A burst just after an unseen drift step: whole code 0.5, step 1 and four other parts at a quarter tap each give 2.5 taps
+     - high
+     - the specification gives an error budget of 1 + b once acquired and 1.5 + b while acquiring, with each part of b, its figure and its test
+     - the drift runs, ``drift_train_centre``, ``trk_unit.sensor_steps_no_drift``
+   * - TR-12
+     - With per-reading gains kept at a four times shorter period, the position settles on each step within two readings, each step kicks the rate by about the whole true rate, and an acquisition ended by quiet readings ends with a rate of 0
+     - high
+     - an acquisition lasts at least its window, the position follows the steps, and readings do not change V until the window ends
+     - ``trk_unit.acquisition_learns_rate``, ``trk_acq_unit.window_learns_rate``
+   * - TR-13
+     - A reading just after a step is a tap off. Any threshold under 1.3 taps re-enters acquisition at most steps, at about 3% of channel time, and one above never sees a real rate change
+     - high
+     - an acquisition starts on RUN readings in a row of one sign over THRESH, never on one reading, and the allowance bounds every probe
+     - ``trk_unit.persistent_error_acquires``, ``trk_unit.single_reading_no_acquisition``, ``trk_acq_unit.persistent_error_starts``
+   * - TR-14
+     - Residuals of DQ0 +1 and DQ1 to DQ7 -1 with the centre at 0: a fixed rung pattern reads both edges through DQ1 to DQ7 and centres 0.75 tap off. At fixed latency 16 a read costs about 150 cycles and 289 reads do not fit 40,000 cycles
+     - high
+     - training measures every DQ's own edges with flat reads and centres on the common window. The taps-per-CK sweep steps by 8, and the read budget is counted at fixed latency 16
+     - ``drift_train_centre``, ``train_time_fixed16_28``, ``train_time_var16_52`` and the other latency-16 timings, ``train_unit``
+   * - TR-15
+     - A device sleeps 15,000 cycles while unseen drift moves its eye 3 taps. The rate carries F through the sleep and the wake also added rate times sleep, so the 3 taps were counted twice
+     - medium
+     - a wake applies the rounding of the whole estimate to S once. A verify move goes into F at full precision and is applied at once, never into V
+     - ``drift_wake.drift_wake_after_unseen_drift``, ``drift_dpd_step``, ``trk_unit.verify_shift``, ``trk_unit.rate_through_sleep``, ``pwr_relock``
+   * - TR-16
+     - The model's edge passes a sample half the time anywhere in the 2 taps outside it, and every sample lies on a grid of whole taps, so no number of reads places an edge closer than a whole tap
+     - high
+     - the PHY model's edges have sampling jitter, so the pass rate falls smoothly across each zone. The flat zone stays as a stress run held to the same figures
+     - the drift runs on jittered edges, ``drift_fixed_flat``, ``drift_variable_flat`` and their seeds 2 to 8
