@@ -1,5 +1,6 @@
 import os
 import random
+import re
 
 import cocotb
 import numpy as np
@@ -489,9 +490,9 @@ class DriftBench:
 
     def report(self, figures, traffic):
         log = self.log
-        log.info("window of %d cycles: %d writes, %d system reads, %d XIP reads, %d sensor readings, code now %d",
-                 figures["cycles"], traffic.counts["write"], traffic.counts["read"], traffic.counts["xip"],
-                 self.sensor.readings, self.sensor.code)
+        log.info("window of %d cycles from cycle %d: %d writes, %d system reads, %d XIP reads, %d sensor readings, "
+                 "code now %d", figures["cycles"], figures["start"], traffic.counts["write"], traffic.counts["read"],
+                 traffic.counts["xip"], self.sensor.readings, self.sensor.code)
         for ch, share in figures["probe_share"].items():
             log.info("channel %d: probes took %.2f%% of channel time in full (%.2f%% with CS# low), all bursts "
                      "%.1f%% with CS# low", ch, 100 * share, 100 * figures["probe_low"][ch], 100 * figures["busy"][ch])
@@ -499,6 +500,9 @@ class DriftBench:
                  figures["checked"], len(figures["misses"]), STROBE_LIMIT)
         for text in figures["misses"][:5]:
             log.info("  %s", text)
+        into = [int(re.search(r"at cycle (\d+)", text).group(1)) - figures["start"] for text in figures["misses"]]
+        if into:
+            log.info("the misses fall %d to %d cycles into the window", min(into), max(into))
         for cs in self.css:
             count = figures["counters"][cs]
             log.info("CS%d: worst strobe distance %+.2f taps, mean %+.2f, %d probes (%d pattern bursts), %d failed, "
