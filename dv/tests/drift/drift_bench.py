@@ -272,7 +272,7 @@ class DriftBench:
         env = self.env
         await env.start()
         env.start_watchdog(watchdog)
-        self.rate_shift_reset = (await env.read_reg("TRK_LOOP", self.css[0])) >> rm.TRK_RATE_SHIFT_LSB & 0x1F
+        self.rate_shift_reset = (await env.read_reg("TRK_LOOP", 0)) >> rm.TRK_RATE_SHIFT_LSB & 0x1F
         self.sensor.start()
         for phy in env.phy:
             phy.check_probe_return = True

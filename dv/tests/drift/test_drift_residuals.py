@@ -1,3 +1,5 @@
+import random
+
 import cocotb
 
 from drift_bench import WINDOW, random_steps, run_target
@@ -22,9 +24,12 @@ async def after_switch(bench):
         strobe = await bench.strobe(cs)
         deskew = await bench.deskew(cs)
         errors = bench.env.device(cs).eye.centre_errors(strobe, deskew, 0, bench.cycle)
-        bench.log.info("CS%d after the switch and its verify: strobe %d, %+.2f taps from the common-window "
-                       "centre, DQ offsets %s", cs, strobe, strobe - bench.centre(cs, deskew),
-                       " ".join(f"{error:+.1f}" for error in errors))
+        offset, acquiring = await bench.estimate(cs)
+        codes = await bench.env.read_reg("TRK_CODES", cs)
+        bench.log.info("CS%d after the switch and its verify: strobe %d, estimate %+.2f taps from the common-window "
+                       "centre, edges %d and %d, DQ offsets %s%s", cs, strobe, strobe + offset - bench.centre(cs, deskew),
+                       codes & 0xFF, codes >> 8 & 0xFF, " ".join(f"{error:+.1f}" for error in errors),
+                       ", acquiring" if acquiring else "")
 
 
 @cocotb.test()
@@ -34,5 +39,22 @@ async def drift_residual_skews(dut):
     rather than on the mean of the DQs (TR-3)."""
     bench, figures = await run_target(dut, (0, 2), random_steps, cycles=WINDOW // 2, start_by="sets",
                                       prepare=whole_tap_eyes, after_track=after_switch)
+    for cs, mean in figures["mean"].items():
+        assert abs(mean) < BIAS_LIMIT, f"CS{cs}: bursts {mean:+.2f} taps from the common-window centre on average"
+
+
+def fractional_skews(bench):
+    """Skews with fractions of a tap, so that whole deskew codes leave every DQ a residual of up to half a tap."""
+    rng = random.Random(f"residual-skews:{bench.seed}")
+    for phy in bench.env.phy:
+        for device in phy.devices:
+            device.eye.skew = [rng.randint(-10, 10) + rng.uniform(-0.5, 0.5) for _ in range(8)]
+
+
+@cocotb.test()
+async def drift_residual_skews_trained(dut):
+    """As the fixed-latency run over 50,000 cycles, from training on eyes whose DQ skews have fractions of a tap,
+    so the references that training measures must keep the strobe on the common-window centre."""
+    bench, figures = await run_target(dut, (0, 2), random_steps, cycles=WINDOW // 2, prepare=fractional_skews)
     for cs, mean in figures["mean"].items():
         assert abs(mean) < BIAS_LIMIT, f"CS{cs}: bursts {mean:+.2f} taps from the common-window centre on average"
