@@ -93,6 +93,10 @@ module els_train_window (
   integer i;
   integer j;
   integer k;
+  integer d;
+  integer p;
+  integer m;
+  integer n;
 
   reg [STATE_W-1:0] tw_state_q;
   reg [REASON_W-1:0] tw_reason_q;
@@ -159,9 +163,9 @@ module els_train_window (
     k = {29'd0, tw_index_q};
     for (j = 0; j < LADDER_POS; j = j + 1) begin
       rung_count[j] = {COUNT_W{1'b0}};
-      for (i = 0; i < DQ_BITS; i = i + 1) begin
-        if (k + RUNG_HALF == i + j) begin
-          rung_count[j] = count[i];
+      for (d = 0; d < DQ_BITS; d = d + 1) begin
+        if (k + RUNG_HALF == d + j) begin
+          rung_count[j] = count[d];
         end
       end
     end
@@ -200,6 +204,22 @@ module els_train_window (
   wire signed [FX_W-1:0] min_fx = $signed({{(FX_W - DQ_SUM_W - 4) {1'b0}}, tw_min_q, 4'd0});
   wire signed [POS_W-1:0] edge_code = tw_edge_q[FX_W-1:8];
   wire [3:0] pos_next = tw_pos_q + 1'b1;
+
+  // The positions stay within the nine ladders, and the select says so to synthesis as well
+  reg [RUNG_SUM_W-1:0] rung_at_pos;
+  reg [RUNG_SUM_W-1:0] rung_at_next;
+  always @(*) begin
+    rung_at_pos  = {RUNG_SUM_W{1'b0}};
+    rung_at_next = {RUNG_SUM_W{1'b0}};
+    for (p = 0; p < LADDER_POS; p = p + 1) begin
+      if ({28'd0, tw_pos_q} == p) begin
+        rung_at_pos = tw_rung_q[p];
+      end
+      if ({28'd0, pos_next} == p) begin
+        rung_at_next = tw_rung_q[p];
+      end
+    end
+  end
   wire [CODE_W+1:0] ladder_code = {2'b00, tw_zone_q} + {6'd0, tw_pos_q};
   wire signed [FX_W-1:0] ladder_fx = $signed({ladder_code, 8'd0});
   wire signed [FX_W-1:0] pair_fx = $signed({{(FX_W - PAIR_W - 3) {1'b0}}, tw_pair_q, 3'd0});
@@ -268,11 +288,11 @@ module els_train_window (
       tw_width_q <= {TRK_WIDTH_W{1'b0}};
       tw_early_q <= {EYE_W{1'b0}};
       tw_late_q <= {EYE_W{1'b0}};
-      for (i = 0; i < DQ_BITS; i = i + 1) begin
-        tw_sum_q[i] <= {DQ_SUM_W{1'b0}};
+      for (m = 0; m < DQ_BITS; m = m + 1) begin
+        tw_sum_q[m] <= {DQ_SUM_W{1'b0}};
       end
-      for (j = 0; j < LADDER_POS; j = j + 1) begin
-        tw_rung_q[j] <= {RUNG_SUM_W{1'b0}};
+      for (n = 0; n < LADDER_POS; n = n + 1) begin
+        tw_rung_q[n] <= {RUNG_SUM_W{1'b0}};
       end
     end else begin
       tw_done_q <= 1'b0;
@@ -296,11 +316,11 @@ module els_train_window (
           tw_zone_q  <= tw_late_side_q ? zone_late : zone_early;
           tw_index_q <= 3'd0;
           tw_rep_q   <= 1'b0;
-          for (i = 0; i < DQ_BITS; i = i + 1) begin
-            tw_sum_q[i] <= {DQ_SUM_W{1'b0}};
+          for (m = 0; m < DQ_BITS; m = m + 1) begin
+            tw_sum_q[m] <= {DQ_SUM_W{1'b0}};
           end
-          for (j = 0; j < LADDER_POS; j = j + 1) begin
-            tw_rung_q[j] <= {RUNG_SUM_W{1'b0}};
+          for (n = 0; n < LADDER_POS; n = n + 1) begin
+            tw_rung_q[n] <= {RUNG_SUM_W{1'b0}};
           end
           if (!tw_late_side_q && early_low) begin
             tw_reason_q <= TR_TRUNC_LOW;
@@ -316,11 +336,11 @@ module els_train_window (
         // TWO READS PER CODE, COUNTS SUMMED AS THEY ARRIVE
         ST_READ: begin
           if (read_done) begin
-            for (i = 0; i < DQ_BITS; i = i + 1) begin
-              tw_sum_q[i] <= tw_sum_q[i] + {{(DQ_SUM_W - COUNT_W) {1'b0}}, count[i]};
+            for (m = 0; m < DQ_BITS; m = m + 1) begin
+              tw_sum_q[m] <= tw_sum_q[m] + {{(DQ_SUM_W - COUNT_W) {1'b0}}, count[m]};
             end
-            for (j = 0; j < LADDER_POS; j = j + 1) begin
-              tw_rung_q[j] <= tw_rung_q[j] + {{(RUNG_SUM_W - COUNT_W) {1'b0}}, rung_count[j]};
+            for (n = 0; n < LADDER_POS; n = n + 1) begin
+              tw_rung_q[n] <= tw_rung_q[n] + {{(RUNG_SUM_W - COUNT_W) {1'b0}}, rung_count[n]};
             end
             if (tw_index_q == 3'd0) begin
               tw_low_all_q  <= (tw_rep_q ? tw_low_all_q : {DQ_BITS{1'b1}}) & count_all;
@@ -393,8 +413,8 @@ module els_train_window (
         // MEAN OF FOUR LADDER READINGS, TWO POSITIONS BY TWO REPEATS
         // Early: 256*Qa + 1024 - 8*(U(Qa) + U(Qa + 1)), late: 256*Qa - 1024 + 8*(...).
         ST_LADDER: begin
-          tw_rung_a_q <= tw_rung_q[tw_pos_q] + rung_fill(tw_late_side_q, tw_pos_q);
-          tw_rung_b_q <= tw_rung_q[pos_next] + rung_fill(tw_late_side_q, pos_next);
+          tw_rung_a_q <= rung_at_pos + rung_fill(tw_late_side_q, tw_pos_q);
+          tw_rung_b_q <= rung_at_next + rung_fill(tw_late_side_q, pos_next);
           tw_xbase_q  <= tw_late_side_q ? (ladder_fx - LADDER_BIAS) : (ladder_fx + LADDER_BIAS);
           tw_state_q  <= ST_READING;
         end
