@@ -26,6 +26,7 @@ STARVE = 8192
 # Runs start from training. With DRIFT_START=sets they load the model's centre codes as a stored
 # set instead, through a ratio switch, for runs where training is not available.
 START_BY = os.environ.get("DRIFT_START", "train")
+EDGES = "jitter"  # eye edges of the drift runs, +DRIFT_EDGES=flat for the flat half-pass zone
 
 TRK_LIVE_LSB = 16  # TRK_CODES fields above EARLY and LATE
 TRK_TRACKED = 24
@@ -42,12 +43,16 @@ def run_seed():
     return int(value) if value is not None else test_seed()
 
 
-def loop_settings(devices_per_channel, ck_div):
-    """PERIOD and RATE_SHIFT as firmware programs them: the probe period grows with the devices that
-    share a channel and with the CK period, so that probes keep the same share of channel time, and
-    RATE_SHIFT rises by one for each doubling of PERIOD."""
-    doublings = (devices_per_channel * (1 + ck_div)).bit_length() - 1
-    return dict(period=PERIOD_DEFAULT << doublings, rate_shift=rm.TRK_RATE_SHIFT_RESET + doublings)
+def run_edges():
+    return cocotb.plusargs.get("DRIFT_EDGES", EDGES)
+
+
+def loop_settings(devices_per_channel, ck_div, rate_shift, doublings=0):
+    """PERIOD and RATE_SHIFT as firmware programs them from the reset RATE_SHIFT: the probe period grows
+    with the devices that share a channel and with the CK period, so that probes keep the same share of
+    channel time, and RATE_SHIFT rises by one for each doubling of PERIOD."""
+    doublings += (devices_per_channel * (1 + ck_div)).bit_length() - 1
+    return dict(period=PERIOD_DEFAULT << doublings, rate_shift=rate_shift + doublings)
 
 
 def eye_curve(code):
@@ -220,14 +225,17 @@ class DriftTraffic:
                 raise WatchdogTimeout(f"{self.in_flight} transactions still open {limit} cycles after the traffic stopped")
             await ClockCycles(self.env.dut.clk, 16)
             waited += 16
+        # B is posted, so the last writes may still be queued when their responses are in
+        await self.env.wait_idle()
 
 
 class DriftBench:
     """One els_psramc with strict eyes that follow the sensor curve, a sensor, and the tracking set-up."""
 
     def __init__(self, dut, css, ck_div=0, var_lat=0, flush_on_reset=True, tap_ps=None, rx_delay=None,
-                 start_by=START_BY):
+                 start_by=START_BY, edges=None):
         self.dut = dut
+        self.edges = edges or run_edges()
         self.start_by = start_by
         self.residuals = None  # per-DQ offsets from the centre that a set load leaves, in whole taps
         self.seed = run_seed()
@@ -241,11 +249,15 @@ class DriftBench:
                 phy.set_tap(tap_ps)
             for device in phy.devices:
                 device.eye.temp_curve = eye_curve
+                device.eye.set_edges(self.edges)
+        self.log.info("seed %d, %s eye edges, tap size %s ps", self.seed, self.edges,
+                      " and ".join(f"{phy.devices[0].eye.tap_ps:.1f}" for phy in self.env.phy))
         self.fields = dict(ck_div=ck_div, var_lat=var_lat, lat=6, size_lg=8)
         self.sensor = Sensor(self.env)
         self.table = pt.PredTable.from_function(eye_curve, PRED_ERROR)
         self.mirror = None
         self.train_cycles = None
+        self.rate_shift_reset = None
 
     @property
     def cycle(self):
@@ -259,6 +271,7 @@ class DriftBench:
         env = self.env
         await env.start()
         env.start_watchdog(watchdog)
+        self.rate_shift_reset = (await env.read_reg("TRK_LOOP", self.css[0])) >> rm.TRK_RATE_SHIFT_LSB & 0x1F
         self.sensor.start()
         for phy in env.phy:
             phy.check_probe_return = True
@@ -295,6 +308,12 @@ class DriftBench:
             deskew = await self.deskew(cs)
             self.log.info("CS%d: live strobe %d, deskew %s, eye centre %.1f, edges %d and %d", cs, strobe & 0xFF,
                           deskew, self.centre(cs, deskew), codes & 0xFF, codes >> 8 & 0xFF)
+
+    async def estimate(self, cs):
+        """Centre estimate minus live strobe in taps, and whether the CS acquires, from TRK_EST."""
+        value = await self.env.read_reg("TRK_EST", cs)
+        offset = signed(value >> rm.EST_OFFSET_LSB & (1 << rm.EST_OFFSET_W) - 1, rm.EST_OFFSET_W)
+        return offset / 256, bool(value >> rm.EST_ACQ & 1)
 
     async def deskew(self, cs):
         packed = await self.env.read_reg("CS_DESKEW_LO", cs) | (await self.env.read_reg("CS_DESKEW_HI", cs)) << 30
@@ -342,8 +361,14 @@ class DriftBench:
             strobe = round((max(centres) + min(centres)) / 2)
             residuals = self.residuals or [0] * 8
             deskew = [round(16 + strobe - centre + residual) for centre, residual in zip(centres, residuals)]
-            half = int(eye.half_width(ratio))
-            words = rm.tset_words(strobe, deskew, max(0, strobe - half), min(255, strobe + half), self.sensor.code)
+
+            # Common window between the 50% points of the edges, as a training measures it, without references
+            codes = [eye.centre_code(bit, ratio, self.cycle, deskew[bit]) for bit in range(8)]
+            half = eye.half_width(ratio) + eye.edge_noise / 2
+            early, late = max(codes) - half, min(codes) + half
+            frac = round(256 * ((early + late) / 2 - strobe))
+            words = rm.tset_words(strobe, deskew, max(0, round(early)), min(255, round(late)), self.sensor.code,
+                                  frac=frac, width=round(256 * (late - early)), ref_ok=0)
             for word, value in enumerate(words):
                 await self.write(rm.tset_addr(cs, ratio, word), value)
             await env.configure_cs(cs, send=False, base=cfg.base, valid=1, strobe=strobe, deskew=deskew,
@@ -352,16 +377,25 @@ class DriftBench:
     def devices_per_channel(self):
         return max(sum(1 for cs in self.css if cs >> 1 == ch) for ch in self.channels())
 
-    async def set_tracking(self, css=None, starve=STARVE, acq_probes=8, acq_shift=2, pos_shift=1,
-                           rate_shift=rm.TRK_RATE_SHIFT_RESET, width_shift=4, **fields):
+    async def set_tracking(self, css=None, starve=STARVE, acq_shift=None, pos_shift=None, rate_shift=None,
+                           width_shift=None, **fields):
+        """TRK_STARVE, TRK_LOOP and TRK_CFG of every CS. Shifts not given keep the values they hold."""
+        env = self.env
         for cs in css or self.css:
-            await self.env.write_reg("TRK_STARVE", rm.trk_starve(starve, acq_probes, acq_shift), cs)
-            await self.env.write_reg("TRK_LOOP", rm.trk_loop(pos_shift, rate_shift, width_shift), cs)
-            await self.env.write_reg("TRK_CFG", rm.trk_cfg(**fields), cs)
+            held = await env.read_reg("TRK_STARVE", cs)
+            acq = held >> rm.TRK_ACQ_SHIFT_LSB & 0xF if acq_shift is None else acq_shift
+            await env.write_reg("TRK_STARVE", rm.trk_starve(starve, acq_shift=acq), cs)
+            held = await env.read_reg("TRK_LOOP", cs)
+            shifts = [held >> rm.TRK_POS_SHIFT_LSB & 0xF if pos_shift is None else pos_shift,
+                      held >> rm.TRK_RATE_SHIFT_LSB & 0x1F if rate_shift is None else rate_shift,
+                      held >> rm.TRK_WIDTH_SHIFT_LSB & 0xF if width_shift is None else width_shift]
+            await env.write_reg("TRK_LOOP", rm.trk_loop(*shifts), cs)
+            await env.write_reg("TRK_CFG", rm.trk_cfg(**fields), cs)
 
-    async def set_firmware_tracking(self, **fields):
-        """Tracking as firmware sets it for this bench's devices per channel and CK ratio."""
-        settings = loop_settings(self.devices_per_channel(), self.fields["ck_div"])
+    async def set_firmware_tracking(self, doublings=0, **fields):
+        """Tracking as firmware sets it for this bench's devices per channel and CK ratio, with the probe
+        period doubled ``doublings`` more times."""
+        settings = loop_settings(self.devices_per_channel(), self.fields["ck_div"], self.rate_shift_reset, doublings)
         settings.update(fields)
         self.log.info("tracking with PERIOD %d and RATE_SHIFT %d", settings["period"], settings["rate_shift"])
         await self.set_tracking(**settings)
@@ -391,6 +425,18 @@ class DriftBench:
         return {ch: [b for b in self.env.phy[ch].bursts if b["kind"] == "pattern" and first <= b["start"] < last]
                 for ch in self.channels()}
 
+    def probe_time(self, ch, first, last):
+        """Channel time of the pattern reads of a channel that started in [first, last), each counted until
+        the next op could start."""
+        phy = self.env.phy[ch]
+        bursts = phy.bursts
+        total = 0
+        for index, burst in enumerate(bursts):
+            if burst["kind"] == "pattern" and first <= burst["start"] < last:
+                following = bursts[index + 1]["start"] if index + 1 < len(bursts) else None
+                total += phy.channel_time(burst, following)
+        return total
+
     async def run_window(self, traffic, scenario=None, drift=True, cycles=WINDOW):
         """Traffic for ``cycles`` cycles with the strobe check on; returns the figures of the window."""
         env = self.env
@@ -414,20 +460,20 @@ class DriftBench:
         if task is not None:
             task.cancel()
         await traffic.drain()
-        # B is posted, so the last writes may still be queued when their responses are in
-        await self.env.wait_idle()
         after = await self.counters()
         counted = self.cycle
         for phy in env.phy:
             phy.strobe_limit = None
             phy.strobe_defer = False
 
-        figures = dict(cycles=end - start, probe_share={}, worst={}, counters={}, mean={},
+        figures = dict(start=start, end=end, cycles=end - start, probe_share={}, worst={}, counters={}, mean={},
                        checked=sum(phy.strobe_checked for phy in env.phy),
                        misses=[text for phy in env.phy for text in phy.strobe_misses])
         figures["busy"] = {}
+        figures["probe_low"] = {}
         for ch, probes in self.probe_bursts(start, end).items():
-            figures["probe_share"][ch] = sum(b["low_cycles"] for b in probes) / (end - start)
+            figures["probe_share"][ch] = self.probe_time(ch, start, end) / (end - start)
+            figures["probe_low"][ch] = sum(b["low_cycles"] for b in probes) / (end - start)
             busy = sum(b["low_cycles"] for b in env.phy[ch].bursts if start <= b["start"] < end)
             figures["busy"][ch] = busy / (end - start)
         bursts = self.probe_bursts(start, counted)
@@ -447,8 +493,8 @@ class DriftBench:
                  figures["cycles"], traffic.counts["write"], traffic.counts["read"], traffic.counts["xip"],
                  self.sensor.readings, self.sensor.code)
         for ch, share in figures["probe_share"].items():
-            log.info("channel %d: probes took %.2f%% of channel time (CS# low of pattern reads), all bursts %.1f%%",
-                     ch, 100 * share, 100 * figures["busy"][ch])
+            log.info("channel %d: probes took %.2f%% of channel time in full (%.2f%% with CS# low), all bursts "
+                     "%.1f%% with CS# low", ch, 100 * share, 100 * figures["probe_low"][ch], 100 * figures["busy"][ch])
         log.info("%d read and write bursts measured, %d of them more than %d taps from the eye centre",
                  figures["checked"], len(figures["misses"]), STROBE_LIMIT)
         for text in figures["misses"][:5]:
@@ -459,6 +505,11 @@ class DriftBench:
                      "%d starved, rate %d (%.2f taps per 5,000 cycles)", cs, figures["worst"][cs], figures["mean"][cs],
                      count["probes"], count["pattern_bursts"], count["fails"], count["starved"], figures["rate"][cs],
                      figures["rate"][cs] * DRIFT_PERIOD / (1 << 20))
+        worst = max(figures["worst"], key=lambda cs: abs(figures["worst"][cs]))
+        share = max(figures["probe_share"], key=figures["probe_share"].get)
+        log.info("DRIFT FIGURES: worst %+.2f taps (CS%d), %d of %d bursts past %d taps, probe share %.2f%% "
+                 "(channel %d), %s edges", figures["worst"][worst], worst, len(figures["misses"]), figures["checked"],
+                 STROBE_LIMIT, 100 * figures["probe_share"][share], share, self.edges)
 
     def check(self, figures, traffic, share_limit=PROBE_SHARE_MAX, strobe=True):
         """The drift target: no miscompare, strobe within the limit (checked per burst by the PHY model), probe share.
@@ -514,6 +565,18 @@ def ramp_with_steps(bench, taps_per_cycle=1.0 / DRIFT_PERIOD, every=(3_000, 8_00
             target = base + (cycle - start) * taps_per_cycle
             ramp_code = int(np.argmin(np.abs(curve - target)))
             bench.sensor.code = int(np.clip(ramp_code + offset, 0, pt.CODES - 1))
+    return scenario
+
+
+def with_steps(bench, extra, steps=random_steps):
+    """The sensor steps of ``steps`` together with the coroutine ``extra(start, end)``."""
+    async def scenario(start, end):
+        task = cocotb.start_soon(steps(bench)(start, end))
+        try:
+            await extra(start, end)
+            await ClockCycles(bench.dut.clk, max(1, end - bench.cycle + 1))
+        finally:
+            task.cancel()
     return scenario
 
 
