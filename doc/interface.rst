@@ -953,16 +953,16 @@ Steps
      zone the eight codes from ``Q_L = S + floor(w/2) - 3``. An edge lies
      about half a tap outside the last code that passed in step 3, so each
      zone is centred where the common edge is expected, with room for the
-     noisy zone on both sides. TRUNC_LOW ends the training when ``Q_E < 0``
-     and TRUNC_HIGH when ``Q_L + 7 > 255``, so a window within four taps of
-     either end of the tap range is never centred.
+     noisy zone on both sides. Before any read, TRUNC_LOW ends the training
+     when ``Q_E < 0`` and TRUNC_HIGH when ``Q_L + 7 > 255``, so a window
+     within four taps of either end of the tap range is never centred.
    * Reads. Every code of the early zone from ``Q_E`` upwards and then every
      code of the late zone from ``Q_L`` upwards is read twice in a row, 32
      reads in all. ``N_i(c)`` is the sum of the two counts of DQ ``i`` at
      code ``c`` (0 to 16), and ``T_i`` the sum of ``N_i`` over the zone (0
      to 128).
-   * Range. DESKEW_RANGE ends the training when an edge lies outside its
-     zone: on the early side a DQ with ``N_i(Q_E) = 16`` or
+   * Range. Once both zones are read, DESKEW_RANGE ends the training when
+     an edge lies outside its zone: on the early side a DQ with ``N_i(Q_E) = 16`` or
      ``N_i(Q_E + 7) = 0``, on the late side one with ``N_i(Q_L + 7) = 16``
      or ``N_i(Q_L) = 0``.
    * Edges. The values below are in 1/256 tap and exact. DQ ``i`` has the

@@ -102,6 +102,7 @@ module els_train_window (
   reg [REASON_W-1:0] tw_reason_q;
   reg tw_done_q;
   reg tw_late_side_q;
+  reg tw_outside_q;  // an early edge lies outside its zone
   reg tw_issued_q;  // the slot took the read, its result is owed
   reg [CODE_W-1:0] tw_zone_q;  // first code of the zone
   reg [2:0] tw_index_q;  // code within the zone
@@ -258,6 +259,7 @@ module els_train_window (
       tw_reason_q <= TR_OK;
       tw_done_q <= 1'b0;
       tw_late_side_q <= 1'b0;
+      tw_outside_q <= 1'b0;
       tw_issued_q <= 1'b0;
       tw_zone_q <= {CODE_W{1'b0}};
       tw_index_q <= 3'd0;
@@ -306,6 +308,7 @@ module els_train_window (
         ST_IDLE: begin
           if (tw_start) begin
             tw_late_side_q <= 1'b0;
+            tw_outside_q <= 1'b0;
             tw_reason_q <= TR_OK;
             tw_state_q <= ST_ZONE;
           end
@@ -322,10 +325,11 @@ module els_train_window (
           for (n = 0; n < LADDER_POS; n = n + 1) begin
             tw_rung_q[n] <= {RUNG_SUM_W{1'b0}};
           end
+          // Both zones are checked before the first read
           if (!tw_late_side_q && early_low) begin
             tw_reason_q <= TR_TRUNC_LOW;
             tw_state_q  <= ST_FAIL;
-          end else if (tw_late_side_q && late_high) begin
+          end else if (!tw_late_side_q && late_high) begin
             tw_reason_q <= TR_TRUNC_HIGH;
             tw_state_q  <= ST_FAIL;
           end else begin
@@ -371,8 +375,10 @@ module els_train_window (
             tw_min_q <= tw_sum_q[tw_dq_q];
           end
           tw_dq_q <= tw_dq_q + 1'b1;
+          // An edge outside its zone ends the measurement once both zones are read
           if (tw_dq_q == 3'd7) begin
-            if (|outside) begin
+            tw_outside_q <= tw_outside_q || (|outside);
+            if (tw_late_side_q && (tw_outside_q || (|outside))) begin
               tw_reason_q <= TR_DESKEW_RANGE;
               tw_state_q  <= ST_FAIL;
             end else begin

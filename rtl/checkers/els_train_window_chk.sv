@@ -97,7 +97,8 @@ module els_train_window_chk (
   assert property (late_reads_q != '0 |-> early_reads_q == SIDE_READS);
 
   // OUTCOMES
-  // A result needs both sides measured in full, and a truncated zone is never read.
+  // A result or an edge outside its zone needs both sides read in full, and a truncation is
+  // found before any read.
   a_done_pulse :
   assert property (tw_done |=> !tw_done);
   a_result_both_sides :
@@ -106,7 +107,11 @@ module els_train_window_chk (
   a_trunc_low_unread :
   assert property (tw_done && tw_reason == TR_TRUNC_LOW |-> early_reads_q == '0);
   a_trunc_high_unread :
-  assert property (tw_done && tw_reason == TR_TRUNC_HIGH |-> late_reads_q == '0);
+  assert property (tw_done && tw_reason == TR_TRUNC_HIGH |-> early_reads_q == '0 &&
+      late_reads_q == '0);
+  a_range_both_sides :
+  assert property (tw_done && tw_reason == TR_DESKEW_RANGE |->
+      early_reads_q == SIDE_READS && late_reads_q == SIDE_READS);
   a_window_open :
   assert property (tw_done && !tw_fail |-> window_open && tw_width == width_expect);
   a_centre_exact :
