@@ -962,9 +962,9 @@ Steps
      code ``c`` (0 to 16), and ``T_i`` the sum of ``N_i`` over the zone (0
      to 128).
    * Range. Once both zones are read, DESKEW_RANGE ends the training when
-     an edge lies outside its zone: on the early side a DQ with ``N_i(Q_E) = 16`` or
-     ``N_i(Q_E + 7) = 0``, on the late side one with ``N_i(Q_L + 7) = 16``
-     or ``N_i(Q_L) = 0``.
+     an edge lies outside its zone: on the early side a DQ with
+     ``N_i(Q_E) = 16`` or ``N_i(Q_E + 7) = 0``, on the late side one with
+     ``N_i(Q_L + 7) = 16`` or ``N_i(Q_L) = 0``.
    * Edges. The values below are in 1/256 tap and exact. DQ ``i`` has the
      early edge ``E_i = 256*Q_E + 1920 - 16*T_i`` and the late edge
      ``L_i = 256*Q_L - 128 + 16*T_i``. A sharp edge between two codes gives
