@@ -830,14 +830,14 @@ Training
 A training finds the codes of one CS. Each channel trains one CS at a time,
 and the two channels train in parallel. The training takes its channel
 between bursts as described under the ordering rules. Every read is a pattern
-read (template 4) of 16 bytes at device word 0 whose data goes to the
-comparator, so no user data is touched. The expected bytes are PATTERN0 to 3.
-With a compare shift of 0, byte ``i`` of the read is checked against pattern
-byte ``i``. A shift of +1 checks it against pattern byte ``(i + 1) mod 16``
-and a shift of -1 against ``(i - 1) mod 16``. Each read carries its own
-codes, and the live codes of the CS do not change until the training ends.
-A training latches the ratio of its CS, and so the stored set it will write,
-when it starts.
+read (template 4) at device word 0 whose data goes to the comparator, so no
+user data is touched. Steps 1 to 4 read 16 bytes and step 5 reads 8 bytes.
+The expected bytes are PATTERN0 to 3. With a compare shift of 0, byte ``i``
+of the read is checked against pattern byte ``i``. A shift of +1 checks it
+against pattern byte ``(i + 1) mod 16`` and a shift of -1 against
+``(i - 1) mod 16``. Each read carries its own codes, and the live codes of
+the CS do not change until the training ends. A training latches the ratio
+of its CS, and so the stored set it will write, when it starts.
 
 A training is started by ``TRAIN.START[c]`` or by ``TRAIN.ALL``, which starts
 every CS whose active ``EN`` is 1. Requests queue per CS and run in CS order.
@@ -851,18 +851,29 @@ other, and a refresh collision only lengthens a read.
 A 16-byte pattern read must fit under the CS# limit, so training needs
 ``CS_MAX >= (CA + 2*LAT + 8 + 6) * K`` cycles, with CA the CA periods of
 template 4 and K the period length. A training read that the CS# limit cuts
-counts as a failing read.
+counts as a failing read, and in step 5 as a read in which no byte matched.
 
 Steps
 ~~~~~
 
 1. Taps per CK. Always at clk/2, whatever the ratio of the CS, with every
-   deskew code at 16. The strobe is swept in steps of 4 and then in steps of
-   1 at each edge, to find the pass window of the intended beat (shift 0)
-   and that of a neighbouring beat (shift +1, or -1 when the +1 window lies
-   out of range). Taps per beat is the distance between the two window
-   centres, and taps per CK is twice that. The clk/4 value is four times taps
-   per beat.
+   deskew code at 16. The strobe is swept upwards from code 0 in steps of 8
+   with compare shift 0 until a read fails after a pass. A binary search
+   between that pass and that failure (three reads) gives the late edge of
+   the intended beat. The sweep then goes on in steps of 4 from 4 codes
+   above that edge with shift +1. When its first read fails, the window was
+   a stray pass of the intended beat, and the sweep returns to shift 0 and
+   steps of 8 at the same code. The window of shift +1 ends at two failing
+   reads in a row or at code 255, and a binary search (two reads) gives its
+   late edge. The neighbouring beats keep the step of 4 because a DQ in the
+   noisy zone below the window of the beat after the next one can still
+   take the next beat, and a step of 8 can land there past the two failing
+   reads. When the sweep reaches code 255 before a window has closed, the
+   early edge of the intended beat is found by a binary search instead, and
+   the sweep goes down in steps of 4 from 4 codes below it with shift -1 to
+   the early edge of the previous beat, found the same way. Taps per beat is
+   the distance between the two edges, and taps per CK is twice that. The
+   clk/4 value is four times taps per beat.
 2. Round trip. The cycles from the ``ck_en`` of the first CA period of a
    pattern read to the ``rx_valid`` of its first returned word are written to
    ``CHn.RX_DELAY`` when they are measured. A later failure of the same
@@ -928,27 +939,129 @@ Steps
      number). Its deskew code becomes ``d_i + floor(r_i + 1/2)``, and
      DESKEW_RANGE ends the training when that lies outside 0 to 31.
 
-5. Results. The live codes of the CS (strobe S, eight deskew codes, VALID =
-   1) are loaded, together with its edge estimates for the tracker,
-   ``E = S - w / 2`` and ``L = S + w / 2`` (rounded down), where ``w`` is the
-   narrowest per-DQ window ``late_i - early_i``. ``TR_CK``, ``TR_EYE`` and
-   ``TR_STATUS`` are updated. The stored set of the CS at the ratio latched at
-   the start takes the codes and edges, VALID = 1, ALIGN = the alignment code
-   of step 3 and DRIFT = the current drift term R of the CS. A training that
-   replaces VALID live codes of the same ratio adds the strobe change
-   (new S - old S) into R.
+5. Window (design review TR-6, TR-9 and TR-14). With the strobe S and the
+   deskew codes of step 4, every DQ's own early and late edge is measured
+   to a fraction of a tap from pass counts, and the common window is taken
+   from them. The reads are the tracker's probe read (8 bytes, four data
+   periods, compare shift 0), but with every DQ at its deskew code of step 4
+   instead of a ladder, so each read samples the eight DQs at one strobe
+   code. For every DQ the comparator counts the bytes whose bit matched the
+   pattern, ``n_i`` from 0 to 8, as it does for a probe.
+
+   * Zones. With ``w`` the narrowest per-DQ window of step 3, the early
+     zone is the eight codes from ``Q_E = S - floor(w/2) - 4`` and the late
+     zone the eight codes from ``Q_L = S + floor(w/2) - 3``. An edge lies
+     about half a tap outside the last code that passed in step 3, so each
+     zone is centred where the common edge is expected, with room for the
+     noisy zone on both sides. TRUNC_LOW ends the training when ``Q_E < 0``
+     and TRUNC_HIGH when ``Q_L + 7 > 255``, so a window within four taps of
+     either end of the tap range is never centred.
+   * Reads. Every code of the early zone from ``Q_E`` upwards and then every
+     code of the late zone from ``Q_L`` upwards is read twice in a row, 32
+     reads in all. ``N_i(c)`` is the sum of the two counts of DQ ``i`` at
+     code ``c`` (0 to 16), and ``T_i`` the sum of ``N_i`` over the zone (0
+     to 128).
+   * Range. DESKEW_RANGE ends the training when an edge lies outside its
+     zone: on the early side a DQ with ``N_i(Q_E) = 16`` or
+     ``N_i(Q_E + 7) = 0``, on the late side one with ``N_i(Q_L + 7) = 16``
+     or ``N_i(Q_L) = 0``.
+   * Edges. The values below are in 1/256 tap and exact. DQ ``i`` has the
+     early edge ``E_i = 256*Q_E + 1920 - 16*T_i`` and the late edge
+     ``L_i = 256*Q_L - 128 + 16*T_i``. A sharp edge between two codes gives
+     their midpoint, and each matching byte in the noisy zone moves the edge
+     by 1/16 tap.
+   * Common window. ``E = max(E_i)`` and ``L = min(L_i)``, and NO_WINDOW ends
+     the training when ``L <= E``. The centre is ``C = (E + L) / 2``. The new
+     strobe is ``S' = floor((C + 128) / 256)``, the fraction
+     ``F0 = C - 256*S'`` (-128 to +127) and the width ``W0 = L - E``. The
+     whole-code edges are ``floor((E + 128) / 256)`` and
+     ``floor((L + 128) / 256)``.
+   * References. A ladder probe at code Q reads DQ ``i`` at ``Q + i - 4``
+     (see Probes under Drift tracker), so the flat reads hold its reading
+     ``X`` for each of the two repeats, by the Probes formula with every
+     rung in use. A code outside the zone counts as 8 matching bytes per
+     read when it lies inside the eye (above the early zone, below the late
+     zone) and as 0 when it lies outside. On the early side, with
+     ``Q_a = floor(E / 256)`` held to ``Q_E`` to ``Q_E + 7``, ``U(Q)`` is the
+     sum over the DQs of ``N_i(Q + i - 4)``, and the reference is the mean of
+     the four readings at ``Q_a`` and ``Q_a + 1`` less the edge:
+     ``K_E = 128*(2*Q_a + 1) + 896 - 8*(U(Q_a) + U(Q_a + 1)) - E``. On the
+     late side, with ``Q_a = floor(L / 256)`` held to ``Q_L`` to
+     ``Q_L + 7``, ``K_L = 128*(2*Q_a + 1) - 1152 + 8*(U(Q_a) + U(Q_a + 1)) -
+     L``. Both are held to -2048 to +2047 (-8 to +8 taps less 1/256). A
+     reference is thus the average ladder reading that the probes will give
+     at the trained centre, against the common window, and it leaves the
+     centre to the common window.
+
+6. Results. The tracker of the CS is loaded with the strobe ``S'``, the
+   deskew codes of step 4, the alignment code of step 3, the fraction
+   ``F0``, the width ``W0`` and the references ``K_E`` and ``K_L``, marked as
+   measured. ``STROBE.VALID`` becomes 1. ``TR_CK`` and ``TR_STATUS`` are
+   updated, and ``TR_EYE`` takes the common window of step 3
+   (``max(early_i)``, ``min(late_i)`` and its centre S). The stored set of
+   the CS at the ratio latched at the start takes STROBE = ``S'``, the
+   deskew codes, EARLY and LATE = the whole-code edges of step 5,
+   KREF_E = ``K_E``, KREF_L = ``K_L``, FRAC = ``F0``, WIDTH = ``W0``,
+   REF_OK = 1, VALID = 1, ALIGN = the alignment code of step 3 and DRIFT =
+   the drift term R of the CS after this training. A training that replaces
+   VALID live codes of the same ratio adds the strobe change (``S'`` - old
+   S) into R.
+
+Read budget
+~~~~~~~~~~~
 
 A full training of one device at clk/2 takes at most 40,000 cycles from the
-``TRAIN`` write to ``TR_STATUS.DONE``, at every tap size from 28 to 52 ps, and
-at most 289 pattern reads, of which the confirming sweep of step 4 takes at
-most 42.
+``TRAIN`` write to ``TR_STATUS.DONE``, at every tap size from 28 to 52 ps and
+every latency from 3 to 16 in both modes. The slowest read is at fixed
+latency 16 (or variable latency 16 with a refresh collision), so the budget
+is counted there. At 166 MHz a beat spans 57 to 108 taps over that range, so
+the coarse step of step 3 is 7 to 13 codes. The reads per step are at most:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Step
+     - Reads
+     - Bound
+   * - 1, taps per CK
+     - 92
+     - with ``L`` the late edge of the intended beat and one stray window:
+       ``L/8 + 2`` reads at step 8, ``(255 - L)/4 + 1`` at step 4 up to code
+       255, the previous beat over ``taps_per_beat/4 + 3`` reads, binary
+       searches of 3, 3 and 2 reads, and 5 for the stray window. The shift +1
+       window reaches code 255 only when ``L + taps_per_beat > 253``, which
+       gives the maximum at 108 taps per beat
+   * - 3, strobe
+     - 125
+     - coarse ``floor(255/s) + 2``, each search ``D + s - 1`` with ``D`` the
+       spread of ``first_i`` (or ``last_i``), at most 32 codes rounded up to
+       a multiple of s while the deskew codes stay in range
+   * - 4, confirming sweep
+     - 42
+     - two sides of 7 offsets of 3 reads
+   * - 5, window
+     - 32
+     - two zones of 8 codes of 2 reads, 8 bytes each
+
+That is at most 259 reads of 16 bytes and 32 of 8 bytes. At fixed latency 16
+and clk/2 a read holds CS# low for ``(CA + 2*16 + D) * 2`` cycles, with
+``CA = 3`` and ``D`` = 8 data periods for 16 bytes or 4 for 8 bytes, so 86 or
+78 cycles. The next read starts ``max(HMIN, 1) + R + 10`` cycles later, with
+R the receive delay of step 2 and 10 cycles for the compare and the issue of
+the next read. With ``HMIN = 2`` a 16-byte read thus takes ``98 + R`` cycles
+and an 8-byte read ``90 + R``. For the device model (R from 4 to 10) that is
+at most 108 and 100 cycles, and the training takes at most ``259 * 108 + 32
+* 100 = 31,172`` cycles. At the largest receive delay of 31 cycles it takes
+``259 * 129 + 32 * 121 = 37,283`` cycles. The request, the reductions
+between steps and the final load add fewer than 200 cycles.
 
 Outcome
 ~~~~~~~
 
 On success ``TR_STATUS.DONE`` and ``ERR.TRAIN_DONE[c]`` are set. On a failure
-the live codes, the edge estimates and the stored set keep their previous
-values, and ``TR_STATUS.FAIL``, ``TR_STATUS.REASON`` and
+the live codes, the tracker's estimate and the stored set keep their
+previous values, and ``TR_STATUS.FAIL``, ``TR_STATUS.REASON`` and
 ``ERR.TRAIN_FAIL[c]`` are set.
 
 .. list-table::
@@ -963,21 +1076,24 @@ values, and ``TR_STATUS.FAIL``, ``TR_STATUS.REASON`` and
      - success
    * - 1
      - NO_WINDOW
-     - no DQ passes anywhere in the strobe sweep, or the common window is
-       empty
+     - no DQ passes anywhere in the strobe sweep, or the common window of
+       step 3 or step 5 is empty
    * - 2
      - TRUNC_LOW
-     - a DQ window touches code 0
+     - a DQ window touches code 0, or the early zone of step 5 would start
+       below code 0
    * - 3
      - TRUNC_HIGH
-     - a DQ window touches code 255
+     - a DQ window touches code 255, or the late zone of step 5 would end
+       above code 255
    * - 4
      - NO_CK
      - taps per CK not found in step 1
    * - 5
      - DESKEW_RANGE
-     - a deskew code outside 0 to 31, or in the confirming sweep of step 4 a
-       strobe outside 0 to 255 or a DQ without an edge on one side
+     - a deskew code outside 0 to 31, in the confirming sweep of step 4 a
+       strobe outside 0 to 255 or a DQ without an edge on one side, or in
+       step 5 a DQ edge outside its zone
    * - 6
      - TIMEOUT
      - an RWDS timeout in any read of the training
@@ -990,22 +1106,42 @@ Short verify
 
 A short verify checks codes that were loaded without a training, after a ratio
 switch, a wake or an enable. It measures both edges with ladder probes (the
-tracker's probe, described under Drift tracker) and recentres the strobe
-before traffic, in at most 9 pattern reads per device, each of 8 bytes.
+tracker's probe, described under Drift tracker) and moves the tracker's centre
+estimate onto the measured centre before traffic, in at most 9 pattern reads
+per device, each of 8 bytes. What the verify measures goes into the position of
+the estimate, never into the drift rate V. It is counted once, because the
+wake has already applied the predicted offset and the whole taps of F that
+the rate carried through the sleep, so the verify adds only the shift that
+neither of them saw.
 
-1. Up to four rounds, each an early and a late probe at the current probe
-   codes of the two sides (see Probes under Drift tracker). Each probe gives its error e as
-   the tracker computes it when the side's reference is taken. A side without
-   a reference gives ``e = 0``, unless its probe is saturated, when e is
-   computed with ``K = 0``. Its reading is biased by the residuals of the DQs
-   (design review TR-3), so it only brings an edge back into the ladder, and
-   the tracker's first probes take the reference afterwards. The round's
-   displacement is ``d = (e_E + e_L) / 2``.
-   E, L and S move by ``round(d)`` whole taps (a half rounds up, S held to 0
-   to 255), and the move counts into the drift term R. F, V, W and the
-   references are unchanged. The rounds end after a round with neither probe
-   saturated and ``|d| < 1``.
-2. A read at the live codes (the centre), which must pass on every DQ.
+Rounds
+~~~~~~
+
+1. Up to four rounds, each an early and then a late probe. A probe takes the
+   current probe code of its side (see Probes under Drift tracker) when it is
+   issued, and the late probe is issued after the early one has its result.
+2. Each probe gives its error against the tracker's estimate at its result,
+   ``e = X/8 - K - E`` for an early probe and ``e = X/8 - K - L`` for a late
+   one, with K the reference of the side, or ``K = 0`` when the side has none.
+   A saturated probe gives its error by the same rule, so it pulls the
+   estimate as far as its ladder reaches towards the edge.
+3. The displacement of the round is ``d = (e_E + e_L) / 2``, rounded to the
+   nearest 1/256 tap (a half rounds up). A round whose d is not 0 sends d to
+   the tracker as a shift load. The tracker adds d to F and then applies the
+   estimate at once, as at a wake (see Drift tracker), and the taps that S
+   takes from F count into the drift term R. V, W and the references are
+   unchanged.
+4. The rounds end after a round in which neither probe is saturated and
+   ``|d| < 1`` tap. Both edges then lie within a tap of where the probes were
+   placed, well inside the ladders, where a reading is most accurate, and a
+   further round would only measure the reading noise again. The d of that
+   last round is applied in full like any other, so the live strobe ends at
+   the rounding of the centre that round measured.
+5. A read at the live codes (the centre), which must pass on every DQ.
+
+The probes of a round are picked 24 cycles or more after the shift load of
+the round before, so the tracker must show a shift load in its probe codes
+and edge estimates within 24 cycles of the load leaving the verify.
 
 The verify fails when the fourth round still has a saturated probe or
 ``|d| >= 1``, when any read times out or is cut, when the centre read fails,
@@ -1017,14 +1153,94 @@ also fails sets ``ERR.TRAIN_FAIL[c]`` like any failed training, clears the
 live VALID of the CS (its traffic then gets SLVERR) and the VALID of the
 stored set that had been loaded, and sets ``ERR.WAKE_ERR[c]``.
 
+The verify hands each shift load to the training's load step as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``vf_shift``
+     - 1
+     - one-cycle request for a shift load of the CS being verified
+   * - ``vf_move``
+     - ``EDGE_FX_W``
+     - d of the round, signed taps with 8 fraction bits, held from the
+       request until the next request or the next verify
+
+Sides without a reference
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Codes written by firmware and a stored set whose ``REF_OK`` is 0 carry no
+edge references. Such a side probes at its guard code (``TRK_CODES.EARLY -
+2`` or ``TRK_CODES.LATE + 2``), and its error is taken with ``K = 0``, so the
+verify recentres on where the ladders see the two edges. That differs from
+the common window in two ways.
+
+* A probe sees its edge in the noisy zone outside the last code that passed
+  every training read, roughly a tap outside the edge estimate on each side.
+  This part has opposite signs on the two sides and cancels in d. It only
+  widens the measured eye.
+* The ladder reads each DQ at its own rung, so a reading places the edge at
+  the average of the DQ edges, while the common window runs from the latest
+  early edge to the earliest late edge (design review TR-3). This part has the
+  same sign on both sides and goes into d in full. With whole-tap deskew codes
+  each DQ centre lies within half a tap of the strobe, and for DQ windows of
+  equal width the average of the eight centres lies at most 3/8 tap from the
+  middle of the common window.
+
+A verify without references therefore leaves the centre estimate up to about
+3/8 tap from the common window's centre, plus the reading noise. We accept
+this because it is a small part of the error budget (b under one tap), it
+applies only to codes that lack a measurement, and the next training removes
+it. The tracker then forms the references from averaged readings at the new
+centre, so the loop keeps this offset until that training. Taking ``e = 0``
+for such a side instead would ignore every shift within the ladder's reach.
+
+Re-lock time
+~~~~~~~~~~~~
+
+The longest verify has four rounds and the centre read, 9 pattern reads. Each
+read takes at most ``T_pat`` (see Entry under Power management), and each
+round adds at most 40 cycles for its error, displacement, shift load and the
+wait for the tracker, so a verify takes at most ``9 * T_pat + 160`` cycles.
+
+At clk/2 and fixed latency 16 (``CA`` = 3, ``K`` = 2, ``HMIN`` up to 15),
+``T_pat`` is 161 cycles and a verify at most 1,609 cycles. With the apply of
+the pending offset before it (at most 72 cycles) a device is verified within
+1,681 cycles, and the second device on the channel within 3,362 cycles of the
+end of the wake time, under the 4,000-cycle re-lock budget. A verify that
+fails is followed by a full training and is not covered by this budget.
+
 Stored training sets and ratio switching
 ----------------------------------------
 
 Eight stored sets hold codes per CS and CK ratio, at index ``2*cs + ratio``
 (ratio 0 for clk/2, 1 for clk/4). Each holds the strobe and deskew codes, the
-early and late edge estimates, VALID, ALIGN (the sensor code at which the
-codes were aligned) and DRIFT. Firmware can read and write them to save and
-restore a training.
+early and late edges as whole codes, VALID, ALIGN (the sensor code at which
+the codes were aligned), DRIFT, and the tracker's view of the eye: the
+references KREF_E and KREF_L with REF_OK, the fraction FRAC (centre
+estimate minus strobe) and the width WIDTH. Firmware can read and write them
+to save and restore a training.
+
+The hardware writes a set at two points:
+
+* A successful training writes the set of its ratio as step 6 of Training
+  describes, with the references, fraction and width it measured and
+  REF_OK = 1.
+* A write-back (step 1 of a ratio switch) stores the live strobe, deskew
+  codes and ``TRK_CODES.EARLY`` and ``LATE`` of the CS, its references held
+  to -2048 to +2047 (1/256 tap), REF_OK = 1 only when both references are
+  taken, its fraction (the centre estimate minus S, held to -128 to +127)
+  and its width W.
+
+A set load gives the tracker the set's strobe (moved as step 2 below
+describes), deskew codes, ALIGN, FRAC, WIDTH, KREF_E, KREF_L and REF_OK as
+they are. The load rounds nothing, so a switch away and back restores the
+centre estimate with its fraction. With REF_OK = 0 the tracker forms the
+references itself from its first readings.
 
 Each CS keeps a signed drift term R in taps. Since reset it sums every
 live-strobe move made by the tracker's loop, every displacement found by
@@ -1047,14 +1263,14 @@ while the channel is still held, the switch runs these steps:
 
 1. The whole pending predicted offset of the CS is applied. A reference
    request of the tracker that is still out is answered first, so the offset
-   is complete. The live codes and
-   edges are then written back into the set of the old ratio, with ALIGN = the
-   current sensor code, DRIFT = R, and VALID = 1 only if the live codes were
-   VALID.
+   is complete. The live codes and the tracker's view of the eye are then
+   written back into the set of the old ratio as described above, with
+   ALIGN = the current sensor code, DRIFT = R, and VALID = 1 only if the live
+   codes were VALID.
 2. If the set of the new ratio is VALID, its codes are loaded. The live strobe
-   becomes ``STROBE + (R - DRIFT)`` clamped to 0 to 255, the edge estimates
-   move by the same amount, the deskew codes come from the set, and the
-   alignment code of the CS becomes the set's ALIGN. The tracker then asks the
+   becomes ``STROBE + (R - DRIFT)`` clamped to 0 to 255, the deskew codes,
+   fraction, width and references come from the set, and the alignment code
+   of the CS becomes the set's ALIGN. The tracker then asks the
    predictor for the reference prediction of ALIGN, and the predicted change
    since ALIGN becomes a pending offset, which is applied at once. A short
    verify follows.
@@ -1081,29 +1297,150 @@ Drift tracker
 -------------
 
 Each CS keeps an estimate of where its eye is and how fast it moves. The
-estimate has four parts, all in taps:
+estimate is made of these parts, all in taps:
 
-* the live strobe S (0 to 255, a whole code);
-* the loop offset F (signed, 20 fraction bits), the part of the estimated eye
-  movement that S has not taken yet;
-* the drift rate V (signed, taps per cycle with 20 fraction bits, so one unit
-  is 2^-20 tap per cycle), limited to -1024 to +1024;
-* the eye width W (0 to 255 taps, 8 fraction bits).
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
 
-The eye centre estimate is ``C = S + P + F``, with P the pending predicted
-offset in whole taps (see Predicted offsets). The edge estimates are
-``E = C - W/2`` and ``L = C + W/2``. ``TRK_CODES.EARLY`` and ``TRK_CODES.LATE``
-read E and L rounded to the nearest code (a half rounds up) and held to 0 to
-255.
+   * - Part
+     - Format
+     - Meaning
+   * - S
+     - 0 to 255, whole codes
+     - live strobe
+   * - Pend
+     - signed, 8 fraction bits
+     - pending predicted offset ``P - REF`` (see Predicted offsets)
+   * - F
+     - signed 30 bits, 20 fraction bits, held to its range
+     - loop offset, the estimated movement that S and REF have not taken
+   * - V
+     - signed, 2^-20 tap per cycle, -1024 to +1024
+     - drift rate
+   * - W
+     - 0 to 255, 8 fraction bits
+     - eye width
+   * - K_E, K_L
+     - signed, 8 fraction bits, each with a taken flag
+     - edge references (see Loop)
 
-A successful training or a set load sets TRACKED, S from the result or the
-set, ``F = 0``, ``W = L_set - E_set`` (the whole-tap edge codes of the result
-or set), and marks both edge references as not taken. A firmware write of the
-live codes clears TRACKED, and sets ``F = 0`` and ``V = 0``. V is kept
-through a training, a set load, a wake and a ratio switch, and only a reset or
-a firmware write of the codes clears it. Tracking runs for a CS while it is
+The eye centre estimate is ``C = S + Pend + F``, kept at full precision, so
+no part of a predicted offset is lost to a rounding. The edge estimates are
+``E = C - W/2`` and ``L = C + W/2``, formed with F cut to 8 fraction bits
+(rounded towards minus infinity) and ``W/2`` to whole 1/256 taps.
+``TRK_CODES.EARLY`` and ``TRK_CODES.LATE`` read E and L rounded to the nearest
+code (a half rounds up) and held to 0 to 255.
+
+Every cycle in which the CS is VALID and TRACKED, asleep or awake, V is added
+to F, so the rate carries the estimate between probes and through sleep.
+
+The tracker reports these values of each CS to the registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Output
+     - Register
+     - Value
+   * - ``dt_offset``
+     - ``TRK_EST.OFFSET``
+     - ``C - S = Pend + F`` in 1/256 tap (F cut as for E), held to -32768
+       to +32767
+   * - ``dt_acq``
+     - ``TRK_EST.ACQ``
+     - the CS is acquiring (see Acquisition)
+   * - ``dt_frac``
+     - set FRAC at a write-back
+     - ``C - S`` as for ``dt_offset``, held to -256 to +255
+   * - ``dt_width``
+     - set WIDTH at a write-back
+     - W
+   * - ``dt_kref_e``, ``dt_kref_l``, ``dt_kref_ok``
+     - ``TRK_REF``, set KREF_E, KREF_L and REF_OK
+     - K_E, K_L and their taken flags
+
+A set written back after the whole pending offset has been applied stores
+``FRAC = C - S`` with ALIGN at the current sensor code, so loading it again
+gives the same C plus the predicted change since the write-back.
+
+Loads and writes
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Event
+     - Effect
+   * - training result or set load
+     - S from ``tr_ld_strobe``, ``F = tr_ld_frac``, ``W = tr_ld_width``. With
+       ``tr_ld_kref_ok`` = 1 both references are taken from
+       ``tr_ld_kref_e`` and ``tr_ld_kref_l``, with 0 neither is taken and
+       each side forms its own. R gains ``tr_ld_drift_add``. V is kept. An
+       acquisition starts. TRACKED is set.
+   * - verify move (``tr_ld_shift``)
+     - ``F = F + tr_ld_move``, then the estimate is applied at once as at a
+       wake (see Moves of the live strobe). Strobe, fraction, width,
+       references and ``tr_ld_drift_add`` are ignored, because the apply
+       counts the move into R. V is kept and no acquisition starts.
+   * - wake (``pm_apply``)
+     - the estimate is applied at once
+   * - firmware write of the live codes
+     - S from the write, ``F = 0``, ``V = 0``, neither reference taken, and
+       TRACKED cleared. An acquisition starts, and it proceeds once a
+       training or set load makes the CS tracked again (which starts a new
+       one).
+   * - reset
+     - every part 0, neither reference taken, no acquisition
+
+V is a property of the device and its board. It is kept through a training,
+a set load, a wake, a verify move and a ratio switch, and only a reset or a
+firmware write of the codes clears it. Tracking runs for a CS while it is
 enabled, VALID, TRACKED and awake, with ``TRK_CFG.EN`` = 1 and
 ``TRK_CFG.PERIOD`` other than 0.
+
+Moves of the live strobe
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+S follows the rounding of C, one tap per update, and only while every CS# of
+the channel is high. An update is a cycle with a burst boundary of the
+channel (the first cycle in which every CS# is high again after a burst), a
+probe result of the channel that is not a reading of this CS, or the end of
+the loop's work on a reading of this CS while the channel has an idle slot.
+In the cycle of an update, with ``X = Pend + F`` (F cut as for E) formed from
+the parts of that cycle, at most one of these is made, and S shows it from
+the next cycle:
+
+* ``X >= 1/2`` and S below 255: S moves one tap up. When ``Pend >= 1/2`` the
+  tap comes from Pend (REF gains one tap and R is unchanged), otherwise from
+  F (F loses one tap and R gains one).
+* ``X < -1/2`` and S above 0: S moves one tap down. When ``Pend < -1/2`` the
+  tap comes from Pend (REF loses one tap), otherwise from F (F gains one tap
+  and R loses one).
+* Otherwise, when ``Pend >= 1/2`` and ``F < -1/2``, a tap passes from Pend to
+  F: REF gains one tap, F gains one tap and R loses one. When
+  ``Pend < -1/2`` and ``F >= 1/2``, REF loses one tap, F loses one tap and R
+  gains one. S and C do not change. This keeps predicted taps out of R when
+  the prediction and the loop move the eye in opposite directions.
+
+An update is not saved for later. When a load, a firmware write, an apply or
+a loop change of F in the same cycle blocks the move, the next update makes
+it.
+
+Applying the estimate at once, at a wake or after a verify move, takes the
+rounding of C into S in one step. With Pend and X as above, captured when no
+reference request of the CS is out:
+
+* ``p = floor(Pend + 1/2)`` taps go from Pend into S, and REF gains p taps;
+* ``m = floor(X + 1/2) - p`` taps go from F into S, F loses them and R gains
+  them (m is 0 unless the CS is VALID and TRACKED).
+
+S takes ``S + p`` held to 0 to 255 first and then adds m held to 0 to 255.
+Only the part of m that S took leaves F and counts into R. The rate has
+carried F through a sleep, so the drift the probes did not see is counted
+once, in F.
 
 Probes
 ~~~~~~
@@ -1114,16 +1451,16 @@ DQs spread over a ladder of deskew offsets around it. DQ ``i`` is read with
 deskew ``D_i + 4 - i``, where ``D_i`` is its live deskew code, so it samples
 where a strobe of ``Q + i - 4`` would sample with the live deskew. Q is the
 probe code of the side, taken when the probe is picked. Once the side's
-reference K is taken (see Loop), Q is ``E + K`` for an early probe and
-``L + K`` for a late one, rounded to the nearest code (a half rounds up) and
-held to 0 to 255, so the ladder stays centred on where the probes see the
-edge. Before that, Q is ``TRK_CODES.EARLY - 2`` or ``TRK_CODES.LATE + 2``,
-held to 0 to 255, because a probe sees the edge in the middle of the noisy
-zone, outside the last code that passed every training read. A rung whose deskew code would
-leave 0 to 31 is left out: that DQ is read with ``D_i`` and its count is not
-used. The ladder codes go with the probe only. The live codes of the CS never
-take them, and the next op of the channel does not start until the probe's
-last word has returned.
+reference K is taken, Q is ``E + K`` for an early probe and ``L + K`` for a
+late one, rounded to the nearest code (a half rounds up) and held to 0 to
+255, so the ladder stays centred on where the probes see the edge. While a
+side forms its reference, Q is ``TRK_CODES.EARLY - 2`` or
+``TRK_CODES.LATE + 2``, held to 0 to 255, because a probe sees the edge in
+the middle of the noisy zone. A rung whose deskew code would leave 0 to 31 is
+left out: that DQ is read with ``D_i`` and its count is not used. The ladder
+codes go with the probe only. The live codes of the CS never take them, and
+the next op of the channel does not start until the probe's last word has
+returned.
 
 For every DQ the comparator counts the bytes of the probe whose bit matches
 the pattern, ``n_i`` from 0 to 8. The reading of the probe, in eighths of a
@@ -1139,41 +1476,60 @@ uses no rung in the noisy part of the ladder (every rung in use passed all 8
 bytes, or none passed any) is saturated: the edge lies outside the ladder.
 A probe that is cut at the CS# limit or times out gives no reading.
 
-Early and late probes alternate per CS, one every ``PERIOD`` cycles. The due
-times lie on a free-running grid, so a late probe does not push the next one
-back. A probe runs only in an idle slot, in which the queue is empty and no
-burst, training, verify or maintenance op runs. A probe that has waited
-``STARVE`` cycles without an idle slot takes the next burst boundary instead,
-and ``TRK_STARVED`` counts it. A probe is withdrawn when the power manager
-starts to hold its CS, and its result is dropped when the codes of its CS were
-loaded or written after it was picked.
+Early and late probes alternate per CS, one every ``PERIOD`` cycles, or
+every ``PERIOD >> ACQ_SHIFT`` cycles (at least 1) while the CS acquires. The
+due times lie on a free-running grid, so a late probe does not push the next
+one back. The grid restarts at the short period when an acquisition starts,
+and returns to ``PERIOD`` when it ends.
 
-After a training or a set load the CS acquires: its next ``ACQ_PROBES``
-probes come at a period of ``PERIOD >> ACQ_SHIFT`` cycles, on a grid that
-restarts at the load, and then the grid returns to ``PERIOD``.
+A due probe is picked in an idle slot, in which the queue is empty and no
+burst, training, verify or maintenance op runs. A probe that has waited
+``STARVE`` cycles from its due point without an idle slot is picked at the next
+burst boundary instead, and ``TRK_STARVED`` counts it. A picked probe keeps its
+place until the channel's probe allowance covers its bound (see Probe
+allowance). That wait is not counted as starvation. Once the allowance is
+there, the probe runs at the next burst boundary, whether the slot is idle or
+not: traffic is held from the point the running burst can take no further
+chained piece, and the channel takes the probe once the sequencer is idle, so
+a probe never waits behind a burst after it has been taken. A picked probe that
+has not been taken is withdrawn when a sleep entry begins (see Entry) or when
+the power manager starts to hold its CS. Its CS then waits for its next due
+point. The result of a probe is dropped when the codes of its CS were loaded or
+written after it was picked.
 
 Loop
 ~~~~
 
-Each side keeps a reference K (taps, 8 fraction bits) and a flag telling
-whether it is taken. The first reading of a side after a training, set load or
-firmware write takes the reference and changes nothing else:
-``K = X/8 - E`` for an early probe, ``K = X/8 - L`` for a late one. Every
-later reading of that side gives an error, in taps with 8 fraction bits,
+A reading of a side whose reference is taken gives an error, in taps with 8
+fraction bits, held to -512 to +512 taps (less one unit):
 
-* ``e = X/8 - K - E`` for an early probe, ``e = X/8 - K - L`` for a late one,
+* ``e = X/8 - K_E - E`` for an early probe, ``e = X/8 - K_L - L`` for a late
+  one,
 
 where E and L are the estimates at the result. Per-DQ residuals after
-training appear in X and in K alike, so they cancel, and the loop follows the
-movement of the eye since its codes were set. The error updates the state,
-every shift being arithmetic and rounding towards minus infinity:
+training appear in X and in K alike, so they cancel. Training measures the
+references against the common window it centres on, so they carry no error of
+that centre.
 
-* ``F = F + e >> POS_SHIFT``;
-* ``V = V + (e << 12) >> RATE_SHIFT`` in units of 2^-20 tap per cycle
-  (``RATE_SHIFT + ACQ_SHIFT`` while the CS acquires), then held to -1024 to
-  +1024;
+A side without a taken reference forms one from its first 4 readings. Each
+gives ``d = X/8 - E`` (or ``X/8 - L``) held like e, the four are summed, and
+``K = sum >> 2`` (rounding towards minus infinity). These readings change
+nothing else, and no reading of that side updates the loop until its
+reference is taken. A later training or set load without references starts
+the count again.
+
+Outside an acquisition, the error updates the state, every shift being
+arithmetic and rounding towards minus infinity:
+
+* ``F = F + (e << 12) >> POS_SHIFT``, in F's units of 2^-20 tap;
+* ``V = V + (e << 12) >> RATE_SHIFT``, in units of 2^-20 tap per cycle
+  (values of RATE_SHIFT below 12 act as 12), then held to -1024 to +1024;
 * ``W = W - e >> WIDTH_SHIFT`` for an early probe and
   ``W = W + e >> WIDTH_SHIFT`` for a late one, held to 0 to 255 taps.
+
+The gains are per reading, so they are set for the probe period in use: one
+reading every PERIOD cycles, alternating sides. With the reset values the
+position takes half of each error and the rate ``e * 2^-15`` tap per cycle.
 
 A saturated reading updates the state like any other. A probe without a
 reading, or a saturated one, counts in ``TRK_FAILS``. When the whole taps of
@@ -1181,38 +1537,290 @@ W fall below ``TRK_CFG.MIN_EYE`` after an update, ``ERR.TRK_ERR[c]`` is set.
 With ``TRK_CFG.AUTO_RETRAIN`` = 1 a training of the CS is requested, once for
 each such event.
 
-Every cycle in which the CS is VALID and TRACKED, asleep or awake, V is added
-to F, so the rate carries the estimate between probes and through sleep.
+A persistent error starts an acquisition. Outside an acquisition, a reading
+with ``|e| > THRESH`` (THRESH in taps with 4 fraction bits) of the same sign
+as the run so far extends the run, one of the other sign starts a new run of
+1, and one with ``|e| <= THRESH`` ends the run. When the run reaches
+``TRK_ACQ.RUN`` readings, the reading's own update is made, the run ends and
+an acquisition starts. RUN = 0 disables this. A single reading never starts
+one, because a reading just after a drift step is a tap off by nature.
 
-The live strobe moves by at most one tap per update, and only between bursts.
-An update is a burst boundary of the channel or a probe result of the channel.
-At an update a pending predicted offset other than 0 takes one tap first.
-Otherwise, when ``F >= 1/2``, S moves one tap up and F loses one tap, and when
-``F < -1/2``, S moves one tap down and F gains one tap. A loop move at a code
-limit (S at 0 or 255) is not made and F keeps its value. Every loop move
-counts into the drift term R. Moves from predicted offsets do not.
+Acquisition
+~~~~~~~~~~~
+
+An acquisition learns the drift rate over a window long enough to hold
+several of the drift's whole-tap steps, while the position follows each step.
+It starts at a training result or set load, at a firmware write of the live
+codes, and on a persistent error (see Loop). A start while acquiring begins
+the acquisition again.
+
+While the CS acquires:
+
+* probes come every ``PERIOD >> ACQ_SHIFT`` cycles on a grid restarted at the
+  start;
+* each reading with a taken reference updates ``F = F + (e << 12) >>
+  TRK_ACQ.POS_SHIFT`` and W as in the loop, and leaves V as it is;
+* the readings that update the loop are counted, and the one that brings the
+  count to ``SETTLE`` opens the rate window after its update (with
+  SETTLE = 0 the window opens at the start);
+* while the window is open, the F step of every reading, ``(e << 12) >>
+  TRK_ACQ.POS_SHIFT``, is added to a sum A (signed 32 bits, held to its
+  range);
+* ``2^LEN`` cycles after the window opened, ``V = V + A >> LEN`` (arithmetic,
+  rounding towards minus infinity), held to -1024 to +1024. The acquisition
+  ends, and the probes return to PERIOD.
+
+A reading is worked in by the state at its result: one that arrives while
+the CS acquires takes the acquisition's rules even if the window ends while
+it is worked in. The window's cycles are counted whether or not the CS is
+asleep. A is the
+movement of the eye over the window that V did not carry, so the shift by LEN
+turns it into taps per cycle without a divide. The steps the position
+followed are averaged over the whole window, and a single step does not move
+the rate. The rate's error after a window is at most about one step over
+``2^LEN`` cycles, and the loop's rate gain works off the rest.
+
+Reset values and their reasoning
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Field
+     - Reset
+     - Reason
+   * - ``TRK_LOOP.POS_SHIFT``
+     - 1
+     - position gain 1/2 per reading at PERIOD 3000
+   * - ``TRK_LOOP.RATE_SHIFT``
+     - 15
+     - rate gain ``2^-15`` tap per cycle per tap of error, about 0.09 of the
+       error per reading at PERIOD 3000
+   * - ``TRK_LOOP.WIDTH_SHIFT``
+     - 4
+     - unchanged
+   * - ``TRK_STARVE.ACQ_SHIFT``
+     - 1
+     - acquisition probes every 1,500 cycles
+   * - ``TRK_ACQ.LEN``
+     - 14
+     - rate window of 16,384 cycles, more than three steps at one tap per
+       5,000 cycles
+   * - ``TRK_ACQ.POS_SHIFT``
+     - 1
+     - position gain 1/2 per reading while acquiring
+   * - ``TRK_ACQ.THRESH``
+     - 12
+     - 0.75 tap
+   * - ``TRK_ACQ.RUN``
+     - 2
+     - two readings in a row
+   * - ``TRK_ACQ.SETTLE``
+     - 2
+     - the window opens after two readings
+
+The values come from a numerical model of one device per channel at clk/2:
+PERIOD 3000, probes charged 50 cycles against an allowance of 77/4096 of
+each cycle, drift of one tap per 5,000 cycles in whole-tap steps from a
+random phase, readings with a Gaussian error of 0.3 tap cut to eighths,
+sensor steps of 0.2 to 0.6 tap every 3,000 to 8,000 cycles that the
+predictor follows, a training centre error up to 0.25 tap that the
+references keep, reference errors up to 0.1 tap and a predictor error up to
+0.05 tap. Each setting was run at 40 seeds in both drift directions, with
+the drift starting 3,000, 25,000 and 40,000 cycles after the training, over
+100,000 cycles of drift.
+
+* Once the rate is known, a position gain of 1/2 (RATE_SHIFT 15) and of 1/4
+  (RATE_SHIFT 16) give about the same worst strobe error in the model, 1.71
+  and 1.73 taps. The higher gains halve the lag of a drift that starts after
+  the first acquisition has ended: with the drift starting 25,000 and 40,000
+  cycles after the training, the worst errors were 2.35 and 1.97 taps against
+  2.64 and 2.64, and 5 and 0 of 80 runs missed 2 taps against 29 and 24.
+  RATE_SHIFT 16 with a gain of 1/2 missed in 10 and 4.
+* ACQ_SHIFT 1 rather than 2: the allowance holds back probes at a quarter
+  period after about a dozen of them. At 2 the model missed in 1, 4 and 3
+  runs against 0, 5 and 0, with 3 to 8 more probes per run.
+* LEN 14 rather than 15: LEN 15 brought the rate's error after the first
+  window from 18 % to 10 % of the true rate at the median (42 % to 20 % at
+  worst) and missed in 2 runs against 5 at the 25,000-cycle start, but in 4
+  against 0 at the 40,000-cycle start, for about 6 more probes per run.
+* THRESH 0.75 and RUN 2: THRESH 0.5 missed in 4 runs against 5 at the
+  25,000-cycle start but started 0.5 more acquisitions per run when nothing
+  had changed. RUN 3 missed in 5 and 2.
+* ACQ POS_SHIFT 1 and SETTLE 2: a gain of 1 while acquiring passed more
+  reading noise into the position (4 misses with the drift starting at
+  once), and SETTLE 4 missed in 4 and 7 runs at the late starts.
+* A rate taken from the difference of the means of A over the two halves of
+  the window, also divide-free, brought the rate's error after the first
+  window to 7 % at the median and missed in 4 runs against 5 at the
+  25,000-cycle start, with the same worst error. It needs a sum over every
+  cycle of the window some 45 bits wide, so the plain sum is used.
+
+Probes that wait for an idle slot cost more than any setting. With each
+probe delayed by a random wait of 1,000 cycles on average (at most 8,192),
+the reset values gave worst errors of 2.84, 2.78 and 2.29 taps at the three
+starts, with 6, 9 and 11 of 80 runs missing 2 taps. With two devices per
+channel (PERIOD 6000, RATE_SHIFT 16) the model gives a worst error of 2.33
+taps with the drift starting at once and 3.19 taps with it starting late, so
+these values do not hold that configuration to 2 taps.
 
 Predicted offsets
 ~~~~~~~~~~~~~~~~~
 
-Each CS keeps a reference prediction REF (Q7.8). While the predictor is
-enabled, every new prediction P gives each CS a pending offset of
-``round(P - REF)`` taps. At every burst boundary of the channel, and at every
-probe result, a pending offset other than 0 moves S one tap towards it (S
-clamped to 0 to 255) and REF one tap (256) in the same direction, so C does not
-change. A wake applies the whole pending offset and the whole taps of F
-(``round(F)``, a half rounding up) to S at once, and F keeps the rest. The alignment code of a CS is the
-sensor code of the last prediction whose offset has been fully applied, or the
-code of its training.
+Each CS keeps a reference prediction REF (Q7.8 with two guard bits). While
+the predictor is enabled, the pending offset is ``Pend = P - REF`` at full
+precision, with P the latest prediction. Pend is 0 while the predictor is
+disabled, and from a request for a reference until its answer. Pend is taken
+into S through the moves of the live strobe and the apply, which change REF
+by whole taps, so C does not change when a tap moves between Pend and S.
 
-When the predictor is enabled (``PRED_CTRL.EN`` going from 0 to 1), every
-tracker sets REF of each CS to the prediction of its alignment code before any
-offset is applied, so a trained strobe never moves by itself (design review
-DR-18). After any such request for a reference the pending offset of that CS
-stays 0 until the answer has arrived, and it is then computed from the latest
-prediction. A firmware write of the live codes zeroes the pending offset and
-sets REF to the latest prediction. While the predictor is disabled there is no
-pending offset.
+The alignment code of a CS is the sensor code of the last prediction for
+which ``floor(Pend + 1/2)`` was 0, or the code of its training or set. When the
+predictor is enabled (``PRED_CTRL.EN`` going from 0 to 1), every tracker sets
+REF of each CS to the prediction of its alignment code before any offset is
+applied, so a trained strobe never moves by itself (design review DR-18). A
+set load asks for the prediction of the set's ALIGN in the same way. After
+any such request the pending offset of that CS stays 0 until the answer has
+arrived, and it is then computed from the latest prediction. A firmware write
+of the live codes sets REF to the latest prediction, so Pend is 0 after it.
+
+Error budget
+~~~~~~~~~~~~
+
+The strobe's error in a burst is the distance from S to the eye's centre.
+Once the rate is known the estimate follows the midline of the drift's
+whole-tap steps, so the whole code (half a tap) and the steps (half a tap)
+give at most ``1 + b``, with b the distance from C to that midline. Just
+after a step that no probe has seen, while acquiring, the estimate follows
+the steps themselves and the error is at most ``1.5 + b``. The drift target
+of 2 taps therefore needs b below 1 tap once acquired and below half a tap
+while acquiring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 46
+
+   * - Part of b
+     - Assumed
+     - Model, worst
+     - Measured by
+   * - training's centre
+     - 0.25
+     - 0.31
+     - ``make test-drift_train_centre``
+   * - references
+     - 0.1
+     - 0.13
+     - ``make test-trk_unit`` (reference cases) and
+       ``make test-drift_residuals``
+   * - reading noise
+     - 0.3 per reading
+     - 0.68
+     - ``make test-trk_probe_unit`` and ``make test-drift_rungs``
+   * - the rate's residual, with the steps
+     - none
+     - 0.86
+     - ``make test-trk_unit`` (acquisition cases) and the drift runs
+       ``make test-drift_fixed``, ``make test-drift_variable`` and their
+       seeded targets
+   * - predictor error
+     - 0.05
+     - 0.11
+     - ``make test-pred_unit`` and ``make test-drift_sensor``
+
+Each figure is the model's worst distance of C from the midline with only
+that part present, after the first acquisition, at the reset values. With
+all parts present the model's worst b was 1.18 taps and its worst strobe
+error 1.96 taps, because the parts do not peak together. The reading noise
+and the rate's residual take most of the budget. With a position gain of
+1/2 the estimate follows part of each step, which counts as distance from the
+midline but brings S closer to the eye. The strobe error itself is what the
+drift runs measure against 2 taps.
+
+Probe allowance
+~~~~~~~~~~~~~~~
+
+Every channel keeps a probe allowance that limits the channel time its
+tracker probes take. The allowance is a count of cycles with 12 fraction bits.
+It gains ``SHARE / 4096`` cycle in every cycle (``TRK_ALLOW.SHARE`` of the
+channel, 77 at reset, which is 1.88%), and every tracker probe, acquisition
+probes included, pays one cycle for each cycle of its channel time. Training
+and verify reads do not draw on it. The allowance is 0 after reset and
+``TRK_ALLOW.LEVEL`` reads its whole cycles.
+
+The channel takes a tracker probe only when the allowance is at least the
+probe's bound ``B``, and a probe's channel time never exceeds ``B``, so the
+allowance never goes below zero. The probes of a channel therefore take at
+most ``SHARE / 4096`` of its cycles counted from reset, and at most that share
+plus the cap in any window. With ``SHARE`` = 0 no tracker probe runs.
+
+Channel time
+  A probe's channel time starts in the cycle its CS# falls. It ends in the
+  first cycle in which both of these hold: both CS# have been high for
+  ``max(HMIN, 1)`` cycles, and the probe's last word returned (``rx_valid``)
+  at least 5 cycles earlier. It also ends in a cycle in which the next burst's
+  CS# falls, if that comes first. The probe pays for every cycle from its
+  start up to, not including, its end. With ``t_fall`` the cycle CS# falls,
+  ``t_rise`` the first cycle both CS# are high again and ``t_last`` the cycle
+  of the last word, that is ``max(t_rise + max(HMIN, 1), t_last + 5) - t_fall``
+  cycles. The 5 cycles after the last word are the read path's drain, after
+  which the sequencer can start the next op.
+
+Bound
+  A tracker probe has a CS# limit of its own, ``L = min(CS_MAX, (2*LAT + 10)
+  * K + 1)`` cycles: the longest CA phase (4 periods), both latency counts in
+  either latency mode, the 4 data periods and 2 spare periods for RWDS pauses.
+  A probe that would pass ``L`` is cut and gives no reading, like a probe cut
+  at ``CS_MAX``. The bound is ``B = L + 36 - K``: after CS# rises the last
+  word returns at most ``31 - K`` cycles later, because the channel allows a
+  receive delay of at most 31 cycles, and the drain adds 5. ``HMIN`` is at
+  most 15 and always fits in that time. ``LAT``, ``CS_MAX`` and ``K`` are
+  those of the probe's CS.
+
+Cap
+  The allowance gains only while its whole part is below the cap, the larger
+  ``B`` of the enabled CS of the channel. It can pass the cap by two gains,
+  less than one eighth of a cycle, so ``TRK_ALLOW.LEVEL`` never reads more
+  than the cap. A full allowance pays for one probe, so probes do not bunch
+  after a long wait, and the share in a window exceeds ``SHARE / 4096`` by at
+  most the cap.
+
+The figures for one device per channel at clk/2 (``K`` = 2) with fixed
+latency 6, ``HMIN`` up to 7 and the PHY model's receive delay ``r`` of 4 to 10
+cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Quantity
+     - Value
+     - Note
+   * - CS# low of a probe
+     - 39 cycles
+     - 3 CA, 12 latency and 4 data periods, plus one cycle
+   * - Channel time
+     - 46 to 52 cycles
+     - ``39 + r + 3``
+   * - ``L``, ``B`` and cap
+     - 45, 79, 79 cycles
+     -
+   * - Allowance gained per 3,000 cycles
+     - 56.4 cycles
+     - one probe every ``PERIOD`` = 3,000 cycles finds it full
+   * - Probes sustained
+     - one per 2,660 cycles
+     - at 50 cycles a probe
+   * - Share in 100,000 cycles
+     - at most 1.96%
+     - ``1.88% + 79 / 100,000``
+
+An acquisition probes faster than the allowance pays for once it has spent
+the cap, so its probes come at the sustained rate, about one per 2,660 cycles
+here, and normal probing leaves room for about 4 extra probes per 100,000
+cycles. Two devices on a channel, or clk/4, share the allowance at a longer
+``PERIOD``.
 
 Drift predictor
 ---------------
@@ -1281,7 +1889,13 @@ When ``pwr_req`` rises:
 * ``sys_awready`` and ``xip_arready`` fall at once. ``sys_arready`` falls
   once every accepted write has all its data (design review DR-16). W, R and
   B keep flowing.
-* Prefetch and tracker probes stop. The entry starts only when no training,
+* Prefetch and tracker probes stop. No tracker probe's CS# falls later than
+  ``6 + max(HMIN, 1)`` cycles after the first rising edge of ``clk`` at which
+  ``pwr_req`` is high, with ``HMIN`` of the probe's CS. A probe that the
+  channel took before that still runs. The channel takes a probe only with
+  the sequencer idle, so its CS# falls at most ``5 + max(HMIN, 1)`` cycles
+  after the take. A probe picked but not taken is withdrawn, and no probe is
+  picked again until ``pwr_ack`` has fallen. The entry starts only when no training,
   verify or ratio switch runs or waits on either channel.
 * The entry starts when both channels are idle (queues empty, nothing
   outstanding on either port, no op running on the PHY), no commit holds
@@ -1500,20 +2114,26 @@ Map
    * - 0x400 to 0x4FF
      - TMPL
      - template table, 16 entries of four words
-   * - 0x800 + 0x10*n
+   * - 0x800 + 0x20*n
      - TSET
      - stored training sets, n = 2*cs + ratio = 0 to 7
    * - 0xC00 + 0x20*cs
      - TRK
      - tracker settings and counters, cs = 0 to 3
+   * - 0xC80 + 0x10*cs
+     - TRK_ACQ, TRK_REF, TRK_EST
+     - acquisition settings, edge references and offset estimate, cs = 0 to 3
+   * - 0xCC0 + 0x4*ch
+     - TRK_ALLOW
+     - probe allowance, ch = 0 or 1
    * - 0x1000 to 0x1BFF
      - PRED
      - predictor control, status and tables
 
 Every other address is unmapped, including 0x024, 0x030 to 0x03C, 0x050 to
 0x05C, 0x064 to 0x06C, 0x078 to 0x0FF, offsets 0x2C to 0x3C of each CS block,
-0x200 to 0x3FF, 0x500 to 0x7FF, 0x880 to 0xBFF,
-0xC80 to 0xFFF, 0x1008 to 0x11FF, 0x1C00 to 0x1FFF and 0x2000 to 0x3FFF.
+0x200 to 0x3FF, 0x500 to 0x7FF, 0x900 to 0xBFF,
+0xCC8 to 0xFFF, 0x1008 to 0x11FF, 0x1C00 to 0x1FFF and 0x2000 to 0x3FFF.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1937,8 +2557,13 @@ before the entry, and that of the switch when the switch runs after
 Stored training sets
 ~~~~~~~~~~~~~~~~~~~~
 
-Set ``n = 2*cs + ratio`` is at 0x800 + 0x10*n. Every field is RW and resets
-to 0, so every set starts with VALID = 0.
+Set ``n = 2*cs + ratio`` is at 0x800 + 0x20*n. Every field is RW and resets
+to 0, so every set starts with VALID = 0 and REF_OK = 0. Words +0x18
+and +0x1C are reserved. They read 0 and ignore writes.
+
+A training, a ratio switch and a set write-back write a whole set at once.
+When such a write and an APB write reach the same set in one cycle, the
+hardware's write is kept and the APB write is lost.
 
 .. list-table::
    :header-rows: 1
@@ -1980,6 +2605,27 @@ to 0, so every set starts with VALID = 0.
      - [24:16]
      - DRIFT
      - drift term R at the time the set was written, signed taps
+   * - +0x10
+     - [11:0]
+     - KREF_E
+     - reference of the early side, signed taps with 8 fraction bits
+   * - +0x10
+     - [27:16]
+     - KREF_L
+     - reference of the late side, in the same format
+   * - +0x10
+     - [31]
+     - REF_OK
+     - both references are measured ones. With 0, a load of the set leaves
+       the tracker to form its references from acquisition readings
+   * - +0x14
+     - [8:0]
+     - FRAC
+     - centre estimate minus STROBE, signed taps with 8 fraction bits
+   * - +0x14
+     - [31:16]
+     - WIDTH
+     - common eye width W, taps with 8 fraction bits
 
 Tracker registers
 ~~~~~~~~~~~~~~~~~
@@ -2027,18 +2673,11 @@ At 0xC00 + 0x20 * cs.
      - 256
      - cycles a due probe waits for an idle slot
    * - TRK_STARVE
-     - [23:16]
-     - ACQ_PROBES
-     - RW
-     - 8
-     - probes at the acquisition period after a training or set load
-   * - TRK_STARVE
      - [27:24]
      - ACQ_SHIFT
      - RW
-     - 2
-     - the acquisition period is ``PERIOD >> ACQ_SHIFT``, and ACQ_SHIFT is
-       added to RATE_SHIFT while the CS acquires
+     - 1
+     - the probe period while the CS acquires is ``PERIOD >> ACQ_SHIFT``
    * - TRK_CODES (+0x08)
      - [7:0]
      - EARLY
@@ -2118,14 +2757,137 @@ At 0xC00 + 0x20 * cs.
      - 0
      - drift rate V, signed, in 2^-20 tap per cycle
 
-Bits [11:9] of ``TRK_LOOP`` are reserved and read 0. The reset values of the
-whole registers are 0x02080BB8 for ``TRK_CFG``, 0x02080100 for ``TRK_STARVE``
+Bits [11:9] of ``TRK_LOOP`` and bits [23:16] of ``TRK_STARVE``, which held
+the retired ACQ_PROBES field, are reserved and read 0. The reset values of the
+whole registers are 0x02080BB8 for ``TRK_CFG``, 0x01000100 for ``TRK_STARVE``
 and 0x000040F1 for ``TRK_LOOP``.
 
 The reset values are set for one device per channel at clk/2, with probes
 at about 1.5% of channel time. With two devices per channel or at clk/4,
 firmware doubles PERIOD for each doubling of the load and raises RATE_SHIFT
 by one for each doubling.
+
+Each CS also has an acquisition block at 0xC80 + 0x10 * cs. Its word +0xC is
+reserved and reads 0. A read of ``TRK_REF`` or ``TRK_EST`` shows the
+tracker's state in the first access cycle of the read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 8 10 40
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - TRK_ACQ (+0x0)
+     - [4:0]
+     - LEN
+     - RW
+     - 14
+     - the rate window is 2^LEN cycles
+   * - TRK_ACQ
+     - [11:8]
+     - POS_SHIFT
+     - RW
+     - 1
+     - position gain while the CS acquires
+   * - TRK_ACQ
+     - [19:12]
+     - THRESH
+     - RW
+     - 0x0C
+     - error threshold, taps with 4 fraction bits (0x0C is 0.75 tap)
+   * - TRK_ACQ
+     - [23:20]
+     - RUN
+     - RW
+     - 2
+     - readings of one sign over THRESH in a row that start an
+       acquisition, 0 disables the start
+   * - TRK_ACQ
+     - [27:24]
+     - SETTLE
+     - RW
+     - 2
+     - readings of an acquisition before its rate window opens
+   * - TRK_REF (+0x4)
+     - [11:0]
+     - KREF_E
+     - RO
+     - 0
+     - reference K of the early side, signed taps with 8 fraction bits,
+       held to the range of the field (-8 to 2047/256 taps)
+   * - TRK_REF
+     - [27:16]
+     - KREF_L
+     - RO
+     - 0
+     - reference K of the late side, in the same format
+   * - TRK_REF
+     - [30]
+     - OK_E
+     - RO
+     - 0
+     - the early reference is taken
+   * - TRK_REF
+     - [31]
+     - OK_L
+     - RO
+     - 0
+     - the late reference is taken
+   * - TRK_EST (+0x8)
+     - [15:0]
+     - OFFSET
+     - RO
+     - 0
+     - offset of the centre estimate from the strobe, ``C - S = Pend + F``,
+       in 1/256 tap, signed and saturated
+   * - TRK_EST
+     - [16]
+     - ACQ
+     - RO
+     - 0
+     - the CS is acquiring
+
+The reset value of the whole ``TRK_ACQ`` register is 0x0220C10E. Unlisted
+bits of the block read 0 and ignore writes.
+
+Probe allowance
+~~~~~~~~~~~~~~~
+
+``TRK_ALLOW`` of channel ``ch`` is at 0xCC0 + 0x4 * ch. The allowance of a
+channel grows by SHARE / 4096 cycle in every clock cycle, and each tracker
+probe is charged the channel time it takes. A read shows LEVEL as it stands
+in the first access cycle of the read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 8 10 40
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - TRK_ALLOW
+     - [7:0]
+     - SHARE
+     - RW
+     - 77
+     - allowance gained per cycle, in 2^-12 cycle. 77 gives 1.88% of
+       channel time
+   * - TRK_ALLOW
+     - [31:16]
+     - LEVEL
+     - RO
+     - 0
+     - allowance held, in whole cycles
+
+Bits [15:8] are reserved and read 0. The reset value of the whole register
+is 0x0000004D.
 
 Predictor registers
 ~~~~~~~~~~~~~~~~~~~
