@@ -13,6 +13,7 @@
 ../../../rtl/chan/els_rdp.v
 ../../../rtl/chan/els_wrp.v
 ../../../rtl/chan/els_mnt_arb.v
+../../../rtl/chan/els_mnt_allow.v
 ../../../rtl/chan/els_train_edge.v
 ../../../rtl/chan/els_train_side.v
 ../../../rtl/chan/els_train_ck.v
@@ -21,6 +22,7 @@
 ../../../rtl/chan/els_train_verify.v
 ../../../rtl/chan/els_train_load.v
 ../../../rtl/chan/els_train_meas.v
+../../../rtl/chan/els_train_window.v
 ../../../rtl/chan/els_train.v
 ../../../rtl/chan/els_trk_ladder.v
 ../../../rtl/chan/els_trk_reading.v
@@ -49,3 +51,5 @@
 ../../../rtl/checkers/els_trk_chk.sv
 ../../../rtl/checkers/els_trk_cs_chk.sv
 ../../../rtl/checkers/els_chan_chk.sv
+../../../rtl/checkers/els_mnt_allow_chk.sv
+../../../rtl/checkers/els_train_window_chk.sv

@@ -825,8 +825,9 @@ async def rate_through_sleep(dut):
 async def acquisition_period(dut):
     """A load starts an acquisition with probes every PERIOD >> ACQ_SHIFT on a grid restarted at the load.
     The window opens at the SETTLE-th loop reading and closes 2^LEN cycles later, and then the probes
-    return to PERIOD. A second load starts the acquisition again."""
-    settings = [quick(acq_shift=2, acq_len=10, acq_settle=3), quick()]
+    return to PERIOD. The readings move F by the acquisition's own gain of 1/8. A second load starts the
+    acquisition again."""
+    settings = [quick(acq_shift=2, acq_len=10, acq_settle=3, acq_pos_shift=3), quick()]
     env, rng = await start(dut, 44, period=(400, 0), settings=settings)
     env.eye = [EyeStandIn(100.0, 140.0, jitter=0.5), EyeStandIn()]
     env.load(0, 120, 40, kref=(0, 0))
