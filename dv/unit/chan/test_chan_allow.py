@@ -176,3 +176,24 @@ async def cap_limits_burst(dut):
     assert second.fall - first.fall >= wait - 2, \
         f"second probe {second.fall - first.fall} cycles after the first, the allowance needs {wait}"
     env.check_phy()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def cap_follows_configuration(dut):
+    """The cap follows the configuration within 4 cycles. When CS1 goes from clk/4 to clk/2 the cap falls
+    from 121 to 79 cycles, and from then on the level must not read more than the cap."""
+    share = 255
+    env = AllowEnv(dut, 67, share=share)
+    env.cfg[1].ck_div = 1
+    await env.start()
+    high = env.cap()
+    await env.wait_cycles(high * SCALE // share + 200)
+    assert env.levels[-1] == high == 121
+    env.cfg[1].ck_div = 0
+    env.apply_cfg()
+    low = env.cap()
+    changed = env.now
+    await env.wait_cycles(200)
+    after = env.levels[changed + 5:]
+    assert max(after) <= low, f"level up to {max(after)} after the cap fell from {high} to {low}"
+    env.check_phy()
