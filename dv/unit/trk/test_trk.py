@@ -637,7 +637,8 @@ async def loop_readings(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def measured_references_taken(dut):
     """References, fraction and width that come with a load are taken at once: the first reading of each
-    side already updates the loop, and residual skews leave the strobe on the common-window centre."""
+    side already updates the loop, and residual skews leave the strobe on the common-window centre. A later
+    load without references forms them again from four readings a side."""
     settings = flat()
     env, rng = await start(dut, 47, period=(60, 70), settings=settings)
     residual = [1.0] + [-1.0] * 7
@@ -666,6 +667,17 @@ async def measured_references_taken(dut):
             f"CS{cs}: a reading formed a reference although the load gave both"
     mean = [total / env.offset_cycles for total in env.offset_sum]
     assert all(abs(value) < 0.5 for value in mean), f"mean strobe offsets {mean} from the common-window centre"
+
+    # A later load without references starts the count of averaged readings again
+    env.settle_from = None
+    env.load(0, 120, 40, deskew=deskew)
+    await env.quiet()
+    assert field(dut, "dt_kref_ok", 0, 2) == 0
+    mark = len(env.model.cs[0].readings)
+    await env.cycles(1200)
+    await env.quiet()
+    formed = [reading for reading in env.model.cs[0].readings[mark:] if reading[3] is None]
+    assert len(formed) == 8 and field(dut, "dt_kref_ok", 0, 2) == 3
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
