@@ -4,13 +4,12 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from chan_model import TMPL_PAT_RD, default_templates
+from chan_model import default_templates
 from model import psram_phy as pm
 
 CLK_NS = 3
 WATCHDOG = 600000
 ALLOW_FRAC = 12
-TSET_W = 134
 
 
 def pack(values, width):

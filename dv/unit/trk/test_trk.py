@@ -5,8 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from trk_model import (DQ_BITS, EDGE_FRAC, HALF_TAP, LOOP_FRAC, LOOP_TO_EDGE, ONE_TAP, PROBE_BYTES,
-                       ChannelModel, LoopSettings, deskew_bus, deskew_codes, ladder, signed, starved_takes,
+from trk_model import (DQ_BITS, EDGE_FRAC, HALF_TAP, LOOP_FRAC, ONE_TAP, PROBE_BYTES,
+                       ChannelModel, LoopSettings, deskew_bus, deskew_codes, ladder, starved_takes,
                        to_code, whole_taps)
 
 CLK_NS = 3

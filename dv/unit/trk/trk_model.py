@@ -28,16 +28,10 @@ OFFSET_MAX = (1 << 15) - 1
 FRAC_MIN = -256
 FRAC_MAX = 255
 THRESH_FRAC = 4
-KREF_W = 12
 
 
 def clamp(value, low=0, high=CODE_MAX):
     return max(low, min(high, value))
-
-
-def signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
 
 
 def deskew_codes(bus):
