@@ -12,6 +12,7 @@
 ../../../rtl/chan/els_seq.v
 ../../../rtl/chan/els_rdp.v
 ../../../rtl/chan/els_wrp.v
+../../../rtl/chan/els_mnt_allow.v
 ../../../rtl/chan/els_mnt_arb.v
 ../../../rtl/chan/els_mnt_allow.v
 ../../../rtl/chan/els_train_edge.v
@@ -40,6 +41,7 @@
 ../../../rtl/checkers/els_sched_issue_chk.sv
 ../../../rtl/checkers/els_split_chk.sv
 ../../../rtl/checkers/els_mnt_arb_chk.sv
+../../../rtl/checkers/els_mnt_allow_chk.sv
 ../../../rtl/checkers/els_train_chk.sv
 ../../../rtl/checkers/els_train_edge_chk.sv
 ../../../rtl/checkers/els_train_side_chk.sv
@@ -48,6 +50,7 @@
 ../../../rtl/checkers/els_train_read_chk.sv
 ../../../rtl/checkers/els_train_verify_chk.sv
 ../../../rtl/checkers/els_train_load_chk.sv
+../../../rtl/checkers/els_train_window_chk.sv
 ../../../rtl/checkers/els_trk_chk.sv
 ../../../rtl/checkers/els_trk_cs_chk.sv
 ../../../rtl/checkers/els_chan_chk.sv
