@@ -14,7 +14,6 @@
 ../../../rtl/chan/els_wrp.v
 ../../../rtl/chan/els_mnt_allow.v
 ../../../rtl/chan/els_mnt_arb.v
-../../../rtl/chan/els_mnt_allow.v
 ../../../rtl/chan/els_train_edge.v
 ../../../rtl/chan/els_train_side.v
 ../../../rtl/chan/els_train_ck.v
@@ -54,5 +53,3 @@
 ../../../rtl/checkers/els_trk_chk.sv
 ../../../rtl/checkers/els_trk_cs_chk.sv
 ../../../rtl/checkers/els_chan_chk.sv
-../../../rtl/checkers/els_mnt_allow_chk.sv
-../../../rtl/checkers/els_train_window_chk.sv
