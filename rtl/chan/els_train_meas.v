@@ -8,8 +8,6 @@ module els_train_meas (
     rd_verify,
     vf_strobe,
     vf_deskew,
-    vf_early,
-    vf_late,
     vf_early_fx,
     vf_late_fx,
     vf_kref_e,
@@ -47,11 +45,8 @@ module els_train_meas (
     sw_taps_ck,
     vf_done,
     vf_pass,
-    vf_move,
     vf_shift,
-    vf_new_strobe,
-    vf_new_early,
-    vf_new_late
+    vf_move
 );
 
   `include "els_defs.vh"
@@ -66,8 +61,6 @@ module els_train_meas (
   input wire rd_verify;  // a short verify runs
   input wire [STROBE_W-1:0] vf_strobe;  // live codes of the CS
   input wire [DESKEW_BUS_W-1:0] vf_deskew;
-  input wire [EYE_W-1:0] vf_early;
-  input wire [EYE_W-1:0] vf_late;
   input wire [EDGE_FX_W-1:0] vf_early_fx;
   input wire [EDGE_FX_W-1:0] vf_late_fx;
   input wire [EDGE_FX_W-1:0] vf_kref_e;
@@ -113,19 +106,14 @@ module els_train_meas (
   // VERIFY RESULTS
   output wire vf_done;
   output wire vf_pass;
-  output wire vf_move;  // shift load of one round
-  output wire [DRIFT_W-1:0] vf_shift;
-  output wire [STROBE_W-1:0] vf_new_strobe;
-  output wire [EYE_W-1:0] vf_new_early;
-  output wire [EYE_W-1:0] vf_new_late;
+  output wire vf_shift;  // shift load of one round
+  output wire [EDGE_FX_W-1:0] vf_move;  // d of the round, signed
 
   wire sw_rd_req;
   wire rd_sw_done;
   wire [STROBE_W-1:0] sw_rd_strobe;
   wire [DESKEW_BUS_W-1:0] sw_rd_deskew;
   wire [CMP_SHIFT_W-1:0] sw_rd_shift;
-  wire vf_load;
-  wire [EDGE_FX_W-1:0] vf_load_move;
   wire vf_rd_req;
   wire rd_vf_done;
   wire [STROBE_W-1:0] vf_rd_strobe;
@@ -176,51 +164,11 @@ module els_train_meas (
       .tr_res_fail   (tr_res_fail),
       .tr_res_pass   (tr_res_pass),
       .tr_res_bad    (tr_res_bad),
-      .vf_shift      (vf_load),
-      .vf_move       (vf_load_move),
+      .vf_shift      (vf_shift),
+      .vf_move       (vf_move),
       .vf_done       (vf_done),
       .vf_pass       (vf_pass)
   );
-
-  // WHOLE-TAP LOAD
-  // The load still takes moved codes and whole taps for R, so d is rounded here, a half up,
-  // and a round under half a tap loads nothing.
-  localparam integer WHOLE_W = EDGE_FX_W - EDGE_FRAC + 1;
-  localparam integer CODE_W = STROBE_W + 2;
-  localparam signed [WHOLE_W-1:0] WHOLE_TOP = 255;
-  localparam signed [WHOLE_W-1:0] WHOLE_BOTTOM = -255;
-  localparam [EDGE_FX_W:0] HALF_TAP = 1 << (EDGE_FRAC - 1);
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the whole taps are used
-  wire [EDGE_FX_W:0] load_round = {vf_load_move[EDGE_FX_W-1], vf_load_move} + HALF_TAP;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [WHOLE_W-1:0] load_whole = $signed(load_round[EDGE_FX_W:EDGE_FRAC]);
-  wire signed [WHOLE_W-1:0] load_held = (load_whole > WHOLE_TOP) ? WHOLE_TOP :
-      ((load_whole < WHOLE_BOTTOM) ? WHOLE_BOTTOM : load_whole);
-  wire signed [CODE_W-1:0] load_step = load_held[CODE_W-1:0];
-
-  function automatic [STROBE_W-1:0] moved_code;
-    input [STROBE_W-1:0] code;
-    input signed [CODE_W-1:0] step;
-    reg signed [CODE_W-1:0] sum;
-    begin
-      sum = $signed({2'b00, code}) + step;
-      if (sum < 0) begin
-        moved_code = {STROBE_W{1'b0}};
-      end else if (sum > 255) begin
-        moved_code = {STROBE_W{1'b1}};
-      end else begin
-        moved_code = sum[STROBE_W-1:0];
-      end
-    end
-  endfunction
-
-  assign vf_move = vf_load && (load_held != {WHOLE_W{1'b0}});
-  assign vf_shift = load_held[DRIFT_W-1:0];
-  assign vf_new_strobe = moved_code(vf_strobe, load_step);
-  assign vf_new_early = moved_code(vf_early, load_step);
-  assign vf_new_late = moved_code(vf_late, load_step);
 
   els_train_read u_read (
       .clk         (clk),
