@@ -1148,7 +1148,7 @@ burst, training, verify or maintenance op runs. A probe that has waited
 ``STARVE`` cycles from its due point without an idle slot is picked at the next
 burst boundary instead, and ``TRK_STARVED`` counts it. A picked probe keeps its
 place until the channel's probe allowance covers its bound (see Probe
-allowance). That wait is not counted as starvation. Once the allowance is
+allowance under Drift tracker). That wait is not counted as starvation. Once the allowance is
 there, the probe runs at the next burst boundary, whether the slot is idle or
 not: traffic is held from the point the running burst can take no further
 chained piece, and the channel takes the probe once the sequencer is idle, so
@@ -1232,8 +1232,10 @@ tracker probes take. The allowance is a count of cycles with 12 fraction bits.
 It gains ``SHARE / 4096`` cycle in every cycle (``TRK_ALLOW.SHARE`` of the
 channel, 77 at reset, which is 1.88%), and every tracker probe, acquisition
 probes included, pays one cycle for each cycle of its channel time. Training
-and verify reads do not draw on it. The allowance is 0 after reset and
-``TRK_ALLOW.LEVEL`` reads its whole cycles.
+and verify reads do not draw on it. The allowance is 0 after reset, the first
+gain arrives 6 cycles after reset ends, and ``TRK_ALLOW.LEVEL`` reads its whole
+cycles. Bounds and the cap follow a change of the configuration within 4
+cycles.
 
 The channel takes a tracker probe only when the allowance is at least the
 probe's bound ``B``, and a probe's channel time never exceeds ``B``, so the
