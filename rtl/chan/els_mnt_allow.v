@@ -130,6 +130,9 @@ module els_mnt_allow (
   reg al_rose_q;  // CS# has risen since the probe's fall
   reg al_charge_q;
   reg [BOUND_W-1:0] al_left_q;
+  reg [CS_PER_CH-1:0] al_ok_q;
+  reg [CS_PER_CH*BOUND_W-1:0] al_ok_bound_q;  // bound each test was made against
+  reg [CS_PER_CH*CS_MAX_W-1:0] al_ok_cs_max_q;  // and the CS# limit of that bound
 
   wire cs_low = !(&phy_cs_n);
   wire [HI_W-1:0] hmin = cfg_hmin[al_cs_q*CS_HMIN_W+:CS_HMIN_W];
@@ -178,7 +181,7 @@ module els_mnt_allow (
           if (al_grant) begin
             al_state_q <= AL_GRANTED;
             al_cs_q <= al_cs;
-            al_probe_cs_max_q <= al_cs_max_s3[al_cs*CS_MAX_W+:CS_MAX_W];
+            al_probe_cs_max_q <= al_ok_cs_max_q[al_cs*CS_MAX_W+:CS_MAX_W];
           end
         end
         AL_GRANTED: begin
@@ -207,7 +210,6 @@ module els_mnt_allow (
   reg signed [LEVEL_W-1:0] al_level_q;
   reg al_room_q;
 
-  wire [BOUND_W-1:0] cs_bound = al_bound_s3[al_cs*BOUND_W+:BOUND_W];
   wire [ALLOW_LEVEL_W-1:0] level_whole = al_level_q[ALLOW_FRAC+:ALLOW_LEVEL_W];
   wire charge = al_charge_q && (al_left_q != {BOUND_W{1'b0}});
   wire [ALLOW_SHARE_W-1:0] gain = al_room_q ? cfg_allow_share : {ALLOW_SHARE_W{1'b0}};
@@ -223,7 +225,7 @@ module els_mnt_allow (
     end else begin
       al_charge_q <= window;
       if (al_grant && (al_state_q == AL_IDLE)) begin
-        al_left_q <= cs_bound;
+        al_left_q <= al_ok_bound_q[al_cs*BOUND_W+:BOUND_W];
       end else if ((al_state_q == AL_IDLE) && !al_charge_q) begin
         al_left_q <= {BOUND_W{1'b0}};
       end else if (charge) begin
@@ -234,9 +236,32 @@ module els_mnt_allow (
     end
   end
 
+  // GRANT TEST
+  // Registered per CS with the bound it was made against, which keeps the compare off the
+  // arbiter's offer. Outside a probe the level only grows, so a test a cycle old still holds,
+  // and the grant pays that same bound.
+  wire quiet = (al_state_q == AL_IDLE) && !al_grant && !al_charge_q && !al_level_q[LEVEL_W-1];
+
+  generate
+    for (g = 0; g < CS_PER_CH; g = g + 1) begin : g_ok
+      wire [BOUND_W-1:0] bound = al_bound_s3[g*BOUND_W+:BOUND_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          al_ok_q[g] <= 1'b0;
+          al_ok_bound_q[g*BOUND_W+:BOUND_W] <= {BOUND_W{1'b1}};
+          al_ok_cs_max_q[g*CS_MAX_W+:CS_MAX_W] <= {CS_MAX_W{1'b0}};
+        end else begin
+          al_ok_q[g] <= quiet && (level_whole >= {{(ALLOW_LEVEL_W - BOUND_W) {1'b0}}, bound});
+          al_ok_bound_q[g*BOUND_W+:BOUND_W] <= bound;
+          al_ok_cs_max_q[g*CS_MAX_W+:CS_MAX_W] <= al_cs_max_s3[g*CS_MAX_W+:CS_MAX_W];
+        end
+      end
+    end
+  endgenerate
+
   // OUTPUTS
-  assign al_ok = (al_state_q == AL_IDLE) && !al_charge_q && !al_level_q[LEVEL_W-1] &&
-      (level_whole >= {{(ALLOW_LEVEL_W - BOUND_W) {1'b0}}, cs_bound});
+  assign al_ok = al_ok_q[al_cs];
   assign al_probe_cs_max = al_probe_cs_max_q;
   assign al_level = al_level_q[LEVEL_W-1] ? {ALLOW_LEVEL_W{1'b0}} : level_whole;
 
