@@ -18,11 +18,25 @@ module els_train_chk (
     tr_reason,
     tr_ld_valid,
     tr_ld_strobe,
-    tr_ld_early,
-    tr_ld_late,
+    tr_ld_deskew,
+    tr_ld_align,
+    tr_ld_frac,
+    tr_ld_width,
+    tr_ld_kref_e,
+    tr_ld_kref_l,
+    tr_ld_kref_ok,
+    tr_ld_move,
     tr_ld_shift,
     tr_ld_drift_add,
     tr_ts_we,
+    tr_ts_wdata,
+    tw_done,
+    tw_fail,
+    tw_strobe,
+    tw_frac,
+    tw_width,
+    tw_kref_e,
+    tw_kref_l,
     tr_vf_done,
     tr_sw_done,
     tr_busy,
@@ -50,18 +64,35 @@ module els_train_chk (
   input logic [REASON_W-1:0] tr_reason;
   input logic tr_ld_valid;
   input logic [STROBE_W-1:0] tr_ld_strobe;
-  input logic [EYE_W-1:0] tr_ld_early;
-  input logic [EYE_W-1:0] tr_ld_late;
+  input logic [DESKEW_BUS_W-1:0] tr_ld_deskew;
+  input logic [TEMP_W-1:0] tr_ld_align;
+  input logic [FRAC_W-1:0] tr_ld_frac;
+  input logic [TRK_WIDTH_W-1:0] tr_ld_width;
+  input logic [KREF_W-1:0] tr_ld_kref_e;
+  input logic [KREF_W-1:0] tr_ld_kref_l;
+  input logic tr_ld_kref_ok;
+  input logic [EDGE_FX_W-1:0] tr_ld_move;
   input logic tr_ld_shift;
   input logic [DRIFT_W-1:0] tr_ld_drift_add;
   input logic tr_ts_we;
+  input logic [TSET_W-1:0] tr_ts_wdata;
+  input logic tw_done;
+  input logic tw_fail;
+  input logic [STROBE_W-1:0] tw_strobe;
+  input logic [FRAC_W-1:0] tw_frac;
+  input logic [TRK_WIDTH_W-1:0] tw_width;
+  input logic [KREF_W-1:0] tw_kref_e;
+  input logic [KREF_W-1:0] tw_kref_l;
   input logic [CS_PER_CH-1:0] tr_vf_done;
   input logic tr_sw_done;
   input logic [CS_PER_CH-1:0] tr_busy;
   input logic [CS_PER_CH-1:0] tr_invalidate;
   input logic [4:0] tr_job_q;
 
-  localparam [4:0] JB_VERIFY = 5'd13;
+  localparam [4:0] JB_VERIFY = 5'd13;  // values of els_train
+  localparam [4:0] JB_WINDOW = 5'd17;
+  localparam [4:0] JB_IDLE = 5'd0;
+  localparam [4:0] JB_STORE = 5'd4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -112,19 +143,35 @@ module els_train_chk (
   assert property (tr_done |-> tr_reason == TR_OK);
   a_fail_reason :
   assert property (tr_fail |-> tr_reason != TR_OK);
-  a_load_ordered :
-  assert property (tr_ld_valid && !tr_ld_shift |->
-      (tr_ld_early <= tr_ld_strobe) && (tr_ld_strobe <= tr_ld_late));
+  // The tracker takes a load's fields only with its valid, so they change only then
+  a_load_fields_with_valid :
+  assert property (!$stable(
+      {
+        tr_ld_strobe,
+        tr_ld_deskew,
+        tr_ld_align,
+        tr_ld_frac,
+        tr_ld_width,
+        tr_ld_kref_e,
+        tr_ld_kref_l,
+        tr_ld_kref_ok,
+        tr_ld_move
+      }
+  ) |-> tr_ld_valid);
   a_no_load_in_flight :
   assert property (tr_ld_valid || tr_ts_we |-> !in_flight_q);
 
-  // SHORT VERIFY
-  // Verify reads are the short ones, and only a verify round moves the codes by a shift load.
+  // SHORT READS
+  // Verify and window reads are the short ones, and only a verify round moves the codes by a
+  // shift load.
   wire verifying = (tr_job_q == JB_VERIFY);
+  wire windowing = (tr_job_q == JB_WINDOW);
   a_short_in_verify :
-  assert property (tr_op_valid |-> tr_op_short == verifying);
+  assert property (tr_op_valid |-> tr_op_short == (verifying || windowing));
+  a_window_flat :
+  assert property (tr_op_valid && windowing |-> tr_cmp_shift == CMP_SHIFT_NONE);
   a_shift_in_verify :
-  assert property (tr_ld_valid && tr_ld_shift |-> verifying && tr_ld_drift_add != '0);
+  assert property (tr_ld_valid && tr_ld_shift |-> verifying && tr_ld_drift_add == '0);
   c_shift_load :
   cover property (tr_ld_valid && tr_ld_shift);
 
@@ -139,8 +186,40 @@ module els_train_chk (
   a_invalidate_no_load :
   assert property (|tr_invalidate |-> !tr_ld_valid);
 
+  // WINDOW RESULTS
+  // A failed window, a truncated one among them, loads nothing and writes no VALID set before
+  // its job ends. A training load carries the window's strobe.
+  logic window_failed_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_failed_q <= 1'b0;
+    end else if (tw_done && tw_fail) begin
+      window_failed_q <= 1'b1;
+    end else if (tr_job_q == JB_IDLE) begin
+      window_failed_q <= 1'b0;
+    end
+  end
+
+  a_window_in_job :
+  assert property (tw_done |-> windowing);
+  a_failed_window_no_load :
+  assert property (window_failed_q |-> !tr_ld_valid && !(tr_ts_we && tr_ts_wdata[TS_VALID]));
+  wire [STROBE_W-1:0] set_strobe = tr_ts_wdata[TS_STROBE_LSB+:STROBE_W];
+  wire [EYE_W-1:0] set_early = tr_ts_wdata[TS_EARLY_LSB+:EYE_W];
+  wire [EYE_W-1:0] set_late = tr_ts_wdata[TS_LATE_LSB+:EYE_W];
+  a_training_load_window :
+  assert property ((tr_job_q == JB_STORE) |=> tr_ld_valid && !tr_ld_shift && tr_ld_kref_ok &&
+      (tr_ld_strobe == tw_strobe) && (tr_ld_frac == tw_frac) && (tr_ld_width == tw_width) &&
+      (tr_ld_kref_e == tw_kref_e) && (tr_ld_kref_l == tw_kref_l));
+  a_training_set_window :
+  assert property ((tr_job_q == JB_STORE) |=> tr_ts_we && tr_ts_wdata[TS_REF_OK] &&
+      (set_strobe == tw_strobe) && (set_early <= set_strobe) && (set_strobe <= set_late) &&
+      (tr_ts_wdata[TS_FRAC_LSB+:FRAC_W] == tw_frac));
+
   c_fail :
   cover property (tr_fail);
+  c_window_fail :
+  cover property (tw_done && tw_fail);
   c_switch :
   cover property (tr_sw_done);
   c_invalidate :
