@@ -1484,18 +1484,18 @@ and returns to ``PERIOD`` when it ends.
 
 A due probe is picked in an idle slot, in which the queue is empty and no
 burst, training, verify or maintenance op runs. A probe that has waited
-``STARVE`` cycles from its due point without an idle slot is picked at the next
-burst boundary instead, and ``TRK_STARVED`` counts it. A picked probe keeps its
-place until the channel's probe allowance covers its bound (see Probe
-allowance under Drift tracker). That wait is not counted as starvation. Once the allowance is
-there, the probe runs at the next burst boundary, whether the slot is idle or
-not: traffic is held from the point the running burst can take no further
-chained piece, and the channel takes the probe once the sequencer is idle, so
-a probe never waits behind a burst after it has been taken. A picked probe that
-has not been taken is withdrawn when a sleep entry begins (see Entry) or when
-the power manager starts to hold its CS. Its CS then waits for its next due
-point. The result of a probe is dropped when the codes of its CS were loaded or
-written after it was picked.
+``STARVE`` cycles from its due point without an idle slot is picked at the
+next burst boundary instead, and ``TRK_STARVED`` counts it. A picked probe
+keeps its place until the channel's probe allowance covers its bound (see
+Probe allowance under Drift tracker). That wait is not counted as starvation.
+Once the allowance is there, the probe runs at the next burst boundary,
+whether the slot is idle or not: traffic is held from the point the running
+burst can take no further chained piece, and the channel takes the probe once
+the sequencer is idle, so a probe never waits behind a burst after it has been
+taken. A picked probe that has not been taken is withdrawn when a sleep entry
+begins (see Entry) or when the power manager starts to hold its CS. Its CS
+then waits for its next due point. The result of a probe is dropped when the
+codes of its CS were loaded or written after it was picked.
 
 Loop
 ~~~~
