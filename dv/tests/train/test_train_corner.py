@@ -133,7 +133,7 @@ async def train_corner_reset(dut):
     for cs in regions:
         assert await env.read_reg("CS_TR_STATUS", cs) == 0
         assert (await env.read_reg("CS_STROBE", cs)) == 0
-        assert [(await bench.read_set(cs, ratio))["words"] for ratio in (0, 1)] == [[0] * 4] * 2
+        assert [(await bench.read_set(cs, ratio))["words"] for ratio in (0, 1)] == [[0] * rm.TSET_WORDS] * 2
     assert (await env.read_reg("CH0")) & rm.CH_RXDLY_MASK == rm.RESET["CH0"]
     await env.cycles(100)
     late = [phy.bursts[mark:] for phy, mark in zip(env.phy, marks)]

@@ -2,12 +2,13 @@ import cocotb
 
 from env import regmap as rm
 from model import psram_phy as pm
-from train_bench import MB, TrainBench
+from train_bench import MB, WINDOW_READS, TrainBench
 
 PATTERN_PERIODS = 8  # data periods of a 16-byte pattern read
 RETURN_PERIODS = 6  # room the training floor leaves for the last words to return
 RX_DELAY = 10  # longest receive delay the PHY model draws
 PATTERN_BYTES = 16
+WINDOW_BYTES = 8
 
 # CS -> CK ratio and latency count. CS2 runs at clk/4, so its taps per CK still come from clk/2 reads.
 SETTINGS = {0: dict(ck_div=0, lat=6), 2: dict(ck_div=1, lat=4)}
@@ -105,7 +106,10 @@ async def train_cs_floor(dut):
         dut._log.info("CS%d at CS_MAX %d: trained in %d cycles with %d pattern reads, longest CS# low %d cycles",
                       cs, limits[cs], outcome.cycles, len(reads), longest)
         bench.expect_done(outcome, SETTINGS[cs]["ck_div"])
-        short = [burst for burst in reads if burst["bytes_read"] < PATTERN_BYTES]
+        # the window step ends the training with 8-byte reads
+        window = len(reads) - WINDOW_READS
+        short = [burst for index, burst in enumerate(reads)
+                 if burst["bytes_read"] < (PATTERN_BYTES if index < window else WINDOW_BYTES)]
         assert not short, f"CS{cs}: {len(short)} training reads cut at CS_MAX {limits[cs]}, the training floor"
         await bench.expect_centred(cs)
     await bench.traffic(list(SETTINGS), operations=12, max_length=96)

@@ -52,12 +52,13 @@ async def tset_registers(dut):
     for cs in range(rm.NUM_CS):
         for ratio in (0, 1):
             words = (await bench.read_set(cs, ratio))["words"]
-            assert words == [0] * 4, f"set ({cs}, {ratio}) reads {[hex(w) for w in words]} after reset"
+            assert words == [0] * rm.TSET_WORDS, f"set ({cs}, {ratio}) reads {[hex(w) for w in words]} after reset"
 
     written = {}
     for cs in range(rm.NUM_CS):
         for ratio in (0, 1):
-            for word in range(4):
+            # the two reserved words of each set read 0 whatever is written
+            for word in range(rm.TSET_STRIDE // 4):
                 value = rng.getrandbits(32)
                 written[(cs, ratio, word)] = value & rm.TSET_WORD_MASK[word]
                 await env.write_addr(rm.tset_addr(cs, ratio, word), value)
@@ -75,7 +76,8 @@ async def tset_registers(dut):
     for cs in range(rm.NUM_CS):
         for ratio in (0, 1):
             words = (await bench.read_set(cs, ratio))["words"]
-            assert words == [0] * 4, f"set ({cs}, {ratio}) reads {[hex(w) for w in words]} after a second reset"
+            assert words == [0] * rm.TSET_WORDS, \
+                f"set ({cs}, {ratio}) reads {[hex(w) for w in words]} after a second reset"
 
 
 @cocotb.test()
@@ -119,7 +121,8 @@ async def tset_switch(dut):
                           switched.cycles, len(switched.pattern_reads))
             expect_verified(switched)
             expect_loaded(switched, loaded)
-            assert switched.drift == switched.drift_before, \
+            # The verify's reading noise goes into F, so S takes a tap only where C sits near a half
+            assert abs(switched.drift - switched.drift_before) <= 1, \
                 f"CS{cs}: drift term moved from {switched.drift_before} to {switched.drift} on a still eye"
             await bench.expect_centred(cs)
         await bench.traffic(list(regions), operations=8)
