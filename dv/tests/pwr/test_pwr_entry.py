@@ -4,14 +4,14 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from env import regmap as rm
 from env.els_env import pause_generator
 from model import tlm
-from pwr_bench import ALL_HYBRID, PS_ASLEEP, PWR_ACK, REGIONS, SYNC_CYCLES, PwrBench, keep_busy
+from pwr_bench import ALL_HYBRID, PS_ASLEEP, PWR_ACK, REGIONS, PwrBench, keep_busy
 
 ALL_CS = 0xF
 TRAINING_PERIODS = 8  # a training read carries 16 bytes, a verify or probe read 8
 
-# A probe already granted when pwr_req reaches the power manager still runs, so allow the
-# synchronizer and the arbiter's grant before the probes must have stopped.
-PROBE_SLACK = SYNC_CYCLES + 4
+# A probe's CS# falls at most 6 + max(HMIN, 1) cycles after the first rising edge of clk that
+# sees pwr_req high
+PROBE_SLACK = 6
 
 
 def reads_cover(bursts, cs, address):
@@ -51,10 +51,12 @@ async def entry_exit_under_traffic(dut):
         await ClockCycles(dut.clk, 2)
         reads, writes = bench.sb.outstanding()
         assert not reads and not writes, f"pwr_ack rose with {reads} reads and {writes} writes outstanding"
+        # the watch samples at a rising edge, and the PHY numbers the cycle after it one higher
+        rose = bench.watch.first("req_rise", after=request) + 1
         probes = [b for cs in REGIONS for b in bench.bursts(cs, "pattern", request)
-                  if b["start"] > request + PROBE_SLACK]
+                  if b["start"] > rose + PROBE_SLACK + max(env.cs_cfg[cs].hmin, 1)]
         assert not probes, (f"{len(probes)} pattern reads started after pwr_req rose, the first on CS{probes[0]['cs']} "
-                            f"{probes[0]['start'] - request} cycles after it, with {probes[0]['data_periods']} data periods")
+                            f"{probes[0]['start'] - rose} cycles after it, with {probes[0]['data_periods']} data periods")
         await asleep_status(bench)
         for cs in REGIONS:
             assert env.device(cs).state == "hs", f"CS{cs} is {env.device(cs).state} with pwr_ack high"
