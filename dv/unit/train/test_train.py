@@ -792,6 +792,19 @@ for _index in range(8):
 
 
 # INTERPLAY WITH PROBES AND SLEEP
+def split_training(reads):
+    """The reads of one training, its 16-byte reads and the window reads after the last of them,
+    and the 8-byte reads outside it, which are tracker probes."""
+    last = max((index for index, b in enumerate(reads) if b["data_periods"] == LONG_PERIODS),
+               default=None)
+    if last is None:
+        return [], list(reads)
+    window = reads[last + 1:last + 1 + WINDOW_READS]
+    training = [b for b in reads[:last + 1] if b["data_periods"] == LONG_PERIODS] + window
+    ids = {id(b) for b in training}
+    return training, [b for b in reads if id(b) not in ids and b["data_periods"] == PROBE_PERIODS]
+
+
 @cocotb.test()
 async def training_stops_probes(dut):
     env, _ = await full_training(dut, 51, 40)
@@ -806,13 +819,12 @@ async def training_stops_probes(dut):
     end, cycles, since = await env.train(0)
     assert end.ok, f"training with tracking on failed, reason {end.reason}"
     reads = env.pattern_bursts(since)
-    training = [b for b in reads if b["data_periods"] == 8]
-    inside = [b for b in reads if b["data_periods"] == PROBE_PERIODS
-              and training[0]["start"] < b["start"] < training[-1]["end"]]
+    training, probes = split_training(reads)
+    inside = [b for b in probes if training[0]["start"] < b["start"] < training[-1]["end"]]
     assert not inside, f"{len(inside)} probes ran inside the training"
     await env.wait_cycles(1500)
-    after = [b for b in env.pattern_bursts(since) if b["data_periods"] == PROBE_PERIODS
-             and b["start"] > training[-1]["end"]]
+    _, probes = split_training(env.pattern_bursts(since))
+    after = [b for b in probes if b["start"] > training[-1]["end"]]
     assert after, "probes did not resume after the training"
     dut.cfg_trk_en.value = 0
     env.check_phy()
@@ -1195,55 +1207,52 @@ async def enqueue_reads(dut, cs, count, length):
         dut.enq_valid.value = 0
 
 
+PROBE_PERIOD = 150
+PROBE_STARVE = 16
+# B of a probe at clk/2, fixed latency 6 and the bench's CS# limit: (2*6 + 10)*2 + 1 + 36 - 2
+PROBE_BOUND = 79
+ALLOWANCE_FILL = PROBE_BOUND * 4096 // 77  # cycles the reset share takes to pay for one probe
+
+
 def start_tracking(dut):
     # A short starve limit lets a due probe ask for the slot while it is busy
-    dut.cfg_trk_period.value = 150 | (150 << 16)
-    dut.cfg_trk_starve.value = 16 | (16 << 16)
+    dut.cfg_trk_period.value = PROBE_PERIOD | (PROBE_PERIOD << 16)
+    dut.cfg_trk_starve.value = PROBE_STARVE | (PROBE_STARVE << 16)
     dut.cfg_trk_min_eye.value = 4 | (4 << 8)
     dut.cfg_trk_en.value = 3
 
 
 @cocotb.test()
-async def probe_offer_withdrawn_by_training(dut):
+async def probe_waiting_held_by_training(dut):
+    """A probe picked while the allowance is short still waits once the allowance is there, because
+    a training runs."""
     env, _ = await full_training(dut, 53, 40)
-    arb = dut.u_mnt_arb
     start_tracking(dut)
     await env.wait_cycles(400)
     assert [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD and b["data_periods"] == PROBE_PERIODS], \
         "the tracker sent no probe"
 
-    # reads of the trained CS keep the queue busy, so the next probe starves and waits on its
-    # offer for a burst boundary
+    # Probes are due every PROBE_PERIOD cycles, far more often than the allowance pays for, so
+    # one is always picked and waiting for it. Reads of the trained CS keep the queue busy.
     count, length = 8, 256
     cocotb.start_soon(enqueue_reads(dut, 0, count, length))
-    for _ in range(4000):
-        await FallingEdge(dut.clk)
-        if int(arb.ma_valid.value) and int(arb.ma_owner_q.value) == 3 \
-                and not int(arb.sc_mt_ready.value):
-            break
-    else:
-        raise AssertionError("no probe offer waited behind the traffic")
-
-    # training starts while the offer waits, and the offer goes at once
+    await env.wait_cycles(PROBE_PERIOD)
+    level = int(dut.ma_allow_level.value)
+    assert level < PROBE_BOUND, f"allowance at {level} cycles, so no probe waits for it"
     since = env.phy.cycle
     dut.rg_tr_start.value = 1
     await FallingEdge(dut.clk)
     dut.rg_tr_start.value = 0
-    withdrawn = False
-    for _ in range(4):
-        await FallingEdge(dut.clk)
-        if int(dut.tr_lock.value) and not int(arb.ma_valid.value):
-            withdrawn = True
-    assert withdrawn, "the probe offer stayed up under the training lock"
     end, = await env.wait_end(1)
     assert end.ok and end.cs == 0, f"training failed, reason {end.reason}"
     await env.wait_cycles(2000)
 
     reads = env.pattern_bursts(since)
-    training = [b for b in reads if b["data_periods"] == 8]
+    training, probes = split_training(reads)
     assert training, "the training sent no pattern read"
     last = training[-1]
-    probes = [b for b in reads if b["data_periods"] == PROBE_PERIODS]
+    assert last["end"] - training[0]["start"] > ALLOWANCE_FILL, \
+        "the training ended before the allowance could pay for the waiting probe"
     inside = [b for b in probes if training[0]["start"] < b["start"] < last["end"]]
     assert not inside, f"{len(inside)} probes ran inside the training"
     assert [b for b in probes if b["start"] > last["end"]], "probes did not resume after the training"
