@@ -99,10 +99,12 @@ module els_trk_cs (
   localparam integer PEND_W = PEND_FX_W - PRED_FRAC;  // whole taps of Pend
   localparam integer CUT_W = TRK_LOOP_W - (TRK_LOOP_FRAC - PRED_FRAC);  // F cut to 1/256 tap
   localparam integer MIX_W = PEND_FX_W + 2;  // Pend + F in 1/256 tap
+  localparam integer MIX_SPLIT_W = MIX_W / 2;  // low part of a carry-select sum
   localparam integer WHOLE_W = MIX_W - PRED_FRAC + 1;  // taps of F in an apply
   localparam integer POS_W = WHOLE_W + 1;  // code plus offset before clamping
   localparam integer MOVED_W = STROBE_W + 2;
   localparam integer SUM_W = TRK_LOOP_W + 2;
+  localparam integer SPLIT_W = SUM_W / 2;  // low part of a carry-select sum, as wide as the high
   localparam integer DRIFT_SUM_W = DRIFT_W + 4;
   localparam integer OFFSET_W = 16;
   localparam signed [MIX_W-1:0] HALF_TAP = 1 <<< (PRED_FRAC - 1);
@@ -248,6 +250,7 @@ module els_trk_cs (
   reg signed [MIX_W-1:0] dt_est_q;
 
   wire lp_add_valid;
+  wire lp_add_due;
   wire [TRK_LOOP_W-1:0] lp_add;
   wire [TRK_RATE_W-1:0] lp_rate;
   wire [TRK_WIDTH_W-1:0] lp_width;
@@ -266,46 +269,97 @@ module els_trk_cs (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PENDING OFFSET AND THE ROUNDING OF C
-  // Pend = P - REF at full precision, 0 while the reference is awaited. Each
-  // sum below comes straight from registers, with its constant folded in, so
-  // the move decision sees one adder.
-  wire dt_pend_active = pd_en & pred_valid & dt_ref_valid_q & dt_valid_q;
-  wire signed [MIX_W-1:0] dt_pred_ext = dt_pend_active ? $signed(
+  // Pend = P - REF at full precision, 0 while the reference is awaited. The
+  // sums take P and REF whether or not Pend is active, and pd_en, which comes
+  // late from the registers, picks between them and F alone after the adders.
+  wire dt_pend_ready = pred_valid & dt_ref_valid_q & dt_valid_q;
+  wire dt_pend_active = pd_en & dt_pend_ready;
+  wire signed [MIX_W-1:0] dt_pred_ext = $signed(
       {{(MIX_W - PRED_W) {pred_value[PRED_W-1]}}, pred_value}
-  ) : {MIX_W{1'b0}};
-  wire signed [MIX_W-1:0] dt_ref_ext = dt_pend_active ? $signed(
-      {{(MIX_W - REF_W) {dt_ref_q[REF_W-1]}}, dt_ref_q}
-  ) : {MIX_W{1'b0}};
+  );
+  wire signed [MIX_W-1:0] dt_ref_ext = $signed({{(MIX_W - REF_W) {dt_ref_q[REF_W-1]}}, dt_ref_q});
   wire signed [MIX_W-1:0] dt_cut_ext = $signed(
       {{(MIX_W - CUT_W) {dt_offset_q[TRK_LOOP_W-1]}}, dt_offset_q[TRK_LOOP_W-1:TRK_LOOP_W-CUT_W]}
   );
+  wire signed [MIX_W-1:0] dt_pend_all = dt_pred_ext - dt_ref_ext;
+  wire signed [MIX_W-1:0] dt_mix_all = dt_pred_ext - dt_ref_ext + dt_cut_ext;
   /* verilator lint_off UNUSEDSIGNAL */
   // Pend fits its register, the top guard bits are for the sums with F
-  wire signed [MIX_W-1:0] dt_pend_fx = dt_pred_ext - dt_ref_ext;
+  wire signed [MIX_W-1:0] dt_pend_fx = dt_pend_active ? dt_pend_all : {MIX_W{1'b0}};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [MIX_W-1:0] dt_pend_high = dt_pred_ext - dt_ref_ext - HALF_TAP;  // Pend - 1/2
-  wire signed [MIX_W-1:0] dt_pend_low = dt_pred_ext - dt_ref_ext + HALF_TAP;  // Pend + 1/2
-  wire signed [MIX_W-1:0] dt_mix = dt_pred_ext - dt_ref_ext + dt_cut_ext;  // X = Pend + F
-  wire signed [MIX_W-1:0] dt_mix_high = dt_pred_ext - dt_ref_ext + dt_cut_ext - HALF_TAP;
-  wire signed [MIX_W-1:0] dt_mix_low = dt_pred_ext - dt_ref_ext + dt_cut_ext + HALF_TAP;
-  wire dt_x_up = ~dt_mix_high[MIX_W-1];  // X >= 1/2
-  wire dt_x_down = dt_mix_low[MIX_W-1];  // X < -1/2
-  wire dt_pend_up = ~dt_pend_high[MIX_W-1];  // Pend >= 1/2
-  wire dt_pend_down = dt_pend_low[MIX_W-1];  // Pend < -1/2
+  wire signed [MIX_W-1:0] dt_mix = dt_pend_active ? dt_mix_all : dt_cut_ext;  // X = Pend + F
+
+  // Whole taps of Pend and X, as floor(value + 1/2)
   /* verilator lint_off UNUSEDSIGNAL */
   // Whole taps only, and the top guard bits of a Pend that always fits
-  wire signed [MIX_W-1:0] dt_pend_round = dt_pend_low;
-  wire signed [MIX_W-1:0] dt_mix_round = dt_mix_low;
+  wire signed [MIX_W-1:0] dt_pend_round = dt_pred_ext - dt_ref_ext + HALF_TAP;
+  wire signed [MIX_W-1:0] dt_mix_round = dt_pred_ext - dt_ref_ext + dt_cut_ext + HALF_TAP;
+  wire signed [MIX_W-1:0] dt_cut_round = dt_cut_ext + HALF_TAP;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [PEND_W-1:0] dt_pend_whole = dt_pend_round[PEND_FX_W-1:PRED_FRAC];
-  wire signed [WHOLE_W-1:0] dt_mix_whole = $signed(
+  wire signed [PEND_W-1:0] dt_pend_round_whole = dt_pend_round[PEND_FX_W-1:PRED_FRAC];
+  wire dt_pend_zero = (dt_pend_round_whole == {PEND_W{1'b0}});
+  wire signed [PEND_W-1:0] dt_pend_whole = dt_pend_active ? dt_pend_round_whole : {PEND_W{1'b0}};
+  wire signed [WHOLE_W-1:0] dt_mix_whole = dt_pend_active ? $signed(
       {dt_mix_round[MIX_W-1], dt_mix_round[MIX_W-1:PRED_FRAC]}
+  ) : $signed(
+      {dt_cut_round[MIX_W-1], dt_cut_round[MIX_W-1:PRED_FRAC]}
   );
-  wire dt_pend_zero = (dt_pend_whole == {PEND_W{1'b0}});
 
   // F >= 1/2 and F < -1/2 are read from the top bits of F alone
   wire dt_offset_up = ~dt_offset_q[TRK_LOOP_W-1] & (|dt_offset_q[TRK_LOOP_W-2:HALF_LSB]);
   wire dt_offset_down = dt_offset_q[TRK_LOOP_W-1] & ~(&dt_offset_q[TRK_LOOP_W-2:HALF_LSB]);
+
+  // The decision takes its compares from sums that include Pend whether or
+  // not it is active, and picks them with pd_en last. Without Pend, X is F
+  // cut to 1/256 tap, whose compares with one half are those of F itself.
+  // Each compare is the sign of P - REF (+ F) + constant, summed in
+  // carry-save form and finished by a carry-select adder, because synthesis
+  // otherwise chains two ripple adders here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the sign of a compare is kept
+  function mix_sign;
+    input [MIX_W-1:0] first;
+    input [MIX_W-1:0] second;
+    input [MIX_W-1:0] third;
+    input [MIX_W-1:0] fourth;
+    reg [MIX_W-1:0] bits;
+    reg [MIX_W-1:0] carries;
+    reg [MIX_W-1:0] sum_bits;
+    reg [MIX_W-1:0] sum_carries;
+    reg [MIX_SPLIT_W:0] low;
+    reg [MIX_W-MIX_SPLIT_W-1:0] high_zero;
+    reg [MIX_W-MIX_SPLIT_W:0] high_one;
+    begin
+      bits = first ^ second ^ third;
+      carries = {
+        (first[MIX_W-2:0] & second[MIX_W-2:0]) | (first[MIX_W-2:0] & third[MIX_W-2:0]) |
+          (second[MIX_W-2:0] & third[MIX_W-2:0]),
+        1'b0
+      };
+      sum_bits = bits ^ carries ^ fourth;
+      sum_carries = {
+        (bits[MIX_W-2:0] & carries[MIX_W-2:0]) | (bits[MIX_W-2:0] & fourth[MIX_W-2:0]) |
+          (carries[MIX_W-2:0] & fourth[MIX_W-2:0]),
+        1'b0
+      };
+      low = {1'b0, sum_bits[MIX_SPLIT_W-1:0]} + {1'b0, sum_carries[MIX_SPLIT_W-1:0]};
+      high_zero = sum_bits[MIX_W-1:MIX_SPLIT_W] + sum_carries[MIX_W-1:MIX_SPLIT_W];
+      high_one = {sum_bits[MIX_W-1:MIX_SPLIT_W], 1'b1} + {sum_carries[MIX_W-1:MIX_SPLIT_W], 1'b1};
+      mix_sign = low[MIX_SPLIT_W] ? high_one[MIX_W-MIX_SPLIT_W] : high_zero[MIX_W-MIX_SPLIT_W-1];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // -REF is its complement plus one, which joins the constant
+  wire [MIX_W-1:0] dt_ref_not = ~dt_ref_ext;
+  wire dt_pend_high_neg = mix_sign(dt_pred_ext, dt_ref_not, {MIX_W{1'b0}}, 1 - HALF_TAP);
+  wire dt_pend_low_neg = mix_sign(dt_pred_ext, dt_ref_not, {MIX_W{1'b0}}, 1 + HALF_TAP);
+  wire dt_mix_high_neg = mix_sign(dt_pred_ext, dt_ref_not, dt_cut_ext, 1 - HALF_TAP);
+  wire dt_mix_low_neg = mix_sign(dt_pred_ext, dt_ref_not, dt_cut_ext, 1 + HALF_TAP);
+  wire dt_x_up_on = dt_pend_ready ? ~dt_mix_high_neg : dt_offset_up;  // X >= 1/2
+  wire dt_x_down_on = dt_pend_ready ? dt_mix_low_neg : dt_offset_down;  // X < -1/2
+  wire dt_pend_up_on = dt_pend_ready & ~dt_pend_high_neg;  // Pend >= 1/2
+  wire dt_pend_down_on = dt_pend_ready & dt_pend_low_neg;  // Pend < -1/2
 
   // ACTION OF THIS CYCLE
   // One code update per cycle. A load or firmware write wins, then the whole
@@ -334,10 +388,22 @@ module els_trk_cs (
   wire dt_own_reading = dt_own_result & ~res_bad;
   wire dt_update = boundary | (res_any & ~dt_own_reading) | (lp_done & idle_slot);
 
-  wire dt_up = dt_x_up & (dt_strobe_q != CODE_MAX);
-  wire dt_down = dt_x_down & (dt_strobe_q != CODE_MIN);
-  wire dt_pass_fwd = ~dt_up & ~dt_down & dt_pend_up & dt_offset_down;
-  wire dt_pass_back = ~dt_up & ~dt_down & dt_pend_down & dt_offset_up;
+  // The outcome is formed with Pend active and with it off, and pd_en picks
+  // one, which keeps it off the adders and the strobe compares.
+  wire dt_strobe_top = (dt_strobe_q == CODE_MAX);
+  wire dt_strobe_bottom = (dt_strobe_q == CODE_MIN);
+  wire dt_up_on = dt_x_up_on & ~dt_strobe_top;
+  wire dt_down_on = dt_x_down_on & ~dt_strobe_bottom;
+  wire dt_up_off = dt_offset_up & ~dt_strobe_top;
+  wire dt_down_off = dt_offset_down & ~dt_strobe_bottom;
+  wire dt_pass_fwd_on = ~dt_up_on & ~dt_down_on & dt_pend_up_on & dt_offset_down;
+  wire dt_pass_back_on = ~dt_up_on & ~dt_down_on & dt_pend_down_on & dt_offset_up;
+  wire dt_up = pd_en ? dt_up_on : dt_up_off;
+  wire dt_down = pd_en ? dt_down_on : dt_down_off;
+  wire dt_pend_up = pd_en & dt_pend_up_on;
+  wire dt_pend_down = pd_en & dt_pend_down_on;
+  wire dt_pass_fwd = pd_en & dt_pass_fwd_on;
+  wire dt_pass_back = pd_en & dt_pass_back_on;
   wire dt_step_work = dt_up | dt_down | dt_pass_fwd | dt_pass_back;
   wire dt_do_step = dt_update & ~dt_hold & ~lp_add_valid & dt_step_work;
   wire dt_move_up = dt_do_step & dt_up;
@@ -488,38 +554,120 @@ module els_trk_cs (
   };
 
   // CANDIDATE SUMS
-  // Every candidate comes from registers alone, and the update of this cycle only selects
-  // among them, which keeps the tap-move decision off the adders.
-  wire signed [SUM_W-1:0] dt_offset_base = $signed(
-      {{(SUM_W - TRK_LOOP_W) {dt_offset_q[TRK_LOOP_W-1]}}, dt_offset_q}
-  ) + (dt_accrue ? dt_rate_ext : {SUM_W{1'b0}});
-  wire signed [SUM_W-1:0] dt_sum_apply = dt_offset_base - dt_whole_loop;
-  wire signed [SUM_W-1:0] dt_sum_add = dt_offset_base + dt_add_ext;
-  wire signed [SUM_W-1:0] dt_sum_move = dt_offset_base + dt_move_ext;
-  wire signed [SUM_W-1:0] dt_sum_minus = dt_offset_base - LOOP_TAP;
-  wire signed [SUM_W-1:0] dt_sum_plus = dt_offset_base + LOOP_TAP;
-  reg signed [SUM_W-1:0] dt_offset_sum;
+  // Each candidate adds F, V and one more term in carry-save form ahead of a
+  // carry-select adder, and is held to the range of F on its own. The load,
+  // apply and loop terms are picked by decodes of registers before the adder,
+  // and only the tap moves select late, after it. The adders are written as
+  // gates on purpose: synthesis shares sum operators under a select, which
+  // puts the tap-move decision in front of a carry chain.
+  // Carry chain written as gates, from a carry in to the top bit
+  function [SUM_W-SPLIT_W-1:0] chain;
+    input [SUM_W-SPLIT_W-1:0] first;
+    input [SUM_W-SPLIT_W-1:0] second;
+    input carry_in;
+    integer bit_index;
+    reg carry;
+    begin
+      carry = carry_in;
+      for (bit_index = 0; bit_index < SUM_W - SPLIT_W; bit_index = bit_index + 1) begin
+        chain[bit_index] = first[bit_index] ^ second[bit_index] ^ carry;
+        carry = (first[bit_index] & second[bit_index]) | (first[bit_index] & carry) |
+            (second[bit_index] & carry);
+      end
+    end
+  endfunction
 
+  // Carry out of the low part
+  function chain_out;
+    input [SPLIT_W-1:0] first;
+    input [SPLIT_W-1:0] second;
+    input carry_in;
+    integer bit_index;
+    reg carry;
+    begin
+      carry = carry_in;
+      for (bit_index = 0; bit_index < SPLIT_W; bit_index = bit_index + 1) begin
+        carry = (first[bit_index] & second[bit_index]) | (first[bit_index] & carry) |
+            (second[bit_index] & carry);
+      end
+      chain_out = carry;
+    end
+  endfunction
+
+  function [SUM_W-1:0] sum3;
+    input [SUM_W-1:0] first;
+    input [SUM_W-1:0] second;
+    input [SUM_W-1:0] third;
+    input carry_in;
+    reg [SUM_W-2:0] carries;
+    reg [SUM_W-1:0] bits;
+    reg [SUM_W-1:0] shifted;
+    reg low_carry;
+    begin
+      carries = (first[SUM_W-2:0] & second[SUM_W-2:0]) | (first[SUM_W-2:0] & third[SUM_W-2:0]) |
+          (second[SUM_W-2:0] & third[SUM_W-2:0]);
+      bits = first ^ second ^ third;
+      shifted = {carries, carry_in};
+      low_carry = chain_out(bits[SPLIT_W-1:0], shifted[SPLIT_W-1:0], 1'b0);
+      sum3 = {
+        low_carry ? chain(
+            bits[SUM_W-1:SPLIT_W], shifted[SUM_W-1:SPLIT_W], 1'b1
+        ) : chain(
+            bits[SUM_W-1:SPLIT_W], shifted[SUM_W-1:SPLIT_W], 1'b0
+        ),
+        chain(bits[SPLIT_W-1:0], shifted[SPLIT_W-1:0], 1'b0)
+      };
+    end
+  endfunction
+
+  // The limits are the range of F, so its guard bits tell an overflow without a compare
+  function [TRK_LOOP_W-1:0] loop_held;
+    input [SUM_W-1:0] sum;
+    reg [SUM_W-TRK_LOOP_W:0] top;
+    begin
+      top = sum[SUM_W-1:TRK_LOOP_W-1];
+      if (~top[SUM_W-TRK_LOOP_W] & (|top)) begin
+        loop_held = LOOP_MAX[TRK_LOOP_W-1:0];
+      end else if (top[SUM_W-TRK_LOOP_W] & ~(&top)) begin
+        loop_held = LOOP_MIN[TRK_LOOP_W-1:0];
+      end else begin
+        loop_held = sum[TRK_LOOP_W-1:0];
+      end
+    end
+  endfunction
+
+  wire [SUM_W-1:0] dt_offset_ext = {
+    {(SUM_W - TRK_LOOP_W) {dt_offset_q[TRK_LOOP_W-1]}}, dt_offset_q
+  };
+  wire [SUM_W-1:0] dt_accrual = dt_accrue ? dt_rate_ext : {SUM_W{1'b0}};
+  reg [SUM_W-1:0] dt_early_term;
+
+  // The picks leave out the reload terms of the action decode: a set load or
+  // firmware write replaces F whatever the sum, and a verify move wins here.
+  wire dt_term_move = dt_do_shift;
+  wire dt_term_whole = dt_apply_go_q;
+  wire dt_term_add = lp_add_due & ~dt_apply_busy & ~(dt_apply_q & dt_ref_idle);
+
+  // The apply subtracts its taps as the complement plus a carry in
   always @(*) begin
-    if (dt_do_shift) begin
-      dt_offset_sum = dt_sum_move;
-    end else if (dt_do_apply) begin
-      dt_offset_sum = dt_sum_apply;
-    end else if (lp_add_valid) begin
-      dt_offset_sum = dt_sum_add;
-    end else if (dt_offset_minus) begin
-      dt_offset_sum = dt_sum_minus;
-    end else if (dt_offset_plus) begin
-      dt_offset_sum = dt_sum_plus;
+    if (dt_term_move) begin
+      dt_early_term = dt_move_ext;
+    end else if (dt_term_whole) begin
+      dt_early_term = ~dt_whole_loop;
+    end else if (dt_term_add) begin
+      dt_early_term = dt_add_ext;
     end else begin
-      dt_offset_sum = dt_offset_base;
+      dt_early_term = {SUM_W{1'b0}};
     end
   end
 
-  // The limits are the range of F, so its guard bits tell an overflow without a compare
-  wire [SUM_W-TRK_LOOP_W:0] dt_offset_top = dt_offset_sum[SUM_W-1:TRK_LOOP_W-1];
-  wire dt_offset_high = ~dt_offset_top[SUM_W-TRK_LOOP_W] & (|dt_offset_top);
-  wire dt_offset_low = dt_offset_top[SUM_W-TRK_LOOP_W] & ~(&dt_offset_top);
+  wire dt_early_carry = ~dt_term_move & dt_term_whole;
+  wire [SUM_W-1:0] dt_sum_early = sum3(dt_offset_ext, dt_accrual, dt_early_term, dt_early_carry);
+  wire [SUM_W-1:0] dt_sum_minus = sum3(dt_offset_ext, dt_accrual, -LOOP_TAP, 1'b0);
+  wire [SUM_W-1:0] dt_sum_plus = sum3(dt_offset_ext, dt_accrual, LOOP_TAP, 1'b0);
+  wire [TRK_LOOP_W-1:0] dt_held_early = loop_held(dt_sum_early);
+  wire [TRK_LOOP_W-1:0] dt_held_minus = loop_held(dt_sum_minus);
+  wire [TRK_LOOP_W-1:0] dt_held_plus = loop_held(dt_sum_plus);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -528,12 +676,12 @@ module els_trk_cs (
       dt_offset_q <= dt_frac_loop;
     end else if (dt_do_fw) begin
       dt_offset_q <= {TRK_LOOP_W{1'b0}};
-    end else if (dt_offset_high) begin
-      dt_offset_q <= LOOP_MAX[TRK_LOOP_W-1:0];
-    end else if (dt_offset_low) begin
-      dt_offset_q <= LOOP_MIN[TRK_LOOP_W-1:0];
+    end else if (dt_offset_minus) begin
+      dt_offset_q <= dt_held_minus;
+    end else if (dt_offset_plus) begin
+      dt_offset_q <= dt_held_plus;
     end else begin
-      dt_offset_q <= dt_offset_sum[TRK_LOOP_W-1:0];
+      dt_offset_q <= dt_held_early;
     end
   end
 
@@ -580,7 +728,7 @@ module els_trk_cs (
           dt_drift_q <= drift_sum(dt_drift_q, {DRIFT_SUM_W{1'b1}});
         end
         // The alignment code advances once a prediction rounds to no whole tap
-        if (dt_pend_active && dt_pend_zero) begin
+        if (pd_en && dt_pend_ready && dt_pend_zero) begin
           dt_align_q <= pred_code;
         end
       end
@@ -641,6 +789,7 @@ module els_trk_cs (
       .res_side         (res_side),
       .res_reading      (res_reading),
       .lp_add_valid     (lp_add_valid),
+      .lp_add_due       (lp_add_due),
       .lp_add           (lp_add),
       .lp_rate          (lp_rate),
       .lp_width         (lp_width),

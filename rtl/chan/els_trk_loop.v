@@ -26,6 +26,7 @@ module els_trk_loop (
     res_side,
     res_reading,
     lp_add_valid,
+    lp_add_due,
     lp_add,
     lp_rate,
     lp_width,
@@ -128,6 +129,7 @@ module els_trk_loop (
 
   // LOOP STATE
   output wire lp_add_valid;
+  output wire lp_add_due;  // a step waits to change F
   output wire [TRK_LOOP_W-1:0] lp_add;
   output wire [TRK_RATE_W-1:0] lp_rate;
   output wire [TRK_WIDTH_W-1:0] lp_width;
@@ -614,6 +616,7 @@ module els_trk_loop (
 
   // OUTPUTS
   assign lp_add_valid = dt_add_go & ~reload;
+  assign lp_add_due = (dt_upd_q == UPD_ADD);
   assign lp_add = dt_pos_step_q;
   assign lp_rate = dt_rate_q;
   assign lp_width = dt_width_q;
