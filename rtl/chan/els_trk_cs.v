@@ -785,6 +785,7 @@ module els_trk_cs (
       .pending_d        (dt_pend_q),
       .offset           (dt_offset_q),
       .hold             (dt_hold),
+      .accrue           (dt_accrue),
       .res_valid        (dt_own_reading),
       .res_side         (res_side),
       .res_reading      (res_reading),

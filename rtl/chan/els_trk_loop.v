@@ -22,6 +22,7 @@ module els_trk_loop (
     pending_d,
     offset,
     hold,
+    accrue,
     res_valid,
     res_side,
     res_reading,
@@ -121,6 +122,7 @@ module els_trk_loop (
   input wire [TRK_LOOP_W-1:0] offset;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire hold;
+  input wire accrue;  // V runs into F, the CS is VALID and TRACKED
 
   // READING
   input wire res_valid;
@@ -480,21 +482,24 @@ module els_trk_loop (
   reg dt_window_end_q;
   reg signed [ACQ_SUM_W-1:0] dt_window_rate_q;
   reg dt_window_add_q;
+  reg dt_window_shut_q;  // the window of this acquisition has closed
 
   wire dt_run_over = dt_over_up_q | dt_over_down_q;
   wire dt_run_same = (dt_run_q != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_up_q == dt_over_up_q);
   wire [TRK_ACQ_RUN_W-1:0] dt_run_next = !dt_run_over ? {TRK_ACQ_RUN_W{1'b0}} :
       dt_run_same ? dt_run_q + 1'b1 : {{(TRK_ACQ_RUN_W - 1) {1'b0}}, 1'b1};
-  wire dt_run_full = (cfg_acq_run != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_next == cfg_acq_run);
+  wire dt_run_full = (cfg_acq_run != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_next >= cfg_acq_run);
   wire dt_run_step = dt_add_go & ~dt_acq_q & ~reload;
   wire dt_persist_start = (dt_upd_q == UPD_CHECK) & dt_start_q & ~reload;
   wire dt_acq_begin = ld_set | fw_we | dt_persist_start;
   wire dt_settle_zero = (cfg_acq_settle == {TRK_ACQ_SETTLE_W{1'b0}});
   wire [WINDOW_W-1:0] dt_window_len = ~(WINDOW_ONES << cfg_acq_len);
   wire dt_acq_step = dt_add_go & dt_acq_q & dt_acquiring_q & ~reload;
-  wire dt_open = dt_acq_step & ~dt_window_q &
+  // A reading worked in after the window closed, while V still waits for A,
+  // must not open it again
+  wire dt_open = dt_acq_step & ~dt_window_q & ~dt_window_shut_q &
       ({1'b0, dt_settle_q} + 1'b1 >= {1'b0, cfg_acq_settle});
-  wire dt_window_done = dt_window_q & (dt_window_count_q == {WINDOW_W{1'b0}});
+  wire dt_window_done = dt_window_q & accrue & (dt_window_count_q == {WINDOW_W{1'b0}});
   wire signed [ACQ_SUM_W:0] dt_acc_sum = $signed(
       {dt_acc_q[ACQ_SUM_W-1], dt_acc_q}
   ) + $signed(
@@ -520,6 +525,7 @@ module els_trk_loop (
       dt_window_end_q <= 1'b0;
       dt_window_rate_q <= {ACQ_SUM_W{1'b0}};
       dt_window_add_q <= 1'b0;
+      dt_window_shut_q <= 1'b0;
     end else begin
       // The window's end takes two stages: the shift by LEN, then the add to V
       dt_window_end_q <= dt_window_done & ~dt_acq_begin;
@@ -542,6 +548,7 @@ module els_trk_loop (
       if (dt_acq_begin) begin
         dt_acquiring_q <= 1'b1;
         dt_window_q <= dt_settle_zero;
+        dt_window_shut_q <= 1'b0;
         dt_settle_q <= {TRK_ACQ_SETTLE_W{1'b0}};
         dt_acc_q <= {ACQ_SUM_W{1'b0}};
         dt_window_count_q <= dt_window_len;
@@ -549,12 +556,14 @@ module els_trk_loop (
         if (dt_window_add_q) begin
           dt_acquiring_q <= 1'b0;
         end
+        // The window counts only the cycles in which V runs into F
         if (dt_window_done) begin
           dt_window_q <= 1'b0;
+          dt_window_shut_q <= 1'b1;
         end else if (dt_open) begin
           dt_window_q <= 1'b1;
           dt_window_count_q <= dt_window_len;
-        end else if (dt_window_q) begin
+        end else if (dt_window_q && accrue) begin
           dt_window_count_q <= dt_window_count_q - 1'b1;
         end
         if (dt_acq_step && !dt_window_q) begin

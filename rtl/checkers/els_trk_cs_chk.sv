@@ -323,10 +323,11 @@ module els_trk_cs_chk (
   logic window_full_q;
   wire acq_begin = dt_do_set || dt_do_fw || lp_acq_start;
   wire signed [63:0] window_len = longint'(1) << cfg_trk_acq_len;
+  // The window counts the cycles in which V runs into F
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) window_cycles <= 0;
     else if (!lp_window) window_cycles <= 0;
-    else window_cycles <= window_cycles + 1;
+    else if (dt_accrue) window_cycles <= window_cycles + 1;
   end
   logic acq_before_q;
   logic window_before_q;
@@ -366,6 +367,18 @@ module els_trk_cs_chk (
   assert property (window_before_q && !lp_window && !begin_before_q |-> window_cycles_before_q + 1 == window_len);
   a_window_inside_acq :
   assert property (lp_window |-> lp_acquiring);
+  // One window per acquisition, even for a reading worked in after it closed
+  logic window_seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_seen_q <= 1'b0;
+    else if (acq_begin) window_seen_q <= 1'b0;
+    else if (lp_window) window_seen_q <= 1'b1;
+  end
+  a_window_once :
+  assert property (lp_window && !window_before_q |-> !window_seen_q);
+  // After a firmware write the acquisition waits for the load that tracks the CS again
+  a_acq_held_untracked :
+  assert property (disable iff (span_off) lp_acquiring && !dt_accrue |=> lp_acquiring);
   a_window_end_in_acq :
   assert property (lp_window_end |-> lp_acquiring);
   a_window_open_at_start :

@@ -74,6 +74,17 @@ class CsModel:
         self.ref_count = [0, 0]
         self.start()
 
+    def fw_write(self, strobe):
+        """A firmware write of the live codes, with the predictor off."""
+        self.strobe = strobe
+        self.offset = 0
+        self.rate = 0
+        self.kref = [0, 0]
+        self.kref_ok = [False, False]
+        self.ref_sum = [0, 0]
+        self.ref_count = [0, 0]
+        self.start()
+
     def start(self):
         self.acquiring = True
         self.window = self.cfg.acq_settle == 0
@@ -123,7 +134,7 @@ class CsModel:
             else:
                 self.run = 1
             self.run_up = error > thresh
-            if self.cfg.acq_run and self.run == self.cfg.acq_run:
+            if self.cfg.acq_run and self.run >= self.cfg.acq_run:
                 self.start()
         return error
 

@@ -266,3 +266,93 @@ async def tap_passes_to_loop(dut):
         await bench.wait(4)
         bench.check(f"update {index}")
     assert model.moves == dict(pend=0, loop=0, passed=1), f"the model made {model.moves}"
+
+
+@cocotb.test()
+async def reading_across_window_end(dut):
+    """A reading that arrives while the CS acquires and is worked in around the end of the window takes the
+    acquisition's rules, and V takes the window's sum once. The second reading's result is swept across the end."""
+    import copy
+    settings = Settings(acq_len=8, acq_settle=0, acq_run=0, acq_pos_shift=1)
+    window = 1 << settings.acq_len
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    for result_at in range(window - 8, window + 2):
+        # a firmware write clears V, so F moves only by the readings
+        await bench.pulse(fw_we=1, fw_strobe=100, fw_valid=1)
+        model.fw_write(100)
+        # the load is sampled at the first clock edge of this pulse, which counts as edge 0
+        await bench.pulse(ld_valid=1, ld_shift=0, ld_strobe=100, ld_frac=0, ld_width=10 * 256, ld_kref_e=0,
+                          ld_kref_l=0, ld_kref_ok=1)
+        model.set_load(100, 0, 10 * 256, 0, 0, 1)
+        await bench.wait(30)
+        model.reading(False, (model.edge(False) + 32) >> 5)
+        await bench.pulse(res_done=1, res_any=1, res_side=0, res_reading=unsigned((model.edge(False) + 32) >> 5, 13))
+        await bench.wait(result_at - 31)
+        # the result is sampled at edge result_at + 1
+        x = (model.edge(True) + 40) >> 5
+        inside = copy.deepcopy(model)
+        inside.reading(True, x)
+        inside.window_end()
+        outside = copy.deepcopy(model)
+        outside.window = False
+        outside.reading(True, x)
+        outside.window_end()
+        await bench.pulse(res_done=1, res_any=1, res_side=1, res_reading=unsigned(x, 13))
+        await bench.wait(window + 20)
+        rate = signed(dut.cs_rate.value, 16)
+        assert int(dut.cs_acq.value) == 0, f"result at {result_at}: still acquiring"
+        assert rate in (inside.rate, outside.rate), \
+            f"result at {result_at}: V {rate}, model {inside.rate} or {outside.rate}"
+        await bench.wait(2 * window)
+        assert signed(dut.cs_rate.value, 16) == rate, \
+            f"result at {result_at}: V moved from {rate} to {signed(dut.cs_rate.value, 16)} after the window"
+
+
+@cocotb.test()
+async def write_holds_acquisition(dut):
+    """A firmware write starts an acquisition that waits, with TRK_EST.ACQ at 1, until a load makes the CS
+    tracked again, also when SETTLE = 0 opens the window at once; the load's own acquisition then ends after 2^LEN
+    cycles."""
+    settings = Settings(acq_len=4, acq_settle=0, acq_run=0)
+    bench = Bench(dut, settings)
+    await bench.start()
+    await bench.set_load(90)
+    await bench.wait(40)
+    bench.model.window_end()
+    bench.check("after the load's window", ["acq", "rate"])
+    await bench.pulse(fw_we=1, fw_strobe=77, fw_valid=1)
+    bench.model.fw_write(77)
+    await bench.wait(200)
+    bench.check("long after the write", ["acq", "rate", "strobe", "kref_ok"])
+    await bench.set_load(80)
+    bench.check("after the next load", ["acq", "strobe"])
+    await bench.wait(40)
+    bench.model.window_end()
+    bench.check("after its window", ["acq", "rate"])
+
+
+@cocotb.test()
+async def run_longer_than_lowered_run(dut):
+    """A run that is already longer than RUN, after RUN was lowered, starts an acquisition at its next reading over
+    THRESH."""
+    settings = Settings(acq_len=0, acq_settle=0, acq_run=8, acq_thresh=12, rate_shift=31, pos_shift=3)
+    bench = Bench(dut, settings)
+    await bench.start()
+    await bench.set_load(100, width=10 * 256)
+    await bench.wait(8)
+    bench.model.window_end()
+    dut.cfg_trk_acq_len.value = 12
+    settings.acq_len = 12
+    for index in range(5):
+        late = index % 2 == 1
+        await bench.reading(late, (bench.model.edge(late) + 300) >> 5)
+        await bench.wait(READING_GAP)
+        bench.check(f"reading {index}", ["acq", "offset"])
+    assert bench.model.run == 5 and not bench.model.acquiring
+    dut.cfg_trk_acq_run.value = 3
+    settings.acq_run = 3
+    await bench.reading(True, (bench.model.edge(True) + 300) >> 5)
+    bench.check("reading after RUN was lowered", ["acq", "offset", "rate"])
+    assert bench.model.acquiring, "the model did not start an acquisition"
