@@ -1173,9 +1173,9 @@ Loads and writes
      - the estimate is applied at once
    * - firmware write of the live codes
      - S from the write, ``F = 0``, ``V = 0``, neither reference taken, and
-       TRACKED cleared. An acquisition starts, and it proceeds once a
-       training or set load makes the CS tracked again (which starts a new
-       one).
+       TRACKED cleared. An acquisition starts and waits, with
+       ``TRK_EST.ACQ`` at 1, until a training or set load makes the CS
+       tracked again and starts a new one (see Acquisition).
    * - reset
      - every part 0, neither reference taken, no acquisition
 
@@ -1316,7 +1316,8 @@ with ``|e| > THRESH`` (THRESH in taps with 4 fraction bits) of the same sign
 as the run so far extends the run, one of the other sign starts a new run of
 1, and one with ``|e| <= THRESH`` ends the run. When the run reaches
 ``TRK_ACQ.RUN`` readings, the reading's own update is made, the run ends and
-an acquisition starts. RUN = 0 disables this. A single reading never starts
+an acquisition starts. A run that is already longer, because RUN was lowered
+during it, starts one at its next reading over THRESH. RUN = 0 disables this. A single reading never starts
 one, because a reading just after a drift step is a tap off by nature.
 
 Acquisition
@@ -1340,18 +1341,26 @@ While the CS acquires:
 * while the window is open, the F step of every reading, ``(e << 12) >>
   TRK_ACQ.POS_SHIFT``, is added to a sum A (signed 32 bits, held to its
   range);
-* ``2^LEN`` cycles after the window opened, ``V = V + A >> LEN`` (arithmetic,
-  rounding towards minus infinity), held to -1024 to +1024. The acquisition
-  ends, and the probes return to PERIOD.
+* once the window has counted ``2^LEN`` cycles, ``V = V + A >> LEN``
+  (arithmetic, rounding towards minus infinity), held to -1024 to +1024. The
+  acquisition ends, and the probes return to PERIOD.
 
 A reading is worked in by the state at its result: one that arrives while
 the CS acquires takes the acquisition's rules even if the window ends while
-it is worked in. The window's cycles are counted whether or not the CS is
-asleep. A is the
-movement of the eye over the window that V did not carry, so the shift by LEN
-turns it into taps per cycle without a divide. The steps the position
-followed are averaged over the whole window, and a single step does not move
-the rate. The rate's error after a window is at most about one step over
+it is worked in. Its F step then goes into A only if it is made while the
+window is open, and the window opens once per acquisition, so such a reading
+never opens it again.
+
+The window counts the cycles in which V is added to F, those in which the CS
+is VALID and TRACKED, asleep or awake. An acquisition started by a firmware
+write therefore does not end by itself: it holds ``TRK_EST.ACQ`` at 1 until
+the next training or set load, which starts the acquisition that learns the
+rate. This holds for every SETTLE, including 0.
+
+A is the movement of the eye over the window that V did not carry, so the
+shift by LEN turns it into taps per cycle without a divide. The steps the
+position followed are averaged over the whole window, and a single step does
+not move the rate. The rate's error after a window is at most about one step over
 ``2^LEN`` cycles, and the loop's rate gain works off the rest.
 
 Reset values and their reasoning
