@@ -309,12 +309,12 @@ module els_trk_cs (
   wire dt_offset_up = ~dt_offset_q[TRK_LOOP_W-1] & (|dt_offset_q[TRK_LOOP_W-2:HALF_LSB]);
   wire dt_offset_down = dt_offset_q[TRK_LOOP_W-1] & ~(&dt_offset_q[TRK_LOOP_W-2:HALF_LSB]);
 
-  // The decision takes its compares from sums that include Pend whether or
-  // not it is active, and picks them with pd_en last. Without Pend, X is F
-  // cut to 1/256 tap, whose compares with one half are those of F itself.
-  // Each compare is the sign of P - REF (+ F) + constant, summed in
-  // carry-save form and finished by a carry-select adder, because synthesis
-  // otherwise chains two ripple adders here.
+  // MOVE COMPARES
+  // The compares take P and REF whether or not Pend is active, and pd_en
+  // picks the outcome last. Without Pend, X is F cut to 1/256 tap, whose
+  // compares with one half are those of F itself. Each compare is the sign of
+  // P - REF (+ F) + constant in carry-save form, finished by a carry-select
+  // adder, because synthesis otherwise chains two ripple adders here.
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the sign of a compare is kept
   function mix_sign;
@@ -388,8 +388,7 @@ module els_trk_cs (
   wire dt_own_reading = dt_own_result & ~res_bad;
   wire dt_update = boundary | (res_any & ~dt_own_reading) | (lp_done & idle_slot);
 
-  // The outcome is formed with Pend active and with it off, and pd_en picks
-  // one, which keeps it off the adders and the strobe compares.
+  // Outcome with Pend active and with it off, picked by pd_en
   wire dt_strobe_top = (dt_strobe_q == CODE_MAX);
   wire dt_strobe_bottom = (dt_strobe_q == CODE_MIN);
   wire dt_up_on = dt_x_up_on & ~dt_strobe_top;
@@ -560,7 +559,8 @@ module els_trk_cs (
   // and only the tap moves select late, after it. The adders are written as
   // gates on purpose: synthesis shares sum operators under a select, which
   // puts the tap-move decision in front of a carry chain.
-  // Carry chain written as gates, from a carry in to the top bit
+
+  // Carry chain from a carry in to the top bit
   function [SUM_W-SPLIT_W-1:0] chain;
     input [SUM_W-SPLIT_W-1:0] first;
     input [SUM_W-SPLIT_W-1:0] second;
