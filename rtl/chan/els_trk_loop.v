@@ -339,6 +339,12 @@ module els_trk_loop (
       {{(RATE_SUM_W - EDGE_FX_W) {dt_rate_step_q[EDGE_FX_W-1]}}, dt_rate_step_q}
   );
   wire dt_add_go = (dt_upd_q == UPD_ADD) & ~hold;
+
+  // A load or firmware write drops a reading that is being worked in. Once its
+  // F step is made, only a set load or a firmware write, which replace what
+  // the rest would change, drop it: after a verify move it finishes whole.
+  wire dt_past_add = (dt_upd_q == UPD_SETTLE) | (dt_upd_q == UPD_CHECK);
+  wire dt_drop = dt_past_add ? (ld_set | fw_we) : reload;
   wire signed [TRK_LOOP_W-1:0] dt_error_loop = $signed(
       {dt_error_q, {(TRK_LOOP_W - EDGE_FX_W) {1'b0}}}
   );
@@ -359,7 +365,7 @@ module els_trk_loop (
       dt_over_down_q <= 1'b0;
       dt_rate_sum_q <= {RATE_SUM_W{1'b0}};
       dt_width_sum_q <= {WIDTH_SUM_W{1'b0}};
-    end else if (reload) begin
+    end else if (dt_drop) begin
       dt_upd_q <= UPD_IDLE;
     end else begin
       case (dt_upd_q)
@@ -490,7 +496,7 @@ module els_trk_loop (
       dt_run_same ? dt_run_q + 1'b1 : {{(TRK_ACQ_RUN_W - 1) {1'b0}}, 1'b1};
   wire dt_run_full = (cfg_acq_run != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_next >= cfg_acq_run);
   wire dt_run_step = dt_add_go & ~dt_acq_q & ~reload;
-  wire dt_persist_start = (dt_upd_q == UPD_CHECK) & dt_start_q & ~reload;
+  wire dt_persist_start = (dt_upd_q == UPD_CHECK) & dt_start_q & ~dt_drop;
   wire dt_acq_begin = ld_set | fw_we | dt_persist_start;
   wire dt_settle_zero = (cfg_acq_settle == {TRK_ACQ_SETTLE_W{1'b0}});
   wire [WINDOW_W-1:0] dt_window_len = ~(WINDOW_ONES << cfg_acq_len);
@@ -541,7 +547,7 @@ module els_trk_loop (
         dt_run_q <= dt_run_full ? {TRK_ACQ_RUN_W{1'b0}} : dt_run_next;
         dt_run_up_q <= dt_over_up_q;
         dt_start_q <= dt_run_full;
-      end else if (reload) begin
+      end else if (dt_drop) begin
         dt_start_q <= 1'b0;
       end
 
@@ -577,7 +583,7 @@ module els_trk_loop (
   end
 
   // RATE AND WIDTH
-  wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~reload;
+  wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~dt_drop;
   wire dt_rate_take = dt_settle & ~dt_acq_q;
   wire signed [ACQ_SUM_W:0] dt_window_sum = $signed(
       {{(ACQ_SUM_W + 1 - TRK_RATE_W) {dt_rate_q[TRK_RATE_W-1]}}, dt_rate_q}
@@ -639,8 +645,8 @@ module els_trk_loop (
   assign lp_kref_l = dt_kref_l_q;
   assign lp_kref_ok = dt_kref_ok_q;
   assign lp_busy = (dt_upd_q != UPD_IDLE);
-  assign lp_done = ((dt_upd_q == UPD_CHECK) | dt_form_ref) & ~reload;
-  assign lp_eye_check = (dt_upd_q == UPD_CHECK) & ~reload;
+  assign lp_done = ((dt_upd_q == UPD_CHECK) | dt_form_ref) & ~dt_drop;
+  assign lp_eye_check = (dt_upd_q == UPD_CHECK) & ~dt_drop;
   assign lp_eye_small = (dt_width_q[EDGE_FRAC+:EYE_W] < cfg_min_eye);
   assign lp_acquiring = dt_acquiring_q;
   assign lp_acq_start = dt_persist_start;

@@ -300,7 +300,7 @@ module els_trk_cs_chk (
   assert property (disable iff (span_off) !lp_add_valid && !dt_do_step && !dt_do_apply && !dt_do_load &&
                    !dt_do_fw && offset_clear |=> longint'(offset) == longint'($past(offset)) + $past(accrual));
   a_rate_kept_at_load :
-  assert property (disable iff (span_off) dt_do_load && !lp_window_end |=> $stable(lp_rate));
+  assert property (disable iff (span_off) dt_do_load && !lp_window_end && !lp_rate_step |=> $stable(lp_rate));
   a_rate_cleared_by_write :
   assert property (disable iff (span_off) dt_do_fw |=> lp_rate == '0);
   a_offset_from_load :
@@ -313,6 +313,10 @@ module els_trk_cs_chk (
                    longint'($signed(ld_move)) < 4096 && longint'($signed(ld_move)) > -4096 |=>
                    longint'(offset) == longint'($past(offset)) + $past(accrual) +
                    (longint'($past($signed(ld_move))) << CUT));
+  // A reading whose F step is made finishes, unless a set load or firmware write replaces the state
+  a_reading_finishes :
+  assert property (disable iff (span_off) lp_add_valid ##1 !(dt_do_set || dt_do_fw) |=>
+                   lp_eye_check || dt_do_set || dt_do_fw);
   a_verify_keeps_strobe :
   assert property (disable iff (span_off) dt_do_shift |=> $stable(dt_strobe_q) && $stable(cs_drift));
 
@@ -323,10 +327,11 @@ module els_trk_cs_chk (
   logic window_full_q;
   wire acq_begin = dt_do_set || dt_do_fw || lp_acq_start;
   wire signed [63:0] window_len = longint'(1) << cfg_trk_acq_len;
-  // The window counts the cycles in which V runs into F
+  // The window counts the cycles in which V runs into F, from the start that
+  // opened it or restarted it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) window_cycles <= 0;
-    else if (!lp_window) window_cycles <= 0;
+    else if (!lp_window || acq_begin) window_cycles <= 0;
     else if (dt_accrue) window_cycles <= window_cycles + 1;
   end
   logic acq_before_q;

@@ -356,3 +356,47 @@ async def run_longer_than_lowered_run(dut):
     await bench.reading(True, (bench.model.edge(True) + 300) >> 5)
     bench.check("reading after RUN was lowered", ["acq", "offset", "rate"])
     assert bench.model.acquiring, "the model did not start an acquisition"
+
+
+@cocotb.test()
+async def verify_move_during_reading(dut):
+    """A verify move that comes while a reading is worked in either drops the reading whole or lets it finish,
+    here a reading that completes a persistent-error run: its F, W and run steps and the acquisition it starts go
+    together. The move is swept over the cycles after the result."""
+    import copy
+    settings = Settings(acq_len=12, acq_settle=0, acq_run=2, acq_thresh=12, rate_shift=31, pos_shift=3)
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    for move_after in range(0, 8):
+        # with LEN 0 the load's acquisition ends at once, then LEN goes back up for the run's one
+        dut.cfg_trk_acq_len.value = 0
+        await bench.pulse(fw_we=1, fw_strobe=100, fw_valid=1)
+        model.fw_write(100)
+        await bench.set_load(100, width=10 * 256)
+        model.window_end()
+        dut.cfg_trk_acq_len.value = settings.acq_len
+        await bench.reading(False, (model.edge(False) + 300) >> 5)
+        await bench.wait(READING_GAP)
+        bench.check(f"move {move_after} cycles after the result, first reading", ["acq", "offset", "width"])
+        x = (model.edge(True) + 300) >> 5
+        dropped = copy.deepcopy(model)
+        dropped.verify_move(0)
+        model.reading(True, x)
+        model.verify_move(0)
+        assert model.acquiring, "the model's run did not start an acquisition"
+        await bench.pulse(res_done=1, res_any=1, res_side=1, res_reading=unsigned(x, 13))
+        if move_after:
+            await bench.wait(move_after)
+        await bench.pulse(ld_valid=1, ld_shift=1, ld_move=0)
+        await bench.wait(SETTLE_CYCLES)
+        got = bench.state()
+        names = ["acq", "offset", "width", "strobe", "rate"]
+        whole = {name: bench.expected()[name] for name in names}
+        bench.model = dropped
+        none = {name: bench.expected()[name] for name in names}
+        bench.model = model
+        seen = {name: got[name] for name in names}
+        assert seen in (whole, none), f"move {move_after} cycles after the result: {seen}, model {whole} or {none}"
+        if seen == none:
+            bench.model = model = dropped
