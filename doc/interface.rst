@@ -1311,6 +1311,13 @@ W fall below ``TRK_CFG.MIN_EYE`` after an update, ``ERR.TRK_ERR[c]`` is set.
 With ``TRK_CFG.AUTO_RETRAIN`` = 1 a training of the CS is requested, once for
 each such event.
 
+A load or firmware write of the CS also drops a reading that is still being
+worked in, unless the reading has already made its F step. A reading that
+has made it finishes after a verify move, with its W and V steps, its place
+in the run and any acquisition it starts, because F keeps the step. A
+training or set load or a firmware write replaces what the rest of the
+reading would change, so it is dropped there.
+
 A persistent error starts an acquisition. Outside an acquisition, a reading
 with ``|e| > THRESH`` (THRESH in taps with 4 fraction bits) of the same sign
 as the run so far extends the run, one of the other sign starts a new run of
