@@ -400,3 +400,47 @@ async def verify_move_during_reading(dut):
         assert seen in (whole, none), f"move {move_after} cycles after the result: {seen}, model {whole} or {none}"
         if seen == none:
             bench.model = model = dropped
+
+
+@cocotb.test()
+async def write_during_acquisition(dut):
+    """A firmware write in the middle of an acquisition clears V, F and both references and starts the acquisition
+    again; the next load without references forms them anew."""
+    settings = Settings(acq_len=12, acq_settle=2, acq_run=0)
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    await bench.set_load(100, frac=60, width=10 * 256)
+    for index in range(3):
+        late = index % 2 == 1
+        await bench.reading(late, (model.edge(late) + 90) >> 5)
+        await bench.wait(READING_GAP)
+    assert model.window, "the model's window did not open"
+    bench.check("window open", ["acq", "offset", "width"])
+    await bench.pulse(fw_we=1, fw_strobe=120, fw_valid=1)
+    model.fw_write(120)
+    await bench.wait(SETTLE_CYCLES)
+    bench.check("after the write", ["acq", "offset", "rate", "strobe", "kref_ok", "kref_e", "kref_l"])
+    await bench.set_load(110, frac=-30, width=9 * 256, kref_ok=0)
+    bench.check("after the load", ["acq", "offset", "strobe", "kref_ok", "width"])
+    for index in range(8):
+        late = index % 2 == 1
+        await bench.reading(late, (model.edge(late) + 40 + 7 * index) >> 5)
+    bench.check("references formed", ["offset", "kref_ok", "kref_e", "kref_l", "width"])
+
+
+@cocotb.test()
+async def sleep_across_window_end(dut):
+    """The window's cycles count while the CS is held asleep, and V takes A at its end there."""
+    settings = Settings(acq_len=9, acq_settle=0, acq_run=0)
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    await bench.set_load(100, width=10 * 256)
+    await bench.reading(False, (model.edge(False) + 64) >> 5)
+    dut.pm_block.value = 1
+    await bench.wait((1 << settings.acq_len) + 20)
+    model.window_end()
+    bench.check("window end while asleep", ["acq", "rate"])
+    assert model.rate != 0, "the model learned no rate"
+    dut.pm_block.value = 0
