@@ -345,6 +345,7 @@ module els_trk_loop (
   // the rest would change, drop it: after a verify move it finishes whole.
   wire dt_past_add = (dt_upd_q == UPD_SETTLE) | (dt_upd_q == UPD_CHECK);
   wire dt_drop = dt_past_add ? (ld_set | fw_we) : reload;
+
   wire signed [TRK_LOOP_W-1:0] dt_error_loop = $signed(
       {dt_error_q, {(TRK_LOOP_W - EDGE_FX_W) {1'b0}}}
   );
