@@ -114,6 +114,7 @@ module els_train (
   localparam [4:0] JB_INVALIDATE = 5'd14;
   localparam [4:0] JB_END = 5'd15;
   localparam [4:0] JB_GAP = 5'd16;
+  localparam [4:0] JB_WINDOW = 5'd17;  // window measurement after the sweeps
 
   localparam integer KIND_W = 2;
   localparam [1:0] KIND_TRAIN = 2'd0;
@@ -158,11 +159,8 @@ module els_train (
   input wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_e;
   input wire [CS_PER_CH*EDGE_FX_W-1:0] dt_kref_l;
   input wire [CS_PER_CH*2-1:0] dt_kref_ok;
-  // Kept for the set write-back, which does not store them yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CS_PER_CH*FRAC_W-1:0] dt_frac;
   input wire [CS_PER_CH*TRK_WIDTH_W-1:0] dt_width;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [CS_PER_CH*TEMP_W-1:0] dt_align;
   input wire [CS_PER_CH*DRIFT_W-1:0] dt_drift;
   input wire [CS_PER_CH*PRED_W-1:0] dt_pending;
@@ -189,11 +187,6 @@ module els_train (
   output wire tr_ld_kref_ok;
   output wire [EDGE_FX_W-1:0] tr_ld_move;
 
-  // Edge codes of a load stay inside the engine, for its checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [EYE_W-1:0] tr_ld_early;
-  wire [EYE_W-1:0] tr_ld_late;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire [CS_PER_CH-1:0] tr_apply;
   output wire [CS_PER_CH-1:0] tr_invalidate;  // clear the live VALID of the CS
 
@@ -259,6 +252,7 @@ module els_train (
   reg [CS_PER_CH-1:0] tr_vf_done_q;
   reg tr_sw_start_q;
   reg tr_vf_start_q;
+  reg tr_window_start_q;
   reg tr_invalidate_q;
 
   // SELECTED CS
@@ -275,6 +269,8 @@ module els_train (
   wire [EDGE_FX_W-1:0] cs_kref_e = dt_kref_e[tr_cs_q*EDGE_FX_W+:EDGE_FX_W];
   wire [EDGE_FX_W-1:0] cs_kref_l = dt_kref_l[tr_cs_q*EDGE_FX_W+:EDGE_FX_W];
   wire [1:0] cs_kref_ok = dt_kref_ok[tr_cs_q*2+:2];
+  wire [FRAC_W-1:0] cs_frac = dt_frac[tr_cs_q*FRAC_W+:FRAC_W];
+  wire [TRK_WIDTH_W-1:0] cs_width = dt_width[tr_cs_q*TRK_WIDTH_W+:TRK_WIDTH_W];
 
   // SWEEPS AND VERIFY
   wire sw_step1;
@@ -292,13 +288,31 @@ module els_train (
 
   wire vf_done;
   wire vf_pass;
-  wire vf_move;
-  wire [DRIFT_W-1:0] vf_shift;
+  wire vf_shift;
+  wire [EDGE_FX_W-1:0] vf_move;
+
+  // The verify still reports its move in whole taps with moved codes. Its whole taps go to the
+  // load as a move with no fraction until the verify hands over the full-precision move.
+  wire vf_round;
+  wire [DRIFT_W-1:0] vf_round_taps;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [STROBE_W-1:0] vf_new_strobe;
   wire [EYE_W-1:0] vf_new_early;
   wire [EYE_W-1:0] vf_new_late;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign vf_shift = vf_round;
+  assign vf_move = {
+    {(EDGE_FX_W - DRIFT_W - EDGE_FRAC) {vf_round_taps[DRIFT_W-1]}}, vf_round_taps, {EDGE_FRAC{1'b0}}
+  };
 
   wire verifying = (tr_job_q == JB_VERIFY);
+  wire windowing = (tr_job_q == JB_WINDOW);
+
+  wire meas_op_valid;
+  wire meas_op_short;
+  wire [STROBE_W-1:0] meas_op_strobe;
+  wire [DESKEW_BUS_W-1:0] meas_op_deskew;
+  wire [CMP_SHIFT_W-1:0] meas_cmp_shift;
 
   els_train_meas u_meas (
       .clk(clk),
@@ -318,13 +332,13 @@ module els_train (
       .vf_kref_ok(cs_kref_ok),
       .vf_probe_early(cs_probe_early),
       .vf_probe_late(cs_probe_late),
-      .tr_op_valid(tr_op_valid),
+      .tr_op_valid(meas_op_valid),
       .tr_op_ready(tr_op_ready),
-      .tr_op_short(tr_op_short),
-      .tr_op_strobe(tr_op_strobe),
-      .tr_op_deskew(tr_op_deskew),
-      .tr_cmp_shift(tr_cmp_shift),
-      .tr_res_valid(tr_res_valid),
+      .tr_op_short(meas_op_short),
+      .tr_op_strobe(meas_op_strobe),
+      .tr_op_deskew(meas_op_deskew),
+      .tr_cmp_shift(meas_cmp_shift),
+      .tr_res_valid(tr_res_valid && !windowing),
       .tr_res_fail(tr_res_fail),
       .tr_res_pass(tr_res_pass),
       .tr_res_timeout(tr_res_timeout),
@@ -348,12 +362,58 @@ module els_train (
       .sw_taps_ck(sw_taps_ck),
       .vf_done(vf_done),
       .vf_pass(vf_pass),
-      .vf_move(vf_move),
-      .vf_shift(vf_shift),
+      .vf_move(vf_round),
+      .vf_shift(vf_round_taps),
       .vf_new_strobe(vf_new_strobe),
       .vf_new_early(vf_new_early),
       .vf_new_late(vf_new_late)
   );
+
+  // WINDOW MEASUREMENT
+  wire tw_op_valid;
+  wire [STROBE_W-1:0] tw_op_strobe;
+  wire tw_done;
+  wire tw_fail;
+  wire [REASON_W-1:0] tw_reason;
+  wire [STROBE_W-1:0] tw_strobe;
+  wire [FRAC_W-1:0] tw_frac;
+  wire [TRK_WIDTH_W-1:0] tw_width;
+  wire [KREF_W-1:0] tw_kref_e;
+  wire [KREF_W-1:0] tw_kref_l;
+  wire [EYE_W-1:0] tw_early;
+  wire [EYE_W-1:0] tw_late;
+
+  els_train_window u_window (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tw_start      (tr_window_start_q),
+      .sw_early      (sw_early),
+      .sw_late       (sw_late),
+      .tw_op_valid   (tw_op_valid),
+      .tr_op_ready   (tr_op_ready),
+      .tw_op_strobe  (tw_op_strobe),
+      .tr_res_valid  (tr_res_valid),
+      .tr_res_pass   (tr_res_pass),
+      .tr_res_timeout(tr_res_timeout),
+      .tw_done       (tw_done),
+      .tw_fail       (tw_fail),
+      .tw_reason     (tw_reason),
+      .tw_strobe     (tw_strobe),
+      .tw_frac       (tw_frac),
+      .tw_width      (tw_width),
+      .tw_kref_e     (tw_kref_e),
+      .tw_kref_l     (tw_kref_l),
+      .tw_early      (tw_early),
+      .tw_late       (tw_late)
+  );
+
+  // PATTERN READS
+  // The window reads are the tracker's 8-byte probe read, flat at the final deskew codes.
+  assign tr_op_valid  = windowing ? tw_op_valid : meas_op_valid;
+  assign tr_op_short  = windowing || meas_op_short;
+  assign tr_op_strobe = windowing ? tw_op_strobe : meas_op_strobe;
+  assign tr_op_deskew = windowing ? sw_deskew : meas_op_deskew;
+  assign tr_cmp_shift = windowing ? CMP_SHIFT_NONE : meas_cmp_shift;
 
   wire set_valid;
   wire applied;
@@ -368,7 +428,7 @@ module els_train (
       .ld_set_read    (tr_job_q == JB_SET_READ),
       .ld_set_move    (tr_job_q == JB_SET_MOVE),
       .ld_set_load    (tr_job_q == JB_SET_CLAMP),
-      .ld_verify      (vf_move),
+      .ld_verify      (vf_shift),
       .ld_invalidate  (tr_job_q == JB_INVALIDATE),
       .ld_apply       (tr_job_q == JB_APPLY),
       .ld_apply_wait  (tr_job_q == JB_APPLY_WAIT),
@@ -391,17 +451,24 @@ module els_train (
       .ld_live_late   (cs_late),
       .ld_live_align  (cs_align),
       .ld_live_drift  (cs_drift),
+      .ld_live_kref_e (cs_kref_e),
+      .ld_live_kref_l (cs_kref_l),
+      .ld_live_kref_ok(cs_kref_ok),
+      .ld_live_frac   (cs_frac),
+      .ld_live_width  (cs_width),
       .sw_strobe      (sw_strobe),
       .sw_deskew      (sw_deskew),
-      .sw_early       (sw_early),
-      .sw_late        (sw_late),
       .sw_com_early   (sw_com_early),
       .sw_com_late    (sw_com_late),
       .sw_taps_ck     (sw_taps_ck),
-      .vf_shift       (vf_shift),
-      .vf_new_strobe  (vf_new_strobe),
-      .vf_new_early   (vf_new_early),
-      .vf_new_late    (vf_new_late),
+      .tw_strobe      (tw_strobe),
+      .tw_frac        (tw_frac),
+      .tw_width       (tw_width),
+      .tw_kref_e      (tw_kref_e),
+      .tw_kref_l      (tw_kref_l),
+      .tw_early       (tw_early),
+      .tw_late        (tw_late),
+      .vf_move        (vf_move),
       .ts_rdata       (ts_rdata),
       .ld_set_valid   (set_valid),
       .ld_applied     (applied),
@@ -412,8 +479,6 @@ module els_train (
       .tr_ld_valid    (tr_ld_valid),
       .tr_ld_strobe   (tr_ld_strobe),
       .tr_ld_deskew   (tr_ld_deskew),
-      .tr_ld_early    (tr_ld_early),
-      .tr_ld_late     (tr_ld_late),
       .tr_ld_align    (tr_ld_align),
       .tr_ld_drift_add(tr_ld_drift_add),
       .tr_ld_shift    (tr_ld_shift),
@@ -466,6 +531,7 @@ module els_train (
       tr_vf_done_q <= {CS_PER_CH{1'b0}};
       tr_sw_start_q <= 1'b0;
       tr_vf_start_q <= 1'b0;
+      tr_window_start_q <= 1'b0;
       tr_invalidate_q <= 1'b0;
     end else begin
       tr_done_q <= 1'b0;
@@ -474,6 +540,7 @@ module els_train (
       tr_vf_done_q <= {CS_PER_CH{1'b0}};
       tr_sw_start_q <= 1'b0;
       tr_vf_start_q <= 1'b0;
+      tr_window_start_q <= 1'b0;
       tr_invalidate_q <= 1'b0;
       // A request made during a sleep cycle is held back until the wake has ended, so the
       // entry does not wait for it. Trainings queued before the request still run first.
@@ -528,6 +595,18 @@ module els_train (
             tr_ok_q <= sw_ok;
             tr_reason_q <= sw_reason;
             if (sw_ok) begin
+              tr_window_start_q <= 1'b1;
+              tr_job_q <= JB_WINDOW;
+            end else begin
+              tr_job_q <= tr_retrain_q ? JB_INVALIDATE : JB_END;
+            end
+          end
+        end
+        JB_WINDOW: begin
+          if (tw_done) begin
+            tr_ok_q <= !tw_fail;
+            tr_reason_q <= tw_reason;
+            if (!tw_fail) begin
               tr_job_q <= JB_STORE_PREP;
             end else begin
               tr_job_q <= tr_retrain_q ? JB_INVALIDATE : JB_END;
