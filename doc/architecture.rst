@@ -25,9 +25,10 @@ registers, and every number a test needs, is in the interface specification.
    els_chan:  els_sched (els_sched_table, els_sched_issue, els_split) --> op --> els_seq --> PHY out
               els_wbuf --> els_wrp --> els_seq            PHY in --> els_rdp --> els_rbuf
                                                                          +--> XIP line
-              els_mnt_arb <-- els_pwr ops, els_train, MNT, els_trk probes
-              els_train (els_train_sweep, els_train_verify, els_train_read, els_train_load),
-              els_trk (els_trk_cs x2)
+              els_mnt_arb (els_mnt_allow) <-- els_pwr ops, els_train, MNT, els_trk probes
+              els_train (els_train_meas, els_train_window, els_train_load)
+                 els_train_meas: els_train_sweep, els_train_verify, els_train_read
+              els_trk (els_trk_ladder, els_trk_reading, els_trk_cs x2 with els_trk_loop)
 
 Units
 -----
@@ -65,7 +66,8 @@ Units
        global page and the predictor (els_regs_glb), per-CS shadow and active
        registers (els_regs_cs), commit and maintenance engine
        (els_regs_commit), table regions (els_regs_tab: template table
-       els_tmpl, stored training sets els_tset, tracker region els_regs_trk)
+       els_tmpl, stored training sets els_tset, tracker region els_regs_trk
+       with the tracker settings and state and the probe allowances)
    * - els_pred
      - pd\_
      - 1
@@ -89,7 +91,8 @@ Units
      - ma\_
      - 2
      - the channel's maintenance slot, shared by power manager, training,
-       MNT and tracker probes
+       MNT and tracker probes, with the probe allowance and the probe's
+       CS# limit (els_mnt_allow)
    * - els_seq
      - sq\_
      - 2
@@ -111,19 +114,23 @@ Units
    * - els_train
      - tr\_
      - 2
-     - request queue and jobs (training, ratio switch, wake verify), with the
-       sweeps (els_train_sweep, taps per CK in els_train_ck, step-1 edge
-       searches in els_train_edge), the
-       short verify (els_train_verify), the pattern reads and round trip
-       (els_train_read), and the tracker loads and stored-set writes
-       (els_train_load)
+     - request queue and jobs (training, ratio switch, wake verify). The
+       measurement side (els_train_meas) holds the sweeps (els_train_sweep,
+       taps per CK in els_train_ck, step-1 edge searches in els_train_edge,
+       confirming-sweep sides in els_train_side), the short verify
+       (els_train_verify) and the pattern reads with the round trip
+       (els_train_read). The window measurement of step 5 is
+       els_train_window, and the tracker loads and stored-set writes are
+       els_train_load
    * - els_trk
      - dt\_
      - 2
-     - probe selection, ladder and reading, and reference requests of the
-       channel, with the state of each CS (els_trk_cs): live codes, loop
-       offset, drift term, predicted offset, probe timer and counters, and
-       its eye estimate and loop (els_trk_loop)
+     - probe selection, ladder (els_trk_ladder), reading (els_trk_reading)
+       and reference requests of the channel, with the state of each CS
+       (els_trk_cs): live codes, loop offset F, drift term, predicted
+       offset, the apply of the whole estimate, probe timer and counters.
+       Each CS has its eye estimate, references, loop and acquisition in
+       els_trk_loop
 
 What passes between units
 -------------------------
@@ -211,7 +218,17 @@ combinational answers in the same cycle.
        with the per-DQ match counts of ``rp_cmp_pass``
    * - ``ma_*``
      - arbiter, sched
-     - the granted maintenance op, taken between bursts
+     - the granted maintenance op, taken between bursts. ``ma_hold`` holds
+       new traffic while a probe waits for the sequencer to go idle. Not a
+       handshake
+   * - ``ma_cs_max``
+     - arbiter, seq
+     - the CS# limit of each CS, with the probe's own limit while a tracker
+       probe runs
+   * - ``sq_idle``, ``sq_burst_open``
+     - seq, arbiter and sched
+     - no burst running and every word back, and the running burst can
+       still take a chained piece
    * - ``pd_valid``, ``pd_src``, ``pd_ch``, ``pd_tag``, ``pd_value``
      - predictor, trackers
      - one broadcast per evaluation: a sensor prediction, or the answer to
@@ -229,8 +246,16 @@ combinational answers in the same cycle.
        four sets (``tr_ts_ridx``)
    * - ``tr_ld_*``, ``tr_apply``
      - training, tracker
-     - load of live codes, edges, alignment code and drift term, and the
-       request to apply the whole pending offset
+     - a one-cycle load of live codes, alignment code, drift term,
+       fraction, width and references, or of a verify move
+       (``tr_ld_shift`` with ``tr_ld_move``), and the request to apply the
+       whole estimate. Not a handshake
+   * - ``dt_frac``, ``dt_width``, ``dt_kref_*``
+     - tracker, training
+     - the tracker's view of the eye for a stored-set write-back
+   * - ``dt_offset``, ``dt_acq``, ``dt_kref_*``, ``ma_allow_level``
+     - tracker and arbiter, regs
+     - state read through ``TRK_EST``, ``TRK_REF`` and ``TRK_ALLOW``
    * - ``rg_hold``, ``ch_idle``
      - regs, decoder and chan
      - commit drain: hold the channel's sources, channel idle
@@ -565,7 +590,7 @@ lag the queue state. A completion that changes an entry drops any piece
 computed from the old state. A completion FIFO of eight records (read, skip
 and pattern ops in issue order) matches each completion to its entry.
 
-``sc_hold`` (commit, sleep or training) and ``sc_block`` (one CS) are taken
+``sc_hold`` (commit, sleep, training or a waiting probe) and ``sc_block`` (one CS) are taken
 through a flop and act one cycle after they rise. A held or blocked CS keeps
 its entries, and the entries of its direction behind them wait with them. An
 op already offered to the sequencer stays, because the handshake does not
@@ -591,10 +616,19 @@ set, drops CS# one cycle before the first period, and then:
    the CS# limit cut or the timeout;
 4. raises CS# and holds both CS# high for ``HMIN`` cycles.
 
-The period counter of the burst is compared against ``P - TAIL_PERIODS`` every
-period. A read still missing bytes at that point is cut, and the rdp reports
-``CPL_CUT`` with the bytes it received. A register write emits one data period
-after CA. A wake holds CS# low for ``WAKE_PULSE`` cycles without CK.
+Before each period the sequencer checks that the CS# low time with one more
+period, plus one cycle, stays within the CS# limit of the CS. A read still
+missing bytes when the next period would pass the limit is cut, and the rdp
+reports ``CPL_CUT`` with the bytes it received. The limit comes from the
+arbiter (``ma_cs_max``), which passes ``CS_MAX`` through and puts the probe's
+own limit in its place while a tracker probe runs. A register write emits one
+data period after CA. A wake holds CS# low for ``WAKE_PULSE`` cycles without
+CK.
+
+The sequencer reports ``sq_idle`` when no burst runs and every word is back,
+and ``sq_burst_open`` while the running burst can still take a chained piece.
+The scheduler and the arbiter use them to place a tracker probe at a burst
+boundary.
 
 Read path
 ---------
@@ -704,13 +738,16 @@ always belongs to the owner of the slot.
      - live codes of the CS, no data
    * - tracker
      - pattern read, template 4, destination CMP
-     - the probe's codes, 8 bytes
+     - the probe's codes, 8 bytes, under the probe's own CS# limit
 
 The arbiter moves from idle to offer to run. A requester whose CS is blocked
 by the power manager keeps its request up and is taken after the wake, while
-the power manager's own ops are never blocked. Probes are not eligible while
-the training engine holds the channel (``tr_lock``). The slot fields are
-registered when the op is offered. An offer is hidden from the scheduler as
+the power manager's own ops are never blocked. A probe is eligible only when
+the training engine does not hold the channel (``tr_lock``), no sleep entry or
+exit is under way (``pm_close``) and the allowance covers the probe's bound.
+The arbiter drops a probe in the cycle ``pm_close`` rises. The tracker sees
+``pm_close`` as a block of both CS and withdraws the probe one cycle later.
+The slot fields are registered when the op is offered. An offer is hidden from the scheduler as
 soon as its owner drops the request, and withdrawn in the cycle after its CS
 is blocked, so an op can still be taken in the first cycle of a block (design
 review DR-59). That op runs before the power manager's own op, which needs the
@@ -720,6 +757,46 @@ and raises ``tr_res_bad`` or ``dt_res_bad``. The next op of the channel cannot
 change the codes at the PHY before the last word of a pattern read is back,
 because the sequencer takes a new op only once its count of words in flight
 is zero and the read path has drained.
+
+A probe offer is shown to the scheduler only while the sequencer is idle, so a
+taken probe never waits behind a burst. Until then ``ma_hold`` holds new
+traffic, except while the running burst can still take a chained piece. The
+scheduler sees ``sq_burst_open`` one cycle late, so the arbiter lets traffic
+through only when the burst was open in this cycle and the one before. The
+boundary then goes to the probe, and a probe that waits for the allowance
+holds nothing. While a probe runs, ``ma_cs_max`` carries the probe's CS# limit
+to the sequencer for both CS.
+
+Probe allowance
+~~~~~~~~~~~~~~~
+
+``els_mnt_allow`` keeps the channel's allowance as the specification
+describes it (Probe allowance, under Drift tracker). It is built from three
+parts.
+
+* Bounds. A three-stage pipeline per CS forms the probe's CS# limit from LAT
+  and the CK ratio, holds it to ``CS_MAX`` and adds the tail after CS# rises.
+  The cap, the larger bound of the enabled CS, is registered once more. The
+  CS# limit given to the sequencer is taken from the third stage with the
+  bound, so a probe is always cut at the limit its bound was formed from.
+* Channel time. A small state machine goes from idle to granted when the
+  scheduler takes the probe, to charging when CS# falls, and back to idle at
+  the end of the channel time. It follows the PHY pins only: a count of
+  periods whose word has not returned (``ck_en`` up, ``rx_valid`` down), the
+  cycles since the last word, and the cycles with both CS# high. It needs
+  nothing from the sequencer or the read path.
+* Level. A signed register of ``ALLOW_LEVEL_W + ALLOW_FRAC + 1`` bits, so an
+  overdraft would show as a negative level, which the checker asserts never
+  happens. Every cycle adds one step: the share, or the share less one whole
+  cycle while charging, formed by setting the top bits of the step rather
+  than with a subtractor. The charge of a window cycle is taken one cycle
+  later and stops at the bound paid for at the grant. The cap test uses the
+  level of the cycle before, which keeps the compare off the adder, and that
+  is why the level can pass the cap by two shares.
+
+The grant test compares the whole part of the level with the bound of the
+offered CS and is true only while no probe is granted or charging, so one
+probe is paid for at a time.
 
 Training
 --------
