@@ -809,40 +809,31 @@ at once and ends with NOT_READY. While a job runs, ``tr_hold`` stops new
 traffic of the channel, ``tr_lock`` keeps probes out, and a ratio switch
 blocks its CS. The training reads reach the PHY through the maintenance slot.
 
-The sweeps of a full training are in ``els_train_sweep``. Every read result
-is the per-DQ fail vector of one pattern read. The sweeps and the short
-verify hand their reads to ``els_train_read``, which offers one read at a
-time to the maintenance slot and returns its result to the engine that owns
-the running job.
+A full training passes through three units. The sweeps of steps 1 to 4 are in
+``els_train_sweep``, the window measurement of step 5 in ``els_train_window``
+and the results of step 6 in ``els_train_load``. The sweeps and the short
+verify sit together in ``els_train_meas`` and hand their reads to
+``els_train_read``, which offers one read at a time to the maintenance slot
+and returns its result to the engine that owns the running job. The window
+unit issues its own reads. While the job is in its window state, ``els_train``
+connects the read port to it, with the deskew codes of step 4, the 8-byte
+length and compare shift 0.
 
-1. Taps per CK, at clk/2 with every deskew code at 16. A step-4 sweep
-   upwards finds the intended beat's window (shift 0), and bisection on
-   "any DQ passes" finds its edges. The next beat (shift +1) is then found
-   upwards, or the previous beat (shift -1) downwards when the next one lies
-   past code 255. This step runs in ``els_train_ck``, which owns the read
-   code and shift until it hands taps per beat back to the sweep.
-2. Round trip, measured by ``els_train`` on every training read from its
-   first CA period to its first returned word, and written to
-   ``CH.RX_DELAY``.
-3. Strobe, at the CS's own ratio. A coarse sweep over codes 0 to 255 at a
-   step of ``max(1, taps_per_beat / 8)`` gives each DQ a first and last
-   pass, then step-1 searches below each first pass and above each last pass
-   give every DQ its own edges. Both searches are instances of
-   ``els_train_edge``, one per side, run one after the other on the same
-   read code. The common window is reduced one DQ per
-   cycle, so each stage holds one compare. Step 3 starts in the cycle step 1
-   ends, and the last sensor code seen then becomes ALIGN.
-4. Deskew. The strobe is the common centre and each DQ gets
-   ``16 + centre - centre_i``. The confirming sweep then holds those codes
-   and moves the strobe outwards from the centre, first to the early side
-   and then to the late side, with three reads at each offset. Both sides
-   are instances of ``els_train_side`` driven by one pair of states. An edge
-   is the midpoint between the last offset that passed all three reads and
-   the first that failed all three, because the noisy zone outside an edge
-   is flat and has no pass-rate crossing to find. Each DQ's code then moves
-   by the nearest whole tap to half the difference of its two edges.
-5. Edge estimates. The narrowest per-DQ window, centred on the strobe, gives
-   E and L, because after deskew every DQ is centred on the strobe.
+1. Taps per CK runs in ``els_train_ck``, which owns the read code and shift
+   until it hands taps per beat back to the sweep. The intended beat and the
+   neighbouring beats are swept with steps of their own.
+2. Round trip. ``els_train_read`` times every read of the sweeps from its
+   first CA period to its first returned word, and the last value of step 1
+   is written to ``CH.RX_DELAY``.
+3. Strobe. The early and late searches are two instances of
+   ``els_train_edge``, run one after the other on the same read code. The
+   common window is reduced one DQ per cycle, so each stage holds one
+   compare. Step 3 starts in the cycle step 1 ends, and ``els_train_load``
+   latches the last sensor code seen then as ALIGN.
+4. Deskew. Both sides of the confirming sweep are instances of
+   ``els_train_side`` driven by one pair of states. The sweep hands the
+   window unit ``S - floor(w/2)`` and ``S + floor(w/2)`` (``sw_early``,
+   ``sw_late``), from which it places its zones.
 
 The choices below are ours and go beyond the specification:
 
@@ -854,68 +845,112 @@ The choices below are ours and go beyond the specification:
   all together when their skews are equal. That window therefore ends only at
   two failing reads in a row, and the first of them is kept as its edge.
 * The confirming sweep moves the strobe rather than all eight deskew codes,
-  so the codes of strongly skewed DQs (4 to 28 at the model's skew range) are
-  never clamped at 0 or 31.
-* The tracker adds the strobe move of a training into R. The stored set takes
-  R after that move, so a later load of the set does not count it twice.
+  so the codes of strongly skewed DQs are never clamped at 0 or 31.
 
-After a training, ``els_train`` loads the live codes and edges into the
-tracker, writes the stored set of the ratio latched at the start and updates
-``TR_STATUS``. The tracker takes a load or an apply request through two
-flops, so every wait on its answer lasts at least 4 cycles and ends after 63
-cycles whatever the tracker shows.
+Window measurement
+~~~~~~~~~~~~~~~~~~
+
+``els_train_window`` keeps no per-read results. It reads the early zone and
+then the late zone, two reads per code, and adds each result as it arrives:
+
+* every DQ's count into its zone sum ``T_i`` (8 bits per DQ);
+* every count into the sums of the nine ladders at ``Q0`` to ``Q0 + 8`` of
+  the zone (8 bits each), because the read at zone code ``k`` is rung ``i``
+  of the ladder at ``Q0 + k + 4 - i``. Only these nine can hold the two
+  ladder positions of a reference;
+* per DQ, whether both reads at the first and at the last code of the zone
+  matched every byte or none, for the range check.
+
+After the last read of a side, one DQ per cycle reduces the sums to the
+smallest ``T_i``. That DQ gives the common edge on either side, since the
+latest early edge and the earliest late edge both belong to the DQ with the
+fewest matches. The rest of the side is one add per state: the zone base, the
+edge, the ladder position ``Q_a`` held to the zone, the two ladder sums with
+the rungs outside the zone filled in (16 per rung inside the eye, 0 outside),
+their sum, the mean reading and the reference, held to ``KREF_W`` bits. A side
+therefore ends 17 cycles after its last result.
+
+Two more states follow the late side. The centre is the sum of the halves of
+E and L, exact because both edges are multiples of 1/16 tap, and 16 bits hold
+it over the whole tap range. The strobe is the upper byte of ``C + 1/2``, and
+the fraction is its lower byte with the top bit inverted and copied into the
+sign, so neither needs a subtractor. The whole-code edges are rounded and
+clamped in the same state.
+
+The window checks its own failures in the order its states meet them:
+TRUNC_LOW before the first early read, DESKEW_RANGE for the early side after
+its reads, TRUNC_HIGH before the first late read, DESKEW_RANGE for the late
+side, and NO_WINDOW at the centre. A timeout in any read ends it at once.
+
+Results
+~~~~~~~
+
+``els_train_load`` loads the tracker and writes the stored set of the ratio
+latched at the start in the same cycle, both from the window's results, and
+the engine then updates ``TR_STATUS``. The set's DRIFT is formed one state
+earlier. A training that replaces VALID codes of its own ratio sends its
+strobe change to the tracker as ``tr_ld_drift_add``, and the set takes the
+live R plus that change, held to its range, so a later load of the set does
+not count the change twice.
+
+The load and apply requests leave ``els_train_load`` from flops, and the
+tracker registers them once more before it decodes them. A wait for an apply
+ends when the pending offset of the CS reads zero with no reference request
+out and at least 5 cycles have passed, or after 63 cycles whatever the
+tracker shows. A wait for the reference of a loaded set ends the same way
+once the answer has arrived or the predictor is disabled.
 
 Short verify
 ~~~~~~~~~~~~
 
-``els_train_verify`` runs up to four rounds of an early and a late ladder
-probe at the tracker's probe codes of the two sides, then one centre read at
-the live codes. It uses the
-tracker's ladder (``els_trk_ladder``) and reading (``els_trk_reading``), so a
-verify probe reads exactly like a tracker probe. Each reading becomes an
-error against the tracker's edge estimate and reference, taken at the result.
-A side whose reference is not taken yet gives no error unless its probe is
-saturated, because its reading carries the bias of the DQ residuals.
-The verify then forms the sum ``e_E + e_L`` rather than d, which keeps the
-half tap of d in the fraction. A round that moves S sends a load with
-``tr_ld_shift`` set and waits 10 cycles before the next probe, so the probe
-code it takes already holds the move.
+``els_train_verify`` runs the rounds with the tracker's ladder
+(``els_trk_ladder``) and reading (``els_trk_reading``), so a verify probe
+reads exactly like a tracker probe. A probe takes the tracker's probe code of
+its side when it is issued. At its result the verify takes the tracker's edge
+estimate of that side and its reference, or 0 for a side without one.
 
-The arithmetic runs one add per state: reading, reading minus reference,
-error, sum and spread, then the move and the eye. This gives at most 9 reads.
-A wake of a CS without valid codes has nothing to verify and reports no
-result.
-
-The pattern reads of the sweeps and of the verify go through one issuer,
-``els_train_read``, which holds one read in flight and routes its result to
-its owner.
+The arithmetic runs one add per state: the reading, the reading less the
+reference, and the error, with the width ``L - E`` taken beside the late
+error. The round then forms ``e_E + e_L`` with its rounding term and the
+spread ``e_L - e_E``, and last d, the settle test and the eye. Keeping the sum
+rather than d until the last state keeps the half tap of d. A round whose d is not 0 raises ``vf_shift`` with d on ``vf_move``
+and then waits 22 cycles, so the next probe takes its code 24 cycles after the
+request. The centre read uses the live codes. A wake of a CS without valid
+codes has nothing to verify and reports no result.
 
 Stored sets and ratio switching
 -------------------------------
 
-``els_tset`` holds the eight sets as flops in the register block. APB
-accesses one 32-bit word at a time, with the writable bits masked per word.
-Each channel reads one of its four sets through a register, one cycle after
-it gives the index, and writes a whole set in one cycle. A switch holds the
-index from its start, so the read in step 3 finds the set already there. When APB and a channel write the same set in the same
-cycle, the channel's write wins, because it follows a measurement.
+``els_tset`` holds the eight sets as flops in the register block, one record
+of ``TSET_W`` bits per set. APB sees each set as eight 32-bit words, of which
+the last two are reserved. A write is merged into the words of its set with
+the writable bits masked per word and then turned back into the record. Each
+channel reads one of its four sets through a register, one cycle after it
+gives the index, and writes a whole record in one cycle. A switch holds the
+index from its start, so the read in step 3 finds the set already there. When
+APB and a channel write the same set in the same cycle, the channel's write
+wins, because it follows a measurement.
 
 A ratio switch is a job of ``els_train`` that runs while the commit holds the
 channel:
 
-1. Apply the whole pending offset and wait for the tracker.
-2. Write the live codes and edges back into the set of the old ratio.
-3. Read the set of the new ratio. If it is VALID, move its strobe and edges
-   by ``R - DRIFT``, clamp them to 0 to 255 and load them with the set's
-   deskew codes and ALIGN.
+1. Apply the whole estimate and wait for the tracker.
+2. Write the live codes and the tracker's view of the eye back into the set of
+   the old ratio. The references are held to ``KREF_W`` bits on the way,
+   REF_OK is set when both are taken, and the fraction and width are
+   ``dt_frac`` and ``dt_width`` as the tracker reports them.
+3. Read the set of the new ratio. The difference ``R - DRIFT`` is formed in
+   the cycle the set is read and added to its strobe in the next. If the set
+   is VALID, the strobe is clamped to 0 to 255 and loaded with the set's
+   deskew codes, ALIGN, fraction, width, references and REF_OK as stored.
 4. Wait until the tracker has the reference prediction of ALIGN, apply the
-   pending offset, and run the short verify.
+   whole estimate, and run the short verify.
 5. Run a full training when the set is not VALID or the verify fails. When
    that training fails too, clear the live VALID of the CS and the VALID of a
    set that was loaded.
 
-The drift term R is a signed 9-bit count of taps per CS, kept by the
-tracker. A load adds its drift term into R, saturating at the range.
+The drift term R is a signed ``DRIFT_W``-bit count of taps per CS, kept by
+the tracker. A load adds its drift term into R, saturating at the range.
 
 Drift tracker
 -------------
