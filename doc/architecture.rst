@@ -959,79 +959,133 @@ Drift tracker
 probe deskew codes with ``els_trk_ladder`` and the reading of each result
 with ``els_trk_reading``, and registers the reading before the CS sees it.
 Each CS has an ``els_trk_cs`` that holds the live strobe S and deskew codes,
-VALID, TRACKED, R, the loop offset F, the reference prediction REF, the probe
-timer and the counters. Its ``els_trk_loop`` holds V, W and the two edge
-references, rebuilds the estimates C, E and L and works each reading into the
-state. The per-CS module makes at most one change of S or F per cycle (V is
-added to F in the same cycle), in this order of priority:
+VALID, TRACKED, R, the loop offset F, the reference prediction REF, the apply
+of the whole estimate, the probe timer and the counters. Its ``els_trk_loop``
+holds V, W, the edge references and the acquisition, rebuilds the estimates
+C, E and L, and works each reading into the state.
 
-1. a load from training, a verify move or a firmware write of the live codes;
-2. the whole pending offset and ``round(F)`` (wake and switch);
+The per-CS module makes at most one change of S or F per cycle (V is added to
+F in the same cycle), in this order of priority:
+
+1. a load from training or a set, a verify move or a firmware write of the
+   live codes;
+2. the move of an apply;
 3. the F step of a reading;
-4. one tap at an update, a pending predicted tap before a loop move.
+4. one tap at an update.
 
-Loads and firmware writes are registered before they are decoded, so their
-decode does not share a cycle with the wide code updates behind them.
+Loads and firmware writes are registered in ``els_trk`` before they are
+decoded, so their decode does not share a cycle with the wide code updates
+behind them. Every signed sum that is narrowed to a field (R, the error, the
+reference differences, A, ``dt_offset`` and ``dt_frac``) goes through the
+function of ``els_sat.vh``.
 
 Eye estimate and loop
 ~~~~~~~~~~~~~~~~~~~~~
 
-F is a signed 30-bit value with 20 fraction bits, which holds plus or minus
-512 taps and saturates there. The per-cycle sum ``F + V`` plus the one other
-step is a three-input add. The estimates are rebuilt every cycle in a
-pipeline of four registers: S and the pending offset are delayed together
-with ``F >> 12``, then ``C = S + P + F`` is formed, then E and L together
-with their codes offset by half a tap, so a code read is only a clamp. A
-change of S or F shows in ``TRK_CODES`` and in the edge outputs to the
-short verify 5 cycles after the load or move that caused it.
+F has ``TRK_LOOP_W`` bits. In every cycle it takes F + V and at most one
+other term: the verify move, the taps an apply takes out, the loop's step, or
+one tap for a strobe move. Each candidate is a three-input add over two more
+bits than F, formed from registers alone, and the update of the cycle only
+selects among them, which keeps the tap-move decision off the adders. The two
+guard bits show an overflow without a compare, and F is then held to its
+range.
 
-A reading runs through six register steps: the difference to the edge
-estimate, the error (or the reference when the side has none), the three
-arithmetic shifts, the F step with the sums for V and W, the limits of V and
-W, and the eye check. The F step waits while a whole offset is applied. A
-reading therefore changes F 6 cycles and V and W 7 cycles after its result.
-Its one-tap update is counted when the steps are done, so the move that it
-allows sees the new F. A burst boundary or the result of another CS counts
-at once. No multiply or divide is needed, as every gain is a shift.
+The tap-move decision compares Pend and ``X = Pend + F`` with plus and minus
+one half. Each compare is a single sum of P, REF, F cut to 1/256 tap and the
+half-tap constant, taken straight from registers. F's own compares with one
+half are read from its top bits.
 
-The whole offset of a wake runs over four cycles (capture, pending offset
-added and clamped, ``round(F)`` added and clamped, move), and only the part
-of ``round(F)`` that fits the code range leaves F and counts into R. The
-apply is reported 3 cycles after the move, when the pending offset and the
+The estimates are rebuilt every cycle in a pipeline of registers:
+
+1. S and Pend are registered in ``els_trk_cs``, and F cut to 1/256 tap in
+   ``els_trk_loop``, so all three arrive one cycle late together;
+2. ``C = S + Pend + F``, two bits wider than an edge;
+3. E and L, and the same plus half a tap, with the half width and the
+   references already added to the half-tap constant in registers of their
+   own, so a code read is only a clamp;
+4. the probe codes of both sides.
+
+A load therefore shows in ``TRK_CODES`` and in the edge outputs to the short
+verify 5 cycles after it reaches the tracker's ports, and in the probe codes
+one cycle later. A tap moved between S, Pend and F never shows in C.
+
+A reading runs through register steps: the difference to the edge estimate,
+the error (or a step of the reference average for a side without one), the
+three shifts and the threshold compares, the F step with the sums for V and
+W, the limits of V and W, and the eye check with the start of an acquisition.
+The F step waits while an apply is under way. A reading therefore changes F
+6 cycles and V and W 7 cycles after its result, of which one cycle is spent in
+``els_trk``. Every gain is a shift. The rate step shifts e by RATE_SHIFT less
+12, which equals ``(e << 12) >> RATE_SHIFT`` without the wide operand. A load
+or a firmware write drops a reading that is still in the steps. The one-tap
+update of a reading comes when its steps are done, so the move it allows sees
+the new F. A burst boundary or the result of another CS counts at once.
+
+A side without a reference adds the difference of each of its first four
+readings into a sum two bits wider than an edge, and the cycle that adds the
+fourth takes the sum shifted right by two as the reference.
+
+The apply of the whole estimate runs in ``els_trk_cs`` once no reference
+request of the CS is out. It captures ``floor(Pend + 1/2)`` and
+``floor(X + 1/2)``, then forms ``S + p`` clamped and m, then ``S + m`` clamped
+with the part of m that S takes, and makes the move 4 cycles after the
+capture: S, F less the taps that left it, R, and REF plus p taps. F and S
+wait for it, and a load in between cancels it and asks for it again.
+``dt_applied`` rises 4 cycles after the move, when the pending offset and the
 estimates show it.
+
+Acquisition
+~~~~~~~~~~~
+
+The acquisition is part of ``els_trk_loop``. The run of same-sign errors
+over THRESH is compared in the shift step and advanced with the reading's F
+step, so an acquisition it starts begins at the eye check, after the reading's
+own update. Each reading takes the acquisition flag when it enters the steps
+and is worked in by those rules to the end. The rate window is a 32-bit
+down-counter loaded with ``2^LEN - 1``, and A is a 32-bit sum held to its
+range. The window's end takes two stages, the arithmetic shift by LEN and
+then the add to V with its limits, and the acquisition ends with the add.
 
 Probes
 ~~~~~~
 
 Due points lie on a free-running grid of ``PERIOD`` cycles that runs on
 through sleep, so neither a late probe nor a blocked one shifts the next. A
-point that falls while a probe is still due is absorbed by it. A set load
-restarts the grid at ``PERIOD >> ACQ_SHIFT``, and the CS counts its
-acquisition probes when they are issued, so the grid returns to ``PERIOD``
-right after the last one. A due probe is
-taken in an idle slot, or at once when it has starved, and the arbiter then
-places it at the next burst boundary. The two CS take turns when both are
-due. A probe whose CS is blocked before the arbiter takes it is withdrawn,
-and the CS waits for its next due point. A load or firmware write while the
-probe waits or runs, including one in the cycle it is taken, makes its result
-stale, and that result only counts. The sequencer changes codes only with
+point that falls while a probe is still due is absorbed by it. A set load and
+an acquisition started by a persistent error restart the grid at the
+acquisition period, held to at least one cycle, and the grid returns to
+``PERIOD`` when the acquisition ends. A count left from a longer period
+restarts at the new one. A due probe is taken in an idle slot, or at once
+when it has starved, and the arbiter then places it at the next burst
+boundary once the allowance covers it. The two CS take turns when both are
+due.
+
+A probe whose CS is blocked, or stops tracking, before the arbiter takes it
+is withdrawn, and the CS waits for its next due point. The channel passes
+``pm_close`` to the tracker as a block of both CS. A load or firmware write
+while the probe waits or runs, including one in the cycle it is taken, makes
+its result stale, and a stale result counts only as an update for the strobe
+moves, like the result of the other CS. The sequencer changes codes only with
 both CS# high and every returned word in, so a probe's word is never captured
-with the next code (DR-17). Events are registered before the 32-bit
-counter increments, which keeps the increments off the paths from the
-channel's handshakes.
+with the next code (DR-17). Events are registered before the 32-bit counter
+increments, which keeps the increments off the paths from the channel's
+handshakes.
 
 Predicted offsets
 ~~~~~~~~~~~~~~~~~
 
-The tracker keeps the latest sensor prediction of the predictor. The pending
-offset of a CS is ``P - REF`` rounded half up to whole taps, and it is zero
-while the predictor is disabled or the reference is being requested. A load
-asks for the reference of its alignment code. A firmware write takes the
-latest prediction as reference, or asks for the reference of the last sensor
-code when there is none yet. Each channel has one request out at a time, and
-its two CS take turns. An answer is matched by channel and CS, and it is
-dropped when a reload or a firmware write has made it stale. The alignment
-code advances once a prediction has nothing left to apply.
+The tracker keeps the latest sensor prediction of the predictor. REF has two
+guard bits over a prediction, so whole-tap moves never wrap it. Pend is
+formed at full precision, and it is zero while the predictor is disabled, no
+prediction has arrived, the reference is being requested or the codes are
+not VALID. A load asks for the reference of its alignment code. A firmware
+write takes the latest prediction as reference, or asks for the reference of
+the last sensor code when there is none yet. Each channel has one request out
+at a time, and its two CS take turns. An answer is matched by channel and CS,
+and it is dropped when a reload or a firmware write has made it stale. The
+alignment code advances once a prediction rounds to no whole tap.
+``dt_offset`` and ``dt_frac`` are X registered once and narrowed to their
+widths.
 
 Drift predictor
 ---------------
@@ -1184,13 +1238,15 @@ Budgets
      - one 32-bit add or one 18x18 multiply per stage, hazards computed at
        enqueue, APB read data registered
    * - Full training, 40,000 cycles
-     - at most 289 pattern reads of about 100 cycles
+     - the reads counted under Read budget in the specification, each of
+       about 100 cycles
    * - Re-lock after deep power-down, 4,000 cycles
      - at most 9 pattern reads per device
    * - Prediction within 16 cycles of ``temp_valid``
      - a 9-cycle pipeline, sensor codes never wait
    * - Strobe within 2 taps, probes at most 2%
-     - one probe every 2,400 cycles at about 44 cycles
+     - one probe per ``PERIOD`` at about 50 cycles of channel time, and the
+       probe allowance as the hard limit on the share
    * - Sequential 128-byte reads at least 80% of raw bandwidth
      - chaining up to the page boundary, near 95% at a 1 KB page
    * - Sparse reads, clock enables low 95%
