@@ -40,11 +40,14 @@ Include files
      - register offsets, field positions and reset values. The software
        header in ``sw/`` carries the same map
    * - ``rtl/include/els_sat.vh``
-     - the saturating narrowing of a signed sum, shared by the tracker's
-       drift sum and loop
+     - ``sat_fit``, the saturating narrowing of a signed value, and the
+       widest value it takes. The tracker uses it for its drift term, loop
+       sums and reported estimate
 
-They are included inside module bodies. The first two hold only localparams, and the third one function. A number
-used in more than one unit belongs in one of them.
+They are included inside module bodies, ``els_sat.vh`` after
+``els_defs.vh``. The first two hold only localparams, and the third one
+function and its width. A number used in more than one unit belongs in one of
+them.
 
 Names
 -----
@@ -90,6 +93,12 @@ units therefore names its source (``sc_op_valid`` leaves the scheduler,
    * - els_seq
      - sq\_
      - command sequencer
+   * - els_mnt_arb
+     - ma\_
+     - maintenance slot
+   * - els_mnt_allow
+     - al\_
+     - probe allowance
    * - els_rdp
      - rp\_
      - read path
@@ -105,6 +114,9 @@ units therefore names its source (``sc_op_valid`` leaves the scheduler,
    * - els_train
      - tr\_
      - training engine
+   * - els_train_window
+     - tw\_
+     - window measurement of a training
    * - els_trk
      - dt\_
      - drift tracker
