@@ -747,16 +747,16 @@ the training engine does not hold the channel (``tr_lock``), no sleep entry or
 exit is under way (``pm_close``) and the allowance covers the probe's bound.
 The arbiter drops a probe in the cycle ``pm_close`` rises. The tracker sees
 ``pm_close`` as a block of both CS and withdraws the probe one cycle later.
-The slot fields are registered when the op is offered. An offer is hidden from the scheduler as
-soon as its owner drops the request, and withdrawn in the cycle after its CS
-is blocked, so an op can still be taken in the first cycle of a block (design
-review DR-59). That op runs before the power manager's own op, which needs the
-slot too. A pattern read cut at the CS# limit or timed out compared only part
-of its bytes, so the arbiter reports every DQ as failed, no byte as matched,
-and raises ``tr_res_bad`` or ``dt_res_bad``. The next op of the channel cannot
-change the codes at the PHY before the last word of a pattern read is back,
-because the sequencer takes a new op only once its count of words in flight
-is zero and the read path has drained.
+The slot fields are registered when the op is offered. An offer is hidden from
+the scheduler as soon as its owner drops the request, and withdrawn in the
+cycle after its CS is blocked, so an op can still be taken in the first cycle
+of a block (design review DR-59). That op runs before the power manager's own
+op, which needs the slot too. A pattern read cut at the CS# limit or timed out
+compared only part of its bytes, so the arbiter reports every DQ as failed, no
+byte as matched, and raises ``tr_res_bad`` or ``dt_res_bad``. The next op of
+the channel cannot change the codes at the PHY before the last word of a
+pattern read is back, because the sequencer takes a new op only once its count
+of words in flight is zero and the read path has drained.
 
 A probe offer is shown to the scheduler only while the sequencer is idle, so a
 taken probe never waits behind a burst. Until then ``ma_hold`` holds new
@@ -771,8 +771,7 @@ Probe allowance
 ~~~~~~~~~~~~~~~
 
 ``els_mnt_allow`` keeps the channel's allowance as the specification
-describes it (Probe allowance, under Drift tracker). It is built from three
-parts.
+describes it (Probe allowance, under Drift tracker). It has four parts.
 
 * Bounds. A three-stage pipeline per CS forms the probe's CS# limit from LAT
   and the CK ratio, holds it to ``CS_MAX`` and adds the tail after CS# rises.
@@ -793,10 +792,9 @@ parts.
   later and stops at the bound paid for at the grant. The cap test uses the
   level of the cycle before, which keeps the compare off the adder, and that
   is why the level can pass the cap by two shares.
-
-The grant test compares the whole part of the level with the bound of the
-offered CS and is true only while no probe is granted or charging, so one
-probe is paid for at a time.
+* Grant test. The whole part of the level is compared with the bound of the
+  offered CS, and the test passes only while no probe is granted or
+  charging, so one probe is paid for at a time.
 
 Training
 --------
