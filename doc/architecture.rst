@@ -1173,8 +1173,8 @@ five phases.
    * - SLEEP
      - ``pwr_ack`` high, waiting for ``pwr_req`` to fall
    * - EXIT
-     - wake pulses, wake times, whole pending offsets and short verifies,
-       with ``pwr_ack`` still high. Then back to RUN, which drops
+     - wake pulses, wake times, applies of the whole estimate and short
+       verifies, with ``pwr_ack`` still high. Then back to RUN, which drops
        ``pwr_ack``, or to DRAIN when ``pwr_req`` has risen again
 
 Idle is trusted only when it has been seen in two cycles in a row with the
@@ -1182,19 +1182,23 @@ ports already closed, because a transfer accepted in the last open cycle
 reaches the idle inputs one cycle late.
 
 Each CS has an ``els_pwr_cs`` with the states AWAKE, UNKNOWN, ENTER, SLEEP,
-WAKE_OP, WAKE_TIME, APPLY, VF_WAIT and VF_RUN. A CS leaves reset in UNKNOWN
+WAKE_OP, WAKE_TIME, APPLY, APPLY_WAIT, VF_WAIT and VF_RUN. A CS leaves reset in UNKNOWN
 (``PWR_STATUS`` state 2). It is not blocked there, and a handshake sleep
 leaves it alone. ``pm_block`` of a CS is high from its entry op until its wake
 time has ended, and the CS records why it woke:
 
-* handshake exit: apply the pending offset and verify an enabled CS;
+* handshake exit: apply the whole estimate and verify an enabled CS;
 * a commit enabling a CS in UNKNOWN: pulse and wake time with the committed
   values, then AWAKE, and the commit applies;
 * a commit enabling a CS with valid live codes: after the wake, if one is
-  needed, the pending offset is applied and a short verify runs before the
+  needed, the whole estimate is applied and a short verify runs before the
   commit is answered;
 * an MNT wake: the wake time starts when the op has ended, and a new MNT
   pulse restarts it.
+
+A verify waits in APPLY_WAIT until the tracker reports the apply done
+(``dt_applied``, taken without a flop) or for at most 64 cycles, so a tracker
+that never reports cannot hold the wake.
 
 Each channel has one op port. Its two CS take turns, lower CS first, and the
 second CS's op is issued in the cycle the first one's ends, so the wake pulses
