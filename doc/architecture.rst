@@ -911,10 +911,11 @@ The arithmetic runs one add per state: the reading, the reading less the
 reference, and the error, with the width ``L - E`` taken beside the late
 error. The round then forms ``e_E + e_L`` with its rounding term and the
 spread ``e_L - e_E``, and last d, the settle test and the eye. Keeping the sum
-rather than d until the last state keeps the half tap of d. A round whose d is not 0 raises ``vf_shift`` with d on ``vf_move``
-and then waits 22 cycles, so the next probe takes its code 24 cycles after the
-request. The centre read uses the live codes. A wake of a CS without valid
-codes has nothing to verify and reports no result.
+rather than d until the last state keeps the half tap of d. A round whose d is
+not 0 raises ``vf_shift`` with d on ``vf_move`` and then waits 22 cycles, so
+the next probe takes its code 24 cycles after the request. The centre read
+uses the live codes. A wake of a CS without valid codes has nothing to verify
+and reports no result.
 
 Stored sets and ratio switching
 -------------------------------
