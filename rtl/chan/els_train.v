@@ -291,19 +291,6 @@ module els_train (
   wire vf_shift;
   wire [EDGE_FX_W-1:0] vf_move;
 
-  // The verify still reports its move in whole taps with moved codes. Its whole taps go to the
-  // load as a move with no fraction until the verify hands over the full-precision move.
-  wire vf_round;
-  wire [DRIFT_W-1:0] vf_round_taps;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [STROBE_W-1:0] vf_new_strobe;
-  wire [EYE_W-1:0] vf_new_early;
-  wire [EYE_W-1:0] vf_new_late;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign vf_shift = vf_round;
-  assign vf_move = {
-    {(EDGE_FX_W - DRIFT_W - EDGE_FRAC) {vf_round_taps[DRIFT_W-1]}}, vf_round_taps, {EDGE_FRAC{1'b0}}
-  };
 
   wire verifying = (tr_job_q == JB_VERIFY);
   wire windowing = (tr_job_q == JB_WINDOW);
@@ -323,8 +310,6 @@ module els_train (
       .rd_verify(verifying),
       .vf_strobe(cs_strobe),
       .vf_deskew(cs_deskew),
-      .vf_early(cs_early),
-      .vf_late(cs_late),
       .vf_early_fx(cs_early_fx),
       .vf_late_fx(cs_late_fx),
       .vf_kref_e(cs_kref_e),
@@ -362,11 +347,8 @@ module els_train (
       .sw_taps_ck(sw_taps_ck),
       .vf_done(vf_done),
       .vf_pass(vf_pass),
-      .vf_move(vf_round),
-      .vf_shift(vf_round_taps),
-      .vf_new_strobe(vf_new_strobe),
-      .vf_new_early(vf_new_early),
-      .vf_new_late(vf_new_late)
+      .vf_shift(vf_shift),
+      .vf_move(vf_move)
   );
 
   // WINDOW MEASUREMENT
