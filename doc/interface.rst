@@ -601,9 +601,10 @@ maintenance op runs between bursts and is never placed inside one.
     because the entry completes and the exit follows before the hold is
     taken again.
 
-* Tracker probes run only in an idle slot, or at a burst boundary once a
-  probe has starved, and never while a training, verify or ``MNT`` op runs on
-  the channel or its CS is asleep.
+* Tracker probes are picked only in an idle slot, or at a burst boundary
+  once a probe has starved, and a picked probe runs at the next burst
+  boundary once the probe allowance covers it. No probe runs while a
+  training, verify or ``MNT`` op runs on the channel or its CS is asleep.
 
 Reset
 -----
@@ -1800,9 +1801,12 @@ Cap
   The allowance gains only while its whole part is below the cap, the larger
   ``B`` of the enabled CS of the channel. It can pass the cap by two gains,
   less than one eighth of a cycle, so ``TRK_ALLOW.LEVEL`` never reads more
-  than the cap. A full allowance pays for one probe, so probes do not bunch
-  after a long wait, and the share in a window exceeds ``SHARE / 4096`` by at
-  most the cap.
+  than the cap while the cap holds or grows. When the cap falls (a CS is
+  disabled or its bound shrinks), the allowance already gathered is kept and
+  gains nothing until probes have spent it below the new cap. A full
+  allowance pays for one probe, so probes do not bunch after a long wait,
+  and the share in a window exceeds ``SHARE / 4096`` by at most the largest
+  cap in force in that window.
 
 The figures for one device per channel at clk/2 (``K`` = 2) with fixed
 latency 6, ``HMIN`` up to 7 and the PHY model's receive delay ``r`` of 4 to 10

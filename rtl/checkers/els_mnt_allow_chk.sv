@@ -90,8 +90,10 @@ module els_mnt_allow_chk (
   assert property (al_grant |-> al_ok);
   a_no_probe_without_allowance :
   assert property (al_grant && steady |-> whole >= bound[al_cs]);
+  // A level gathered under a larger cap is kept when the cap falls, so the cap is checked only
+  // while it holds or grows
   a_cap :
-  assert property (al_room_q |-> whole <= al_cap_q);
+  assert property (al_room_q && (al_cap_q >= $past(al_cap_q)) |-> whole <= al_cap_q);
   a_grows_below_cap :
   assert property (steady && al_level_q > $past(al_level_q) |-> $past(whole) <= al_cap_q);
   a_accrues :
