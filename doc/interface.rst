@@ -601,9 +601,10 @@ maintenance op runs between bursts and is never placed inside one.
     because the entry completes and the exit follows before the hold is
     taken again.
 
-* Tracker probes run only in an idle slot, or at a burst boundary once a
-  probe has starved, and never while a training, verify or ``MNT`` op runs on
-  the channel or its CS is asleep.
+* Tracker probes are picked only in an idle slot, or at a burst boundary
+  once a probe has starved, and a picked probe runs at the next burst
+  boundary once the probe allowance covers it. No probe runs while a
+  training, verify or ``MNT`` op runs on the channel or its CS is asleep.
 
 Reset
 -----
@@ -953,18 +954,18 @@ Steps
      zone the eight codes from ``Q_L = S + floor(w/2) - 3``. An edge lies
      about half a tap outside the last code that passed in step 3, so each
      zone is centred where the common edge is expected, with room for the
-     noisy zone on both sides. TRUNC_LOW ends the training when ``Q_E < 0``
-     and TRUNC_HIGH when ``Q_L + 7 > 255``, so a window within four taps of
-     either end of the tap range is never centred.
+     noisy zone on both sides. Before any read, TRUNC_LOW ends the training
+     when ``Q_E < 0`` and TRUNC_HIGH when ``Q_L + 7 > 255``, so a window
+     within four taps of either end of the tap range is never centred.
    * Reads. Every code of the early zone from ``Q_E`` upwards and then every
      code of the late zone from ``Q_L`` upwards is read twice in a row, 32
      reads in all. ``N_i(c)`` is the sum of the two counts of DQ ``i`` at
      code ``c`` (0 to 16), and ``T_i`` the sum of ``N_i`` over the zone (0
      to 128).
-   * Range. DESKEW_RANGE ends the training when an edge lies outside its
-     zone: on the early side a DQ with ``N_i(Q_E) = 16`` or
-     ``N_i(Q_E + 7) = 0``, on the late side one with ``N_i(Q_L + 7) = 16``
-     or ``N_i(Q_L) = 0``.
+   * Range. Once both zones are read, DESKEW_RANGE ends the training when
+     an edge lies outside its zone: on the early side a DQ with
+     ``N_i(Q_E) = 16`` or ``N_i(Q_E + 7) = 0``, on the late side one with
+     ``N_i(Q_L + 7) = 16`` or ``N_i(Q_L) = 0``.
    * Edges. The values below are in 1/256 tap and exact. DQ ``i`` has the
      early edge ``E_i = 256*Q_E + 1920 - 16*T_i`` and the late edge
      ``L_i = 256*Q_L - 128 + 16*T_i``. A sharp edge between two codes gives
@@ -1389,9 +1390,9 @@ Loads and writes
      - the estimate is applied at once
    * - firmware write of the live codes
      - S from the write, ``F = 0``, ``V = 0``, neither reference taken, and
-       TRACKED cleared. An acquisition starts, and it proceeds once a
-       training or set load makes the CS tracked again (which starts a new
-       one).
+       TRACKED cleared. An acquisition starts and waits, with
+       ``TRK_EST.ACQ`` at 1, until a training or set load makes the CS
+       tracked again and starts a new one (see Acquisition).
    * - reset
      - every part 0, neither reference taken, no acquisition
 
@@ -1484,18 +1485,18 @@ and returns to ``PERIOD`` when it ends.
 
 A due probe is picked in an idle slot, in which the queue is empty and no
 burst, training, verify or maintenance op runs. A probe that has waited
-``STARVE`` cycles from its due point without an idle slot is picked at the next
-burst boundary instead, and ``TRK_STARVED`` counts it. A picked probe keeps its
-place until the channel's probe allowance covers its bound (see Probe
-allowance). That wait is not counted as starvation. Once the allowance is
-there, the probe runs at the next burst boundary, whether the slot is idle or
-not: traffic is held from the point the running burst can take no further
-chained piece, and the channel takes the probe once the sequencer is idle, so
-a probe never waits behind a burst after it has been taken. A picked probe that
-has not been taken is withdrawn when a sleep entry begins (see Entry) or when
-the power manager starts to hold its CS. Its CS then waits for its next due
-point. The result of a probe is dropped when the codes of its CS were loaded or
-written after it was picked.
+``STARVE`` cycles from its due point without an idle slot is picked at the
+next burst boundary instead, and ``TRK_STARVED`` counts it. A picked probe
+keeps its place until the channel's probe allowance covers its bound (see
+Probe allowance under Drift tracker). That wait is not counted as starvation.
+Once the allowance is there, the probe runs at the next burst boundary,
+whether the slot is idle or not: traffic is held from the point the running
+burst can take no further chained piece, and the channel takes the probe once
+the sequencer is idle, so a probe never waits behind a burst after it has been
+taken. A picked probe that has not been taken is withdrawn when a sleep entry
+begins (see Entry) or when the power manager starts to hold its CS. Its CS
+then waits for its next due point. The result of a probe is dropped when the
+codes of its CS were loaded or written after it was picked.
 
 Loop
 ~~~~
@@ -1537,12 +1538,20 @@ W fall below ``TRK_CFG.MIN_EYE`` after an update, ``ERR.TRK_ERR[c]`` is set.
 With ``TRK_CFG.AUTO_RETRAIN`` = 1 a training of the CS is requested, once for
 each such event.
 
+A load or firmware write of the CS also drops a reading that is still being
+worked in, unless the reading has already made its F step. A reading that
+has made it finishes after a verify move, with its W and V steps, its place
+in the run and any acquisition it starts, because F keeps the step. A
+training or set load or a firmware write replaces what the rest of the
+reading would change, so it is dropped there.
+
 A persistent error starts an acquisition. Outside an acquisition, a reading
 with ``|e| > THRESH`` (THRESH in taps with 4 fraction bits) of the same sign
 as the run so far extends the run, one of the other sign starts a new run of
 1, and one with ``|e| <= THRESH`` ends the run. When the run reaches
 ``TRK_ACQ.RUN`` readings, the reading's own update is made, the run ends and
-an acquisition starts. RUN = 0 disables this. A single reading never starts
+an acquisition starts. A run that is already longer, because RUN was lowered
+during it, starts one at its next reading over THRESH. RUN = 0 disables this. A single reading never starts
 one, because a reading just after a drift step is a tap off by nature.
 
 Acquisition
@@ -1566,18 +1575,26 @@ While the CS acquires:
 * while the window is open, the F step of every reading, ``(e << 12) >>
   TRK_ACQ.POS_SHIFT``, is added to a sum A (signed 32 bits, held to its
   range);
-* ``2^LEN`` cycles after the window opened, ``V = V + A >> LEN`` (arithmetic,
-  rounding towards minus infinity), held to -1024 to +1024. The acquisition
-  ends, and the probes return to PERIOD.
+* once the window has counted ``2^LEN`` cycles, ``V = V + A >> LEN``
+  (arithmetic, rounding towards minus infinity), held to -1024 to +1024. The
+  acquisition ends, and the probes return to PERIOD.
 
 A reading is worked in by the state at its result: one that arrives while
 the CS acquires takes the acquisition's rules even if the window ends while
-it is worked in. The window's cycles are counted whether or not the CS is
-asleep. A is the
-movement of the eye over the window that V did not carry, so the shift by LEN
-turns it into taps per cycle without a divide. The steps the position
-followed are averaged over the whole window, and a single step does not move
-the rate. The rate's error after a window is at most about one step over
+it is worked in. Its F step then goes into A only if it is made while the
+window is open, and the window opens once per acquisition, so such a reading
+never opens it again.
+
+The window counts the cycles in which V is added to F, those in which the CS
+is VALID and TRACKED, asleep or awake. An acquisition started by a firmware
+write therefore does not end by itself: it holds ``TRK_EST.ACQ`` at 1 until
+the next training or set load, which starts the acquisition that learns the
+rate. This holds for every SETTLE, including 0.
+
+A is the movement of the eye over the window that V did not carry, so the
+shift by LEN turns it into taps per cycle without a divide. The steps the
+position followed are averaged over the whole window, and a single step does
+not move the rate. The rate's error after a window is at most about one step over
 ``2^LEN`` cycles, and the loop's rate gain works off the rest.
 
 Reset values and their reasoning
@@ -1746,8 +1763,10 @@ tracker probes take. The allowance is a count of cycles with 12 fraction bits.
 It gains ``SHARE / 4096`` cycle in every cycle (``TRK_ALLOW.SHARE`` of the
 channel, 77 at reset, which is 1.88%), and every tracker probe, acquisition
 probes included, pays one cycle for each cycle of its channel time. Training
-and verify reads do not draw on it. The allowance is 0 after reset and
-``TRK_ALLOW.LEVEL`` reads its whole cycles.
+and verify reads do not draw on it. The allowance is 0 after reset, the first
+gain arrives 6 cycles after reset ends, and ``TRK_ALLOW.LEVEL`` reads its whole
+cycles. Bounds and the cap follow a change of the configuration within 4
+cycles.
 
 The channel takes a tracker probe only when the allowance is at least the
 probe's bound ``B``, and a probe's channel time never exceeds ``B``, so the
@@ -1782,9 +1801,12 @@ Cap
   The allowance gains only while its whole part is below the cap, the larger
   ``B`` of the enabled CS of the channel. It can pass the cap by two gains,
   less than one eighth of a cycle, so ``TRK_ALLOW.LEVEL`` never reads more
-  than the cap. A full allowance pays for one probe, so probes do not bunch
-  after a long wait, and the share in a window exceeds ``SHARE / 4096`` by at
-  most the cap.
+  than the cap while the cap holds or grows. When the cap falls (a CS is
+  disabled or its bound shrinks), the allowance already gathered is kept and
+  gains nothing until probes have spent it below the new cap. A full
+  allowance pays for one probe, so probes do not bunch after a long wait,
+  and the share in a window exceeds ``SHARE / 4096`` by at most the largest
+  cap in force in that window.
 
 The figures for one device per channel at clk/2 (``K`` = 2) with fixed
 latency 6, ``HMIN`` up to 7 and the PHY model's receive delay ``r`` of 4 to 10

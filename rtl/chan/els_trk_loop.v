@@ -22,10 +22,12 @@ module els_trk_loop (
     pending_d,
     offset,
     hold,
+    accrue,
     res_valid,
     res_side,
     res_reading,
     lp_add_valid,
+    lp_add_due,
     lp_add,
     lp_rate,
     lp_width,
@@ -120,6 +122,7 @@ module els_trk_loop (
   input wire [TRK_LOOP_W-1:0] offset;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire hold;
+  input wire accrue;  // V runs into F, the CS is VALID and TRACKED
 
   // READING
   input wire res_valid;
@@ -128,6 +131,7 @@ module els_trk_loop (
 
   // LOOP STATE
   output wire lp_add_valid;
+  output wire lp_add_due;  // a step waits to change F
   output wire [TRK_LOOP_W-1:0] lp_add;
   output wire [TRK_RATE_W-1:0] lp_rate;
   output wire [TRK_WIDTH_W-1:0] lp_width;
@@ -335,6 +339,13 @@ module els_trk_loop (
       {{(RATE_SUM_W - EDGE_FX_W) {dt_rate_step_q[EDGE_FX_W-1]}}, dt_rate_step_q}
   );
   wire dt_add_go = (dt_upd_q == UPD_ADD) & ~hold;
+
+  // A load or firmware write drops a reading that is being worked in. Once its
+  // F step is made, only a set load or a firmware write, which replace what
+  // the rest would change, drop it: after a verify move it finishes whole.
+  wire dt_past_add = (dt_upd_q == UPD_SETTLE) | (dt_upd_q == UPD_CHECK);
+  wire dt_drop = dt_past_add ? (ld_set | fw_we) : reload;
+
   wire signed [TRK_LOOP_W-1:0] dt_error_loop = $signed(
       {dt_error_q, {(TRK_LOOP_W - EDGE_FX_W) {1'b0}}}
   );
@@ -355,7 +366,7 @@ module els_trk_loop (
       dt_over_down_q <= 1'b0;
       dt_rate_sum_q <= {RATE_SUM_W{1'b0}};
       dt_width_sum_q <= {WIDTH_SUM_W{1'b0}};
-    end else if (reload) begin
+    end else if (dt_drop) begin
       dt_upd_q <= UPD_IDLE;
     end else begin
       case (dt_upd_q)
@@ -478,21 +489,24 @@ module els_trk_loop (
   reg dt_window_end_q;
   reg signed [ACQ_SUM_W-1:0] dt_window_rate_q;
   reg dt_window_add_q;
+  reg dt_window_shut_q;  // the window of this acquisition has closed
 
   wire dt_run_over = dt_over_up_q | dt_over_down_q;
   wire dt_run_same = (dt_run_q != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_up_q == dt_over_up_q);
   wire [TRK_ACQ_RUN_W-1:0] dt_run_next = !dt_run_over ? {TRK_ACQ_RUN_W{1'b0}} :
       dt_run_same ? dt_run_q + 1'b1 : {{(TRK_ACQ_RUN_W - 1) {1'b0}}, 1'b1};
-  wire dt_run_full = (cfg_acq_run != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_next == cfg_acq_run);
+  wire dt_run_full = (cfg_acq_run != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_next >= cfg_acq_run);
   wire dt_run_step = dt_add_go & ~dt_acq_q & ~reload;
-  wire dt_persist_start = (dt_upd_q == UPD_CHECK) & dt_start_q & ~reload;
+  wire dt_persist_start = (dt_upd_q == UPD_CHECK) & dt_start_q & ~dt_drop;
   wire dt_acq_begin = ld_set | fw_we | dt_persist_start;
   wire dt_settle_zero = (cfg_acq_settle == {TRK_ACQ_SETTLE_W{1'b0}});
   wire [WINDOW_W-1:0] dt_window_len = ~(WINDOW_ONES << cfg_acq_len);
   wire dt_acq_step = dt_add_go & dt_acq_q & dt_acquiring_q & ~reload;
-  wire dt_open = dt_acq_step & ~dt_window_q &
+  // A reading worked in after the window closed, while V still waits for A,
+  // must not open it again
+  wire dt_open = dt_acq_step & ~dt_window_q & ~dt_window_shut_q &
       ({1'b0, dt_settle_q} + 1'b1 >= {1'b0, cfg_acq_settle});
-  wire dt_window_done = dt_window_q & (dt_window_count_q == {WINDOW_W{1'b0}});
+  wire dt_window_done = dt_window_q & accrue & (dt_window_count_q == {WINDOW_W{1'b0}});
   wire signed [ACQ_SUM_W:0] dt_acc_sum = $signed(
       {dt_acc_q[ACQ_SUM_W-1], dt_acc_q}
   ) + $signed(
@@ -518,6 +532,7 @@ module els_trk_loop (
       dt_window_end_q <= 1'b0;
       dt_window_rate_q <= {ACQ_SUM_W{1'b0}};
       dt_window_add_q <= 1'b0;
+      dt_window_shut_q <= 1'b0;
     end else begin
       // The window's end takes two stages: the shift by LEN, then the add to V
       dt_window_end_q <= dt_window_done & ~dt_acq_begin;
@@ -533,13 +548,14 @@ module els_trk_loop (
         dt_run_q <= dt_run_full ? {TRK_ACQ_RUN_W{1'b0}} : dt_run_next;
         dt_run_up_q <= dt_over_up_q;
         dt_start_q <= dt_run_full;
-      end else if (reload) begin
+      end else if (dt_drop) begin
         dt_start_q <= 1'b0;
       end
 
       if (dt_acq_begin) begin
         dt_acquiring_q <= 1'b1;
         dt_window_q <= dt_settle_zero;
+        dt_window_shut_q <= 1'b0;
         dt_settle_q <= {TRK_ACQ_SETTLE_W{1'b0}};
         dt_acc_q <= {ACQ_SUM_W{1'b0}};
         dt_window_count_q <= dt_window_len;
@@ -547,12 +563,14 @@ module els_trk_loop (
         if (dt_window_add_q) begin
           dt_acquiring_q <= 1'b0;
         end
+        // The window counts only the cycles in which V runs into F
         if (dt_window_done) begin
           dt_window_q <= 1'b0;
+          dt_window_shut_q <= 1'b1;
         end else if (dt_open) begin
           dt_window_q <= 1'b1;
           dt_window_count_q <= dt_window_len;
-        end else if (dt_window_q) begin
+        end else if (dt_window_q && accrue) begin
           dt_window_count_q <= dt_window_count_q - 1'b1;
         end
         if (dt_acq_step && !dt_window_q) begin
@@ -566,7 +584,7 @@ module els_trk_loop (
   end
 
   // RATE AND WIDTH
-  wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~reload;
+  wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~dt_drop;
   wire dt_rate_take = dt_settle & ~dt_acq_q;
   wire signed [ACQ_SUM_W:0] dt_window_sum = $signed(
       {{(ACQ_SUM_W + 1 - TRK_RATE_W) {dt_rate_q[TRK_RATE_W-1]}}, dt_rate_q}
@@ -614,6 +632,7 @@ module els_trk_loop (
 
   // OUTPUTS
   assign lp_add_valid = dt_add_go & ~reload;
+  assign lp_add_due = (dt_upd_q == UPD_ADD);
   assign lp_add = dt_pos_step_q;
   assign lp_rate = dt_rate_q;
   assign lp_width = dt_width_q;
@@ -627,8 +646,8 @@ module els_trk_loop (
   assign lp_kref_l = dt_kref_l_q;
   assign lp_kref_ok = dt_kref_ok_q;
   assign lp_busy = (dt_upd_q != UPD_IDLE);
-  assign lp_done = ((dt_upd_q == UPD_CHECK) | dt_form_ref) & ~reload;
-  assign lp_eye_check = (dt_upd_q == UPD_CHECK) & ~reload;
+  assign lp_done = ((dt_upd_q == UPD_CHECK) | dt_form_ref) & ~dt_drop;
+  assign lp_eye_check = (dt_upd_q == UPD_CHECK) & ~dt_drop;
   assign lp_eye_small = (dt_width_q[EDGE_FRAC+:EYE_W] < cfg_min_eye);
   assign lp_acquiring = dt_acquiring_q;
   assign lp_acq_start = dt_persist_start;
