@@ -76,6 +76,7 @@ async def scenario(bench, seed, index):
     env = bench.env
     stop = []
     traffic = None
+    starved = [await env.read_reg("TRK_STARVED", c) for c in REGIONS]
     if kind == "starve":
         traffic = cocotb.start_soon(keep_busy(bench, rng.randrange(1 << 16), stop, in_flight=12))
         await ClockCycles(bench.dut.clk, 200)
@@ -85,6 +86,7 @@ async def scenario(bench, seed, index):
     mark = bench.watch.cycle()
     bench.request(1)
     stop.append(True)
+    acquiring = rm.trk_est_fields(await env.read_reg("TRK_EST", cs))["acq"]
     acked = await bench.wait_ack(1)
     # The watch samples at a rising edge, and the PHY numbers the cycle after it one higher
     rose = bench.watch.first("req_rise", after=mark) + 1
@@ -117,7 +119,10 @@ async def scenario(bench, seed, index):
         await traffic
     await bench.check_wake_clean(ALL_CS)
     bench.check(f"scenario {index} ({kind})")
-    return max((delay for _, delay, periods in late if periods == PROBE_PERIODS), default=None)
+    starved = sum((await env.read_reg("TRK_STARVED", c) - before) & 0xFFFF_FFFF
+                  for c, before in zip(REGIONS, starved))
+    delay = max((delay for _, delay, periods in late if periods == PROBE_PERIODS), default=None)
+    return dict(kind=kind, delay=delay, acquiring=acquiring, starved=starved)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -129,10 +134,15 @@ async def probes_after_pwr_req(dut):
     env = bench.env
     for cs in REGIONS:
         await env.write_reg("TRK_CFG", rm.trk_cfg(period=PERIOD), cs)
-    delays = []
+    outcomes = []
     for index in range(SCENARIOS):
-        delays.append(await scenario(bench, seed, index))
-    seen = [delay for delay in delays if delay is not None]
-    bench.log.info("pwr_probe: %d scenarios, a probe started after pwr_req in %d, latest %s cycles after it",
-                   SCENARIOS, len(seen), max(seen) if seen else None)
+        outcomes.append(await scenario(bench, seed, index))
+    seen = [outcome["delay"] for outcome in outcomes if outcome["delay"] is not None]
+    acquiring = sum(outcome["acquiring"] for outcome in outcomes if outcome["kind"] == "acquire")
+    starved = sum(outcome["starved"] for outcome in outcomes if outcome["kind"] == "starve")
+    bench.log.info("pwr_probe: %d scenarios, a probe started after pwr_req in %d, latest %s cycles after it; "
+                   "%d of the acquisition scenarios acquiring at the rise, %d probes starved in the starvation "
+                   "scenarios", SCENARIOS, len(seen), max(seen) if seen else None, acquiring, starved)
+    assert acquiring, "no acquisition scenario raised pwr_req while its CS was acquiring"
+    assert starved, "no probe starved in the starvation scenarios"
     await bench.finish()
