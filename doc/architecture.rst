@@ -25,9 +25,10 @@ registers, and every number a test needs, is in the interface specification.
    els_chan:  els_sched (els_sched_table, els_sched_issue, els_split) --> op --> els_seq --> PHY out
               els_wbuf --> els_wrp --> els_seq            PHY in --> els_rdp --> els_rbuf
                                                                          +--> XIP line
-              els_mnt_arb <-- els_pwr ops, els_train, MNT, els_trk probes
-              els_train (els_train_sweep, els_train_verify, els_train_read, els_train_load),
-              els_trk (els_trk_cs x2)
+              els_mnt_arb (els_mnt_allow) <-- els_pwr ops, els_train, MNT, els_trk probes
+              els_train (els_train_meas, els_train_window, els_train_load)
+                 els_train_meas: els_train_sweep, els_train_verify, els_train_read
+              els_trk (els_trk_ladder, els_trk_reading, els_trk_cs x2 with els_trk_loop)
 
 Units
 -----
@@ -65,7 +66,8 @@ Units
        global page and the predictor (els_regs_glb), per-CS shadow and active
        registers (els_regs_cs), commit and maintenance engine
        (els_regs_commit), table regions (els_regs_tab: template table
-       els_tmpl, stored training sets els_tset, tracker region els_regs_trk)
+       els_tmpl, stored training sets els_tset, tracker region els_regs_trk
+       with the tracker settings and state and the probe allowances)
    * - els_pred
      - pd\_
      - 1
@@ -89,7 +91,8 @@ Units
      - ma\_
      - 2
      - the channel's maintenance slot, shared by power manager, training,
-       MNT and tracker probes
+       MNT and tracker probes, with the probe allowance and the probe's
+       CS# limit (els_mnt_allow)
    * - els_seq
      - sq\_
      - 2
@@ -111,19 +114,23 @@ Units
    * - els_train
      - tr\_
      - 2
-     - request queue and jobs (training, ratio switch, wake verify), with the
-       sweeps (els_train_sweep, taps per CK in els_train_ck, step-1 edge
-       searches in els_train_edge), the
-       short verify (els_train_verify), the pattern reads and round trip
-       (els_train_read), and the tracker loads and stored-set writes
-       (els_train_load)
+     - request queue and jobs (training, ratio switch, wake verify). The
+       measurement side (els_train_meas) holds the sweeps (els_train_sweep,
+       taps per CK in els_train_ck, step-1 edge searches in els_train_edge,
+       confirming-sweep sides in els_train_side), the short verify
+       (els_train_verify) and the pattern reads with the round trip
+       (els_train_read). The window measurement of step 5 is
+       els_train_window, and the tracker loads and stored-set writes are
+       els_train_load
    * - els_trk
      - dt\_
      - 2
-     - probe selection, ladder and reading, and reference requests of the
-       channel, with the state of each CS (els_trk_cs): live codes, loop
-       offset, drift term, predicted offset, probe timer and counters, and
-       its eye estimate and loop (els_trk_loop)
+     - probe selection, ladder (els_trk_ladder), reading (els_trk_reading)
+       and reference requests of the channel, with the state of each CS
+       (els_trk_cs): live codes, loop offset F, drift term, predicted
+       offset, the apply of the whole estimate, probe timer and counters.
+       Each CS has its eye estimate, references, loop and acquisition in
+       els_trk_loop
 
 What passes between units
 -------------------------
@@ -211,7 +218,17 @@ combinational answers in the same cycle.
        with the per-DQ match counts of ``rp_cmp_pass``
    * - ``ma_*``
      - arbiter, sched
-     - the granted maintenance op, taken between bursts
+     - the granted maintenance op, taken between bursts. ``ma_hold`` holds
+       new traffic while a probe waits for the sequencer to go idle. Not a
+       handshake
+   * - ``ma_cs_max``
+     - arbiter, seq
+     - the CS# limit of each CS, with the probe's own limit while a tracker
+       probe runs
+   * - ``sq_idle``, ``sq_burst_open``
+     - seq, arbiter and sched
+     - no burst running and every word back, and the running burst can
+       still take a chained piece
    * - ``pd_valid``, ``pd_src``, ``pd_ch``, ``pd_tag``, ``pd_value``
      - predictor, trackers
      - one broadcast per evaluation: a sensor prediction, or the answer to
@@ -229,8 +246,16 @@ combinational answers in the same cycle.
        four sets (``tr_ts_ridx``)
    * - ``tr_ld_*``, ``tr_apply``
      - training, tracker
-     - load of live codes, edges, alignment code and drift term, and the
-       request to apply the whole pending offset
+     - a one-cycle load of live codes, alignment code, drift term,
+       fraction, width and references, or of a verify move
+       (``tr_ld_shift`` with ``tr_ld_move``), and the request to apply the
+       whole estimate. Not a handshake
+   * - ``dt_frac``, ``dt_width``, ``dt_kref_*``
+     - tracker, training
+     - the tracker's view of the eye for a stored-set write-back
+   * - ``dt_offset``, ``dt_acq``, ``dt_kref_*``, ``ma_allow_level``
+     - tracker and arbiter, regs
+     - state read through ``TRK_EST``, ``TRK_REF`` and ``TRK_ALLOW``
    * - ``rg_hold``, ``ch_idle``
      - regs, decoder and chan
      - commit drain: hold the channel's sources, channel idle
@@ -565,7 +590,7 @@ lag the queue state. A completion that changes an entry drops any piece
 computed from the old state. A completion FIFO of eight records (read, skip
 and pattern ops in issue order) matches each completion to its entry.
 
-``sc_hold`` (commit, sleep or training) and ``sc_block`` (one CS) are taken
+``sc_hold`` (commit, sleep, training or a waiting probe) and ``sc_block`` (one CS) are taken
 through a flop and act one cycle after they rise. A held or blocked CS keeps
 its entries, and the entries of its direction behind them wait with them. An
 op already offered to the sequencer stays, because the handshake does not
@@ -591,10 +616,19 @@ set, drops CS# one cycle before the first period, and then:
    the CS# limit cut or the timeout;
 4. raises CS# and holds both CS# high for ``HMIN`` cycles.
 
-The period counter of the burst is compared against ``P - TAIL_PERIODS`` every
-period. A read still missing bytes at that point is cut, and the rdp reports
-``CPL_CUT`` with the bytes it received. A register write emits one data period
-after CA. A wake holds CS# low for ``WAKE_PULSE`` cycles without CK.
+Before each period the sequencer checks that the CS# low time with one more
+period, plus one cycle, stays within the CS# limit of the CS. A read still
+missing bytes when the next period would pass the limit is cut, and the rdp
+reports ``CPL_CUT`` with the bytes it received. The limit comes from the
+arbiter (``ma_cs_max``), which passes ``CS_MAX`` through and puts the probe's
+own limit in its place while a tracker probe runs. A register write emits one
+data period after CA. A wake holds CS# low for ``WAKE_PULSE`` cycles without
+CK.
+
+The sequencer reports ``sq_idle`` when no burst runs and every word is back,
+and ``sq_burst_open`` while the running burst can still take a chained piece.
+The scheduler and the arbiter use them to place a tracker probe at a burst
+boundary.
 
 Read path
 ---------
@@ -704,22 +738,63 @@ always belongs to the owner of the slot.
      - live codes of the CS, no data
    * - tracker
      - pattern read, template 4, destination CMP
-     - the probe's codes, 8 bytes
+     - the probe's codes, 8 bytes, under the probe's own CS# limit
 
 The arbiter moves from idle to offer to run. A requester whose CS is blocked
 by the power manager keeps its request up and is taken after the wake, while
-the power manager's own ops are never blocked. Probes are not eligible while
-the training engine holds the channel (``tr_lock``). The slot fields are
-registered when the op is offered. An offer is hidden from the scheduler as
-soon as its owner drops the request, and withdrawn in the cycle after its CS
-is blocked, so an op can still be taken in the first cycle of a block (design
-review DR-59). That op runs before the power manager's own op, which needs the
-slot too. A pattern read cut at the CS# limit or timed out compared only part
-of its bytes, so the arbiter reports every DQ as failed, no byte as matched,
-and raises ``tr_res_bad`` or ``dt_res_bad``. The next op of the channel cannot
-change the codes at the PHY before the last word of a pattern read is back,
-because the sequencer takes a new op only once its count of words in flight
-is zero and the read path has drained.
+the power manager's own ops are never blocked. A probe is eligible only when
+the training engine does not hold the channel (``tr_lock``), no sleep entry or
+exit is under way (``pm_close``) and the allowance covers the probe's bound.
+The arbiter drops a probe in the cycle ``pm_close`` rises. The tracker sees
+``pm_close`` as a block of both CS and withdraws the probe one cycle later.
+The slot fields are registered when the op is offered. An offer is hidden from
+the scheduler as soon as its owner drops the request, and withdrawn in the
+cycle after its CS is blocked, so an op can still be taken in the first cycle
+of a block (design review DR-59). That op runs before the power manager's own
+op, which needs the slot too. A pattern read cut at the CS# limit or timed out
+compared only part of its bytes, so the arbiter reports every DQ as failed, no
+byte as matched, and raises ``tr_res_bad`` or ``dt_res_bad``. The next op of
+the channel cannot change the codes at the PHY before the last word of a
+pattern read is back, because the sequencer takes a new op only once its count
+of words in flight is zero and the read path has drained.
+
+A probe offer is shown to the scheduler only while the sequencer is idle, so a
+taken probe never waits behind a burst. Until then ``ma_hold`` holds new
+traffic, except while the running burst can still take a chained piece. The
+scheduler sees ``sq_burst_open`` one cycle late, so the arbiter lets traffic
+through only when the burst was open in this cycle and the one before. The
+boundary then goes to the probe, and a probe that waits for the allowance
+holds nothing. While a probe runs, ``ma_cs_max`` carries the probe's CS# limit
+to the sequencer for both CS.
+
+Probe allowance
+~~~~~~~~~~~~~~~
+
+``els_mnt_allow`` keeps the channel's allowance as the specification
+describes it (Probe allowance, under Drift tracker). It has four parts.
+
+* Bounds. A three-stage pipeline per CS forms the probe's CS# limit from LAT
+  and the CK ratio, holds it to ``CS_MAX`` and adds the tail after CS# rises.
+  The cap, the larger bound of the enabled CS, is registered once more. The
+  CS# limit given to the sequencer is taken from the third stage with the
+  bound, so a probe is always cut at the limit its bound was formed from.
+* Channel time. A small state machine goes from idle to granted when the
+  scheduler takes the probe, to charging when CS# falls, and back to idle at
+  the end of the channel time. It follows the PHY pins only: a count of
+  periods whose word has not returned (``ck_en`` up, ``rx_valid`` down), the
+  cycles since the last word, and the cycles with both CS# high. It needs
+  nothing from the sequencer or the read path.
+* Level. A signed register of ``ALLOW_LEVEL_W + ALLOW_FRAC + 1`` bits, so an
+  overdraft would show as a negative level, which the checker asserts never
+  happens. Every cycle adds one step: the share, or the share less one whole
+  cycle while charging, formed by setting the top bits of the step rather
+  than with a subtractor. The charge of a window cycle is taken one cycle
+  later and stops at the bound paid for at the grant. The cap test uses the
+  level of the cycle before, which keeps the compare off the adder, and that
+  is why the level can pass the cap by two shares.
+* Grant test. The whole part of the level is compared with the bound of the
+  offered CS, and the test passes only while no probe is granted or
+  charging, so one probe is paid for at a time.
 
 Training
 --------
@@ -732,40 +807,31 @@ at once and ends with NOT_READY. While a job runs, ``tr_hold`` stops new
 traffic of the channel, ``tr_lock`` keeps probes out, and a ratio switch
 blocks its CS. The training reads reach the PHY through the maintenance slot.
 
-The sweeps of a full training are in ``els_train_sweep``. Every read result
-is the per-DQ fail vector of one pattern read. The sweeps and the short
-verify hand their reads to ``els_train_read``, which offers one read at a
-time to the maintenance slot and returns its result to the engine that owns
-the running job.
+A full training passes through three units. The sweeps of steps 1 to 4 are in
+``els_train_sweep``, the window measurement of step 5 in ``els_train_window``
+and the results of step 6 in ``els_train_load``. The sweeps and the short
+verify sit together in ``els_train_meas`` and hand their reads to
+``els_train_read``, which offers one read at a time to the maintenance slot
+and returns its result to the engine that owns the running job. The window
+unit issues its own reads. While the job is in its window state, ``els_train``
+connects the read port to it, with the deskew codes of step 4, the 8-byte
+length and compare shift 0.
 
-1. Taps per CK, at clk/2 with every deskew code at 16. A step-4 sweep
-   upwards finds the intended beat's window (shift 0), and bisection on
-   "any DQ passes" finds its edges. The next beat (shift +1) is then found
-   upwards, or the previous beat (shift -1) downwards when the next one lies
-   past code 255. This step runs in ``els_train_ck``, which owns the read
-   code and shift until it hands taps per beat back to the sweep.
-2. Round trip, measured by ``els_train`` on every training read from its
-   first CA period to its first returned word, and written to
-   ``CH.RX_DELAY``.
-3. Strobe, at the CS's own ratio. A coarse sweep over codes 0 to 255 at a
-   step of ``max(1, taps_per_beat / 8)`` gives each DQ a first and last
-   pass, then step-1 searches below each first pass and above each last pass
-   give every DQ its own edges. Both searches are instances of
-   ``els_train_edge``, one per side, run one after the other on the same
-   read code. The common window is reduced one DQ per
-   cycle, so each stage holds one compare. Step 3 starts in the cycle step 1
-   ends, and the last sensor code seen then becomes ALIGN.
-4. Deskew. The strobe is the common centre and each DQ gets
-   ``16 + centre - centre_i``. The confirming sweep then holds those codes
-   and moves the strobe outwards from the centre, first to the early side
-   and then to the late side, with three reads at each offset. Both sides
-   are instances of ``els_train_side`` driven by one pair of states. An edge
-   is the midpoint between the last offset that passed all three reads and
-   the first that failed all three, because the noisy zone outside an edge
-   is flat and has no pass-rate crossing to find. Each DQ's code then moves
-   by the nearest whole tap to half the difference of its two edges.
-5. Edge estimates. The narrowest per-DQ window, centred on the strobe, gives
-   E and L, because after deskew every DQ is centred on the strobe.
+1. Taps per CK runs in ``els_train_ck``, which owns the read code and shift
+   until it hands taps per beat back to the sweep. The intended beat and the
+   neighbouring beats are swept with steps of their own.
+2. Round trip. ``els_train_read`` times every read of the sweeps from its
+   first CA period to its first returned word, and the last value of step 1
+   is written to ``CH.RX_DELAY``.
+3. Strobe. The early and late searches are two instances of
+   ``els_train_edge``, run one after the other on the same read code. The
+   common window is reduced one DQ per cycle, so each stage holds one
+   compare. Step 3 starts in the cycle step 1 ends, and ``els_train_load``
+   latches the last sensor code seen then as ALIGN.
+4. Deskew. Both sides of the confirming sweep are instances of
+   ``els_train_side`` driven by one pair of states. The sweep hands the
+   window unit ``S - floor(w/2)`` and ``S + floor(w/2)`` (``sw_early``,
+   ``sw_late``), from which it places its zones.
 
 The choices below are ours and go beyond the specification:
 
@@ -777,68 +843,113 @@ The choices below are ours and go beyond the specification:
   all together when their skews are equal. That window therefore ends only at
   two failing reads in a row, and the first of them is kept as its edge.
 * The confirming sweep moves the strobe rather than all eight deskew codes,
-  so the codes of strongly skewed DQs (4 to 28 at the model's skew range) are
-  never clamped at 0 or 31.
-* The tracker adds the strobe move of a training into R. The stored set takes
-  R after that move, so a later load of the set does not count it twice.
+  so the codes of strongly skewed DQs are never clamped at 0 or 31.
 
-After a training, ``els_train`` loads the live codes and edges into the
-tracker, writes the stored set of the ratio latched at the start and updates
-``TR_STATUS``. The tracker takes a load or an apply request through two
-flops, so every wait on its answer lasts at least 4 cycles and ends after 63
-cycles whatever the tracker shows.
+Window measurement
+~~~~~~~~~~~~~~~~~~
+
+``els_train_window`` keeps no per-read results. It reads the early zone and
+then the late zone, two reads per code, and adds each result as it arrives:
+
+* every DQ's count into its zone sum ``T_i`` (8 bits per DQ);
+* every count into the sums of the nine ladders at ``Q0`` to ``Q0 + 8`` of
+  the zone (8 bits each), because the read at zone code ``k`` is rung ``i``
+  of the ladder at ``Q0 + k + 4 - i``. Only these nine can hold the two
+  ladder positions of a reference;
+* per DQ, whether both reads at the first and at the last code of the zone
+  matched every byte or none, for the range check.
+
+After the last read of a side, one DQ per cycle reduces the sums to the
+smallest ``T_i``. That DQ gives the common edge on either side, since the
+latest early edge and the earliest late edge both belong to the DQ with the
+fewest matches. The rest of the side is one add per state: the zone base, the
+edge, the ladder position ``Q_a`` held to the zone, the two ladder sums with
+the rungs outside the zone filled in (16 per rung inside the eye, 0 outside),
+their sum, the mean reading and the reference, held to ``KREF_W`` bits. A side
+therefore ends 17 cycles after its last result.
+
+Two more states follow the late side. The centre is the sum of the halves of
+E and L, exact because both edges are multiples of 1/16 tap, and 16 bits hold
+it over the whole tap range. The strobe is the upper byte of ``C + 1/2``, and
+the fraction is its lower byte with the top bit inverted and copied into the
+sign, so neither needs a subtractor. The whole-code edges are rounded and
+clamped in the same state.
+
+The window checks its own failures in the order its states meet them:
+TRUNC_LOW before the first early read, DESKEW_RANGE for the early side after
+its reads, TRUNC_HIGH before the first late read, DESKEW_RANGE for the late
+side, and NO_WINDOW at the centre. A timeout in any read ends it at once.
+
+Results
+~~~~~~~
+
+``els_train_load`` loads the tracker and writes the stored set of the ratio
+latched at the start in the same cycle, both from the window's results, and
+the engine then updates ``TR_STATUS``. The set's DRIFT is formed one state
+earlier. A training that replaces VALID codes of its own ratio sends its
+strobe change to the tracker as ``tr_ld_drift_add``, and the set takes the
+live R plus that change, held to its range, so a later load of the set does
+not count the change twice.
+
+The load and apply requests leave ``els_train_load`` from flops, and the
+tracker registers them once more before it decodes them. A wait for an apply
+ends when the pending offset of the CS reads zero with no reference request
+out and at least 5 cycles have passed, or after 63 cycles whatever the
+tracker shows. A wait for the reference of a loaded set ends the same way
+once the answer has arrived or the predictor is disabled.
 
 Short verify
 ~~~~~~~~~~~~
 
-``els_train_verify`` runs up to four rounds of an early and a late ladder
-probe at the tracker's probe codes of the two sides, then one centre read at
-the live codes. It uses the
-tracker's ladder (``els_trk_ladder``) and reading (``els_trk_reading``), so a
-verify probe reads exactly like a tracker probe. Each reading becomes an
-error against the tracker's edge estimate and reference, taken at the result.
-A side whose reference is not taken yet gives no error unless its probe is
-saturated, because its reading carries the bias of the DQ residuals.
-The verify then forms the sum ``e_E + e_L`` rather than d, which keeps the
-half tap of d in the fraction. A round that moves S sends a load with
-``tr_ld_shift`` set and waits 10 cycles before the next probe, so the probe
-code it takes already holds the move.
+``els_train_verify`` runs the rounds with the tracker's ladder
+(``els_trk_ladder``) and reading (``els_trk_reading``), so a verify probe
+reads exactly like a tracker probe. A probe takes the tracker's probe code of
+its side when it is issued. At its result the verify takes the tracker's edge
+estimate of that side and its reference, or 0 for a side without one.
 
-The arithmetic runs one add per state: reading, reading minus reference,
-error, sum and spread, then the move and the eye. This gives at most 9 reads.
-A wake of a CS without valid codes has nothing to verify and reports no
-result.
-
-The pattern reads of the sweeps and of the verify go through one issuer,
-``els_train_read``, which holds one read in flight and routes its result to
-its owner.
+The arithmetic runs one add per state: the reading, the reading less the
+reference, and the error, with the width ``L - E`` taken beside the late
+error. The round then forms ``e_E + e_L`` with its rounding term and the
+spread ``e_L - e_E``, and last d, the settle test and the eye. Keeping the sum
+rather than d until the last state keeps the half tap of d. A round whose d is
+not 0 raises ``vf_shift`` with d on ``vf_move`` and then waits 22 cycles, so
+the next probe takes its code 24 cycles after the request. The centre read
+uses the live codes. A wake of a CS without valid codes has nothing to verify
+and reports no result.
 
 Stored sets and ratio switching
 -------------------------------
 
-``els_tset`` holds the eight sets as flops in the register block. APB
-accesses one 32-bit word at a time, with the writable bits masked per word.
-Each channel reads one of its four sets through a register, one cycle after
-it gives the index, and writes a whole set in one cycle. A switch holds the
-index from its start, so the read in step 3 finds the set already there. When APB and a channel write the same set in the same
-cycle, the channel's write wins, because it follows a measurement.
+``els_tset`` holds the eight sets as flops in the register block, one record
+of ``TSET_W`` bits per set. APB sees each set as eight 32-bit words, of which
+the last two are reserved. A write is merged into the words of its set with
+the writable bits masked per word and then turned back into the record. Each
+channel reads one of its four sets through a register, one cycle after it
+gives the index, and writes a whole record in one cycle. A switch holds the
+index from its start, so the read in step 3 finds the set already there. When
+APB and a channel write the same set in the same cycle, the channel's write
+wins, because it follows a measurement.
 
 A ratio switch is a job of ``els_train`` that runs while the commit holds the
 channel:
 
-1. Apply the whole pending offset and wait for the tracker.
-2. Write the live codes and edges back into the set of the old ratio.
-3. Read the set of the new ratio. If it is VALID, move its strobe and edges
-   by ``R - DRIFT``, clamp them to 0 to 255 and load them with the set's
-   deskew codes and ALIGN.
+1. Apply the whole estimate and wait for the tracker.
+2. Write the live codes and the tracker's view of the eye back into the set of
+   the old ratio. The references are held to ``KREF_W`` bits on the way,
+   REF_OK is set when both are taken, and the fraction and width are
+   ``dt_frac`` and ``dt_width`` as the tracker reports them.
+3. Read the set of the new ratio. The difference ``R - DRIFT`` is formed in
+   the cycle the set is read and added to its strobe in the next. If the set
+   is VALID, the strobe is clamped to 0 to 255 and loaded with the set's
+   deskew codes, ALIGN, fraction, width, references and REF_OK as stored.
 4. Wait until the tracker has the reference prediction of ALIGN, apply the
-   pending offset, and run the short verify.
+   whole estimate, and run the short verify.
 5. Run a full training when the set is not VALID or the verify fails. When
    that training fails too, clear the live VALID of the CS and the VALID of a
    set that was loaded.
 
-The drift term R is a signed 9-bit count of taps per CS, kept by the
-tracker. A load adds its drift term into R, saturating at the range.
+The drift term R is a signed ``DRIFT_W``-bit count of taps per CS, kept by
+the tracker. A load adds its drift term into R, saturating at the range.
 
 Drift tracker
 -------------
@@ -847,79 +958,133 @@ Drift tracker
 probe deskew codes with ``els_trk_ladder`` and the reading of each result
 with ``els_trk_reading``, and registers the reading before the CS sees it.
 Each CS has an ``els_trk_cs`` that holds the live strobe S and deskew codes,
-VALID, TRACKED, R, the loop offset F, the reference prediction REF, the probe
-timer and the counters. Its ``els_trk_loop`` holds V, W and the two edge
-references, rebuilds the estimates C, E and L and works each reading into the
-state. The per-CS module makes at most one change of S or F per cycle (V is
-added to F in the same cycle), in this order of priority:
+VALID, TRACKED, R, the loop offset F, the reference prediction REF, the apply
+of the whole estimate, the probe timer and the counters. Its ``els_trk_loop``
+holds V, W, the edge references and the acquisition, rebuilds the estimates
+C, E and L, and works each reading into the state.
 
-1. a load from training, a verify move or a firmware write of the live codes;
-2. the whole pending offset and ``round(F)`` (wake and switch);
+The per-CS module makes at most one change of S or F per cycle (V is added to
+F in the same cycle), in this order of priority:
+
+1. a load from training or a set, a verify move or a firmware write of the
+   live codes;
+2. the move of an apply;
 3. the F step of a reading;
-4. one tap at an update, a pending predicted tap before a loop move.
+4. one tap at an update.
 
-Loads and firmware writes are registered before they are decoded, so their
-decode does not share a cycle with the wide code updates behind them.
+Loads and firmware writes are registered in ``els_trk`` before they are
+decoded, so their decode does not share a cycle with the wide code updates
+behind them. Every signed sum that is narrowed to a field (R, the error, the
+reference differences, A, ``dt_offset`` and ``dt_frac``) goes through the
+function of ``els_sat.vh``.
 
 Eye estimate and loop
 ~~~~~~~~~~~~~~~~~~~~~
 
-F is a signed 30-bit value with 20 fraction bits, which holds plus or minus
-512 taps and saturates there. The per-cycle sum ``F + V`` plus the one other
-step is a three-input add. The estimates are rebuilt every cycle in a
-pipeline of four registers: S and the pending offset are delayed together
-with ``F >> 12``, then ``C = S + P + F`` is formed, then E and L together
-with their codes offset by half a tap, so a code read is only a clamp. A
-change of S or F shows in ``TRK_CODES`` and in the edge outputs to the
-short verify 5 cycles after the load or move that caused it.
+F has ``TRK_LOOP_W`` bits. In every cycle it takes F + V and at most one
+other term: the verify move, the taps an apply takes out, the loop's step, or
+one tap for a strobe move. Each candidate is a three-input add over two more
+bits than F, formed from registers alone, and the update of the cycle only
+selects among them, which keeps the tap-move decision off the adders. The two
+guard bits show an overflow without a compare, and F is then held to its
+range.
 
-A reading runs through six register steps: the difference to the edge
-estimate, the error (or the reference when the side has none), the three
-arithmetic shifts, the F step with the sums for V and W, the limits of V and
-W, and the eye check. The F step waits while a whole offset is applied. A
-reading therefore changes F 6 cycles and V and W 7 cycles after its result.
-Its one-tap update is counted when the steps are done, so the move that it
-allows sees the new F. A burst boundary or the result of another CS counts
-at once. No multiply or divide is needed, as every gain is a shift.
+The tap-move decision compares Pend and ``X = Pend + F`` with plus and minus
+one half. Each compare is a single sum of P, REF, F cut to 1/256 tap and the
+half-tap constant, taken straight from registers. F's own compares with one
+half are read from its top bits.
 
-The whole offset of a wake runs over four cycles (capture, pending offset
-added and clamped, ``round(F)`` added and clamped, move), and only the part
-of ``round(F)`` that fits the code range leaves F and counts into R. The
-apply is reported 3 cycles after the move, when the pending offset and the
+The estimates are rebuilt every cycle in a pipeline of registers:
+
+1. S and Pend are registered in ``els_trk_cs``, and F cut to 1/256 tap in
+   ``els_trk_loop``, so all three arrive one cycle late together;
+2. ``C = S + Pend + F``, two bits wider than an edge;
+3. E and L, and the same plus half a tap, with the half width and the
+   references already added to the half-tap constant in registers of their
+   own, so a code read is only a clamp;
+4. the probe codes of both sides.
+
+A load therefore shows in ``TRK_CODES`` and in the edge outputs to the short
+verify 5 cycles after it reaches the tracker's ports, and in the probe codes
+one cycle later. A tap moved between S, Pend and F never shows in C.
+
+A reading runs through register steps: the difference to the edge estimate,
+the error (or a step of the reference average for a side without one), the
+three shifts and the threshold compares, the F step with the sums for V and
+W, the limits of V and W, and the eye check with the start of an acquisition.
+The F step waits while an apply is under way. A reading therefore changes F
+6 cycles and V and W 7 cycles after its result, of which one cycle is spent in
+``els_trk``. Every gain is a shift. The rate step shifts e by RATE_SHIFT less
+12, which equals ``(e << 12) >> RATE_SHIFT`` without the wide operand. A load
+or a firmware write drops a reading that is still in the steps. The one-tap
+update of a reading comes when its steps are done, so the move it allows sees
+the new F. A burst boundary or the result of another CS counts at once.
+
+A side without a reference adds the difference of each of its first four
+readings into a sum two bits wider than an edge, and the cycle that adds the
+fourth takes the sum shifted right by two as the reference.
+
+The apply of the whole estimate runs in ``els_trk_cs`` once no reference
+request of the CS is out. It captures ``floor(Pend + 1/2)`` and
+``floor(X + 1/2)``, then forms ``S + p`` clamped and m, then ``S + m`` clamped
+with the part of m that S takes, and makes the move 4 cycles after the
+capture: S, F less the taps that left it, R, and REF plus p taps. F and S
+wait for it, and a load in between cancels it and asks for it again.
+``dt_applied`` rises 4 cycles after the move, when the pending offset and the
 estimates show it.
+
+Acquisition
+~~~~~~~~~~~
+
+The acquisition is part of ``els_trk_loop``. The run of same-sign errors
+over THRESH is compared in the shift step and advanced with the reading's F
+step, so an acquisition it starts begins at the eye check, after the reading's
+own update. Each reading takes the acquisition flag when it enters the steps
+and is worked in by those rules to the end. The rate window is a 32-bit
+down-counter loaded with ``2^LEN - 1``, and A is a 32-bit sum held to its
+range. The window's end takes two stages, the arithmetic shift by LEN and
+then the add to V with its limits, and the acquisition ends with the add.
 
 Probes
 ~~~~~~
 
 Due points lie on a free-running grid of ``PERIOD`` cycles that runs on
 through sleep, so neither a late probe nor a blocked one shifts the next. A
-point that falls while a probe is still due is absorbed by it. A set load
-restarts the grid at ``PERIOD >> ACQ_SHIFT``, and the CS counts its
-acquisition probes when they are issued, so the grid returns to ``PERIOD``
-right after the last one. A due probe is
-taken in an idle slot, or at once when it has starved, and the arbiter then
-places it at the next burst boundary. The two CS take turns when both are
-due. A probe whose CS is blocked before the arbiter takes it is withdrawn,
-and the CS waits for its next due point. A load or firmware write while the
-probe waits or runs, including one in the cycle it is taken, makes its result
-stale, and that result only counts. The sequencer changes codes only with
+point that falls while a probe is still due is absorbed by it. A set load and
+an acquisition started by a persistent error restart the grid at the
+acquisition period, held to at least one cycle, and the grid returns to
+``PERIOD`` when the acquisition ends. A count left from a longer period
+restarts at the new one. A due probe is taken in an idle slot, or at once
+when it has starved, and the arbiter then places it at the next burst
+boundary once the allowance covers it. The two CS take turns when both are
+due.
+
+A probe whose CS is blocked, or stops tracking, before the arbiter takes it
+is withdrawn, and the CS waits for its next due point. The channel passes
+``pm_close`` to the tracker as a block of both CS. A load or firmware write
+while the probe waits or runs, including one in the cycle it is taken, makes
+its result stale, and a stale result counts only as an update for the strobe
+moves, like the result of the other CS. The sequencer changes codes only with
 both CS# high and every returned word in, so a probe's word is never captured
-with the next code (DR-17). Events are registered before the 32-bit
-counter increments, which keeps the increments off the paths from the
-channel's handshakes.
+with the next code (DR-17). Events are registered before the 32-bit counter
+increments, which keeps the increments off the paths from the channel's
+handshakes.
 
 Predicted offsets
 ~~~~~~~~~~~~~~~~~
 
-The tracker keeps the latest sensor prediction of the predictor. The pending
-offset of a CS is ``P - REF`` rounded half up to whole taps, and it is zero
-while the predictor is disabled or the reference is being requested. A load
-asks for the reference of its alignment code. A firmware write takes the
-latest prediction as reference, or asks for the reference of the last sensor
-code when there is none yet. Each channel has one request out at a time, and
-its two CS take turns. An answer is matched by channel and CS, and it is
-dropped when a reload or a firmware write has made it stale. The alignment
-code advances once a prediction has nothing left to apply.
+The tracker keeps the latest sensor prediction of the predictor. REF has two
+guard bits over a prediction, so whole-tap moves never wrap it. Pend is
+formed at full precision, and it is zero while the predictor is disabled, no
+prediction has arrived, the reference is being requested or the codes are
+not VALID. A load asks for the reference of its alignment code. A firmware
+write takes the latest prediction as reference, or asks for the reference of
+the last sensor code when there is none yet. Each channel has one request out
+at a time, and its two CS take turns. An answer is matched by channel and CS,
+and it is dropped when a reload or a firmware write has made it stale. The
+alignment code advances once a prediction rounds to no whole tap.
+``dt_offset`` and ``dt_frac`` are X registered once and narrowed to their
+widths.
 
 Drift predictor
 ---------------
@@ -1009,8 +1174,8 @@ five phases.
    * - SLEEP
      - ``pwr_ack`` high, waiting for ``pwr_req`` to fall
    * - EXIT
-     - wake pulses, wake times, whole pending offsets and short verifies,
-       with ``pwr_ack`` still high. Then back to RUN, which drops
+     - wake pulses, wake times, applies of the whole estimate and short
+       verifies, with ``pwr_ack`` still high. Then back to RUN, which drops
        ``pwr_ack``, or to DRAIN when ``pwr_req`` has risen again
 
 Idle is trusted only when it has been seen in two cycles in a row with the
@@ -1018,19 +1183,23 @@ ports already closed, because a transfer accepted in the last open cycle
 reaches the idle inputs one cycle late.
 
 Each CS has an ``els_pwr_cs`` with the states AWAKE, UNKNOWN, ENTER, SLEEP,
-WAKE_OP, WAKE_TIME, APPLY, VF_WAIT and VF_RUN. A CS leaves reset in UNKNOWN
+WAKE_OP, WAKE_TIME, APPLY, APPLY_WAIT, VF_WAIT and VF_RUN. A CS leaves reset in UNKNOWN
 (``PWR_STATUS`` state 2). It is not blocked there, and a handshake sleep
 leaves it alone. ``pm_block`` of a CS is high from its entry op until its wake
 time has ended, and the CS records why it woke:
 
-* handshake exit: apply the pending offset and verify an enabled CS;
+* handshake exit: apply the whole estimate and verify an enabled CS;
 * a commit enabling a CS in UNKNOWN: pulse and wake time with the committed
   values, then AWAKE, and the commit applies;
 * a commit enabling a CS with valid live codes: after the wake, if one is
-  needed, the pending offset is applied and a short verify runs before the
+  needed, the whole estimate is applied and a short verify runs before the
   commit is answered;
 * an MNT wake: the wake time starts when the op has ended, and a new MNT
   pulse restarts it.
+
+A verify waits in APPLY_WAIT until the tracker reports the apply done
+(``dt_applied``, taken without a flop) or for at most 64 cycles, so a tracker
+that never reports cannot hold the wake.
 
 Each channel has one op port. Its two CS take turns, lower CS first, and the
 second CS's op is issued in the cycle the first one's ends, so the wake pulses
@@ -1072,13 +1241,15 @@ Budgets
      - one 32-bit add or one 18x18 multiply per stage, hazards computed at
        enqueue, APB read data registered
    * - Full training, 40,000 cycles
-     - at most 289 pattern reads of about 100 cycles
+     - the reads counted under Read budget in the specification, each of
+       about 100 cycles
    * - Re-lock after deep power-down, 4,000 cycles
      - at most 9 pattern reads per device
    * - Prediction within 16 cycles of ``temp_valid``
      - a 9-cycle pipeline, sensor codes never wait
    * - Strobe within 2 taps, probes at most 2%
-     - one probe every 2,400 cycles at about 44 cycles
+     - one probe per ``PERIOD`` at about 50 cycles of channel time, and the
+       probe allowance as the hard limit on the share
    * - Sequential 128-byte reads at least 80% of raw bandwidth
      - chaining up to the page boundary, near 95% at a 1 KB page
    * - Sparse reads, clock enables low 95%

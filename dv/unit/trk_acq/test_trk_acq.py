@@ -266,3 +266,181 @@ async def tap_passes_to_loop(dut):
         await bench.wait(4)
         bench.check(f"update {index}")
     assert model.moves == dict(pend=0, loop=0, passed=1), f"the model made {model.moves}"
+
+
+@cocotb.test()
+async def reading_across_window_end(dut):
+    """A reading that arrives while the CS acquires and is worked in around the end of the window takes the
+    acquisition's rules, and V takes the window's sum once. The second reading's result is swept across the end."""
+    import copy
+    settings = Settings(acq_len=8, acq_settle=0, acq_run=0, acq_pos_shift=1)
+    window = 1 << settings.acq_len
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    for result_at in range(window - 8, window + 2):
+        # a firmware write clears V, so F moves only by the readings
+        await bench.pulse(fw_we=1, fw_strobe=100, fw_valid=1)
+        model.fw_write(100)
+        # the load is sampled at the first clock edge of this pulse, which counts as edge 0
+        await bench.pulse(ld_valid=1, ld_shift=0, ld_strobe=100, ld_frac=0, ld_width=10 * 256, ld_kref_e=0,
+                          ld_kref_l=0, ld_kref_ok=1)
+        model.set_load(100, 0, 10 * 256, 0, 0, 1)
+        await bench.wait(30)
+        model.reading(False, (model.edge(False) + 32) >> 5)
+        await bench.pulse(res_done=1, res_any=1, res_side=0, res_reading=unsigned((model.edge(False) + 32) >> 5, 13))
+        await bench.wait(result_at - 31)
+        # the result is sampled at edge result_at + 1
+        x = (model.edge(True) + 40) >> 5
+        inside = copy.deepcopy(model)
+        inside.reading(True, x)
+        inside.window_end()
+        outside = copy.deepcopy(model)
+        outside.window = False
+        outside.reading(True, x)
+        outside.window_end()
+        await bench.pulse(res_done=1, res_any=1, res_side=1, res_reading=unsigned(x, 13))
+        await bench.wait(window + 20)
+        rate = signed(dut.cs_rate.value, 16)
+        assert int(dut.cs_acq.value) == 0, f"result at {result_at}: still acquiring"
+        assert rate in (inside.rate, outside.rate), \
+            f"result at {result_at}: V {rate}, model {inside.rate} or {outside.rate}"
+        await bench.wait(2 * window)
+        assert signed(dut.cs_rate.value, 16) == rate, \
+            f"result at {result_at}: V moved from {rate} to {signed(dut.cs_rate.value, 16)} after the window"
+
+
+@cocotb.test()
+async def write_holds_acquisition(dut):
+    """A firmware write starts an acquisition that waits, with TRK_EST.ACQ at 1, until a load makes the CS
+    tracked again, also when SETTLE = 0 opens the window at once; the load's own acquisition then ends after 2^LEN
+    cycles."""
+    settings = Settings(acq_len=4, acq_settle=0, acq_run=0)
+    bench = Bench(dut, settings)
+    await bench.start()
+    await bench.set_load(90)
+    await bench.wait(40)
+    bench.model.window_end()
+    bench.check("after the load's window", ["acq", "rate"])
+    await bench.pulse(fw_we=1, fw_strobe=77, fw_valid=1)
+    bench.model.fw_write(77)
+    await bench.wait(200)
+    bench.check("long after the write", ["acq", "rate", "strobe", "kref_ok"])
+    await bench.set_load(80)
+    bench.check("after the next load", ["acq", "strobe"])
+    await bench.wait(40)
+    bench.model.window_end()
+    bench.check("after its window", ["acq", "rate"])
+
+
+@cocotb.test()
+async def run_longer_than_lowered_run(dut):
+    """A run that is already longer than RUN, after RUN was lowered, starts an acquisition at its next reading over
+    THRESH."""
+    settings = Settings(acq_len=0, acq_settle=0, acq_run=8, acq_thresh=12, rate_shift=31, pos_shift=3)
+    bench = Bench(dut, settings)
+    await bench.start()
+    await bench.set_load(100, width=10 * 256)
+    await bench.wait(8)
+    bench.model.window_end()
+    dut.cfg_trk_acq_len.value = 12
+    settings.acq_len = 12
+    for index in range(5):
+        late = index % 2 == 1
+        await bench.reading(late, (bench.model.edge(late) + 300) >> 5)
+        await bench.wait(READING_GAP)
+        bench.check(f"reading {index}", ["acq", "offset"])
+    assert bench.model.run == 5 and not bench.model.acquiring
+    dut.cfg_trk_acq_run.value = 3
+    settings.acq_run = 3
+    await bench.reading(True, (bench.model.edge(True) + 300) >> 5)
+    bench.check("reading after RUN was lowered", ["acq", "offset", "rate"])
+    assert bench.model.acquiring, "the model did not start an acquisition"
+
+
+@cocotb.test()
+async def verify_move_during_reading(dut):
+    """A verify move that comes while a reading is worked in either drops the reading whole or lets it finish,
+    here a reading that completes a persistent-error run: its F, W and run steps and the acquisition it starts go
+    together. The move is swept over the cycles after the result."""
+    import copy
+    settings = Settings(acq_len=12, acq_settle=0, acq_run=2, acq_thresh=12, rate_shift=31, pos_shift=3)
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    for move_after in range(0, 8):
+        # with LEN 0 the load's acquisition ends at once, then LEN goes back up for the run's one
+        dut.cfg_trk_acq_len.value = 0
+        await bench.pulse(fw_we=1, fw_strobe=100, fw_valid=1)
+        model.fw_write(100)
+        await bench.set_load(100, width=10 * 256)
+        model.window_end()
+        dut.cfg_trk_acq_len.value = settings.acq_len
+        await bench.reading(False, (model.edge(False) + 300) >> 5)
+        await bench.wait(READING_GAP)
+        bench.check(f"move {move_after} cycles after the result, first reading", ["acq", "offset", "width"])
+        x = (model.edge(True) + 300) >> 5
+        dropped = copy.deepcopy(model)
+        dropped.verify_move(0)
+        model.reading(True, x)
+        model.verify_move(0)
+        assert model.acquiring, "the model's run did not start an acquisition"
+        await bench.pulse(res_done=1, res_any=1, res_side=1, res_reading=unsigned(x, 13))
+        if move_after:
+            await bench.wait(move_after)
+        await bench.pulse(ld_valid=1, ld_shift=1, ld_move=0)
+        await bench.wait(SETTLE_CYCLES)
+        got = bench.state()
+        names = ["acq", "offset", "width", "strobe", "rate"]
+        whole = {name: bench.expected()[name] for name in names}
+        bench.model = dropped
+        none = {name: bench.expected()[name] for name in names}
+        bench.model = model
+        seen = {name: got[name] for name in names}
+        assert seen in (whole, none), f"move {move_after} cycles after the result: {seen}, model {whole} or {none}"
+        if seen == none:
+            bench.model = model = dropped
+
+
+@cocotb.test()
+async def write_during_acquisition(dut):
+    """A firmware write in the middle of an acquisition clears V, F and both references and starts the acquisition
+    again; the next load without references forms them anew."""
+    settings = Settings(acq_len=12, acq_settle=2, acq_run=0)
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    await bench.set_load(100, frac=60, width=10 * 256)
+    for index in range(3):
+        late = index % 2 == 1
+        await bench.reading(late, (model.edge(late) + 90) >> 5)
+        await bench.wait(READING_GAP)
+    assert model.window, "the model's window did not open"
+    bench.check("window open", ["acq", "offset", "width"])
+    await bench.pulse(fw_we=1, fw_strobe=120, fw_valid=1)
+    model.fw_write(120)
+    await bench.wait(SETTLE_CYCLES)
+    bench.check("after the write", ["acq", "offset", "rate", "strobe", "kref_ok", "kref_e", "kref_l"])
+    await bench.set_load(110, frac=-30, width=9 * 256, kref_ok=0)
+    bench.check("after the load", ["acq", "offset", "strobe", "kref_ok", "width"])
+    for index in range(8):
+        late = index % 2 == 1
+        await bench.reading(late, (model.edge(late) + 40 + 7 * index) >> 5)
+    bench.check("references formed", ["offset", "kref_ok", "kref_e", "kref_l", "width"])
+
+
+@cocotb.test()
+async def sleep_across_window_end(dut):
+    """The window's cycles count while the CS is held asleep, and V takes A at its end there."""
+    settings = Settings(acq_len=9, acq_settle=0, acq_run=0)
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    await bench.set_load(100, width=10 * 256)
+    await bench.reading(False, (model.edge(False) + 64) >> 5)
+    dut.pm_block.value = 1
+    await bench.wait((1 << settings.acq_len) + 20)
+    model.window_end()
+    bench.check("window end while asleep", ["acq", "rate"])
+    assert model.rate != 0, "the model learned no rate"
+    dut.pm_block.value = 0
