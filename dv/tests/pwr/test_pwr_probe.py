@@ -119,8 +119,8 @@ async def scenario(bench, seed, index):
         await traffic
     await bench.check_wake_clean(ALL_CS)
     bench.check(f"scenario {index} ({kind})")
-    starved = sum((await env.read_reg("TRK_STARVED", c) - before) & 0xFFFF_FFFF
-                  for c, before in zip(REGIONS, starved))
+    after = [await env.read_reg("TRK_STARVED", c) for c in REGIONS]
+    starved = sum((count - before) & 0xFFFF_FFFF for count, before in zip(after, starved))
     delay = max((delay for _, delay, periods in late if periods == PROBE_PERIODS), default=None)
     return dict(kind=kind, delay=delay, acquiring=acquiring, starved=starved)
 
