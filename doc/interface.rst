@@ -2871,7 +2871,8 @@ tracker's state in the first access cycle of the read.
      - ACQ
      - RO
      - 0
-     - the CS is acquiring
+     - the CS is acquiring. A firmware write of the live codes sets it until
+       the next training or set load
 
 The reset value of the whole ``TRK_ACQ`` register is 0x0220C10E. Unlisted
 bits of the block read 0 and ignore writes.
