@@ -288,9 +288,8 @@ module els_train (
 
   wire vf_done;
   wire vf_pass;
-  wire vf_shift;
+  wire vf_shift;  // shift load of one round
   wire [EDGE_FX_W-1:0] vf_move;
-
 
   wire verifying = (tr_job_q == JB_VERIFY);
   wire windowing = (tr_job_q == JB_WINDOW);
