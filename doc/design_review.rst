@@ -577,7 +577,7 @@ in the known-issues list of the verification plan.
    * - TR-14
      - Residuals of DQ0 +1 and DQ1 to DQ7 -1 with the centre at 0: a fixed rung pattern reads both edges through DQ1 to DQ7 and centres 0.75 tap off. At fixed latency 16 a read costs about 150 cycles and 289 reads do not fit 40,000 cycles
      - high
-     - training measures every DQ's own edges with flat reads and centres on the common window. The taps-per-CK sweep steps by 8, and the read budget is counted at fixed latency 16
+     - training measures every DQ's own edges with flat reads and centres on the common window. The taps-per-CK sweep steps by 8 over the intended beat and by 4 over the neighbouring beats, and the read budget is counted at fixed latency 16
      - ``drift_train_centre``, ``train_time_fixed16_28``, ``train_time_variable16_52`` and the other latency-16 timings, ``train_unit``
    * - TR-15
      - A device sleeps 15,000 cycles while unseen drift moves its eye 3 taps. The rate carries F through the sleep and the wake also added rate times sleep, so the 3 taps were counted twice
