@@ -1964,8 +1964,9 @@ the sum of:
   traffic and XIP line fills, counted as the splitting rules cut them, and
   then ``31 + 16`` cycles for the words of the last read burst to return
   plus one cycle for every R beat still owed on the busier port;
-* ``291 * T_pat`` for every training running or queued, and ``9 * T_pat``
-  for every verify, a ratio switch counting as a verify and a training;
+* ``291 * T_pat`` for every training running or queued, and
+  ``9 * T_pat + 160`` for every verify, a ratio switch counting as a verify
+  and a training;
 * the commit or ``MNT`` op running on the channel, with its wake time if it
   wakes a CS.
 
@@ -2001,7 +2002,7 @@ The time from ``pwr_req`` falling to ``pwr_ack`` falling is at most ``8 +``
 the largest over the two channels of::
 
    sum(WAKE_PULSE + max(HMIN, 1) + 8) + max(WAKE_TIME)
-     + sum(72 + 9 * T_pat + F * 291 * T_pat)
+     + sum(232 + 9 * T_pat + F * 291 * T_pat)
 
 cycles, with the first sum and the maximum over the CS woken on the channel,
 the last sum over those of them that are verified, ``F`` = 1 for a CS whose
