@@ -319,6 +319,18 @@ module els_regs (
   wire rg_in_tab;
   wire rg_mapped = rg_in_glb | rg_in_cs | rg_in_tab | rg_in_pd_tab;
 
+  // READ DECODE, FROM THE ADDRESS HELD SINCE THE SETUP PHASE
+  wire [APB_ADDR_W-1:2] rg_rd_addr;
+  wire [APB_ADDR_W-1:0] rg_rd_byte_addr = {rg_rd_addr, 2'b00};
+  wire [CS_IDX_W-1:0] rg_rd_cs = rg_rd_addr[7:6];
+  wire [CS_REG_W-1:0] rg_rd_cs_reg = rg_rd_addr[5:2];
+  wire rg_rd_in_cs = (rg_rd_addr[APB_ADDR_W-1:8] == REG_CS_BASE[APB_ADDR_W-1:8]) &
+      (rg_rd_cs_reg <= CS_REG_LAST);
+  wire rg_rd_in_pd_tab = (rg_rd_byte_addr >= REG_PRED_CELL1) & (rg_rd_byte_addr < REG_PRED_END);
+  wire rg_rd_in_glb;
+  wire rg_rd_in_tab;
+  wire rg_rd_mapped = rg_rd_in_glb | rg_rd_in_cs | rg_rd_in_tab | rg_rd_in_pd_tab;
+
   // APB PHASES
   wire rg_wr;
   wire rg_wr_err;
@@ -328,6 +340,8 @@ module els_regs (
   // A table access while the predictor runs is an error, and a table entry is written whole
   wire rg_pd_tab_err = rg_in_pd_tab & (rg_pd_en | (pwrite & (pstrb != 4'hF)));
   wire rg_pd_tab_rd = rg_in_pd_tab & ~pwrite & ~rg_pd_en;
+  wire rg_rd_pd_tab_err = rg_rd_in_pd_tab & rg_pd_en;
+  wire rg_rd_pd_tab_rd = rg_rd_in_pd_tab & ~rg_pd_en;
 
   // TRAINING OUTCOMES PER CS
   wire [NUM_CS-1:0] rg_tr_done_cs;
@@ -369,7 +383,7 @@ module els_regs (
           .cs_wr_reg     (rg_addr_cs_reg),
           .cs_wr_data    (pwdata),
           .cs_wr_strb    (pstrb),
-          .cs_rd_reg     (rg_addr_cs_reg),
+          .cs_rd_reg     (rg_rd_cs_reg),
           .cs_rd_data    (rg_cs_rd_data[cs*APB_DATA_W+:APB_DATA_W]),
           .cs_apply      (rg_apply[cs]),
           .cs_apply_cfg  (rg_apply_cfg),
@@ -507,6 +521,8 @@ module els_regs (
       .tb_wr_data          (pwdata),
       .tb_wr_strb          (pstrb),
       .tb_hit              (rg_in_tab),
+      .tb_rd_addr          (rg_rd_addr),
+      .tb_rd_hit           (rg_rd_in_tab),
       .tb_rd_data          (rg_tab_rd_data),
       .ch_tt_idx           (ch_tt_idx),
       .rg_tt_entry         (rg_tt_entry),
@@ -560,6 +576,8 @@ module els_regs (
       .gl_wr_data      (pwdata),
       .gl_wr_strb      (pstrb),
       .gl_hit          (rg_in_glb),
+      .gl_rd_addr      (rg_rd_addr),
+      .gl_rd_hit       (rg_rd_in_glb),
       .gl_rd_data      (rg_glb_rd_data),
       .gl_wr_err       (rg_wr_err),
       .gl_commit_wr    (rg_commit_wr),
@@ -613,9 +631,9 @@ module els_regs (
   // READ MULTIPLEXER
   reg [APB_DATA_W-1:0] rg_rd_mux;
   always @(*) begin
-    if (rg_in_cs) begin
-      rg_rd_mux = rg_cs_rd_data[rg_addr_cs*APB_DATA_W+:APB_DATA_W];
-    end else if (rg_in_tab) begin
+    if (rg_rd_in_cs) begin
+      rg_rd_mux = rg_cs_rd_data[rg_rd_cs*APB_DATA_W+:APB_DATA_W];
+    end else if (rg_rd_in_tab) begin
       rg_rd_mux = rg_tab_rd_data;
     end else begin
       rg_rd_mux = rg_glb_rd_data;
@@ -623,23 +641,28 @@ module els_regs (
   end
 
   els_regs_apb u_apb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .psel      (psel),
-      .penable   (penable),
-      .pwrite    (pwrite),
-      .prdata    (prdata),
-      .pready    (pready),
-      .pslverr   (pslverr),
-      .ap_mapped (rg_mapped),
-      .ap_refuse (rg_mnt_refuse),
-      .ap_tab_err(rg_pd_tab_err),
-      .ap_tab_rd (rg_pd_tab_rd),
-      .ap_rd_data(rg_rd_mux),
-      .pd_rdata  (pd_rdata),
-      .ap_wr     (rg_wr),
-      .ap_wr_err (rg_wr_err),
-      .ap_tab_re (rg_pd_re_s)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .ap_addr      (paddr[APB_ADDR_W-1:2]),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .ap_mapped    (rg_mapped),
+      .ap_refuse    (rg_mnt_refuse),
+      .ap_tab_err   (rg_pd_tab_err),
+      .ap_tab_rd    (rg_pd_tab_rd),
+      .ap_rd_addr   (rg_rd_addr),
+      .ap_rd_mapped (rg_rd_mapped),
+      .ap_rd_tab_err(rg_rd_pd_tab_err),
+      .ap_rd_tab_rd (rg_rd_pd_tab_rd),
+      .ap_rd_data   (rg_rd_mux),
+      .pd_rdata     (pd_rdata),
+      .ap_wr        (rg_wr),
+      .ap_wr_err    (rg_wr_err),
+      .ap_tab_re    (rg_pd_re_s)
   );
 
   // PREDICTOR TABLE ACCESS

@@ -5,6 +5,7 @@ module els_regs_apb (
     psel,
     penable,
     pwrite,
+    ap_addr,
     prdata,
     pready,
     pslverr,
@@ -12,6 +13,10 @@ module els_regs_apb (
     ap_refuse,
     ap_tab_err,
     ap_tab_rd,
+    ap_rd_addr,
+    ap_rd_mapped,
+    ap_rd_tab_err,
+    ap_rd_tab_rd,
     ap_rd_data,
     pd_rdata,
     ap_wr,
@@ -28,6 +33,7 @@ module els_regs_apb (
   input wire psel;
   input wire penable;
   input wire pwrite;
+  input wire [APB_ADDR_W-1:2] ap_addr;  // word address
   output wire [APB_DATA_W-1:0] prdata;
   output wire pready;
   output wire pslverr;
@@ -37,6 +43,12 @@ module els_regs_apb (
   input wire ap_refuse;  // the addressed register refuses this write
   input wire ap_tab_err;  // predictor table access not allowed now
   input wire ap_tab_rd;  // predictor table read
+
+  // READ DECODE FROM THE REGISTERED ADDRESS
+  output wire [APB_ADDR_W-1:2] ap_rd_addr;
+  input wire ap_rd_mapped;
+  input wire ap_rd_tab_err;
+  input wire ap_rd_tab_rd;
   input wire [APB_DATA_W-1:0] ap_rd_data;
   input wire [APB_DATA_W-1:0] pd_rdata;  // two cycles after ap_tab_re, held
 
@@ -52,6 +64,7 @@ module els_regs_apb (
   reg ap_live_q;  // out of reset, so the port may complete transfers
   reg ap_tab_rd1_q;  // predictor table read in flight
   reg ap_tab_rd2_q;
+  reg [APB_ADDR_W-1:2] ap_addr_q;  // address of the transfer in progress
 
   wire ap_setup = psel & ~penable;
   wire ap_access = psel & penable;
@@ -59,7 +72,18 @@ module els_regs_apb (
   // Predictor tables sit in RAM with two cycles of read latency, so their read is
   // started in the setup phase and completes with two wait states.
   wire ap_tab_re_s = ap_setup & ap_tab_rd;
-  wire ap_rd_start = ap_access & ~pwrite & ~ap_rd_done_q & ~ap_tab_rd;
+  wire ap_rd_start = ap_access & ~pwrite & ~ap_rd_done_q & ~ap_rd_tab_rd;
+
+  // Hold the address from the setup phase and decode reads from this copy, because
+  // the input delay of the port leaves too little of the cycle for the decode and
+  // the read mux. The data is still taken in the first access cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_addr_q <= {(APB_ADDR_W - 2) {1'b0}};
+    end else if (ap_setup) begin
+      ap_addr_q <= ap_addr;
+    end
+  end
 
   // READ DATA, ONE WAIT STATE, TWO FOR THE PREDICTOR TABLES
   always @(posedge clk or negedge rst_n) begin
@@ -74,8 +98,8 @@ module els_regs_apb (
       ap_tab_rd2_q <= ap_tab_rd1_q;
       ap_rd_done_q <= ap_rd_start | ap_tab_rd2_q;
       if (ap_rd_start) begin
-        ap_prdata_q <= (ap_mapped & ~ap_tab_err) ? ap_rd_data : {APB_DATA_W{1'b0}};
-        ap_rd_err_q <= ~ap_mapped | ap_tab_err;
+        ap_prdata_q <= (ap_rd_mapped & ~ap_rd_tab_err) ? ap_rd_data : {APB_DATA_W{1'b0}};
+        ap_rd_err_q <= ~ap_rd_mapped | ap_rd_tab_err;
       end else if (ap_tab_rd2_q) begin
         ap_prdata_q <= pd_rdata;
         ap_rd_err_q <= 1'b0;
@@ -108,5 +132,6 @@ module els_regs_apb (
   assign ap_wr = ap_access & pwrite & ap_live_q;
   assign ap_wr_err = ap_wr_err_q;
   assign ap_tab_re = ap_tab_re_s;
+  assign ap_rd_addr = ap_addr_q;
 
 endmodule

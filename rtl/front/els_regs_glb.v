@@ -7,6 +7,8 @@ module els_regs_glb (
     gl_wr_data,
     gl_wr_strb,
     gl_hit,
+    gl_rd_addr,
+    gl_rd_hit,
     gl_rd_data,
     gl_wr_err,
     gl_commit_wr,
@@ -79,6 +81,8 @@ module els_regs_glb (
   input wire [APB_DATA_W-1:0] gl_wr_data;
   input wire [3:0] gl_wr_strb;
   output wire gl_hit;
+  input wire [APB_ADDR_W-1:2] gl_rd_addr;  // word address held from the setup phase
+  output wire gl_rd_hit;
   output reg [APB_DATA_W-1:0] gl_rd_data;
   input wire gl_wr_err;  // the write was refused in its setup phase
 
@@ -139,30 +143,70 @@ module els_regs_glb (
   output wire rg_pd_en;
 
   // ADDRESS DECODE
-  wire [7:0] gl_offset = {gl_addr[7:2], 2'b00};
-  wire gl_page = (gl_addr[APB_ADDR_W-1:8] == REG_ID[APB_ADDR_W-1:8]);
+  localparam integer DEC_ID = 0;
+  localparam integer DEC_CTRL = 1;
+  localparam integer DEC_SCHED = 2;
+  localparam integer DEC_COMMIT = 3;
+  localparam integer DEC_STATUS = 4;
+  localparam integer DEC_ERR = 5;
+  localparam integer DEC_IRQ_EN = 6;
+  localparam integer DEC_IRQ = 7;
+  localparam integer DEC_MNT = 8;
+  localparam integer DEC_CH0 = 9;
+  localparam integer DEC_CH1 = 10;
+  localparam integer DEC_PATTERN = 11;
+  localparam integer DEC_TRAIN = 12;
+  localparam integer DEC_PWR_CTRL = 13;
+  localparam integer DEC_PWR_STATUS = 14;
+  localparam integer DEC_PD_CTRL = 15;
+  localparam integer DEC_PD_OUT = 16;
+  localparam integer DEC_NUM = 17;
 
-  wire gl_sel_id = gl_page & (gl_offset == REG_ID[7:0]);
-  wire gl_sel_ctrl = gl_page & (gl_offset == REG_CTRL[7:0]);
-  wire gl_sel_sched = gl_page & (gl_offset == REG_SCHED[7:0]);
-  wire gl_sel_status = gl_page & (gl_offset == REG_STATUS[7:0]);
-  wire gl_sel_err = gl_page & (gl_offset == REG_ERR[7:0]);
-  wire gl_sel_irq_en = gl_page & (gl_offset == REG_IRQ_EN[7:0]);
-  wire gl_sel_irq = gl_page & (gl_offset == REG_IRQ[7:0]);
-  wire gl_sel_ch0 = gl_page & (gl_offset == REG_CH0[7:0]);
-  wire gl_sel_ch1 = gl_page & (gl_offset == REG_CH1[7:0]);
-  wire gl_sel_pattern = gl_page & (gl_offset[7:4] == REG_PATTERN[7:4]);
-  wire gl_sel_train = gl_page & (gl_offset == REG_TRAIN[7:0]);
-  wire gl_sel_pwr_ctrl = gl_page & (gl_offset == REG_PWR_CTRL[7:0]);
-  wire gl_sel_pwr_status = gl_page & (gl_offset == REG_PWR_STATUS[7:0]);
-  wire gl_sel_pd_ctrl = (gl_addr[APB_ADDR_W-1:2] == REG_PRED_CTRL[APB_ADDR_W-1:2]);
-  wire gl_sel_pd_out = (gl_addr[APB_ADDR_W-1:2] == REG_PRED_OUT[APB_ADDR_W-1:2]);
-  wire gl_sel_commit = gl_page & (gl_offset == REG_COMMIT[7:0]);
-  wire gl_sel_mnt = gl_page & (gl_offset == REG_MNT[7:0]);
-  assign gl_hit = gl_sel_id | gl_sel_ctrl | gl_sel_sched | gl_sel_commit | gl_sel_status |
-      gl_sel_err | gl_sel_irq_en | gl_sel_irq | gl_sel_mnt | gl_sel_ch0 | gl_sel_ch1 |
-      gl_sel_pattern | gl_sel_train | gl_sel_pwr_ctrl | gl_sel_pwr_status | gl_sel_pd_ctrl |
-      gl_sel_pd_out;
+  function [DEC_NUM-1:0] decode;
+    input [APB_ADDR_W-1:2] addr;
+    reg [7:0] offset;
+    reg page;
+    begin
+      offset = {addr[7:2], 2'b00};
+      page = (addr[APB_ADDR_W-1:8] == REG_ID[APB_ADDR_W-1:8]);
+      decode[DEC_ID] = page & (offset == REG_ID[7:0]);
+      decode[DEC_CTRL] = page & (offset == REG_CTRL[7:0]);
+      decode[DEC_SCHED] = page & (offset == REG_SCHED[7:0]);
+      decode[DEC_COMMIT] = page & (offset == REG_COMMIT[7:0]);
+      decode[DEC_STATUS] = page & (offset == REG_STATUS[7:0]);
+      decode[DEC_ERR] = page & (offset == REG_ERR[7:0]);
+      decode[DEC_IRQ_EN] = page & (offset == REG_IRQ_EN[7:0]);
+      decode[DEC_IRQ] = page & (offset == REG_IRQ[7:0]);
+      decode[DEC_MNT] = page & (offset == REG_MNT[7:0]);
+      decode[DEC_CH0] = page & (offset == REG_CH0[7:0]);
+      decode[DEC_CH1] = page & (offset == REG_CH1[7:0]);
+      decode[DEC_PATTERN] = page & (offset[7:4] == REG_PATTERN[7:4]);
+      decode[DEC_TRAIN] = page & (offset == REG_TRAIN[7:0]);
+      decode[DEC_PWR_CTRL] = page & (offset == REG_PWR_CTRL[7:0]);
+      decode[DEC_PWR_STATUS] = page & (offset == REG_PWR_STATUS[7:0]);
+      decode[DEC_PD_CTRL] = (addr[APB_ADDR_W-1:2] == REG_PRED_CTRL[APB_ADDR_W-1:2]);
+      decode[DEC_PD_OUT] = (addr[APB_ADDR_W-1:2] == REG_PRED_OUT[APB_ADDR_W-1:2]);
+    end
+  endfunction
+
+  // Writes decode the live address, reads the copy held since the setup phase
+  wire [DEC_NUM-1:0] gl_sel = decode(gl_addr);
+  wire [DEC_NUM-1:0] gl_rd_sel = decode(gl_rd_addr);
+
+  wire gl_sel_ctrl = gl_sel[DEC_CTRL];
+  wire gl_sel_sched = gl_sel[DEC_SCHED];
+  wire gl_sel_commit = gl_sel[DEC_COMMIT];
+  wire gl_sel_err = gl_sel[DEC_ERR];
+  wire gl_sel_irq_en = gl_sel[DEC_IRQ_EN];
+  wire gl_sel_mnt = gl_sel[DEC_MNT];
+  wire gl_sel_ch0 = gl_sel[DEC_CH0];
+  wire gl_sel_ch1 = gl_sel[DEC_CH1];
+  wire gl_sel_pattern = gl_sel[DEC_PATTERN];
+  wire gl_sel_train = gl_sel[DEC_TRAIN];
+  wire gl_sel_pwr_ctrl = gl_sel[DEC_PWR_CTRL];
+  wire gl_sel_pd_ctrl = gl_sel[DEC_PD_CTRL];
+  assign gl_hit = |gl_sel;
+  assign gl_rd_hit = |gl_rd_sel;
 
   reg [APB_DATA_W-1:0] gl_ctrl_q;
   reg [APB_DATA_W-1:0] gl_sched_q;
@@ -286,7 +330,7 @@ module els_regs_glb (
         gl_pwr_ctrl_q <= merge(gl_pwr_ctrl_q, gl_wr_data, gl_lanes, MASK_PWR_CTRL);
       if (gl_sel_pd_ctrl) gl_pd_ctrl_q <= merge(gl_pd_ctrl_q, gl_wr_data, gl_lanes, MASK_PD_CTRL);
       for (word = 0; word < PATTERN_WORDS; word = word + 1) begin
-        if (gl_sel_pattern && (gl_offset[3:2] == word[1:0])) begin
+        if (gl_sel_pattern && (gl_addr[3:2] == word[1:0])) begin
           gl_pattern_q[word*APB_DATA_W+:APB_DATA_W] <=
               merge(gl_pattern_q[word*APB_DATA_W+:APB_DATA_W], gl_wr_data, gl_lanes, 32'hFFFF_FFFF);
         end
@@ -329,44 +373,44 @@ module els_regs_glb (
   // READ MULTIPLEXER
   always @(*) begin
     gl_rd_data = {APB_DATA_W{1'b0}};
-    if (gl_sel_pd_ctrl) begin
+    if (gl_rd_sel[DEC_PD_CTRL]) begin
       gl_rd_data = gl_pd_ctrl_q;
-    end else if (gl_sel_pd_out) begin
+    end else if (gl_rd_sel[DEC_PD_OUT]) begin
       gl_rd_data[PRED_W-1:0] = gl_pd_out_value_q;
       gl_rd_data[PRED_W+:TEMP_W] = gl_pd_out_code_q;
       gl_rd_data[APB_DATA_W-1] = gl_pd_out_valid_q;
-    end else if (gl_sel_pattern) begin
-      gl_rd_data = gl_pattern_q[gl_offset[3:2]*APB_DATA_W+:APB_DATA_W];
-    end else if (gl_sel_id) begin
+    end else if (gl_rd_sel[DEC_PATTERN]) begin
+      gl_rd_data = gl_pattern_q[gl_rd_addr[3:2]*APB_DATA_W+:APB_DATA_W];
+    end else if (gl_rd_sel[DEC_ID]) begin
       gl_rd_data = ID_VALUE;
-    end else if (gl_sel_ctrl) begin
+    end else if (gl_rd_sel[DEC_CTRL]) begin
       gl_rd_data = gl_ctrl_q;
-    end else if (gl_sel_sched) begin
+    end else if (gl_rd_sel[DEC_SCHED]) begin
       gl_rd_data = gl_sched_q;
-    end else if (gl_sel_commit) begin
+    end else if (gl_rd_sel[DEC_COMMIT]) begin
       gl_rd_data[COMMIT_CS_LSB+:NUM_CS]   = gl_pending;
       gl_rd_data[COMMIT_SEND_LSB+:NUM_CS] = gl_send;
-    end else if (gl_sel_status) begin
+    end else if (gl_rd_sel[DEC_STATUS]) begin
       gl_rd_data[STATUS_IDLE_LSB+:NUM_CH] = ch_idle;
       gl_rd_data[STATUS_MNT_BUSY] = gl_mnt_busy;
       gl_rd_data[STATUS_TRAIN_BUSY] = |tr_busy;
-    end else if (gl_sel_err) begin
+    end else if (gl_rd_sel[DEC_ERR]) begin
       gl_rd_data[ERR_ALL_W-1:0] = gl_err_q;
-    end else if (gl_sel_irq_en) begin
+    end else if (gl_rd_sel[DEC_IRQ_EN]) begin
       gl_rd_data = gl_irq_en_q;
-    end else if (gl_sel_irq) begin
+    end else if (gl_rd_sel[DEC_IRQ]) begin
       gl_rd_data[ERR_ALL_W-1:0] = gl_irq_status;
-    end else if (gl_sel_mnt) begin
+    end else if (gl_rd_sel[DEC_MNT]) begin
       gl_rd_data = gl_mnt_word;
-    end else if (gl_sel_ch0) begin
+    end else if (gl_rd_sel[DEC_CH0]) begin
       gl_rd_data = gl_ch0_q;
-    end else if (gl_sel_ch1) begin
+    end else if (gl_rd_sel[DEC_CH1]) begin
       gl_rd_data = gl_ch1_q;
-    end else if (gl_sel_train) begin
+    end else if (gl_rd_sel[DEC_TRAIN]) begin
       gl_rd_data[TRAIN_START_LSB+:NUM_CS] = gl_train_q;
-    end else if (gl_sel_pwr_ctrl) begin
+    end else if (gl_rd_sel[DEC_PWR_CTRL]) begin
       gl_rd_data = gl_pwr_ctrl_q;
-    end else if (gl_sel_pwr_status) begin
+    end else if (gl_rd_sel[DEC_PWR_STATUS]) begin
       gl_rd_data[PWRS_STATE_LSB+:NUM_CS*PWR_STATE_W] = pm_state;
       gl_rd_data[PWRS_ACK] = pm_ack;
       gl_rd_data[PWRS_RETRAINED_LSB+:NUM_CS] = pm_retrained;

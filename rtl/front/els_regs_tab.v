@@ -7,6 +7,8 @@ module els_regs_tab (
     tb_wr_data,
     tb_wr_strb,
     tb_hit,
+    tb_rd_addr,
+    tb_rd_hit,
     tb_rd_data,
     ch_tt_idx,
     rg_tt_entry,
@@ -65,6 +67,8 @@ module els_regs_tab (
   input wire [APB_DATA_W-1:0] tb_wr_data;
   input wire [3:0] tb_wr_strb;
   output wire tb_hit;
+  input wire [APB_ADDR_W-1:2] tb_rd_addr;  // word address held from the setup phase
+  output wire tb_rd_hit;
   output reg [APB_DATA_W-1:0] tb_rd_data;
 
   // TEMPLATE READS, ENTRY ONE CYCLE AFTER THE INDEX
@@ -122,6 +126,16 @@ module els_regs_tab (
       (tb_addr[7:2] < REG_TRK_END[7:2]);
   assign tb_hit = tb_in_tmpl | tb_in_tset | tb_in_trk;
 
+  // READ DECODE
+  wire [TT_WORD_W-1:0] tb_rd_tt_word = tb_rd_addr[7:2];
+  wire [TSET_WORD_W-1:0] tb_rd_ts_word = tb_rd_addr[7:2];
+  wire [TRK_WORD_W-1:0] tb_rd_trk_word = tb_rd_addr[7:2];
+  wire tb_rd_in_tmpl = (tb_rd_addr[APB_ADDR_W-1:8] == REG_TMPL_BASE[APB_ADDR_W-1:8]);
+  wire tb_rd_in_tset = (tb_rd_addr[APB_ADDR_W-1:8] == REG_TSET_BASE[APB_ADDR_W-1:8]);
+  wire tb_rd_in_trk = (tb_rd_addr[APB_ADDR_W-1:8] == REG_TRK_BASE[APB_ADDR_W-1:8]) &
+      (tb_rd_addr[7:2] < REG_TRK_END[7:2]);
+  assign tb_rd_hit = tb_rd_in_tmpl | tb_rd_in_tset | tb_rd_in_trk;
+
   // TEMPLATE TABLE
   wire [APB_DATA_W-1:0] tb_tt_rd_data;
 
@@ -132,7 +146,7 @@ module els_regs_tab (
       .tt_wr_word (tb_tt_word),
       .tt_wr_data (tb_wr_data),
       .tt_wr_strb (tb_wr_strb),
-      .tt_rd_word (tb_tt_word),
+      .tt_rd_word (tb_rd_tt_word),
       .tt_rd_data (tb_tt_rd_data),
       .ch_tt_idx  (ch_tt_idx),
       .rg_tt_entry(rg_tt_entry)
@@ -148,7 +162,7 @@ module els_regs_tab (
       .ts_wr_word (tb_ts_word),
       .ts_wr_data (tb_wr_data),
       .ts_wr_strb (tb_wr_strb),
-      .ts_rd_word (tb_ts_word),
+      .ts_rd_word (tb_rd_ts_word),
       .ts_rd_data (tb_ts_rd_data),
       .tr_ts_we   (tr_ts_we),
       .tr_ts_idx  (tr_ts_idx),
@@ -168,7 +182,7 @@ module els_regs_tab (
       .tk_wr_addr          (tb_trk_word),
       .tk_wr_data          (tb_wr_data),
       .tk_wr_strb          (tb_wr_strb),
-      .tk_rd_addr          (tb_trk_word),
+      .tk_rd_addr          (tb_rd_trk_word),
       .tk_rd_data          (tb_trk_rd_data),
       .rg_trk_period       (rg_trk_period),
       .rg_trk_starve       (rg_trk_starve),
@@ -205,9 +219,9 @@ module els_regs_tab (
 
   // READ MULTIPLEXER
   always @(*) begin
-    if (tb_in_tmpl) begin
+    if (tb_rd_in_tmpl) begin
       tb_rd_data = tb_tt_rd_data;
-    end else if (tb_in_tset) begin
+    end else if (tb_rd_in_tset) begin
       tb_rd_data = tb_ts_rd_data;
     end else begin
       tb_rd_data = tb_trk_rd_data;
