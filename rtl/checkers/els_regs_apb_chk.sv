@@ -7,6 +7,8 @@ module els_regs_apb_chk (
     psel,
     penable,
     pwrite,
+    ap_addr,
+    ap_rd_addr,
     pready,
     pslverr,
     ap_wr,
@@ -23,6 +25,8 @@ module els_regs_apb_chk (
   input logic psel;
   input logic penable;
   input logic pwrite;
+  input logic [APB_ADDR_W-1:2] ap_addr;
+  input logic [APB_ADDR_W-1:2] ap_rd_addr;
   input logic pready;
   input logic pslverr;
   input logic ap_wr;
@@ -46,6 +50,10 @@ module els_regs_apb_chk (
   assert property (psel && !penable && !pwrite && !ap_tab_re |=> !pready ##1 pready);
   a_table_read_two_waits :
   assert property (psel && !penable && !pwrite && ap_tab_re |=> !pready ##1 !pready ##1 pready);
+
+  // HELD READ ADDRESS
+  a_read_addr_held :
+  assert property (psel && penable |-> ap_rd_addr == ap_addr);
 
   // STROBES
   a_table_read_in_setup :

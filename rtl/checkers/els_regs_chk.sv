@@ -40,6 +40,10 @@ module els_regs_chk (
     pm_ack,
     prdata,
     pslverr,
+    rg_mapped,
+    rg_rd_mapped,
+    rg_in_pd_tab,
+    rg_rd_in_pd_tab,
     rg_trk_acq_len,
     rg_trk_acq_pos_shift,
     rg_trk_acq_thresh,
@@ -106,6 +110,10 @@ module els_regs_chk (
   input logic pm_ack;
   input logic [APB_DATA_W-1:0] prdata;
   input logic pslverr;
+  input logic rg_mapped;
+  input logic rg_rd_mapped;
+  input logic rg_in_pd_tab;
+  input logic rg_rd_in_pd_tab;
   input logic [NUM_CS*TRK_ACQ_LEN_W-1:0] rg_trk_acq_len;
   input logic [NUM_CS*TRK_POS_SHIFT_W-1:0] rg_trk_acq_pos_shift;
   input logic [NUM_CS*TRK_ACQ_THRESH_W-1:0] rg_trk_acq_thresh;
@@ -279,6 +287,11 @@ module els_regs_chk (
     if (value < -EDGE_FX_W'(2048)) return 12'h800;
     return value[KREF_W-1:0];
   endfunction
+
+  // The read side decodes the address held since the setup phase
+  a_read_decode_held :
+  assert property (psel && penable && !pwrite |->
+                   rg_rd_mapped == rg_mapped && rg_rd_in_pd_tab == rg_in_pd_tab);
 
   wire wr_done = psel && penable && pwrite && pready && !pslverr;
   wire rd_done = psel && penable && !pwrite && pready;
