@@ -776,8 +776,8 @@ describes it (Probe allowance, under Drift tracker). It has four parts.
 * Bounds. A three-stage pipeline per CS forms the probe's CS# limit from LAT
   and the CK ratio, holds it to ``CS_MAX`` and adds the tail after CS# rises.
   The cap, the larger bound of the enabled CS, is registered once more. The
-  CS# limit given to the sequencer is taken from the third stage with the
-  bound, so a probe is always cut at the limit its bound was formed from.
+  CS# limit of the third stage travels with the bound into the grant test,
+  so a probe is always cut at the limit its bound was formed from.
 * Channel time. A small state machine goes from idle to granted when the
   scheduler takes the probe, to charging when CS# falls, and back to idle at
   the end of the channel time. It follows the PHY pins only: a count of
@@ -791,9 +791,13 @@ describes it (Probe allowance, under Drift tracker). It has four parts.
   than with a subtractor. The charge of a window cycle is taken one cycle
   later and stops at the bound paid for at the grant. The cap test uses the
   level of the cycle before, which keeps the compare off the adder, and that
-  is why the level can pass the cap by two shares.
-* Grant test. The whole part of the level is compared with the bound of the
-  offered CS, and the test passes only while no probe is granted or
+  is why the level can pass the cap by two shares. Nothing clips the level,
+  so an allowance gathered under a larger cap is kept when the cap falls.
+* Grant test. The whole part of the level is compared with the bound of
+  each CS and registered, together with the bound and CS# limit it was made
+  against, so the compare stays off the arbiter's offer. Outside a probe the
+  level only grows, so a test one cycle old still holds, and the grant pays
+  that same bound. The test passes only while no probe is granted or
   charging, so one probe is paid for at a time.
 
 Training
@@ -875,10 +879,11 @@ the fraction is its lower byte with the top bit inverted and copied into the
 sign, so neither needs a subtractor. The whole-code edges are rounded and
 clamped in the same state.
 
-The window checks its own failures in the order its states meet them:
-TRUNC_LOW before the first early read, DESKEW_RANGE for the early side after
-its reads, TRUNC_HIGH before the first late read, DESKEW_RANGE for the late
-side, and NO_WINDOW at the centre. A timeout in any read ends it at once.
+Both zones are checked against the tap range before the first read (TRUNC_LOW,
+then TRUNC_HIGH). An edge outside its zone is noted when its side has been
+reduced and ends the measurement with DESKEW_RANGE only after the late side,
+so both zones are always read. NO_WINDOW is found at the centre, and a timeout
+in any read ends the measurement at once.
 
 Results
 ~~~~~~~
