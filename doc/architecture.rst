@@ -988,15 +988,27 @@ Eye estimate and loop
 
 F has ``TRK_LOOP_W`` bits. In every cycle it takes F + V and at most one
 other term: the verify move, the taps an apply takes out, the loop's step, or
-one tap for a strobe move. Each candidate is a three-input add over two more
-bits than F, formed from registers alone, and the update of the cycle only
-selects among them, which keeps the tap-move decision off the adders. The two
-guard bits show an overflow without a compare, and F is then held to its
-range.
+one tap for a strobe move. Three candidate sums are formed in parallel, each
+over two more bits than F and each held to the range of F on its own, the two
+guard bits showing an overflow without a compare:
+
+* F + V + the verify move, the complement of the apply's taps with a carry
+  in, or the loop's step, picked before the adder by decodes of registers;
+* F + V less one tap;
+* F + V plus one tap.
+
+Only the tap-move decision selects late, among the three held sums. Each sum
+is a carry-save stage followed by a carry-select adder split in two halves.
+The adders are written out as gates, because synthesis shares sum operators
+under a select, which would put the tap-move decision in front of a carry
+chain.
 
 The tap-move decision compares Pend and ``X = Pend + F`` with plus and minus
-one half. Each compare is a single sum of P, REF, F cut to 1/256 tap and the
-half-tap constant, taken straight from registers. F's own compares with one
+one half. Each compare is the sign of P, REF, F cut to 1/256 tap and the
+half-tap constant, summed the same way in carry-save form with a carry-select
+finish, straight from registers. The compares take P and REF whether or not
+Pend is active. ``pd_en`` arrives late from the registers and picks, after the
+adders, between these outcomes and those of F alone, whose compares with one
 half are read from its top bits.
 
 The estimates are rebuilt every cycle in a pipeline of registers:
@@ -1021,9 +1033,12 @@ The F step waits while an apply is under way. A reading therefore changes F
 6 cycles and V and W 7 cycles after its result, of which one cycle is spent in
 ``els_trk``. Every gain is a shift. The rate step shifts e by RATE_SHIFT less
 12, which equals ``(e << 12) >> RATE_SHIFT`` without the wide operand. A load
-or a firmware write drops a reading that is still in the steps. The one-tap
-update of a reading comes when its steps are done, so the move it allows sees
-the new F. A burst boundary or the result of another CS counts at once.
+or a firmware write drops a reading that has not made its F step. After the F
+step only a set load or a firmware write drops it, because they replace what
+the rest would change, so a reading finishes across a verify move. The
+one-tap update of a reading comes when its steps are done, so the move it
+allows sees the new F. A burst boundary or the result of another CS counts at
+once.
 
 A side without a reference adds the difference of each of its first four
 readings into a sum two bits wider than an edge, and the cycle that adds the
@@ -1044,11 +1059,17 @@ Acquisition
 The acquisition is part of ``els_trk_loop``. The run of same-sign errors
 over THRESH is compared in the shift step and advanced with the reading's F
 step, so an acquisition it starts begins at the eye check, after the reading's
-own update. Each reading takes the acquisition flag when it enters the steps
-and is worked in by those rules to the end. The rate window is a 32-bit
-down-counter loaded with ``2^LEN - 1``, and A is a 32-bit sum held to its
-range. The window's end takes two stages, the arithmetic shift by LEN and
-then the add to V with its limits, and the acquisition ends with the add.
+own update. A run that reaches RUN or more starts one, so lowering RUN below a
+run already counted does not lose it. Each reading takes the acquisition flag
+when it enters the steps and is worked in by those rules to the end.
+
+The rate window is a 32-bit down-counter loaded with ``2^LEN - 1``, which
+counts only the cycles in which V runs into F (the CS is VALID and TRACKED).
+It opens once per acquisition: a flag set at its end keeps a reading worked
+in after the end, while V still waits for A, from opening it again. A is a
+32-bit sum held to its range. The window's end takes two stages, the
+arithmetic shift by LEN and then the add to V with its limits, and the
+acquisition ends with the add.
 
 Probes
 ~~~~~~
