@@ -214,8 +214,8 @@ combinational answers in the same cycle.
      - power manager, training, tracker to arbiter
      - one maintenance request each: a register-write or wake op, or a
        pattern read with its own codes (``tr_op_short`` for an 8-byte verify
-       read). Pattern results come back on ``tr_res_*`` and ``dt_res_*``,
-       with the per-DQ match counts of ``rp_cmp_pass``
+       or window read). Pattern results come back on ``tr_res_*`` and
+       ``dt_res_*``, with the per-DQ match counts of ``rp_cmp_pass``
    * - ``ma_*``
      - arbiter, sched
      - the granted maintenance op, taken between bursts. ``ma_hold`` holds
@@ -732,7 +732,8 @@ always belongs to the owner of the slot.
      - live codes of the CS, no data
    * - training
      - pattern read, template 4, destination CMP
-     - the read's own codes, 16 bytes, or 8 bytes for a verify read
+     - the read's own codes, 16 bytes, or 8 bytes for a verify or window
+       read
    * - MNT
      - register write or wake, as written
      - live codes of the CS, no data
