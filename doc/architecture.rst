@@ -676,6 +676,11 @@ commit as one step keeps acknowledged posted writes and the device's own
 configuration in step with the controller's (design review DR-15). The
 template table is a flop array read by each channel with a one-cycle latency.
 
+``els_regs_apb`` captures the address in the setup phase, and every read
+select, hit and error term is decoded from that copy, because the port's input
+delay leaves too little of the cycle for the decode and the read mux. The read
+data is still taken in the first access cycle. Writes decode the live address.
+
 A commit starts only when its CS has no training, verify or switch queued or
 running and no sleep cycle is under way. A sleep request that arrives while
 the commit drains makes it drop ``rg_hold`` and start over after the wake,
@@ -1266,7 +1271,8 @@ Budgets
      - Plan
    * - 333 MHz at the ASAP7 slow corner
      - one 32-bit add or one 18x18 multiply per stage, hazards computed at
-       enqueue, APB read data registered
+       enqueue, APB reads decoded from the held address and their data
+       registered
    * - Full training, 40,000 cycles
      - the reads counted under Read budget in the specification, each of
        about 100 cycles
