@@ -666,15 +666,16 @@ bytes whose strobe is low, and pops a word when its last byte has been taken.
 Registers and commit
 --------------------
 
-``els_regs_cs`` holds the shadow and active copies of each CS's
-configuration, and the live codes are read from the trackers. ``els_regs_commit`` runs one commit at a
-time per channel: raise ``rg_hold``, wait for ``ch_idle``, check the shadow
-values (refuse on a bad LAT, WRAP_LG, PAGE_LG, a CS# maximum with ``D < 1`` or
-a timeout above ``D``), send template ``8 + cs`` through the maintenance slot
-when SEND was set, copy shadow to active and drop ``rg_hold``. Doing the whole
-commit as one step keeps acknowledged posted writes and the device's own
-configuration in step with the controller's (design review DR-15). The
-template table is a flop array read by each channel with a one-cycle latency.
+``els_regs_cs`` holds the shadow and active copies of each CS's configuration,
+and the live codes are read from the trackers. ``els_regs_commit`` runs one
+commit at a time per channel: raise ``rg_hold``, wait for ``ch_idle``, check
+the shadow values (refuse on a bad LAT, WRAP_LG, PAGE_LG, a CS# maximum with
+``D < 1`` or a timeout above ``D``), send template ``8 + cs`` through the
+maintenance slot when SEND was set, copy shadow to active and drop
+``rg_hold``. Doing the whole commit as one step keeps acknowledged posted
+writes and the device's own configuration in step with the controller's
+(design review DR-15). The template table is a flop array read by each channel
+with a one-cycle latency.
 
 ``els_regs_apb`` captures the address in the setup phase, and every read
 select, hit and error term is decoded from that copy, because the port's input
@@ -688,10 +689,10 @@ because the entry waits for the traffic held behind the hold. Once past the
 drain the commit finishes, and it applies in a cycle with no training of its
 CS, ``pm_ack`` low and no CS entering sleep. The power manager reads
 ``rg_hold`` and starts no sleep op while a commit holds a channel. Enabling a
-CS that may be asleep hands the wake to
-the power manager before the apply. A commit that changes the ratio of a CS
-with tracked codes runs the training engine's ratio switch while the channel
-is still held, and ends when the switch ends.
+CS that may be asleep hands the wake to the power manager before the apply. A
+commit that changes the ratio of a CS with tracked codes runs the training
+engine's ratio switch while the channel is still held, and ends when the
+switch ends.
 
 Model-checking decisions
 ------------------------
