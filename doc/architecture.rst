@@ -214,8 +214,8 @@ combinational answers in the same cycle.
      - power manager, training, tracker to arbiter
      - one maintenance request each: a register-write or wake op, or a
        pattern read with its own codes (``tr_op_short`` for an 8-byte verify
-       read). Pattern results come back on ``tr_res_*`` and ``dt_res_*``,
-       with the per-DQ match counts of ``rp_cmp_pass``
+       or window read). Pattern results come back on ``tr_res_*`` and
+       ``dt_res_*``, with the per-DQ match counts of ``rp_cmp_pass``
    * - ``ma_*``
      - arbiter, sched
      - the granted maintenance op, taken between bursts. ``ma_hold`` holds
@@ -666,15 +666,21 @@ bytes whose strobe is low, and pops a word when its last byte has been taken.
 Registers and commit
 --------------------
 
-``els_regs_cs`` holds the shadow and active copies of each CS's
-configuration, and the live codes are read from the trackers. ``els_regs_commit`` runs one commit at a
-time per channel: raise ``rg_hold``, wait for ``ch_idle``, check the shadow
-values (refuse on a bad LAT, WRAP_LG, PAGE_LG, a CS# maximum with ``D < 1`` or
-a timeout above ``D``), send template ``8 + cs`` through the maintenance slot
-when SEND was set, copy shadow to active and drop ``rg_hold``. Doing the whole
-commit as one step keeps acknowledged posted writes and the device's own
-configuration in step with the controller's (design review DR-15). The
-template table is a flop array read by each channel with a one-cycle latency.
+``els_regs_cs`` holds the shadow and active copies of each CS's configuration,
+and the live codes are read from the trackers. ``els_regs_commit`` runs one
+commit at a time per channel: raise ``rg_hold``, wait for ``ch_idle``, check
+the shadow values (refuse on a bad LAT, WRAP_LG, PAGE_LG, a CS# maximum with
+``D < 1`` or a timeout above ``D``), send template ``8 + cs`` through the
+maintenance slot when SEND was set, copy shadow to active and drop
+``rg_hold``. Doing the whole commit as one step keeps acknowledged posted
+writes and the device's own configuration in step with the controller's
+(design review DR-15). The template table is a flop array read by each channel
+with a one-cycle latency.
+
+``els_regs_apb`` captures the address in the setup phase, and every read
+select, hit and error term is decoded from that copy, because the port's input
+delay leaves too little of the cycle for the decode and the read mux. The read
+data is still taken in the first access cycle. Writes decode the live address.
 
 A commit starts only when its CS has no training, verify or switch queued or
 running and no sleep cycle is under way. A sleep request that arrives while
@@ -683,10 +689,10 @@ because the entry waits for the traffic held behind the hold. Once past the
 drain the commit finishes, and it applies in a cycle with no training of its
 CS, ``pm_ack`` low and no CS entering sleep. The power manager reads
 ``rg_hold`` and starts no sleep op while a commit holds a channel. Enabling a
-CS that may be asleep hands the wake to
-the power manager before the apply. A commit that changes the ratio of a CS
-with tracked codes runs the training engine's ratio switch while the channel
-is still held, and ends when the switch ends.
+CS that may be asleep hands the wake to the power manager before the apply. A
+commit that changes the ratio of a CS with tracked codes runs the training
+engine's ratio switch while the channel is still held, and ends when the
+switch ends.
 
 Model-checking decisions
 ------------------------
@@ -732,7 +738,8 @@ always belongs to the owner of the slot.
      - live codes of the CS, no data
    * - training
      - pattern read, template 4, destination CMP
-     - the read's own codes, 16 bytes, or 8 bytes for a verify read
+     - the read's own codes, 16 bytes, or 8 bytes for a verify or window
+       read
    * - MNT
      - register write or wake, as written
      - live codes of the CS, no data
@@ -776,8 +783,8 @@ describes it (Probe allowance, under Drift tracker). It has four parts.
 * Bounds. A three-stage pipeline per CS forms the probe's CS# limit from LAT
   and the CK ratio, holds it to ``CS_MAX`` and adds the tail after CS# rises.
   The cap, the larger bound of the enabled CS, is registered once more. The
-  CS# limit given to the sequencer is taken from the third stage with the
-  bound, so a probe is always cut at the limit its bound was formed from.
+  CS# limit of the third stage travels with the bound into the grant test,
+  so a probe is always cut at the limit its bound was formed from.
 * Channel time. A small state machine goes from idle to granted when the
   scheduler takes the probe, to charging when CS# falls, and back to idle at
   the end of the channel time. It follows the PHY pins only: a count of
@@ -791,9 +798,13 @@ describes it (Probe allowance, under Drift tracker). It has four parts.
   than with a subtractor. The charge of a window cycle is taken one cycle
   later and stops at the bound paid for at the grant. The cap test uses the
   level of the cycle before, which keeps the compare off the adder, and that
-  is why the level can pass the cap by two shares.
-* Grant test. The whole part of the level is compared with the bound of the
-  offered CS, and the test passes only while no probe is granted or
+  is why the level can pass the cap by two shares. Nothing clips the level,
+  so an allowance gathered under a larger cap is kept when the cap falls.
+* Grant test. The whole part of the level is compared with the bound of
+  each CS and registered, together with the bound and CS# limit it was made
+  against, so the compare stays off the arbiter's offer. Outside a probe the
+  level only grows, so a test one cycle old still holds, and the grant pays
+  that same bound. The test passes only while no probe is granted or
   charging, so one probe is paid for at a time.
 
 Training
@@ -875,10 +886,11 @@ the fraction is its lower byte with the top bit inverted and copied into the
 sign, so neither needs a subtractor. The whole-code edges are rounded and
 clamped in the same state.
 
-The window checks its own failures in the order its states meet them:
-TRUNC_LOW before the first early read, DESKEW_RANGE for the early side after
-its reads, TRUNC_HIGH before the first late read, DESKEW_RANGE for the late
-side, and NO_WINDOW at the centre. A timeout in any read ends it at once.
+Both zones are checked against the tap range before the first read (TRUNC_LOW,
+then TRUNC_HIGH). An edge outside its zone is noted when its side has been
+reduced and ends the measurement with DESKEW_RANGE only after the late side,
+so both zones are always read. NO_WINDOW is found at the centre, and a timeout
+in any read ends the measurement at once.
 
 Results
 ~~~~~~~
@@ -983,15 +995,27 @@ Eye estimate and loop
 
 F has ``TRK_LOOP_W`` bits. In every cycle it takes F + V and at most one
 other term: the verify move, the taps an apply takes out, the loop's step, or
-one tap for a strobe move. Each candidate is a three-input add over two more
-bits than F, formed from registers alone, and the update of the cycle only
-selects among them, which keeps the tap-move decision off the adders. The two
-guard bits show an overflow without a compare, and F is then held to its
-range.
+one tap for a strobe move. Three candidate sums are formed in parallel, each
+over two more bits than F and each held to the range of F on its own, the two
+guard bits showing an overflow without a compare:
+
+* F + V + the verify move, the complement of the apply's taps with a carry
+  in, or the loop's step, picked before the adder by decodes of registers;
+* F + V less one tap;
+* F + V plus one tap.
+
+Only the tap-move decision selects late, among the three held sums. Each sum
+is a carry-save stage followed by a carry-select adder split in two halves.
+The adders are written out as gates, because synthesis shares sum operators
+under a select, which would put the tap-move decision in front of a carry
+chain.
 
 The tap-move decision compares Pend and ``X = Pend + F`` with plus and minus
-one half. Each compare is a single sum of P, REF, F cut to 1/256 tap and the
-half-tap constant, taken straight from registers. F's own compares with one
+one half. Each compare is the sign of P, REF, F cut to 1/256 tap and the
+half-tap constant, summed the same way in carry-save form with a carry-select
+finish, straight from registers. The compares take P and REF whether or not
+Pend is active. ``pd_en`` arrives late from the registers and picks, after the
+adders, between these outcomes and those of F alone, whose compares with one
 half are read from its top bits.
 
 The estimates are rebuilt every cycle in a pipeline of registers:
@@ -1016,9 +1040,12 @@ The F step waits while an apply is under way. A reading therefore changes F
 6 cycles and V and W 7 cycles after its result, of which one cycle is spent in
 ``els_trk``. Every gain is a shift. The rate step shifts e by RATE_SHIFT less
 12, which equals ``(e << 12) >> RATE_SHIFT`` without the wide operand. A load
-or a firmware write drops a reading that is still in the steps. The one-tap
-update of a reading comes when its steps are done, so the move it allows sees
-the new F. A burst boundary or the result of another CS counts at once.
+or a firmware write drops a reading that has not made its F step. After the F
+step only a set load or a firmware write drops it, because they replace what
+the rest would change, so a reading finishes across a verify move. The
+one-tap update of a reading comes when its steps are done, so the move it
+allows sees the new F. A burst boundary or the result of another CS counts at
+once.
 
 A side without a reference adds the difference of each of its first four
 readings into a sum two bits wider than an edge, and the cycle that adds the
@@ -1039,11 +1066,17 @@ Acquisition
 The acquisition is part of ``els_trk_loop``. The run of same-sign errors
 over THRESH is compared in the shift step and advanced with the reading's F
 step, so an acquisition it starts begins at the eye check, after the reading's
-own update. Each reading takes the acquisition flag when it enters the steps
-and is worked in by those rules to the end. The rate window is a 32-bit
-down-counter loaded with ``2^LEN - 1``, and A is a 32-bit sum held to its
-range. The window's end takes two stages, the arithmetic shift by LEN and
-then the add to V with its limits, and the acquisition ends with the add.
+own update. A run that reaches RUN or more starts one, so lowering RUN below a
+run already counted does not lose it. Each reading takes the acquisition flag
+when it enters the steps and is worked in by those rules to the end.
+
+The rate window is a 32-bit down-counter loaded with ``2^LEN - 1``, which
+counts only the cycles in which V runs into F (the CS is VALID and TRACKED).
+It opens once per acquisition: a flag set at its end keeps a reading worked
+in after the end, while V still waits for A, from opening it again. A is a
+32-bit sum held to its range. The window's end takes two stages, the
+arithmetic shift by LEN and then the add to V with its limits, and the
+acquisition ends with the add.
 
 Probes
 ~~~~~~
@@ -1239,7 +1272,8 @@ Budgets
      - Plan
    * - 333 MHz at the ASAP7 slow corner
      - one 32-bit add or one 18x18 multiply per stage, hazards computed at
-       enqueue, APB read data registered
+       enqueue, APB reads decoded from the held address and their data
+       registered
    * - Full training, 40,000 cycles
      - the reads counted under Read budget in the specification, each of
        about 100 cycles
