@@ -40,6 +40,7 @@ UNITS = {
     "fifo_ctrl": (["els_fifo_ctrl*.v"], "bufs_unit"),
     "chan": (["els_chan*.v"], "chan_unit"),
     "mnt_arb": (["els_mnt_arb*.v"], "train_unit"),
+    "allow": (["els_mnt_allow.v"], "chan_allow_unit"),
     "train": (["els_train*.v"], "train_unit"),
     "trk": (["els_trk*.v"], "trk_unit"),
     "pred": (["els_pred*.v"], "pred_rtl_unit"),
