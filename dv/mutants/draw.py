@@ -603,6 +603,14 @@ def follow(rows, files):
     return moved
 
 
+def aimed(row, first, last, pattern):
+    """True when a row lies in the line range and matches the pattern of an aimed draw."""
+    number = int(row["line"])
+    if number < first or (last is not None and number > last):
+        return False
+    return not pattern or bool(pattern.search(row["old"].split("//")[0]))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("files", nargs="*", type=pathlib.Path, help="RTL files (default: the -f list)")
@@ -615,10 +623,22 @@ def main():
     parser.add_argument("--logic", choices=("any", "data", "control"), default="any",
                         help="draw rows of this class only, counting only them against --per-unit")
     parser.add_argument("--units", nargs="*", help="draw for these units only")
+    parser.add_argument("--lines", metavar="FIRST-LAST",
+                        help="draw only from lines in this range of each file")
+    parser.add_argument("--match", metavar="REGEX",
+                        help="draw only from lines whose code matches this pattern")
     parser.add_argument("--note", default="", help="text for the note column of every new row")
     parser.add_argument("--follow", action="store_true", help="only move rows whose lines moved")
     parser.add_argument("--dry-run", action="store_true", help="print the new rows only")
     args = parser.parse_args()
+
+    first, last = 1, None
+    if args.lines:
+        bounds = re.fullmatch(r"(\d+)-(\d+)", args.lines)
+        if not bounds:
+            parser.error("--lines takes FIRST-LAST")
+        first, last = int(bounds.group(1)), int(bounds.group(2))
+    pattern = re.compile(args.match) if args.match else None
 
     files = [p.resolve() for p in args.files] if args.files else read_filelist(args.filelist)
     files = [p for p in files if p.suffix == ".v" and p.name not in EXCLUDED]
@@ -657,6 +677,8 @@ def main():
                 have = [row for row in rows if row["file"] == group]
             else:
                 have = [row for row in rows if row["unit"] == unit]
+            # an aimed draw counts only the rows already in the part it aims at
+            have = [row for row in have if aimed(row, first, last, pattern)]
             # a class draw counts only the rows of that class that the draw would make today
             counted = have if args.logic == "any" else [
                 r for r in have if r["logic"] == args.logic and r["operator"] != "stick_reset"
@@ -665,6 +687,10 @@ def main():
             for path in paths:
                 shown = display_path(path)
                 for number, old, news, reset_only in candidates(path):
+                    if number < first or (last is not None and number > last):
+                        continue
+                    if pattern and not pattern.search(old.split("//")[0]):
+                        continue
                     if (shown, str(number)) not in taken:
                         pool.append((f"{shown}:{number}", shown, number, old, news, reset_only))
             # a reset value is flipped only where nothing else can be drawn
