@@ -1081,7 +1081,7 @@ Mutants
 -------
 
 ``dv/mutants/draw.py`` draws one-line faults into ``dv/mutants/mutants.tsv``.
-The design files are grouped into 16 functional units (the clock gate, the
+The design files are grouped into 23 functional units (the clock gate, the
 RAM model and the top-level wiring are left out). Lines are picked with
 ``shuf`` from a random source made from a fixed seed, and each line's fault
 is picked the same way from the operators that apply to it: invert a
@@ -1098,6 +1098,13 @@ picked. A reset value is flipped only in a unit that has no other mutable
 line, because most registers are loaded before they are read and such a
 fault then changes nothing (six of the first ten reset flips ended
 equivalent or waived).
+
+A draw can be aimed at one part of a file. ``--lines FIRST-LAST`` keeps only
+the lines in that range, and ``--match REGEX`` only the lines whose code
+matches the pattern. Lines are still picked with ``shuf`` among those left,
+and only the rows already in that part count against ``--per-file`` or
+``--per-unit``. We use it to draw for logic that a landing adds to a file
+that already has its rows.
 
 Every fault is control or data logic. Data logic computes a payload, an
 address, a count or a code, and control logic decides a state, a handshake
@@ -1151,6 +1158,16 @@ records the old place.
      - one row for each file of the split training and register units
        without a row, drawn after the rows of the moved lines had followed
        them
+   * - M70 to M75
+     - ``draw.py --seed 6``
+     - two rows for the tracker's tap moves in ``els_trk_cs`` and one for
+       each new file of the ladder-probe tracker (``els_trk_ladder``,
+       ``els_trk_loop``, ``els_trk_reading``) and for ``els_train_side``
+   * - M76 and M77
+     - ``draw.py --seed 6 --per-file 1``, on ``els_mnt_allow`` and
+       ``els_train_window``
+     - one row for the probe allowance, a unit of its own judged by
+       ``chan_allow_unit``, and one for the training's window step
 
 The class column of the first 30 rows was set again by the corrected rule,
 and the note of each changed row says so. M04, M11, M21, M25 and M29 (reset
