@@ -726,7 +726,9 @@ rule is one step of one unit:
        then trainings), ``tr_hold``, ``tr_lock``, ``tr_block`` and ``tr_busy``
    * - Tracker
      - one probe request for an enabled, awake CS, withdrawn under a block or
-       a sleep cycle
+       a sleep cycle. It asks for the slot only while the probe allowance
+       covers it (a flag that a free step sets and a taken probe clears), and
+       the arbiter lets go of it in the cycle ``pm_close`` rises
    * - Traffic
      - one transaction, accepted, held at the decoder behind a commit's hold,
        queued, or running as a burst that starts between ops and waits while
@@ -766,7 +768,8 @@ Checks
 * Invariants: one op on the PHY at a time, traffic only to an enabled CS, no
   transaction outstanding while ``pwr_ack`` is high, no commit holding the
   channel while a CS enters sleep, training and verify reads only to an
-  enabled CS, ``MNT`` ops only to a disabled CS.
+  enabled CS, ``MNT`` ops only to a disabled CS, and no probe taken without
+  the allowance or after ``pm_close`` rose.
 * No deadlock (rumur's stuttering check).
 * Liveness: from every state a state is reachable in which the commit has
   finished, and one in which the sleep cycle has finished. Rumur checks
@@ -786,7 +789,7 @@ At most three requests from firmware and the SoC (commits, ``MNT`` writes,
 training starts and ``pwr_req`` rises) are made between two quiet points, at
 which no commit, sleep cycle, job or slot op is under way. The model starts
 with both CS disabled, possibly asleep and asleep in fact. The run explores
-942,046 states and fires 3.67 million rules in about 43 s with two threads,
+1,546,216 states and fires 6.50 million rules in about 43 s with two threads,
 with no error and every cover point reached. Without the limit the model had
 more than 21 million states and its liveness pass had not ended after ten
 minutes, so ``make model`` keeps the limit. The model found no counterexample
@@ -832,6 +835,8 @@ What it leaves out
 * Reset, timeouts and cut reads, the contents of reads, codes, stored sets
   and predicted offsets, the tracker's timing (idle slot and starvation) and
   the CS# high minimum.
+* The allowance's arithmetic, cap, bound and timing, the sequencer-idle take
+  of a probe and the traffic hold in front of it. The allowance is one flag.
 * The timing bounds of the entry and exit.
 * More than three overlapping requests from firmware and the SoC.
 
@@ -864,3 +869,7 @@ shows that the blocked-CS check can fire.
      - "op to a CS blocked by the power manager". An ``MNT`` wake pulse
        starts the wake time of a disabled CS, and an ``MNT`` register write
        to the same CS wins the slot inside it
+   * - ``mnt_slot_close_ignored``
+     - ``CLOSE_DROP`` false: the arbiter keeps a waiting probe when
+       ``pm_close`` rises and leaves it to the tracker's withdrawal
+     - "probe taken after pm_close"
