@@ -150,9 +150,11 @@ Unit tests
        followed over several rounds, four unsettled rounds that retrain, a
        wake after an exactly predicted move that settles in one round, a
        loaded set whose measured eye is below 8 taps, a probe cut at the CS#
-       limit), ratio switches
+       limit, the same moves before any reference is taken), ratio switches
        with drift, traffic and probes held during training, waits for wake,
-       edges from the narrowest DQ, a clamped confirming sweep, ALIGN taken
+       the window step against a model of its zones, counts, edges, centre,
+       fraction, width and references, window zones past either end of the
+       tap range, a clamped confirming sweep, ALIGN taken
        at step 3, failed retraining clearing VALID, a starved probe offer
        taken back when training starts, a power manager op granted ahead of
        a waiting probe
@@ -161,12 +163,26 @@ Unit tests
        a next-beat edge missed by every DQ, and a pattern-read timeout that
        never reaches traffic
    * - ``trk_unit``
-     - the tracker against a model of its rules: edge loops under drift and
-       a steady drift, the probe period, grid and turns, a shortened period,
-       starvation, probes withdrawn when blocked or untracked, stale probes,
-       one strobe move per result, the eye error and
-       retraining, predicted offsets, reference waits, firmware references,
-       the drift term of a load
+     - the tracker against a model of its rules: the full-precision pending
+       offset and the strobe's moves, loads with fraction, width and
+       references, references averaged from four readings, the acquisition
+       period, window and rate update, a known rate learned in one window,
+       persistent and single large readings, sensor steps with no drift held
+       to the reading-noise budget, the estimate's parts and their
+       saturation, wake and verify applies, the probe period, grid,
+       starvation and withdrawal, predicted offsets, the drift term
+   * - ``trk_acq_unit``
+     - the per-CS tracker alone against a model of the acquisition: the
+       window learning a rate, a window opened at the start, persistent
+       errors, averaged references, moves following the rounding, a tap
+       passed from the pending offset to F, a firmware write in an
+       acquisition, a window that ends while the CS is asleep or while a
+       reading is worked in, a lowered RUN, a verify move during a reading
+   * - ``chan_allow_unit``
+     - the probe allowance in a channel with the PHY model: gain and cap,
+       each probe's charge of its full channel time, no probe below its
+       bound, no probe at a share of 0, no bunching after the cap, and a cap
+       that falls with the configuration
    * - ``pred_unit``
      - the predictor with tables from ``pred_table.py``: every code of three
        curves within 1 ULP of the reference and within the error allowance,
@@ -273,9 +289,13 @@ Top-level tests
      - cases reduced from the mixed sweep: a sleep request while a commit
        holds its channel, with and without traffic behind the hold, and a
        ratio switch to a ratio whose stored set is not VALID
-   * - ``train_time_28``, ``train_time_40``, ``train_time_52``
+   * - ``train_time_28``, ``train_time_40``, ``train_time_52``,
+       ``train_time_fixed16_28`` to ``_52``, ``train_time_variable16_28``
+       to ``_52``
      - full training of one device per channel at clk/2 on strict eyes, at a
-       fixed tap size, timed against the training budget
+       fixed tap size, at latency 6 and at fixed and variable latency 16,
+       timed against the training budget with the reads of each step
+       counted against their bounds
    * - ``train_centre``
      - trained codes against the model's eye centres on fresh strict eyes,
        four trainings per channel at 28, 40 and 52 ps, each DQ within the
@@ -299,9 +319,19 @@ Top-level tests
    * - ``drift_fixed``, ``drift_variable`` and ``drift_fixed_s2`` to
        ``drift_fixed_s8``, ``drift_variable_s2`` to ``drift_variable_s8``
      - one device per channel at clk/2, latency 6, fixed and variable, at
-       seeds 1 to 8: drift unseen by the sensor plus sensor steps, with the
-       strobe kept within 2 taps of the centre on every burst, probes under
-       2% of channel time and no miscompare
+       seeds 1 to 8, on eye edges with sampling jitter (2% to 98% pass over
+       2 taps): drift unseen by the sensor plus sensor steps, with the strobe
+       kept within 2 taps of the centre on every burst, probes under 2% of
+       channel time (each probe counted at its channel time as the probe
+       allowance defines it) and no miscompare
+   * - ``drift_fixed_flat``, ``drift_variable_flat`` and their ``_s2`` to
+       ``_s8`` targets
+     - the same runs with the flat half-pass edge zone (TR-16), held to the
+       same figures
+   * - ``drift_onset``, ``drift_rate_change``
+     - drift that starts 30,000 cycles after each CS has ended its first
+       acquisition, and drift that runs for 30,000 cycles, stops for
+       20,000, resumes for 20,000 and reverses for 30,000
    * - ``drift_two_devices``, ``drift_quarter``, ``drift_tap28``,
        ``drift_tap52``, ``drift_rungs``
      - the same figures with two devices per channel at clk/2, one device
@@ -318,9 +348,12 @@ Top-level tests
        wake after 3 taps of unseen drift (TR-5)
    * - ``drift_probe_word``, ``drift_train_centre``, ``drift_residuals``
      - reads right behind probes with every probe word sampled with the
-       probe's own codes (TR-1), trained centres against the eye centre
-       (TR-2), and residual skews of +1 and -1 tap that must not bias the
-       strobe (TR-3)
+       probe's own codes (TR-1), the trained centre estimate (strobe plus
+       ``TRK_EST.OFFSET``) within 0.25 tap of the model's centre over 8 eye
+       draws at each of 28, 40 and 52 ps and 8 with fractional skews (TR-6,
+       TR-14), and residual skews of +1 and -1 tap that must not bias the
+       strobe, from stored sets without references and from training (TR-3,
+       TR-9)
    * - ``trk_probe_unit``
      - the probe ladder and reading against their rules, with every rung
        left out in turn
@@ -349,6 +382,11 @@ Top-level tests
        collision on the first access after wake
    * - ``pwr_reset``
      - reset in deep power-down (DR-14), during entry, sleep and wake
+   * - ``pwr_probe``, ``pwr_probe_s2``, ``pwr_probe_s3``
+     - ``pwr_req`` raised at random offsets around probe due times, during
+       acquisitions and while probes starve, 24 scenarios per seed, with no
+       probe's CS# falling later than the specification's bound after the
+       request
    * - ``pwr_relock``
      - re-lock after deep power-down at 28, 40 and 52 ps and after hybrid
        sleep, against the 4,000-cycle target. A sensor step during the sleep
