@@ -11,9 +11,14 @@ $(foreach t,entry wake reset relock sparse xip,$(eval pwr_$(t)_TOP := els_psramc
 $(foreach t,entry wake reset relock sparse xip,$(eval pwr_$(t)_FLIST := dv/tests/top/files.f))
 $(foreach t,entry wake reset relock sparse xip,$(eval pwr_$(t)_PYPATH := dv/tests/pwr))
 
-# PROBES AFTER pwr_req, at the make seed and at seeds 2 and 3, each over 24 scenarios
+# PROBES AFTER pwr_req, at the make seed and at seeds 2 and 3, each over 24 scenarios. Seeds 4 to
+# 20 take about 7 minutes each and are registered only with STRESS=1
 PWR_PROBE := pwr_probe pwr_probe_s2 pwr_probe_s3
+ifdef STRESS
+PWR_PROBE += $(foreach s,$(shell seq 4 20),pwr_probe_s$(s))
+endif
 TESTS += $(PWR_PROBE)
+$(foreach s,$(shell seq 4 20),$(eval pwr_probe_s$(s)_ARGS := +PROBE_SEED=$(s)))
 $(foreach t,$(PWR_PROBE),$(eval $(t)_MODULE := test_pwr_probe))
 $(foreach t,$(PWR_PROBE),$(eval $(t)_TOP := els_psramc))
 $(foreach t,$(PWR_PROBE),$(eval $(t)_FLIST := dv/tests/top/files.f))
