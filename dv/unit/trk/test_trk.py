@@ -1716,3 +1716,55 @@ async def apply_reported_after_move(dut):
     assert want != [130, 110, 150], "the offset is zero, so the case shows nothing"
     assert watch["codes"] == want, f"codes {watch['codes']} at the report, model {want}"
     assert whole_taps(env.model.pending(0)) == 0
+
+
+# RESET
+# Register fields of the tracker whose reset value is 0, and the requests that need a load first
+RESET_ZERO = ("dt_strobe", "dt_valid", "dt_tracked", "dt_early", "dt_late", "dt_kref_e", "dt_kref_l",
+              "dt_kref_ok", "dt_offset", "dt_acq", "dt_frac", "dt_rate", "dt_pending", "dt_drift",
+              "dt_probes", "dt_fails", "dt_starved", "dt_op_valid", "dt_pd_req", "dt_err", "dt_retrain_req")
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def outputs_after_reset(dut):
+    """In reset and until the first load or write, every tracker field with a reset value of 0 reads 0 in
+    every cycle, with both CS enabled for tracking, the slot idle and the predictor sending sensor codes
+    while disabled. C - S = Pend + F is 0 then, because both parts are."""
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+    for name in PULSES + LEVELS:
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    dut.ch_id.value = 0
+    dut.cfg_en.value = 3
+    dut.cfg_trk_en.value = 3
+    dut.cfg_trk_auto.value = 3
+    dut.cfg_trk_period.value = 64 | 80 << 16
+    dut.cfg_trk_starve.value = 16 | 16 << 16
+    set_loop(dut, [LoopSettings(), LoopSettings(acq_run=1, acq_settle=0, acq_len=3)])
+    dut.ch_idle_slot.value = 1
+    rng = random.Random(70)
+    bad = []
+
+    def check(when):
+        for name in RESET_ZERO:
+            value = int(getattr(dut, name).value)
+            if value:
+                bad.append(f"{when}: {name} = {value:#x}")
+
+    for cycle in range(4):
+        await FallingEdge(dut.clk)
+        check(f"reset cycle {cycle}")
+    dut.rst_n.value = 1
+    for cycle in range(400):
+        await FallingEdge(dut.clk)
+        check(f"cycle {cycle} after reset")
+        dut.pd_valid.value = 0
+        if cycle % 37 == 5:
+            code = rng.randrange(1024)
+            dut.pd_valid.value = 1
+            dut.pd_src.value = 0
+            dut.pd_ch.value = 0
+            dut.pd_code.value = code
+            dut.pd_value.value = tap_value(code) & 0xFFFF
+            dut.pd_last_code.value = code
+    assert not bad, "; ".join(bad[:6])
