@@ -1240,17 +1240,25 @@ nobaseline).
 
    * - Outcome
      - Rows
-   * - gone (2)
+   * - gone (4)
      - M14, whose line left ``els_chan`` when the channel's maintenance
-       adapter was replaced by ``els_mnt_arb``, and M43, whose line left
-       ``els_pred_eval`` when the offset mask moved to stage 3 (DR-61).
-       Killed until then
-   * - killed (58)
+       adapter was replaced by ``els_mnt_arb``, M43, whose line left
+       ``els_pred_eval`` when the offset mask moved to stage 3 (DR-61), M46,
+       whose line went when the tracker moved to ladder probes, and M71,
+       whose line went in the tracker's redesign of this landing. Each was
+       killed until then
+   * - nobuild (1)
+     - M69 swaps a case label of the verify for ``VS_EARLY``, a state the
+       verify rewrite removed. Its text is back in ``els_train_verify``, so
+       it follows it and is run, and it still does not elaborate
+   * - killed (63)
      - M01 to M05, M07 to M13, M15 to M18, M20, M23, M24, M27, M31 to M42,
-       M44 to M69. M60 to M69 were drawn for the files of the split training
-       and register units. M67 survived ``train_unit`` until
-       ``train_unit.switch_waits_for_reference`` held a reference request
-       across two switches, and its row now names that case.
+       M44, M45, M47 to M68, M70, M72 to M77. M60 to M69 were drawn
+       for the files of the split training and register units. M67 survived
+       ``train_unit`` until ``train_unit.switch_waits_for_reference`` held a
+       reference request across two switches, and its row now names that
+       case. M75 survived ``trk_unit``, whose ladder never leaves out the
+       rung of DQ4, and is killed by ``trk_probe_unit``, added for it.
        M52 survived ``top_dev_order``, which cannot see a reset released
        one edge early, and is killed by ``common_unit``, added for it.
        M15 and M34 hung every case of ``chan_path_unit`` until its
