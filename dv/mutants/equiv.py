@@ -6,7 +6,10 @@ mutant that only changes a register's reset value is not equivalent register by
 register, so --miter proves instead that both modules, reset together and fed the
 same inputs, give the same outputs in every cycle (SymbiYosys, PDR, unbounded).
 A payload output (x_rdata) is compared only while the valid of its channel
-(x_rvalid) is high, and the valid itself in every cycle.
+(x_rvalid) is high, and the valid itself in every cycle. With --top the miter
+compares an enclosing module instead, each copy flattened with the mutated
+file and the --extra files below it, so that inputs the enclosing module
+never drives that way do not count as a difference.
 """
 
 import argparse
@@ -100,11 +103,23 @@ def write_miter(work, top, ports, result_valid=None):
     (work / "equiv_top.sv").write_text("\n".join(lines) + "\n")
 
 
-def prove_miter(work, top, inc, extra, result_valid=None):
-    ports = ports_of(work, top, inc, extra)
+def flatten(work, top, inc, extra):
+    """Each copy of ``top`` flattened into one module named after the copy."""
     for copy in ("gold", "gate"):
-        text = (work / f"{copy}_src.v").read_text().replace(f"module {top} ", f"module {top}_{copy} ", 1)
-        (work / f"{copy}.v").write_text(text)
+        script = (f"read_verilog -I {inc} {' '.join(extra)} {copy}_src.v; prep -flatten -top {top}; "
+                  f"rename {top} {top}_{copy}; write_verilog -noattr {copy}.v")
+        subprocess.run(["yosys", "-q", "-p", script], cwd=work, check=True)
+
+
+def prove_miter(work, top, inc, extra, result_valid=None, enclosing=None):
+    ports = ports_of(work, enclosing or top, inc, extra)
+    if enclosing:
+        flatten(work, enclosing, inc, extra)
+        top, extra = enclosing, []
+    else:
+        for copy in ("gold", "gate"):
+            text = (work / f"{copy}_src.v").read_text().replace(f"module {top} ", f"module {top}_{copy} ", 1)
+            (work / f"{copy}.v").write_text(text)
     write_miter(work, top, ports, result_valid)
     files = "\n".join([str(work / n) for n in ("gold.v", "gate.v", "equiv_top.sv")] + extra)
     sources = " ".join(pathlib.Path(e).name for e in extra)
@@ -121,6 +136,7 @@ def main():
     parser.add_argument("--depth", type=int, default=10)
     parser.add_argument("--miter", action="store_true", help="prove equal outputs from a common reset")
     parser.add_argument("--result-valid", help="with --miter: an output that qualifies every other one")
+    parser.add_argument("--top", help="with --miter: compare this enclosing module, built from --extra")
     parser.add_argument("--build", type=pathlib.Path, default=pathlib.Path("/tmp/els_equiv"))
     args = parser.parse_args()
 
@@ -144,7 +160,7 @@ def main():
     top = source.stem
     if args.miter:
         extra_paths = [str((ROOT / e).resolve()) for e in args.extra]
-        if not prove_miter(work, top, ROOT / "rtl" / "include", extra_paths, args.result_valid):
+        if not prove_miter(work, top, ROOT / "rtl" / "include", extra_paths, args.result_valid, args.top):
             print(f"{args.row}: not proved equivalent")
             return 1
         row["status"] = "equivalent"
