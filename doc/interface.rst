@@ -1616,17 +1616,18 @@ Reset values and their reasoning
        error per reading at PERIOD 3000
    * - ``TRK_LOOP.WIDTH_SHIFT``
      - 4
-     - unchanged
+     - W takes 1/16 of each error (2 was tried, see below)
    * - ``TRK_STARVE.ACQ_SHIFT``
      - 1
-     - acquisition probes every 1,500 cycles
+     - acquisition probes due every 1,500 cycles, which the allowance
+       spaces 2,000 to 2,700 cycles apart
    * - ``TRK_ACQ.LEN``
      - 14
      - rate window of 16,384 cycles, more than three steps at one tap per
        5,000 cycles
    * - ``TRK_ACQ.POS_SHIFT``
-     - 1
-     - position gain 1/2 per reading while acquiring
+     - 0
+     - position gain 1 per reading while acquiring
    * - ``TRK_ACQ.THRESH``
      - 12
      - 0.75 tap
@@ -1665,22 +1666,72 @@ the drift starting 3,000, 25,000 and 40,000 cycles after the training, over
 * THRESH 0.75 and RUN 2: THRESH 0.5 missed in 4 runs against 5 at the
   25,000-cycle start but started 0.5 more acquisitions per run when nothing
   had changed. RUN 3 missed in 5 and 2.
-* ACQ POS_SHIFT 1 and SETTLE 2: a gain of 1 while acquiring passed more
-  reading noise into the position (4 misses with the drift starting at
-  once), and SETTLE 4 missed in 4 and 7 runs at the late starts.
+* SETTLE 2: SETTLE 4 missed in 4 and 7 runs at the late starts.
 * A rate taken from the difference of the means of A over the two halves of
   the window, also divide-free, brought the rate's error after the first
   window to 7 % at the median and missed in 4 runs against 5 at the
   25,000-cycle start, with the same worst error. It needs a sum over every
   cycle of the window some 45 bits wide, so the plain sum is used.
 
-Probes that wait for an idle slot cost more than any setting. With each
-probe delayed by a random wait of 1,000 cycles on average (at most 8,192),
-the reset values gave worst errors of 2.84, 2.78 and 2.29 taps at the three
-starts, with 6, 9 and 11 of 80 runs missing 2 taps. With two devices per
-channel (PERIOD 6000, RATE_SHIFT 16) the model gives a worst error of 2.33
-taps with the drift starting at once and 3.19 taps with it starting late, so
-these values do not hold that configuration to 2 taps.
+ACQ POS_SHIFT was set again with a second version of the model, which the
+first lacked in three respects:
+
+* the allowance holds at most one probe, so the probes of an acquisition
+  come every 2,000 to 2,700 cycles rather than every 1,500, as they do in
+  the drift runs;
+* W follows the readings as in the loop, and the two sides' references may
+  differ from what the probes see by up to half a tap each;
+* three more cases: the two starts with every probe delayed by a random wait
+  of 1,500 cycles on average (at most 8,192), and the drift of the rate
+  change run (on for 30,000 cycles, stopped for 20,000, on again for 20,000,
+  then reversed) starting 15,000 cycles after the training.
+
+Each setting was run at 20 seeds in both drift directions in the four start
+cases and at 20 seeds in the rate change, 180 runs in all.
+
+* ACQ POS_SHIFT 0 rather than 1. V carries no drift while the CS acquires,
+  so the position trails the eye by the drift of ``2^POS_SHIFT`` reading
+  intervals. At one reading per 2,500 cycles that is one tap at a gain of
+  1/2 and half a tap at a gain of 1. With a gain of 1 every reading also puts
+  C on the reading, so A is the eye's movement between the first and the last
+  reading of the window and holds no lag of the loop. Runs missing 2 taps
+  fell from 30 to 19 of 180, and with two devices per channel (PERIOD 6000,
+  RATE_SHIFT 16, half the allowance each) from 144 to 68. The noise that the
+  full gain passes into the position, which weighed against it in the first
+  model, costs less than the lag once the probes are spaced by the
+  allowance. Of 28 drift runs with jittered edges (the fixed and variable
+  latency runs at seeds 1 to 8 and twelve others), 20 passed against 16 at
+  POS_SHIFT 1, and only ``make test-drift_variable_s8`` went from a pass to
+  a miss (one burst at -2.09 taps).
+* WIDTH_SHIFT stays 4. A difference between the references of the two sides
+  looks like an error in W, and until W has taken it the early and late
+  errors differ by it. While acquiring, the position then swings by that
+  difference from one reading to the next, and outside an acquisition a
+  persistent error can pass THRESH on one side only, so every other reading
+  ends the run. In ``make test-drift_rate_change`` at seed 1 the early and
+  late errors of CS2 differed by about half a tap while the drift stopped.
+  In the model, with differences of up to half a tap on each side,
+  WIDTH_SHIFT 2 together with ACQ POS_SHIFT 0 brought the misses from 29 to
+  20 of 180. Of the same 28 drift runs it passed 17 against 20, and it
+  turned ``make test-drift_fixed_s5`` into a miss at the first step of the
+  drift, so it was not taken.
+
+These values still miss 2 taps in 19 of 180 model runs of one device per
+channel and in 68 of 180 with two. In the rate change 9 of 20 runs miss.
+When the drift reverses, the eye steps back at once and moves away from an
+estimate that still carries the old rate, at two taps per 5,000 cycles, so
+the error passes 2 taps before two readings can start an acquisition. In
+``make test-drift_variable`` at seed 1, CS2 had no reading for 8,000 cycles
+late in its first acquisition because no idle slot came, and with no rate
+yet the eye moved 1.6 taps unseen.
+
+With two devices per channel the share of each CS halves, and at clk/4 the
+cost of a probe doubles. At clk/4 with two devices a CS gets one reading
+every 8,000 to 10,000 cycles, in which the eye moves about 2 taps, so a
+drift that starts after the first acquisition has ended passes 2 taps before
+a persistent error can be seen. None of the settings tried in the model
+held that configuration to 2 taps within the allowance (27 of 40 runs or
+more missed at the earlier start).
 
 Predicted offsets
 ~~~~~~~~~~~~~~~~~
@@ -2813,7 +2864,7 @@ tracker's state in the first access cycle of the read.
      - [11:8]
      - POS_SHIFT
      - RW
-     - 1
+     - 0
      - position gain while the CS acquires
    * - TRK_ACQ
      - [19:12]
@@ -2874,7 +2925,7 @@ tracker's state in the first access cycle of the read.
      - the CS is acquiring. A firmware write of the live codes sets it until
        the next training or set load
 
-The reset value of the whole ``TRK_ACQ`` register is 0x0220C10E. Unlisted
+The reset value of the whole ``TRK_ACQ`` register is 0x0220C00E. Unlisted
 bits of the block read 0 and ignore writes.
 
 Probe allowance
