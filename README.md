@@ -16,8 +16,9 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
 
  els_chan: els_sched (queue, hazards, chaining, els_split) --> els_seq --> PHY out
            els_wbuf --> els_wrp --> PHY out      PHY in --> els_rdp --> els_rbuf / XIP line / compare
-           els_train (training, short verify) and els_trk (ladder probes, eye loop, live codes)
-           share the maintenance slot through els_mnt_arb
+           els_train (training, window step, short verify) and els_trk (ladder probes, centre
+           estimate, acquisition, live codes) share the maintenance slot through els_mnt_arb,
+           whose els_mnt_allow holds the probe allowance
 ```
 
 ## Features
@@ -35,18 +36,23 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   clk/4, CS# limit cut, RWDS pauses, RWDS timeout with SLVERR, register writes and wake pulses.
 - Read training in four steps (taps per CK, round trip, strobe sweep, per-DQ deskew), with each
   deskew edge taken between offsets that pass and fail three reads in a row, truncated windows
-  reported as failures, stored training sets per CS and CK ratio with a drift term, and ratio
-  switches that reload a set instead of retraining.
+  reported as failures, and a window step at the end: flat reads at the final codes place every
+  DQ's edges to 1/16 tap, and the common window sets the strobe, its fraction, the eye width and
+  both edge references in one step. Stored training sets per CS and CK ratio hold those too, with
+  a drift term, and ratio switches reload a set instead of retraining.
 - Drift tracking with ladder probes in idle slots: an 8-byte pattern read with the strobe at one
-  edge and the eight DQs spread over deskew rungs around it measures where the edge is, against a
-  reference taken after each training or load. One eye position, drift rate and width per CS, a
-  rate that carries the strobe between probes and through sleep, acquisition probes after a load,
-  and one-tap moves between bursts. Drift prediction from the 10-bit sensor code with a two-cell
-  EV LUT cascade segment index and a second-order Horner evaluator, loaded by firmware.
+  edge and the eight DQs spread over deskew rungs around it measures where the edge is, against
+  references from training, from a stored set or from averaged readings. One centre estimate per
+  CS kept at full precision (live strobe, predicted offset not yet applied and loop offset), a
+  drift rate learned over an acquisition window after each load and after a persistent error, and
+  one-tap moves between bursts. A per-channel probe allowance charges every probe its full channel
+  time. Drift prediction from the 10-bit sensor code with a two-cell EV LUT cascade segment index
+  and a second-order Horner evaluator, loaded by firmware.
 - Power management: datapath, XIP line-store and predictor clock gates driven from flops, a
   four-phase `pwr_req`/`pwr_ack` handshake, deep power-down or hybrid sleep per CS, wake with the
-  predicted offset and the drift rate applied and a short verify of at most 9 ladder-probe reads,
-  and a wake before the first access after reset.
+  rounding of the whole centre estimate applied and a short verify of at most 9 ladder-probe reads
+  whose moves go into the loop offset, no tracker probe later than `6 + max(HMIN, 1)` cycles after
+  `pwr_req`, and a wake before the first access after reset.
 - APB4 registers with shadowed per-CS configuration, a draining commit, template table, training
   control and results, stored sets, tracker loop settings and predictor tables, power control,
   sticky errors and an interrupt.
