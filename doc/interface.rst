@@ -1234,7 +1234,7 @@ The hardware writes a set at two points:
 * A write-back (step 1 of a ratio switch) stores the live strobe, deskew
   codes and ``TRK_CODES.EARLY`` and ``LATE`` of the CS, its references held
   to -2048 to +2047 (1/256 tap), REF_OK = 1 only when both references are
-  taken, its fraction (the centre estimate minus S, held to -128 to +127)
+  taken, its fraction (the centre estimate minus S, held to -256 to +255 in 1/256 tap)
   and its width W.
 
 A set load gives the tracker the set's strobe (moved as step 2 below

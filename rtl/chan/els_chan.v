@@ -886,6 +886,7 @@ module els_chan (
       .pd_en          (pd_en),
       .pd_last_code   (pd_last_code),
       .dt_ref_busy    (dt_ref_busy),
+      .dt_applied     (dt_applied),
       .dt_ref_answer  (dt_ref_answer),
       .dt_strobe      (dt_strobe),
       .dt_deskew      (dt_deskew),

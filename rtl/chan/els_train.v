@@ -21,6 +21,7 @@ module els_train (
     pd_en,
     pd_last_code,
     dt_ref_busy,
+    dt_applied,
     dt_ref_answer,
     dt_strobe,
     dt_deskew,
@@ -144,6 +145,7 @@ module els_train (
   input wire pd_en;
   input wire [TEMP_W-1:0] pd_last_code;
   input wire [CS_PER_CH-1:0] dt_ref_busy;  // reference request of the CS not yet answered
+  input wire [CS_PER_CH-1:0] dt_applied;
   input wire [CS_PER_CH-1:0] dt_ref_answer;
 
   // LIVE CODES FROM THE TRACKER
@@ -424,6 +426,7 @@ module els_train (
       .pd_en          (pd_en),
       .dt_pending     (dt_pending),
       .dt_ref_busy    (dt_ref_busy),
+      .dt_applied     (dt_applied),
       .dt_ref_answer  (dt_ref_answer),
       .ld_live_valid  (dt_valid[tr_cs_q]),
       .ld_live_strobe (cs_strobe),

@@ -23,6 +23,7 @@ module els_train_load (
     pd_en,
     dt_pending,
     dt_ref_busy,
+    dt_applied,
     dt_ref_answer,
     ld_live_valid,
     ld_live_strobe,
@@ -119,6 +120,7 @@ module els_train_load (
   input wire pd_en;
   input wire [CS_PER_CH*PRED_W-1:0] dt_pending;
   input wire [CS_PER_CH-1:0] dt_ref_busy;  // reference request of the CS not yet answered
+  input wire [CS_PER_CH-1:0] dt_applied;  // no whole offset owed to an apply
   input wire [CS_PER_CH-1:0] dt_ref_answer;
 
   // LIVE CODES OF THE CS
@@ -441,7 +443,10 @@ module els_train_load (
   end
 
   // OUTPUTS
-  wire cs_settled = (dt_pending[ld_cs*PRED_W+:PRED_W] == {PRED_W{1'b0}}) && !dt_ref_busy[ld_cs];
+  // The apply also moves whole taps of F, which the pending offset does not show, so the
+  // tracker's own report ends the wait as well.
+  wire cs_settled = (dt_pending[ld_cs*PRED_W+:PRED_W] == {PRED_W{1'b0}}) && !dt_ref_busy[ld_cs] &&
+      dt_applied[ld_cs];
   wire waited = (ld_wait_q >= WAIT_MIN);
 
   assign ld_applied = (waited && cs_settled) || (ld_wait_q == WAIT_MAX);
