@@ -1359,40 +1359,56 @@ Known issues
 Each line is an open item of this landing and its reason. A test that fails
 stays in the suite and is listed here and in ``dv/known_failures.txt``.
 
-* The drift target is missed after the second attempt of the ladder-probe
-  tracker. With the reset loop settings, ``drift_fixed`` passes at seed 5
-  only and ``drift_variable`` at seeds 2 and 5. The worst bursts over seeds
-  1 to 8 are 3.10 taps (fixed, seed 6) and 3.29 taps (variable, seed 1) from
-  the eye centre, while probes take at most 1.52% of channel time and no
-  data miscompares. The misses come from the start of the drift: the rate
-  starts at 0 and needs 30,000 to 45,000 cycles to reach the drift, while
-  the strobe lags by 0.6 to 1.0 tap on average. After about 70,000 cycles
-  the error stays within 1.6 taps. Reading noise (about 0.36 tap), whole-tap
-  codes and the training's centre error (up to about 0.6 tap at 40 ps) add
-  to it. No loop gain that was tried removed the lag. The cases are listed
-  one per seed in ``dv/known_failures.txt``.
-* The same target in the other configurations, also after the second
-  attempt, with the worst burst from the eye centre: two devices per channel
-  at clk/2 3.83 taps, one device at clk/4 4.87 taps, two devices at clk/4
-  (TR-4) 7.30 taps with probes at 2.08% of channel time, fixed taps of 28
-  and 52 ps 2.33 and 2.49 taps, rungs left out 3.15 taps, drift followed by
-  the predictor 2.60 taps, residual skews (TR-3) 2.25 taps. A temperature
-  step of 12 to 24 codes, and a deep power-down with unseen drift and a step,
-  stay within 2 taps.
-* A short verify of a side whose reference is not taken (after an enable, a
-  set load or a training, before the first probe of that side) only brings
-  the edges back into the ladder, so it follows an eye step of 6 taps by 4
-  (``train_restore.train_restore``).
-* ``train_unit.wake_verify_shifts_late`` and ``wake_verify_shifts_early``:
-  after the edge references are taken and the eye moves 7 taps, the
-  verify's probe codes differ by one tap from the verify model on one side
-  and at the centre read. The cause was not found in this landing.
-* During this landing ``pwr_entry.entry_exit_under_traffic`` once saw a
-  probe start 102 cycles after ``pwr_req`` rose, on an intermediate RTL. It
-  passes on the final RTL, and the cause was not analysed.
-* The training budget of 289 pattern reads allows about 42,800 cycles at
-  fixed latency 16 in the worst case, over the 40,000 of the target. The
-  measured trainings at latency 6 take about 11,000 cycles.
+* The drift target is missed at three of the sixteen target runs after the
+  second attempt at the tracker's third design (the design, then a pass of
+  analysis and tuning that gave the acquisition its full position gain).
+  ``drift_fixed`` passes at every seed from 1 to 8 (worst 1.95 taps), and
+  ``drift_variable`` misses at seeds 1, 2 and 8 (worst 2.48 taps, 1 to 18
+  bursts), with probes at most 1.84% of channel time counted in full and no
+  miscompare. Every miss falls in the first acquisition, before its rate
+  window of 16,384 cycles ends and while V is still 0. The allowance holds
+  one probe, so acquisition probes come every 1,840 to 2,600 cycles rather
+  than every 1,500, and at seed 1 a probe waited 8,000 cycles for an idle
+  slot. A rate estimate at half the window helped in the loop model (20 to
+  15 misses in 180 runs) and was not built.
+* The flat half-pass edge zone (TR-16), held to the same figures, misses at
+  three seeds of eight in each latency mode (worst 2.83 taps, fixed, seed
+  7), because no number of reads places such an edge closer than a whole
+  tap.
+* The other configurations, with the worst burst from the eye centre: two
+  devices per channel at clk/2 2.29 taps (one burst), one device at clk/4
+  3.37 taps, two devices at clk/4 (TR-4) 3.32 taps, and drift that stops,
+  resumes and reverses 2.71 taps. After the reversal the early and late
+  errors differ by about half a tap, so the run of same-sign readings that
+  starts an acquisition keeps breaking. With two devices at clk/4 a CS gets
+  one reading every 8,000 to 10,000 cycles within the allowance, about two
+  taps of drift, and the loop model holds no setting within 2 taps there.
+  Fixed taps of 28 and 52 ps, rungs left out, drift followed by the
+  predictor, a drift onset after the first acquisition, temperature steps,
+  and a deep power-down with unseen drift and a step stay within 2 taps.
+* Stored sets loaded without references (REF_OK = 0) form each side's
+  reference from its first four readings, and the loop makes no update of
+  that side meanwhile. With the bench's starvation time of 8,192 cycles
+  those readings take about 11,000 cycles, and the drift seen in that time
+  stays in the references: with residual skews of +1 and -1 tap the strobe
+  runs 3 taps behind on average (worst 5.55 taps) in
+  ``drift_residuals.drift_residual_skews``. The same skews after a training
+  stay within 1.49 taps. Data still compares, because the eye is about 40
+  taps wide.
+* A short verify of a side without a reference reads it against ``K = 0``,
+  so it carries the ladder's residual bias of up to about 3/8 tap (TR-3).
+* When S sits at code 0 or 255, the apply of the whole estimate moves REF
+  by every whole tap of the pending offset although S cannot take them, so
+  the centre estimate loses those taps. The specification states this rule,
+  and a one-tap move at a code limit keeps the tap in the pending offset
+  instead.
+* The step-5 window outcomes DESKEW_RANGE and NO_WINDOW have no test, because
+  the eye model gives every DQ the same window width.
+* Between ``pwr_req`` falling and ``pwr_ack`` falling, verify reads and
+  tracker probes look alike at the pins, so the rule that no probe is picked
+  before ``pwr_ack`` falls is checked by assertion only in that interval.
+* ``drift_starve`` expects the probes that the allowance pays for, so it no
+  longer drives starvation at the old rate of one probe per 400 cycles.
 * ``els_regs_chk.c_refuse_range`` counts the latency, wrap, page, timeout
   and wake-pulse rules together, because the commit checks them in one
   stage, so the plan's point of a refusal per rule is met only for the
