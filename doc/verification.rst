@@ -1407,8 +1407,9 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * Between ``pwr_req`` falling and ``pwr_ack`` falling, verify reads and
   tracker probes look alike at the pins, so the rule that no probe is picked
   before ``pwr_ack`` falls is checked by assertion only in that interval.
-* ``drift_starve`` expects the probes that the allowance pays for, so it no
-  longer drives starvation at the old rate of one probe per 400 cycles.
+* ``drift_starve`` runs at a PERIOD of 400 cycles, which asks for far more
+  probes than the allowance pays for, so it now expects the probe count that
+  the allowance allows rather than one probe per PERIOD.
 * ``els_regs_chk.c_refuse_range`` counts the latency, wrap, page, timeout
   and wake-pulse rules together, because the commit checks them in one
   stage, so the plan's point of a refusal per rule is met only for the
