@@ -2110,7 +2110,8 @@ Registers
 ---------
 
 APB4, 32-bit. Reads take one wait state, except reads of the predictor
-tables, which take two. Writes take none. ``PSLVERR`` is given in these cases:
+tables, which take two. Writes take none. A read whose setup phase falls in
+reset takes one wait state more. ``PSLVERR`` is given in these cases:
 
 * an address outside the map below;
 * a write to ``MNT`` while it is busy, with a KIND other than OP_REG or

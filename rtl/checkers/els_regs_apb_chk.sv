@@ -15,7 +15,8 @@ module els_regs_apb_chk (
     ap_wr_err,
     ap_tab_rd,
     ap_tab_re,
-    ap_live_q
+    ap_live_q,
+    ap_held_q
 );
 
   `include "els_defs.vh"
@@ -34,6 +35,7 @@ module els_regs_apb_chk (
   input logic ap_tab_rd;
   input logic ap_tab_re;
   input logic ap_live_q;
+  input logic ap_held_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -46,14 +48,18 @@ module els_regs_apb_chk (
   assert property (psel && penable && pwrite && ap_live_q |-> pready);
   a_no_transfer_in_reset :
   assert property (!ap_live_q |-> !pready);
+  // A setup phase in reset is left to a_read_after_hold, because its read takes one cycle more
   a_read_one_wait :
-  assert property (psel && !penable && !pwrite && !ap_tab_re |=> !pready ##1 pready);
+  assert property (psel && !penable && !pwrite && !ap_tab_re && ap_live_q |=> !pready ##1 pready);
   a_table_read_two_waits :
-  assert property (psel && !penable && !pwrite && ap_tab_re |=> !pready ##1 !pready ##1 pready);
+  assert property (psel && !penable && !pwrite && ap_tab_re && ap_live_q
+                   |=> !pready ##1 !pready ##1 pready);
 
   // HELD READ ADDRESS
   a_read_addr_held :
-  assert property (psel && penable |-> ap_rd_addr == ap_addr);
+  assert property (psel && penable && ap_held_q |-> ap_rd_addr == ap_addr);
+  a_read_after_hold :
+  assert property (psel && penable && !pwrite && !ap_held_q |-> !pready);
 
   // STROBES
   a_table_read_in_setup :

@@ -65,6 +65,7 @@ module els_regs_apb (
   reg ap_tab_rd1_q;  // predictor table read in flight
   reg ap_tab_rd2_q;
   reg [APB_ADDR_W-1:2] ap_addr_q;  // address of the transfer in progress
+  reg ap_held_q;  // ap_addr_q holds the address of this transfer
 
   wire ap_setup = psel & ~penable;
   wire ap_access = psel & penable;
@@ -72,16 +73,22 @@ module els_regs_apb (
   // Predictor tables sit in RAM with two cycles of read latency, so their read is
   // started in the setup phase and completes with two wait states.
   wire ap_tab_re_s = ap_setup & ap_tab_rd;
-  wire ap_rd_start = ap_access & ~pwrite & ~ap_rd_done_q & ~ap_rd_tab_rd;
+  wire ap_rd_start = ap_access & ~pwrite & ~ap_rd_done_q & ~ap_rd_tab_rd & ap_held_q;
 
   // Hold the address from the setup phase and decode reads from this copy, because
   // the input delay of the port leaves too little of the cycle for the decode and
-  // the read mux. The data is still taken in the first access cycle.
+  // the read mux. The data is still taken in the first access cycle. A transfer whose
+  // setup phase fell in reset has its address taken in its first access cycle instead,
+  // and its read waits one cycle more.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ap_addr_q <= {(APB_ADDR_W - 2) {1'b0}};
-    end else if (ap_setup) begin
+      ap_held_q <= 1'b0;
+    end else if (ap_setup || (ap_access && !ap_held_q)) begin
       ap_addr_q <= ap_addr;
+      ap_held_q <= 1'b1;
+    end else if (ap_access && pready) begin
+      ap_held_q <= 1'b0;
     end
   end
 
