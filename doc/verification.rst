@@ -1224,7 +1224,10 @@ mutant.
        where the change is combinational, and otherwise an output miter: both
        copies are reset together, fed the same inputs, and every output (a
        payload only while its valid is high) is proved equal in every cycle
-       by SymbiYosys with PDR, unbounded
+       by SymbiYosys with PDR, unbounded. With ``--top`` the miter compares an
+       enclosing module instead, flattened with the mutated file, so that
+       input sequences the enclosing module never gives the mutated one
+       cannot show a difference
    * - waived
      - neither killed nor proved, kept with its reason below. At most two
        rows of the table may be waived
