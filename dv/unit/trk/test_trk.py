@@ -1768,3 +1768,62 @@ async def outputs_after_reset(dut):
             dut.pd_value.value = tap_value(code) & 0xFFFF
             dut.pd_last_code.value = code
     assert not bad, "; ".join(bad[:6])
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def load_exact_estimate(dut):
+    """With the predictor disabled, no probes and V at 0 from reset, a load sets F to its fraction
+    exactly, so C - S, the fraction, W and both edge estimates read the load's values to the LSB for as
+    long as nothing else happens. The first load comes in the first cycle after reset."""
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+    for name in PULSES + LEVELS:
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    dut.ch_id.value = 0
+    dut.cfg_en.value = 3
+    dut.cfg_trk_en.value = 3
+    dut.cfg_trk_auto.value = 0
+    dut.cfg_trk_period.value = 0
+    dut.cfg_trk_starve.value = 256 | 256 << 16
+    set_loop(dut, flat())
+    dut.ch_idle_slot.value = 1
+    rng = random.Random(71)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    # (cycle after reset, cs, strobe, fraction, width), width even so that W/2 is exact
+    loads = [(0, 0, 120, -77, 10368), (30, 1, 64, 255, 6144), (400, 0, 200, 93, 12802), (430, 1, 17, -256, 9000)]
+    want = [None] * CS_COUNT
+    bad = []
+    for cycle in range(800):
+        await FallingEdge(dut.clk)
+        dut.tr_ld_valid.value = 0
+        for at, cs, strobe, frac, width in loads:
+            if cycle == at:
+                dut.tr_ld_valid.value = 1
+                dut.tr_ld_cs.value = cs
+                dut.tr_ld_shift.value = 0
+                dut.tr_ld_strobe.value = strobe
+                dut.tr_ld_deskew.value = rng.getrandbits(40)
+                dut.tr_ld_frac.value = frac & 0x1FF
+                dut.tr_ld_width.value = width
+                dut.tr_ld_kref_e.value = rng.getrandbits(12)
+                dut.tr_ld_kref_l.value = rng.getrandbits(12)
+                dut.tr_ld_kref_ok.value = 1
+                dut.tr_ld_align.value = rng.randrange(1024)
+                dut.tr_ld_drift_add.value = 0
+                centre = (strobe << EDGE_FRAC) + frac
+                want[cs] = (cycle + SETTLE, {"dt_strobe": strobe, "dt_offset": frac, "dt_frac": frac,
+                                             "dt_width": width, "dt_early_fx": centre - width // 2,
+                                             "dt_late_fx": centre + width // 2, "dt_rate": 0})
+        widths = {"dt_strobe": (8, False), "dt_offset": (16, True), "dt_frac": (9, True), "dt_width": (16, False),
+                  "dt_early_fx": (18, True), "dt_late_fx": (18, True), "dt_rate": (16, True)}
+        for cs in range(CS_COUNT):
+            if want[cs] is None or cycle < want[cs][0]:
+                continue
+            for name, value in want[cs][1].items():
+                got = field(dut, name, cs, *widths[name])
+                if got != value:
+                    bad.append(f"cycle {cycle} CS{cs}: {name} {got}, load gives {value}")
+    assert not bad, "; ".join(bad[:6])
