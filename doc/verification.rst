@@ -1206,6 +1206,17 @@ records the old place.
        ``els_train_window``
      - one row for the probe allowance, a unit of its own judged by
        ``chan_allow_unit``, and one for the training's window step
+   * - M78 to M81
+     - aimed by hand at the tracker's third design
+     - two rows in the acquisition logic of ``els_trk_loop`` and two in
+       the full-precision offset of ``els_trk_cs``
+   * - M82 and M83
+     - ``draw.py --seed 6 --per-file 1 --match
+       'acq|window|settle|thresh|run'``, then ``--match 'pend|offset'``, on
+       ``els_trk_cs`` and ``els_trk_loop``
+     - one row for each of the two parts in the file that had none there.
+       The only line of the offset in ``els_trk_loop`` that an operator
+       changes is a reset value, so M83 flips it
 
 The class column of the first 30 rows was set again by the corrected rule,
 and the note of each changed row says so. M04, M11, M21, M25 and M29 (reset
@@ -1265,7 +1276,8 @@ mutant.
        by SymbiYosys with PDR, unbounded. With ``--top`` the miter compares an
        enclosing module instead, flattened with the mutated file, so that
        input sequences the enclosing module never gives the mutated one
-       cannot show a difference
+       cannot show a difference. ``--quiet`` names inputs that are assumed
+       low in reset and for ``--quiet-cycles`` cycles after it
    * - waived
      - neither killed nor proved, kept with its reason below. At most two
        rows of the table may be waived
@@ -1292,9 +1304,9 @@ nobaseline).
      - M69 swaps a case label of the verify for ``VS_EARLY``, a state the
        verify rewrite removed. Its text is back in ``els_train_verify``, so
        it follows it and is run, and it still does not elaborate
-   * - killed (63)
+   * - killed (68)
      - M01 to M05, M07 to M13, M15 to M18, M20, M23, M24, M27, M31 to M42,
-       M44, M45, M47 to M68, M70, M72 to M77. M60 to M69 were drawn
+       M44, M45, M47 to M68, M70, M72 to M82. M60 to M69 were drawn
        for the files of the split training and register units. M67 survived
        ``train_unit`` until ``train_unit.switch_waits_for_reference`` held a
        reference request across two switches, and its row now names that
@@ -1317,6 +1329,16 @@ nobaseline).
        were added, and M41 only after ``xip_unit.prefetch_two_ahead`` was
        added (a second prefetch step went back to the demand line and no
        test counted the lines of a depth-2 prefetch)
+   * - survived (1)
+     - M83 sets the reset value of the loop's registered offset ``C - S``
+       to all ones. ``trk_unit`` passes, including
+       ``trk_unit.outputs_after_reset`` and
+       ``trk_unit.load_exact_estimate``, added for it. The output miter on
+       ``els_trk_cs`` shows a difference only in the edge estimates, in the
+       cycle after a load or firmware write that arrives in the second cycle
+       after reset, inside the lag that every test allows an event. The
+       miter that assumes neither arrives in the first two cycles after
+       reset was still running. No waiver is left for it
    * - equivalent, eqy (3)
      - M06, M28 and M30 widen a wire or a part-select whose value is
        truncated where it is used

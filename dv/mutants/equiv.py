@@ -70,8 +70,12 @@ def ports_of(work, top, inc, extra):
     return [(name, info["direction"], len(info["bits"])) for name, info in module["ports"].items()]
 
 
-def write_miter(work, top, ports, result_valid=None):
-    """A wrapper that resets both copies in its first cycle and asserts equal outputs after it."""
+def write_miter(work, top, ports, result_valid=None, quiet=(), quiet_cycles=0):
+    """A wrapper that resets both copies in its first cycle and asserts equal outputs after it.
+
+    The inputs named in ``quiet`` are assumed low in the reset cycles and the first ``quiet_cycles``
+    cycles after every reset.
+    """
     inputs = [p for p in ports if p[1] == "input"]
     outputs = [p for p in ports if p[1] == "output"]
     lines = ["module equiv_top ("]
@@ -80,6 +84,14 @@ def write_miter(work, top, ports, result_valid=None):
     lines.append("  reg started = 1'b0;")
     lines.append("  always @(posedge clk) started <= 1'b1;")
     lines.append("  wire rst_n_both = started & rst_n;")
+    if quiet:
+        lines.append("  reg [7:0] since_reset = 8'd0;")
+        lines.append("  always @(posedge clk) since_reset <= !rst_n_both ? 8'd0 :")
+        lines.append("    (since_reset == 8'hff) ? since_reset : since_reset + 8'd1;")
+        lines.append("  always @(*) begin")
+        for name in quiet:
+            lines.append(f"    if (!rst_n_both || since_reset < 8'd{quiet_cycles}) assume ({name} == 0);")
+        lines.append("  end")
     for name, _, width in outputs:
         lines.append(f"  wire [{width - 1}:0] gold_{name};")
         lines.append(f"  wire [{width - 1}:0] gate_{name};")
@@ -111,7 +123,7 @@ def flatten(work, top, inc, extra):
         subprocess.run(["yosys", "-q", "-p", script], cwd=work, check=True)
 
 
-def prove_miter(work, top, inc, extra, result_valid=None, enclosing=None):
+def prove_miter(work, top, inc, extra, result_valid=None, enclosing=None, quiet=(), quiet_cycles=0):
     ports = ports_of(work, enclosing or top, inc, extra)
     if enclosing:
         flatten(work, enclosing, inc, extra)
@@ -120,7 +132,7 @@ def prove_miter(work, top, inc, extra, result_valid=None, enclosing=None):
         for copy in ("gold", "gate"):
             text = (work / f"{copy}_src.v").read_text().replace(f"module {top} ", f"module {top}_{copy} ", 1)
             (work / f"{copy}.v").write_text(text)
-    write_miter(work, top, ports, result_valid)
+    write_miter(work, top, ports, result_valid, quiet, quiet_cycles)
     files = "\n".join([str(work / n) for n in ("gold.v", "gate.v", "equiv_top.sv")] + extra)
     sources = " ".join(pathlib.Path(e).name for e in extra)
     (work / "miter.sby").write_text(MITER_SBY.format(inc=inc, sources=sources, files=files))
@@ -137,6 +149,9 @@ def main():
     parser.add_argument("--miter", action="store_true", help="prove equal outputs from a common reset")
     parser.add_argument("--result-valid", help="with --miter: an output that qualifies every other one")
     parser.add_argument("--top", help="with --miter: compare this enclosing module, built from --extra")
+    parser.add_argument("--quiet", nargs="*", default=[],
+                        help="with --miter: inputs assumed low in reset and for --quiet-cycles after it")
+    parser.add_argument("--quiet-cycles", type=int, default=0)
     parser.add_argument("--build", type=pathlib.Path, default=pathlib.Path("/tmp/els_equiv"))
     args = parser.parse_args()
 
@@ -160,7 +175,8 @@ def main():
     top = source.stem
     if args.miter:
         extra_paths = [str((ROOT / e).resolve()) for e in args.extra]
-        if not prove_miter(work, top, ROOT / "rtl" / "include", extra_paths, args.result_valid, args.top):
+        if not prove_miter(work, top, ROOT / "rtl" / "include", extra_paths, args.result_valid, args.top,
+                           args.quiet, args.quiet_cycles):
             print(f"{args.row}: not proved equivalent")
             return 1
         row["status"] = "equivalent"
