@@ -1207,9 +1207,10 @@ records the old place.
      - one row for the probe allowance, a unit of its own judged by
        ``chan_allow_unit``, and one for the training's window step
    * - M78 to M81
-     - aimed by hand at the tracker's third design
+     - not recorded in the table
      - two rows in the acquisition logic of ``els_trk_loop`` and two in
-       the full-precision offset of ``els_trk_cs``
+       the full-precision offset of ``els_trk_cs``, committed before their
+       run with the part named in the note
    * - M82 and M83
      - ``draw.py --seed 6 --per-file 1 --match
        'acq|window|settle|thresh|run'``, then ``--match 'pend|offset'``, on
