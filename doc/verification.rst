@@ -1339,7 +1339,8 @@ nobaseline).
        cycle after a load or firmware write that arrives in the second cycle
        after reset, inside the lag that every test allows an event. The
        miter that assumes neither arrives in the first two cycles after
-       reset was still running. No waiver is left for it
+       reset ran for 15 minutes without a counterexample or a proof and was
+       stopped. No waiver is left for it
    * - equivalent, eqy (3)
      - M06, M28 and M30 widen a wire or a part-select whose value is
        truncated where it is used
