@@ -526,7 +526,12 @@ pops. The arbiter's ``c_probe_withdrawn_training`` (a waiting probe offer
 taken back as training starts) and ``c_pm_over_probe`` (a power manager op
 granted while a probe is eligible) are reached by
 ``train_unit.probe_offer_withdrawn_by_training`` and
-``train_unit.pm_op_ahead_of_probe``.
+``train_slot_unit.pm_op_over_eligible_probe``; the latter lets the probe's
+allowance fill while an ``MNT`` op holds the slot, because a probe is eligible
+only with its allowance there. The allowance checker's ``c_probe_high_min``
+counts a probe's channel time ended by the CS# high minimum one cycle after
+its last word was already back, since a time that ends with CS# high always
+has its last word back and the point could not be met as first written.
 
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~

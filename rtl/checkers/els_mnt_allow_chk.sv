@@ -205,8 +205,10 @@ module els_mnt_allow_chk (
 
   c_probe_measured :
   cover property (check_q);
+  // A probe's time ended by the CS# high minimum: its last word was back the cycle before,
+  // while CS# had not yet been high for the minimum
   c_probe_high_min :
-  cover property (meas_end && !cs_low && !words_back);
+  cover property (meas_end && !cs_low && $past(meas_q == M_HIGH && words_back && !high_long));
   c_level_at_cap :
   cover property (!al_room_q && whole == al_cap_q);
 
