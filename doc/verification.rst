@@ -522,16 +522,18 @@ A full buffer cannot take a push request, because ``a_push_not_full`` of
 both buffer checkers forbids it. ``els_fifo_ctrl_chk.c_full`` and
 ``c_full_pop`` therefore count the full state and a pop from it, and
 ``bufs_unit.fill_then_pop_full`` fills both buffers with 128 words before it
-pops. The arbiter's ``c_probe_withdrawn_training`` (a waiting probe offer
-taken back as training starts) and ``c_pm_over_probe`` (a power manager op
-granted while a probe is eligible) are reached by
-``train_unit.probe_offer_withdrawn_by_training`` and
-``train_slot_unit.pm_op_over_eligible_probe``; the latter lets the probe's
-allowance fill while an ``MNT`` op holds the slot, because a probe is eligible
-only with its allowance there. The allowance checker's ``c_probe_high_min``
-counts a probe's channel time ended by the CS# high minimum one cycle after
-its last word was already back, since a time that ends with CS# high always
-has its last word back and the point could not be met as first written.
+pops. The arbiter's ``c_pm_over_probe`` (a power manager op granted while a
+probe is eligible) is reached by ``train_slot_unit.pm_op_over_eligible_probe``,
+which lets the probe's allowance fill while an ``MNT`` op holds the slot,
+because a probe is eligible only with its allowance there. The arbiter's
+``c_probe_withdrawn_training`` (a waiting probe offer taken back as training
+starts) is not reached by any test yet: a probe offer is shown only with the
+sequencer idle, so the scheduler can refuse it only in the cycle it hands a
+traffic op to that idle sequencer, and training must start in exactly that
+cycle. The allowance checker's ``c_probe_high_min`` counts a probe's channel
+time ended by the CS# high minimum one cycle after its last word was already
+back, since a time that ends with CS# high always has its last word back and
+the point could not be met as first written.
 
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
