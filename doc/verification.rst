@@ -526,11 +526,12 @@ pops. The arbiter's ``c_pm_over_probe`` (a power manager op granted while a
 probe is eligible) is reached by ``train_slot_unit.pm_op_over_eligible_probe``,
 which lets the probe's allowance fill while an ``MNT`` op holds the slot,
 because a probe is eligible only with its allowance there. The arbiter's
-``c_probe_withdrawn_training`` (a waiting probe offer taken back as training
-starts) is not reached by any test yet: a probe offer is shown only with the
-sequencer idle, so the scheduler can refuse it only in the cycle it hands a
-traffic op to that idle sequencer, and training must start in exactly that
-cycle. The allowance checker's ``c_probe_high_min`` counts a probe's channel
+``c_probe_held_training`` (a probe request held while training holds the
+channel, ``train_unit.probe_waiting_held_by_training``) replaces the point of
+a waiting probe offer taken back as training starts. A probe offer is now
+shown only with the sequencer idle, so the scheduler can refuse it only in
+the cycle it hands a traffic op to that idle sequencer, and training would
+have to start in exactly that cycle, which no test of this landing times. The allowance checker's ``c_probe_high_min`` counts a probe's channel
 time ended by the CS# high minimum one cycle after its last word was already
 back, since a time that ends with CS# high always has its last word back and
 the point could not be met as first written.

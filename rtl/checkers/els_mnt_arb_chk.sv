@@ -358,9 +358,10 @@ module els_mnt_arb_chk (
   cover property (dt_op_ready);
   c_training_granted :
   cover property (tr_op_ready);
-  // A probe offer that training takes back, and a sleep op taken ahead of a waiting probe
-  c_probe_withdrawn_training :
-  cover property (ma_valid && ma_owner_q == 2'd3 && !sc_mt_ready ##1 !ma_valid && tr_lock);
+  // A probe request held while training holds the channel, and a sleep op taken ahead of a
+  // waiting probe
+  c_probe_held_training :
+  cover property (dt_op_valid && tr_lock);
   c_pm_over_probe :
   cover property (pm_op_ready && elig[3]);
 

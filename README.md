@@ -1,4 +1,4 @@
-# Elsinore-PSRAMC 1.0
+# Elsinore-PSRAMC 1.1
 
 Elsinore-PSRAMC is a dual-channel x8 DDR PSRAM controller with two AXI4 slave ports (a read-only
 XIP port and a read/write system port) and an APB4 register block. Each channel serves two chip
@@ -63,28 +63,35 @@ Figures come from the tests of `make test` at seed 1 unless a seed or target is 
 
 | Requirement target | Result | Target | Measured by |
 |---|---|---|---|
-| Full training of one device at 166 MHz CK | 10,806 cycles at 28 ps, 9,168 at 40 ps, 8,760 at 52 ps (worst CS, 168, 147 and 136 pattern reads) | at most 40,000 cycles | `make test-train_time_28`, `_40`, `_52` |
-| Re-lock after deep power-down, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 548 cycles, 3 verify reads per device, at 28, 40 and 52 ps and in hybrid sleep; `pwr_req` fall to `pwr_ack` fall 1,935 cycles | at most 4,000 cycles | `make test-pwr_relock` |
-| Strobe within 2 taps of the eye centre over 100,000 cycles of random traffic, one device per channel, clk/2, latency 6, fixed and variable, seeds 1 to 8 | missed: fixed passes at seed 5 only, worst 3.10 taps (seed 6); variable passes at seeds 2 and 5, worst 3.29 taps (seed 1); no miscompare (a known issue) | within 2 taps, no miscompare | `make test-drift_fixed`, `drift_fixed_s2` to `_s8`, and the same for `drift_variable` |
-| Tracking probes, same runs | at most 1.52% of channel time | at most 2% | same |
+| Full training of one device at 166 MHz CK | latency 6: 11,649 cycles at 28 ps, 10,908 at 40 ps, 9,729 at 52 ps; fixed latency 16: 19,050, 18,066 and 15,927; variable latency 16: 14,697, 13,812 and 12,312 (155 to 185 pattern reads, 32 of them the window step's); the worst case by the read budget is 291 reads, 37,283 cycles at fixed latency 16 and the longest receive delay | at most 40,000 cycles | `make test-train_time_28`, `_40`, `_52`, `train_time_fixed16_28` to `_52`, `train_time_variable16_28` to `_52` |
+| Re-lock after deep power-down, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 572 cycles, 3 verify reads per device, at 28, 40 and 52 ps and in hybrid sleep; `pwr_req` fall to `pwr_ack` fall 1,959 cycles | at most 4,000 cycles | `make test-pwr_relock` |
+| Strobe within 2 taps of the eye centre over 100,000 cycles of random traffic, one device per channel, clk/2, latency 6, fixed and variable, seeds 1 to 8, eye edges with sampling jitter | fixed passes at every seed (worst 1.95 taps, seed 4); variable passes at seeds 3 to 7 and misses at seeds 1, 2 and 8 (worst 2.48 taps, 17 bursts, seed 2); no miscompare (a known issue) | within 2 taps, no miscompare | `make test-drift_fixed`, `drift_fixed_s2` to `_s8`, and the same for `drift_variable` |
+| Tracking probes, same runs, each probe counted from its CS# fall until the next op could start | at most 1.78% of channel time | at most 2% | same |
 | Sequential 128-byte reads, fixed latency 6, CK at clk/2 | 95.2% (channel 0) and 95.3% (channel 1) of raw DQ bandwidth | at least 80% | `make test-traffic_bw` |
-| Sparse load, one 32-byte read every 20,000 cycles, datapath clock enables low | channel 0 95.85%, channel 1 95.94%, XIP line store and predictor 100% | at least 95% | `make test-pwr_sparse` |
+| Sparse load, one 32-byte read every 20,000 cycles, datapath clock enables low | channel 0 97.50%, channel 1 97.56%, XIP line store and predictor 100% | at least 95% | `make test-pwr_sparse` |
 | Predictor over all 1,024 codes | within 0.73 ULP of NumPy, and within the segmentation's error bound against each generated curve | 1 ULP of NumPy, within the segmentation's error | `make test-pred_unit` |
 
-The other configurations held to the drift figures miss them too (two devices per channel at
-clk/2, clk/4, 28 and 52 ps taps, rungs left out, drift followed by the predictor, residual skews);
-their figures are in the known-issues list of `doc/verification.rst`. A temperature step of 12 to
-24 codes, and a deep power-down with unseen drift and a temperature step, stay within 2 taps.
+Held to the same drift figures: the flat half-pass edge zone passes at five seeds of eight in
+fixed and at five in variable latency (worst 2.83 taps); two devices per channel at clk/2 miss by
+one burst (2.29 taps); one device at clk/4 misses (3.37 taps); drift that stops, resumes and
+reverses misses (2.71 taps); stored sets without references and with residual skews miss (5.55
+taps). Fixed taps of 28 and 52 ps, rungs left out, drift followed by the predictor, a drift onset
+after the first acquisition, residual skews after a training, temperature steps of 12 to 24
+codes, and a deep power-down with unseen drift and a step stay within 2 taps. Two devices per
+channel at clk/4 reach 3.32 taps. The trained centre estimate lies within 0.149 tap of the eye
+centre over 32 trainings at 28, 40 and 52 ps (`make test-drift_train_centre`). Every drift run
+keeps probes under 1.84% of channel time.
 
 | Check | Result | Target | Measured by |
 |---|---|---|---|
-| Unit, top-level and stress tests | 371 cases passed and 0 failed in the CI run below, with 24 further cases failing as listed known issues (the drift target in 21 runs, `train_restore` and two `train_unit` cases); one case added after that run (`train_unit.probe_timeout_no_reading`) passes | every test passes | `make test` |
-| Line and branch coverage of the shipped RTL, same tests on Verilator | lines 98.5%, branches 97.3%, 125 of 125 cover points, no exclusion (the last point reached by the case added after the CI run, with `train_unit` run again) | 90% each, every point | `make coverage` |
-| One-line RTL mutants | 75 rows: 62 killed, 7 proved equivalent, 2 waived, 3 gone with their lines, 1 that no longer builds | no survivor, at most two waived | `make mutants` |
-| Proofs | 22 of 22 tasks pass: the splitter unbounded on its own and to depth 24 inside the scheduler; scheduler counts and dependency rows unbounded, its ordering and nothing lost or duplicated to depth 24, chaining order to depth 28; buffers, maintenance arbiter, power handshake and decoder unbounded, power-manager progress to depth 60; XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
-| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | seeds 1 to 52 pass, on the RTL of this release before its last timing change (which keeps the function of the tracker's loop offset); eight of them run in CI | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
-| Protocol models | all three pass (the maintenance slot in 942,046 states), each planted fault found | pass | `make model` |
-| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | 2,253 s (37.5 minutes, over the aim of half an hour) for the whole pool on a machine shared with layout and sweep runs; in that run only coverage failed, on the one cover point that the case added after it reaches | half an hour | `.ci/run` |
+| Unit, top-level and stress tests | 443 cases passed and 0 failed in the CI run below, with 14 further cases failing as listed known issues (the drift figures) | every test passes | `make test` |
+| Line and branch coverage of the shipped RTL, same tests on Verilator | COVERAGE_FIGURES | 90% each, every point | `make coverage` |
+| One-line RTL mutants | 83 rows: 68 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds | no survivor, at most two waived | `make mutants` |
+| Proofs | 23 of 23 tasks pass: the splitter unbounded on its own and to depth 24 inside the scheduler; scheduler counts and dependency rows unbounded, its ordering and nothing lost or duplicated to depth 24, chaining order to depth 28; buffers, maintenance arbiter, probe allowance (never below zero), power handshake and decoder unbounded, power-manager progress to depth 60; XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
+| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | SWEEP_FIGURES | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
+| Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 20 pass, latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8; seeds 1 to 3 run in CI | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
+| Protocol models | all three pass (the maintenance slot in 1,546,216 states), each planted fault found | pass | `make model` |
+| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | 1,437 s (24.0 minutes) in a clean clone with an empty HOME, with a mutant run of 2 to 3 jobs and, for its last 12 minutes, a layout run on 3 cores beside it; every step passed except coverage, on four cover points (see the coverage row) | half an hour | `.ci/run` |
 
 The failing cases and missed targets are listed, with their reasons, in the known-issues list of
 `doc/verification.rst`.
@@ -98,12 +105,12 @@ setup and 20 ps of hold uncertainty.
 
 | Step | Result | Measured by |
 |---|---|---|
-| Synthesis of `els_psramc`, slow corner, 3.0 ns | 158,269 cells, 36,841 registers, 4 macros, 25,441 um2; worst setup slack +6.6 ps (the tracker's loop offset), no negative slack | `make synth` |
-| Layout of the whole block | die 227.7 x 227.7 um, 183,798 cells (26,723 um2) and 4 macros (1,124 um2), 54.7% utilization; every net routed, no DRC violation; setup +374.9 ps at WC (`phy1_rx_valid` to the sequencer), +677.4 ps at BC; hold +40.7 ps at WC, +7.4 ps at BC (predictor pipeline); 1,399 s of flow time on 3 cores beside other runs | `make pnr` |
+| Synthesis of `els_psramc`, slow corner, 3.0 ns | 172,446 cells, 39,808 registers, 4 macros, 27,786 um2; worst setup slack +191.6 ps (the tracker's loop offset), no negative slack | `make synth` |
+| Layout of the whole block | die 237.8 x 237.8 um, 200,372 cells (29,227 um2) and 4 macros (1,124 um2), 54.6% utilization; every net routed, no DRC violation; setup +405.8 ps at WC (`phy1_rx_valid` to the sequencer), +718.8 ps at BC; hold +40.5 ps at WC (predictor pipeline), +3.6 ps at BC (read path to the buffer macro); 314 s of flow time on 3 cores | `make pnr` |
 | Routed netlist against the RTL, whole block | equivalent, macros compared at their pins | `make pnr` (its last step) |
-| Routed netlist from unknown values | leaves reset with every control output known; passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
+| Routed netlist from unknown values | GLS_FIGURES | `make gls-reset`, `make gls-smoke` |
 
-These runs were made on the released RTL. The layout script and its settings are in `syn/`.
+These runs were made on the RTL of this release. The layout script and its settings are in `syn/`.
 
 ## Using it
 
