@@ -8,7 +8,7 @@ from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, TIMEO
                        TRUNC_HIGH, TRUNC_LOW, TrainEnv, common_window, expected_deskew,
                        expected_outcome, narrowest_window, pack, sample_beat, set_fields,
                        set_record, signed)
-from verify_model import Estimate, code_of, expected_verify, watch_words
+from verify_model import PROBE_BYTES, Estimate, code_of, expected_verify, watch_words
 from window_model import expected_window, zones
 
 BUDGET_CYCLES = 40000
@@ -277,10 +277,11 @@ async def full_training_variable_latency(dut):
 
 
 async def failing_training(dut, seed, expect, taps=40, ck_div=0, shift=None, eye_kwargs=None,
-                           setup=None, window=False):
+                           setup=None, window=False, derived=False):
     """A training that must fail with ``expect`` and leave the live codes and every set alone.
 
-    With ``window`` steps 1 to 4 pass on the model and step 5 gives the failure.
+    With ``window`` steps 1 to 4 pass on the model and step 5 gives the failure. With ``derived``
+    the caller has drawn ``expect`` from the model itself.
     """
     cfg = [dict(ck_div=ck_div)] * 2
     env = TrainEnv(dut, seed, tap_ps=float(taps), cfg=cfg, eye_kwargs=eye_kwargs)
@@ -289,7 +290,7 @@ async def failing_training(dut, seed, expect, taps=40, ck_div=0, shift=None, eye
         eye.step_taps = shift(eye)
     if setup:
         setup(env)
-    if expect != TIMEOUT and expect != NOT_READY:
+    if expect != TIMEOUT and expect != NOT_READY and not derived:
         reason = expected_outcome(eye, ck_div)
         if window and reason == TR_OK:
             reason = window_outcome(eye, ck_div)
@@ -379,6 +380,61 @@ async def deskew_out_of_range(dut):
     skew = [-26, -20, 0, 0, 0, 0, 20, 26]
     await failing_training(dut, 15, DESKEW_RANGE, taps=40, ck_div=1,
                            eye_kwargs=[dict(skew=skew, eye_frac=0.8), {}])
+
+
+def window_range_quiet(eye, ck_div, shift=0.0):
+    """Range rule of step 5 on a noise-free eye after a step 4 that placed the model's deskew
+    codes and strobe, with the eye moved ``shift`` taps later between steps 4 and 5: the DQs
+    whose edge lies outside its zone, with the zone starts."""
+    deskew, strobe = expected_deskew(eye, ck_div)
+    q_e, q_l = zones(strobe, narrowest_window(eye, ck_div))
+    full = 2 * PROBE_BYTES
+    before = eye.step_taps
+    eye.step_taps = before + shift
+    try:
+        def n(bit, code):  # N_i of two 8-byte reads, 16 when the sample takes its own beat
+            return full if sample_beat(eye, bit, code, deskew[bit], ck_div) == 0 else 0
+
+        outside = [bit for bit in range(8) if n(bit, q_e) == full or n(bit, q_e + 7) == 0
+                   or n(bit, q_l + 7) == full or n(bit, q_l) == 0]
+    finally:
+        eye.step_taps = before
+    return outside, q_e, q_l
+
+
+WINDOW_STEP_SHIFT = 8.0  # taps the eye moves late once the first read of step 5 has returned
+
+
+@cocotb.test()
+async def window_edge_outside_zone(dut):
+    # Steps 3 and 4 bound every DQ's half window to about floor(w/2) - 2 .. floor(w/2) + 4 taps
+    # (the confirming sweep fails past t0 + 6), and each DQ is centred before step 5, so with a
+    # still eye every edge lands inside its zone. The eye moves 8 taps late once the first window
+    # read has returned: every DQ then fails at Q_E + 7 and passes at Q_L + 7.
+    kwargs = dict(edge_noise=0.0)
+    probe = pm.Eye.strict(random.Random("eye0:20"), tap_ps=40.0, **kwargs)
+    assert expected_outcome(probe, 0) == TR_OK, "the model eye does not pass steps 1 to 4"
+    still, q_e, q_l = window_range_quiet(probe, 0)
+    assert not still and q_e >= 0 and q_l + 7 <= 255, f"DQs {still} outside their zones on a still eye"
+    outside, _, _ = window_range_quiet(probe, 0, WINDOW_STEP_SHIFT)
+    assert outside == list(range(8)), f"only DQs {outside} outside their zones after the move"
+
+    def move_at_window_step(env):
+        async def watch():
+            while not any(b["data_periods"] == PROBE_PERIODS for b in env.phy.bursts):
+                await FallingEdge(dut.clk)
+            env.phy.devices[0].eye.step_taps += WINDOW_STEP_SHIFT
+        cocotb.start_soon(watch())
+
+    env, end, since = await failing_training(dut, 20, DESKEW_RANGE, eye_kwargs=[kwargs, {}],
+                                             setup=move_at_window_step, derived=True)
+    assert end.fail and not end.ok, "the failed training did not raise its fail pulse"
+    # the range rule applies once both zones are read: 16 reads at Q_E..Q_E+7, 16 at Q_L..Q_L+7
+    window_reads = [b["codes"][0] for b in env.pattern_bursts(since) if b["data_periods"] == PROBE_PERIODS]
+    expect = [q + k for q in (q_e, q_l) for k in range(8) for _ in range(2)]
+    assert len(window_reads) == WINDOW_READS, \
+        f"{len(window_reads)} window reads at {window_reads}, expected {WINDOW_READS}"
+    assert window_reads == expect, f"window reads at {window_reads}, expected {expect}"
 
 
 @cocotb.test()

@@ -127,6 +127,7 @@ class End:
     def __init__(self, dut, cycle):
         self.cycle = cycle
         self.ok = bool(int(dut.tr_done.value))
+        self.fail = bool(int(dut.tr_fail.value))
         self.cs = int(dut.tr_cs.value)
         self.reason = int(dut.tr_reason.value)
         self.verified = int(dut.tr_verified.value)
