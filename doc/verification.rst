@@ -531,7 +531,9 @@ channel, ``train_unit.probe_waiting_held_by_training``) replaces the point of
 a waiting probe offer taken back as training starts. A probe offer is now
 shown only with the sequencer idle, so the scheduler can refuse it only in
 the cycle it hands a traffic op to that idle sequencer, and training would
-have to start in exactly that cycle, which no test of this landing times. The allowance checker's ``c_probe_high_min`` counts a probe's channel
+have to start in exactly that cycle, which no test of this landing times. The window checker's ``c_range`` (a window step that ends in
+DESKEW_RANGE) is reached by ``train_unit.window_edge_outside_zone``. The
+allowance checker's ``c_probe_high_min`` counts a probe's channel
 time ended by the CS# high minimum one cycle after its last word was already
 back, since a time that ends with CS# high always has its last word back and
 the point could not be met as first written.
@@ -1374,21 +1376,45 @@ nobaseline).
 What was run
 ------------
 
-* ``.ci/run`` in a clean clone with an empty ``HOME``, on the RTL and tests
-  of this release: lint, elaboration, every test, coverage, every proof task
-  and every mutant row, in one job pool of 8. It ran for 2,253 s on a machine shared with layout and sweep runs. Lint, elaboration, test, formal and mutants passed. Coverage failed on one cover point, ``els_mnt_arb_chk.c_probe_bad`` (a tracker probe without a reading), which no test reached. The case ``train_unit.probe_timeout_no_reading`` was added after the run for it, and ``train_unit`` was run again on Verilator in the same build folder.
-* ``make test`` in that run: 371 cases passed and 0 failed outside the 24 known failures listed below and in ``dv/known_failures.txt``. The case added after the run passes on its own.
-* ``make coverage`` in that run: with ``train_unit`` run again as said above, line coverage 98.5% (3,992 of 4,054 lines), branch coverage 97.3% (1,563 of 1,606 arms), every one of the 125 cover points reached, no exclusion.
-* ``make formal`` in that run: all 22 tasks of the nine ``.sby`` files pass.
-* ``make mutants`` in that run: of 75 rows, 62 killed, 7 proved equivalent, 2 waived, 3 gone with their lines (M14, M43, M46) and 1 that no longer builds (M69). M75 survived ``trk_unit``, whose ladder never leaves out the rung of DQ4, and is killed by the new ``trk_probe_unit``.
-* ``make synth`` on the released RTL: 158,269 cells, 36,841 registers, 4
-  register-file macros, 25,441 um2, worst setup slack +6.6 ps (the
-  tracker's loop offset, after its candidate sums were moved ahead of the
-  select) and no negative slack. Before that change the same path missed by
-  49.7 to 198 ps.
-* ``make pnr`` and ``make gls``: on the released RTL. Layout of the whole block with every net routed, no DRC violation, setup +374.9 ps (WC) and +677.4 ps (BC), hold +40.7 ps (WC) and +7.4 ps (BC), the routed netlist proved equal to the RTL with the macros compared at their pins, and the routed netlist leaves reset with every control output known and passes ``top_smoke``. The macro pins were cleared of DRC errors by keeping vias off the pin edges (720 errors with the router's own placement, 1,505 and 1,516 in two other attempts).
-* ``make model``: the three models pass and each planted fault is found.
-* The mixed sweep and the drift seeds 1 to 8 as given above.
+* ``.ci/run`` in a clean clone with an empty ``HOME``, on the RTL of this
+  release before the last test, checker and mutant-table changes: lint,
+  elaboration, every test, coverage, every proof task and every mutant row
+  then in the table, in one job pool of 8. It ran for 1,437 s, with a
+  mutant run of 2 to 3 jobs beside it and, for its last 12 minutes, a
+  layout run on 3 cores. Lint, elaboration, test, formal and mutants
+  passed. Coverage reached 139 of 143 cover points, with lines at 98.3% and
+  branches at 97.5%. The four points are reached or replaced since then
+  (see the cover points above), and ``make coverage`` was run again in a
+  clean clone with every test (COVERAGE_RERUN).
+* ``make test`` in that run: 443 cases passed and 0 failed outside the 14
+  known failures listed below and in ``dv/known_failures.txt``.
+  ``train_unit.window_edge_outside_zone``, ``train_slot_unit`` and the two new
+  ``trk_unit`` cases were added after it and pass on their own.
+* ``make formal`` in that run: all 23 tasks pass, the probe allowance's
+  task among them.
+* ``make mutants``: the table of this release (83 rows) as given in the
+  mutation section, with M82 and M83 run by ``run.py`` after the CI run.
+* ``make synth``, ``make pnr`` and ``make gls`` on the RTL of this release:
+  172,446 cells, 39,808 registers, 4 register-file macros, 27,786 um2 and a
+  worst setup slack of +191.6 ps in synthesis. Layout of the whole block
+  with every net routed and no DRC violation, setup +405.8 ps (WC) and
+  +718.8 ps (BC), hold +40.5 ps (WC) and +3.6 ps (BC). The routed netlist
+  is proved equal to the RTL with the macros compared at their pins, leaves
+  reset with every control output known and passes ``top_smoke``. Before
+  the register reads were decoded from the held setup address, synthesis
+  missed by 90 ps on the APB read mux.
+* The mixed sweep (``make test-mixed_random STRESS=1 SEED=N``), seeds 1 to
+  52, on the RTL of this release: every seed passes.
+* ``pwr_probe`` at seeds 1 to 20: every seed passes, the latest probe CS#
+  fall 7 cycles after ``pwr_req`` against a bound of 8.
+* ``make model``: the three models pass and each planted fault is found,
+  the maintenance slot in 1,546,216 states (run by the maintenance-slot
+  change of this release, before the last RTL changes, which do not touch
+  what it models).
+* The drift runs as given above, on the RTL of this release before the
+  ratio switch's apply wait and the APB read fix, which neither drift run
+  exercises. The runs that involve loads and switches were run again after
+  the first of the two.
 
 Known issues
 ------------
@@ -1442,8 +1468,9 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * Three mutant rows are waived, one over the limit of two: M83, a reset
   value of the tracker loop's offset register drawn by an aimed draw, is
   neither killed nor proved (see the mutation section).
-* The step-5 window outcomes DESKEW_RANGE and NO_WINDOW have no test, because
-  the eye model gives every DQ the same window width.
+* The step-5 window outcome NO_WINDOW has no test, because the eye models
+  give every DQ the same window width. DESKEW_RANGE is reached by an eye that
+  moves between steps 4 and 5 (``train_unit.window_edge_outside_zone``).
 * Between ``pwr_req`` falling and ``pwr_ack`` falling, verify reads and
   tracker probes look alike at the pins, so the rule that no probe is picked
   before ``pwr_ack`` falls is checked by assertion only in that interval.

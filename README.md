@@ -88,7 +88,7 @@ keeps probes under 1.84% of channel time.
 | Line and branch coverage of the shipped RTL, same tests on Verilator | COVERAGE_FIGURES | 90% each, every point | `make coverage` |
 | One-line RTL mutants | 83 rows: 68 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds | no survivor, at most two waived | `make mutants` |
 | Proofs | 23 of 23 tasks pass: the splitter unbounded on its own and to depth 24 inside the scheduler; scheduler counts and dependency rows unbounded, its ordering and nothing lost or duplicated to depth 24, chaining order to depth 28; buffers, maintenance arbiter, probe allowance (never below zero), power handshake and decoder unbounded, power-manager progress to depth 60; XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
-| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | SWEEP_FIGURES | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
+| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | seeds 1 to 52 pass on the RTL of this release; eight of them run in CI | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
 | Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 20 pass, latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8; seeds 1 to 3 run in CI | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
 | Protocol models | all three pass (the maintenance slot in 1,546,216 states), each planted fault found | pass | `make model` |
 | CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | 1,437 s (24.0 minutes) in a clean clone with an empty HOME, with a mutant run of 2 to 3 jobs and, for its last 12 minutes, a layout run on 3 cores beside it; every step passed except coverage, on four cover points (see the coverage row) | half an hour | `.ci/run` |
@@ -108,7 +108,7 @@ setup and 20 ps of hold uncertainty.
 | Synthesis of `els_psramc`, slow corner, 3.0 ns | 172,446 cells, 39,808 registers, 4 macros, 27,786 um2; worst setup slack +191.6 ps (the tracker's loop offset), no negative slack | `make synth` |
 | Layout of the whole block | die 237.8 x 237.8 um, 200,372 cells (29,227 um2) and 4 macros (1,124 um2), 54.6% utilization; every net routed, no DRC violation; setup +405.8 ps at WC (`phy1_rx_valid` to the sequencer), +718.8 ps at BC; hold +40.5 ps at WC (predictor pipeline), +3.6 ps at BC (read path to the buffer macro); 314 s of flow time on 3 cores | `make pnr` |
 | Routed netlist against the RTL, whole block | equivalent, macros compared at their pins | `make pnr` (its last step) |
-| Routed netlist from unknown values | GLS_FIGURES | `make gls-reset`, `make gls-smoke` |
+| Routed netlist from unknown values | leaves reset with every control output known; passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
 
 These runs were made on the RTL of this release. The layout script and its settings are in `syn/`.
 
