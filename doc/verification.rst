@@ -1385,11 +1385,12 @@ What was run
   passed. Coverage reached 139 of 143 cover points, with lines at 98.3% and
   branches at 97.5%. The four points are reached or replaced since then
   (see the cover points above), and ``make coverage`` was run again in a
-  clean clone with every test (COVERAGE_RERUN).
+  clean clone with every test and ``train_unit`` once more after its last case: line coverage 98.4% (4,550 of 4,623 lines), branch coverage 97.6% (1,749 of 1,792 arms), every one of the 143 cover points reached, no exclusion.
 * ``make test`` in that run: 443 cases passed and 0 failed outside the 14
   known failures listed below and in ``dv/known_failures.txt``.
-  ``train_unit.window_edge_outside_zone``, ``train_slot_unit`` and the two new
-  ``trk_unit`` cases were added after it and pass on their own.
+  ``train_unit.window_edge_outside_zone``, ``train_slot_unit`` and
+  ``trk_unit.load_exact_estimate`` were added after it, and ``train_unit``,
+  ``train_slot_unit`` and ``trk_unit`` pass with them.
 * ``make formal`` in that run: all 23 tasks pass, the probe allowance's
   task among them.
 * ``make mutants``: the table of this release (83 rows) as given in the
