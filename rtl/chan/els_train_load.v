@@ -77,6 +77,7 @@ module els_train_load (
 );
 
   `include "els_defs.vh"
+  `include "els_sat.vh"
 
   localparam integer MOVE_W = DRIFT_W + 1;
   localparam integer WIDE_W = MOVE_W + 1;
@@ -251,18 +252,17 @@ module els_train_load (
   endfunction
 
   // A reference of the tracker is held to the set's field, KREF_W bits
+  // Only the low bits of the held value are kept
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic [KREF_W-1:0] kref_held;
     input [EDGE_FX_W-1:0] value;
+    reg [SAT_W-1:0] held;
     begin
-      if (!value[EDGE_FX_W-1] && (value[EDGE_FX_W-2:KREF_W-1] != 0)) begin
-        kref_held = {1'b0, {(KREF_W - 1) {1'b1}}};
-      end else if (value[EDGE_FX_W-1] && !(&value[EDGE_FX_W-2:KREF_W-1])) begin
-        kref_held = {1'b1, {(KREF_W - 1) {1'b0}}};
-      end else begin
-        kref_held = value[KREF_W-1:0];
-      end
+      held = sat_fit({{(SAT_W - EDGE_FX_W) {value[EDGE_FX_W-1]}}, value}, KREF_W);
+      kref_held = held[KREF_W-1:0];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic [TSET_W-1:0] set_record;
     input ref_ok;

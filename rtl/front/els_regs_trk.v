@@ -43,6 +43,7 @@ module els_regs_trk (
 
   `include "els_defs.vh"
   `include "els_regmap.vh"
+  `include "els_sat.vh"
 
   localparam integer ADDR_W = 6;  // word address inside the region
   localparam integer REG_SEL_W = 3;
@@ -71,8 +72,6 @@ module els_regs_trk (
   localparam [31:0] MASK_ALLOW = 32'h0000_00FF;
 
   // Edge references are held to the field width, from -8 to just under +8 taps
-  localparam signed [EDGE_FX_W-1:0] KREF_MAX = (1 <<< (KREF_W - 1)) - 1;
-  localparam signed [EDGE_FX_W-1:0] KREF_MIN = -(1 <<< (KREF_W - 1));
 
   input wire clk;
   input wire rst_n;
@@ -124,18 +123,17 @@ module els_regs_trk (
   // ALLOWANCE PER CHANNEL
   input wire [NUM_CH*ALLOW_LEVEL_W-1:0] ma_allow_level;
 
+  // Only the low bits of the held value are kept
+  /* verilator lint_off UNUSEDSIGNAL */
   function [KREF_W-1:0] hold_kref;
     input [EDGE_FX_W-1:0] value;
+    reg [SAT_W-1:0] held;
     begin
-      if ($signed(value) > KREF_MAX) begin
-        hold_kref = KREF_MAX[KREF_W-1:0];
-      end else if ($signed(value) < KREF_MIN) begin
-        hold_kref = KREF_MIN[KREF_W-1:0];
-      end else begin
-        hold_kref = value[KREF_W-1:0];
-      end
+      held = sat_fit({{(SAT_W - EDGE_FX_W) {value[EDGE_FX_W-1]}}, value}, KREF_W);
+      hold_kref = held[KREF_W-1:0];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg [NUM_CS*APB_DATA_W-1:0] tk_cfg_q;
   reg [NUM_CS*APB_DATA_W-1:0] tk_starve_q;
