@@ -1396,10 +1396,11 @@ What was run
 * ``make mutants``: the table of this release (83 rows) as given in the
   mutation section, with M82 and M83 run by ``run.py`` after the CI run.
 * ``make synth``, ``make pnr`` and ``make gls`` on the RTL of this release:
-  172,446 cells, 39,808 registers, 4 register-file macros, 27,786 um2 and a
-  worst setup slack of +191.6 ps in synthesis. Layout of the whole block
-  with every net routed and no DRC violation, setup +405.8 ps (WC) and
-  +718.8 ps (BC), hold +40.5 ps (WC) and +3.6 ps (BC). The routed netlist
+  172,375 cells, 39,808 registers, 4 register-file macros, 27,792 um2 and a
+  worst setup slack of +153.0 ps in synthesis. Layout of the whole block
+  with every net routed and no DRC violation, setup +402.4 ps (WC) and
+  +702.0 ps (BC), hold +36.4 ps (WC) and +7.2 ps (BC). These were run again
+  after the two reference holds moved to the shared saturation function. The routed netlist
   is proved equal to the RTL with the macros compared at their pins, leaves
   reset with every control output known and passes ``top_smoke``. Before
   the register reads were decoded from the held setup address, synthesis

@@ -105,8 +105,8 @@ setup and 20 ps of hold uncertainty.
 
 | Step | Result | Measured by |
 |---|---|---|
-| Synthesis of `els_psramc`, slow corner, 3.0 ns | 172,446 cells, 39,808 registers, 4 macros, 27,786 um2; worst setup slack +191.6 ps (the tracker's loop offset), no negative slack | `make synth` |
-| Layout of the whole block | die 237.8 x 237.8 um, 200,372 cells (29,227 um2) and 4 macros (1,124 um2), 54.6% utilization; every net routed, no DRC violation; setup +405.8 ps at WC (`phy1_rx_valid` to the sequencer), +718.8 ps at BC; hold +40.5 ps at WC (predictor pipeline), +3.6 ps at BC (read path to the buffer macro); 314 s of flow time on 3 cores | `make pnr` |
+| Synthesis of `els_psramc`, slow corner, 3.0 ns | 172,375 cells, 39,808 registers, 4 macros, 27,792 um2; worst setup slack +153.0 ps (the tracker's loop offset), no negative slack | `make synth` |
+| Layout of the whole block | die 237.9 x 237.9 um, 198,525 cells (29,192 um2) and 4 macros (1,124 um2), 54.5% utilization; every net routed, no DRC violation; setup +402.4 ps at WC (`phy1_rx_valid` to the sequencer), +702.0 ps at BC; hold +36.4 ps at WC (predictor pipeline), +7.2 ps at BC (read path to the buffer macro); 123 s of flow time on 6 cores | `make pnr` |
 | Routed netlist against the RTL, whole block | equivalent, macros compared at their pins | `make pnr` (its last step) |
 | Routed netlist from unknown values | leaves reset with every control output known; passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
 
