@@ -59,6 +59,7 @@
 #define ELS_TRK_ACQ         0x0u
 #define ELS_TRK_REF         0x4u
 #define ELS_TRK_EST         0x8u
+#define ELS_TRK_LIMIT       0xCu
 #define ELS_REG_TRK_ACQ(cs, reg) (ELS_REG_TRK_ACQ_BASE + ELS_TRK_ACQ_STRIDE * (cs) + (reg))
 #define ELS_REG_TRK_ALLOW_BASE 0xCC0u
 #define ELS_REG_TRK_ALLOW(ch) (ELS_REG_TRK_ALLOW_BASE + 4u * (ch))
@@ -211,6 +212,10 @@
 #define ELS_TRKE_OFFSET_SHIFT   0  /* signed, 1/256 tap */
 #define ELS_TRKE_OFFSET_MASK    (0xFFFFu << ELS_TRKE_OFFSET_SHIFT)
 #define ELS_TRKE_ACQ            (1u << 16)
+#define ELS_TRKM_ACQ_STARVE_SHIFT 0  /* cycles */
+#define ELS_TRKM_ACQ_STARVE_MASK (0xFFFu << ELS_TRKM_ACQ_STARVE_SHIFT)
+#define ELS_TRKM_SLEEP_CAP_SHIFT 16 /* whole taps */
+#define ELS_TRKM_SLEEP_CAP_MASK (0xFu << ELS_TRKM_SLEEP_CAP_SHIFT)
 #define ELS_ALLOW_SHARE_SHIFT   0  /* 2^-12 cycle per cycle */
 #define ELS_ALLOW_SHARE_MASK    (0xFFu << ELS_ALLOW_SHARE_SHIFT)
 #define ELS_ALLOW_LEVEL_SHIFT   16 /* whole cycles, read-only */

@@ -118,6 +118,7 @@ localparam [13:0] TRK_LOOP = 14'h1C;
 localparam [13:0] TRK_ACQ = 14'h0;  // offsets in the acquisition block of a CS
 localparam [13:0] TRK_REF = 14'h4;
 localparam [13:0] TRK_EST = 14'h8;
+localparam [13:0] TRK_LIMIT = 14'hC;
 localparam [13:0] REG_PRED_CTRL = 14'h1000;
 localparam [13:0] REG_PRED_OUT = 14'h1004;
 localparam [13:0] REG_PRED_CELL1 = 14'h1200;
@@ -183,6 +184,10 @@ localparam integer TRKE_OFFSET_LSB = 0;  // [15:0] C - S in 1/256 tap, signed
 localparam integer TRKE_OFFSET_W = 16;
 localparam integer TRKE_ACQ = 16;
 
+// TRK_LIMIT FIELDS
+localparam integer TRKM_ACQ_STARVE_LSB = 0;  // [11:0] cycles
+localparam integer TRKM_SLEEP_CAP_LSB = 16;  // [19:16] whole taps
+
 // TRK_ALLOW FIELDS
 localparam integer ALLOW_SHARE_LSB = 0;  // [7:0] per cycle, in 2^-12 cycle
 localparam integer ALLOW_LEVEL_LSB = 16;  // [31:16] read-only, whole cycles
@@ -203,6 +208,7 @@ localparam [31:0] RST_TRK_CFG = 32'h0208_0BB8;  // enabled, minimum eye 8, perio
 localparam [31:0] RST_TRK_STARVE = 32'h0100_0100;  // acquisition shift 1, starve 256
 localparam [31:0] RST_TRK_ACQ = 32'h0220_C00E;  // settle 2, run 2, 0.75 tap, shift 0, 2^14 cycles
 localparam [31:0] RST_TRK_ALLOW = 32'h0000_004D;  // 77 / 4096 of each cycle, 1.88%
+localparam [31:0] RST_TRK_LIMIT = 32'h0004_0180;  // sleep cap 4 taps, acquisition starve 384
 localparam [31:0] RST_TRK_LOOP = 32'h0000_40F1;  // width shift 4, rate shift 15, position shift 1
 localparam [31:0] RST_PWR_CTRL = 32'h0000_0400;  // deep power-down, hold 4
 localparam [31:0] RST_PWR_STATUS = 32'h0000_00AA;  // every CS possibly asleep
