@@ -1123,7 +1123,7 @@ Rounds
    issued, and the late probe is issued after the early one has its result.
 2. Each probe gives its error against the tracker's estimate at its result,
    ``e = X/8 - K - E`` for an early probe and ``e = X/8 - K - L`` for a late
-   one, with K the reference of the side, or ``K = 0`` when the side has none.
+   one, with K the reference of the side.
    A saturated probe gives its error by the same rule, so it pulls the
    estimate as far as its ladder reaches towards the edge.
 3. The displacement of the round is ``d = (e_E + e_L) / 2``, rounded to the
@@ -1171,34 +1171,31 @@ The verify hands each shift load to the training's load step as below.
      - d of the round, signed taps with 8 fraction bits, held from the
        request until the next request or the next verify
 
-Sides without a reference
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Codes without references
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-Codes written by firmware and a stored set whose ``REF_OK`` is 0 carry no
-edge references. Such a side probes at its guard code (``TRK_CODES.EARLY -
-2`` or ``TRK_CODES.LATE + 2``), and its error is taken with ``K = 0``, so the
-verify recentres on where the ladders see the two edges. That differs from
-the common window in two ways.
+The verify needs both edge references of the CS, because its errors are taken
+against them. Codes that carry none (a stored set with ``REF_OK`` = 0, or
+codes written by firmware) get a window measurement instead of the rounds:
+the closing window step of training (step 5), run at the live strobe and
+deskew codes of the CS. Its result is loaded into the tracker as a training's
+result is, so S takes the rounding of the measured centre, F its fraction, W
+the measured width and both references are taken. The strobe move of that
+load counts into the drift term R, as a verify's move does, and V is kept.
+An acquisition starts and the CS is TRACKED.
 
-* A probe sees its edge in the noisy zone outside the last code that passed
-  every training read, roughly a tap outside the edge estimate on each side.
-  This part has opposite signs on the two sides and cancels in d. It only
-  widens the measured eye.
-* The ladder reads each DQ at its own rung, so a reading places the edge at
-  the average of the DQ edges, while the common window runs from the latest
-  early edge to the earliest late edge (design review TR-3). This part has the
-  same sign on both sides and goes into d in full. With whole-tap deskew codes
-  each DQ centre lies within half a tap of the strobe, and for DQ windows of
-  equal width the average of the eight centres lies at most 3/8 tap from the
-  middle of the common window.
+The measurement runs in place of the verify wherever a verify would run
+(a wake, a ratio switch after its set load, and a commit that enables a CS),
+and also after a firmware write of the live codes (see Loads and writes under
+Drift tracker). Probes and the allowance play no part in it. A passed
+measurement reports like a passed verify (``TR_STATUS.VERIFIED``). A failed
+one (``NO_WINDOW``, ``DESKEW_RANGE`` or a read that timed out or was cut)
+is followed by a full training, as a failed verify is, except after a
+firmware write (see there).
 
-A verify without references therefore leaves the centre estimate up to about
-3/8 tap from the common window's centre, plus the reading noise. We accept
-this because it is a small part of the error budget (b under one tap), it
-applies only to codes that lack a measurement, and the next training removes
-it. The tracker then forms the references from averaged readings at the new
-centre, so the loop keeps this offset until that training. Taking ``e = 0``
-for such a side instead would ignore every shift within the ladder's reach.
+A measurement is never formed from readings spread over time. Drift cannot be
+told from a reference error once time has passed, so a reference taken from
+several probes with the loop frozen would keep the drift seen meanwhile.
 
 Re-lock time
 ~~~~~~~~~~~~
@@ -1240,8 +1237,9 @@ The hardware writes a set at two points:
 A set load gives the tracker the set's strobe (moved as step 2 below
 describes), deskew codes, ALIGN, FRAC, WIDTH, KREF_E, KREF_L and REF_OK as
 they are. The load rounds nothing, so a switch away and back restores the
-centre estimate with its fraction. With REF_OK = 0 the tracker forms the
-references itself from its first readings.
+centre estimate with its fraction. A set with ``REF_OK`` = 0 is loaded as it
+is, and the window measurement then runs at its codes before the CS takes
+traffic (see Codes without references).
 
 Each CS keeps a signed drift term R in taps. Since reset it sums every
 live-strobe move made by the tracker's loop, every displacement found by
@@ -1336,6 +1334,17 @@ code (a half rounds up) and held to 0 to 255.
 Every cycle in which the CS is VALID and TRACKED, asleep or awake, V is added
 to F, so the rate carries the estimate between probes and through sleep.
 
+Drift is bounded by physics while a sleep may last seconds, so the offset the
+rate carries during a sleep is capped. From the cycle in which the power
+manager starts to block the CS (its sleep entry op, the sleep and the wake
+time), the tracker sums what V adds to F, and V is no longer added once the
+magnitude of that sum has reached ``TRK_LIMIT.SLEEP_CAP`` whole taps. The sum
+starts again at 0 with the next block. With SLEEP_CAP = 0 the rate carries
+nothing through a sleep. The wake's verify finds what the cap leaves out. An
+uncapped rate would carry the estimate of a long sleep out of the verify's
+reach, or across the whole tap range, and turn the re-lock into a full
+training.
+
 The tracker reports these values of each CS to the registers:
 
 .. list-table::
@@ -1379,8 +1388,10 @@ Loads and writes
      - S from ``tr_ld_strobe``, ``F = tr_ld_frac``, ``W = tr_ld_width``. With
        ``tr_ld_kref_ok`` = 1 both references are taken from
        ``tr_ld_kref_e`` and ``tr_ld_kref_l``, with 0 neither is taken and
-       each side forms its own. R gains ``tr_ld_drift_add``. V is kept. An
-       acquisition starts. TRACKED is set.
+       the training engine measures the window before the CS takes traffic
+       (see Codes without references under Short verify). R gains
+       ``tr_ld_drift_add``. V is kept. An acquisition starts. TRACKED is
+       set.
    * - verify move (``tr_ld_shift``)
      - ``F = F + tr_ld_move``, then the estimate is applied at once as at a
        wake (see Moves of the live strobe). Strobe, fraction, width,
@@ -1391,16 +1402,30 @@ Loads and writes
    * - firmware write of the live codes
      - S from the write, ``F = 0``, ``V = 0``, neither reference taken, and
        TRACKED cleared. An acquisition starts and waits, with
-       ``TRK_EST.ACQ`` at 1, until a training or set load makes the CS
-       tracked again and starts a new one (see Acquisition).
+       ``TRK_EST.ACQ`` at 1, until a training, set load or window
+       measurement makes the CS tracked again and starts a new one (see
+       Acquisition). A write that leaves VALID = 1 on an enabled CS queues a
+       window measurement of the CS in the training engine (see below)
    * - reset
      - every part 0, neither reference taken, no acquisition
 
 V is a property of the device and its board. It is kept through a training,
 a set load, a wake, a verify move and a ratio switch, and only a reset or a
 firmware write of the codes clears it. Tracking runs for a CS while it is
-enabled, VALID, TRACKED and awake, with ``TRK_CFG.EN`` = 1 and
-``TRK_CFG.PERIOD`` other than 0.
+enabled, VALID, TRACKED and awake, with both references taken,
+``TRK_CFG.EN`` = 1 and ``TRK_CFG.PERIOD`` other than 0.
+
+The window measurement queued by a firmware write is taken like a queued
+training: between bursts, after the trainings queued before it, and not
+while the CS sleeps or a sleep cycle holds the channel. Traffic picked
+before it starts uses the written codes. A passed measurement is loaded as
+under Codes without references (Short verify), so the CS becomes TRACKED
+with both references. A failed one leaves the written codes as they are and
+untracked, and is reported as a failed training (``TR_STATUS.FAIL`` with the
+window's REASON, ``ERR.TRAIN_FAIL[c]`` and the interrupt), with no
+retraining, because firmware chose those codes. A write to a disabled CS
+queues nothing, and the commit that enables the CS runs the measurement in
+place of the verify.
 
 Moves of the live strobe
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1485,8 +1510,15 @@ and returns to ``PERIOD`` when it ends.
 
 A due probe is picked in an idle slot, in which the queue is empty and no
 burst, training, verify or maintenance op runs. A probe that has waited
-``STARVE`` cycles from its due point without an idle slot is picked at the
-next burst boundary instead, and ``TRK_STARVED`` counts it. A picked probe
+its starvation time from its due point without an idle slot is picked at the
+next burst boundary instead, and ``TRK_STARVED`` counts it. The starvation
+time is ``TRK_LIMIT.ACQ_STARVE`` in a cycle in which the CS acquires and
+``TRK_STARVE.STARVE`` otherwise. So only two kinds of probe take a burst
+boundary: an acquisition probe that has waited ACQ_STARVE cycles and any
+probe that has waited STARVE cycles. Until an acquisition has learned the
+rate nothing carries the estimate between its readings, so its probes cannot
+wait long for idle slots. Outside an acquisition the rate carries the
+estimate through long waits, and probes leave traffic alone. A picked probe
 keeps its place until the channel's probe allowance covers its bound (see
 Probe allowance under Drift tracker). That wait is not counted as starvation.
 Once the allowance is there, the probe runs at the next burst boundary,
@@ -1512,12 +1544,9 @@ training appear in X and in K alike, so they cancel. Training measures the
 references against the common window it centres on, so they carry no error of
 that centre.
 
-A side without a taken reference forms one from its first 4 readings. Each
-gives ``d = X/8 - E`` (or ``X/8 - L``) held like e, the four are summed, and
-``K = sum >> 2`` (rounding towards minus infinity). These readings change
-nothing else, and no reading of that side updates the loop until its
-reference is taken. A later training or set load without references starts
-the count again.
+A CS whose two references are not both taken gets no due probes. Its
+references come from a training, a set that holds them, or a window
+measurement (see Codes without references under Short verify).
 
 Outside an acquisition, the error updates the state, every shift being
 arithmetic and rounding towards minus infinity:
@@ -1545,14 +1574,28 @@ in the run and any acquisition it starts, because F keeps the step. A
 training or set load or a firmware write replaces what the rest of the
 reading would change, so it is dropped there.
 
-A persistent error starts an acquisition. Outside an acquisition, a reading
-with ``|e| > THRESH`` (THRESH in taps with 4 fraction bits) of the same sign
-as the run so far extends the run, one of the other sign starts a new run of
-1, and one with ``|e| <= THRESH`` ends the run. When the run reaches
-``TRK_ACQ.RUN`` readings, the reading's own update is made, the run ends and
-an acquisition starts. A run that is already longer, because RUN was lowered
-during it, starts one at its next reading over THRESH. RUN = 0 disables this. A single reading never starts
-one, because a reading just after a drift step is a tap off by nature.
+A persistent error starts an acquisition. The test reads both sides
+together, because after a reversal, or while W has not yet taken a
+difference between the references, the two sides' errors can differ by half
+a tap. Each CS keeps the error of its latest loop-updating reading of each
+side since its last training, load or firmware write. A reading's run value
+is ``m = (e + e_other) >> 1`` (rounding towards minus infinity), with
+``e_other`` the latest error of the other side, or ``m = e`` while the other
+side has none. Outside an acquisition, a reading with ``|m| > THRESH``
+(THRESH in taps with 4 fraction bits) of the same sign as the run so far
+extends the run, one of the other sign starts a new run of 1, and one with
+``|m| <= THRESH`` ends the run. When the run reaches ``TRK_ACQ.RUN``
+readings, the reading's own update is made, the run ends and an acquisition
+starts. A run that is already longer, because RUN was lowered during it,
+starts one at its next reading over THRESH. RUN = 0 disables this. A single
+reading never starts one, because a reading just after a drift step is a tap
+off by nature.
+
+An acquisition started this way whose m has the sign opposite to V (V not 0)
+sets V to 0 as it starts. The drift has then reversed, or V was far too
+large, and the old rate would carry the estimate the wrong way while the
+window learns the new one. The window's sum then gives the whole new rate.
+An acquisition started any other way keeps V.
 
 Acquisition
 ~~~~~~~~~~~
@@ -2842,8 +2885,8 @@ at about 1.5% of channel time. With two devices per channel or at clk/4,
 firmware doubles PERIOD for each doubling of the load and raises RATE_SHIFT
 by one for each doubling.
 
-Each CS also has an acquisition block at 0xC80 + 0x10 * cs. Its word +0xC is
-reserved and reads 0. A read of ``TRK_REF`` or ``TRK_EST`` shows the
+Each CS also has an acquisition block at 0xC80 + 0x10 * cs. A read of
+``TRK_REF`` or ``TRK_EST`` shows the
 tracker's state in the first access cycle of the read.
 
 .. list-table::
@@ -2925,10 +2968,23 @@ tracker's state in the first access cycle of the read.
      - RO
      - 0
      - the CS is acquiring. A firmware write of the live codes sets it until
-       the next training or set load
+       the next training, set load or window measurement
+   * - TRK_LIMIT (+0xC)
+     - [11:0]
+     - ACQ_STARVE
+     - RW
+     - 384
+     - cycles a due probe waits for an idle slot while the CS acquires
+   * - TRK_LIMIT
+     - [19:16]
+     - SLEEP_CAP
+     - RW
+     - 4
+     - whole taps the rate may carry into F while the CS sleeps
 
-The reset value of the whole ``TRK_ACQ`` register is 0x0220C00E. Unlisted
-bits of the block read 0 and ignore writes.
+The reset values of the whole registers are 0x0220C00E for ``TRK_ACQ`` and
+0x00040180 for ``TRK_LIMIT``. Unlisted bits of the block read 0 and ignore
+writes.
 
 Probe allowance
 ~~~~~~~~~~~~~~~
@@ -3077,9 +3133,10 @@ A refused commit sends nothing, leaves the active values unchanged and sets
    verifies it;
 7. release the hold.
 
-Codes written by firmware are not verified at an enable, because they carry
-no edge estimates and firmware codes are taken as they are. Codes from a
-training or a set load (TRACKED) are.
+An enable of a CS whose live codes are VALID but carry no references (codes
+written by firmware, or a set with ``REF_OK`` = 0) runs the window
+measurement in place of the verify (see Codes without references under Short
+verify).
 
 The commit wakes only a CS that it enables. A template sent for a CS that
 stays disabled reaches its device as it is, so firmware sets
