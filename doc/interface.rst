@@ -2973,17 +2973,17 @@ tracker's state in the first access cycle of the read.
      - [11:0]
      - ACQ_STARVE
      - RW
-     - 384
+     - 256
      - cycles a due probe waits for an idle slot while the CS acquires
    * - TRK_LIMIT
      - [19:16]
      - SLEEP_CAP
      - RW
-     - 4
+     - 3
      - whole taps the rate may carry into F while the CS sleeps
 
 The reset values of the whole registers are 0x0220C00E for ``TRK_ACQ`` and
-0x00040180 for ``TRK_LIMIT``. Unlisted bits of the block read 0 and ignore
+0x00030100 for ``TRK_LIMIT``. Unlisted bits of the block read 0 and ignore
 writes.
 
 Probe allowance
