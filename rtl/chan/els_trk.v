@@ -8,6 +8,8 @@ module els_trk (
     cfg_trk_auto,
     cfg_trk_period,
     cfg_trk_starve,
+    cfg_trk_acq_starve,
+    cfg_trk_sleep_cap,
     cfg_trk_min_eye,
     cfg_trk_acq_shift,
     cfg_trk_pos_shift,
@@ -103,6 +105,8 @@ module els_trk (
   input wire [CS_PER_CH-1:0] cfg_trk_auto;
   input wire [CS_PER_CH*TRK_PERIOD_W-1:0] cfg_trk_period;
   input wire [CS_PER_CH*TRK_STARVE_W-1:0] cfg_trk_starve;
+  input wire [CS_PER_CH*TRK_ACQ_STARVE_W-1:0] cfg_trk_acq_starve;
+  input wire [CS_PER_CH*TRK_SLEEP_CAP_W-1:0] cfg_trk_sleep_cap;
   input wire [CS_PER_CH*EYE_W-1:0] cfg_trk_min_eye;
   input wire [CS_PER_CH*TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
   input wire [CS_PER_CH*TRK_POS_SHIFT_W-1:0] cfg_trk_pos_shift;
@@ -454,6 +458,8 @@ module els_trk (
           .cfg_trk_auto         (cfg_trk_auto[cs]),
           .cfg_trk_period       (cfg_trk_period[cs*TRK_PERIOD_W+:TRK_PERIOD_W]),
           .cfg_trk_starve       (cfg_trk_starve[cs*TRK_STARVE_W+:TRK_STARVE_W]),
+          .cfg_trk_acq_starve   (cfg_trk_acq_starve[cs*TRK_ACQ_STARVE_W+:TRK_ACQ_STARVE_W]),
+          .cfg_trk_sleep_cap    (cfg_trk_sleep_cap[cs*TRK_SLEEP_CAP_W+:TRK_SLEEP_CAP_W]),
           .cfg_trk_min_eye      (cfg_trk_min_eye[cs*EYE_W+:EYE_W]),
           .cfg_trk_acq_shift    (cfg_trk_acq_shift[cs*TRK_ACQ_SHIFT_W+:TRK_ACQ_SHIFT_W]),
           .cfg_trk_acq_len      (cfg_trk_acq_len[cs*TRK_ACQ_LEN_W+:TRK_ACQ_LEN_W]),

@@ -7,6 +7,8 @@ module els_trk_cs (
     cfg_trk_auto,
     cfg_trk_period,
     cfg_trk_starve,
+    cfg_trk_acq_starve,
+    cfg_trk_sleep_cap,
     cfg_trk_min_eye,
     cfg_trk_acq_shift,
     cfg_trk_acq_len,
@@ -107,6 +109,7 @@ module els_trk_cs (
   localparam integer SPLIT_W = SUM_W / 2;  // low part of a carry-select sum, as wide as the high
   localparam integer DRIFT_SUM_W = DRIFT_W + 4;
   localparam integer OFFSET_W = 16;
+  localparam integer SLEEP_SUM_W = TRK_SLEEP_CAP_W + TRK_LOOP_FRAC + 1;
   localparam signed [MIX_W-1:0] HALF_TAP = 1 <<< (PRED_FRAC - 1);
   localparam signed [REF_W-1:0] REF_TAP = 1 <<< PRED_FRAC;
   localparam signed [SUM_W-1:0] LOOP_TAP = 1 <<< TRK_LOOP_FRAC;
@@ -126,6 +129,8 @@ module els_trk_cs (
   input wire cfg_trk_auto;
   input wire [TRK_PERIOD_W-1:0] cfg_trk_period;
   input wire [TRK_STARVE_W-1:0] cfg_trk_starve;
+  input wire [TRK_ACQ_STARVE_W-1:0] cfg_trk_acq_starve;
+  input wire [TRK_SLEEP_CAP_W-1:0] cfg_trk_sleep_cap;
   input wire [EYE_W-1:0] cfg_trk_min_eye;
   input wire [TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
   input wire [TRK_ACQ_LEN_W-1:0] cfg_trk_acq_len;
@@ -256,12 +261,12 @@ module els_trk_cs (
   wire [TRK_WIDTH_W-1:0] lp_width;
   wire lp_busy;
   wire lp_done;
-  wire lp_eye_check;
   wire lp_eye_small;
   wire lp_acquiring;
   wire lp_acq_start;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only
+  wire lp_acq_up;
   wire lp_window;
   wire lp_window_end;
   wire lp_rate_step;
@@ -523,9 +528,29 @@ module els_trk_cs (
     end
   end
 
+  // SLEEP CAP
+  // While the CS is blocked, |V| is summed over the cycles V runs into F, and
+  // V stops once the sum reaches SLEEP_CAP taps. The sum is 0 outside a block.
+  reg [SLEEP_SUM_W-1:0] dt_sleep_sum_q;
+  wire dt_sleep_full = pm_block &
+      (dt_sleep_sum_q[SLEEP_SUM_W-1:TRK_LOOP_FRAC] >= {1'b0, cfg_trk_sleep_cap});
+  wire [SLEEP_SUM_W-1:0] dt_rate_size = {
+    {(SLEEP_SUM_W - TRK_RATE_W) {1'b0}}, lp_rate ^ {TRK_RATE_W{lp_rate[TRK_RATE_W-1]}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_sleep_sum_q <= {SLEEP_SUM_W{1'b0}};
+    end else if (!pm_block) begin
+      dt_sleep_sum_q <= {SLEEP_SUM_W{1'b0}};
+    end else if (dt_accrue && !dt_sleep_full) begin
+      dt_sleep_sum_q <= dt_sleep_sum_q + dt_rate_size + lp_rate[TRK_RATE_W-1];
+    end
+  end
+
   // LOOP OFFSET
-  // V runs into F every cycle while the codes are VALID and TRACKED, and at
-  // most one other change of F comes with it.
+  // V runs into F every cycle while the codes are VALID and TRACKED, outside
+  // the sleep cap, and at most one other change of F comes with it.
   wire signed [SUM_W-1:0] dt_rate_ext = $signed(
       {{(SUM_W - TRK_RATE_W) {lp_rate[TRK_RATE_W-1]}}, lp_rate}
   );
@@ -639,7 +664,7 @@ module els_trk_cs (
   wire [SUM_W-1:0] dt_offset_ext = {
     {(SUM_W - TRK_LOOP_W) {dt_offset_q[TRK_LOOP_W-1]}}, dt_offset_q
   };
-  wire [SUM_W-1:0] dt_accrual = dt_accrue ? dt_rate_ext : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] dt_accrual = (dt_accrue & ~dt_sleep_full) ? dt_rate_ext : {SUM_W{1'b0}};
   reg [SUM_W-1:0] dt_early_term;
 
   // The picks leave out the reload terms of the action decode: a set load or
@@ -736,7 +761,7 @@ module els_trk_cs (
   end
 
   // APPLY REQUESTS AND EYE ERRORS
-  wire dt_new_err = lp_eye_check & lp_eye_small & ~dt_err_state_q;
+  wire dt_new_err = lp_done & lp_eye_small & ~dt_err_state_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -755,7 +780,7 @@ module els_trk_cs (
       end
       if (dt_do_set) begin
         dt_err_state_q <= 1'b0;
-      end else if (lp_eye_check) begin
+      end else if (lp_done) begin
         dt_err_state_q <= lp_eye_small;
       end
     end
@@ -805,10 +830,10 @@ module els_trk_cs (
       .lp_kref_ok       (cs_kref_ok),
       .lp_busy          (lp_busy),
       .lp_done          (lp_done),
-      .lp_eye_check     (lp_eye_check),
       .lp_eye_small     (lp_eye_small),
       .lp_acquiring     (lp_acquiring),
       .lp_acq_start     (lp_acq_start),
+      .lp_acq_up        (lp_acq_up),
       .lp_window        (lp_window),
       .lp_window_end    (lp_window_end),
       .lp_rate_step     (lp_rate_step),
@@ -903,13 +928,14 @@ module els_trk_cs (
   reg [TRK_STARVE_W-1:0] dt_wait_q;
   reg dt_due_q;
   reg dt_side_q;
-  wire dt_acquiring = lp_acquiring;
+  wire [TRK_STARVE_W-1:0] dt_starve_limit = lp_acquiring ?
+      {{(TRK_STARVE_W - TRK_ACQ_STARVE_W) {1'b0}}, cfg_trk_acq_starve} : cfg_trk_starve;
   wire dt_grid_restart = dt_do_set | lp_acq_start;
   wire [TRK_PERIOD_W-1:0] dt_acq_period = cfg_trk_period >> cfg_trk_acq_shift;
-  wire [TRK_PERIOD_W-1:0] dt_period = dt_acquiring ? dt_acq_period_q : cfg_trk_period;
+  wire [TRK_PERIOD_W-1:0] dt_period = lp_acquiring ? dt_acq_period_q : cfg_trk_period;
   wire dt_grid_run = cfg_en & dt_valid_q & dt_tracked_q & cfg_trk_en &
       (cfg_trk_period != {TRK_PERIOD_W{1'b0}});
-  wire dt_tracking = dt_grid_run & ~pm_block;
+  wire dt_tracking = dt_grid_run & ~pm_block & (&cs_kref_ok);  // no probes without both references
   wire dt_period_end = (dt_period_count_q == {TRK_PERIOD_W{1'b0}});
   // A count left from a longer period restarts the grid at the new one
   wire dt_period_cut = (dt_period_count_q >= dt_period);
@@ -973,7 +999,7 @@ module els_trk_cs (
       dt_count_probe_q <= probe_issue;
       dt_count_fail_q <= dt_own_result & (res_bad | res_saturated);
       dt_count_starve_q <= probe_issue & probe_starved;
-      dt_starved_q <= dt_due_q & ~probe_take & (dt_wait_q >= cfg_trk_starve);
+      dt_starved_q <= dt_due_q & ~probe_take & (dt_wait_q >= dt_starve_limit);
       if (dt_count_probe_q) begin
         dt_probes_q <= dt_probes_q + 1'b1;
       end

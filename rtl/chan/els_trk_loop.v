@@ -42,10 +42,10 @@ module els_trk_loop (
     lp_kref_ok,
     lp_busy,
     lp_done,
-    lp_eye_check,
     lp_eye_small,
     lp_acquiring,
     lp_acq_start,
+    lp_acq_up,
     lp_window,
     lp_window_end,
     lp_rate_step,
@@ -61,8 +61,6 @@ module els_trk_loop (
   localparam integer RATE_SUM_W = EDGE_FX_W + 1;
   localparam integer WIDTH_SUM_W = EDGE_FX_W + 1;
   localparam integer SHIFT_W = 6;
-  localparam integer REF_AVG_LOG = 2;  // a formed reference averages 2^REF_AVG_LOG readings
-  localparam integer REF_SUM_W = EDGE_FX_W + REF_AVG_LOG;
   localparam integer ACQ_SUM_W = 32;
   localparam integer WINDOW_W = 32;
   localparam integer THRESH_FX_W = TRK_ACQ_THRESH_W + EDGE_FRAC - 4;
@@ -78,8 +76,6 @@ module els_trk_loop (
   localparam [SHIFT_W-1:0] SHIFT_TOP = SHIFT_TOP_I[SHIFT_W-1:0];
   localparam signed [CENTRE_W-1:0] ROUND_HALF = 1 <<< (EDGE_FRAC - 1);
   localparam [EYE_W-1:0] CODE_MAX = {EYE_W{1'b1}};
-  localparam [EYE_W-1:0] PROBE_GUARD = 8'd2;  // taps outside TRK_CODES until the side's reference is taken
-  localparam [REF_AVG_LOG-1:0] REF_LAST = {REF_AVG_LOG{1'b1}};
   localparam [WINDOW_W-1:0] WINDOW_ONES = {WINDOW_W{1'b1}};
 
   // UPDATE STEPS
@@ -145,11 +141,11 @@ module els_trk_loop (
   output wire [EDGE_FX_W-1:0] lp_kref_l;
   output wire [1:0] lp_kref_ok;
   output wire lp_busy;
-  output wire lp_done;
-  output wire lp_eye_check;
+  output wire lp_done;  // the reading's work ends and its W is checked
   output wire lp_eye_small;
   output wire lp_acquiring;
   output wire lp_acq_start;  // an acquisition started by a persistent error
+  output wire lp_acq_up;  // sign of the run that started it, 1 for errors above +THRESH
   output wire lp_window;  // the rate window is open
   output wire lp_window_end;  // V takes the window's sum
   output wire lp_rate_step;  // V takes a tracking reading
@@ -255,22 +251,16 @@ module els_trk_loop (
   end
 
   // PROBE CODES
-  // A side probes at E + K or L + K once its reference is taken, and a guard
-  // of two taps outside TRK_CODES while it forms one.
   wire [EYE_W-1:0] dt_early_code = edge_code(dt_early_round_q);
   wire [EYE_W-1:0] dt_late_code = edge_code(dt_late_round_q);
-  wire [EYE_W-1:0] dt_early_guard = (dt_early_code < PROBE_GUARD) ? {EYE_W{1'b0}} :
-      dt_early_code - PROBE_GUARD;
-  wire [EYE_W-1:0] dt_late_guard = (dt_late_code > CODE_MAX - PROBE_GUARD) ? CODE_MAX :
-      dt_late_code + PROBE_GUARD;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_early_probe_q <= {EYE_W{1'b0}};
       dt_late_probe_q  <= {EYE_W{1'b0}};
     end else begin
-      dt_early_probe_q <= dt_kref_ok_q[0] ? edge_code(dt_early_ref_round_q) : dt_early_guard;
-      dt_late_probe_q  <= dt_kref_ok_q[1] ? edge_code(dt_late_ref_round_q) : dt_late_guard;
+      dt_early_probe_q <= edge_code(dt_early_ref_round_q);
+      dt_late_probe_q  <= edge_code(dt_late_ref_round_q);
     end
   end
 
@@ -287,15 +277,13 @@ module els_trk_loop (
   reg signed [TRK_LOOP_W-1:0] dt_pos_step_q;
   reg signed [EDGE_FX_W-1:0] dt_rate_step_q;
   reg signed [EDGE_FX_W-1:0] dt_width_step_q;
-  reg dt_over_up_q;  // |e| above THRESH, by sign
-  reg dt_over_down_q;
+  reg signed [EDGE_FX_W-1:0] dt_mean_q;  // run value m of the reading
   reg signed [RATE_SUM_W-1:0] dt_rate_sum_q;
   reg signed [WIDTH_SUM_W-1:0] dt_width_sum_q;
 
   reg dt_acquiring_q;
   reg dt_window_q;
 
-  wire dt_ref_taken = dt_side_q ? dt_kref_ok_q[1] : dt_kref_ok_q[0];
   wire signed [EDGE_FX_W-1:0] dt_kref = dt_side_q ? dt_kref_l_q : dt_kref_e_q;
   wire [EDGE_FX_W-1:0] dt_early_fx = edge_fx(dt_early_q);
   wire [EDGE_FX_W-1:0] dt_late_fx = edge_fx(dt_late_q);
@@ -310,9 +298,6 @@ module els_trk_loop (
   // Only the low bits of a held value are kept
   wire [SAT_W-1:0] dt_error_held = sat_fit(
       {{(SAT_W - DIFF_W) {dt_error_wide[DIFF_W-1]}}, dt_error_wide}, EDGE_FX_W
-  );
-  wire [SAT_W-1:0] dt_diff_held = sat_fit(
-      {{(SAT_W - DIFF_W) {dt_diff_q[DIFF_W-1]}}, dt_diff_q}, EDGE_FX_W
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -350,6 +335,11 @@ module els_trk_loop (
       {dt_error_q, {(TRK_LOOP_W - EDGE_FX_W) {1'b0}}}
   );
 
+  // The run takes the mean with the other side's latest error, so the references' offset cancels
+  reg [2*EDGE_FX_W-1:0] dt_last_q;  // latest error of each side, the late one above
+  reg [1:0] dt_last_ok_q;
+  wire signed [EDGE_FX_W-1:0] dt_other = dt_last_q[!dt_side_q*EDGE_FX_W+:EDGE_FX_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_upd_q <= UPD_IDLE;
@@ -362,8 +352,7 @@ module els_trk_loop (
       dt_pos_step_q <= {TRK_LOOP_W{1'b0}};
       dt_rate_step_q <= {EDGE_FX_W{1'b0}};
       dt_width_step_q <= {EDGE_FX_W{1'b0}};
-      dt_over_up_q <= 1'b0;
-      dt_over_down_q <= 1'b0;
+      dt_mean_q <= {EDGE_FX_W{1'b0}};
       dt_rate_sum_q <= {RATE_SUM_W{1'b0}};
       dt_width_sum_q <= {WIDTH_SUM_W{1'b0}};
     end else if (dt_drop) begin
@@ -386,7 +375,7 @@ module els_trk_loop (
           dt_rate_amount_q <= (dt_rate_total > SHIFT_TOP) ? SHIFT_TOP : dt_rate_total;
         end
         UPD_ERROR: begin
-          dt_upd_q   <= dt_ref_taken ? UPD_SHIFT : UPD_IDLE;
+          dt_upd_q   <= UPD_SHIFT;
           dt_error_q <= dt_error_held[EDGE_FX_W-1:0];
         end
         UPD_SHIFT: begin
@@ -394,8 +383,10 @@ module els_trk_loop (
           dt_pos_step_q <= dt_error_loop >>> dt_pos_amount;
           dt_rate_step_q <= dt_error_q >>> dt_rate_amount_q;
           dt_width_step_q <= dt_error_q >>> cfg_width_shift;
-          dt_over_up_q <= (dt_error_q > dt_thresh_fx);
-          dt_over_down_q <= (dt_error_q < -dt_thresh_fx);
+          // floor((e + e_other) / 2) without a wider sum
+          dt_mean_q <= dt_last_ok_q[!dt_side_q] ? (dt_error_q >>> 1) + (dt_other >>> 1) + $signed(
+              {{(EDGE_FX_W - 1) {1'b0}}, dt_error_q[0] & dt_other[0]}
+          ) : dt_error_q;
         end
         UPD_ADD: begin
           if (!hold) begin
@@ -415,22 +406,7 @@ module els_trk_loop (
     end
   end
 
-  // REFERENCES
-  // A side without a reference sums its first readings and takes their
-  // average. The last one is added in the cycle that takes the reference.
-  reg signed [REF_SUM_W-1:0] dt_ref_sum_e_q;
-  reg signed [REF_SUM_W-1:0] dt_ref_sum_l_q;
-  reg [REF_AVG_LOG-1:0] dt_ref_count_e_q;
-  reg [REF_AVG_LOG-1:0] dt_ref_count_l_q;
-
-  wire dt_form_ref = (dt_upd_q == UPD_ERROR) & ~dt_ref_taken & ~reload;
-  wire dt_form_e = dt_form_ref & ~dt_side_q;
-  wire dt_form_l = dt_form_ref & dt_side_q;
-  wire signed [REF_SUM_W-1:0] dt_ref_reading = $signed(
-      {{REF_AVG_LOG{dt_diff_held[EDGE_FX_W-1]}}, dt_diff_held[EDGE_FX_W-1:0]}
-  );
-  wire signed [REF_SUM_W-1:0] dt_ref_total_e = dt_ref_sum_e_q + dt_ref_reading;
-  wire signed [REF_SUM_W-1:0] dt_ref_total_l = dt_ref_sum_l_q + dt_ref_reading;
+  // REFERENCES AND LATEST ERRORS
   wire signed [EDGE_FX_W-1:0] dt_ld_kref_e_ext = $signed(
       {{(EDGE_FX_W - KREF_W) {ld_kref_e[KREF_W-1]}}, ld_kref_e}
   );
@@ -444,35 +420,16 @@ module els_trk_loop (
       dt_kref_e_q <= {EDGE_FX_W{1'b0}};
       dt_kref_l_q <= {EDGE_FX_W{1'b0}};
       dt_kref_ok_q <= 2'b00;
-      dt_ref_sum_e_q <= {REF_SUM_W{1'b0}};
-      dt_ref_sum_l_q <= {REF_SUM_W{1'b0}};
-      dt_ref_count_e_q <= {REF_AVG_LOG{1'b0}};
-      dt_ref_count_l_q <= {REF_AVG_LOG{1'b0}};
+      dt_last_q <= {(2 * EDGE_FX_W) {1'b0}};
+      dt_last_ok_q <= 2'b00;
     end else if (ld_set || fw_we) begin
-      dt_kref_e_q <= dt_ld_refs ? dt_ld_kref_e_ext : {EDGE_FX_W{1'b0}};
-      dt_kref_l_q <= dt_ld_refs ? dt_ld_kref_l_ext : {EDGE_FX_W{1'b0}};
+      dt_kref_e_q  <= dt_ld_refs ? dt_ld_kref_e_ext : {EDGE_FX_W{1'b0}};
+      dt_kref_l_q  <= dt_ld_refs ? dt_ld_kref_l_ext : {EDGE_FX_W{1'b0}};
       dt_kref_ok_q <= {dt_ld_refs, dt_ld_refs};
-      dt_ref_sum_e_q <= {REF_SUM_W{1'b0}};
-      dt_ref_sum_l_q <= {REF_SUM_W{1'b0}};
-      dt_ref_count_e_q <= {REF_AVG_LOG{1'b0}};
-      dt_ref_count_l_q <= {REF_AVG_LOG{1'b0}};
-    end else begin
-      if (dt_form_e) begin
-        dt_ref_sum_e_q   <= dt_ref_total_e;
-        dt_ref_count_e_q <= dt_ref_count_e_q + 1'b1;
-        if (dt_ref_count_e_q == REF_LAST) begin
-          dt_kref_ok_q[0] <= 1'b1;
-          dt_kref_e_q <= dt_ref_total_e[REF_SUM_W-1:REF_AVG_LOG];
-        end
-      end
-      if (dt_form_l) begin
-        dt_ref_sum_l_q   <= dt_ref_total_l;
-        dt_ref_count_l_q <= dt_ref_count_l_q + 1'b1;
-        if (dt_ref_count_l_q == REF_LAST) begin
-          dt_kref_ok_q[1] <= 1'b1;
-          dt_kref_l_q <= dt_ref_total_l[REF_SUM_W-1:REF_AVG_LOG];
-        end
-      end
+      dt_last_ok_q <= 2'b00;
+    end else if (dt_add_go && !reload) begin
+      dt_last_q[dt_side_q*EDGE_FX_W+:EDGE_FX_W] <= dt_error_q;
+      dt_last_ok_q[dt_side_q] <= 1'b1;
     end
   end
 
@@ -491,8 +448,10 @@ module els_trk_loop (
   reg dt_window_add_q;
   reg dt_window_shut_q;  // the window of this acquisition has closed
 
-  wire dt_run_over = dt_over_up_q | dt_over_down_q;
-  wire dt_run_same = (dt_run_q != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_up_q == dt_over_up_q);
+  wire dt_over_up = (dt_mean_q > dt_thresh_fx);  // |m| above THRESH, by sign
+  wire dt_over_down = (dt_mean_q < -dt_thresh_fx);
+  wire dt_run_over = dt_over_up | dt_over_down;
+  wire dt_run_same = (dt_run_q != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_up_q == dt_over_up);
   wire [TRK_ACQ_RUN_W-1:0] dt_run_next = !dt_run_over ? {TRK_ACQ_RUN_W{1'b0}} :
       dt_run_same ? dt_run_q + 1'b1 : {{(TRK_ACQ_RUN_W - 1) {1'b0}}, 1'b1};
   wire dt_run_full = (cfg_acq_run != {TRK_ACQ_RUN_W{1'b0}}) & (dt_run_next >= cfg_acq_run);
@@ -546,7 +505,7 @@ module els_trk_loop (
         dt_start_q <= 1'b0;
       end else if (dt_run_step) begin
         dt_run_q <= dt_run_full ? {TRK_ACQ_RUN_W{1'b0}} : dt_run_next;
-        dt_run_up_q <= dt_over_up_q;
+        dt_run_up_q <= dt_over_up;
         dt_start_q <= dt_run_full;
       end else if (dt_drop) begin
         dt_start_q <= 1'b0;
@@ -586,6 +545,9 @@ module els_trk_loop (
   // RATE AND WIDTH
   wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~dt_drop;
   wire dt_rate_take = dt_settle & ~dt_acq_q;
+  // A run against the sign of V clears V as the acquisition starts
+  wire dt_reversal = dt_persist_start & (dt_run_up_q ? dt_rate_q[TRK_RATE_W-1] :
+      ~dt_rate_q[TRK_RATE_W-1] & (|dt_rate_q));
   wire signed [ACQ_SUM_W:0] dt_window_sum = $signed(
       {{(ACQ_SUM_W + 1 - TRK_RATE_W) {dt_rate_q[TRK_RATE_W-1]}}, dt_rate_q}
   ) + $signed(
@@ -597,7 +559,7 @@ module els_trk_loop (
       dt_rate_q  <= {TRK_RATE_W{1'b0}};
       dt_width_q <= {TRK_WIDTH_W{1'b0}};
     end else begin
-      if (fw_we) begin
+      if (fw_we || dt_reversal) begin
         dt_rate_q <= {TRK_RATE_W{1'b0}};
       end else if (dt_window_add_q) begin
         if (dt_window_sum > WINDOW_RATE_MAX) begin
@@ -646,11 +608,11 @@ module els_trk_loop (
   assign lp_kref_l = dt_kref_l_q;
   assign lp_kref_ok = dt_kref_ok_q;
   assign lp_busy = (dt_upd_q != UPD_IDLE);
-  assign lp_done = ((dt_upd_q == UPD_CHECK) | dt_form_ref) & ~dt_drop;
-  assign lp_eye_check = (dt_upd_q == UPD_CHECK) & ~dt_drop;
+  assign lp_done = (dt_upd_q == UPD_CHECK) & ~dt_drop;
   assign lp_eye_small = (dt_width_q[EDGE_FRAC+:EYE_W] < cfg_min_eye);
   assign lp_acquiring = dt_acquiring_q;
   assign lp_acq_start = dt_persist_start;
+  assign lp_acq_up = dt_run_up_q;
   assign lp_window = dt_window_q;
   assign lp_window_end = dt_window_add_q;
   assign lp_rate_step = dt_rate_take;

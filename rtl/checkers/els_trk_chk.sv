@@ -19,6 +19,7 @@ module els_trk_chk (
     dt_op_deskew,
     dt_res_valid,
     dt_deskew,
+    dt_kref_ok,
     dt_valid,
     dt_tracked,
     dt_err,
@@ -26,6 +27,9 @@ module els_trk_chk (
     dt_take,
     dt_probe_pick,
     dt_cs_starved,
+    dt_cs_due,
+    dt_cs_busy,
+    dt_probe_free,
     dt_res_wait_q,
     dt_res_stale_q,
     dt_reload_cs,
@@ -56,6 +60,7 @@ module els_trk_chk (
   input logic [DESKEW_BUS_W-1:0] dt_op_deskew;
   input logic dt_res_valid;
   input logic [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
+  input logic [CS_PER_CH*2-1:0] dt_kref_ok;
   input logic [CS_PER_CH-1:0] dt_valid;
   input logic [CS_PER_CH-1:0] dt_tracked;
   input logic [CS_PER_CH-1:0] dt_err;
@@ -63,6 +68,9 @@ module els_trk_chk (
   input logic dt_take;
   input logic dt_probe_pick;
   input logic [CS_PER_CH-1:0] dt_cs_starved;
+  input logic [CS_PER_CH-1:0] dt_cs_due;
+  input logic [CS_PER_CH-1:0] dt_cs_busy;
+  input logic dt_probe_free;
   input logic dt_res_wait_q;
   input logic dt_res_stale_q;
   input logic [CS_PER_CH-1:0] dt_reload_cs;
@@ -78,7 +86,7 @@ module els_trk_chk (
   wire [TRK_PERIOD_W-1:0] pick_period = cfg_trk_period[dt_probe_pick*TRK_PERIOD_W+:TRK_PERIOD_W];
   wire pick_tracking = cfg_en[dt_probe_pick] && dt_valid[dt_probe_pick] &&
       dt_tracked[dt_probe_pick] && cfg_trk_en[dt_probe_pick] && !pm_block[dt_probe_pick] &&
-      pick_period != '0;
+      pick_period != '0 && dt_kref_ok[dt_probe_pick*2+:2] == 2'b11;
 
   // PROBE OP
   // A request falls without ready only when the power manager blocks its CS or its tracking stops
@@ -103,6 +111,11 @@ module els_trk_chk (
   assert property (dt_take |-> ch_idle_slot || dt_cs_starved[dt_probe_pick]);
   a_probe_tracking :
   assert property (dt_take |-> pick_tracking);
+  // A starved due probe goes to the arbiter in the first cycle the probe path
+  // is free and its CS has no reading in work. The arbiter's wait for the
+  // allowance and the burst boundary follows, outside this unit.
+  a_starved_offered :
+  assert property (dt_probe_free && (dt_cs_due & dt_cs_starved & ~dt_cs_busy) != '0 |-> dt_take);
   a_stale_at_take :
   assert property (dt_take && dt_reload_cs[dt_probe_pick] |=> dt_res_stale_q);
 

@@ -5,6 +5,9 @@ module els_trk_cs_chk (
     cfg_en,
     cfg_trk_en,
     cfg_trk_period,
+    cfg_trk_starve,
+    cfg_trk_acq_starve,
+    cfg_trk_sleep_cap,
     cfg_trk_acq_shift,
     cfg_trk_acq_len,
     cfg_trk_acq_run,
@@ -21,6 +24,7 @@ module els_trk_cs_chk (
     boundary,
     idle_slot,
     res_any,
+    probe_take,
     probe_issue,
     probe_starved,
     res_done,
@@ -28,6 +32,7 @@ module els_trk_cs_chk (
     res_bad,
     res_saturated,
     cs_due,
+    cs_starved,
     cs_pending,
     cs_drift,
     cs_offset,
@@ -49,9 +54,10 @@ module els_trk_cs_chk (
     lp_width,
     lp_add_valid,
     lp_done,
-    lp_eye_check,
     lp_acquiring,
     lp_acq_start,
+    lp_acq_up,
+    cs_kref_ok,
     lp_window,
     lp_window_end,
     lp_rate_step,
@@ -88,6 +94,9 @@ module els_trk_cs_chk (
   input logic cfg_en;
   input logic cfg_trk_en;
   input logic [TRK_PERIOD_W-1:0] cfg_trk_period;
+  input logic [TRK_STARVE_W-1:0] cfg_trk_starve;
+  input logic [TRK_ACQ_STARVE_W-1:0] cfg_trk_acq_starve;
+  input logic [TRK_SLEEP_CAP_W-1:0] cfg_trk_sleep_cap;
   input logic [TRK_ACQ_SHIFT_W-1:0] cfg_trk_acq_shift;
   input logic [TRK_ACQ_LEN_W-1:0] cfg_trk_acq_len;
   input logic [TRK_ACQ_RUN_W-1:0] cfg_trk_acq_run;
@@ -104,6 +113,7 @@ module els_trk_cs_chk (
   input logic boundary;
   input logic idle_slot;
   input logic res_any;
+  input logic probe_take;
   input logic probe_issue;
   input logic probe_starved;
   input logic res_done;
@@ -111,6 +121,7 @@ module els_trk_cs_chk (
   input logic res_bad;
   input logic res_saturated;
   input logic cs_due;
+  input logic cs_starved;
   input logic [PRED_W-1:0] cs_pending;
   input logic [DRIFT_W-1:0] cs_drift;
   input logic [15:0] cs_offset;
@@ -132,9 +143,10 @@ module els_trk_cs_chk (
   input logic [TRK_WIDTH_W-1:0] lp_width;
   input logic lp_add_valid;
   input logic lp_done;
-  input logic lp_eye_check;
   input logic lp_acquiring;
   input logic lp_acq_start;
+  input logic lp_acq_up;
+  input logic [1:0] cs_kref_ok;
   input logic lp_window;
   input logic lp_window_end;
   input logic lp_rate_step;
@@ -196,7 +208,35 @@ module els_trk_cs_chk (
       longint'(offset);
   wire offset_clear = (longint'(offset) + longint'(rate) + 2 * LOOP_ONE < LOOP_TOP) &&
       (longint'(offset) + longint'(rate) - 2 * LOOP_ONE > -LOOP_TOP);
-  wire signed [63:0] accrual = dt_accrue ? longint'(rate) : 0;
+
+  // SLEEP CAP
+  // An own sum of |V| over the blocked cycles in which V ran into F, with the
+  // signed sum of what V added and the size of its latest add, all restarted
+  // when the block begins. V stops once the first sum reaches the cap.
+  longint sleep_size_q;
+  longint sleep_added_q;
+  longint sleep_last_q;
+  wire signed [63:0] sleep_cap = longint'(cfg_trk_sleep_cap) << TRK_LOOP_FRAC;
+  wire signed [63:0] rate_size = (rate < 0) ? -longint'(rate) : longint'(rate);
+  wire sleep_stop = pm_block && sleep_size_q >= sleep_cap;
+  wire signed [63:0] accrual = (dt_accrue && !sleep_stop) ? longint'(rate) : 0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !pm_block) begin
+      sleep_size_q <= 0;
+      sleep_added_q <= 0;
+      sleep_last_q <= 0;
+    end else if (dt_accrue && !sleep_stop) begin
+      sleep_size_q <= sleep_size_q + rate_size;
+      sleep_added_q <= sleep_added_q + longint'(rate);
+      sleep_last_q <= rate_size;
+    end
+  end
+
+  // What V carries into F during a block passes the cap by one add at most
+  a_sleep_cap :
+  assert property (sleep_added_q <= sleep_cap + sleep_last_q && -sleep_added_q <= sleep_cap + sleep_last_q);
+  c_sleep_capped :
+  cover property (sleep_stop && dt_accrue && rate != 0);
 
   function automatic int drift_add(logic [DRIFT_W-1:0] drift, int add);
     int sum = int'($signed(drift)) + add;
@@ -291,7 +331,8 @@ module els_trk_cs_chk (
   a_width_range :
   assert property (int'(lp_width) <= WIDTH_TOP);
   a_rate_sources :
-  assert property (disable iff (span_off) !lp_window_end && !lp_rate_step && !dt_do_fw |=> $stable(lp_rate));
+  assert property (disable iff (span_off) !lp_window_end && !lp_rate_step && !dt_do_fw && !lp_acq_start |=>
+                   $stable(lp_rate));
   a_rate_step_tracking :
   assert property (lp_rate_step |-> !reading_acq_q);
   a_rate_one_source :
@@ -316,7 +357,7 @@ module els_trk_cs_chk (
   // A reading whose F step is made finishes, unless a set load or firmware write replaces the state
   a_reading_finishes :
   assert property (disable iff (span_off) lp_add_valid ##1 !(dt_do_set || dt_do_fw) |=>
-                   lp_eye_check || dt_do_set || dt_do_fw);
+                   lp_done || dt_do_set || dt_do_fw);
   a_verify_keeps_strobe :
   assert property (disable iff (span_off) dt_do_shift |=> $stable(dt_strobe_q) && $stable(cs_drift));
 
@@ -361,6 +402,14 @@ module els_trk_cs_chk (
   assert property (disable iff (span_off) dt_do_set || dt_do_fw |=> lp_acquiring && cs_acq);
   a_acq_persistent_run :
   assert property (lp_acq_start |-> cfg_trk_acq_run != '0);
+  // A persistent error against the sign of V clears V as its acquisition starts
+  wire rate_against = lp_acq_up ? (rate < 0) : (rate > 0);
+  a_reversal_clears_rate :
+  assert property (disable iff (span_off) lp_acq_start && rate_against |=> lp_rate == '0);
+  a_start_keeps_rate :
+  assert property (disable iff (span_off) lp_acq_start && !rate_against && !lp_window_end |=> $stable(lp_rate));
+  c_reversal :
+  cover property (lp_acq_start && rate_against);
   logic window_full_before_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) window_full_before_q <= 1'b0;
@@ -416,9 +465,29 @@ module els_trk_cs_chk (
 
   // PROBES
   wire tracking = cfg_en && dt_valid_q && dt_tracked_q && cfg_trk_en && !pm_block &&
-      cfg_trk_period != '0;
+      cfg_trk_period != '0 && cs_kref_ok == 2'b11;
   a_due_tracking :
   assert property (cs_due |-> tracking);
+
+  // STARVATION
+  // The time in force is ACQ_STARVE while the CS acquires and STARVE
+  // otherwise. A due probe that has waited that long from its due point is
+  // offered as starved from the next cycle, and only then.
+  int wait_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_q <= 0;
+    else if (!dt_due_q || probe_take) wait_q <= 0;
+    else wait_q <= wait_q + 1;
+  end
+  wire [TRK_STARVE_W-1:0] starve_limit = lp_acquiring ? TRK_STARVE_W'(cfg_trk_acq_starve) : cfg_trk_starve;
+  wire starve_due = dt_due_q && !probe_take && wait_q >= int'(starve_limit);
+
+  a_starved_in_time :
+  assert property (disable iff (span_off) starve_due |=> cs_starved);
+  a_starved_by_rule :
+  assert property (disable iff (span_off) ##1 cs_starved |-> $past(starve_due));
+  c_acq_starved :
+  cover property (cs_starved && cs_due && lp_acquiring);
 
   // GRID MODEL
   // An own count of the due grid: restarted at the acquisition period by a
@@ -450,7 +519,8 @@ module els_trk_cs_chk (
   end
 
   a_due_at_expiry :
-  assert property (disable iff (span_off) grid_on && !pm_block && grid_expiry && !dt_do_set |=> dt_due_q);
+  assert property (disable iff (span_off) grid_on && !pm_block && cs_kref_ok == 2'b11 && grid_expiry &&
+                   !dt_do_set |=> dt_due_q);
   a_due_only_at_expiry :
   assert property (disable iff (span_off) !$past(dt_due_q) && dt_due_q |-> $past(grid_expiry));
   a_grid_free_running :
@@ -468,15 +538,15 @@ module els_trk_cs_chk (
       eye_small_seen_q <= 1'b0;
     end else if (dt_do_set) begin
       eye_small_seen_q <= 1'b0;
-    end else if (lp_eye_check) begin
+    end else if (lp_done) begin
       eye_small_seen_q <= eye_below;
     end
   end
 
   a_trk_err_min_eye :
-  assert property (disable iff (span_off) lp_eye_check && eye_below && !eye_small_seen_q |=> dt_err_q);
+  assert property (disable iff (span_off) lp_done && eye_below && !eye_small_seen_q |=> dt_err_q);
   a_trk_err_from_update :
-  assert property (disable iff (span_off) dt_err_q |-> $past(lp_eye_check && eye_below && !eye_small_seen_q));
+  assert property (disable iff (span_off) dt_err_q |-> $past(lp_done && eye_below && !eye_small_seen_q));
 
   // EVENT COUNTERS
   // Each counter steps by one two cycles after its event, and only then. The
