@@ -529,22 +529,29 @@ module els_trk_cs (
   end
 
   // SLEEP CAP
-  // While the CS is blocked, |V| is summed over the cycles V runs into F, and
-  // V stops once the sum reaches SLEEP_CAP taps. The sum is 0 outside a block.
+  // V stops once |V|, summed over the blocked cycles that added it, reaches SLEEP_CAP taps.
+  // The block and the compare are registered to keep the power manager and the registers
+  // off the path into F, so a block is seen one cycle late.
+  reg dt_block_q;
+  reg dt_sleep_full_q;
   reg [SLEEP_SUM_W-1:0] dt_sleep_sum_q;
-  wire dt_sleep_full = pm_block &
-      (dt_sleep_sum_q[SLEEP_SUM_W-1:TRK_LOOP_FRAC] >= {1'b0, cfg_trk_sleep_cap});
   wire [SLEEP_SUM_W-1:0] dt_rate_size = {
     {(SLEEP_SUM_W - TRK_RATE_W) {1'b0}}, lp_rate ^ {TRK_RATE_W{lp_rate[TRK_RATE_W-1]}}
   };
+  wire [SLEEP_SUM_W-1:0] dt_sleep_next = !dt_block_q ? {SLEEP_SUM_W{1'b0}} :
+      (dt_accrue & ~dt_sleep_full_q) ? dt_sleep_sum_q + dt_rate_size + lp_rate[TRK_RATE_W-1] :
+      dt_sleep_sum_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dt_block_q <= 1'b0;
+      dt_sleep_full_q <= 1'b0;
       dt_sleep_sum_q <= {SLEEP_SUM_W{1'b0}};
-    end else if (!pm_block) begin
-      dt_sleep_sum_q <= {SLEEP_SUM_W{1'b0}};
-    end else if (dt_accrue && !dt_sleep_full) begin
-      dt_sleep_sum_q <= dt_sleep_sum_q + dt_rate_size + lp_rate[TRK_RATE_W-1];
+    end else begin
+      dt_block_q <= pm_block;
+      dt_sleep_full_q <= pm_block &
+          (dt_sleep_next[SLEEP_SUM_W-1:TRK_LOOP_FRAC] >= {1'b0, cfg_trk_sleep_cap});
+      dt_sleep_sum_q <= dt_sleep_next;
     end
   end
 
@@ -664,7 +671,7 @@ module els_trk_cs (
   wire [SUM_W-1:0] dt_offset_ext = {
     {(SUM_W - TRK_LOOP_W) {dt_offset_q[TRK_LOOP_W-1]}}, dt_offset_q
   };
-  wire [SUM_W-1:0] dt_accrual = (dt_accrue & ~dt_sleep_full) ? dt_rate_ext : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] dt_accrual = (dt_accrue & ~dt_sleep_full_q) ? dt_rate_ext : {SUM_W{1'b0}};
   reg [SUM_W-1:0] dt_early_term;
 
   // The picks leave out the reload terms of the action decode: a set load or

@@ -545,9 +545,8 @@ module els_trk_loop (
   // RATE AND WIDTH
   wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~dt_drop;
   wire dt_rate_take = dt_settle & ~dt_acq_q;
-  // A run against the sign of V clears V as the acquisition starts
   wire dt_reversal = dt_persist_start & (dt_run_up_q ? dt_rate_q[TRK_RATE_W-1] :
-      ~dt_rate_q[TRK_RATE_W-1] & (|dt_rate_q));
+      ~dt_rate_q[TRK_RATE_W-1] & (|dt_rate_q));  // a run against the sign of V clears V
   wire signed [ACQ_SUM_W:0] dt_window_sum = $signed(
       {{(ACQ_SUM_W + 1 - TRK_RATE_W) {dt_rate_q[TRK_RATE_W-1]}}, dt_rate_q}
   ) + $signed(

@@ -210,31 +210,49 @@ module els_trk_cs_chk (
       (longint'(offset) + longint'(rate) - 2 * LOOP_ONE > -LOOP_TOP);
 
   // SLEEP CAP
-  // An own sum of |V| over the blocked cycles in which V ran into F, with the
-  // signed sum of what V added and the size of its latest add, all restarted
-  // when the block begins. V stops once the first sum reaches the cap.
+  // The tracker sees the block one cycle late. An own sum of |V| over the
+  // blocked cycles in which V ran into F stops V once it reaches the cap of
+  // the cycle before. The signed sum of what V added, the size of its latest
+  // add and the largest cap of the block are kept for the bound.
+  logic block_q;
+  logic [TRK_SLEEP_CAP_W-1:0] cap_before_q;
   longint sleep_size_q;
   longint sleep_added_q;
   longint sleep_last_q;
-  wire signed [63:0] sleep_cap = longint'(cfg_trk_sleep_cap) << TRK_LOOP_FRAC;
+  longint sleep_cap_top_q;
   wire signed [63:0] rate_size = (rate < 0) ? -longint'(rate) : longint'(rate);
-  wire sleep_stop = pm_block && sleep_size_q >= sleep_cap;
+  wire sleep_stop = block_q && sleep_size_q >= (longint'(cap_before_q) << TRK_LOOP_FRAC);
   wire signed [63:0] accrual = (dt_accrue && !sleep_stop) ? longint'(rate) : 0;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n || !pm_block) begin
+    if (!rst_n) begin
+      block_q <= 1'b0;
+      cap_before_q <= '0;
+    end else begin
+      block_q <= pm_block;
+      cap_before_q <= cfg_trk_sleep_cap;
+    end
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !block_q) begin
       sleep_size_q <= 0;
       sleep_added_q <= 0;
       sleep_last_q <= 0;
-    end else if (dt_accrue && !sleep_stop) begin
-      sleep_size_q <= sleep_size_q + rate_size;
-      sleep_added_q <= sleep_added_q + longint'(rate);
-      sleep_last_q <= rate_size;
+      sleep_cap_top_q <= longint'(cfg_trk_sleep_cap) << TRK_LOOP_FRAC;
+    end else begin
+      if (dt_accrue && !sleep_stop) begin
+        sleep_size_q <= sleep_size_q + rate_size;
+        sleep_added_q <= sleep_added_q + longint'(rate);
+        sleep_last_q <= rate_size;
+      end
+      if ((longint'(cfg_trk_sleep_cap) << TRK_LOOP_FRAC) > sleep_cap_top_q)
+        sleep_cap_top_q <= longint'(cfg_trk_sleep_cap) << TRK_LOOP_FRAC;
     end
   end
 
   // What V carries into F during a block passes the cap by one add at most
   a_sleep_cap :
-  assert property (sleep_added_q <= sleep_cap + sleep_last_q && -sleep_added_q <= sleep_cap + sleep_last_q);
+  assert property (sleep_added_q <= sleep_cap_top_q + sleep_last_q &&
+                   -sleep_added_q <= sleep_cap_top_q + sleep_last_q);
   c_sleep_capped :
   cover property (sleep_stop && dt_accrue && rate != 0);
 
