@@ -1,10 +1,12 @@
-// Training engine of one channel: request queue, full training, ratio switch and short verify.
+// Training engine of one channel: request queue, training, ratio switch, verify and measurement.
 module els_train (
     clk,
     rst_n,
     cfg_en,
     cfg_ck_div,
     rg_tr_start,
+    rg_code_we,
+    rg_code_valid,
     dt_retrain_req,
     cm_sw_req,
     cm_sw_cs,
@@ -115,12 +117,14 @@ module els_train (
   localparam [4:0] JB_INVALIDATE = 5'd14;
   localparam [4:0] JB_END = 5'd15;
   localparam [4:0] JB_GAP = 5'd16;
-  localparam [4:0] JB_WINDOW = 5'd17;  // window measurement after the sweeps
+  localparam [4:0] JB_WINDOW = 5'd17;  // window measurement after the sweeps or at the live codes
+  localparam [4:0] JB_MEASURE = 5'd18;  // wait for the tracker to take a firmware write
 
   localparam integer KIND_W = 2;
   localparam [1:0] KIND_TRAIN = 2'd0;
   localparam [1:0] KIND_SWITCH = 2'd1;
   localparam [1:0] KIND_WAKE = 2'd2;
+  localparam [1:0] KIND_MEASURE = 2'd3;  // measurement after a firmware write of the codes
 
   input wire clk;
   input wire rst_n;
@@ -129,6 +133,8 @@ module els_train (
 
   // REQUESTS
   input wire [CS_PER_CH-1:0] rg_tr_start;
+  input wire [CS_PER_CH-1:0] rg_code_we;  // firmware write of the live codes
+  input wire rg_code_valid;  // VALID after that write
   input wire [CS_PER_CH-1:0] dt_retrain_req;
   input wire cm_sw_req;
   input wire cm_sw_cs;
@@ -256,6 +262,11 @@ module els_train (
   reg tr_vf_start_q;
   reg tr_window_start_q;
   reg tr_invalidate_q;
+  reg [CS_PER_CH-1:0] tr_mpend_q;  // measurements after firmware writes
+  reg tr_meas_q;  // the window runs at the live codes
+  reg tr_stale_q;  // firmware wrote the codes of the CS during the job
+  reg [2:0] tr_wait_q;
+  reg [DESKEW_BUS_W-1:0] tr_deskew_q;  // live deskew as the window started
 
   // SELECTED CS
   wire [STROBE_W-1:0] cs_strobe = dt_strobe[tr_cs_q*STROBE_W+:STROBE_W];
@@ -315,7 +326,6 @@ module els_train (
       .vf_late_fx(cs_late_fx),
       .vf_kref_e(cs_kref_e),
       .vf_kref_l(cs_kref_l),
-      .vf_kref_ok(cs_kref_ok),
       .vf_probe_early(cs_probe_early),
       .vf_probe_late(cs_probe_late),
       .tr_op_valid(meas_op_valid),
@@ -353,6 +363,8 @@ module els_train (
   );
 
   // WINDOW MEASUREMENT
+  // At the live codes the zones are placed on TRK_CODES.EARLY and LATE. Each then reaches a tap
+  // further out than inwards, where the edges of the other DQs lie.
   wire tw_op_valid;
   wire [STROBE_W-1:0] tw_op_strobe;
   wire tw_done;
@@ -370,8 +382,8 @@ module els_train (
       .clk           (clk),
       .rst_n         (rst_n),
       .tw_start      (tr_window_start_q),
-      .sw_early      (sw_early),
-      .sw_late       (sw_late),
+      .sw_early      (tr_meas_q ? cs_early : sw_early),
+      .sw_late       (tr_meas_q ? cs_late : sw_late),
       .tw_op_valid   (tw_op_valid),
       .tr_op_ready   (tr_op_ready),
       .tw_op_strobe  (tw_op_strobe),
@@ -395,7 +407,7 @@ module els_train (
   assign tr_op_valid  = windowing ? tw_op_valid : meas_op_valid;
   assign tr_op_short  = windowing || meas_op_short;
   assign tr_op_strobe = windowing ? tw_op_strobe : meas_op_strobe;
-  assign tr_op_deskew = windowing ? sw_deskew : meas_op_deskew;
+  assign tr_op_deskew = windowing ? (tr_meas_q ? tr_deskew_q : sw_deskew) : meas_op_deskew;
   assign tr_cmp_shift = windowing ? CMP_SHIFT_NONE : meas_cmp_shift;
 
   wire set_valid;
@@ -421,7 +433,8 @@ module els_train (
       .ld_old_ratio   (tr_old_ratio_q),
       .ld_replace     (dt_valid[tr_cs_q] && !tr_foreign_q),
       .ld_set_loaded  (tr_loaded_q),
-      .sw_ck_done     (sw_ck_done),
+      .ld_measured    (tr_meas_q),
+      .sw_ck_done     (sw_ck_done || (tr_window_start_q && tr_meas_q)),
       .pd_last_code   (pd_last_code),
       .pd_en          (pd_en),
       .dt_pending     (dt_pending),
@@ -483,12 +496,18 @@ module els_train (
   // Wake verifies go first, then a ratio switch, then queued trainings in CS order. A queued
   // training of an enabled CS waits while the CS is asleep or a sleep cycle holds the channel,
   // and one of a disabled CS is taken at once to end with NOT_READY.
-  wire [CS_PER_CH-1:0] pend_ready = tr_pend_q & (~cfg_en | (~pm_block & {CS_PER_CH{!pm_hold}}));
+  // Measurements after firmware writes come last, and a sleep cycle holds every one of them back.
+  wire [CS_PER_CH-1:0] cs_free = ~cfg_en | (~pm_block & {CS_PER_CH{!pm_hold}});
+  wire [CS_PER_CH-1:0] pend_ready = tr_pend_q & cs_free;
+  wire [CS_PER_CH-1:0] meas_wait = tr_mpend_q & {CS_PER_CH{!pm_close}};
+  wire [CS_PER_CH-1:0] meas_ready = meas_wait & cs_free;
+  wire [CS_PER_CH-1:0] code_write = rg_code_we & cfg_en & {CS_PER_CH{rg_code_valid}};
   wire pick_vf = |pm_vf_req;
   wire pick_sw = !pick_vf && cm_sw_req;
   wire pick_tr = !pick_vf && !cm_sw_req && (|pend_ready);
   wire vf_cs = !pm_vf_req[0];
   wire tr_pick_cs = !pend_ready[0];
+  wire ms_cs = !meas_ready[0];
   wire idle = (tr_job_q == JB_IDLE);
 
   // JOBS
@@ -517,6 +536,11 @@ module els_train (
       tr_vf_start_q <= 1'b0;
       tr_window_start_q <= 1'b0;
       tr_invalidate_q <= 1'b0;
+      tr_mpend_q <= {CS_PER_CH{1'b0}};
+      tr_meas_q <= 1'b0;
+      tr_stale_q <= 1'b0;
+      tr_wait_q <= 3'd0;
+      tr_deskew_q <= {DQ_BITS{DESKEW_HOME}};
     end else begin
       tr_done_q <= 1'b0;
       tr_fail_q <= 1'b0;
@@ -534,6 +558,13 @@ module els_train (
         tr_defer_q <= {CS_PER_CH{1'b0}};
         tr_pend_q  <= tr_pend_q | tr_defer_q | rg_tr_start | dt_retrain_req;
       end
+      tr_mpend_q <= tr_mpend_q | code_write;
+      if (rg_code_we[tr_cs_q] && !idle) begin
+        tr_stale_q <= 1'b1;
+      end
+      if (!windowing) begin
+        tr_deskew_q <= cs_deskew;
+      end
 
       case (tr_job_q)
         JB_IDLE: begin
@@ -542,6 +573,9 @@ module els_train (
           tr_loaded_q   <= 1'b0;
           tr_report_q   <= 1'b1;
           tr_verified_q <= 1'b0;
+          tr_meas_q     <= 1'b0;
+          tr_stale_q    <= 1'b0;
+          tr_wait_q     <= 3'd0;
           if (pick_vf) begin
             tr_kind_q  <= KIND_WAKE;
             tr_cs_q    <= vf_cs;
@@ -559,12 +593,19 @@ module els_train (
             tr_cs_q    <= tr_pick_cs;
             tr_ratio_q <= cfg_ck_div[tr_pick_cs];
             tr_job_q   <= JB_CHECK;
+          end else if (|meas_ready) begin
+            tr_kind_q <= KIND_MEASURE;
+            tr_cs_q <= ms_cs;
+            tr_ratio_q <= cfg_ck_div[ms_cs];
+            tr_mpend_q[ms_cs] <= 1'b0;
+            tr_job_q <= JB_MEASURE;
           end
         end
 
         // FULL TRAINING
         JB_CHECK: begin
           tr_pend_q[tr_cs_q] <= 1'b0;
+          tr_meas_q <= 1'b0;
           if (!cfg_en[tr_cs_q]) begin
             tr_ok_q <= 1'b0;
             tr_reason_q <= TR_NOT_READY;
@@ -586,12 +627,21 @@ module els_train (
             end
           end
         end
+        // A measurement at the live codes that fails retrains like a failed verify, unless it
+        // followed a firmware write. Codes written while it ran are left to their own measurement.
         JB_WINDOW: begin
           if (tw_done) begin
             tr_ok_q <= !tw_fail;
             tr_reason_q <= tw_reason;
-            if (!tw_fail) begin
+            if (tr_meas_q && tr_stale_q) begin
+              tr_ok_q <= 1'b1;
+              tr_report_q <= 1'b0;
+              tr_job_q <= JB_END;
+            end else if (!tw_fail) begin
               tr_job_q <= JB_STORE_PREP;
+            end else if (tr_meas_q && (tr_kind_q != KIND_MEASURE)) begin
+              tr_retrain_q <= 1'b1;
+              tr_job_q <= JB_CHECK;
             end else begin
               tr_job_q <= tr_retrain_q ? JB_INVALIDATE : JB_END;
             end
@@ -601,6 +651,7 @@ module els_train (
           tr_job_q <= JB_STORE;
         end
         JB_STORE: begin
+          tr_verified_q <= tr_meas_q;
           tr_job_q <= JB_END;
         end
 
@@ -643,14 +694,26 @@ module els_train (
           end
         end
 
-        // SHORT VERIFY
-        // A wake of a CS without valid codes has nothing to verify and reports no result.
+        // SHORT VERIFY OR MEASUREMENT
+        // A wake of a CS without valid codes has nothing to verify and reports no result, and
+        // neither does a firmware write whose codes have been trained or loaded since. Codes
+        // without both references are measured instead of verified.
+        JB_MEASURE: begin
+          tr_wait_q <= tr_wait_q + 1'b1;
+          if (&tr_wait_q) begin
+            tr_job_q <= JB_VERIFY_START;
+          end
+        end
         JB_VERIFY_START: begin
-          if (!dt_valid[tr_cs_q]) begin
+          if (!dt_valid[tr_cs_q] || ((tr_kind_q == KIND_MEASURE) && (&cs_kref_ok))) begin
             tr_ok_q <= 1'b1;
             tr_reason_q <= TR_OK;
-            tr_report_q <= (tr_kind_q != KIND_WAKE);
+            tr_report_q <= (tr_kind_q == KIND_SWITCH);
             tr_job_q <= JB_END;
+          end else if (!(&cs_kref_ok)) begin
+            tr_meas_q <= 1'b1;
+            tr_window_start_q <= 1'b1;
+            tr_job_q <= JB_WINDOW;
           end else begin
             tr_vf_start_q <= 1'b1;
             tr_job_q <= JB_VERIFY;
@@ -708,7 +771,7 @@ module els_train (
   assign tr_hold = active;
   assign tr_lock = active;
   assign tr_block = cm_sw_req ? (cm_sw_cs ? 2'b10 : 2'b01) : {CS_PER_CH{1'b0}};
-  assign tr_busy = tr_pend_q | pm_vf_req | (cm_sw_req ? (cm_sw_cs ? 2'b10 : 2'b01) : 2'b00) |
+  assign tr_busy = tr_pend_q | meas_wait | pm_vf_req | tr_block |
       (active ? cs_onehot : {CS_PER_CH{1'b0}});
 
   assign tr_ts_ridx = {tr_cs_q, tr_ratio_q};

@@ -18,6 +18,7 @@ module els_train_load (
     ld_old_ratio,
     ld_replace,
     ld_set_loaded,
+    ld_measured,
     sw_ck_done,
     pd_last_code,
     pd_en,
@@ -114,6 +115,7 @@ module els_train_load (
   input wire ld_old_ratio;
   input wire ld_replace;  // the training replaces VALID codes of its own ratio
   input wire ld_set_loaded;
+  input wire ld_measured;  // the window ran at the live codes, no training
   input wire sw_ck_done;
   input wire [TEMP_W-1:0] pd_last_code;
 
@@ -264,25 +266,35 @@ module els_train_load (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic [TSET_W-1:0] set_record;
-    input ref_ok;
-    input [TRK_WIDTH_W-1:0] width;
-    input [FRAC_W-1:0] frac;
-    input [KREF_W-1:0] kref_l;
-    input [KREF_W-1:0] kref_e;
-    input valid;
-    input [DRIFT_W-1:0] drift;
-    input [TEMP_W-1:0] align;
-    input [EYE_W-1:0] late;
-    input [EYE_W-1:0] early;
-    input [DESKEW_BUS_W-1:0] deskew;
-    input [STROBE_W-1:0] strobe;
-    begin
-      set_record = {
-        ref_ok, width, frac, kref_l, kref_e, valid, drift, align, late, early, deskew, strobe
-      };
-    end
-  endfunction
+  // SET RECORDS, REF_OK DOWN TO STROBE
+  wire [TSET_W-1:0] train_record = {
+    1'b1,
+    tw_width,
+    tw_frac,
+    tw_kref_l,
+    tw_kref_e,
+    1'b1,
+    drift_new,
+    ld_train_align_q,
+    tw_late,
+    tw_early,
+    sw_deskew,
+    tw_strobe
+  };
+  wire [TSET_W-1:0] live_record = {
+    &ld_live_kref_ok,
+    ld_live_width,
+    ld_live_frac,
+    kref_held(ld_live_kref_l),
+    kref_held(ld_live_kref_e),
+    ld_live_valid,
+    ld_live_drift,
+    pd_last_code,
+    ld_live_late,
+    ld_live_early,
+    ld_live_deskew,
+    ld_live_strobe
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,7 +330,8 @@ module els_train_load (
       ld_shift_q <= ld_verify;
       ld_apply_q <= ld_apply;
 
-      // Step 3 starts on the cycle step 1 ends, and its sensor code becomes ALIGN
+      // Step 3 starts on the cycle step 1 ends, and its sensor code becomes ALIGN. A measurement
+      // takes the code seen as its window starts, because the offset predicted up to then is in S.
       if (sw_ck_done) begin
         ld_train_align_q <= pd_last_code;
       end
@@ -339,32 +352,22 @@ module els_train_load (
       if (ld_store_prep) begin
         ld_drift_add_q <= ld_replace ? strobe_move : {DRIFT_W{1'b0}};
       end
+      // A measurement keeps the live deskew codes and writes no set
       if (ld_store) begin
-        ld_ts_we_q <= 1'b1;
+        ld_ts_we_q <= !ld_measured;
         ld_ts_idx_q <= {ld_cs, ld_ratio};
-        ld_ts_wdata_q <= set_record(
-            1'b1,
-            tw_width,
-            tw_frac,
-            tw_kref_l,
-            tw_kref_e,
-            1'b1,
-            drift_new,
-            ld_train_align_q,
-            tw_late,
-            tw_early,
-            sw_deskew,
-            tw_strobe
-        );
+        ld_ts_wdata_q <= train_record;
         ld_valid_q <= 1'b1;
         ld_strobe_q <= tw_strobe;
-        ld_deskew_q <= sw_deskew;
+        ld_deskew_q <= ld_measured ? ld_live_deskew : sw_deskew;
         ld_align_q <= ld_train_align_q;
         ld_frac_q <= tw_frac;
         ld_width_q <= tw_width;
         ld_kref_e_q <= tw_kref_e;
         ld_kref_l_q <= tw_kref_l;
         ld_kref_ok_q <= 1'b1;
+      end
+      if (ld_store && !ld_measured) begin
         ld_taps_ck_q <= sw_taps_ck;
         ld_eye_early_q <= sw_com_early;
         ld_eye_late_q <= sw_com_late;
@@ -375,24 +378,7 @@ module els_train_load (
       if (ld_write_back) begin
         ld_ts_we_q <= 1'b1;
         ld_ts_idx_q <= {ld_cs, ld_old_ratio};
-        ld_ts_wdata_q <= set_record(
-            &ld_live_kref_ok,
-            ld_live_width,
-            ld_live_frac,
-            kref_held(
-                ld_live_kref_l
-            ),
-            kref_held(
-                ld_live_kref_e
-            ),
-            ld_live_valid,
-            ld_live_drift,
-            pd_last_code,
-            ld_live_late,
-            ld_live_early,
-            ld_live_deskew,
-            ld_live_strobe
-        );
+        ld_ts_wdata_q <= live_record;
       end
       if (ld_set_read) begin
         ld_set_q <= ts_rdata;

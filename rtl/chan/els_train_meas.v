@@ -12,7 +12,6 @@ module els_train_meas (
     vf_late_fx,
     vf_kref_e,
     vf_kref_l,
-    vf_kref_ok,
     vf_probe_early,
     vf_probe_late,
     tr_op_valid,
@@ -65,7 +64,6 @@ module els_train_meas (
   input wire [EDGE_FX_W-1:0] vf_late_fx;
   input wire [EDGE_FX_W-1:0] vf_kref_e;
   input wire [EDGE_FX_W-1:0] vf_kref_l;
-  input wire [1:0] vf_kref_ok;
   input wire [STROBE_W-1:0] vf_probe_early;
   input wire [STROBE_W-1:0] vf_probe_late;
 
@@ -154,7 +152,6 @@ module els_train_meas (
       .vf_late_fx    (vf_late_fx),
       .vf_kref_e     (vf_kref_e),
       .vf_kref_l     (vf_kref_l),
-      .vf_kref_ok    (vf_kref_ok),
       .vf_probe_early(vf_probe_early),
       .vf_probe_late (vf_probe_late),
       .vf_rd_req     (vf_rd_req),

@@ -9,7 +9,6 @@ module els_train_verify (
     vf_late_fx,
     vf_kref_e,
     vf_kref_l,
-    vf_kref_ok,
     vf_probe_early,
     vf_probe_late,
     vf_rd_req,
@@ -70,7 +69,6 @@ module els_train_verify (
   input wire [EDGE_FX_W-1:0] vf_late_fx;
   input wire [EDGE_FX_W-1:0] vf_kref_e;
   input wire [EDGE_FX_W-1:0] vf_kref_l;
-  input wire [1:0] vf_kref_ok;  // bit 0 early, bit 1 late
   input wire [STROBE_W-1:0] vf_probe_early;  // probe codes of the tracker
   input wire [STROBE_W-1:0] vf_probe_late;
 
@@ -102,7 +100,7 @@ module els_train_verify (
   reg [DQ_BITS-1:0] vf_fail_q;
   reg vf_bad_q;
   reg signed [EDGE_FX_W-1:0] vf_edge_q;  // E or L at the result
-  reg signed [EDGE_FX_W-1:0] vf_kref_q;  // 0 for a side without a reference
+  reg signed [EDGE_FX_W-1:0] vf_kref_q;
   reg signed [EDGE_FX_W-1:0] vf_width_edge_q;  // the other estimate, for W
   reg signed [READ_W-1:0] vf_reading_q;
   reg vf_sat_q;
@@ -235,11 +233,7 @@ module els_train_verify (
             vf_bad_q <= tr_res_bad;
             vf_edge_q <= $signed(vf_late_q ? vf_late_fx : vf_early_fx);
             vf_width_edge_q <= $signed(vf_late_q ? vf_early_fx : vf_late_fx);
-            if (vf_late_q) begin
-              vf_kref_q <= vf_kref_ok[1] ? $signed(vf_kref_l) : {EDGE_FX_W{1'b0}};
-            end else begin
-              vf_kref_q <= vf_kref_ok[0] ? $signed(vf_kref_e) : {EDGE_FX_W{1'b0}};
-            end
+            vf_kref_q <= $signed(vf_late_q ? vf_kref_l : vf_kref_e);
             vf_state_q <= vf_centre_q ? VS_CENTRE : VS_READING;
           end
         end

@@ -41,7 +41,13 @@ module els_train_chk (
     tr_sw_done,
     tr_busy,
     tr_invalidate,
-    tr_job_q
+    tr_job_q,
+    tr_kind_q,
+    tr_meas_q,
+    tr_window_start_q,
+    tr_vf_start_q,
+    tr_sw_start_q,
+    cs_kref_ok
 );
 
   `include "els_defs.vh"
@@ -88,11 +94,20 @@ module els_train_chk (
   input logic [CS_PER_CH-1:0] tr_busy;
   input logic [CS_PER_CH-1:0] tr_invalidate;
   input logic [4:0] tr_job_q;
+  input logic [1:0] tr_kind_q;
+  input logic tr_meas_q;
+  input logic tr_window_start_q;
+  input logic tr_vf_start_q;
+  input logic tr_sw_start_q;
+  input logic [1:0] cs_kref_ok;
 
   localparam [4:0] JB_VERIFY = 5'd13;  // values of els_train
   localparam [4:0] JB_WINDOW = 5'd17;
   localparam [4:0] JB_IDLE = 5'd0;
   localparam [4:0] JB_STORE = 5'd4;
+  localparam [4:0] JB_CHECK = 5'd1;
+  localparam [1:0] KIND_SWITCH = 2'd1;
+  localparam [1:0] KIND_MEASURE = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -212,10 +227,43 @@ module els_train_chk (
       (tr_ld_strobe == tw_strobe) && (tr_ld_frac == tw_frac) && (tr_ld_width == tw_width) &&
       (tr_ld_kref_e == tw_kref_e) && (tr_ld_kref_l == tw_kref_l));
   a_training_set_window :
-  assert property ((tr_job_q == JB_STORE) |=> tr_ts_we && tr_ts_wdata[TS_REF_OK] &&
+  assert property ((tr_job_q == JB_STORE) && !tr_meas_q |=> tr_ts_we && tr_ts_wdata[TS_REF_OK] &&
       (set_strobe == tw_strobe) && (set_early <= set_strobe) && (set_strobe <= set_late) &&
       (tr_ts_wdata[TS_FRAC_LSB+:FRAC_W] == tw_frac));
 
+  // MEASUREMENT AT THE LIVE CODES
+  // Codes with both references are verified and codes without them measured. A measurement
+  // writes no set, and one after a firmware write never retrains.
+  a_verify_with_references :
+  assert property (tr_vf_start_q |-> &cs_kref_ok);
+  a_measure_without_references :
+  assert property (tr_window_start_q && tr_meas_q |-> !(&cs_kref_ok));
+  a_measure_no_set :
+  assert property (tr_meas_q |-> !tr_ts_we);
+  a_measure_load_tracks :
+  assert property (tr_ld_valid && tr_meas_q |-> tr_ld_kref_ok && !tr_ld_shift);
+  a_write_measure_no_training :
+  assert property (tr_kind_q == KIND_MEASURE |-> (tr_job_q != JB_CHECK) && !tr_sw_start_q &&
+      !(|tr_invalidate));
+
+  // The channel stays held from a set load to the end of its switch, measurement included
+  logic set_loaded_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_loaded_q <= 1'b0;
+    end else if (tr_sw_done) begin
+      set_loaded_q <= 1'b0;
+    end else if (tr_ld_valid && !tr_ld_shift && (tr_kind_q == KIND_SWITCH)) begin
+      set_loaded_q <= 1'b1;
+    end
+  end
+  a_set_load_holds :
+  assert property (set_loaded_q && !tr_sw_done |-> tr_hold);
+
+  c_measure_load :
+  cover property (tr_ld_valid && tr_meas_q);
+  c_write_measure_fail :
+  cover property (tr_fail && (tr_kind_q == KIND_MEASURE));
   c_fail :
   cover property (tr_fail);
   c_window_fail :

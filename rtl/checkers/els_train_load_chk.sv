@@ -11,6 +11,7 @@ module els_train_load_chk (
     ld_verify,
     ld_invalidate,
     ld_set_loaded,
+    ld_measured,
     tr_ts_we,
     tr_ts_wdata,
     tr_ld_valid,
@@ -39,6 +40,7 @@ module els_train_load_chk (
   input logic ld_verify;
   input logic ld_invalidate;
   input logic ld_set_loaded;
+  input logic ld_measured;
   input logic tr_ts_we;
   input logic [TSET_W-1:0] tr_ts_wdata;
   input logic tr_ld_valid;
@@ -76,8 +78,9 @@ module els_train_load_chk (
   ));
   a_load_cause :
   assert property (tr_ld_valid |-> $past(ld_store || ld_set_load || ld_verify));
+  // A training writes its set as it loads, a measurement at the live codes only loads
   a_store_writes_both :
-  assert property (ld_store |=> tr_ts_we && tr_ld_valid);
+  assert property (ld_store |=> tr_ld_valid && (tr_ts_we == !$past(ld_measured)));
   a_set_moved_in_order :
   assert property (ld_set_move |-> $past(ld_set_read));
 
