@@ -870,6 +870,8 @@ module els_chan (
       .cfg_en         (cfg_en),
       .cfg_ck_div     (cfg_ck_div),
       .rg_tr_start    (rg_tr_start),
+      .rg_code_we     (rg_code_we),
+      .rg_code_valid  (rg_code_valid),
       .dt_retrain_req (dt_retrain_req),
       .cm_sw_req      (cm_sw_req),
       .cm_sw_cs       (cm_sw_cs),
