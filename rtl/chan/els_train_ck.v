@@ -244,10 +244,8 @@ module els_train_ck (
         // EARLY EDGES WHEN THE NEXT BEAT LIES PAST THE TOP CODE
         ST_FALLBACK: begin
           ck_shift_q <= CMP_SHIFT_NONE;
-          if (!ck_seen_q && (ck_shift_q == CMP_SHIFT_NONE)) begin
-            ck_reason_q <= TR_NO_CK;
-            ck_state_q  <= ST_FAIL;
-          end else if (ck_first_pass_q == {CODE_W{1'b0}}) begin
+          if ((!ck_seen_q && (ck_shift_q == CMP_SHIFT_NONE)) ||
+              (ck_first_pass_q == {CODE_W{1'b0}})) begin
             ck_reason_q <= TR_NO_CK;
             ck_state_q  <= ST_FAIL;
           end else begin

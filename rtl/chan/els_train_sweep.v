@@ -42,9 +42,7 @@ module els_train_sweep (
   localparam [4:0] ST_SIDE_CODE = 5'd12;
   localparam [4:0] ST_SIDE = 5'd13;
   localparam [4:0] ST_CORRECT = 5'd14;
-  localparam [4:0] ST_EDGES = 5'd15;
-  localparam [4:0] ST_FAIL = 5'd16;
-  localparam [4:0] ST_DONE = 5'd17;
+  localparam [4:0] ST_END = 5'd15;
 
   localparam integer CODE_W = STROBE_W;
   localparam integer BUS_W = DQ_BITS * CODE_W;
@@ -399,7 +397,7 @@ module els_train_sweep (
           if (sw_rd_done) begin
             if (tr_res_timeout) begin
               sw_reason_q <= TR_TIMEOUT;
-              sw_state_q  <= ST_FAIL;
+              sw_state_q  <= ST_END;
             end else begin
               sw_state_q <= sw_eval_q;
             end
@@ -419,7 +417,7 @@ module els_train_sweep (
             sw_held_q <= {DQ_BITS{1'b0}};
             sw_closed_q <= {DQ_BITS{1'b0}};
             sw_high_q <= 1'b0;
-            sw_state_q <= (ck_tpb == {CODE_W{1'b0}}) ? ST_FAIL : ST_READ;
+            sw_state_q <= (ck_tpb == {CODE_W{1'b0}}) ? ST_END : ST_READ;
             if (ck_tpb == {CODE_W{1'b0}}) begin
               sw_reason_q <= TR_NO_CK;
             end
@@ -453,16 +451,16 @@ module els_train_sweep (
           sw_max_last_q <= {CODE_W{1'b0}};
           if (sw_found_q == {DQ_BITS{1'b0}}) begin
             sw_reason_q <= TR_NO_WINDOW;
-            sw_state_q  <= ST_FAIL;
+            sw_state_q  <= ST_END;
           end else if (|(sw_held_q & first_zero)) begin
             sw_reason_q <= TR_TRUNC_LOW;
-            sw_state_q  <= ST_FAIL;
+            sw_state_q  <= ST_END;
           end else if (sw_high_q) begin
             sw_reason_q <= TR_TRUNC_HIGH;
-            sw_state_q  <= ST_FAIL;
+            sw_state_q  <= ST_END;
           end else if (!(&sw_found_q)) begin
             sw_reason_q <= TR_NO_WINDOW;
-            sw_state_q  <= ST_FAIL;
+            sw_state_q  <= ST_END;
           end else begin
             sw_state_q <= ST_EYE_REDUCE;
           end
@@ -552,7 +550,7 @@ module els_train_sweep (
           end
           if (sw_com_early_q > sw_com_late_q) begin
             sw_reason_q <= TR_NO_WINDOW;
-            sw_state_q  <= ST_FAIL;
+            sw_state_q  <= ST_END;
           end else begin
             sw_state_q <= ST_DESKEW;
           end
@@ -567,7 +565,7 @@ module els_train_sweep (
           sw_eval_q <= ST_SIDE;
           if (|deskew_bad) begin
             sw_reason_q <= TR_DESKEW_RANGE;
-            sw_state_q  <= ST_FAIL;
+            sw_state_q  <= ST_END;
           end else begin
             sw_state_q <= ST_SIDE_CODE;
           end
@@ -578,7 +576,7 @@ module els_train_sweep (
           sw_code_q <= confirm_code;
           if (confirm_out) begin
             sw_reason_q <= TR_DESKEW_RANGE;
-            sw_state_q  <= ST_FAIL;
+            sw_state_q  <= ST_END;
           end else begin
             sw_state_q <= ST_READ;
           end
@@ -593,7 +591,7 @@ module els_train_sweep (
             sw_state_q <= sw_late_side_q ? ST_CORRECT : ST_SIDE_CODE;
           end else if (sw_side_index_q == SIDE_LAST) begin
             sw_reason_q <= TR_DESKEW_RANGE;
-            sw_state_q  <= ST_FAIL;
+            sw_state_q  <= ST_END;
           end else begin
             sw_side_index_q <= sw_side_index_q + 1'b1;
             sw_state_q <= ST_SIDE_CODE;
@@ -603,29 +601,15 @@ module els_train_sweep (
           for (m = 0; m < DQ_BITS; m = m + 1) begin
             sw_dq_deskew_q[m] <= corrected[m][DESKEW_W-1:0];
           end
-          if (|corrected_bad) begin
-            sw_reason_q <= TR_DESKEW_RANGE;
-            sw_state_q  <= ST_FAIL;
-          end else begin
-            sw_state_q <= ST_EDGES;
-          end
-        end
-
-        // STEP 5, EDGE ESTIMATES AROUND THE STROBE
-        // Every DQ is centred on the strobe after deskew, so the narrowest DQ window bounds
-        // the eye, not the common window taken at deskew 16.
-        ST_EDGES: begin
+          // Every DQ is centred on the strobe after deskew, so the narrowest DQ window bounds
+          // the eye that step 5 measures, not the common window taken at deskew 16.
           sw_early_q  <= edge_early;
           sw_late_q   <= edge_late;
-          sw_reason_q <= TR_OK;
-          sw_state_q  <= ST_DONE;
+          sw_reason_q <= (|corrected_bad) ? TR_DESKEW_RANGE : TR_OK;
+          sw_state_q  <= ST_END;
         end
 
-        ST_FAIL: begin
-          sw_done_q  <= 1'b1;
-          sw_state_q <= ST_IDLE;
-        end
-        ST_DONE: begin
+        ST_END: begin
           sw_done_q  <= 1'b1;
           sw_state_q <= ST_IDLE;
         end

@@ -41,8 +41,7 @@ module els_train_window (
   localparam [4:0] ST_SIDE = 5'd12;
   localparam [4:0] ST_CENTRE = 5'd13;
   localparam [4:0] ST_ROUND = 5'd14;
-  localparam [4:0] ST_FAIL = 5'd15;
-  localparam [4:0] ST_DONE = 5'd16;
+  localparam [4:0] ST_END = 5'd15;
 
   localparam integer CODE_W = STROBE_W;
   localparam integer ZONE_CODES = 8;
@@ -328,10 +327,10 @@ module els_train_window (
           // Both zones are checked before the first read
           if (!tw_late_side_q && early_low) begin
             tw_reason_q <= TR_TRUNC_LOW;
-            tw_state_q  <= ST_FAIL;
+            tw_state_q  <= ST_END;
           end else if (!tw_late_side_q && late_high) begin
             tw_reason_q <= TR_TRUNC_HIGH;
-            tw_state_q  <= ST_FAIL;
+            tw_state_q  <= ST_END;
           end else begin
             tw_state_q <= ST_READ;
           end
@@ -360,7 +359,7 @@ module els_train_window (
             end
             if (tr_res_timeout) begin
               tw_reason_q <= TR_TIMEOUT;
-              tw_state_q  <= ST_FAIL;
+              tw_state_q  <= ST_END;
             end else if (last_read) begin
               tw_dq_q <= 3'd0;
               tw_min_q <= {DQ_SUM_W{1'b1}};
@@ -380,7 +379,7 @@ module els_train_window (
             tw_outside_q <= tw_outside_q || (|outside);
             if (tw_late_side_q && (tw_outside_q || (|outside))) begin
               tw_reason_q <= TR_DESKEW_RANGE;
-              tw_state_q  <= ST_FAIL;
+              tw_state_q  <= ST_END;
             end else begin
               tw_state_q <= ST_BASE;
             end
@@ -455,7 +454,7 @@ module els_train_window (
           tw_width_q  <= width_fx;
           if (window_empty) begin
             tw_reason_q <= TR_NO_WINDOW;
-            tw_state_q  <= ST_FAIL;
+            tw_state_q  <= ST_END;
           end else begin
             tw_state_q <= ST_ROUND;
           end
@@ -466,14 +465,10 @@ module els_train_window (
           tw_frac_q   <= {~rounded[7], ~rounded[7], rounded[6:0]};
           tw_early_q  <= code_held(early_round);
           tw_late_q   <= code_held(late_round);
-          tw_state_q  <= ST_DONE;
+          tw_state_q  <= ST_END;
         end
 
-        ST_FAIL: begin
-          tw_done_q  <= 1'b1;
-          tw_state_q <= ST_IDLE;
-        end
-        ST_DONE: begin
+        ST_END: begin
           tw_done_q  <= 1'b1;
           tw_state_q <= ST_IDLE;
         end
