@@ -499,8 +499,8 @@ module els_train (
   // Measurements after firmware writes come last, and a sleep cycle holds every one of them back.
   wire [CS_PER_CH-1:0] cs_free = ~cfg_en | (~pm_block & {CS_PER_CH{!pm_hold}});
   wire [CS_PER_CH-1:0] pend_ready = tr_pend_q & cs_free;
-  wire [CS_PER_CH-1:0] meas_wait = tr_mpend_q & {CS_PER_CH{!pm_close}};
-  wire [CS_PER_CH-1:0] meas_ready = meas_wait & cs_free;
+  wire [CS_PER_CH-1:0] meas_due = tr_mpend_q & {CS_PER_CH{!pm_close}};
+  wire [CS_PER_CH-1:0] meas_ready = meas_due & cs_free;
   wire [CS_PER_CH-1:0] code_write = rg_code_we & cfg_en & {CS_PER_CH{rg_code_valid}};
   wire pick_vf = |pm_vf_req;
   wire pick_sw = !pick_vf && cm_sw_req;
@@ -695,15 +695,17 @@ module els_train (
         end
 
         // SHORT VERIFY OR MEASUREMENT
-        // A wake of a CS without valid codes has nothing to verify and reports no result, and
-        // neither does a firmware write whose codes have been trained or loaded since. Codes
-        // without both references are measured instead of verified.
+        // The zones come from the tracker's edge estimates, which show a firmware write a few
+        // cycles after it.
         JB_MEASURE: begin
           tr_wait_q <= tr_wait_q + 1'b1;
           if (&tr_wait_q) begin
             tr_job_q <= JB_VERIFY_START;
           end
         end
+        // A wake of a CS without valid codes has nothing to verify and reports no result, and
+        // neither does a firmware write whose codes have been trained or loaded since. Codes
+        // without both references are measured instead of verified.
         JB_VERIFY_START: begin
           if (!dt_valid[tr_cs_q] || ((tr_kind_q == KIND_MEASURE) && (&cs_kref_ok))) begin
             tr_ok_q <= 1'b1;
@@ -771,7 +773,7 @@ module els_train (
   assign tr_hold = active;
   assign tr_lock = active;
   assign tr_block = cm_sw_req ? (cm_sw_cs ? 2'b10 : 2'b01) : {CS_PER_CH{1'b0}};
-  assign tr_busy = tr_pend_q | meas_wait | pm_vf_req | tr_block |
+  assign tr_busy = tr_pend_q | meas_due | pm_vf_req | tr_block |
       (active ? cs_onehot : {CS_PER_CH{1'b0}});
 
   assign tr_ts_ridx = {tr_cs_q, tr_ratio_q};
