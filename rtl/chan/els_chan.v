@@ -96,6 +96,8 @@ module els_chan (
     cfg_trk_acq_thresh,
     cfg_trk_acq_run,
     cfg_trk_acq_settle,
+    cfg_trk_acq_starve,
+    cfg_trk_sleep_cap,
     cfg_allow_share,
     rg_code_we,
     rg_code_strobe,
@@ -284,6 +286,8 @@ module els_chan (
   input wire [CS_PER_CH*TRK_ACQ_THRESH_W-1:0] cfg_trk_acq_thresh;
   input wire [CS_PER_CH*TRK_ACQ_RUN_W-1:0] cfg_trk_acq_run;
   input wire [CS_PER_CH*TRK_ACQ_SETTLE_W-1:0] cfg_trk_acq_settle;
+  input wire [CS_PER_CH*TRK_ACQ_STARVE_W-1:0] cfg_trk_acq_starve;
+  input wire [CS_PER_CH*TRK_SLEEP_CAP_W-1:0] cfg_trk_sleep_cap;
   input wire [ALLOW_SHARE_W-1:0] cfg_allow_share;
   input wire [CS_PER_CH-1:0] rg_code_we;
   input wire [STROBE_W-1:0] rg_code_strobe;
@@ -1066,6 +1070,8 @@ module els_chan (
       .cfg_trk_acq_thresh   (cfg_trk_acq_thresh),
       .cfg_trk_acq_run      (cfg_trk_acq_run),
       .cfg_trk_acq_settle   (cfg_trk_acq_settle),
+      .cfg_trk_acq_starve   (cfg_trk_acq_starve),
+      .cfg_trk_sleep_cap    (cfg_trk_sleep_cap),
       .pd_en                (pd_en),
       .pd_valid             (pd_valid),
       .pd_src               (pd_src),

@@ -49,6 +49,8 @@ module els_regs_chk (
     rg_trk_acq_thresh,
     rg_trk_acq_run,
     rg_trk_acq_settle,
+    rg_trk_acq_starve,
+    rg_trk_sleep_cap,
     rg_allow_share,
     dt_kref_e,
     dt_kref_l,
@@ -69,6 +71,8 @@ module els_regs_chk (
   localparam logic [31:0] ACQ_WRITABLE = 32'h0FFF_FF1F;
   // Reset values come from the map, so a retuned default needs no change here
   localparam logic [31:0] ACQ_RESET = RST_TRK_ACQ;
+  localparam logic [31:0] LIMIT_WRITABLE = 32'h000F_0FFF;
+  localparam logic [31:0] LIMIT_RESET = RST_TRK_LIMIT;
   localparam logic [31:0] ALLOW_WRITABLE = 32'h0000_00FF;
   localparam logic [31:0] ALLOW_RESET = RST_TRK_ALLOW;
 
@@ -119,6 +123,8 @@ module els_regs_chk (
   input logic [NUM_CS*TRK_ACQ_THRESH_W-1:0] rg_trk_acq_thresh;
   input logic [NUM_CS*TRK_ACQ_RUN_W-1:0] rg_trk_acq_run;
   input logic [NUM_CS*TRK_ACQ_SETTLE_W-1:0] rg_trk_acq_settle;
+  input logic [NUM_CS*TRK_ACQ_STARVE_W-1:0] rg_trk_acq_starve;
+  input logic [NUM_CS*TRK_SLEEP_CAP_W-1:0] rg_trk_sleep_cap;
   input logic [NUM_CH*ALLOW_SHARE_W-1:0] rg_allow_share;
   input logic [NUM_CS*EDGE_FX_W-1:0] dt_kref_e;
   input logic [NUM_CS*EDGE_FX_W-1:0] dt_kref_l;
@@ -304,14 +310,19 @@ module els_regs_chk (
   wire allow_ch = paddr[2];
 
   logic [NUM_CS*32-1:0] acq_model_q;
+  logic [NUM_CS*32-1:0] limit_model_q;
   logic [NUM_CH*32-1:0] allow_model_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acq_model_q   <= {NUM_CS{ACQ_RESET}};
+      limit_model_q <= {NUM_CS{LIMIT_RESET}};
       allow_model_q <= {NUM_CH{ALLOW_RESET}};
     end else if (wr_done && in_acq && acq_word == 2'd0) begin
       acq_model_q[acq_cs*32+:32] <= (acq_model_q[acq_cs*32+:32] & ~(lanes & ACQ_WRITABLE)) |
           (pwdata & lanes & ACQ_WRITABLE);
+    end else if (wr_done && in_acq && acq_word == 2'd3) begin
+      limit_model_q[acq_cs*32+:32] <= (limit_model_q[acq_cs*32+:32] &
+          ~(lanes & LIMIT_WRITABLE)) | (pwdata & lanes & LIMIT_WRITABLE);
     end else if (wr_done && in_allow) begin
       allow_model_q[allow_ch*32+:32] <= (allow_model_q[allow_ch*32+:32] &
           ~(lanes & ALLOW_WRITABLE)) | (pwdata & lanes & ALLOW_WRITABLE);
@@ -336,7 +347,7 @@ module els_regs_chk (
           read_expect[15:0] = dt_offset[acq_cs*OFFSET_W+:OFFSET_W];
           read_expect[16]   = dt_acq[acq_cs];
         end
-        default: read_expect = '0;
+        2'd3: read_expect = limit_model_q[acq_cs*32+:32];
       endcase
     end else if (in_allow) begin
       read_expect = allow_model_q[allow_ch*32+:32];
@@ -373,6 +384,10 @@ module els_regs_chk (
         rg_trk_acq_thresh[cs*TRK_ACQ_THRESH_W+:TRK_ACQ_THRESH_W] == acq_model_q[cs*32+12+:8] &&
         rg_trk_acq_run[cs*TRK_ACQ_RUN_W+:TRK_ACQ_RUN_W] == acq_model_q[cs*32+20+:4] &&
         rg_trk_acq_settle[cs*TRK_ACQ_SETTLE_W+:TRK_ACQ_SETTLE_W] == acq_model_q[cs*32+24+:4]);
+      a_limit_fields :
+      assert property (
+        rg_trk_acq_starve[cs*TRK_ACQ_STARVE_W+:TRK_ACQ_STARVE_W] == limit_model_q[cs*32+:12] &&
+        rg_trk_sleep_cap[cs*TRK_SLEEP_CAP_W+:TRK_SLEEP_CAP_W] == limit_model_q[cs*32+16+:4]);
     end
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_allow
       a_allow_share :
@@ -382,6 +397,8 @@ module els_regs_chk (
 
   c_acq_write :
   cover property (wr_done && in_acq && acq_word == 2'd0 && pstrb != 4'hF && pstrb != 4'h0);
+  c_limit_write :
+  cover property (wr_done && in_acq && acq_word == 2'd3 && (pwdata & ~LIMIT_WRITABLE) != '0);
   c_allow_read :
   cover property (rd_done && read_checked_q && read_expect_q[31:16] != 0);
   c_ref_held :

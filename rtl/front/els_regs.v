@@ -81,6 +81,8 @@ module els_regs (
     rg_trk_acq_thresh,
     rg_trk_acq_run,
     rg_trk_acq_settle,
+    rg_trk_acq_starve,
+    rg_trk_sleep_cap,
     rg_allow_share,
     rg_tr_start,
     tr_busy,
@@ -238,6 +240,8 @@ module els_regs (
   output wire [NUM_CS*TRK_ACQ_THRESH_W-1:0] rg_trk_acq_thresh;
   output wire [NUM_CS*TRK_ACQ_RUN_W-1:0] rg_trk_acq_run;
   output wire [NUM_CS*TRK_ACQ_SETTLE_W-1:0] rg_trk_acq_settle;
+  output wire [NUM_CS*TRK_ACQ_STARVE_W-1:0] rg_trk_acq_starve;
+  output wire [NUM_CS*TRK_SLEEP_CAP_W-1:0] rg_trk_sleep_cap;
 
   // TRAINING, PER CS AND PER CHANNEL
   output wire [NUM_CS-1:0] rg_tr_start;
@@ -546,6 +550,8 @@ module els_regs (
       .rg_trk_acq_thresh   (rg_trk_acq_thresh),
       .rg_trk_acq_run      (rg_trk_acq_run),
       .rg_trk_acq_settle   (rg_trk_acq_settle),
+      .rg_trk_acq_starve   (rg_trk_acq_starve),
+      .rg_trk_sleep_cap    (rg_trk_sleep_cap),
       .rg_allow_share      (rg_allow_share),
       .dt_strobe           (dt_strobe),
       .dt_tracked          (dt_tracked),

@@ -32,6 +32,8 @@ module els_regs_tab (
     rg_trk_acq_thresh,
     rg_trk_acq_run,
     rg_trk_acq_settle,
+    rg_trk_acq_starve,
+    rg_trk_sleep_cap,
     rg_allow_share,
     dt_strobe,
     dt_tracked,
@@ -98,6 +100,8 @@ module els_regs_tab (
   output wire [NUM_CS*TRK_ACQ_THRESH_W-1:0] rg_trk_acq_thresh;
   output wire [NUM_CS*TRK_ACQ_RUN_W-1:0] rg_trk_acq_run;
   output wire [NUM_CS*TRK_ACQ_SETTLE_W-1:0] rg_trk_acq_settle;
+  output wire [NUM_CS*TRK_ACQ_STARVE_W-1:0] rg_trk_acq_starve;
+  output wire [NUM_CS*TRK_SLEEP_CAP_W-1:0] rg_trk_sleep_cap;
   output wire [NUM_CH*ALLOW_SHARE_W-1:0] rg_allow_share;
   input wire [NUM_CS*STROBE_W-1:0] dt_strobe;
   input wire [NUM_CS-1:0] dt_tracked;
@@ -198,6 +202,8 @@ module els_regs_tab (
       .rg_trk_acq_thresh   (rg_trk_acq_thresh),
       .rg_trk_acq_run      (rg_trk_acq_run),
       .rg_trk_acq_settle   (rg_trk_acq_settle),
+      .rg_trk_acq_starve   (rg_trk_acq_starve),
+      .rg_trk_sleep_cap    (rg_trk_sleep_cap),
       .rg_allow_share      (rg_allow_share),
       .dt_strobe           (dt_strobe),
       .dt_tracked          (dt_tracked),

@@ -22,6 +22,8 @@ module els_regs_trk (
     rg_trk_acq_thresh,
     rg_trk_acq_run,
     rg_trk_acq_settle,
+    rg_trk_acq_starve,
+    rg_trk_sleep_cap,
     rg_allow_share,
     dt_strobe,
     dt_tracked,
@@ -63,12 +65,14 @@ module els_regs_trk (
   localparam [ACQ_SEL_W-1:0] SEL_ACQ = 2'd0;
   localparam [ACQ_SEL_W-1:0] SEL_REF = 2'd1;
   localparam [ACQ_SEL_W-1:0] SEL_EST = 2'd2;
+  localparam [ACQ_SEL_W-1:0] SEL_LIMIT = 2'd3;
 
   // WRITABLE BITS
   localparam [31:0] MASK_CFG = 32'h03FF_FFFF;
   localparam [31:0] MASK_STARVE = 32'h0F00_FFFF;
   localparam [31:0] MASK_LOOP = 32'h0000_F1FF;
   localparam [31:0] MASK_ACQ = 32'h0FFF_FF1F;
+  localparam [31:0] MASK_LIMIT = 32'h000F_0FFF;
   localparam [31:0] MASK_ALLOW = 32'h0000_00FF;
 
   // Edge references are held to the field width, from -8 to just under +8 taps
@@ -99,6 +103,8 @@ module els_regs_trk (
   output wire [NUM_CS*TRK_ACQ_THRESH_W-1:0] rg_trk_acq_thresh;
   output wire [NUM_CS*TRK_ACQ_RUN_W-1:0] rg_trk_acq_run;
   output wire [NUM_CS*TRK_ACQ_SETTLE_W-1:0] rg_trk_acq_settle;
+  output wire [NUM_CS*TRK_ACQ_STARVE_W-1:0] rg_trk_acq_starve;
+  output wire [NUM_CS*TRK_SLEEP_CAP_W-1:0] rg_trk_sleep_cap;
 
   // SETTINGS PER CHANNEL
   output wire [NUM_CH*ALLOW_SHARE_W-1:0] rg_allow_share;
@@ -139,6 +145,7 @@ module els_regs_trk (
   reg [NUM_CS*APB_DATA_W-1:0] tk_starve_q;
   reg [NUM_CS*APB_DATA_W-1:0] tk_loop_q;
   reg [NUM_CS*APB_DATA_W-1:0] tk_acq_q;
+  reg [NUM_CS*APB_DATA_W-1:0] tk_limit_q;
   reg [NUM_CH*APB_DATA_W-1:0] tk_allow_q;
 
   wire [APB_DATA_W-1:0] tk_lanes = {
@@ -169,10 +176,13 @@ module els_regs_trk (
     for (cs = 0; cs < NUM_CS; cs = cs + 1) begin : g_cs
       wire hit = tk_wr_en & tk_wr_main & (tk_wr_main_cs == cs);
       wire acq_hit = tk_wr_en & tk_wr_acq_block & (tk_wr_acq_cs == cs) & (tk_wr_acq_reg == SEL_ACQ);
+      wire limit_hit = tk_wr_en & tk_wr_acq_block & (tk_wr_acq_cs == cs) &
+          (tk_wr_acq_reg == SEL_LIMIT);
       wire [APB_DATA_W-1:0] cfg_lanes = tk_lanes & MASK_CFG;
       wire [APB_DATA_W-1:0] starve_lanes = tk_lanes & MASK_STARVE;
       wire [APB_DATA_W-1:0] loop_lanes = tk_lanes & MASK_LOOP;
       wire [APB_DATA_W-1:0] acq_lanes = tk_lanes & MASK_ACQ;
+      wire [APB_DATA_W-1:0] limit_lanes = tk_lanes & MASK_LIMIT;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -198,10 +208,17 @@ module els_regs_trk (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          tk_acq_q[cs*APB_DATA_W+:APB_DATA_W] <= RST_TRK_ACQ;
-        end else if (acq_hit) begin
-          tk_acq_q[cs*APB_DATA_W+:APB_DATA_W] <=
-              (tk_acq_q[cs*APB_DATA_W+:APB_DATA_W] & ~acq_lanes) | (tk_wr_data & acq_lanes);
+          tk_acq_q[cs*APB_DATA_W+:APB_DATA_W]   <= RST_TRK_ACQ;
+          tk_limit_q[cs*APB_DATA_W+:APB_DATA_W] <= RST_TRK_LIMIT;
+        end else begin
+          if (acq_hit) begin
+            tk_acq_q[cs*APB_DATA_W+:APB_DATA_W] <=
+                (tk_acq_q[cs*APB_DATA_W+:APB_DATA_W] & ~acq_lanes) | (tk_wr_data & acq_lanes);
+          end
+          if (limit_hit) begin
+            tk_limit_q[cs*APB_DATA_W+:APB_DATA_W] <=
+                (tk_limit_q[cs*APB_DATA_W+:APB_DATA_W] & ~limit_lanes) | (tk_wr_data & limit_lanes);
+          end
         end
       end
 
@@ -231,6 +248,10 @@ module els_regs_trk (
           tk_acq_q[cs*APB_DATA_W+TRKA_RUN_LSB+:TRK_ACQ_RUN_W];
       assign rg_trk_acq_settle[cs*TRK_ACQ_SETTLE_W+:TRK_ACQ_SETTLE_W] =
           tk_acq_q[cs*APB_DATA_W+TRKA_SETTLE_LSB+:TRK_ACQ_SETTLE_W];
+      assign rg_trk_acq_starve[cs*TRK_ACQ_STARVE_W+:TRK_ACQ_STARVE_W] =
+          tk_limit_q[cs*APB_DATA_W+TRKM_ACQ_STARVE_LSB+:TRK_ACQ_STARVE_W];
+      assign rg_trk_sleep_cap[cs*TRK_SLEEP_CAP_W+:TRK_SLEEP_CAP_W] =
+          tk_limit_q[cs*APB_DATA_W+TRKM_SLEEP_CAP_LSB+:TRK_SLEEP_CAP_W];
     end
   endgenerate
 
@@ -294,7 +315,7 @@ module els_regs_trk (
   always @(*) begin
     tk_acq_rd_data = {APB_DATA_W{1'b0}};
     case (tk_rd_acq_reg)
-      SEL_ACQ: tk_acq_rd_data = tk_acq_q[tk_rd_acq_cs*APB_DATA_W+:APB_DATA_W];
+      SEL_ACQ:   tk_acq_rd_data = tk_acq_q[tk_rd_acq_cs*APB_DATA_W+:APB_DATA_W];
       SEL_REF: begin
         tk_acq_rd_data[TRKR_KREF_E_LSB+:KREF_W] = tk_kref_e;
         tk_acq_rd_data[TRKR_KREF_L_LSB+:KREF_W] = tk_kref_l;
@@ -305,7 +326,7 @@ module els_regs_trk (
         tk_acq_rd_data[TRKE_OFFSET_LSB+:TRKE_OFFSET_W] = tk_offset;
         tk_acq_rd_data[TRKE_ACQ] = dt_acq[tk_rd_acq_cs];
       end
-      default: tk_acq_rd_data = {APB_DATA_W{1'b0}};
+      SEL_LIMIT: tk_acq_rd_data = tk_limit_q[tk_rd_acq_cs*APB_DATA_W+:APB_DATA_W];
     endcase
   end
 

@@ -175,6 +175,8 @@ module els_psramc (
   wire [NUM_CS*TRK_ACQ_THRESH_W-1:0] rg_trk_acq_thresh;
   wire [NUM_CS*TRK_ACQ_RUN_W-1:0] rg_trk_acq_run;
   wire [NUM_CS*TRK_ACQ_SETTLE_W-1:0] rg_trk_acq_settle;
+  wire [NUM_CS*TRK_ACQ_STARVE_W-1:0] rg_trk_acq_starve;
+  wire [NUM_CS*TRK_SLEEP_CAP_W-1:0] rg_trk_sleep_cap;
   wire [NUM_CH*ALLOW_SHARE_W-1:0] rg_allow_share;
   wire [NUM_CS-1:0] rg_tr_start;
   wire [NUM_CH-1:0] cm_sw_req;
@@ -612,6 +614,8 @@ module els_psramc (
       .rg_trk_acq_thresh   (rg_trk_acq_thresh),
       .rg_trk_acq_run      (rg_trk_acq_run),
       .rg_trk_acq_settle   (rg_trk_acq_settle),
+      .rg_trk_acq_starve   (rg_trk_acq_starve),
+      .rg_trk_sleep_cap    (rg_trk_sleep_cap),
       .rg_tr_start         (rg_tr_start),
       .tr_busy             (tr_busy),
       .tr_done             (tr_done),
@@ -854,6 +858,8 @@ module els_psramc (
       .cfg_trk_acq_thresh   (rg_trk_acq_thresh[0+:CS_PER_CH*TRK_ACQ_THRESH_W]),
       .cfg_trk_acq_run      (rg_trk_acq_run[0+:CS_PER_CH*TRK_ACQ_RUN_W]),
       .cfg_trk_acq_settle   (rg_trk_acq_settle[0+:CS_PER_CH*TRK_ACQ_SETTLE_W]),
+      .cfg_trk_acq_starve   (rg_trk_acq_starve[0+:CS_PER_CH*TRK_ACQ_STARVE_W]),
+      .cfg_trk_sleep_cap    (rg_trk_sleep_cap[0+:CS_PER_CH*TRK_SLEEP_CAP_W]),
       .cfg_allow_share      (rg_allow_share[0+:ALLOW_SHARE_W]),
       .rg_code_we           (rg_code_we[1:0]),
       .rg_code_strobe       (rg_code_strobe),
@@ -1014,6 +1020,8 @@ module els_psramc (
       .cfg_trk_acq_thresh(rg_trk_acq_thresh[1*CS_PER_CH*TRK_ACQ_THRESH_W+:CS_PER_CH*TRK_ACQ_THRESH_W]),
       .cfg_trk_acq_run(rg_trk_acq_run[1*CS_PER_CH*TRK_ACQ_RUN_W+:CS_PER_CH*TRK_ACQ_RUN_W]),
       .cfg_trk_acq_settle(rg_trk_acq_settle[1*CS_PER_CH*TRK_ACQ_SETTLE_W+:CS_PER_CH*TRK_ACQ_SETTLE_W]),
+      .cfg_trk_acq_starve(rg_trk_acq_starve[1*CS_PER_CH*TRK_ACQ_STARVE_W+:CS_PER_CH*TRK_ACQ_STARVE_W]),
+      .cfg_trk_sleep_cap(rg_trk_sleep_cap[1*CS_PER_CH*TRK_SLEEP_CAP_W+:CS_PER_CH*TRK_SLEEP_CAP_W]),
       .cfg_allow_share(rg_allow_share[1*ALLOW_SHARE_W+:ALLOW_SHARE_W]),
       .rg_code_we(rg_code_we[3:2]),
       .rg_code_strobe(rg_code_strobe),
