@@ -352,6 +352,40 @@ module els_mnt_arb_chk (
   c_probe_after_close :
   cover property (probe_fall && pm_close);
 
+  // PROBE AT THE BURST BOUNDARY
+  // A probe asking with its allowance, with no request above it, holds the slot until the
+  // traffic already handed to the sequencer is through: at most two bursts, the running one and
+  // an unchained op offered before the hold was seen. Each takes at most CS_MAX + max(HMIN, 1)
+  // cycles plus 31 + 16 for its last words, and 8 cycles cover the arbiter and the op start.
+  // Cycles in which the scheduler refuses the shown offer are not counted. A starved probe,
+  // acquiring or not, reaches the arbiter like any other, so the bound runs from its offer.
+  localparam integer TAIL = 31 + 16;
+  localparam integer ARB_SLACK = 8;
+  localparam integer BOUNDARY_W = 14;
+
+  wire [CS_MAX_W-1:0] cs_max0 = cfg_cs_max[0+:CS_MAX_W];
+  wire [CS_MAX_W-1:0] cs_max1 = cfg_cs_max[CS_MAX_W+:CS_MAX_W];
+  wire [CS_HMIN_W-1:0] hmin0 = cfg_hmin[0+:CS_HMIN_W];
+  wire [CS_HMIN_W-1:0] hmin1 = cfg_hmin[CS_HMIN_W+:CS_HMIN_W];
+  wire [CS_HMIN_W-1:0] hmin_top = (hmin0 > hmin1) ? hmin0 : hmin1;
+  wire [BOUNDARY_W-1:0] burst_max = BOUNDARY_W'((cs_max0 > cs_max1) ? cs_max0 : cs_max1) +
+      BOUNDARY_W'((hmin_top == '0) ? 1 : hmin_top) + BOUNDARY_W'(TAIL);
+  wire [BOUNDARY_W-1:0] boundary_bound = 2 * burst_max + BOUNDARY_W'(ARB_SLACK);
+
+  wire probe_holds = (ma_state_q == 2'd1) && (ma_owner_q == 2'd3);
+  wire probe_waits = elig[3] && !dt_op_ready && (probe_holds || (!ma_busy && !above[3]));
+  logic [BOUNDARY_W-1:0] boundary_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) boundary_q <= '0;
+    else if (!probe_waits) boundary_q <= '0;
+    else if (!(ma_valid && !sc_mt_ready) && boundary_q != '1) boundary_q <= boundary_q + 1'b1;
+  end
+
+  a_probe_boundary :
+  assert property (boundary_q <= boundary_bound);
+  c_probe_after_burst :
+  cover property (dt_op_ready && boundary_q > BOUNDARY_W'(TAIL));
+
   c_withdrawn_blocked :
   cover property (withdraw && slot_blocked);
   c_probe_granted :
