@@ -1062,8 +1062,6 @@ module els_chan (
       .cfg_trk_auto         (cfg_trk_auto),
       .cfg_trk_period       (cfg_trk_period),
       .cfg_trk_starve       (cfg_trk_starve),
-      .cfg_trk_acq_starve   ({CS_PER_CH{RST_TRK_LIMIT[TRKM_ACQ_STARVE_LSB+:TRK_ACQ_STARVE_W]}}),
-      .cfg_trk_sleep_cap    ({CS_PER_CH{RST_TRK_LIMIT[TRKM_SLEEP_CAP_LSB+:TRK_SLEEP_CAP_W]}}),
       .cfg_trk_min_eye      (cfg_trk_min_eye),
       .cfg_trk_acq_shift    (cfg_trk_acq_shift),
       .cfg_trk_pos_shift    (cfg_trk_pos_shift),
