@@ -5,7 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from trk_model import (DQ_BITS, EDGE_FRAC, HALF_TAP, LOOP_FRAC, ONE_TAP, PROBE_BYTES,
+from trk_model import (DQ_BITS, EDGE_FRAC, HALF_TAP, LOOP_FRAC, ONE_TAP, PROBE_BYTES, RUNG_HALF,
                        ChannelModel, LoopSettings, deskew_bus, deskew_codes, ladder, starved_takes,
                        to_code, whole_taps)
 
@@ -22,7 +22,7 @@ DUE_LATENCY = 2  # cycles from a due point to a starved take, beyond the starvat
 # They are pipeline depths of the tracker, which the specification leaves open, and they matter only
 # because the rate is added to F every cycle.
 EFFECT_DELAY = dict(load=2, firmware=2, shift=6, issue=2, result=7, move=8, boundary=1, apply=6, pred=2,
-                    answer_apply=7)
+                    answer_apply=7, block=1)
 EDGE_LAG = 2  # cycles by which dt_early_fx and dt_late_fx follow the loop state
 READ_EDGE_AT = 1  # cycle after the result whose edge estimate the reading is compared with
 PICK_LAG = 1  # cycles between the edge estimate a probe takes as its code and dt_op_valid
@@ -37,6 +37,8 @@ LOOP_SLACK = {"strobe": 1, "early": 1, "late": 1, "code_e": 1, "code_l": 1, "ear
               "dt_kref_e": 4, "dt_kref_l": 4, "rate": 4, "drift": 1, "offset": 4, "frac": 4, "centre": 4, "pending": 1,
               "width": 4}
 STROBE_APART_MAX = 400
+KREF_MIN = -(1 << 11)  # the load's 12-bit reference field
+KREF_MAX = (1 << 11) - 1
 
 # Compared every 16 cycles, because the rate moves them between events
 LOOP_STATE = ("strobe", "early", "late", "code_e", "code_l", "early_fx", "late_fx", "rate", "kref_ok", "dt_kref_e",
@@ -48,6 +50,14 @@ LEVELS = ("pd_en", "pd_src", "pd_ch", "pd_tag", "pd_code", "pd_value", "pd_last_
           "rg_code_deskew", "rg_code_valid", "tr_ld_cs", "tr_ld_strobe", "tr_ld_deskew", "tr_ld_frac",
           "tr_ld_width", "tr_ld_kref_e", "tr_ld_kref_l", "tr_ld_kref_ok", "tr_ld_move", "tr_ld_align",
           "tr_ld_drift_add", "tr_ld_shift", "pm_block", "ch_idle_slot", "dt_res_pass", "dt_res_bad")
+
+
+MEASURED = object()  # load the references a training would measure
+BAD = object()  # a forced probe that gives no reading
+
+
+def clamp_count(count):
+    return max(0, min(PROBE_BYTES, count))
 
 
 def tap_value(code):
@@ -78,6 +88,8 @@ def set_loop(dut, settings):
     dut.cfg_trk_acq_thresh.value = pack([s.acq_thresh for s in settings], 8)
     dut.cfg_trk_acq_run.value = pack([s.acq_run for s in settings], 4)
     dut.cfg_trk_acq_settle.value = pack([s.acq_settle for s in settings], 4)
+    dut.cfg_trk_acq_starve.value = pack([s.acq_starve for s in settings], 12)
+    dut.cfg_trk_sleep_cap.value = pack([s.sleep_cap for s in settings], 4)
 
 
 class EyeStandIn:
@@ -99,6 +111,16 @@ class EyeStandIn:
     @property
     def centre(self):
         return (self.low + self.high) / 2
+
+    def pass_rate(self, dq, position):
+        """Share of the bytes that pass, on average."""
+        low, high = self.low + self.residual[dq], self.high + self.residual[dq]
+        if self.jitter:
+            return min(gauss_below(position - low, self.jitter), gauss_below(high - position, self.jitter))
+        if low <= position <= high:
+            return 1.0
+        outside = low - position if position < low else position - high
+        return 0.5 if outside <= self.noise else 0.0
 
     def count(self, dq, position, rng):
         low, high = self.low + self.residual[dq], self.high + self.residual[dq]
@@ -166,18 +188,25 @@ class Env:
         self.sensor_moves = {}
         self.hold_until = 0  # no event or burst before this cycle
         self.slot_open = False
+        self.forced = [None] * CS_COUNT  # function of the side giving a reading's error, or BAD
+        self.block_seen = 0
+        self.loads = []  # (cycle, cs) of every load driven
 
     def later(self, kind, function):
         self.effects.append((self.cycle + EFFECT_DELAY[kind], function))
 
     # SCENARIO ACTIONS
-    def load(self, cs, strobe, width=40.0, align=0, frac=0, kref=None, deskew=None, anytime=False, drift_add=0):
-        """Training result or set load: ``width`` in taps, ``frac`` and ``kref`` in 1/256 tap, ``kref`` None
-        for a load whose references the tracker forms itself."""
+    def load(self, cs, strobe, width=40.0, align=0, frac=0, kref=MEASURED, deskew=None, anytime=False,
+             drift_add=0):
+        """Training result or set load: ``width`` in taps, ``frac`` and ``kref`` in 1/256 tap. By default the
+        references are those a training's measurement of the stand-in eye gives, and None loads none."""
         deskew = self.rng.getrandbits(40) if deskew is None else deskew
         width = round(width * ONE_TAP)
 
         def act():
+            nonlocal kref
+            if kref is MEASURED:
+                kref = tuple(measured_references(self.eye[cs], strobe, frac, width, deskew))
             dut = self.dut
             dut.tr_ld_valid.value = 1
             dut.tr_ld_cs.value = cs
@@ -192,6 +221,7 @@ class Env:
             dut.tr_ld_drift_add.value = drift_add & 0x1FF
             dut.tr_ld_shift.value = 0
             self.later("load", lambda: self.model.load(cs, strobe, deskew, frac, width, align, kref, drift_add))
+            self.loads.append((self.cycle, cs))
             if self.probe and self.probe["cs"] == cs:
                 self.probe["stale"] = True
         (self.anytime if anytime else self.actions).append(act)
@@ -313,6 +343,9 @@ class Env:
                 "fails": want.fails, "starved": want.starved, "offset": model.offset_out(cs),
                 "frac": model.frac_out(cs), "width": want.width, "acq": int(want.acquiring),
             }
+            for side, name in enumerate(("code_e", "code_l")):
+                if expect[name] is None:
+                    del got[name], expect[name]
             for side, name in enumerate(("dt_kref_e", "dt_kref_l")):
                 if want.kref_ok[side]:
                     got[name] = field(dut, name, cs, 18, signed=True)
@@ -351,6 +384,17 @@ class Env:
         glitch, self.glitch[cs] = self.glitch[cs], 0.0
         return [self.eye[cs].count(dq, code + live[dq] - rungs[dq] - glitch, self.rng) for dq in range(DQ_BITS)]
 
+    def forced_passes(self, cs, probe, error):
+        """Match counts that give a reading ``error`` (1/256 tap) from the present edge estimate, with every
+        rung in use and none saturated."""
+        side, code = probe["side"], probe["code"]
+        assert all(probe["use"]), "a forced reading needs every rung in use"
+        edge = self.model.late_fx(cs) if side else self.model.early_fx(cs)
+        value = (edge + self.model.cs[cs].kref[side] + error + 16) >> 5
+        total = value - 8 * code + 36 if side else 8 * code + 28 - value
+        assert 0 < total < DQ_BITS * PROBE_BYTES, f"reading {value} out of reach of the probe at {code}"
+        return [clamp_count(total - PROBE_BYTES * dq) for dq in range(DQ_BITS)]
+
     # CHANNEL AND PREDICTOR STAND-IN
     async def run(self):
         dut, rng, model = self.dut, self.rng, self.model
@@ -363,6 +407,10 @@ class Env:
             result = False
 
             # Model state of this cycle
+            block = int(dut.pm_block.value)
+            if block != self.block_seen:
+                self.block_seen = block
+                self.later("block", lambda block=block: model.block(block))
             model.tick()
             due = [effect for effect in self.effects if effect[0] <= self.cycle]
             for effect in due:
@@ -404,6 +452,8 @@ class Env:
             if self.probe is None and op_valid:
                 cs = int(dut.dt_op_cs.value)
                 side, _, bus, use = model.take_probe(cs)
+                assert model.probed(cs), \
+                    f"cycle {self.cycle}: probe of CS{cs}, whose references are {model.cs[cs].kref_ok}"
                 want = model.probe_code(cs, side, self.history[self.cycle - PICK_LAG][cs][side])
                 got = int(dut.dt_op_strobe.value)
                 assert abs(got - want) <= LOOP_SLACK["early"] or self.cycle - self.last_event < SETTLE, \
@@ -446,7 +496,14 @@ class Env:
                 elif probe["t"] == RESULT_AT:
                     cs, code = probe["cs"], probe["code"]
                     bad = rng.random() < self.bad_rate
-                    passes = self.passes(cs, code, probe["bus"])
+                    error = self.forced[cs](probe["side"]) if self.forced[cs] else None
+                    if error is BAD:
+                        bad = True
+                        passes = [0] * DQ_BITS
+                    elif error is not None:
+                        passes = self.forced_passes(cs, probe, error)
+                    else:
+                        passes = self.passes(cs, code, probe["bus"])
                     dut.dt_res_valid.value = 1
                     dut.dt_res_pass.value = pack(passes, 4)
                     dut.dt_res_bad.value = int(bad)
@@ -580,35 +637,34 @@ def mean_reading(eye, late, code, bus, live):
     """The reading a probe gives on average, from the stand-in's pass rates, in 1/256 tap."""
     _, use = ladder(bus)
     rungs = deskew_codes(bus)
-    rates = []
-    for dq in range(DQ_BITS):
-        position = code + live[dq] - rungs[dq]
-        low, high = eye.low + eye.residual[dq], eye.high + eye.residual[dq]
-        rates.append(min(gauss_below(position - low, eye.jitter), gauss_below(high - position, eye.jitter)))
+    rates = [eye.pass_rate(dq, code + live[dq] - rungs[dq]) for dq in range(DQ_BITS)]
     total = sum(PROBE_BYTES * rate for rate, used in zip(rates, use) if used)
-    value = 8 * code - 36 + total if late else 8 * code + 28 - total
+    if late:
+        value = 8 * code - 36 + total + 8 * sum(1 for dq in range(RUNG_HALF) if not use[dq])
+    else:
+        value = 8 * code + 28 - total - 8 * sum(1 for dq in range(RUNG_HALF, DQ_BITS) if not use[dq])
     return round(value * ONE_TAP / 8)
 
 
 def measured_references(eye, strobe, frac, width, deskew):
     """The references a training's measurement would give for this stand-in: the mean reading of each side
-    at its probe code, less the edge estimate."""
+    at its probe code, less the edge estimate, held to the range of the load's field."""
     live = deskew_codes(deskew)
     bus, _ = ladder(deskew)
     centre = (strobe << EDGE_FRAC) + frac
     edges = (centre - (width >> 1), centre + (width >> 1))
     kref = [0, 0]
     for _ in range(3):
-        kref = [mean_reading(eye, side, to_code(edges[side] + kref[side]), bus, live) - edges[side]
-                for side in (0, 1)]
+        kref = [max(KREF_MIN, min(KREF_MAX, mean_reading(eye, side, to_code(edges[side] + kref[side]), bus, live)
+                                  - edges[side])) for side in (0, 1)]
     return kref
 
 
 # LOOP
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def loop_readings(dut):
-    """Without measured references each side averages its first four readings into one, and only the
-    readings after that update F, V and W by the loop's shifts."""
+    """With the references of the load, the first reading of each side already updates F, V and W by the
+    loop's shifts, and a step of the eye gives errors of the step's size."""
     settings = flat(pos_shift=2, rate_shift=13, width_shift=3)
     env, rng = await start(dut, 40, period=(50, 0), settings=settings)
     env.eye = [EyeStandIn(101.3, 139.6, jitter=0.5), EyeStandIn()]
@@ -616,9 +672,8 @@ async def loop_readings(dut):
     await env.cycles(700)
     await env.quiet()
     cs = env.model.cs[0]
-    formed = [reading for reading in cs.readings if reading[3] is None]
-    assert cs.kref_ok == [True, True] and len(formed) == 8 and len(cs.readings) > 8, \
-        f"references {cs.kref_ok} after {len(cs.readings)} readings, {len(formed)} of them averaged"
+    assert cs.kref_ok == [True, True] and len(cs.readings) > 8, f"{len(cs.readings)} readings"
+    assert all(reading[3] is not None for reading in cs.readings)
     kref = [field(dut, name, 0, 18, signed=True) for name in ("dt_kref_e", "dt_kref_l")]
     assert kref == cs.kref, f"references {kref}, model {cs.kref}"
 
@@ -637,8 +692,7 @@ async def loop_readings(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def measured_references_taken(dut):
     """References, fraction and width that come with a load are taken at once: the first reading of each
-    side already updates the loop, and residual skews leave the strobe on the common-window centre. A later
-    load without references forms them again from four readings a side."""
+    side already updates the loop, and residual skews leave the strobe on the common-window centre."""
     settings = flat()
     env, rng = await start(dut, 47, period=(60, 70), settings=settings)
     residual = [1.0] + [-1.0] * 7
@@ -668,16 +722,38 @@ async def measured_references_taken(dut):
     mean = [total / env.offset_cycles for total in env.offset_sum]
     assert all(abs(value) < 0.5 for value in mean), f"mean strobe offsets {mean} from the common-window centre"
 
-    # A later load without references starts the count of averaged readings again
-    env.settle_from = None
-    env.load(0, 120, 40, deskew=deskew)
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def no_probes_without_references(dut):
+    """A load without references leaves its CS without due probes while the other CS is probed. The load
+    still sets TRACKED and forms no reference. A load with references brings the probes back, and a later
+    one without stops them again."""
+    env, rng = await start(dut, 55, period=(60, 70), settings=flat())
+    env.eye = [EyeStandIn(100.0, 140.0, noise=1.0), EyeStandIn(80.0, 120.0, noise=1.0)]
+    env.load(0, 120, 40, kref=None)
+    env.load(1, 100, 40)
     await env.quiet()
-    assert field(dut, "dt_kref_ok", 0, 2) == 0
-    mark = len(env.model.cs[0].readings)
-    await env.cycles(1200)
+    assert field(dut, "dt_tracked", 0, 1) and field(dut, "dt_kref_ok", 0, 2) == 0
+    await env.cycles(2000)
     await env.quiet()
-    formed = [reading for reading in env.model.cs[0].readings[mark:] if reading[3] is None]
-    assert len(formed) == 8 and field(dut, "dt_kref_ok", 0, 2) == 3
+    takes = [cs for _, cs, _ in env.takes]
+    assert 0 not in takes and takes.count(1) >= 20, f"takes per CS {takes.count(0)}, {takes.count(1)}"
+    assert field(dut, "dt_kref_ok", 0, 2) == 0 and field(dut, "dt_probes", 0, 32) == 0
+
+    env.load(0, 120, 40)
+    await env.quiet()
+    mark = len(env.takes)
+    await env.cycles(1000)
+    await env.quiet()
+    assert sum(1 for _, cs, _ in env.takes[mark:] if cs == 0) >= 10, "no probes after a load with references"
+
+    env.load(0, 121, 40, kref=None)
+    await env.quiet()
+    mark = len(env.takes)
+    await env.cycles(1500)
+    await env.quiet()
+    takes = [cs for _, cs, _ in env.takes[mark:]]
+    assert 0 not in takes and takes.count(1) >= 15, f"takes per CS {takes.count(0)}, {takes.count(1)}"
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -747,7 +823,7 @@ async def follows_drift(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def residual_bias(dut):
     """Residual skews after training, DQ0 +1 and DQ1 to DQ7 -1 around a centre of 0, do not move the
-    strobe: the averaged references take them in, so a still eye gives errors around zero (TR-3)."""
+    strobe: the measured references take them in, so a still eye gives errors around zero (TR-3)."""
     env, rng = await start(dut, 43, period=(60, 70), settings=flat())
     residual = [1.0] + [-1.0] * 7
     env.eye = [EyeStandIn(100.0, 140.0, residual, noise=2.0), EyeStandIn(80.0, 120.0, residual, noise=2.0)]
@@ -830,6 +906,74 @@ async def rate_through_sleep(dut):
     dut.pm_block.value = 0
     await env.cycles(400)
     await env.quiet()
+
+
+def centres(dut):
+    """C = S + OFFSET of each CS in 1/256 tap, which the strobe's moves leave as it is."""
+    return [(field(dut, "dt_strobe", cs, 8) << EDGE_FRAC) + field(dut, "dt_offset", cs, 16, signed=True)
+            for cs in range(CS_COUNT)]
+
+
+async def blocked_growth(env, cycles, checks=()):
+    """Hold both CS for ``cycles`` and return how far C moved. ``checks`` are (cycle, function) pairs, each
+    called with the movement so far at that cycle of the block."""
+    before = centres(env.dut)
+    env.dut.pm_block.value = 3
+    for elapsed in range(1, cycles + 1):
+        await env.cycles(1)
+        for at, check in checks:
+            if elapsed == at:
+                check([now - then for now, then in zip(centres(env.dut), before)])
+    moved = [now - then for now, then in zip(centres(env.dut), before)]
+    env.dut.pm_block.value = 0
+    return moved
+
+
+def near(value, want, low=2, high=2):
+    return want - low <= value <= want + high
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def sleep_cap(dut):
+    """V = +1024 on CS0 and -1024 on CS1 (a tap per 1,024 cycles). While the CS is held, what V adds to F is
+    summed from the rise of the hold, and F stops at SLEEP_CAP whole taps, here 2 and 3, so C moves by the
+    cap and no more than one cycle's V. A second block restarts the sum. SLEEP_CAP 0 stops the rate, and a
+    block shorter than the cap (8 taps) takes the whole of it."""
+    settings = [run_settings(rate_shift=12, acq_run=0, acq_len=4, sleep_cap=2),
+                run_settings(rate_shift=12, acq_run=0, acq_len=4, sleep_cap=3)]
+    env, rng = await start(dut, 60, period=(100, 100), settings=settings)
+    env.forced = [steady(FORCED_ZERO, FORCED_ZERO) for _ in range(CS_COUNT)]
+    sharp_load(env, 0, 120)
+    sharp_load(env, 1, 100)
+    await env.quiet()
+    await learn_rates(env, (1024, -1024))
+    caps = [cap << EDGE_FRAC for cap in (2, 3)]
+    per_cycle = 1024 / (1 << (LOOP_FRAC - EDGE_FRAC))  # C's move per cycle, 1/256 tap
+    early = []
+
+    moved = await blocked_growth(env, 4000, [(1000, early.append)])
+    await env.quiet()
+    assert near(early[0][0], 1000 * per_cycle, 3, 3) and near(early[0][1], -1000 * per_cycle, 3, 3), \
+        f"C moved {early[0]} in the first 1,000 cycles of the block"
+    assert near(moved[0], caps[0], 1, 2) and near(moved[1], -caps[1], 2, 1), f"C moved {moved}, caps {caps}"
+
+    # Awake the rate carries C on, and the next block has a cap of its own
+    await env.cycles(600)
+    await env.quiet()
+    moved = await blocked_growth(env, 4000)
+    await env.quiet()
+    assert near(moved[0], caps[0], 1, 2) and near(moved[1], -caps[1], 2, 1), f"second block moved C {moved}"
+
+    for index, cap in enumerate((0, 8)):
+        settings[index].sleep_cap = cap
+    set_loop(dut, settings)
+    await env.cycles(300)
+    await env.quiet()
+    moved = await blocked_growth(env, 3000)
+    await env.quiet()
+    assert near(moved[0], 0, 1, 2), f"C of CS0 moved {moved[0]} with SLEEP_CAP 0"
+    assert near(moved[1], -3000 * per_cycle, 3, 3), f"C of CS1 moved {moved[1]} in a block under its cap"
+    assert [cs.rate for cs in env.model.cs] == [1024, -1024], "V moved during the case"
 
 
 # ACQUISITION
@@ -956,6 +1100,184 @@ async def single_reading_no_acquisition(dut):
     assert large == 8, f"{large} readings over THRESH from 8 single readings a tap off"
     assert env.acq_rises[rises:] == [], f"acquisitions started at {env.acq_rises[rises:]}"
     assert all(cs.acquisitions == 1 for cs in env.model.cs)
+
+
+def steady(early, late):
+    """Forced errors in 1/256 tap, one for each side."""
+    return lambda side: late if side else early
+
+
+def sharp_load(env, cs, strobe):
+    env.load(cs, strobe, 40, kref=(0, 0), deskew=deskew_bus([16] * DQ_BITS))
+
+
+THRESH_12 = 12 << 4  # 0.75 tap in 1/256 tap
+FORCED_ZERO = 16  # a forced error lands within 1/16 tap of its aim, so this gives 0 to 31
+
+
+def run_settings(**fields):
+    """Small position, rate and width gains, so that forced errors leave the estimate nearly still."""
+    for name, value in (("pos_shift", 8), ("rate_shift", 31), ("width_shift", 15), ("acq_run", 2),
+                        ("acq_thresh", 12), ("acq_len", 8)):
+        fields.setdefault(name, value)
+    return quick(**fields)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def mean_error_sides_apart(dut):
+    """A steady lag with the two sides' errors half a tap apart: early errors of 1.125 taps, late errors of
+    0.625 tap. A late error alone is under THRESH (0.75 tap), so the run of each reading's own error would
+    end at every late reading. The run value is the mean with the other side's latest error, 0.875 tap, so
+    every RUN (2) readings outside an acquisition start one."""
+    settings = [run_settings(), run_settings()]
+    env, rng = await start(dut, 56, period=(100, 0), settings=settings)
+    env.forced[0] = steady(288, 160)
+    sharp_load(env, 0, 120)
+    await env.quiet()
+    mark = len(env.acq_rises)
+    await env.cycles(3000)
+    await env.quiet()
+    cs = env.model.cs[0]
+    late = [error for side, error, _ in cs.run_values if side]
+    assert late and all(0 < error <= THRESH_12 for error in late), f"late errors {late}"
+    assert all(mean > THRESH_12 for _, _, mean in cs.run_values[1:]), f"run values {cs.run_values}"
+    rises = [cycle for cycle, index in env.acq_rises[mark:] if index == 0]
+    assert len(rises) >= 4 and len(rises) == cs.acquisitions - 1, \
+        f"{len(rises)} acquisitions started, model {cs.acquisitions - 1}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def mean_error_one_side_over(dut):
+    """Only the early errors pass THRESH, and the mean decides. Early errors of one tap against late errors
+    of none give 0.5 tap, and no acquisition starts (CS0). Early errors of 1.5 taps against late errors of a
+    quarter tap give 0.875 tap, and acquisitions start (CS1)."""
+    settings = [run_settings(), run_settings()]
+    env, rng = await start(dut, 57, period=(100, 110), settings=settings)
+    env.forced = [steady(256, 0), steady(384, 64)]
+    sharp_load(env, 0, 120)
+    sharp_load(env, 1, 100)
+    await env.quiet()
+    mark = len(env.acq_rises)
+    await env.cycles(3000)
+    await env.quiet()
+    for index in range(CS_COUNT):
+        values = env.model.cs[index].run_values
+        assert all(error > THRESH_12 for side, error, _ in values if not side), f"CS{index}: {values}"
+        assert all(error <= THRESH_12 for side, error, _ in values if side), f"CS{index}: {values}"
+    rises = [index for _, index in env.acq_rises[mark:]]
+    assert rises.count(0) == 0 and env.model.cs[0].acquisitions == 1, f"CS0 acquisitions started {rises.count(0)}"
+    assert rises.count(1) >= 4 and rises.count(1) == env.model.cs[1].acquisitions - 1, \
+        f"CS1: {rises.count(1)} acquisitions started, model {env.model.cs[1].acquisitions - 1}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def mean_error_other_side_missing(dut):
+    """While the other side has no error since the last load, the run value is the reading's own error.
+    First late errors of -1.25 taps against early errors of none give run values of -0.625 tap and no
+    acquisition. After a new load every late probe gives no reading, and two early errors of one tap then
+    start an acquisition. The late error from before the load would have pulled their mean to -0.125 tap,
+    and a missing error taken as 0 to 0.5 tap, neither of them over THRESH."""
+    settings = [run_settings(acq_len=7), run_settings()]
+    env, rng = await start(dut, 58, period=(150, 0), settings=settings)
+    env.forced[0] = steady(0, -320)
+    sharp_load(env, 0, 120)
+    await env.quiet()
+    await env.cycles(1500)
+    await env.quiet()
+    cs = env.model.cs[0]
+    assert cs.acquisitions == 1 and any(side for side, _, _ in cs.run_values), "no late error before the load"
+    assert field(dut, "dt_acq", 0, 1) == 0
+
+    env.forced[0] = steady(256, BAD)
+    sharp_load(env, 0, 120)
+    await env.quiet()
+    loaded = env.cycle
+    await env.cycles(1200)
+    await env.quiet()
+    rises = [cycle for cycle, index in env.acq_rises if index == 0 and cycle > loaded]
+    assert rises and cs.acquisitions >= 3, f"acquisitions after the load at {rises}, model {cs.acquisitions - 2}"
+    early = [c for c, index, side, *_ in env.results if index == 0 and c > loaded and side == 0]
+    assert len(early) >= 2 and rises[0] > early[1], f"acquisition at {rises[0]}, early readings at {early}"
+
+
+async def learn_rates(env, targets):
+    """Forced errors of one tap, with RATE_SHIFT 12, until V of every CS has reached its target, and no
+    readings after that. Then RATE_SHIFT goes to 31 and the errors to between 0 and 1/8 tap, so V stays."""
+    model = env.model
+
+    def reached(index, target):
+        rate = model.cs[index].rate
+        return rate >= target if target > 0 else rate <= target
+
+    def towards(index, target):
+        def error(side):
+            if reached(index, target):
+                return BAD
+            return ONE_TAP if target > 0 else -ONE_TAP
+        return error
+
+    env.forced = [towards(index, target) for index, target in enumerate(targets)]
+    while not all(reached(index, target) for index, target in enumerate(targets)):
+        await env.cycles(50)
+    await env.quiet()
+    for settings in model.settings:
+        settings.rate_shift = 31
+    set_loop(env.dut, model.settings)
+    env.forced = [steady(FORCED_ZERO, FORCED_ZERO) for _ in targets]
+    await env.quiet()
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def reversal_clears_rate(dut):
+    """CS0 and CS1 hold V = +512. A persistent error of -1 tap on CS0 points against V, so its acquisition
+    clears V as it starts, V reads 0 while it acquires, and the window's end gives V = A >> LEN. A persistent
+    error of +1 tap on CS1 has the sign of V, and its acquisition keeps V and ends with V + A >> LEN."""
+    settings = [run_settings(rate_shift=12, acq_run=0, acq_len=4, acq_settle=0) for _ in range(CS_COUNT)]
+    env, rng = await start(dut, 59, period=(100, 100), settings=settings)
+    env.forced = [steady(FORCED_ZERO, FORCED_ZERO) for _ in range(CS_COUNT)]
+    sharp_load(env, 0, 120)
+    sharp_load(env, 1, 100)
+    await env.quiet()
+    await learn_rates(env, (512, 512))
+    for index in range(CS_COUNT):
+        settings[index].acq_run = 2
+        settings[index].acq_len = 10
+    set_loop(dut, settings)
+    await env.quiet()
+    held = [cs.rate for cs in env.model.cs]
+    marks = [len(cs.rate_updates) for cs in env.model.cs]
+
+    # Errors while acquiring are an eighth of a tap, so A stays in range
+    def persistent(index, error):
+        def forced(side):
+            cs = env.model.cs[index]
+            if len(cs.rate_updates) > marks[index]:
+                return FORCED_ZERO
+            return error // 8 if cs.acquiring else error
+        return forced
+
+    env.forced = [persistent(0, -ONE_TAP), persistent(1, ONE_TAP)]
+    zero_seen = []
+    for _ in range(200):
+        await env.cycles(16)
+        cs = env.model.cs[0]
+        if cs.acquiring and env.cycle - env.acq_changed[0] > SETTLE and not env.effects:
+            zero_seen.append(field(dut, "dt_rate", 0, 16, signed=True))
+        if all(len(cs.rate_updates) > mark for cs, mark in zip(env.model.cs, marks)):
+            break
+    await env.quiet()
+    first, second = env.model.cs
+    assert first.reversals == 1 and second.reversals == 0, f"reversals {first.reversals}, {second.reversals}"
+    assert zero_seen and set(zero_seen) == {0}, f"V of CS0 while acquiring {sorted(set(zero_seen))}"
+    (before, total, after), = first.rate_updates[marks[0]:]
+    assert before == 0 and after == max(-1024, total >> 10) < 0, f"CS0 window {first.rate_updates}"
+    (before, total, after), = second.rate_updates[marks[1]:]
+    assert abs(before - held[1]) <= 1 and after == min(1024, before + (total >> 10)) > before, \
+        f"CS1 window {second.rate_updates}, V {held[1]} before"
+    for index in range(CS_COUNT):
+        rate = field(dut, "dt_rate", index, 16, signed=True)
+        assert abs(rate - env.model.cs[index].rate) <= LOOP_SLACK["rate"], \
+            f"CS{index}: V {rate}, model {env.model.cs[index].rate}"
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -1175,6 +1497,35 @@ async def starved_probes(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
+async def starved_while_acquiring(dut):
+    """Without idle slots, a due probe of a CS that acquires goes out after ACQ_STARVE cycles (CS0, 40), and
+    one of a CS outside an acquisition after STARVE (CS1, 250). Both are counted as starved, and neither
+    moves the PERIOD grid."""
+    period = 300
+    settings = [quick(acq_len=16, acq_starve=40), quick(acq_len=4, acq_starve=40)]
+    env, rng = await start(dut, 61, period=(period, period), starve=(250, 250), settings=settings)
+    env.never_idle = True
+    env.burst_rate = 1.0
+    env.eye = [EyeStandIn(100.0, 140.0), EyeStandIn(80.0, 120.0)]
+    env.load(1, 100, 40)
+    env.load(0, 120, 40)
+    await env.cycles(3200)
+    await env.quiet()
+    assert env.model.cs[0].acquiring and not env.model.cs[1].acquiring
+    loaded = {cs: cycle for cycle, cs in env.loads}
+    takes = [[c for c, cs, _ in env.takes if cs == index] for index in range(CS_COUNT)]
+    assert all(starved for _, _, starved in env.takes) and min(len(t) for t in takes) >= 8, \
+        f"takes {env.takes}"
+    for index, starve in ((0, 40), (1, 250)):
+        want = starved_takes(takes[index][0], period, starve, len(takes[index]), DUE_LATENCY)
+        assert takes[index] == want, f"CS{index}: takes {takes[index]}, model {want}"
+    # Both loads reach the due logic by the same path, so the first due points lie equally far from them
+    waits = [takes[0][0] - loaded[0] - 40, takes[1][0] - loaded[1] - 250]
+    assert waits[0] == waits[1], f"first takes {waits[0]} and {waits[1]} cycles past the starvation times"
+    assert [field(dut, "dt_starved", cs, 32) for cs in range(CS_COUNT)] == [len(t) for t in takes]
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def probe_grid(dut):
     """Starved probes keep the PERIOD grid, also when a take lands on a due point and across a block."""
     period = 100
@@ -1288,7 +1639,8 @@ async def reload_at_take(dut):
         dut.tr_ld_strobe.value = strobe
         dut.tr_ld_width.value = (late - early) << EDGE_FRAC
         dut.tr_ld_deskew.value = deskew[index]
-        model.load(0, strobe, deskew[index], 0, (late - early) << EDGE_FRAC, 0)
+        dut.tr_ld_kref_ok.value = 1
+        model.load(0, strobe, deskew[index], 0, (late - early) << EDGE_FRAC, 0, kref=(0, 0))
         await FallingEdge(dut.clk)
         dut.tr_ld_valid.value = 0
 
@@ -1321,8 +1673,8 @@ async def reload_at_take(dut):
     want = model.cs[0]
     got = (field(dut, "dt_strobe", 0, 8), field(dut, "dt_early", 0, 8), field(dut, "dt_late", 0, 8),
            field(dut, "dt_probes", 0, 32), field(dut, "dt_fails", 0, 32), field(dut, "dt_kref_ok", 0, 2))
-    assert got == (want.strobe, model.early(0), model.late(0), want.probes, want.fails, 0) \
-        == (150, 130, 170, 1, 0, 0), got
+    assert got == (want.strobe, model.early(0), model.late(0), want.probes, want.fails, 3) \
+        == (150, 130, 170, 1, 0, 3), got
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -1370,7 +1722,8 @@ async def shortened_period(dut):
 
 
 async def bare_start(dut, period):
-    """Reset with CS0 enabled and tracked at (120, 100, 140), no acquisition, and the channel left to the test."""
+    """Reset with CS0 enabled and tracked at (120, 100, 140) with both references, no acquisition, and the
+    channel left to the test."""
     cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
     for name in PULSES + LEVELS + ("rst_n", "ch_id", "cfg_trk_auto"):
         getattr(dut, name).value = 0
@@ -1384,6 +1737,7 @@ async def bare_start(dut, period):
     dut.tr_ld_valid.value = 1
     dut.tr_ld_strobe.value = 120
     dut.tr_ld_width.value = 40 << EDGE_FRAC
+    dut.tr_ld_kref_ok.value = 1
     await FallingEdge(dut.clk)
     dut.tr_ld_valid.value = 0
 

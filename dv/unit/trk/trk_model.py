@@ -6,8 +6,6 @@ DESKEW_BITS = 5
 DESKEW_MAX = 31
 RUNG_HALF = 4
 PROBE_BYTES = 8
-PROBE_OUTSIDE = 2  # taps outside the edge code while a side forms its reference
-REF_READINGS = 4  # readings averaged into a formed reference
 
 EDGE_FRAC = 8  # Pend, K, e, W, E and L
 ONE_TAP = 1 << EDGE_FRAC  # also one tap of a Q7.8 prediction
@@ -79,10 +77,10 @@ def whole_taps(fixed):
 
 
 class LoopSettings:
-    """Per-CS settings, at their reset values unless given."""
+    """Per-CS settings. The defaults are the reset values, except ACQ POS_SHIFT, which the older cases run at 1."""
 
     def __init__(self, pos_shift=1, rate_shift=15, width_shift=4, acq_shift=1, min_eye=8, acq_len=14,
-                 acq_pos_shift=1, acq_thresh=12, acq_run=2, acq_settle=2):
+                 acq_pos_shift=1, acq_thresh=12, acq_run=2, acq_settle=2, acq_starve=384, sleep_cap=4):
         self.pos_shift = pos_shift
         self.rate_shift = rate_shift
         self.width_shift = width_shift
@@ -93,6 +91,8 @@ class LoopSettings:
         self.acq_thresh = acq_thresh
         self.acq_run = acq_run
         self.acq_settle = acq_settle
+        self.acq_starve = acq_starve
+        self.sleep_cap = sleep_cap
 
 
 class CsModel:
@@ -106,8 +106,7 @@ class CsModel:
         self.width = 0  # W
         self.kref = [0, 0]
         self.kref_ok = [False, False]
-        self.ref_sum = [0, 0]
-        self.ref_count = [0, 0]
+        self.latest = [None, None]  # error of the latest loop reading of each side since a load or write
         self.align = 0
         self.drift = 0  # R
         self.ref = None  # REF, None while no reference prediction is held
@@ -121,6 +120,10 @@ class CsModel:
         self.errors = 0
         self.run = 0
         self.run_sign = 0
+        self.run_values = []  # (side, e, m) of every reading worked in outside an acquisition
+        self.reversals = 0
+        self.blocked = False
+        self.sleep_sum = 0  # what V added to F since the block began
         self.acquiring = False
         self.acq_count = 0
         self.window_open = False
@@ -181,7 +184,11 @@ class ChannelModel:
     def tick(self):
         for index, cs in enumerate(self.cs):
             if cs.valid and cs.tracked:
-                cs.offset = clamp(cs.offset + cs.rate, LOOP_MIN, LOOP_MAX)
+                if not cs.blocked:
+                    cs.offset = clamp(cs.offset + cs.rate, LOOP_MIN, LOOP_MAX)
+                elif abs(cs.sleep_sum) < self.settings[index].sleep_cap << LOOP_FRAC:
+                    cs.offset = clamp(cs.offset + cs.rate, LOOP_MIN, LOOP_MAX)
+                    cs.sleep_sum += cs.rate
                 if cs.acquiring and cs.window_open:
                     cs.window_cycles += 1
                     if cs.window_cycles >= 1 << self.settings[index].acq_len:
@@ -195,6 +202,14 @@ class ChannelModel:
         cs.acquiring = False
         cs.window_open = False
         cs.run = 0
+
+    def block(self, mask):
+        """The power manager's hold of each CS. The sum of what V adds to F restarts at every rise."""
+        for index, cs in enumerate(self.cs):
+            held = bool(mask >> index & 1)
+            if held and not cs.blocked:
+                cs.sleep_sum = 0
+            cs.blocked = held
 
     # ACQUISITION
     def acquire(self, index):
@@ -305,8 +320,7 @@ class ChannelModel:
         else:
             cs.kref = list(kref)
             cs.kref_ok = [True, True]
-        cs.ref_sum = [0, 0]
-        cs.ref_count = [0, 0]
+        cs.latest = [None, None]
         cs.ref = None
         cs.awaiting = self.pd_en
         cs.err_state = False
@@ -326,8 +340,7 @@ class ChannelModel:
         cs.offset = 0
         cs.rate = 0
         cs.kref_ok = [False, False]
-        cs.ref_sum = [0, 0]
-        cs.ref_count = [0, 0]
+        cs.latest = [None, None]
         self.acquire(index)
         if self.pd_en and self.pred:
             cs.ref, cs.align = self.pred
@@ -358,15 +371,19 @@ class ChannelModel:
     def period(self, index, period):
         return max(1, period >> self.settings[index].acq_shift) if self.cs[index].acquiring else period
 
+    def probed(self, index):
+        """A CS is probed only once both references are taken."""
+        return all(self.cs[index].kref_ok)
+
     def probe_code(self, index, side, edge=None):
-        """Q of a side: the edge estimate plus the side's reference once that is taken, else the edge code
-        moved two taps outwards. ``edge`` is the estimate to use, by default the present one."""
+        """Q of a side: the edge estimate plus the side's reference, or None while the reference is not
+        taken. ``edge`` is the estimate to use, by default the present one."""
         cs = self.cs[index]
         if edge is None:
             edge = self.late_fx(index) if side else self.early_fx(index)
         if cs.kref_ok[side]:
             return to_code(edge + cs.kref[side])
-        return clamp(to_code(edge) + (PROBE_OUTSIDE if side else -PROBE_OUTSIDE))
+        return None
 
     def take_probe(self, index):
         """Side, code, deskew bus and rungs of the probe picked now; nothing changes until it is issued."""
@@ -396,22 +413,12 @@ class ChannelModel:
             if edge is None:
                 edge = self.late_fx(index) if side else self.early_fx(index)
             seen = value << (EDGE_FRAC - 3)
-            if not cs.kref_ok[side]:
-                self.form_reference(cs, side, clamp(seen - edge, -ERROR_MAX - 1, ERROR_MAX))
-                cs.readings.append((side, value, saturated, None))
-            else:
-                error = clamp(seen - cs.kref[side] - edge, -ERROR_MAX - 1, ERROR_MAX)
-                cs.readings.append((side, value, saturated, error))
-                self.loop(index, side, error, cs.acquiring if acquiring is None else acquiring)
+            assert cs.kref_ok[side], f"CS{index}: reading of side {side}, whose reference is not taken"
+            error = clamp(seen - cs.kref[side] - edge, -ERROR_MAX - 1, ERROR_MAX)
+            cs.readings.append((side, value, saturated, error))
+            self.loop(index, side, error, cs.acquiring if acquiring is None else acquiring)
         if moves:
             self.boundary()
-
-    def form_reference(self, cs, side, distance):
-        cs.ref_sum[side] += distance
-        cs.ref_count[side] += 1
-        if cs.ref_count[side] == REF_READINGS:
-            cs.kref[side] = cs.ref_sum[side] >> 2
-            cs.kref_ok[side] = True
 
     def loop(self, index, side, error, acquiring):
         cs = self.cs[index]
@@ -435,20 +442,28 @@ class ChannelModel:
         if small and not cs.err_state:
             cs.errors += 1
         cs.err_state = small
+        other = cs.latest[side ^ 1]
+        cs.latest[side] = error
         if not acquiring:
-            self.persistence(index, error)
+            mean = error if other is None else (error + other) >> 1
+            cs.run_values.append((side, error, mean))
+            self.persistence(index, mean)
 
-    def persistence(self, index, error):
-        """Readings over THRESH of one sign in a row start an acquisition once they number RUN."""
+    def persistence(self, index, mean):
+        """Run values over THRESH of one sign in a row start an acquisition once they number RUN. One that
+        points against V clears V as it starts."""
         cs = self.cs[index]
         settings = self.settings[index]
-        if abs(error) <= settings.acq_thresh << (EDGE_FRAC - THRESH_FRAC):
+        if abs(mean) <= settings.acq_thresh << (EDGE_FRAC - THRESH_FRAC):
             cs.run = 0
             return
-        sign = 1 if error > 0 else -1
+        sign = 1 if mean > 0 else -1
         cs.run = cs.run + 1 if cs.run and sign == cs.run_sign else 1
         cs.run_sign = sign
         if settings.acq_run and cs.run >= settings.acq_run:
+            if cs.rate and (cs.rate > 0) != (sign > 0):
+                cs.rate = 0
+                cs.reversals += 1
             self.acquire(index)
 
 

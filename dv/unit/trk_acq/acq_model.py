@@ -34,8 +34,8 @@ class CsModel:
         self.width = 0
         self.kref = [0, 0]
         self.kref_ok = [False, False]
-        self.ref_sum = [0, 0]
-        self.ref_count = [0, 0]
+        self.latest = [None, None]  # error of the latest loop reading of each side since a load or write
+        self.tracked = False
         self.ref = 0  # REF, 1/256 tap
         self.pred = 0
         self.pend_on = False
@@ -46,6 +46,7 @@ class CsModel:
         self.acc = 0
         self.run = 0
         self.run_up = False
+        self.run_values = []  # (late, e, m) of every reading outside an acquisition
         self.moves = dict(pend=0, loop=0, passed=0)
 
     # ESTIMATE
@@ -70,8 +71,8 @@ class CsModel:
         self.width = width
         self.kref = [kref_e, kref_l] if kref_ok else [0, 0]
         self.kref_ok = [bool(kref_ok)] * 2
-        self.ref_sum = [0, 0]
-        self.ref_count = [0, 0]
+        self.latest = [None, None]
+        self.tracked = True
         self.start()
 
     def fw_write(self, strobe):
@@ -81,8 +82,8 @@ class CsModel:
         self.rate = 0
         self.kref = [0, 0]
         self.kref_ok = [False, False]
-        self.ref_sum = [0, 0]
-        self.ref_count = [0, 0]
+        self.latest = [None, None]
+        self.tracked = False
         self.start()
 
     def start(self):
@@ -92,6 +93,11 @@ class CsModel:
         self.acc = 0
         self.run = 0
 
+    def advance(self, cycles):
+        """V carried into F over ``cycles`` awake cycles."""
+        if self.tracked:
+            self.offset += self.rate * cycles
+
     def window_end(self):
         self.rate = held(self.rate + (self.acc >> self.cfg.acq_len), -RATE_MAX, RATE_MAX)
         self.window = False
@@ -99,16 +105,9 @@ class CsModel:
 
     # READING
     def reading(self, late, x):
-        """x in eighths of a tap. Returns the error, or None while the side forms its reference."""
+        """x in eighths of a tap. Returns the error."""
         side = 1 if late else 0
-        diff = held(x * 32 - self.edge(late), -EDGE_MAX - 1, EDGE_MAX)
-        if not self.kref_ok[side]:
-            self.ref_sum[side] += diff
-            self.ref_count[side] += 1
-            if self.ref_count[side] == 4:
-                self.kref[side] = self.ref_sum[side] >> 2
-                self.kref_ok[side] = True
-            return None
+        assert self.kref_ok[side], "a reading of a side without a reference, which is never probed"
         error = held(x * 32 - self.kref[side] - self.edge(late), -EDGE_MAX - 1, EDGE_MAX)
         acquiring = self.acquiring
         step = (error * LOOP_UNITS) >> (self.cfg.acq_pos_shift if acquiring else self.cfg.pos_shift)
@@ -122,19 +121,26 @@ class CsModel:
                 self.settled += 1
                 if self.settled >= self.cfg.acq_settle:
                     self.window = True
-        else:
+        other = self.latest[1 - side]
+        self.latest[side] = error
+        if not acquiring:
             rate_shift = max(self.cfg.rate_shift, 12) - 12
             self.rate = held(self.rate + (error >> min(rate_shift, 17)), -RATE_MAX, RATE_MAX)
+            mean = error if other is None else (error + other) >> 1
+            self.run_values.append((late, error, mean))
             thresh = self.cfg.acq_thresh * 16
-            over = error > thresh or error < -thresh
+            over = mean > thresh or mean < -thresh
             if not over:
                 self.run = 0
-            elif self.run and self.run_up == (error > thresh):
+            elif self.run and self.run_up == (mean > thresh):
                 self.run += 1
             else:
                 self.run = 1
-            self.run_up = error > thresh
+            self.run_up = mean > thresh
             if self.cfg.acq_run and self.run >= self.cfg.acq_run:
+                # a run against the sign of V clears it, so the window learns the new rate from 0
+                if self.rate and (self.rate > 0) != (mean > 0):
+                    self.rate = 0
                 self.start()
         return error
 

@@ -58,6 +58,7 @@ class Bench:
         for name, value in levels.items():
             getattr(dut, name).value = value
         await FallingEdge(dut.clk)
+        self.model.advance(1)
         for name in levels:
             if name in ("ld_valid", "res_done", "res_any", "boundary", "pm_apply", "ref_grant", "ref_answer",
                         "fw_we"):
@@ -66,6 +67,7 @@ class Bench:
     async def wait(self, cycles):
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
+        self.model.advance(cycles)
 
     async def set_load(self, strobe, frac=0, width=10 * 256, kref=(0, 0), kref_ok=1):
         await self.pulse(ld_valid=1, ld_shift=0, ld_strobe=strobe, ld_frac=unsigned(frac, 9), ld_width=width,
@@ -79,6 +81,11 @@ class Bench:
         await self.pulse(res_done=1, res_any=1, res_side=int(late), res_reading=unsigned(x, 13))
         await self.wait(SETTLE_CYCLES)
         return error
+
+    async def error_reading(self, late, error):
+        """A reading whose error is ``error`` (1/256 tap) to within the sixteenth of a tap that X resolves."""
+        side = 1 if late else 0
+        return await self.reading(late, (self.model.edge(late) + self.model.kref[side] + error + 16) >> 5)
 
     def state(self):
         dut = self.dut
@@ -94,10 +101,11 @@ class Bench:
                     kref_ok=int(m.kref_ok[0]) | int(m.kref_ok[1]) << 1, kref_e=m.kref[0], kref_l=m.kref[1],
                     drift=m.drift, width=m.width, pending=(m.pend() + 128) >> 8)
 
-    def check(self, where, names=None):
+    def check(self, where, names=None, slack=None):
         got, want = self.state(), self.expected()
         names = names or list(want)
-        diff = {name: (got[name], want[name]) for name in names if got[name] != want[name]}
+        slack = slack or {}
+        diff = {name: (got[name], want[name]) for name in names if abs(got[name] - want[name]) > slack.get(name, 0)}
         assert not diff, f"{where}: (got, model) {diff}"
 
 
@@ -144,7 +152,9 @@ async def settle_zero_window(dut):
 
 @cocotb.test()
 async def persistent_error_starts(dut):
-    """Outside an acquisition, RUN readings of one sign over THRESH start one; a reading under THRESH ends a run."""
+    """Outside an acquisition, RUN run values of one sign over THRESH start one. A reading whose run value is under
+    THRESH ends a run, here an early error of -0.4 tap, whose mean with the late side's 1.2 taps is 0.4 tap, and
+    the late reading after it, whose mean with it is the same."""
     settings = Settings(acq_len=0, acq_settle=0, acq_run=3, acq_thresh=12, rate_shift=31, pos_shift=3)
     bench = Bench(dut, settings)
     await bench.start()
@@ -155,7 +165,7 @@ async def persistent_error_starts(dut):
     # the acquisition this run starts lasts long enough to be seen
     dut.cfg_trk_acq_len.value = 12
     settings.acq_len = 12
-    offsets = (300, 300, 40, 300, 300)  # 1/256 tap above the edge estimate
+    offsets = (300, 300, -100, 300, 300, 300)  # 1/256 tap above the edge estimate
     for index, extra in enumerate(offsets):
         late = index % 2 == 1
         x = (bench.model.edge(late) + extra) >> 5
@@ -167,24 +177,6 @@ async def persistent_error_starts(dut):
     await bench.reading(late, (bench.model.edge(late) + 300) >> 5)
     bench.check("third reading of the run", ["acq", "offset", "rate"])
     assert bench.model.acquiring, "the model did not start an acquisition"
-
-
-@cocotb.test()
-async def references_averaged(dut):
-    """A load without references has each side average its first four readings, changing nothing else."""
-    settings = Settings(acq_settle=15, acq_run=0)
-    bench = Bench(dut, settings)
-    await bench.start()
-    await bench.set_load(120, frac=40, width=12 * 256, kref_ok=0)
-    for index, bias in enumerate((50, 70, 65, 90, 88, 40, 55, 71)):
-        late = index % 2 == 1
-        x = (bench.model.edge(late) + bias + (index % 3) * 11) >> 5
-        error = await bench.reading(late, x)
-        assert error is None
-        bench.check(f"reading {index}", ["offset", "kref_ok", "kref_e", "kref_l", "width"])
-    assert bench.model.kref_ok == [True, True]
-    await bench.reading(False, (bench.model.edge(False) + 200) >> 5)
-    bench.check("first loop reading", ["offset", "kref_e", "kref_l", "width"])
 
 
 @cocotb.test()
@@ -405,7 +397,7 @@ async def verify_move_during_reading(dut):
 @cocotb.test()
 async def write_during_acquisition(dut):
     """A firmware write in the middle of an acquisition clears V, F and both references and starts the acquisition
-    again; the next load without references forms them anew."""
+    again. The next load takes the references it brings, and its readings update the loop at once."""
     settings = Settings(acq_len=12, acq_settle=2, acq_run=0)
     bench = Bench(dut, settings)
     model = bench.model
@@ -421,12 +413,12 @@ async def write_during_acquisition(dut):
     model.fw_write(120)
     await bench.wait(SETTLE_CYCLES)
     bench.check("after the write", ["acq", "offset", "rate", "strobe", "kref_ok", "kref_e", "kref_l"])
-    await bench.set_load(110, frac=-30, width=9 * 256, kref_ok=0)
-    bench.check("after the load", ["acq", "offset", "strobe", "kref_ok", "width"])
-    for index in range(8):
+    await bench.set_load(110, frac=-30, width=9 * 256, kref=(-40, 55))
+    bench.check("after the load", ["acq", "offset", "strobe", "kref_ok", "kref_e", "kref_l", "width"])
+    for index in range(4):
         late = index % 2 == 1
         await bench.reading(late, (model.edge(late) + 40 + 7 * index) >> 5)
-    bench.check("references formed", ["offset", "kref_ok", "kref_e", "kref_l", "width"])
+    bench.check("readings after the load", ["offset", "kref_ok", "kref_e", "kref_l", "width"])
 
 
 @cocotb.test()
@@ -444,3 +436,152 @@ async def sleep_across_window_end(dut):
     bench.check("window end while asleep", ["acq", "rate"])
     assert model.rate != 0, "the model learned no rate"
     dut.pm_block.value = 0
+
+
+THRESH_12 = 12 << 4  # 0.75 tap in 1/256 tap
+
+
+def run_settings(**fields):
+    """Small position, rate and width gains, so that the errors of the readings leave the estimate nearly still."""
+    for name, value in (("pos_shift", 8), ("rate_shift", 31), ("width_shift", 15), ("acq_len", 0),
+                        ("acq_settle", 0), ("acq_run", 2), ("acq_thresh", 12)):
+        fields.setdefault(name, value)
+    return Settings(**fields)
+
+
+async def tracking_bench(dut, settings):
+    """A load with both references whose acquisition ends at once, then LEN 12 for the acquisitions to come."""
+    bench = Bench(dut, settings)
+    await bench.start()
+    await bench.set_load(100, width=10 * 256, kref=(-100, 90))
+    await bench.wait(8)
+    bench.model.window_end()
+    bench.check("tracking", ["acq", "rate"])
+    dut.cfg_trk_acq_len.value = 12
+    settings.acq_len = 12
+    return bench
+
+
+@cocotb.test()
+async def mean_of_sides(dut):
+    """The run takes the mean of a reading's error and the other side's latest one. Late errors of 0.625 tap and
+    early errors of 1.125 taps, half a tap apart, give 0.875 tap over THRESH (0.75 tap). The first late reading,
+    with no early error yet, is under THRESH, and the second mean over it starts an acquisition on a late reading
+    whose own error is under THRESH."""
+    settings = run_settings()
+    bench = await tracking_bench(dut, settings)
+    model = bench.model
+    for index, error in enumerate((160, 288, 160)):
+        late = index % 2 == 0
+        await bench.error_reading(late, error)
+        bench.check(f"reading {index}", ["acq"])
+        await bench.wait(READING_GAP)
+    assert [mean > THRESH_12 for _, _, mean in model.run_values] == [False, True, True], model.run_values
+    assert model.acquiring, "the model did not start an acquisition"
+
+
+@cocotb.test()
+async def mean_decides(dut):
+    """With only the early errors over THRESH, the mean decides: early errors of one tap and late errors of none
+    give 0.5 tap and start nothing, then early errors of 1.5 taps and late errors of a quarter tap give 0.875 tap
+    and start an acquisition."""
+    settings = run_settings()
+    bench = await tracking_bench(dut, settings)
+    model = bench.model
+    for index in range(6):
+        late = index % 2 == 1
+        await bench.error_reading(late, 0 if late else 256)
+        bench.check(f"reading {index} of one tap against none", ["acq"])
+        await bench.wait(READING_GAP)
+    assert not model.acquiring
+    for index in range(4):
+        late = index % 2 == 0
+        await bench.error_reading(late, 64 if late else 384)
+        bench.check(f"reading {index} of 1.5 taps against a quarter", ["acq"])
+        await bench.wait(READING_GAP)
+    assert model.acquiring, "the model did not start an acquisition"
+    assert all(error <= THRESH_12 for late, error, _ in model.run_values if late), model.run_values
+
+
+@cocotb.test()
+async def mean_without_other_side(dut):
+    """Until the other side has an error since the last load, the run value is the reading's own error: two early
+    readings of one tap start an acquisition. Before the load the late side had errors of -2 taps, which the load
+    drops."""
+    settings = run_settings(acq_run=0)
+    bench = await tracking_bench(dut, settings)
+    model = bench.model
+    await bench.error_reading(True, -512)
+    await bench.wait(READING_GAP)
+    dut.cfg_trk_acq_len.value = 0
+    settings.acq_len = 0
+    await bench.set_load(100, width=10 * 256, kref=(-100, 90))
+    await bench.wait(8)
+    model.window_end()
+    dut.cfg_trk_acq_len.value = 12
+    settings.acq_len = 12
+    dut.cfg_trk_acq_run.value = 2
+    settings.acq_run = 2
+    for index in range(2):
+        await bench.error_reading(False, 256)
+        bench.check(f"early reading {index}", ["acq"])
+        await bench.wait(READING_GAP)
+    assert model.acquiring, "the model did not start an acquisition"
+
+
+# While V is not 0 the bench places F a few cycles' V apart from the tracker, so an error and the V step taken from
+# it may differ by one unit, and the sum A of a window by one unit per reading
+RATE_SLACK = dict(rate=4)
+
+
+async def reversal_case(dut, sign):
+    """V learned at RATE_SHIFT 12 from two readings of +1 tap, then a persistent error of ``sign`` taps."""
+    settings = run_settings(rate_shift=12, acq_run=0)
+    bench = await tracking_bench(dut, settings)
+    model = bench.model
+    for late in (False, True):
+        await bench.error_reading(late, 256)
+        await bench.wait(READING_GAP)
+    bench.check("V learned", ["rate", "acq"], RATE_SLACK)
+    held = model.rate
+    assert held >= 480, f"the model learned V {held}"
+    dut.cfg_trk_rate_shift.value = 31
+    settings.rate_shift = 31
+    dut.cfg_trk_acq_len.value = 10
+    settings.acq_len = 10
+    dut.cfg_trk_acq_run.value = 2
+    settings.acq_run = 2
+    for index in range(3):
+        late = index % 2 == 1
+        await bench.error_reading(late, sign * 256)
+        bench.check(f"run reading {index}", ["rate", "acq"], RATE_SLACK)
+        await bench.wait(READING_GAP)
+    assert model.acquiring, "the model did not start an acquisition"
+    for index in range(2):
+        late = index % 2 == 0
+        await bench.error_reading(late, sign * 64)
+        bench.check(f"acquisition reading {index}", ["rate", "acq"], RATE_SLACK)
+        if sign < 0:
+            assert signed(dut.cs_rate.value, 16) == 0, f"V {signed(dut.cs_rate.value, 16)} after a reversal started"
+        await bench.wait(READING_GAP)
+    await bench.wait((1 << settings.acq_len) - 2 * (READING_GAP + SETTLE_CYCLES + 1) + 20)
+    model.window_end()
+    bench.check("window end", ["rate", "acq"], RATE_SLACK)
+    return held, model
+
+
+@cocotb.test()
+async def reversal_clears_rate(dut):
+    """A persistent error against the sign of V clears V as its acquisition starts, and the window's end then gives
+    V = A >> LEN."""
+    held, model = await reversal_case(dut, -1)
+    assert model.rate == model.acc >> 10 < 0, f"V {model.rate} after the window, A {model.acc}, V {held} before"
+
+
+@cocotb.test()
+async def same_sign_keeps_rate(dut):
+    """A persistent error with the sign of V keeps V through its acquisition, and the window's end gives
+    V + A >> LEN."""
+    held, model = await reversal_case(dut, 1)
+    assert model.rate == min(1024, held + (model.acc >> 10)) > held, \
+        f"V {model.rate} after the window, A {model.acc}, V {held} before"
