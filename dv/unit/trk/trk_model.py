@@ -80,7 +80,7 @@ class LoopSettings:
     """Per-CS settings. The defaults are the reset values, except ACQ POS_SHIFT, which the older cases run at 1."""
 
     def __init__(self, pos_shift=1, rate_shift=15, width_shift=4, acq_shift=1, min_eye=8, acq_len=14,
-                 acq_pos_shift=1, acq_thresh=12, acq_run=2, acq_settle=2, acq_starve=384, sleep_cap=4):
+                 acq_pos_shift=1, acq_thresh=12, acq_run=2, acq_settle=2, acq_starve=256, sleep_cap=3):
         self.pos_shift = pos_shift
         self.rate_shift = rate_shift
         self.width_shift = width_shift
