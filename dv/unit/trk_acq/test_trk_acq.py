@@ -15,6 +15,9 @@ INPUTS = dict(cfg_en=1, cfg_trk_en=1, cfg_trk_auto=0, cfg_trk_period=0, cfg_trk_
               ld_move=0, ld_align=0, ld_drift_add=0, fw_we=0, fw_strobe=0, fw_deskew=0, fw_valid=0, boundary=0,
               idle_slot=0, res_any=0, probe_take=0, probe_starved=0, probe_issue=0, res_done=0, res_stale=0,
               res_side=0, res_bad=0, res_saturated=0, res_reading=0)
+# Per-CS limit fields, driven where the CS block takes them: the largest sleep cap, so that the rate runs on through
+# the sleeps of these cases, and the reset starvation time
+LIMITS = dict(cfg_trk_sleep_cap=15, cfg_trk_acq_starve=256)
 
 
 def signed(value, width):
@@ -37,6 +40,9 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, CLK_NS, units="ns").start())
         for name, value in INPUTS.items():
             getattr(dut, name).value = value
+        for name, value in LIMITS.items():
+            if hasattr(dut, name):
+                getattr(dut, name).value = value
         cfg = self.cfg
         dut.cfg_trk_pos_shift.value = cfg.pos_shift
         dut.cfg_trk_rate_shift.value = cfg.rate_shift
