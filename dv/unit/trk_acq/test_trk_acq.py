@@ -591,3 +591,24 @@ async def same_sign_keeps_rate(dut):
     held, model = await reversal_case(dut, 1)
     assert model.rate == min(1024, held + (model.acc >> 10)) > held, \
         f"V {model.rate} after the window, A {model.acc}, V {held} before"
+
+
+@cocotb.test()
+async def mean_through_verify_move(dut):
+    """A verify move is neither a load nor a write, so the late side's error of -2 taps from before it stays the
+    other side's latest error. Early errors of one tap then give run values of -0.5 tap and start nothing."""
+    settings = run_settings()
+    bench = await tracking_bench(dut, settings)
+    model = bench.model
+    await bench.error_reading(True, -512)
+    await bench.wait(READING_GAP)
+    assert not model.acquiring
+    await bench.pulse(ld_valid=1, ld_shift=1, ld_move=unsigned(300, 18))
+    model.verify_move(300)
+    await bench.wait(SETTLE_CYCLES)
+    bench.check("verify move", ["strobe", "offset", "acq"])
+    for index in range(3):
+        await bench.error_reading(False, 256)
+        bench.check(f"early reading {index}", ["acq"])
+        await bench.wait(READING_GAP)
+    assert not model.acquiring and all(-THRESH_12 < mean < 0 for _, _, mean in model.run_values[1:]), model.run_values
