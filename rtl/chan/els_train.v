@@ -501,7 +501,15 @@ module els_train (
   wire [CS_PER_CH-1:0] pend_ready = tr_pend_q & cs_free;
   wire [CS_PER_CH-1:0] meas_due = tr_mpend_q & {CS_PER_CH{!pm_close}};
   wire [CS_PER_CH-1:0] meas_ready = meas_due & cs_free;
-  wire [CS_PER_CH-1:0] code_write = rg_code_we & cfg_en & {CS_PER_CH{rg_code_valid}};
+  // Codes written without an eye width (after reset) have no zones to measure and stay untracked
+  wire [CS_PER_CH-1:0] eye_known;
+  genvar gi;
+  generate
+    for (gi = 0; gi < CS_PER_CH; gi = gi + 1) begin : g_eye
+      assign eye_known[gi] = |dt_width[gi*TRK_WIDTH_W+:TRK_WIDTH_W];
+    end
+  endgenerate
+  wire [CS_PER_CH-1:0] code_write = rg_code_we & cfg_en & eye_known & {CS_PER_CH{rg_code_valid}};
   wire pick_vf = |pm_vf_req;
   wire pick_sw = !pick_vf && cm_sw_req;
   wire pick_tr = !pick_vf && !cm_sw_req && (|pend_ready);
