@@ -68,6 +68,7 @@ TRK_ACQ_REGS = {
     "TRK_ACQ": 0x0,
     "TRK_REF": 0x4,
     "TRK_EST": 0x8,
+    "TRK_LIMIT": 0xC,
 }
 
 # PROBE ALLOWANCE, at REG_TRK_ALLOW_BASE + 4 * ch
@@ -191,6 +192,13 @@ REF_OK_L = 31
 EST_OFFSET_LSB = 0
 EST_OFFSET_W = 16
 EST_ACQ = 16
+LIMIT_ACQ_STARVE_LSB = 0
+LIMIT_ACQ_STARVE_W = 12
+LIMIT_SLEEP_CAP_LSB = 16
+LIMIT_SLEEP_CAP_W = 4
+LIMIT_FIELDS = 0x000F_0FFF
+# The loop model has still to settle ACQ_STARVE 384 and SLEEP_CAP 4, so every user takes them from here
+TRK_LIMIT_RESET = 0x0004_0180
 ALLOW_SHARE_LSB = 0
 ALLOW_LEVEL_LSB = 16
 ALLOW_SHARE_RESET = 77
@@ -222,6 +230,7 @@ RESET = {
     "TRK_STARVE": 0x0100_0100,
     "TRK_LOOP": 0x0000_40F1,
     "TRK_ACQ": 0x0220_C00E,
+    "TRK_LIMIT": TRK_LIMIT_RESET,
     "TRK_ALLOW": 0x0000_004D,
 }
 
@@ -453,6 +462,17 @@ def trk_acq(length=14, pos_shift=1, thresh=0x18, run=4, settle=4):
     return ((length & 0x1F) << ACQ_LEN_LSB | (pos_shift & 0xF) << ACQ_POS_SHIFT_LSB
             | (thresh & 0xFF) << ACQ_THRESH_LSB | (run & 0xF) << ACQ_RUN_LSB
             | (settle & 0xF) << ACQ_SETTLE_LSB)
+
+
+def trk_limit(acq_starve, sleep_cap):
+    """TRK_LIMIT value. ``acq_starve`` is in cycles, ``sleep_cap`` in whole taps."""
+    return ((acq_starve & 0xFFF) << LIMIT_ACQ_STARVE_LSB
+            | (sleep_cap & 0xF) << LIMIT_SLEEP_CAP_LSB)
+
+
+def trk_limit_fields(value):
+    return dict(acq_starve=value >> LIMIT_ACQ_STARVE_LSB & 0xFFF,
+                sleep_cap=value >> LIMIT_SLEEP_CAP_LSB & 0xF)
 
 
 def trk_ref_fields(value):

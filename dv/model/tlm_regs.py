@@ -1,5 +1,7 @@
 import copy
 
+from env.regmap import LIMIT_FIELDS, TRK_LIMIT_RESET
+
 # MAP
 ID_VALUE = 0x454C_5301
 NUM_CS = 4
@@ -98,7 +100,7 @@ ACQ = {
     0x0: ("TRK_ACQ", 0x0FFF_FF1F, TRK_ACQ_RESET, "rw"),
     0x4: ("TRK_REF", 0xCFFF_0FFF, 0, "tracked"),
     0x8: ("TRK_EST", 0x0001_FFFF, 0, "estimate"),
-    0xC: ("reserved", 0, 0, "ro"),
+    0xC: ("TRK_LIMIT", LIMIT_FIELDS, TRK_LIMIT_RESET, "rw"),
 }
 TRK_ALLOW_FIELDS = 0xFFFF_00FF
 TRK_ALLOW_SHARE = 0xFF
@@ -304,6 +306,8 @@ class RegisterModel:
             self.known[address] |= lanes & fields
             if strb:
                 self.codes_written[cs] = True
+                if cs in enabled or self._pending_commit(cs):
+                    self._may_measure(cs)
         if address == PRED_CTRL and self.pred_enabled():
             # Predicted offsets can move every CS's live codes from now on.
             self.pred_used = True
@@ -335,6 +339,17 @@ class RegisterModel:
         self.power_touched[cs] = True
         self.channel_used = True
         self.err_loose |= ERR_TIMEOUT | (1 << (ERR_REFUSED_LSB + cs)) | training_bits(cs)
+        if self.values[CS_BLOCK + CS_STRIDE * cs + 0x04] & 1:
+            self._may_measure(cs)
+
+    def _may_measure(self, cs):
+        # Live codes without references that are VALID on an enabled CS get a window measurement,
+        # and a training when it fails, so the codes and tracker state are the hardware's from here
+        strobe = CS_BLOCK + CS_STRIDE * cs + STROBE
+        known = 0 if self.codes_moving(cs) else self.known[strobe]
+        if not known >> 31 & 1 or self.values[strobe] >> 31 & 1:
+            self.trained[cs] = True
+            self.err_loose |= training_bits(cs)
 
     def _train(self, written, enabled):
         start = written & 0xF
