@@ -1,5 +1,7 @@
 """Reference model of the APB register map: offsets, reset values, access rules and commit checks."""
 
+from env.regmap import TRK_LIMIT_RESET
+
 ID_VALUE = 0x454C5301
 
 # Global registers: offset -> (name, writable mask, reset value)
@@ -56,8 +58,9 @@ TRK_RATE_LSB = 16  # TRK_LOOP [31:16], read-only
 
 # Acquisition, references and estimate at 0xC80 + 0x10 * cs
 ACQ_BASE, ACQ_STRIDE = 0xC80, 0x10
-TRK_ACQ, TRK_REF, TRK_EST, ACQ_RESERVED = 0x0, 0x4, 0x8, 0xC
+TRK_ACQ, TRK_REF, TRK_EST, TRK_LIMIT = 0x0, 0x4, 0x8, 0xC
 TRK_ACQ_MASK, TRK_ACQ_RESET = 0x0FFFFF1F, 0x0220C00E
+TRK_LIMIT_MASK = 0x000F0FFF  # ACQ_STARVE [11:0], SLEEP_CAP [19:16]
 
 # Probe allowance at 0xCC0 + 0x4 * ch: SHARE read-write, LEVEL read-only
 ALLOW_BASE = 0xCC0
@@ -140,6 +143,7 @@ class RegModel:
         self.trk_ro = [{TRK_CODES: 0, TRK_PROBES: 0, TRK_FAILS: 0, TRK_STARVED: 0, TRK_OFFSET: 0,
                         TRK_LOOP: 0} for _ in range(NUM_CS)]
         self.acq = [TRK_ACQ_RESET] * NUM_CS
+        self.limit = [TRK_LIMIT_RESET] * NUM_CS
         self.acq_ro = [{TRK_REF: 0, TRK_EST: 0} for _ in range(NUM_CS)]
         self.share = [ALLOW_SHARE_RESET] * NUM_CH
         self.level = [0] * NUM_CH
@@ -170,7 +174,7 @@ class RegModel:
                 return ("trk", (cs, ofs))
         if ACQ_BASE <= addr < ACQ_BASE + NUM_CS * ACQ_STRIDE:
             cs, ofs = divmod(addr - ACQ_BASE, ACQ_STRIDE)
-            if ofs <= ACQ_RESERVED:
+            if ofs <= TRK_LIMIT:
                 return ("acq", (cs, ofs))
         if ALLOW_BASE <= addr < ALLOW_BASE + 4 * NUM_CH:
             return ("allow", (addr - ALLOW_BASE) // 4)
@@ -243,6 +247,8 @@ class RegModel:
             cs, ofs = where
             if ofs == TRK_ACQ:
                 return self.acq[cs], False
+            if ofs == TRK_LIMIT:
+                return self.limit[cs], False
             return self.acq_ro[cs].get(ofs, 0), False
         if kind == "allow":
             return self.share[where] | self.level[where] << ALLOW_LEVEL_LSB, False
@@ -302,6 +308,9 @@ class RegModel:
             if ofs == TRK_ACQ:
                 mask = TRK_ACQ_MASK & lane
                 self.acq[cs] = (self.acq[cs] & ~mask) | (data & mask)
+            elif ofs == TRK_LIMIT:
+                mask = TRK_LIMIT_MASK & lane
+                self.limit[cs] = (self.limit[cs] & ~mask) | (data & mask)
             return False, None
         if kind == "allow":
             mask = ALLOW_SHARE_MASK & lane
@@ -413,7 +422,7 @@ class RegModel:
         for cs in range(NUM_CS):
             addrs += [TRK_BASE + cs * TRK_STRIDE + ofs for ofs in range(0, TRK_LOOP + 4, 4)]
         for cs in range(NUM_CS):
-            addrs += [ACQ_BASE + cs * ACQ_STRIDE + ofs for ofs in (TRK_ACQ, TRK_REF, TRK_EST, ACQ_RESERVED)]
+            addrs += [ACQ_BASE + cs * ACQ_STRIDE + ofs for ofs in (TRK_ACQ, TRK_REF, TRK_EST, TRK_LIMIT)]
         addrs += [ALLOW_BASE + 4 * ch for ch in range(NUM_CH)]
         addrs += [PRED_CTRL, PRED_OUT]
         if tables:

@@ -86,6 +86,8 @@ module tb_regs (
     output logic [ 31:0] rg_trk_acq_thresh,
     output logic [ 15:0] rg_trk_acq_run,
     output logic [ 15:0] rg_trk_acq_settle,
+    output logic [ 47:0] rg_trk_acq_starve,
+    output logic [ 15:0] rg_trk_sleep_cap,
 
     // training
     output logic [  3:0] rg_tr_start,
@@ -256,6 +258,8 @@ module tb_regs (
       .rg_trk_acq_thresh   (rg_trk_acq_thresh),
       .rg_trk_acq_run      (rg_trk_acq_run),
       .rg_trk_acq_settle   (rg_trk_acq_settle),
+      .rg_trk_acq_starve   (rg_trk_acq_starve),
+      .rg_trk_sleep_cap    (rg_trk_sleep_cap),
       .rg_tr_start         (rg_tr_start),
       .tr_busy             (tr_busy),
       .tr_done             (tr_done),

@@ -326,6 +326,9 @@ class Env:
             assert field(dut, "rg_trk_acq_thresh", cs, 8) == acq >> 12 & 0xFF
             assert field(dut, "rg_trk_acq_run", cs, 4) == acq >> 20 & 0xF
             assert field(dut, "rg_trk_acq_settle", cs, 4) == acq >> 24 & 0xF
+            limit = model.limit[cs]
+            assert field(dut, "rg_trk_acq_starve", cs, 12) == limit & 0xFFF
+            assert field(dut, "rg_trk_sleep_cap", cs, 4) == limit >> 16 & 0xF
         for ch in range(NUM_CH):
             assert field(dut, "rg_allow_share", ch, 8) == model.share[ch]
             loop = model.trk_rw[cs][rm.TRK_LOOP]
@@ -1059,6 +1062,8 @@ async def header_matches_map(dut):
         "TRKA_SETTLE_LSB": "ELS_TRKA_SETTLE_SHIFT", "TRKR_KREF_E_LSB": "ELS_TRKR_KREF_E_SHIFT",
         "TRKR_KREF_L_LSB": "ELS_TRKR_KREF_L_SHIFT", "TRKE_OFFSET_LSB": "ELS_TRKE_OFFSET_SHIFT",
         "ALLOW_SHARE_LSB": "ELS_ALLOW_SHARE_SHIFT", "ALLOW_LEVEL_LSB": "ELS_ALLOW_LEVEL_SHIFT",
+        "TRK_LIMIT": "ELS_TRK_LIMIT", "TRKM_ACQ_STARVE_LSB": "ELS_TRKM_ACQ_STARVE_SHIFT",
+        "TRKM_SLEEP_CAP_LSB": "ELS_TRKM_SLEEP_CAP_SHIFT", "RST_TRK_LIMIT": "ELS_RST_TRK_LIMIT",
         "TSW_KREF_E_LSB": "ELS_TSW_KREF_E_SHIFT", "TSW_KREF_L_LSB": "ELS_TSW_KREF_L_SHIFT",
         "TSW_FRAC_LSB": "ELS_TSW_FRAC_SHIFT", "TSW_WIDTH_LSB": "ELS_TSW_WIDTH_SHIFT",
         "RST_PWR_CTRL": "ELS_RST_PWR_CTRL", "RST_PWR_STATUS": "ELS_RST_PWR_STATUS",
@@ -1072,6 +1077,8 @@ async def header_matches_map(dut):
     assert rm.TRK_RW[rm.TRK_STARVE][1] == rtl["RST_TRK_STARVE"]
     assert rm.TRK_RW[rm.TRK_LOOP][1] == rtl["RST_TRK_LOOP"]
     assert rm.TRK_ACQ_RESET == rtl["RST_TRK_ACQ"] and rm.ALLOW_SHARE_RESET == rtl["RST_TRK_ALLOW"]
+    assert rm.TRK_LIMIT_RESET == rtl["RST_TRK_LIMIT"], \
+        f"TRK_LIMIT reset {rm.TRK_LIMIT_RESET:#x} in the testbench, {rtl['RST_TRK_LIMIT']:#x} in the RTL"
     # single-bit fields as masks
     bits = {"STATUS_TRAIN_BUSY": "ELS_STATUS_TRAIN_BUSY", "TRAIN_ALL": "ELS_TRAIN_ALL",
             "TRS_BUSY": "ELS_TRS_BUSY", "TRS_DONE": "ELS_TRS_DONE", "TRS_FAIL": "ELS_TRS_FAIL",
@@ -1455,7 +1462,7 @@ async def acquisition_registers(dut):
                 rm.TRK_EST: v["dt_offset"] | v["dt_acq"] << 16}
         model.level = levels
         for cs in range(rm.NUM_CS):
-            for ofs in (rm.TRK_REF, rm.TRK_EST, 0xC):
+            for ofs in (rm.TRK_REF, rm.TRK_EST):
                 addr = rm.ACQ_BASE + cs * rm.ACQ_STRIDE + ofs
                 await env.write(addr, rng.getrandbits(32))
                 await env.read_check(addr)
@@ -1465,6 +1472,61 @@ async def acquisition_registers(dut):
             await env.read_check(addr)
         await FallingEdge(dut.clk)
         env.check_outputs()
+
+
+@cocotb.test()
+async def tracker_limit_register(dut):
+    """TRK_LIMIT of every CS: reset value, read-back of ACQ_STARVE and SLEEP_CAP with the unused bits at
+    0, byte strobes, and each CS's word and ports apart from the others'."""
+    env = Env(dut, 41)
+    await env.start(60000)
+    rng, model = env.rng, env.model
+    addrs = [rm.ACQ_BASE + cs * rm.ACQ_STRIDE + rm.TRK_LIMIT for cs in range(rm.NUM_CS)]
+
+    # RESET VALUE
+    for cs, addr in enumerate(addrs):
+        got = await env.read_check(addr)
+        assert got == rm.TRK_LIMIT_RESET, f"CS{cs} TRK_LIMIT {got:#x} after reset"
+    env.check_outputs()
+
+    # EVERY BIT, UNUSED ONES READ 0
+    for cs, addr in enumerate(addrs):
+        for value in (0xFFFFFFFF, 0x00000000, 0xFFF0F000, 0x000F0FFF, 0x5A5A5A5A, 0xA5A5A5A5):
+            await env.write(addr, value)
+            got = await env.read_check(addr)
+            assert got == value & rm.TRK_LIMIT_MASK, f"CS{cs} TRK_LIMIT reads {got:#x} after a write of {value:#x}"
+            await FallingEdge(dut.clk)
+            env.check_outputs()
+
+    # EACH CS KEEPS ITS OWN WORD
+    for _ in range(4):
+        values = [rng.getrandbits(32) for _ in range(rm.NUM_CS)]
+        for addr, value in zip(addrs, values):
+            await env.write(addr, value)
+        for cs in rng.sample(range(rm.NUM_CS), rm.NUM_CS):
+            got = await env.read_check(addrs[cs])
+            assert got == values[cs] & rm.TRK_LIMIT_MASK, f"CS{cs} TRK_LIMIT {got:#x}, written {values[cs]:#x}"
+        await FallingEdge(dut.clk)
+        env.check_outputs()
+    for cs, addr in enumerate(addrs):
+        others = [await env.read_check(other) for other in addrs if other != addr]
+        await env.write(addr, rng.getrandbits(32), strb=rng.randint(1, 15))
+        await env.read_check(addr)
+        after = [await env.read_check(other) for other in addrs if other != addr]
+        assert after == others, f"a write of CS{cs}'s TRK_LIMIT changed another CS's word"
+        await FallingEdge(dut.clk)
+        env.check_outputs()
+
+    # BYTE STROBES, AND THE WORDS BESIDE IT UNTOUCHED
+    for _ in range(60):
+        addr = rng.choice(addrs)
+        await env.write(addr, rng.getrandbits(32), strb=rng.randint(0, 15))
+        await env.read_check(rng.choice(addrs))
+    for cs in range(rm.NUM_CS):
+        for ofs in (rm.TRK_ACQ, rm.TRK_REF, rm.TRK_EST, rm.TRK_LIMIT):
+            await env.read_check(rm.ACQ_BASE + cs * rm.ACQ_STRIDE + ofs)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
 
 
 @cocotb.test()
