@@ -365,6 +365,11 @@ A test can place an eye instead of drawing it:
   (6 by default). The overshoot must exceed the random zone, so the end code
   itself always passes and a trainer sees a window truncated at the end of
   the range.
+* ``dq_eye_frac``, a list of eight fractions of a beat, gives each DQ its
+  own window width in place of ``f``. The common window then runs from the
+  latest early edge to the earliest late edge, and the strobe check of a
+  burst measures against its centre. A test can also change ``skew`` during
+  a run to move one DQ's window on its own.
 
 Drift and temperature
 ~~~~~~~~~~~~~~~~~~~~~

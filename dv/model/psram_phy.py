@@ -98,7 +98,8 @@ class Eye:
     The sample of DQ bit ``i`` lands ``insertion + strobe - deskew[i]`` taps after
     the RWDS edge of its beat. The bit is valid in a window of ``eye_frac`` of the
     beat time centred ``beat / 2 + skew[i] + offset`` taps after that edge, where
-    ``offset`` is drift plus the sensor-driven shift.
+    ``offset`` is drift plus the sensor-driven shift. ``dq_eye_frac`` gives a DQ its own
+    window width in place of ``eye_frac`` (a list of eight, None for the common width).
 
     ``edges`` sets the noisy zone of ``edge_noise`` taps outside every window:
     "flat" passes half the time anywhere in it, "jitter" adds Gaussian sampling
@@ -106,7 +107,8 @@ class Eye:
     """
 
     def __init__(self, rng, tap_ps=None, eye_frac=0.8, insertion=None, skew=None,
-                 edge_noise=0.0, drift_period=0, drift_sign=1, temp_taps_per_code=1.0 / 16, edges="flat"):
+                 edge_noise=0.0, drift_period=0, drift_sign=1, temp_taps_per_code=1.0 / 16, edges="flat",
+                 dq_eye_frac=None):
         if edges not in EDGES:
             raise ValueError(f"edges must be one of {EDGES}, not {edges}")
         self.rng = rng
@@ -115,6 +117,7 @@ class Eye:
             tap_ps = TAP_NOMINAL_PS * (1.0 + rng.uniform(-TAP_SPREAD, TAP_SPREAD))
         self.tap_ps = tap_ps
         self.eye_frac = eye_frac
+        self.dq_eye_frac = list(dq_eye_frac) if dq_eye_frac is not None else None
         self.default_insertion = insertion is None  # follows the tap size
         if insertion is None:
             insertion = DESKEW_HOME + 0.75 * self.beat_taps(0)
@@ -200,15 +203,19 @@ class Eye:
 
     def centre_strobe(self, deskew, ck_div, cycle):
         """Strobe code at the centre of the common window of all DQs with these deskew codes."""
-        centres = [self.centre_code(bit, ck_div, cycle, deskew[bit]) for bit in range(8)]
-        return (max(centres) + min(centres)) / 2
+        windows = [self.window(bit, ck_div, cycle, deskew[bit]) for bit in range(8)]
+        return (max(low for low, _ in windows) + min(high for _, high in windows)) / 2
 
-    def half_width(self, ck_div):
-        return self.eye_frac * self.beat_taps(ck_div) / 2
+    def half_width(self, ck_div, bit=None):
+        """Half the window of DQ ``bit``, or of the common width when no bit is given."""
+        fraction = self.eye_frac
+        if bit is not None and self.dq_eye_frac is not None:
+            fraction = self.dq_eye_frac[bit]
+        return fraction * self.beat_taps(ck_div) / 2
 
     def in_eye(self, strobe, deskew, ck_div, cycle):
-        half = self.half_width(ck_div)
-        return all(abs(self.position(i, strobe, deskew[i], ck_div, cycle)) <= half for i in range(8))
+        return all(abs(self.position(i, strobe, deskew[i], ck_div, cycle)) <= self.half_width(ck_div, i)
+                   for i in range(8))
 
     def set_tap(self, tap_ps):
         """Give the delay line a fixed tap size (28 to 52 ps), as a corner run needs."""
@@ -221,7 +228,7 @@ class Eye:
     def window(self, bit, ck_div, cycle, deskew=DESKEW_HOME):
         """First and last strobe code (real-valued) of the bit's intended-beat window."""
         centre = self.centre_code(bit, ck_div, cycle, deskew)
-        half = self.half_width(ck_div)
+        half = self.half_width(ck_div, bit)
         return centre - half, centre + half
 
     def truncate(self, edge, ck_div, cycle=0, overshoot=6.0):
@@ -246,12 +253,12 @@ class Eye:
         """Sample position of every DQ against its own eye centre, in taps (positive is late)."""
         return [self.position(i, strobe, deskew[i], ck_div, cycle) for i in range(8)]
 
-    def pick(self, position, ck_div):
-        """Beat offset whose value the sample takes, relative to the intended beat."""
+    def pick(self, position, ck_div, bit=None):
+        """Beat offset whose value the sample of DQ ``bit`` takes, relative to the intended beat."""
         if self.edges == "jitter" and self.edge_noise:
-            return self._pick_jitter(position, ck_div)
+            return self._pick_jitter(position, ck_div, bit)
         beat = self.beat_taps(ck_div)
-        half = self.eye_frac * beat / 2
+        half = self.half_width(ck_div, bit)
         nearest = round(position / beat)
         rest = position - nearest * beat
         if abs(rest) <= half:
@@ -264,10 +271,10 @@ class Eye:
             return nearest if self.rng.random() < 0.5 else other
         return other if abs(other) > abs(nearest) else nearest
 
-    def _pick_jitter(self, position, ck_div):
+    def _pick_jitter(self, position, ck_div, bit):
         # Sharp windows at the middle of the noisy zone, sampled at a jittered position
         beat = self.beat_taps(ck_div)
-        half = self.eye_frac * beat / 2 + self.edge_noise / 2
+        half = self.half_width(ck_div, bit) + self.edge_noise / 2
         sigma = self.jitter
         nearest = round(position / beat)
         rest = abs(position - nearest * beat)
@@ -280,10 +287,9 @@ class Eye:
         other = nearest + (1 if rest > 0 else -1)
         return other if abs(other) > abs(nearest) else nearest
 
-    def pass_rate(self, position, ck_div):
-        """Chance that a sample at ``position`` takes its intended beat."""
-        beat = self.beat_taps(ck_div)
-        half = self.eye_frac * beat / 2
+    def pass_rate(self, position, ck_div, bit=None):
+        """Chance that a sample of DQ ``bit`` at ``position`` takes its intended beat."""
+        half = self.half_width(ck_div, bit)
         if self.edges == "jitter" and self.edge_noise:
             normal = NormalDist(position, self.jitter)
             half += self.edge_noise / 2
@@ -989,9 +995,9 @@ class PsramPhy:
         positions = [eye.position(i, strobe, deskew[i], word.ck_div, cycle) for i in range(8)]
 
         # Jitter is drawn for every beat, the flat zone once for both beats of the word
-        offsets = [eye.pick(position, word.ck_div) for position in positions]
+        offsets = [eye.pick(position, word.ck_div, bit) for bit, position in enumerate(positions)]
         if eye.jitter:
-            offsets = [offsets, [eye.pick(position, word.ck_div) for position in positions]]
+            offsets = [offsets, [eye.pick(position, word.ck_div, bit) for bit, position in enumerate(positions)]]
         else:
             offsets = [offsets, offsets]
         if not any(offsets[0]) and not any(offsets[1]):
