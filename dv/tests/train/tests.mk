@@ -39,3 +39,12 @@ train_centre_MODULE := test_train_centre
 train_centre_TOP := els_psramc
 train_centre_FLIST := dv/tests/top/files.f
 train_centre_PYPATH := dv/tests/train
+
+# WINDOW MEASUREMENT OF CODES WITHOUT REFERENCES, AND A TRAINING WITHOUT A COMMON WINDOW
+TRAIN_MEASURE := train_fw_measure train_no_window
+TESTS += $(TRAIN_MEASURE)
+train_fw_measure_MODULE := test_train_fw_measure
+train_no_window_MODULE := test_train_no_window
+$(foreach t,$(TRAIN_MEASURE),$(eval $(t)_TOP := els_psramc))
+$(foreach t,$(TRAIN_MEASURE),$(eval $(t)_FLIST := dv/tests/top/files.f))
+$(foreach t,$(TRAIN_MEASURE),$(eval $(t)_PYPATH := dv/tests/train))

@@ -24,6 +24,9 @@ EDGE_TOLERANCE = 2  # the noisy zone outside each window
 # A flat noisy zone hides an edge's fraction of a tap, and pass counts add their own noise
 CENTRE_TOLERANCE = 1.0
 TRAIN_LIMIT = 150_000  # polling gives up here, well past any budget
+MEASURE_LIMIT = 20_000  # polling for a window measurement, about 32 reads of at most 121 cycles
+WINDOW_ZONE = 8  # codes per zone of the window step, each read twice
+WINDOW_CENTRE_LIMIT = 0.25  # taps between a measured centre estimate and the eye centre, on jittered edges
 SENSOR_CODE = 512  # the harness sensor reports this code
 
 
@@ -306,6 +309,48 @@ class TrainBench:
     async def drift(self, cs):
         return rm.trk_drift(await self.env.read_reg("TRK_OFFSET", cs))
 
+    async def tracker(self, cs):
+        """Tracker state of ``cs`` as firmware reads it: TRACKED, references, offset C - S, ACQ and the rate."""
+        env = self.env
+        codes = await env.read_reg("TRK_CODES", cs)
+        state = rm.trk_ref_fields(await env.read_reg("TRK_REF", cs))
+        state.update(rm.trk_est_fields(await env.read_reg("TRK_EST", cs)))
+        state.update(tracked=codes >> 24 & 1, early=codes & 0xFF, late=codes >> 8 & 0xFF, live=codes >> 16 & 0xFF,
+                     rate=rm.trk_rate(await env.read_reg("TRK_LOOP", cs)))
+        return state
+
+    async def write_live_codes(self, cs, strobe, deskew):
+        """Firmware write of the live codes that makes them VALID only with its last write, so that the
+        three registers load as one set of codes."""
+        env = self.env
+        low, high = rm.deskew_words(deskew)
+        await env.write_reg("CS_STROBE", strobe & 0xFF, cs)
+        await env.write_reg("CS_DESKEW_LO", low, cs)
+        await env.write_reg("CS_DESKEW_HI", high, cs)
+        await env.write_reg("CS_STROBE", 1 << rm.STROBE_VALID | strobe & 0xFF, cs)
+
+    async def wait_tracked(self, cs, limit=MEASURE_LIMIT):
+        """Poll TRK_CODES until ``cs`` is TRACKED; returns the cycles waited, or None after ``limit``."""
+        start = self.cycle
+        while self.cycle - start <= limit:
+            if (await self.env.read_reg("TRK_CODES", cs)) >> 24 & 1:
+                return self.cycle - start
+            await ClockCycles(self.dut.clk, 40)
+        return None
+
+    async def wait_failed(self, cs, limit=MEASURE_LIMIT):
+        """Poll ERR until TRAIN_FAIL of ``cs`` is set; returns the cycles waited, or None after ``limit``."""
+        start = self.cycle
+        while self.cycle - start <= limit:
+            if (await self.env.read_reg("ERR")) >> (rm.ERR_TRAIN_FAIL_LSB + cs) & 1:
+                return self.cycle - start
+            await ClockCycles(self.dut.clk, 40)
+        return None
+
+    def model_centre(self, cs, deskew, ck_div):
+        """Strobe code of the centre of the model's common window at these deskew codes."""
+        return self.eye(cs).centre_strobe(deskew, ck_div, self.cycle)
+
     # EXPECTED RESULTS
     def model_dq_window(self, cs, ck_div, bit):
         """First and last passing strobe code of one DQ at deskew 16."""
@@ -445,6 +490,26 @@ class TrainBench:
                 else:
                     assert result.data == mirror.expect(address, payload), \
                         f"{kind} of {payload} bytes at {address:#x} returned wrong data"
+
+    @staticmethod
+    def expect_window_reads(cs, reads, strobe, deskew):
+        """The reads of one window measurement: every code of an early zone and then of a late zone read
+        twice in a row, 8 bytes each, all with the same flat deskew codes, the zones on either side of
+        ``strobe``. Returns the first code of each zone."""
+        assert len(reads) == 2 * 2 * WINDOW_ZONE, \
+            f"CS{cs}: {len(reads)} pattern reads in the window measurement, expected {4 * WINDOW_ZONE}"
+        bus = sum(code << (5 * bit) for bit, code in enumerate(deskew))
+        codes = [burst["codes"][0] for burst in reads]
+        for index, burst in enumerate(reads):
+            assert burst["bytes_read"] == VERIFY_READ_BYTES and burst["codes"][1] == bus, \
+                f"CS{cs}: window read {index} at strobe {codes[index]} read {burst['bytes_read']} bytes with " \
+                f"deskew {burst['codes'][1]:#x}, expected 8 bytes with the codes {deskew}"
+        early, late = codes[0], codes[2 * WINDOW_ZONE]
+        expected = [first + step // 2 for first in (early, late) for step in range(2 * WINDOW_ZONE)]
+        assert codes == expected, f"CS{cs}: window reads at strobe codes {codes}, expected two zones read twice"
+        assert early < strobe < late + WINDOW_ZONE - 1, \
+            f"CS{cs}: zones from {early} and {late} do not lie on either side of strobe {strobe}"
+        return early, late
 
     async def finish(self):
         await self.env.wait_idle()
