@@ -9,7 +9,7 @@ from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, TIMEO
                        expected_outcome, narrowest_window, pack, sample_beat, set_fields,
                        set_record, signed)
 from verify_model import PROBE_BYTES, Estimate, code_of, expected_verify, watch_words
-from window_model import expected_window, zones
+from window_model import ZONE as ZONE_CODES, expected_window, zones
 
 BUDGET_CYCLES = 40000
 BUDGET_LONG_READS = 259  # 16-byte reads of steps 1 to 4
@@ -435,6 +435,95 @@ async def window_edge_outside_zone(dut):
     assert len(window_reads) == WINDOW_READS, \
         f"{len(window_reads)} window reads at {window_reads}, expected {WINDOW_READS}"
     assert window_reads == expect, f"window reads at {window_reads}, expected {expect}"
+
+
+# ALIGNED NARROW EYE: every DQ window straddles two coarse codes, DQ3's spans exactly those two
+ALIGNED_TAP_PS = 52.0
+ALIGNED_STEP = 7  # coarse step of step 3 at 52 ps
+ALIGNED_HALF = (5.6, 3.51)  # half windows of the other DQs and of DQ3, taps
+SQUEEZED_HALF = 3.0  # the other DQs from the window step on
+THIN_DQ = 3
+THIN_NOISE = 0.5  # jittered edge zone from the window step on, sigma 0.12 tap
+THIN_OFFSET = -0.33  # DQ3's sample at S against its centre, a pass rate of about one in four
+
+
+class FixedBytes:
+    """Random source whose bytes are all ``value``, for the bytes around a read's data."""
+
+    def __init__(self, value, source):
+        self.value = value
+        self.source = source
+
+    def randrange(self, *args):
+        return self.value
+
+    def __getattr__(self, name):
+        return getattr(self.source, name)
+
+
+@cocotb.test()
+async def window_step_no_window(dut):
+    # The window step's zones share code S only when step 3's narrowest window is 7 codes or less,
+    # so step 5 can see an empty common window only then. At 52 ps the coarse step is 7: DQ3 passes
+    # exactly at two coarse codes, which makes w = 7 and puts both zones on code S. Once the first
+    # window read is back, DQ3 narrows to a single jittered point just below S that passes about a
+    # quarter of its bytes, so its early edge ends up above its late one. A sample outside the window
+    # takes the neighbouring beat, which for the first and last byte of a read lies outside its data,
+    # so those bytes are set to miss the pattern: 0x00 before byte 0 (0xFF) and 0xFF after byte 7.
+    kwargs = dict(edge_noise=0.0, skew=[0.0] * 8)
+    env = TrainEnv(dut, 62, tap_ps=ALIGNED_TAP_PS, eye_kwargs=[kwargs, {}])
+    eye = env.phy.devices[0].eye
+    beat = eye.beat_taps(0)
+    assert all(int(spread // 8) == ALIGNED_STEP for spread in (beat - 1.5, beat + 1.5)), \
+        f"{beat:.1f} taps per beat give a coarse step other than {ALIGNED_STEP}"
+    centre = eye.centre_code(0, 0, 0)
+    target = ALIGNED_STEP * round((centre - 3.5) / ALIGNED_STEP) + 3.5
+    eye.step_taps = target - centre
+    eye.dq_eye_frac = [2 * ALIGNED_HALF[0] / beat] * 8
+    eye.dq_eye_frac[THIN_DQ] = 2 * ALIGNED_HALF[1] / beat
+    assert expected_outcome(eye, 0) == TR_OK and narrowest_window(eye, 0) == ALIGNED_STEP, \
+        "the aligned eye does not pass steps 1 to 4 with w = 7"
+    strobe = int(target - 0.5)
+    q_e, q_l = zones(strobe, ALIGNED_STEP)
+    assert (q_e + ZONE_CODES - 1, q_l) == (strobe, strobe) and q_e >= 0 and q_l + ZONE_CODES - 1 <= 255
+
+    async def squeeze():
+        while not any(b["data_periods"] == PROBE_PERIODS for b in env.phy.bursts):
+            await FallingEdge(dut.clk)
+        first = next(b for b in env.phy.bursts if b["data_periods"] == PROBE_PERIODS)
+        code = first["codes"][1] >> (5 * THIN_DQ) & 0x1F
+        eye.dq_eye_frac = [2 * SQUEEZED_HALF / beat] * 8
+        eye.dq_eye_frac[THIN_DQ] = 0.0
+        eye.skew[THIN_DQ] += eye.position(THIN_DQ, strobe, code, 0, env.phy.cycle) - THIN_OFFSET
+        eye.set_edges("jitter")
+        eye.edge_noise = THIN_NOISE
+        env.phy.devices[0].rng = FixedBytes(0x00, env.phy.devices[0].rng)
+        env.phy.rng = FixedBytes(0xFF, env.phy.rng)
+
+    await env.start()
+    watch_words(env)
+    before = env.live(0)
+    cocotb.start_soon(squeeze())
+    end, cycles, since = await env.train(0)
+    reads = env.pattern_bursts(since)
+    window_reads = [b for b in reads if b["data_periods"] == PROBE_PERIODS]
+    dut._log.info(f"training on the aligned eye: reason {end.reason} after {cycles} cycles, "
+                  f"{len(window_reads)} window reads from {[b['codes'][0] for b in window_reads[:1]]}")
+    assert window_reads, "no window read, although the model passes steps 1 to 4"
+    deskew = [window_reads[0]["codes"][1] >> (5 * bit) & 0x1F for bit in range(8)]
+    window = expected_window(env.word_log, window_reads, strobe, deskew, ALIGNED_STEP)
+    assert window.complete and [tuple(b["codes"]) for b in window_reads] == window.codes, \
+        f"window reads {[tuple(b['codes']) for b in window_reads]}, expected {window.codes}"
+    thin = window.edges[THIN_DQ] if window.edges else None
+    assert window.reason == NO_WINDOW, \
+        f"the model's step 5 gives reason {window.reason} (DQ{THIN_DQ} edges {thin}), not NO_WINDOW"
+    dut._log.info(f"model: early {window.early / 256:.3f}, late {window.late / 256:.3f}, DQ{THIN_DQ} {thin}")
+    assert not end.ok and end.fail and end.reason == NO_WINDOW, \
+        f"training ended with ok {end.ok} and reason {end.reason}, step 5 has no common window"
+    await env.wait_cycles(20)
+    assert env.live(0) == before, f"live codes {env.live(0)} after a failed training, before {before}"
+    assert not env.set_writes, "a failed training wrote a set"
+    env.check_phy()
 
 
 @cocotb.test()

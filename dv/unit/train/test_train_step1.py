@@ -20,7 +20,7 @@ class OtherBeat:
 
 
 def beats(eye, code):
-    return [eye.pick(eye.position(bit, code, 16, 0, 0), 0) for bit in range(8)]
+    return [eye.pick(eye.position(bit, code, 16, 0, 0), 0, bit) for bit in range(8)]
 
 
 def runs(flags):

@@ -376,7 +376,7 @@ def sample_beat(eye, bit, strobe, deskew, ck_div):
     noise = eye.edge_noise
     eye.edge_noise = 0.0
     try:
-        return eye.pick(eye.position(bit, strobe, deskew, ck_div, 0), ck_div)
+        return eye.pick(eye.position(bit, strobe, deskew, ck_div, 0), ck_div, bit)
     finally:
         eye.edge_noise = noise
 
@@ -444,7 +444,7 @@ def all_pass(eye, strobe, deskew, ck_div, cycle):
     noise = eye.edge_noise
     eye.edge_noise = 0.0
     try:
-        return all(eye.pick(eye.position(bit, strobe, deskew[bit], ck_div, cycle), ck_div) == 0
+        return all(eye.pick(eye.position(bit, strobe, deskew[bit], ck_div, cycle), ck_div, bit) == 0
                    for bit in range(8))
     finally:
         eye.edge_noise = noise
