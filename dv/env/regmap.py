@@ -197,8 +197,8 @@ LIMIT_ACQ_STARVE_W = 12
 LIMIT_SLEEP_CAP_LSB = 16
 LIMIT_SLEEP_CAP_W = 4
 LIMIT_FIELDS = 0x000F_0FFF
-# The loop model has still to settle ACQ_STARVE 384 and SLEEP_CAP 4, so every user takes them from here
-TRK_LIMIT_RESET = 0x0004_0180
+# ACQ_STARVE 256 and SLEEP_CAP 3 follow the loop model and may move again, so every user takes them from here
+TRK_LIMIT_RESET = 0x0003_0100
 ALLOW_SHARE_LSB = 0
 ALLOW_LEVEL_LSB = 16
 ALLOW_SHARE_RESET = 77
