@@ -21,7 +21,14 @@ async def expect_measured(bench, cs, strobe, deskew, mark, drift_before, ck_div=
     the strobe at the rounding of the measured centre and the estimate on the model's eye centre."""
     env = bench.env
     waited = await bench.wait_tracked(cs)
-    assert waited is not None, f"CS{cs}: not TRACKED within {MEASURE_LIMIT} cycles of the write of its codes"
+    if waited is None:
+        reads = env.phy[cs >> 1].pattern_reads(cs, mark)
+        status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", cs))
+        raise AssertionError(
+            f"CS{cs}: not TRACKED within {MEASURE_LIMIT} cycles of the write of its codes {strobe} {deskew}: "
+            f"{len(reads)} pattern reads since (the first at {[b['codes'] for b in reads[:1]]}), TR_STATUS {status}, "
+            f"ERR {await env.read_reg('ERR'):#x}, live codes {await bench.live_codes(cs)}, "
+            f"tracker {await bench.tracker(cs)}")
     state = await bench.tracker(cs)
     live, valid, live_deskew = await bench.live_codes(cs)
     reads = env.phy[cs >> 1].pattern_reads(cs, mark)

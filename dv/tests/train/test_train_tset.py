@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
 from env import regmap as rm
-from train_bench import MB, SENSOR_CODE, VERIFY_READS_MAX, TrainBench, aligned_codes
+from train_bench import MB, SENSOR_CODE, VERIFY_READS_MAX, WINDOW_READS, TrainBench, aligned_codes
 
 TARGET = "test-train_tset"
 
@@ -20,6 +20,17 @@ def expect_verified(result):
     assert 3 <= len(result.pattern_reads) <= VERIFY_READS_MAX, \
         f"CS{cs}: {len(result.pattern_reads)} pattern reads in the switch, expected 3 to {VERIFY_READS_MAX}"
     assert not result.full_reads, f"CS{cs}: the switch ran {len(result.full_reads)} training reads"
+
+
+def expect_measured(bench, result, strobe, deskew):
+    """A switch onto a set without references measures the window at its codes in place of the verify."""
+    cs = result.cs
+    status = result.status
+    assert status["verified"] and status["done"] and not status["retrained"] and not status["fail"], \
+        f"CS{cs}: TR_STATUS {status} after a switch whose window measurement passed, expected VERIFIED"
+    assert not result.err >> (rm.ERR_TRAIN_DONE_LSB + cs) & 1, f"CS{cs}: a passed measurement set ERR.TRAIN_DONE"
+    assert not result.full_reads, f"CS{cs}: the switch ran {len(result.full_reads)} training reads"
+    bench.expect_window_reads(cs, result.pattern_reads, strobe, deskew)
 
 
 def expect_loaded(result, stored):
@@ -131,25 +142,26 @@ async def tset_switch(dut):
 
 @cocotb.test()
 async def tset_firmware(dut):
-    """Firmware sets: a good one is loaded and verified, a bad one retrains, and an invalid one trains."""
+    """Firmware sets without references: a good one is loaded and measured, a bad one retrains, and an invalid
+    one trains."""
     regions = {0: dict(base=0 * MB), 2: dict(base=2 * MB)}
     bench = await TrainBench.create(dut, regions, tap_ps=40.0)
     env = bench.env
 
-    # GOOD SET FOR CS0 AT CLK/4
+    # GOOD SET FOR CS0 AT CLK/4, MEASURED FOR WANT OF REFERENCES
     good, deskew, early, late = aligned_codes(bench, 0, 1)
     # Firmware gives the set its width, the edges' distance, and no references
     await bench.write_set(0, 1, strobe=good, deskew=deskew, early=early, late=late, align=SENSOR_CODE,
                           width=(late - early) * 256)
     switched = await bench.switch(0, 1)
-    expect_verified(switched)
+    expect_measured(bench, switched, good, deskew)
     expect_loaded(switched, dict(strobe=good, deskew=deskew, drift=0))
     at_quarter = (switched.strobe, switched.deskew)
     assert not switched.sets[0]["valid"], "CS0: live codes that were not VALID were written back as VALID"
     await bench.expect_centred(0)
     await bench.traffic([0], operations=8)
 
-    # BAD BUT VALID SET FOR CS2 AT CLK/4: THE CENTRE READ FAILS
+    # BAD BUT VALID SET FOR CS2 AT CLK/4: ITS WINDOW MEASUREMENT FAILS
     strobe, deskew, early, late = aligned_codes(bench, 2, 1)
     wrong = strobe + math.ceil(1.3 * bench.eye(2).half_width(1))
     assert wrong <= 255
@@ -159,8 +171,9 @@ async def tset_firmware(dut):
     switched = await bench.switch(2, 1)
     dut._log.info("%s: CS2 switch with a bad set took %d cycles", TARGET, switched.cycles)
     assert switched.status["retrained"] and switched.status["done"] and not switched.status["verified"], \
-        f"CS2: TR_STATUS {switched.status} after a failed verify"
-    assert switched.full_reads, "CS2: a failed verify ran no training"
+        f"CS2: TR_STATUS {switched.status} after a failed window measurement"
+    assert switched.full_reads, "CS2: a failed window measurement ran no training"
+    bench.expect_window_reads(2, switched.pattern_reads[:WINDOW_READS], wrong, deskew)
     err = await env.read_reg("ERR")
     assert err >> (rm.ERR_VERIFY_FAIL_LSB + 2) & 1, f"ERR {err:#x}: VERIFY_FAIL of CS2 not set"
     assert not err >> (rm.ERR_TRAIN_FAIL_LSB + 2) & 1, f"ERR {err:#x}: TRAIN_FAIL of CS2 set"
