@@ -39,7 +39,8 @@ def data_periods(cs_max, lat, ck_div):
 
 async def keep_firmware_state(bench, cs, ratio):
     strobe, deskew = FIRMWARE_CODES[cs]
-    await bench.env.set_codes(cs, strobe, deskew, valid=1)
+    # Not VALID, so that the write queues no window measurement of its own
+    await bench.env.set_codes(cs, strobe, deskew, valid=0)
     await bench.write_set(cs, ratio, **FIRMWARE_SET)
     return dict(codes=await bench.live_codes(cs), sets=[(await bench.read_set(cs, r))["words"] for r in (0, 1)],
                 eye=await bench.env.read_reg("CS_TR_EYE", cs))

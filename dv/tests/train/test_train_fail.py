@@ -10,9 +10,10 @@ FIRMWARE_SET = dict(strobe=99, deskew=[3, 4, 5, 6, 7, 8, 9, 30], early=80, late=
 
 
 async def load_previous(bench, cs, ratio):
-    """Firmware codes and a firmware set, which a failed training must leave as they are."""
+    """Firmware codes and a firmware set, which a failed training must leave as they are. The codes are not
+    VALID, because VALID codes written to an enabled CS queue a window measurement of their own."""
     strobe, deskew = FIRMWARE_CODES[cs]
-    await bench.env.set_codes(cs, strobe, deskew, valid=1)
+    await bench.env.set_codes(cs, strobe, deskew, valid=0)
     await bench.write_set(cs, ratio, **FIRMWARE_SET)
     return dict(codes=await bench.live_codes(cs), sets={r: await bench.read_set(cs, r) for r in (0, 1)},
                 eye=await bench.env.read_reg("CS_TR_EYE", cs))
@@ -44,12 +45,12 @@ async def train_truncated(dut):
         windows = [bench.eye(cs).window(bit, ratio, bench.cycle) for bit in range(8)]
         dut._log.info("CS%d windows at ratio %d: %s", cs, ratio, " ".join(f"{a:.1f}..{b:.1f}" for a, b in windows))
 
-    # ENABLING CS2 AT CLK/4 WITH FIRMWARE CODES IS A PLAIN COMMIT, CHECKED AT THE END
+    # ENABLING CS2 AT CLK/4 WITH FIRMWARE CODES THAT ARE NOT VALID IS A PLAIN COMMIT, CHECKED AT THE END
     await env.write_reg("ERR", (1 << rm.ERR_W) - 1)
     await bench.configure(0, base=0 * MB)
     mark = len(env.phy[1].bursts)
     strobe, deskew = FIRMWARE_CODES[2]
-    await bench.configure(2, base=2 * MB, ck_div=1, strobe=strobe, deskew=deskew, valid=1)
+    await bench.configure(2, base=2 * MB, ck_div=1, strobe=strobe, deskew=deskew, valid=0)
     enabled = await bench.result(2, mark=mark)
     enable_err = await env.read_reg("ERR")
 
@@ -69,9 +70,9 @@ async def train_truncated(dut):
     # THE ENABLE KEPT THE FIRMWARE CODES AND RAN NO TRAINING
     outcome = enabled
     assert not outcome.pattern_reads, "CS2: the enabling commit with firmware codes ran pattern reads"
-    assert (outcome.valid, outcome.strobe, outcome.deskew) == (1, strobe, deskew), \
+    assert (outcome.valid, outcome.strobe, outcome.deskew) == (0, strobe, deskew), \
         f"CS2: live codes {outcome.valid} {outcome.strobe} {outcome.deskew} after the enable, " \
-        f"firmware codes were VALID {strobe} {deskew}"
+        f"firmware codes were {strobe} {deskew} without VALID"
     assert not outcome.sets[1]["valid"], "CS2: the enable made the clk/4 set VALID"
     for name, lsb in (("TRAIN_FAIL", rm.ERR_TRAIN_FAIL_LSB), ("VERIFY_FAIL", rm.ERR_VERIFY_FAIL_LSB),
                       ("WAKE_ERR", rm.ERR_WAKE_ERR_LSB)):
