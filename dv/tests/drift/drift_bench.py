@@ -4,7 +4,7 @@ import re
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Lock
 from cocotbext.axi import AxiResp
 
 from env import regmap as rm
@@ -33,6 +33,15 @@ TRK_LIVE_LSB = 16  # TRK_CODES fields above EARLY and LATE
 TRK_TRACKED = 24
 PWR_STATE_ASLEEP = 2
 
+# TRK_LIMIT, word +0xC of the acquisition block
+TRK_LIMIT_OFFSET = 0xC
+ACQ_STARVE_MASK = 0xFFF
+SLEEP_CAP_LSB = 16
+SLEEP_CAP_MASK = 0xF
+
+MEASURE_READS = 32  # flat reads of the window measurement, two zones of 8 codes read twice
+ACQ_POLL = 500  # cycles between reads of TRK_EST and TRK_STARVED in a window
+
 
 def signed(value, width):
     return pt.from_field(value, width)
@@ -46,6 +55,14 @@ def run_seed():
 
 def run_edges():
     return cocotb.plusargs.get("DRIFT_EDGES", EDGES)
+
+
+def limit_address(cs):
+    return rm.REG_TRK_ACQ_BASE + cs * rm.REG_TRK_ACQ_STRIDE + TRK_LIMIT_OFFSET
+
+
+def unpack_deskew(bus):
+    return [bus >> (5 * bit) & 0x1F for bit in range(8)]
 
 
 def loop_settings(devices_per_channel, ck_div, rate_shift, doublings=0):
@@ -259,6 +276,9 @@ class DriftBench:
         self.mirror = None
         self.train_cycles = None
         self.rate_shift_reset = None
+        self.load_marks = None  # burst count of each channel before the set loads of track()
+        self.measured = set()  # (channel, start) of the reads of window measurements, which are not probes
+        self.acq_log = {}  # cs -> [(cycle, acquiring, TRK_STARVED)] polled in the last window
 
     @property
     def cycle(self):
@@ -271,6 +291,7 @@ class DriftBench:
     async def start(self, watchdog):
         env = self.env
         await env.start()
+        self._share_apb()
         env.start_watchdog(watchdog)
         self.rate_shift_reset = (await env.read_reg("TRK_LOOP", 0)) >> rm.TRK_RATE_SHIFT_LSB & 0x1F
         self.sensor.start()
@@ -286,6 +307,23 @@ class DriftBench:
             else:
                 await env.configure_cs(cs, base=cs * MB, valid=0, **self.fields)
         self.mirror = Mirror(env)
+
+    def _share_apb(self):
+        """Serialize APB accesses. The master hands a read result to whichever reader looks first, so a
+        poll running beside a test's own register accesses would take the other's data."""
+        apb = self.env.apb
+        lock = Lock()
+        read, write = apb.read, apb.write
+
+        async def locked_read(*args, **kwargs):
+            async with lock:
+                return await read(*args, **kwargs)
+
+        async def locked_write(*args, **kwargs):
+            async with lock:
+                return await write(*args, **kwargs)
+
+        apb.read, apb.write = locked_read, locked_write
 
     async def read(self, address):
         return await self.env.read_addr(address)
@@ -351,29 +389,86 @@ class DriftBench:
         self.train_cycles = self.cycle - start
         self.log.info("TRAIN.ALL finished %d cycles after the write", self.train_cycles)
 
+    def set_words(self, cs, ratio, drift=0):
+        """Stored-set words with the model's centre codes at ``ratio`` for the eye as it stands, with the common
+        window between the 50% points of the edges as a training measures it, and no references. Returns
+        the words, the strobe and the deskew codes."""
+        eye = self.env.device(cs).eye
+        centres = [eye.centre_code(bit, ratio, self.cycle) for bit in range(8)]
+        strobe = round((max(centres) + min(centres)) / 2)
+        residuals = self.residuals or [0] * 8
+        deskew = [round(16 + strobe - centre + residual) for centre, residual in zip(centres, residuals)]
+
+        codes = [eye.centre_code(bit, ratio, self.cycle, deskew[bit]) for bit in range(8)]
+        half = eye.half_width(ratio) + eye.edge_noise / 2
+        early, late = max(codes) - half, min(codes) + half
+        frac = round(256 * ((early + late) / 2 - strobe))
+        words = rm.tset_words(strobe, deskew, max(0, round(early)), min(255, round(late)), self.sensor.code,
+                              drift=drift, frac=frac, width=round(256 * (late - early)), ref_ok=0)
+        return words, strobe, deskew
+
+    async def write_set(self, cs, ratio, drift=0):
+        words, strobe, deskew = self.set_words(cs, ratio, drift)
+        for word, value in enumerate(words):
+            await self.write(rm.tset_addr(cs, ratio, word), value)
+        return strobe, deskew
+
+    def burst_marks(self):
+        return [len(phy.bursts) for phy in self.env.phy]
+
     async def load_sets(self):
         """Stored sets with the model's centre codes, loaded by a commit that switches the CK ratio."""
         env = self.env
+        self.load_marks = self.burst_marks()
         for cs in self.css:
             cfg = env.cs_cfg[cs]
-            ratio = self.fields["ck_div"]
-            eye = env.device(cs).eye
-            centres = [eye.centre_code(bit, ratio, self.cycle) for bit in range(8)]
-            strobe = round((max(centres) + min(centres)) / 2)
-            residuals = self.residuals or [0] * 8
-            deskew = [round(16 + strobe - centre + residual) for centre, residual in zip(centres, residuals)]
-
-            # Common window between the 50% points of the edges, as a training measures it, without references
-            codes = [eye.centre_code(bit, ratio, self.cycle, deskew[bit]) for bit in range(8)]
-            half = eye.half_width(ratio) + eye.edge_noise / 2
-            early, late = max(codes) - half, min(codes) + half
-            frac = round(256 * ((early + late) / 2 - strobe))
-            words = rm.tset_words(strobe, deskew, max(0, round(early)), min(255, round(late)), self.sensor.code,
-                                  frac=frac, width=round(256 * (late - early)), ref_ok=0)
-            for word, value in enumerate(words):
-                await self.write(rm.tset_addr(cs, ratio, word), value)
+            strobe, deskew = await self.write_set(cs, self.fields["ck_div"])
             await env.configure_cs(cs, send=False, base=cfg.base, valid=1, strobe=strobe, deskew=deskew,
                                    **self.fields)
+
+    def measurement(self, cs, mark, ratio, deskew):
+        """Check that the first pattern reads of ``cs`` at ``ratio`` since burst ``mark`` of its channel are the
+        window measurement of a set load without references: 32 flat reads at the loaded ``deskew``, two
+        zones of 8 codes each read twice, all before the first read or write of the CS at that ratio.
+        Returns the strobe codes of the reads and the cycle the last one ended."""
+        bursts = [b for b in self.env.phy[cs >> 1].bursts[mark:] if b["cs"] == cs and b["ck_div"] == ratio]
+        traffic = next((b for b in bursts if b["kind"] in ("read", "write")), None)
+        reads = [b for b in bursts if b["kind"] == "pattern"][:MEASURE_READS]
+        codes = [b["codes"][0] for b in reads]
+        self.log.info("CS%d: %d pattern reads after the load before any other, strobe codes %s", cs, len(reads),
+                      codes)
+        assert len(reads) == MEASURE_READS, \
+            f"CS{cs}: {len(reads)} pattern reads after the load, the window measurement takes {MEASURE_READS}"
+        for b in reads:
+            assert b["data_periods"] == 4, f"CS{cs}: a read of {b['data_periods']} data periods after the load"
+            assert unpack_deskew(b["codes"][1]) == list(deskew), \
+                f"CS{cs}: a pattern read after the load at deskew {unpack_deskew(b['codes'][1])}, the loaded " \
+                f"codes are {list(deskew)}, so a ladder probe or a verify round came before the measurement"
+        half = MEASURE_READS // 2
+        for zone in (codes[:half], codes[half:]):
+            expected = [zone[0] + k // 2 for k in range(half)]
+            assert zone == expected, f"CS{cs}: zone read at {zone}, every code of 8 twice expected"
+        if traffic is not None:
+            assert traffic["start"] > reads[-1]["end"], \
+                f"CS{cs}: a {traffic['kind']} burst at cycle {traffic['start']} before the measurement ended " \
+                f"at cycle {reads[-1]['end']}"
+        self.measured.update((cs >> 1, b["start"]) for b in reads)
+        return codes, reads[-1]["end"]
+
+    async def check_loaded(self, cs):
+        """After a set load without references: both references taken, TRACKED, acquiring, and no training."""
+        refs = await self.env.read_reg("TRK_REF", cs)
+        codes = await self.env.read_reg("TRK_CODES", cs)
+        status = await self.env.read_reg("CS_TR_STATUS", cs)
+        _, acquiring = await self.estimate(cs)
+        self.log.info("CS%d after the load: TRK_REF %#x, TRK_CODES %#x, TR_STATUS %#x%s", cs, refs, codes, status,
+                      ", acquiring" if acquiring else "")
+        assert refs >> rm.REF_OK_E & 1 and refs >> rm.REF_OK_L & 1, \
+            f"CS{cs}: TRK_REF {refs:#x} does not show both references taken after the load"
+        assert codes >> TRK_TRACKED & 1, f"CS{cs}: TRK_CODES {codes:#x} does not show TRACKED after the load"
+        assert not status >> rm.TR_RETRAINED & 1 and not status >> rm.TR_FAIL & 1, \
+            f"CS{cs}: TR_STATUS {status:#x} shows a failed measurement or a training after the load"
+        assert acquiring, f"CS{cs}: no acquisition after the load"
 
     def devices_per_channel(self):
         return max(sum(1 for cs in self.css if cs >> 1 == ch) for ch in self.channels())
@@ -410,6 +505,38 @@ class DriftBench:
             await self.env.write_reg("PRED_CTRL", 1 << rm.PRED_EN)
 
     # MEASUREMENTS
+    async def watch_acquisitions(self):
+        """Poll TRK_EST.ACQ and TRK_STARVED of every CS into acq_log until cancelled."""
+        self.acq_log = {cs: [] for cs in self.css}
+        while True:
+            for cs in self.css:
+                _, acquiring = await self.estimate(cs)
+                starved = await self.env.read_reg("TRK_STARVED", cs)
+                self.acq_log[cs].append((self.cycle, acquiring, starved))
+            await ClockCycles(self.dut.clk, ACQ_POLL)
+
+    def boundary_probes(self, cs):
+        """Probes of ``cs`` that took a burst boundary between the first and last poll of the window, split
+        by TRK_EST.ACQ at the polls on either side: acquiring at both, at neither, or at one."""
+        split = dict(acquiring=0, tracking=0, unclear=0)
+        samples = self.acq_log.get(cs, [])
+        for (_, was, before), (_, now, after) in zip(samples, samples[1:]):
+            key = "acquiring" if was and now else "tracking" if not was and not now else "unclear"
+            split[key] += (after - before) & 0xFFFF_FFFF
+        return split
+
+    def acquisitions(self, cs):
+        """Spans (first, last) of polls of the window that showed ``cs`` acquiring."""
+        spans = []
+        for cycle, acquiring, _ in self.acq_log.get(cs, []):
+            if acquiring and spans and spans[-1][1] is None:
+                continue
+            if acquiring:
+                spans.append([cycle, None])
+            elif spans and spans[-1][1] is None:
+                spans[-1][1] = cycle
+        return [(first, last) for first, last in spans]
+
     async def counters(self):
         result = {}
         for cs in self.css:
@@ -421,19 +548,23 @@ class DriftBench:
                               rate=rm.trk_rate(await self.env.read_reg("TRK_LOOP", cs)))
         return result
 
+    def is_probe(self, ch, burst):
+        return burst["kind"] == "pattern" and (ch, burst["start"]) not in self.measured
+
     def probe_bursts(self, first, last):
-        """Pattern-read bursts per channel that started in [first, last)."""
-        return {ch: [b for b in self.env.phy[ch].bursts if b["kind"] == "pattern" and first <= b["start"] < last]
+        """Tracker probes per channel, the pattern reads that started in [first, last) less those of window
+        measurements."""
+        return {ch: [b for b in self.env.phy[ch].bursts if self.is_probe(ch, b) and first <= b["start"] < last]
                 for ch in self.channels()}
 
     def probe_time(self, ch, first, last):
-        """Channel time of the pattern reads of a channel that started in [first, last), each counted until
+        """Channel time of the tracker probes of a channel that started in [first, last), each counted until
         the next op could start."""
         phy = self.env.phy[ch]
         bursts = phy.bursts
         total = 0
         for index, burst in enumerate(bursts):
-            if burst["kind"] == "pattern" and first <= burst["start"] < last:
+            if self.is_probe(ch, burst) and first <= burst["start"] < last:
                 following = bursts[index + 1]["start"] if index + 1 < len(bursts) else None
                 total += phy.channel_time(burst, following)
         return total
@@ -455,12 +586,14 @@ class DriftBench:
                     device.eye.drift_period = DRIFT_PERIOD
                     device.eye.drift_start = start
                     device.eye.drift_sign = 1
+        watch = cocotb.start_soon(self.watch_acquisitions())
         task = cocotb.start_soon(scenario(start, start + cycles)) if scenario else None
         await traffic.run(start + cycles)
         end = self.cycle
         if task is not None:
             task.cancel()
         await traffic.drain()
+        watch.cancel()
         after = await self.counters()
         counted = self.cycle
         for phy in env.phy:
@@ -484,6 +617,8 @@ class DriftBench:
             figures["mean"][cs] = sum(distances) / len(distances) if distances else 0.0
             figures["counters"][cs] = {key: after[cs][key] - before[cs][key] for key in ("probes", "fails", "starved")}
             figures["counters"][cs]["pattern_bursts"] = sum(1 for b in bursts[cs >> 1] if b["cs"] == cs)
+            figures["counters"][cs]["starved_total"] = after[cs]["starved"]
+            figures["counters"][cs]["boundary"] = self.boundary_probes(cs)
         figures["rate"] = {cs: after[cs]["rate"] for cs in self.css}
         self.report(figures, traffic)
         return figures
@@ -509,11 +644,22 @@ class DriftBench:
                      "%d starved, rate %d (%.2f taps per 5,000 cycles)", cs, figures["worst"][cs], figures["mean"][cs],
                      count["probes"], count["pattern_bursts"], count["fails"], count["starved"], figures["rate"][cs],
                      figures["rate"][cs] * DRIFT_PERIOD / (1 << 20))
+        for cs in self.css:
+            count = figures["counters"][cs]
+            spans = [f"{first}-{'end' if last is None else last}" for first, last in self.acquisitions(cs)]
+            log.info("CS%d: %d probes took a burst boundary since reset, %d in the window: %d acquiring, %d "
+                     "tracking, %d across a change of TRK_EST.ACQ (polled every %d cycles); acquiring at %s",
+                     cs, count["starved_total"], count["starved"], count["boundary"]["acquiring"],
+                     count["boundary"]["tracking"], count["boundary"]["unclear"], ACQ_POLL,
+                     ", ".join(spans) or "no poll")
         worst = max(figures["worst"], key=lambda cs: abs(figures["worst"][cs]))
         share = max(figures["probe_share"], key=figures["probe_share"].get)
+        boundary = ", ".join(
+            f"CS{cs} {count['starved_total']} ({count['starved']} in the window, {count['boundary']['acquiring']} "
+            f"acquiring)" for cs, count in figures["counters"].items())
         log.info("DRIFT FIGURES: worst %+.2f taps (CS%d), %d of %d bursts past %d taps, probe share %.2f%% "
-                 "(channel %d), %s edges", figures["worst"][worst], worst, len(figures["misses"]), figures["checked"],
-                 STROBE_LIMIT, 100 * figures["probe_share"][share], share, self.edges)
+                 "(channel %d), boundary probes %s, %s edges", figures["worst"][worst], worst, len(figures["misses"]),
+                 figures["checked"], STROBE_LIMIT, 100 * figures["probe_share"][share], share, boundary, self.edges)
 
     def check(self, figures, traffic, share_limit=PROBE_SHARE_MAX, strobe=True):
         """The drift target: no miscompare, strobe within the limit (checked per burst by the PHY model), probe share.

@@ -23,20 +23,23 @@ async def after_switch(bench):
     for cs in bench.css:
         strobe = await bench.strobe(cs)
         deskew = await bench.deskew(cs)
+        bench.measurement(cs, bench.load_marks[cs >> 1], bench.fields["ck_div"], deskew)
+        await bench.check_loaded(cs)
         errors = bench.env.device(cs).eye.centre_errors(strobe, deskew, 0, bench.cycle)
-        offset, acquiring = await bench.estimate(cs)
+        offset, _ = await bench.estimate(cs)
         codes = await bench.env.read_reg("TRK_CODES", cs)
-        bench.log.info("CS%d after the switch and its verify: strobe %d, estimate %+.2f taps from the common-window "
-                       "centre, edges %d and %d, DQ offsets %s%s", cs, strobe, strobe + offset - bench.centre(cs, deskew),
-                       codes & 0xFF, codes >> 8 & 0xFF, " ".join(f"{error:+.1f}" for error in errors),
-                       ", acquiring" if acquiring else "")
+        bench.log.info("CS%d after the switch and its window measurement: strobe %d, estimate %+.2f taps from the "
+                       "common-window centre, edges %d and %d, DQ offsets %s", cs, strobe,
+                       strobe + offset - bench.centre(cs, deskew), codes & 0xFF, codes >> 8 & 0xFF,
+                       " ".join(f"{error:+.1f}" for error in errors))
 
 
 @cocotb.test()
 async def drift_residual_skews(dut):
-    """Codes loaded from stored sets leave DQ0 one tap late and DQ1 to DQ7 one tap early of the centre. The
-    tracker follows the eye's movement from its references, so the strobe stays on the common-window centre
-    rather than on the mean of the DQs (TR-3)."""
+    """Codes loaded from stored sets without references leave DQ0 one tap late and DQ1 to DQ7 one tap early of
+    the centre. The switch measures the window at the loaded codes before the CS takes traffic (TR-21), so
+    every burst from the first is within 2 taps and the strobe stays on the common-window centre rather than on
+    the mean of the DQs (TR-3)."""
     bench, figures = await run_target(dut, (0, 2), random_steps, cycles=WINDOW // 2, start_by="sets",
                                       prepare=whole_tap_eyes, after_track=after_switch)
     for cs, mean in figures["mean"].items():

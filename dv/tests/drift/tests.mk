@@ -1,13 +1,15 @@
 # DRIFT TOP-LEVEL TESTS
 # drift_fixed and drift_variable run at the make seed and drift_fixed_sN and drift_variable_sN at seed N,
 # all with jittered eye edges. The _flat targets run the same with the flat half-pass edge zone.
-# drift_tapN runs at a tap size of N ps
+# drift_tapN runs at a tap size of N ps, and drift_rate_change_sN at seed N
 DRIFT_TESTS := fixed variable sensor clk4 two_devices quarter rungs temp_step probe_word train_centre \
-  residuals wake dpd_step rules trk_error starve sleep reset onset rate_change
+  residuals wake dpd_step rules trk_error starve sleep reset onset rate_change set_noref acq_busy
 DRIFT_SEEDS := 2 3 4 5 6 7 8
+DRIFT_RATE_SEEDS := 2 3 4
 DRIFT_TAPS := 28 52
 DRIFT_FLAT := fixed_flat variable_flat
-DRIFT_SEEDED := $(foreach s,$(DRIFT_SEEDS),fixed_s$(s) variable_s$(s) fixed_flat_s$(s) variable_flat_s$(s))
+DRIFT_SEEDED := $(foreach s,$(DRIFT_SEEDS),fixed_s$(s) variable_s$(s) fixed_flat_s$(s) variable_flat_s$(s)) \
+  $(foreach s,$(DRIFT_RATE_SEEDS),rate_change_s$(s))
 DRIFT_ALL := $(DRIFT_TESTS) $(DRIFT_FLAT) $(DRIFT_SEEDED) $(addprefix tap,$(DRIFT_TAPS))
 TESTS += $(addprefix drift_,$(DRIFT_ALL))
 
@@ -17,6 +19,8 @@ $(foreach s,$(DRIFT_SEEDS),$(foreach t,fixed variable,\
   $(eval drift_$(t)_s$(s)_MODULE := test_drift_$(t))$(eval drift_$(t)_s$(s)_ARGS := +DRIFT_SEED=$(s))\
   $(eval drift_$(t)_flat_s$(s)_MODULE := test_drift_$(t))\
   $(eval drift_$(t)_flat_s$(s)_ARGS := +DRIFT_SEED=$(s) +DRIFT_EDGES=flat)))
+$(foreach s,$(DRIFT_RATE_SEEDS),\
+  $(eval drift_rate_change_s$(s)_MODULE := test_drift_rate_change)$(eval drift_rate_change_s$(s)_ARGS := +DRIFT_SEED=$(s)))
 $(foreach t,$(DRIFT_TAPS),$(eval drift_tap$(t)_MODULE := test_drift_tap)$(eval drift_tap$(t)_ARGS := +TAP_PS=$(t)))
 $(foreach t,$(DRIFT_ALL),$(eval drift_$(t)_TOP := els_psramc))
 $(foreach t,$(DRIFT_ALL),$(eval drift_$(t)_FLIST := dv/tests/top/files.f))

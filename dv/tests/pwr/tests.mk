@@ -11,6 +11,13 @@ $(foreach t,entry wake reset relock sparse xip,$(eval pwr_$(t)_TOP := els_psramc
 $(foreach t,entry wake reset relock sparse xip,$(eval pwr_$(t)_FLIST := dv/tests/top/files.f))
 $(foreach t,entry wake reset relock sparse xip,$(eval pwr_$(t)_PYPATH := dv/tests/pwr))
 
+# A MILLION-CYCLE DEEP POWER-DOWN AFTER THE RATE IS LEARNED, on the drift bench
+TESTS += pwr_relock_long
+pwr_relock_long_MODULE := test_pwr_relock_long
+pwr_relock_long_TOP := els_psramc
+pwr_relock_long_FLIST := dv/tests/top/files.f
+pwr_relock_long_PYPATH := dv/tests/pwr
+
 # PROBES AFTER pwr_req, at the make seed and at seeds 2 and 3, each over 24 scenarios. Seeds 4 to
 # 20 take about 7 minutes each and are registered only with STRESS=1
 PWR_PROBE := pwr_probe pwr_probe_s2 pwr_probe_s3
