@@ -456,7 +456,8 @@ class DriftBench:
         return codes, reads[-1]["end"]
 
     async def check_loaded(self, cs):
-        """After a set load without references: both references taken, TRACKED, acquiring, and no training."""
+        """After a set load without references: a passed measurement, which reports as a verify, both references
+        taken, TRACKED, acquiring, and no training."""
         refs = await self.env.read_reg("TRK_REF", cs)
         codes = await self.env.read_reg("TRK_CODES", cs)
         status = await self.env.read_reg("CS_TR_STATUS", cs)
@@ -466,8 +467,8 @@ class DriftBench:
         assert refs >> rm.REF_OK_E & 1 and refs >> rm.REF_OK_L & 1, \
             f"CS{cs}: TRK_REF {refs:#x} does not show both references taken after the load"
         assert codes >> TRK_TRACKED & 1, f"CS{cs}: TRK_CODES {codes:#x} does not show TRACKED after the load"
-        assert not status >> rm.TR_RETRAINED & 1 and not status >> rm.TR_FAIL & 1, \
-            f"CS{cs}: TR_STATUS {status:#x} shows a failed measurement or a training after the load"
+        assert status >> rm.TR_VERIFIED & 1 and not status >> rm.TR_RETRAINED & 1 and not status >> rm.TR_FAIL & 1, \
+            f"CS{cs}: TR_STATUS {status:#x} shows no passed measurement after the load"
         assert acquiring, f"CS{cs}: no acquisition after the load"
 
     def devices_per_channel(self):

@@ -14,6 +14,8 @@ STEP = 48  # sensor codes, about two and a half taps, half way through the sleep
 AFTER = 10_000
 RELOCK_BUDGET = 4000
 CARRY_MIN = 40  # taps an uncapped rate would carry through the sleep, so the cap must act
+CAP_EARLY = 0.25  # taps the rate may add between the entry op and the first read of TRK_EST
+CAP_OVER = 2 / 256  # one cycle's V past the cap, and the cut of F to 1/256 tap
 
 
 def bursts_of(bench, cs, kind, after, before):
@@ -40,14 +42,16 @@ async def pwr_relock_long(dut):
     env = bench.env
 
     # RATE AND CAP BEFORE THE SLEEP
+    rate = {}
+    cap = {}
     for cs in bench.css:
-        rate = rm.trk_rate(await env.read_reg("TRK_LOOP", cs))
+        rate[cs] = rm.trk_rate(await env.read_reg("TRK_LOOP", cs))
         limit = await bench.read(limit_address(cs))
-        carry = rate * SLEEP / (1 << 20)
+        cap[cs] = limit >> SLEEP_CAP_LSB & SLEEP_CAP_MASK
+        carry = rate[cs] * SLEEP / (1 << 20)
         bench.log.info("CS%d: rate %d (%.2f taps per 5,000 cycles), %.0f taps over the sleep uncapped, TRK_LIMIT "
-                       "%#x (SLEEP_CAP %d)", cs, rate, rate * DRIFT_PERIOD / (1 << 20), carry, limit,
-                       limit >> SLEEP_CAP_LSB & SLEEP_CAP_MASK)
-        assert abs(carry) > CARRY_MIN, f"CS{cs}: rate {rate} not learned, so the sleep would not test the cap"
+                       "%#x (SLEEP_CAP %d)", cs, rate[cs], rate[cs] * DRIFT_PERIOD / (1 << 20), carry, limit, cap[cs])
+        assert abs(carry) > CARRY_MIN, f"CS{cs}: rate {rate[cs]} not learned, so the sleep would not test the cap"
 
     # SLEEP
     await env.write_reg("PWR_CTRL", 16 << rm.PWR_HOLD_LSB)
@@ -65,7 +69,13 @@ async def pwr_relock_long(dut):
         eye = env.device(cs).eye
         eye.drift_plan = [(eye.drift_start, 1), (asleep + DRIFT_IN_SLEEP, 0), (release, 1)]
     before = {cs: env.device(cs).eye.offset(asleep) for cs in bench.css}
+
+    # No burst runs in the sleep, so the live strobe stays and TRK_EST.OFFSET moves only by what the rate adds
+    # to F until the step. The sum counts from the entry op, a little before the first read.
+    entry = {cs: (await bench.estimate(cs))[0] for cs in bench.css}
     await ClockCycles(dut.clk, SLEEP // 2)
+    carried = {cs: (await bench.estimate(cs))[0] - entry[cs] for cs in bench.css}
+    bench.log.info("rate carried %s taps into F over the first half of the sleep, SLEEP_CAP %s", carried, cap)
     bench.sensor.code += STEP
     await ClockCycles(dut.clk, release - bench.cycle)
     slept = time.monotonic()
@@ -102,6 +112,10 @@ async def pwr_relock_long(dut):
                    "to the wake, %.0f s of it asleep", relock, fell - released, slept - wall, slept - sleep_wall)
     for cs, cycles in relock.items():
         assert cycles <= RELOCK_BUDGET, f"CS{cs}: re-lock took {cycles} cycles, budget {RELOCK_BUDGET}"
+    for cs in bench.css:
+        sign = 1 if rate[cs] > 0 else -1
+        assert cap[cs] - CAP_EARLY <= sign * carried[cs] <= cap[cs] + CAP_OVER, \
+            f"CS{cs}: the rate carried {carried[cs]:+.3f} taps into F in the sleep, SLEEP_CAP {cap[cs]}"
 
     # TRAFFIC AFTER THE WAKE
     figures = await bench.run_window(traffic, drift=False, cycles=AFTER)
