@@ -17,6 +17,7 @@ WINDOW = 100_000  # cycles of traffic the drift target is measured over
 DRIFT_PERIOD = 5_000  # cycles per tap of drift
 STROBE_LIMIT = 2  # taps from the eye centre
 PROBE_SHARE_MAX = 0.02
+SHARE_ONE = 4096  # TRK_ALLOW.SHARE of a whole cycle per cycle
 TRAIN_CYCLES = 45_000  # per device, the training budget with some margin for the polling
 SENSOR_PERIOD = 500
 CODE_START = 512
@@ -552,6 +553,19 @@ class DriftBench:
     def is_probe(self, ch, burst):
         return burst["kind"] == "pattern" and (ch, burst["start"]) not in self.measured
 
+    async def allowance_share(self, cycles, ratios=None):
+        """Largest probe share the allowance lets through in a window of ``cycles`` cycles run at the CK ratios
+        ``ratios`` (those configured by default): SHARE / 4096 plus the largest cap in force. Windows shorter
+        than the 100,000 cycles of the drift target are held to this."""
+        share = max(await self.env.read_reg("TRK_ALLOW", ch) >> rm.ALLOW_SHARE_LSB & 0xFF for ch in self.channels())
+        cap = 0
+        for cs in self.css:
+            cfg = self.env.cs_cfg[cs]
+            for ck_div in ratios or (cfg.ck_div,):
+                period = 2 * (1 + ck_div)
+                cap = max(cap, min(cfg.cs_max, (2 * cfg.lat + 10) * period + 1) + 36 - period)
+        return share / SHARE_ONE + cap / cycles
+
     def probe_bursts(self, first, last):
         """Tracker probes per channel, the pattern reads that started in [first, last) less those of window
         measurements."""
@@ -652,7 +666,7 @@ class DriftBench:
                      "tracking, %d across a change of TRK_EST.ACQ (polled every %d cycles); acquiring at %s",
                      cs, count["starved_total"], count["starved"], count["boundary"]["acquiring"],
                      count["boundary"]["tracking"], count["boundary"]["unclear"], ACQ_POLL,
-                     ", ".join(spans) or "no poll")
+                     ", ".join(spans) or "none")
         worst = max(figures["worst"], key=lambda cs: abs(figures["worst"][cs]))
         share = max(figures["probe_share"], key=figures["probe_share"].get)
         boundary = ", ".join(

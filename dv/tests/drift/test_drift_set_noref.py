@@ -7,7 +7,6 @@ from env import regmap as rm
 LEARN = 40_000  # traffic before the first switch, so that the rate is known
 STRETCH = 30_000  # traffic from each switch on, so that the whole run spans the drift target's 100,000 cycles
 FIRST_BURSTS = 20  # read and write bursts per CS reported right after a load
-SHARE_ONE = 4096
 
 
 def switch_to(bench, ratio, loads):
@@ -45,20 +44,6 @@ def switch_to(bench, ratio, loads):
     return with_steps(bench, switch, steps=random_steps)
 
 
-def probe_bound(cfg, ck_div):
-    """Bound B of a probe of this CS at ``ck_div``, the allowance's cap."""
-    cycles = 2 * (1 + ck_div)
-    return min(cfg.cs_max, (2 * cfg.lat + 10) * cycles + 1) + 36 - cycles
-
-
-async def allowance_share(bench, cycles, ratios):
-    """Largest probe share the allowance lets through in a window of ``cycles`` cycles that runs at ``ratios``:
-    SHARE / 4096 plus the largest cap in force. The 2% of the drift target is checked over the whole run."""
-    share = max(await bench.env.read_reg("TRK_ALLOW", ch) >> rm.ALLOW_SHARE_LSB & 0xFF for ch in bench.channels())
-    cap = max(probe_bound(bench.env.cs_cfg[cs], ratio) for cs in bench.css for ratio in ratios)
-    return share / SHARE_ONE + cap / cycles
-
-
 def first_bursts(bench, cs, ratio, after):
     """Strobe distances from the eye centre of the first read and write bursts of ``cs`` at ``ratio`` that
     started after cycle ``after``."""
@@ -89,13 +74,13 @@ async def drift_set_noref(dut):
     await bench.load_predictor()
     traffic = DriftTraffic(bench, bench.css)
     figures = await bench.run_window(traffic, random_steps(bench), drift=True, cycles=LEARN)
-    bench.check(figures, traffic, await allowance_share(bench, LEARN, (0,)), strobe=False)
+    bench.check(figures, traffic, await bench.allowance_share(LEARN, (0,)), strobe=False)
 
     first = figures["start"]
     loads = []
     for ratio in (1, 0):
         figures = await bench.run_window(traffic, switch_to(bench, ratio, loads), drift=False, cycles=STRETCH)
-        bench.check(figures, traffic, await allowance_share(bench, STRETCH, (0, 1)))
+        bench.check(figures, traffic, await bench.allowance_share(STRETCH, (0, 1)))
     last = figures["end"]
     for ch in bench.channels():
         share = bench.probe_time(ch, first, last) / (last - first)

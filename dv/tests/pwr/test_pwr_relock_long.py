@@ -38,7 +38,7 @@ async def pwr_relock_long(dut):
     await bench.load_predictor()
     traffic = DriftTraffic(bench, bench.css)
     figures = await bench.run_window(traffic, drift=True, cycles=LEARN)
-    bench.check(figures, traffic, strobe=False)
+    bench.check(figures, traffic, await bench.allowance_share(LEARN), strobe=False)
     env = bench.env
 
     # RATE AND CAP BEFORE THE SLEEP
@@ -119,5 +119,5 @@ async def pwr_relock_long(dut):
 
     # TRAFFIC AFTER THE WAKE
     figures = await bench.run_window(traffic, drift=False, cycles=AFTER)
-    bench.check(figures, traffic)
+    bench.check(figures, traffic, await bench.allowance_share(AFTER))
     bench.log.info("pwr_relock_long: wall time %.0f s", time.monotonic() - wall)
