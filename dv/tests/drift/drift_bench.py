@@ -557,7 +557,9 @@ class DriftBench:
         """Largest probe share the allowance lets through in a window of ``cycles`` cycles run at the CK ratios
         ``ratios`` (those configured by default): SHARE / 4096 plus the largest cap in force. Windows shorter
         than the 100,000 cycles of the drift target are held to this."""
-        share = max(await self.env.read_reg("TRK_ALLOW", ch) >> rm.ALLOW_SHARE_LSB & 0xFF for ch in self.channels())
+        share = 0
+        for ch in self.channels():
+            share = max(share, await self.env.read_reg("TRK_ALLOW", ch) >> rm.ALLOW_SHARE_LSB & 0xFF)
         cap = 0
         for cs in self.css:
             cfg = self.env.cs_cfg[cs]
