@@ -329,6 +329,7 @@
 #define ELS_RST_TRK_ACQ         0x0220C00Eu
 #define ELS_RST_TRK_ALLOW       0x0000004Du
 #define ELS_RST_TRK_LOOP        0x000040F1u
+#define ELS_RST_TRK_LIMIT       0x00030100u
 #define ELS_RST_PWR_CTRL        0x00000400u
 #define ELS_RST_PWR_STATUS      0x000000AAu
 
