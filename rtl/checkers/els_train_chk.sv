@@ -203,14 +203,15 @@ module els_train_chk (
 
   // WINDOW RESULTS
   // A failed window, a truncated one among them, loads nothing and writes no VALID set before
-  // its job ends. A training load carries the window's strobe.
+  // its job ends or the retraining after a failed measurement starts. A training load carries
+  // the window's strobe.
   logic window_failed_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_failed_q <= 1'b0;
     end else if (tw_done && tw_fail) begin
       window_failed_q <= 1'b1;
-    end else if (tr_job_q == JB_IDLE) begin
+    end else if ((tr_job_q == JB_IDLE) || (tr_job_q == JB_CHECK)) begin
       window_failed_q <= 1'b0;
     end
   end
