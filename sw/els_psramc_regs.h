@@ -326,7 +326,7 @@
 #define ELS_RST_CS_DESKEW_HI    0x00000210u
 #define ELS_RST_TRK_CFG         0x02080BB8u
 #define ELS_RST_TRK_STARVE      0x01000100u
-#define ELS_RST_TRK_ACQ         0x0220C00Eu
+#define ELS_RST_TRK_ACQ         0x0210C00Eu
 #define ELS_RST_TRK_ALLOW       0x0000004Du
 #define ELS_RST_TRK_LOOP        0x000040F1u
 #define ELS_RST_TRK_LIMIT       0x00030100u

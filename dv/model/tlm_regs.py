@@ -93,7 +93,7 @@ TRK = {
     0x1C: ("TRK_LOOP", 0xFFFF_F1FF, 0x0000_40F1, "loop"),
 }
 # acquisition, references and estimate at 0xC80 + 0x10 * cs
-TRK_ACQ_RESET = 0x0220_C00E
+TRK_ACQ_RESET = 0x0210_C00E
 TRK_EST_OFFSET = 0xFFFF
 TRK_EST_ACQ = 1 << 16
 ACQ = {

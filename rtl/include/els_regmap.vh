@@ -206,7 +206,7 @@ localparam integer TSET_WORDS = 8;  // six stored words, then two reserved ones
 // RESET VALUES OF THE NEW UNITS
 localparam [31:0] RST_TRK_CFG = 32'h0208_0BB8;  // enabled, minimum eye 8, period 3000
 localparam [31:0] RST_TRK_STARVE = 32'h0100_0100;  // acquisition shift 1, starve 256
-localparam [31:0] RST_TRK_ACQ = 32'h0220_C00E;  // settle 2, run 2, 0.75 tap, shift 0, 2^14 cycles
+localparam [31:0] RST_TRK_ACQ = 32'h0210_C00E;  // settle 2, run 1, 0.75 tap, shift 0, 2^14 cycles
 localparam [31:0] RST_TRK_ALLOW = 32'h0000_004D;  // 77 / 4096 of each cycle, 1.88%
 localparam [31:0] RST_TRK_LIMIT = 32'h0003_0100;  // sleep cap 3 taps, acquisition starve 256
 localparam [31:0] RST_TRK_LOOP = 32'h0000_40F1;  // width shift 4, rate shift 15, position shift 1

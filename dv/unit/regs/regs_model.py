@@ -59,7 +59,7 @@ TRK_RATE_LSB = 16  # TRK_LOOP [31:16], read-only
 # Acquisition, references and estimate at 0xC80 + 0x10 * cs
 ACQ_BASE, ACQ_STRIDE = 0xC80, 0x10
 TRK_ACQ, TRK_REF, TRK_EST, TRK_LIMIT = 0x0, 0x4, 0x8, 0xC
-TRK_ACQ_MASK, TRK_ACQ_RESET = 0x0FFFFF1F, 0x0220C00E
+TRK_ACQ_MASK, TRK_ACQ_RESET = 0x0FFFFF1F, 0x0210C00E
 TRK_LIMIT_MASK = 0x000F0FFF  # ACQ_STARVE [11:0], SLEEP_CAP [19:16]
 
 # Probe allowance at 0xCC0 + 0x4 * ch: SHARE read-write, LEVEL read-only
