@@ -1335,12 +1335,13 @@ Every cycle in which the CS is VALID and TRACKED, asleep or awake, V is added
 to F, so the rate carries the estimate between probes and through sleep.
 
 Drift is bounded by physics while a sleep may last seconds, so the offset the
-rate carries during a sleep is capped. From the cycle in which the power
-manager starts to block the CS (its sleep entry op, the sleep and the wake
-time), the tracker sums what V adds to F, and V is no longer added once the
-magnitude of that sum has reached ``TRK_LIMIT.SLEEP_CAP`` whole taps. The sum
-starts again at 0 with the next block. With SLEEP_CAP = 0 the rate carries
-nothing through a sleep. The wake's verify finds what the cap leaves out. An
+rate carries during a sleep is capped. While the power manager blocks the CS
+(its sleep entry op, the sleep and the wake time, seen by the tracker one
+cycle late), the tracker sums the magnitude of what V adds to F. After the
+cycle in which that sum reaches ``TRK_LIMIT.SLEEP_CAP`` whole taps, V is no
+longer added until the block ends, so the sum passes the cap by less than one
+cycle's V. The sum starts again at 0 with the next block. With SLEEP_CAP = 0
+the rate carries at most one cycle's V through a sleep. The wake's verify finds what the cap leaves out. An
 uncapped rate would carry the estimate of a long sleep out of the verify's
 reach, or across the whole tap range, and turn the re-lock into a full
 training.
@@ -1514,8 +1515,8 @@ its starvation time from its due point without an idle slot is picked at the
 next burst boundary instead, and ``TRK_STARVED`` counts it. The starvation
 time is ``TRK_LIMIT.ACQ_STARVE`` in a cycle in which the CS acquires and
 ``TRK_STARVE.STARVE`` otherwise. So only two kinds of probe take a burst
-boundary: an acquisition probe that has waited ACQ_STARVE cycles and any
-probe that has waited STARVE cycles. Until an acquisition has learned the
+boundary: a probe of an acquiring CS that has waited ACQ_STARVE cycles, and
+a probe of any other CS that has waited STARVE cycles. Until an acquisition has learned the
 rate nothing carries the estimate between its readings, so its probes cannot
 wait long for idle slots. Outside an acquisition the rate carries the
 estimate through long waits, and probes leave traffic alone. A picked probe
@@ -1628,8 +1629,8 @@ it is worked in. Its F step then goes into A only if it is made while the
 window is open, and the window opens once per acquisition, so such a reading
 never opens it again.
 
-The window counts the cycles in which V is added to F, those in which the CS
-is VALID and TRACKED, asleep or awake. An acquisition started by a firmware
+The window counts the cycles in which the CS is VALID and TRACKED, asleep or
+awake, including those in which the sleep cap holds V back. An acquisition started by a firmware
 write therefore does not end by itself: it holds ``TRK_EST.ACQ`` at 1 until
 the next training or set load, which starts the acquisition that learns the
 rate. This holds for every SETTLE, including 0.
