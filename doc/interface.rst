@@ -1187,7 +1187,21 @@ An acquisition starts and the CS is TRACKED.
 The measurement runs in place of the verify wherever a verify would run
 (a wake, a ratio switch after its set load, and a commit that enables a CS),
 and also after a firmware write of the live codes (see Loads and writes under
-Drift tracker). Probes and the allowance play no part in it. A passed
+Drift tracker). Probes and the allowance play no part in it. Its early zone
+starts at ``TRK_CODES.EARLY - 4`` and its late zone at ``TRK_CODES.LATE -
+3``, so each reaches a tap further out than in. The live deskew codes are
+taken as the first read starts, and ALIGN of the load is the sensor code at
+that point, because the predicted offset up to then is already in S. An edge
+that has moved 3 taps or more past its estimate ends in ``DESKEW_RANGE``, and
+an ``EARLY`` below 4 or a ``LATE`` above 251 ends in ``TRUNC_LOW`` or
+``TRUNC_HIGH`` before any read. No stored set is written, and ``TR_CK`` and
+``TR_EYE`` keep the last training's values.
+
+The measurement takes at most ``32 * T_pat + 64`` cycles from its start to
+the load (see Entry under Power management for ``T_pat``): 3,936 cycles at
+clk/2 and latency 6, and 5,216 at fixed latency 16. The re-lock budget below
+covers codes with references. A wake of codes without them is not covered by
+it, and with a 72-cycle apply takes up to 5,288 cycles at fixed latency 16. A passed
 measurement reports like a passed verify (``TR_STATUS.VERIFIED``). A failed
 one (``NO_WINDOW``, ``DESKEW_RANGE`` or a read that timed out or was cut)
 is followed by a full training, as a failed verify is, except after a
@@ -1424,9 +1438,17 @@ under Codes without references (Short verify), so the CS becomes TRACKED
 with both references. A failed one leaves the written codes as they are and
 untracked, and is reported as a failed training (``TR_STATUS.FAIL`` with the
 window's REASON, ``ERR.TRAIN_FAIL[c]`` and the interrupt), with no
-retraining, because firmware chose those codes. A write to a disabled CS
-queues nothing, and the commit that enables the CS runs the measurement in
-place of the verify.
+retraining, because firmware chose those codes.
+
+The measurement places its zones on ``TRK_CODES.EARLY`` and ``LATE``, so it
+needs the eye width W that the tracker keeps through a firmware write. A
+write queues a measurement only when the CS is enabled and its W is not 0.
+After a reset W is 0, so codes written then, or written to a disabled CS,
+are taken as they are and stay untracked until a training or a set load. A
+measurement whose CS gets new codes from firmware while it runs is dropped
+without a load or a report, and the write's own measurement follows. One
+whose codes were trained or loaded with references before it starts ends
+without a report.
 
 Moves of the live strobe
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1588,8 +1610,10 @@ extends the run, one of the other sign starts a new run of 1, and one with
 ``|m| <= THRESH`` ends the run. When the run reaches ``TRK_ACQ.RUN``
 readings, the reading's own update is made, the run ends and an acquisition
 starts. A run that is already longer, because RUN was lowered during it,
-starts one at its next reading over THRESH. RUN = 0 disables this. A single
-reading never starts one, because a reading just after a drift step is a tap
+starts one at its next reading over THRESH. RUN = 0 disables this. Every
+load starts an acquisition, so both sides have an error by the time it ends,
+and m then always spans a reading of each side. A single reading never
+starts an acquisition, because a reading just after a drift step is a tap
 off by nature.
 
 An acquisition started this way whose m has the sign opposite to V (V not 0)
@@ -1660,11 +1684,11 @@ Reset values and their reasoning
        error per reading at PERIOD 3000
    * - ``TRK_LOOP.WIDTH_SHIFT``
      - 4
-     - W takes 1/16 of each error (2 was tried, see below)
+     - W takes 1/16 of each error
    * - ``TRK_STARVE.ACQ_SHIFT``
      - 1
      - acquisition probes due every 1,500 cycles, which the allowance
-       spaces 2,000 to 2,700 cycles apart
+       spaces about 2,660 cycles apart
    * - ``TRK_ACQ.LEN``
      - 14
      - rate window of 16,384 cycles, more than three steps at one tap per
@@ -1676,106 +1700,327 @@ Reset values and their reasoning
      - 12
      - 0.75 tap
    * - ``TRK_ACQ.RUN``
-     - 2
-     - two readings in a row
+     - 1
+     - one mean over THRESH, which already spans a reading of each side
    * - ``TRK_ACQ.SETTLE``
      - 2
      - the window opens after two readings
+   * - ``TRK_LIMIT.ACQ_STARVE``
+     - 256
+     - an acquiring CS waits no longer for an idle slot than ``STARVE``
+       at its reset value
+   * - ``TRK_LIMIT.SLEEP_CAP``
+     - 3
+     - the residual after a long sleep stays within one verify round
 
-The values come from a numerical model of one device per channel at clk/2:
-PERIOD 3000, probes charged 50 cycles against an allowance of 77/4096 of
-each cycle, drift of one tap per 5,000 cycles in whole-tap steps from a
-random phase, readings with a Gaussian error of 0.3 tap cut to eighths,
-sensor steps of 0.2 to 0.6 tap every 3,000 to 8,000 cycles that the
-predictor follows, a training centre error up to 0.25 tap that the
-references keep, reference errors up to 0.1 tap and a predictor error up to
-0.05 tap. Each setting was run at 40 seeds in both drift directions, with
-the drift starting 3,000, 25,000 and 40,000 cycles after the training, over
-100,000 cycles of drift.
+The values come from the loop model, ``dv/model/loop_model.py``. It follows
+one channel from a training through its drift, one event at a time (a
+reading, a drift step, a sensor step, a prediction or the end of a rate
+window), and works every reading with the tracker's integer arithmetic. C and
+F are kept in 2^-20 tap, V in 2^-20 tap per cycle, and errors, W and the
+references in 1/256 tap. Every gain is an arithmetic shift, and the run,
+SETTLE and LEN rules are those of Loop and Acquisition. Between events V runs
+into C, and S moves one tap per burst boundary (taken as 100 cycles apart)
+towards the rounding of C.
 
-* Once the rate is known, a position gain of 1/2 (RATE_SHIFT 15) and of 1/4
-  (RATE_SHIFT 16) give about the same worst strobe error in the model, 1.71
-  and 1.73 taps. The higher gains halve the lag of a drift that starts after
-  the first acquisition has ended: with the drift starting 25,000 and 40,000
-  cycles after the training, the worst errors were 2.35 and 1.97 taps against
-  2.64 and 2.64, and 5 and 0 of 80 runs missed 2 taps against 29 and 24.
-  RATE_SHIFT 16 with a gain of 1/2 missed in 10 and 4.
-* ACQ_SHIFT 1 rather than 2: the allowance holds back probes at a quarter
-  period after about a dozen of them. At 2 the model missed in 1, 4 and 3
-  runs against 0, 5 and 0, with 3 to 8 more probes per run.
-* LEN 14 rather than 15: LEN 15 brought the rate's error after the first
-  window from 18 % to 10 % of the true rate at the median (42 % to 20 % at
-  worst) and missed in 2 runs against 5 at the 25,000-cycle start, but in 4
-  against 0 at the 40,000-cycle start, for about 6 more probes per run.
-* THRESH 0.75 and RUN 2: THRESH 0.5 missed in 4 runs against 5 at the
-  25,000-cycle start but started 0.5 more acquisitions per run when nothing
-  had changed. RUN 3 missed in 5 and 2.
-* SETTLE 2: SETTLE 4 missed in 4 and 7 runs at the late starts.
-* A rate taken from the difference of the means of A over the two halves of
-  the window, also divide-free, brought the rate's error after the first
-  window to 7 % at the median and missed in 4 runs against 5 at the
-  25,000-cycle start, with the same worst error. It needs a sum over every
-  cycle of the window some 45 bits wide, so the plain sum is used.
+The eye and its errors are modelled as follows:
 
-ACQ POS_SHIFT was set again with a second version of the model, which the
-first lacked in three respects:
+* drift of one tap per 5,000 cycles in whole-tap steps from a random phase,
+  in either direction;
+* sensor steps of 0.2 to 0.6 tap every 3,000 to 8,000 cycles, which the
+  predictor follows 16 to 516 cycles later with an error of up to 0.05 tap;
+* readings with a Gaussian error of 0.3 tap, cut to eighths and held to the
+  ladder's reach of 4.5 taps below and 3.5 taps above the probe code;
+* a training centre error of up to 0.25 tap, which the references keep, a
+  common reference error of up to 0.1 tap, and a difference of up to half a
+  tap between the two sides' references.
 
-* the allowance holds at most one probe, so the probes of an acquisition
-  come every 2,000 to 2,700 cycles rather than every 1,500, as they do in
-  the drift runs;
-* W follows the readings as in the loop, and the two sides' references may
-  differ from what the probes see by up to half a tap each;
-* three more cases: the two starts with every probe delayed by a random wait
-  of 1,500 cycles on average (at most 8,192), and the drift of the rate
-  change run (on for 30,000 cycles, stopped for 20,000, on again for 20,000,
-  then reversed) starting 15,000 cycles after the training.
+A due probe finds an idle slot within 200 cycles. It is taken once the
+allowance covers its bound, 0 to 60 cycles later, and the channel runs one
+probe at a time. The allowance is full at the start and gains 77/4096 of a
+cycle per cycle.
 
-Each setting was run at 20 seeds in both drift directions in the four start
-cases and at 20 seeds in the rate change, 180 runs in all.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 20 18
 
-* ACQ POS_SHIFT 0 rather than 1. V carries no drift while the CS acquires,
-  so the position trails the eye by the drift of ``2^POS_SHIFT`` reading
-  intervals. At one reading per 2,500 cycles that is one tap at a gain of
-  1/2 and half a tap at a gain of 1. With a gain of 1 every reading also puts
-  C on the reading, so A is the eye's movement between the first and the last
-  reading of the window and holds no lag of the loop. Runs missing 2 taps
-  fell from 30 to 19 of 180, and with two devices per channel (PERIOD 6000,
-  RATE_SHIFT 16, half the allowance each) from 144 to 68. The noise that the
-  full gain passes into the position, which weighed against it in the first
-  model, costs less than the lag once the probes are spaced by the
-  allowance. Of 28 drift runs with jittered edges (the fixed and variable
-  latency runs at seeds 1 to 8 and twelve others), 20 passed against 16 at
-  POS_SHIFT 1, and only ``make test-drift_variable_s8`` went from a pass to
-  a miss (one burst at -2.09 taps).
-* WIDTH_SHIFT stays 4. A difference between the references of the two sides
-  looks like an error in W, and until W has taken it the early and late
-  errors differ by it. While acquiring, the position then swings by that
-  difference from one reading to the next, and outside an acquisition a
-  persistent error can pass THRESH on one side only, so every other reading
-  ends the run. In ``make test-drift_rate_change`` at seed 1 the early and
-  late errors of CS2 differed by about half a tap while the drift stopped.
-  In the model, with differences of up to half a tap on each side,
-  WIDTH_SHIFT 2 together with ACQ POS_SHIFT 0 brought the misses from 29 to
-  20 of 180. Of the same 28 drift runs it passed 17 against 20, and it
-  turned ``make test-drift_fixed_s5`` into a miss at the first step of the
-  drift, so it was not taken.
+   * - Configuration
+     - PERIOD
+     - RATE_SHIFT
+     - Probe channel time
+     - Bound and cap
+   * - one device per channel, clk/2
+     - 3000
+     - 15
+     - 50 cycles
+     - 79 cycles
+   * - two devices per channel, clk/2
+     - 6000
+     - 16
+     - 50 cycles
+     - 79 cycles
+   * - one device per channel, clk/4
+     - 6000
+     - 16
+     - 100 cycles
+     - 121 cycles
+   * - two devices per channel, clk/4
+     - 12000
+     - 17
+     - 100 cycles
+     - 121 cycles
 
-These values still miss 2 taps in 19 of 180 model runs of one device per
-channel and in 68 of 180 with two. In the rate change 9 of 20 runs miss.
-When the drift reverses, the eye steps back at once and moves away from an
-estimate that still carries the old rate, at two taps per 5,000 cycles, so
-the error passes 2 taps before two readings can start an acquisition. In
-``make test-drift_variable`` at seed 1, CS2 had no reading for 8,000 cycles
-late in its first acquisition because no idle slot came, and with no rate
-yet the eye moved 1.6 taps unseen.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 36
 
-With two devices per channel the share of each CS halves, and at clk/4 the
-cost of a probe doubles. At clk/4 with two devices a CS gets one reading
-every 8,000 to 10,000 cycles, in which the eye moves about 2 taps, so a
-drift that starts after the first acquisition has ended passes 2 taps before
-a persistent error can be seen. None of the settings tried in the model
-held that configuration to 2 taps within the allowance (27 of 40 runs or
-more missed at the earlier start).
+   * - Case
+     - Drift
+     - Probes
+   * - starts
+     - from 3,000, 25,000 or 40,000 cycles after the training, for
+       100,000 cycles
+     - idle slot within 200 cycles
+   * - waits
+     - the same three starts
+     - each due probe waits for an idle slot 1,500 cycles on average
+       (exponential). Past ``STARVE`` (8,192, as the drift runs set it), or
+       past ``ACQ_STARVE`` while its CS acquires, it takes a burst boundary
+       100 to 300 cycles later
+   * - rate change
+     - from 15,000 cycles after the training, on for 30,000 cycles, stopped
+       for 20,000, on for 20,000, then reversed, to 100,000 cycles
+     - idle slot within 200 cycles
+   * - still
+     - none, 100,000 cycles
+     - idle slot within 200 cycles
+
+A run misses when the strobe is more than 2 taps from the eye centre at any
+time from the training to the end of its drift, or when the probes take more
+than 2% of the 100,000 cycles from the training or from the drift start. Each
+setting is run at 200 seeds in each drift direction, 400 runs per case and
+2,800 per configuration over the seven drift cases (the three starts, the
+three waits and the rate change). The seeds are shared between settings, and
+differences of about 20 runs in 2,800 lie within their scatter. With SHARE
+77 the probes took at most 1.90% in every run. ``dv/model/loop_model.py
+--config all --seeds 200`` prints the figures of the reset values, and its
+options ``--case`` and ``--sweep`` select the other cases and settings.
+
+The whole set against the design before ``ACQ_STARVE``, the reversal and the
+mean (runs missing 2 taps of 2,800, and the worst strobe error in taps):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Setting
+     - One, clk/2
+     - Two, clk/2
+     - One, clk/4
+     - Two, clk/4
+   * - before, run per reading, RUN 2
+     - 568, 3.15
+     - 2,286, 4.97
+     - 1,551, 4.14
+     - 2,800, 8.53
+   * - ``ACQ_STARVE`` 256 only
+     - 520
+     - 2,196
+     - 1,433
+     - 2,800
+   * - reversal only
+     - 557
+     - 2,300
+     - 1,561
+     - 2,800
+   * - mean with RUN 2 only
+     - 601
+     - 2,318
+     - 1,614
+     - 2,800
+   * - mean with RUN 1 only
+     - 576
+     - 2,263
+     - 1,464
+     - 2,800
+   * - ``ACQ_STARVE`` 256 and reversal, run per reading, RUN 2
+     - 510
+     - 2,208
+     - 1,438
+     - 2,800
+   * - reset values
+     - 500, 3.53
+     - 2,193, 4.61
+     - 1,377, 4.14
+     - 2,800, 6.48
+
+Loop and acquisition fields
+  Each field was moved on its own from the reset values at one device per
+  channel at clk/2 (500 runs missing of 2,800). A position gain of 1/4
+  (POS_SHIFT 2) missed in 728 runs, RATE_SHIFT 16 in 550 and both together
+  in 786. ACQ_SHIFT 2 missed in 585, LEN 13 and 15 in 550 and 587, SETTLE 1
+  and 4 in 528 and 554. ACQ POS_SHIFT 1 missed in 748. V carries no drift
+  while the CS acquires, so at a gain of 1/2 the position trails the eye by
+  the drift of two reading intervals, about one tap, and at a gain of 1
+  every reading puts C on the reading. WIDTH_SHIFT 2 missed in 456. It stays
+  4 because in the drift runs it turned ``make test-drift_fixed_s5`` into a
+  miss at the first step of the drift.
+
+Acquisition starvation
+  ``ACQ_STARVE`` matters only when idle slots are scarce, so it was set on
+  the waits cases (1,200 runs per configuration).
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 24 19 19 19 19
+
+     * - ``ACQ_STARVE``
+       - One, clk/2
+       - Two, clk/2
+       - One, clk/4
+       - Two, clk/4
+     * - none
+       - 308
+       - 1,050
+       - 630
+       - 1,200
+     * - 128
+       - 229
+       - 936
+       - 488
+       - 1,200
+     * - 256
+       - 220
+       - 941
+       - 511
+       - 1,200
+     * - 384
+       - 224
+       - 959
+       - 515
+       - 1,200
+     * - 512
+       - 208
+       - 964
+       - 523
+       - 1,200
+     * - 1024
+       - 233
+       - 989
+       - 533
+       - 1,200
+     * - 2048
+       - 231
+       - 989
+       - 547
+       - 1,200
+
+  Values from 128 to 512 lie within the scatter of each other, and all of them
+  miss about a quarter less often than none at clk/2 with one device. We take
+  256, the reset value of ``STARVE``, so an acquiring CS never waits longer
+  than a tracking one at reset, and a probe holds traffic less often than at
+  128. The allowance still bounds the probes, so their share does not change.
+
+Persistent error on the mean of both sides
+  With THRESH 12 and RUN 2 the mean missed more often than a run of the
+  readings' own errors (601 against 568 runs before the other changes). The
+  other side's error was taken one reading earlier, before the last
+  correction, so the mean lags the start of a drift. The mean already rests
+  on a reading of each side, so RUN 1 is enough, and with it the mean misses
+  in 500, 2,193 and 1,377 runs against 510, 2,208 and 1,438 for a run of the
+  readings' own errors with RUN 2. It starts 0.5 to 0.7 more acquisitions
+  per run, and 0.1 more per 100,000 cycles without drift. THRESH 8, 10, 14
+  and 16 missed in 599, 543, 502 and 500 runs at one device at clk/2, and 14
+  and 16 in 1,399 and 1,415 at clk/4. A run kept per side with RUN 2 missed
+  more (581 and 1,540). With differences of up to a whole tap between the
+  sides' references, the mean missed in 543 and 1,472 runs against 529 and
+  1,532.
+
+Reversal
+  Setting V to 0 when a persistent error against V starts an acquisition
+  brought the misses of the rate change at one device at clk/2 from 171 to
+  158 of 400. Elsewhere it changed the figures by less than their scatter.
+
+Provisional rate
+  A rate carried before the window ends was tried from the first to the
+  fourth reading in the window. At each such reading ``V = V0 + (A + D) /
+  s``, with V0 the rate at the window's opening, D what the provisional rate
+  carried since, and s the span from the opening to the reading cut to its
+  top 5 bits. The division is a product with a table of 16 reciprocals of 16
+  fraction bits and a shift. The window's end then takes ``V0 + (A + D) >>
+  LEN``. At one device at clk/2 the three start cases missed in 341, 150,
+  143 and 137 runs of 1,200 against 143 without it, and in 137 with a span
+  of at least 8,192 cycles. At clk/4 the figures
+  were 552, 492 and 506 against 499. A span of one or two readings holds
+  the noise of two readings and a whole-tap step, which a rate over that span
+  turns into an error larger than the lag it removes, so it is not built.
+
+Allowance bank
+  An allowance that starts full and holds more than one probe, with SHARE
+  lowered so that share and bank stay within 2% of any 100,000 cycles (bank
+  and SHARE of 200 and 73, 300 and 69, 400 and 65, 600 and 57, 1,000 and
+  40 cycles), missed in 541 to 708 runs at one device at clk/2 against 500,
+  and in 1,690 to 2,008 at one device at clk/4 against 1,377. With two
+  devices at clk/2 it missed in 2,204 to 2,481 against 2,193, and at clk/4 in
+  2,724 to 2,800 of 2,800. The full bank speeds the first acquisition, but
+  the lower share thins the probes of every later one, so it is not built.
+
+Sleep cap
+  The sleep cases learn the rate from a drift starting 3,000 cycles after the
+  training, then sleep from 40,000 cycles with V set to the true rate with an
+  error of up to 20%. A sleep of 15,000 cycles has 3 taps of drift that
+  continues after the wake. A sleep of 1,000,000 cycles has an unseen drift
+  of 0 to 6 taps that stops within it, and a sensor step of 2.5 taps. The
+  wake applies the estimate, and the verify runs up to four rounds on the
+  ladders.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 14 43 43
+
+     * - SLEEP_CAP
+       - 15,000 cycles
+       - 1,000,000 cycles
+     * - 0
+       - 3.74 taps, 2.00 rounds
+       - 6.18 taps, 1.93 rounds, at most 3
+     * - 2
+       - 1.80 taps, 1.39 rounds
+       - 4.18 taps, 1.65 rounds, at most 2
+     * - 3
+       - 1.80 taps, 1.03 rounds
+       - 3.48 taps, 1.71 rounds, at most 2
+     * - 4
+       - 1.80 taps, 1.04 rounds
+       - 4.48 taps, 1.74 rounds, at most 2
+     * - 8
+       - 1.80 taps, 1.04 rounds
+       - 8.48 taps, 2.60 rounds, at most 4
+     * - 15
+       - 1.80 taps, 1.04 rounds
+       - 15.48 taps, 82 of 200 verifies failed
+
+  Each figure is the largest distance of C from the eye centre at the wake
+  before the verify, then the mean number of verify rounds, over 200 wakes at
+  one device at clk/2. Once the cap is reached the residual is the unseen
+  drift less the cap. A round's ladder reaches about 3.5 taps above and 4.5
+  taps below the edge estimate, and the rate may point either way, so one
+  round covers a residual of about 3 taps of either sign. A cap of half the
+  largest unseen drift keeps the residual inside one round. With 3 taps that
+  holds for up to 6 taps of unseen drift, and the drift of the 15,000-cycle
+  sleeps is carried in full, where a cap of 2 taps leaves one tap to the
+  verify. No verify failed at caps of 0 to 8 taps. A residual beyond about
+  11 taps, three saturated rounds of 3.5 taps and a last one under a tap,
+  fails the verify and turns the wake into a full training.
+
+These values still miss 2 taps in 500 of 2,800 model runs of one device per
+channel at clk/2, mostly in the rate change (137 of 400) and the waits
+(220 of 1,200), and in 1 of 400 runs without drift. With two devices per
+channel or at clk/4 a CS gets one reading every 5,300 cycles, and at clk/4
+with two devices one every 10,600 cycles, while the drift moves a tap every
+5,000 cycles. A drift that starts after the first acquisition has ended
+therefore passes 2 taps before a persistent error can be seen, and 2,193,
+1,377 and all 2,800 runs miss.
 
 Predicted offsets
 ~~~~~~~~~~~~~~~~~
@@ -2922,7 +3167,7 @@ tracker's state in the first access cycle of the read.
      - [23:20]
      - RUN
      - RW
-     - 2
+     - 1
      - readings of one sign over THRESH in a row that start an
        acquisition, 0 disables the start
    * - TRK_ACQ
@@ -2983,7 +3228,7 @@ tracker's state in the first access cycle of the read.
      - 3
      - whole taps the rate may carry into F while the CS sleeps
 
-The reset values of the whole registers are 0x0220C00E for ``TRK_ACQ`` and
+The reset values of the whole registers are 0x0210C00E for ``TRK_ACQ`` and
 0x00030100 for ``TRK_LIMIT``. Unlisted bits of the block read 0 and ignore
 writes.
 
@@ -3134,10 +3379,10 @@ A refused commit sends nothing, leaves the active values unchanged and sets
    verifies it;
 7. release the hold.
 
-An enable of a CS whose live codes are VALID but carry no references (codes
-written by firmware, or a set with ``REF_OK`` = 0) runs the window
-measurement in place of the verify (see Codes without references under Short
-verify).
+Codes written by firmware are not verified at an enable, because they carry
+no edge estimates and are taken as they are until a measurement, a training
+or a set load gives them some (see Loads and writes under Drift tracker).
+Codes from a training, a set load or a measurement (TRACKED) are verified.
 
 The commit wakes only a CS that it enables. A template sent for a CS that
 stays disabled reaches its device as it is, so firmware sets
