@@ -37,11 +37,13 @@ COV_DIR := $(BUILD)/cov
 COV_RUN := $(ROOT)/tools/run_cocotb_cov.sh
 # The longest runs start first: the training unit test, then one top-level test that builds the
 # shared model while the other unit tests build theirs, then the longest top-level tests
-COV_LONG := train_unit top_smoke $(filter %_unit,$(TESTS)) pwr_entry mixed_ci pwr_reset stress_ci \
-  traffic_random drift_variable drift_fixed pwr_sparse drift_clk4 pwr_wake drift_sensor pwr_relock
+COV_LONG := train_unit top_smoke $(filter %_unit,$(TESTS)) pwr_relock_long pwr_probe pwr_probe_s2 \
+  pwr_probe_s3 pwr_entry mixed_ci pwr_reset stress_ci traffic_random drift_variable drift_fixed pwr_sparse \
+  drift_clk4 pwr_wake drift_sensor pwr_relock
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 COV_FIRST := $(call uniq,$(foreach test,$(COV_LONG),$(filter $(test),$(TESTS))))
-COV_TESTS ?= $(COV_FIRST) $(filter-out $(COV_FIRST),$(TESTS))
+# The repeats in COV_REPEATS run in make test only, for the reason given beside that list
+COV_TESTS ?= $(COV_FIRST) $(filter-out $(COV_FIRST) $(COV_REPEATS),$(TESTS))
 .PHONY: coverage $(addprefix cov-,$(TESTS))
 coverage: $(addprefix cov-,$(COV_TESTS))
 	@status=0; \
