@@ -22,6 +22,13 @@ endif
 export ELS_TREE_ID
 endif
 
+# COVERAGE REPEATS
+# The seed and flat-edge repeats of drift_fixed and drift_variable run in make test only. They run
+# their base test's testbench with another seed or eye edge model, and every line, branch and cover
+# point their coverage runs reached was also reached by runs that stay in the coverage step.
+COV_REPEATS := $(addprefix drift_,$(DRIFT_FLAT) \
+  $(foreach s,$(DRIFT_SEEDS),fixed_s$(s) variable_s$(s) fixed_flat_s$(s) variable_flat_s$(s)))
+
 include tools/flow.mk
 include tools/impl.mk
 
@@ -33,7 +40,8 @@ all: lint test elab
 # tests. The longest tests start first, the mutants start once the tests named in their rows have
 # run, and -k lets every step finish and report before a failure fails the whole.
 JOBS ?= $(shell nproc)
-LONG_TESTS := train_unit pwr_reset pwr_entry stress_ci traffic_random
+LONG_TESTS := train_unit pwr_relock_long pwr_probe pwr_probe_s2 pwr_probe_s3 pwr_reset pwr_entry \
+  stress_ci traffic_random
 ci:
 	$(MAKE) -k -j$(JOBS) ci-runs
 

@@ -541,7 +541,7 @@ the point could not be met as first written.
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` runs every test of ``make test`` on Verilator, built with
+``make coverage`` runs the tests of ``make test`` on Verilator, built with
 line, branch and cover-point counting and with the checkers compiled in. A
 model is built once for each top and set of source files and shared by the
 tests that use it, so all top-level tests share one model, and two file lists
@@ -551,6 +551,13 @@ are passed as in ``make test``. Every run starts from zero state, and random
 starts are covered by the simulator runs. ``COV_TESTS`` picks a subset. The
 target first counts the test cases like ``make test`` and then writes the
 report, and it fails if either fails. CI runs it as ``make -j8 coverage``.
+
+The seed and flat-edge repeats of ``drift_fixed`` and ``drift_variable``
+(``COV_REPEATS`` in the Makefile) run in ``make test`` only, to keep CI under
+half an hour. They run the testbench of their base test with another seed or
+eye edge model. We ran all 30 of them on Verilator, and every line, branch and
+cover point they reached was also reached by runs that stay in the coverage
+step (``drift_onset``, ``drift_starve``, ``pwr_probe`` and others).
 
 ``dv/coverage_report.py`` merges the runs and counts the shipped RTL only,
 without the checkers. A line is hit when any instance runs it. A branch is an
