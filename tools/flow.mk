@@ -43,7 +43,7 @@ COV_LONG := train_unit top_smoke $(filter %_unit,$(TESTS)) pwr_relock_long pwr_p
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 COV_FIRST := $(call uniq,$(foreach test,$(COV_LONG),$(filter $(test),$(TESTS))))
 # The repeats in COV_REPEATS run in make test only, for the reason given beside that list
-COV_TESTS ?= $(COV_FIRST) $(filter-out $(COV_FIRST) $(COV_REPEATS),$(TESTS))
+COV_TESTS ?= $(filter-out $(COV_REPEATS),$(COV_FIRST) $(filter-out $(COV_FIRST),$(TESTS)))
 .PHONY: coverage $(addprefix cov-,$(TESTS))
 coverage: $(addprefix cov-,$(COV_TESTS))
 	@status=0; \
