@@ -552,12 +552,13 @@ starts are covered by the simulator runs. ``COV_TESTS`` picks a subset. The
 target first counts the test cases like ``make test`` and then writes the
 report, and it fails if either fails. CI runs it as ``make -j8 coverage``.
 
-The seed and flat-edge repeats of ``drift_fixed`` and ``drift_variable``
-(``COV_REPEATS`` in the Makefile) run in ``make test`` only, to keep CI under
-half an hour. They run the testbench of their base test with another seed or
-eye edge model. We ran all 30 of them on Verilator, and every line, branch and
-cover point they reached was also reached by runs that stay in the coverage
-step (``drift_onset``, ``drift_starve``, ``pwr_probe`` and others).
+The seed and flat-edge repeats of ``drift_fixed`` and ``drift_variable``, and
+``pwr_probe_s3`` (``COV_REPEATS`` in the Makefile), run in ``make test`` only,
+to keep CI under half an hour. They run the testbench of their base test with
+another seed or eye edge model. We ran all 31 of them on Verilator, and every
+line, branch and cover point they reached was also reached by runs that stay
+in the coverage step (``drift_onset``, ``drift_starve``, ``pwr_probe`` and
+others).
 
 ``dv/coverage_report.py`` merges the runs and counts the shipped RTL only,
 without the checkers. A line is hit when any instance runs it. A branch is an
