@@ -455,6 +455,7 @@ CASES = {
     "waits25k": Case("waits25k", 25_000, waits=True),
     "waits40k": Case("waits40k", 40_000, waits=True),
     "rate": Case("rate", 15_000, plan=RATE_PLAN),
+    "still": Case("still", 0, plan=((0, 0),)),
 }
 CASE_GROUPS = {
     "starts": ("start3k", "start25k", "start40k"),
@@ -720,7 +721,8 @@ def describe(values):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Numerical model of the drift tracker's loop.")
     parser.add_argument("--config", default="one-clk2", help=f"one of {', '.join(CONFIGS)}, or all")
-    parser.add_argument("--case", default="all", help=f"one of {', '.join(CASES)}, starts, waits, all or sleep")
+    parser.add_argument("--case", default="all",
+                        help=f"one of {', '.join(CASES)}, starts, waits, all (every case but still) or sleep")
     parser.add_argument("--seeds", type=int, default=20, help="seeds per drift direction")
     parser.add_argument("--set", action="append", help="a setting for every run, NAME=VALUE")
     parser.add_argument("--sweep", action="append",
