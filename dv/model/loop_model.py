@@ -66,10 +66,10 @@ class Settings:
     acq_len: int = 14
     acq_pos_shift: int = 0
     thresh: int = 12  # taps with 4 fraction bits
-    run: int = 2
+    run: int = 1
     settle: int = 2
     acq_starve: int = 256  # 0 for none, acquisition probes then starve at STARVE
-    run_kind: int = 0  # 0 run over both sides' own errors, 1 on the mean of both sides, 2 a run per side
+    run_kind: int = 1  # 0 run over both sides' own errors, 1 on the mean of both sides, 2 a run per side
     reversal: int = 1  # V to 0 when a persistent error starts an acquisition against V
     provisional: int = 0  # provisional rate from this many readings into the window, 0 for none
     prov_bits: int = 5  # index bits of the reciprocal table
