@@ -189,8 +189,7 @@ def round_half_up(value_q8):
 
 
 class Tracker:
-    def __init__(self, index, rng, settings, config, truth, start):
-        self.index = index
+    def __init__(self, rng, settings, config, truth, start):
         self.rng = rng
         self.set = settings
         self.config = config
@@ -467,11 +466,10 @@ CASE_GROUPS = {
 class Channel:
     """Probes of the CS of one channel: due points, idle slots, the allowance and the results."""
 
-    def __init__(self, rng, config, settings, trackers, waits):
+    def __init__(self, rng, config, settings, waits):
         self.rng = rng
         self.config = config
         self.set = settings
-        self.trackers = trackers
         self.waits = waits
         self.cap = max(settings.bank, config.bound) << 12
         self.level = self.cap
@@ -516,9 +514,9 @@ class Run:
 
     def __init__(self, config, settings, case, truth, label, end):
         self.truth = truth
-        self.trackers = [Tracker(index, random.Random(f"{label}:cs{index}"), settings, config, truth, 0)
+        self.trackers = [Tracker(random.Random(f"{label}:cs{index}"), settings, config, truth, 0)
                          for index in range(config.devices)]
-        self.channel = Channel(random.Random(f"{label}:channel"), config, settings, self.trackers, case.waits)
+        self.channel = Channel(random.Random(f"{label}:channel"), config, settings, case.waits)
         self.config = config
         self.events = []
         self.order = itertools.count()
@@ -531,6 +529,8 @@ class Run:
             self.post(cycle, "pred")
         for tracker in self.trackers:
             self.schedule(tracker, 0)
+            if tracker.window_end is not None:
+                self.post(tracker.window_end, "window", (tracker, tracker.acquisitions))
 
     def post(self, cycle, kind, data=None):
         heapq.heappush(self.events, (cycle, next(self.order), kind, data))
@@ -583,7 +583,7 @@ class Run:
             tracker.saturated += saturated
             tracker.opened = False
             started = tracker.work(side, eighths, cycle)
-            if tracker.opened or started and tracker.window_end is not None:
+            if tracker.opened:
                 self.post(tracker.window_end, "window", (tracker, tracker.acquisitions))
             if started:
                 self.schedule(tracker, cycle)
