@@ -4,7 +4,7 @@ import re
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, Lock
+from cocotb.triggers import ClockCycles, FallingEdge
 from cocotbext.axi import AxiResp
 
 from env import regmap as rm
@@ -280,6 +280,7 @@ class DriftBench:
         self.load_marks = None  # burst count of each channel before the set loads of track()
         self.measured = set()  # (channel, start) of the reads of window measurements, which are not probes
         self.acq_log = {}  # cs -> [(cycle, acquiring, TRK_STARVED)] polled in the last window
+        self.watching = False
 
     @property
     def cycle(self):
@@ -311,18 +312,27 @@ class DriftBench:
 
     def _share_apb(self):
         """Serialize APB accesses. The master hands a read result to whichever reader looks first, so a
-        poll running beside a test's own register accesses would take the other's data."""
+        poll running beside a test's own register accesses would take the other's data. A flag polled each
+        cycle stands in for a lock, because a task cancelled just as a lock is handed to it would keep it."""
         apb = self.env.apb
-        lock = Lock()
+        clk = self.dut.clk
         read, write = apb.read, apb.write
+        busy = [False]
+
+        async def locked(access, *args, **kwargs):
+            while busy[0]:
+                await ClockCycles(clk, 1)
+            busy[0] = True
+            try:
+                return await access(*args, **kwargs)
+            finally:
+                busy[0] = False
 
         async def locked_read(*args, **kwargs):
-            async with lock:
-                return await read(*args, **kwargs)
+            return await locked(read, *args, **kwargs)
 
         async def locked_write(*args, **kwargs):
-            async with lock:
-                return await write(*args, **kwargs)
+            return await locked(write, *args, **kwargs)
 
         apb.read, apb.write = locked_read, locked_write
 
@@ -508,9 +518,9 @@ class DriftBench:
 
     # MEASUREMENTS
     async def watch_acquisitions(self):
-        """Poll TRK_EST.ACQ and TRK_STARVED of every CS into acq_log until cancelled."""
+        """Poll TRK_EST.ACQ and TRK_STARVED of every CS into acq_log while ``watching`` holds."""
         self.acq_log = {cs: [] for cs in self.css}
-        while True:
+        while self.watching:
             for cs in self.css:
                 _, acquiring = await self.estimate(cs)
                 starved = await self.env.read_reg("TRK_STARVED", cs)
@@ -603,6 +613,7 @@ class DriftBench:
                     device.eye.drift_period = DRIFT_PERIOD
                     device.eye.drift_start = start
                     device.eye.drift_sign = 1
+        self.watching = True
         watch = cocotb.start_soon(self.watch_acquisitions())
         task = cocotb.start_soon(scenario(start, start + cycles)) if scenario else None
         await traffic.run(start + cycles)
@@ -610,7 +621,8 @@ class DriftBench:
         if task is not None:
             task.cancel()
         await traffic.drain()
-        watch.cancel()
+        self.watching = False
+        await watch
         after = await self.counters()
         counted = self.cycle
         for phy in env.phy:
