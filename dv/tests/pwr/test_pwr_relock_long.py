@@ -9,7 +9,7 @@ from env import regmap as rm
 
 LEARN = 40_000  # tracking under unseen drift before the sleep, long enough to learn the rate
 SLEEP = 1_000_000  # cycles from pwr_ack rising to the release of pwr_req
-DRIFT_IN_SLEEP = 15_000  # the eyes drift three more taps into the sleep and then stop
+DRIFT_IN_SLEEP = 25_000  # five more taps of drift into the sleep, above the reset SLEEP_CAP, then none
 STEP = 48  # sensor codes, about two and a half taps, half way through the sleep
 AFTER = 10_000
 RELOCK_BUDGET = 4000
@@ -26,7 +26,7 @@ def bursts_of(bench, cs, kind, after, before):
 
 @cocotb.test()
 async def pwr_relock_long(dut):
-    """A deep power-down of a million cycles after the rate has been learned, with three taps of unseen drift
+    """A deep power-down of a million cycles after the rate has been learned, with five taps of unseen drift
     that stops early in the sleep and a sensor step half way. The sleep cap keeps the rate from carrying the
     estimate out of the verify's reach (TR-20), so each CS re-locks within 4,000 cycles of the end of its wake
     time without a training, and traffic after the wake compares with every burst within 2 taps."""
