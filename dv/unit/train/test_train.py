@@ -296,8 +296,9 @@ async def failing_training(dut, seed, expect, taps=40, ck_div=0, shift=None, eye
             reason = window_outcome(eye, ck_div)
         assert reason == expect, f"the model eye gives reason {reason}"
     await env.start()
+    # Not VALID, because VALID codes written to an enabled CS queue a window measurement of their own
     deskew = [14, 15, 16, 17, 18, 19, 20, 21]
-    await env.load_codes(0, 97, deskew)
+    await env.load_codes(0, 97, deskew, valid=0)
     stored = set_record(97, deskew, 80, 114, align=5)
     env.sets[ck_div] = stored
     before = env.live(0)
@@ -667,40 +668,59 @@ async def wake_verify_shifts_early(dut):
     await verify_shift(dut, 24, -7)
 
 
-async def verify_shift_unreferenced(dut, seed, move):
-    """The same move on codes that carry no reference: the clk/2 set is loaded back with
-    REF_OK = 0, so both sides probe at their guard codes and recentre against K = 0."""
+def measured_window(env, reads, strobe, deskew):
+    """Step 5 by the model over the reads of a window measurement at ``strobe`` and ``deskew``, with the
+    half window the first zone read implies."""
+    assert reads and all(b["data_periods"] == PROBE_PERIODS for b in reads), \
+        f"measurement reads of {[b['data_periods'] for b in reads]} data periods, all should be {PROBE_PERIODS}"
+    half = strobe - 4 - reads[0]["codes"][0]
+    window = expected_window(env.word_log, reads, strobe, deskew, 2 * half)
+    seen = [tuple(b["codes"]) for b in reads]
+    assert window.complete and seen == window.codes, f"measurement read codes {seen}, expected {window.codes}"
+    env.dut._log.info(f"measurement: zones from {window.codes[0][0]} and {window.codes[-1][0] - 7}, "
+                      f"centre {window.centre / 256:.3f}, width {window.width / 256:.3f}")
+    return window
+
+
+async def verify_shift_measured(dut, seed, move):
+    """The same move after a switch onto a set without references. The switch measures the window at the
+    set's codes in place of the verify and takes both references, and the wake's rounds then follow the
+    move against them."""
     env, _ = await full_training(dut, seed, 40, eye_kwargs=WIDE_QUIET)
     await switch(env, 0, 0, 1)
     stored = set_fields(env.sets[0])
-    stored.update(kref_e=0, kref_l=0, ref_ok=0)
     env.sets[0] = set_record(stored["strobe"], stored["deskew"], stored["early"], stored["late"],
                              align=stored["align"], drift=signed(stored["drift"], 9),
                              frac=stored["frac"], width=stored["width"])
     before, drift = len(env.loads), env.drift(0)
     end, reads = await switch(env, 0, 1, 0)
-    estimate = set_estimate(stored, drift)
-    expect = check_verify(env, end, reads, estimate, stored["deskew"], before, drift)
-    assert expect.passed, "the unreferenced set did not verify on the unmoved eye"
+    strobe = set_estimate(stored, drift).strobe
+    window = measured_window(env, reads, strobe, stored["deskew"])
+    assert window.reason == TR_OK, f"the model's window step gives reason {window.reason} on the unmoved eye"
+    assert end.ok and end.verified == 1 and end.retrained == 0, \
+        f"a passed measurement ended with ok {end.ok}, verified {end.verified}, retrained {end.retrained}"
+    assert len(reads) == WINDOW_READS, f"{len(reads)} pattern reads in the switch, the measurement has {WINDOW_READS}"
+    check_load(env, before, window)
+    assert env.drift(0) == drift + window.strobe - strobe, \
+        f"R {drift} -> {env.drift(0)}, the measurement moved S from {strobe} to {window.strobe}"
 
-    # no probe has run, so neither side has a reference when the eye moves
     before, drift = len(env.loads), env.drift(0)
     env.phy.devices[0].eye.step_taps += move
     end, fail, bad, reads = await wake_verify(env, 0)
-    expect = check_verify(env, end, reads, estimate, stored["deskew"], before, drift)
+    expect = check_verify(env, end, reads, trained_estimate(window), stored["deskew"], before, drift)
     assert not fail
     check_followed(env, expect, move)
     env.check_phy()
 
 
 @cocotb.test()
-async def wake_verify_shifts_late_unreferenced(dut):
-    await verify_shift_unreferenced(dut, 22, 7)
+async def wake_verify_shifts_late_measured(dut):
+    await verify_shift_measured(dut, 22, 7)
 
 
 @cocotb.test()
-async def wake_verify_shifts_early_unreferenced(dut):
-    await verify_shift_unreferenced(dut, 24, -7)
+async def wake_verify_shifts_early_measured(dut):
+    await verify_shift_measured(dut, 24, -7)
 
 
 @cocotb.test()
@@ -789,9 +809,11 @@ async def switch_verify_narrow_eye(dut):
     env, _ = await full_training(dut, 33, 40, eye_kwargs=QUIET)
     await switch(env, 0, 0, 1)
     stored = set_fields(env.sets[0])
+    # The set keeps its references, since a set without them is measured instead of verified
     env.sets[0] = set_record(stored["strobe"], stored["deskew"], stored["strobe"] - 2,
                              stored["strobe"] + 2, align=stored["align"],
-                             drift=signed(stored["drift"], 9))
+                             drift=signed(stored["drift"], 9), kref_e=stored["kref_e"],
+                             kref_l=stored["kref_l"], ref_ok=1)
     eye = env.phy.devices[0].eye
     eye.eye_frac = 5 / eye.beat_taps(0)
     before, drift = len(env.loads), env.drift(0)

@@ -359,9 +359,10 @@ class TrainEnv:
         self.dut.rg_tr_start.value = 0
         await ReadOnly()
         assert (int(self.dut.tr_busy.value) >> cs) & 1, "TRAIN.START does not read 1 after the write"
-        while len(self.ends) == before:
+        # A measurement queued for the other CS may end first
+        while not any(end.cs == cs for end in self.ends[before:]):
             await FallingEdge(self.dut.clk)
-        end = self.ends[before]
+        end = next(end for end in self.ends[before:] if end.cs == cs)
         # the tracker takes a load a few cycles after the engine hands it over
         await self.wait_cycles(8)
         return end, end.cycle - start, phy_start
