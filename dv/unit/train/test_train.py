@@ -668,17 +668,19 @@ async def wake_verify_shifts_early(dut):
     await verify_shift(dut, 24, -7)
 
 
-def measured_window(env, reads, strobe, deskew):
-    """Step 5 by the model over the reads of a window measurement at ``strobe`` and ``deskew``, with the
-    half window the first zone read implies."""
-    assert reads and all(b["data_periods"] == PROBE_PERIODS for b in reads), \
-        f"measurement reads of {[b['data_periods'] for b in reads]} data periods, all should be {PROBE_PERIODS}"
-    half = strobe - 4 - reads[0]["codes"][0]
-    window = expected_window(env.word_log, reads, strobe, deskew, 2 * half)
+def measured_window(env, reads, strobe, deskew, early, late):
+    """Step 5 by the model over the reads of a window measurement at ``strobe`` and ``deskew``. The
+    specification places no zones for loaded codes, so they are taken from the reads and logged against
+    the edge estimates ``early`` and ``late`` the tracker held."""
+    assert len(reads) == WINDOW_READS and all(b["data_periods"] == PROBE_PERIODS for b in reads), \
+        f"measurement reads of {[b['data_periods'] for b in reads]} data periods, expected {WINDOW_READS} " \
+        f"of {PROBE_PERIODS}"
+    starts = reads[0]["codes"][0], reads[WINDOW_READS // 2]["codes"][0]
+    window = expected_window(env.word_log, reads, strobe, deskew, None, zone_starts=starts)
     seen = [tuple(b["codes"]) for b in reads]
     assert window.complete and seen == window.codes, f"measurement read codes {seen}, expected {window.codes}"
-    env.dut._log.info(f"measurement: zones from {window.codes[0][0]} and {window.codes[-1][0] - 7}, "
-                      f"centre {window.centre / 256:.3f}, width {window.width / 256:.3f}")
+    env.dut._log.info(f"measurement at strobe {strobe}: zones from {starts[0]} and {starts[1]}, edge estimates "
+                      f"{early} and {late}, centre {window.centre / 256:.3f}, width {window.width / 256:.3f}")
     return window
 
 
@@ -694,12 +696,13 @@ async def verify_shift_measured(dut, seed, move):
                              frac=stored["frac"], width=stored["width"])
     before, drift = len(env.loads), env.drift(0)
     end, reads = await switch(env, 0, 1, 0)
-    strobe = set_estimate(stored, drift).strobe
-    window = measured_window(env, reads, strobe, stored["deskew"])
+    loaded = set_estimate(stored, drift)
+    window = measured_window(env, reads, loaded.strobe, stored["deskew"], code_of(loaded.early),
+                             code_of(loaded.late))
+    strobe = loaded.strobe
     assert window.reason == TR_OK, f"the model's window step gives reason {window.reason} on the unmoved eye"
     assert end.ok and end.verified == 1 and end.retrained == 0, \
         f"a passed measurement ended with ok {end.ok}, verified {end.verified}, retrained {end.retrained}"
-    assert len(reads) == WINDOW_READS, f"{len(reads)} pattern reads in the switch, the measurement has {WINDOW_READS}"
     check_load(env, before, window)
     assert env.drift(0) == drift + window.strobe - strobe, \
         f"R {drift} -> {env.drift(0)}, the measurement moved S from {strobe} to {window.strobe}"

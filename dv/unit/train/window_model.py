@@ -34,11 +34,12 @@ def zones(strobe, narrowest):
     return strobe - half - 4, strobe + half - 3
 
 
-def expected_window(log, reads, strobe, deskew, narrowest):
+def expected_window(log, reads, strobe, deskew, narrowest, zone_starts=None):
     """Step 5 over ``reads`` (its 8-byte reads in order) after a step 4 that left ``strobe`` and
-    ``deskew``, with ``narrowest`` the narrowest per-DQ window of step 3."""
+    ``deskew``, with ``narrowest`` the narrowest per-DQ window of step 3. A measurement of loaded
+    codes has no step 3, so its zones are given as ``zone_starts`` (Q_E, Q_L) instead."""
     out = Window()
-    q_e, q_l = zones(strobe, narrowest)
+    q_e, q_l = zone_starts if zone_starts is not None else zones(strobe, narrowest)
     if q_e < 0:
         out.reason = TRUNC_LOW
         return out
