@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from env import regmap as rm
-from train_bench import MB, MEASURE_LIMIT, WINDOW_CENTRE_LIMIT, TrainBench, aligned_codes, strict_eyes
+from train_bench import MB, MEASURE_LIMIT, WINDOW_CENTRE_LIMIT, TrainBench, strict_eyes
 
 TARGET = "test-train_fw_measure"
 JITTER = {cs: dict(edges="jitter") for cs in range(rm.NUM_CS)}
@@ -150,14 +150,18 @@ async def fw_write_far_from_eye(dut):
 @cocotb.test()
 async def fw_write_disabled_then_enable(dut):
     """A write of the live codes of a disabled CS starts nothing. The commit that enables the CS measures them."""
-    regions = {2: dict(base=2 * MB, enable=0)}
-    bench = await TrainBench.create(dut, regions, tap_ps=40.0, eye=strict_eyes(JITTER))
+    bench = await TrainBench.create(dut, {2: dict(base=2 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
     env = bench.env
     phy = env.phy[1]
-    strobe, deskew, _, _ = aligned_codes(bench, 2, 0)
-    strobe += 1
+    trained = (await bench.train(0b0100))[2]
+    bench.expect_done(trained, ck_div=0)
+    cfg = env.cs_cfg[2]
+    cfg.enable = 0
+    await env.write_reg("CS_CFG", cfg.cfg_word(), 2)
+    await env.commit(1 << 2)
 
     # WRITE WHILE DISABLED
+    strobe, deskew = trained.strobe - 1, list(trained.deskew)
     mark = len(phy.bursts)
     drift_before = await bench.drift(2)
     await bench.write_live_codes(2, strobe, deskew)
@@ -167,7 +171,6 @@ async def fw_write_disabled_then_enable(dut):
     assert not state["tracked"], f"CS2: tracker {state} after a write while disabled"
 
     # THE ENABLE MEASURES
-    cfg = env.cs_cfg[2]
     cfg.enable = 1
     await env.write_reg("CS_CFG", cfg.cfg_word(), 2)
     await env.commit(1 << 2, limit=40_000)
