@@ -116,8 +116,8 @@ Unit tests
        (DR-27), maintenance ops, the template table and its read ports in
        reset, the XIP flush on a region change (DR-26), reset during a commit,
        the software header against the RTL map, live codes, training status,
-       stored sets and their write clash, the tracker, predictor and power
-       registers, a commit that wakes a CS or switches its ratio, and a
+       stored sets and their write clash, the tracker, limit, predictor and
+       power registers, a commit that wakes a CS or switches its ratio, and a
        commit met by a sleep request while it drains or after its drain
    * - ``sched_unit``
      - odd joins, the DR-03 hazard, write promotion, write age and
@@ -150,11 +150,13 @@ Unit tests
        followed over several rounds, four unsettled rounds that retrain, a
        wake after an exactly predicted move that settles in one round, a
        loaded set whose measured eye is below 8 taps, a probe cut at the CS#
-       limit, the same moves before any reference is taken), ratio switches
+       limit, the same moves after a switch that measured a set without
+       references), ratio switches
        with drift, traffic and probes held during training, waits for wake,
        the window step against a model of its zones, counts, edges, centre,
        fraction, width and references, window zones past either end of the
-       tap range, a clamped confirming sweep, ALIGN taken
+       tap range, a window step without a common window, a clamped
+       confirming sweep, ALIGN taken
        at step 3, failed retraining clearing VALID, a starved probe offer
        taken back when training starts, a power manager op granted ahead of
        a waiting probe
@@ -312,6 +314,16 @@ Top-level tests
    * - ``train_corner``
      - training with writes queued and an XIP burst running, reset in
        mid-training
+   * - ``train_fw_measure``
+     - firmware codes near the trained centre measured and tracked with the
+       centre estimate within 0.25 tap of the model's, codes a beat off the
+       eye left as written and untracked with the failure reported, and
+       codes written to a disabled CS measured by the enabling commit
+   * - ``train_no_window``
+     - one DQ narrower than the coarse step and one DQ moved off the others
+       end a training with NO_WINDOW and leave codes, estimate and sets
+       alone, and ratio switches onto sets without references that measure
+       and load the window, or find none and retrain
    * - ``train_cs_floor``, ``train_restore``
      - a CS# maximum below the training floor cuts every training read and
        fails it, one at the floor trains (DR-43), and saved sets restored
