@@ -67,7 +67,8 @@ Units
        registers (els_regs_cs), commit and maintenance engine
        (els_regs_commit), table regions (els_regs_tab: template table
        els_tmpl, stored training sets els_tset, tracker region els_regs_trk
-       with the tracker settings and state and the probe allowances)
+       with the tracker settings, limits and state and the probe
+       allowances)
    * - els_pred
      - pd\_
      - 1
@@ -114,23 +115,24 @@ Units
    * - els_train
      - tr\_
      - 2
-     - request queue and jobs (training, ratio switch, wake verify). The
+     - request queue and jobs (training, ratio switch, wake verify, window
+       measurement after a firmware write of the codes). The
        measurement side (els_train_meas) holds the sweeps (els_train_sweep,
        taps per CK in els_train_ck, step-1 edge searches in els_train_edge,
        confirming-sweep sides in els_train_side), the short verify
        (els_train_verify) and the pattern reads with the round trip
-       (els_train_read). The window measurement of step 5 is
-       els_train_window, and the tracker loads and stored-set writes are
-       els_train_load
+       (els_train_read). The window measurement of step 5, also run at the
+       live codes, is els_train_window, and the tracker loads and
+       stored-set writes are els_train_load
    * - els_trk
      - dt\_
      - 2
      - probe selection, ladder (els_trk_ladder), reading (els_trk_reading)
        and reference requests of the channel, with the state of each CS
        (els_trk_cs): live codes, loop offset F, drift term, predicted
-       offset, the apply of the whole estimate, probe timer and counters.
-       Each CS has its eye estimate, references, loop and acquisition in
-       els_trk_loop
+       offset, the apply of the whole estimate, the sleep cap, probe timer
+       and counters. Each CS has its eye estimate, references, loop and
+       acquisition in els_trk_loop
 
 What passes between units
 -------------------------
@@ -252,7 +254,13 @@ combinational answers in the same cycle.
        whole estimate. Not a handshake
    * - ``dt_frac``, ``dt_width``, ``dt_kref_*``
      - tracker, training
-     - the tracker's view of the eye for a stored-set write-back
+     - the tracker's view of the eye for a stored-set write-back. The
+       taken flags also choose between a verify and a window measurement,
+       and W tells whether a firmware write can be measured
+   * - ``rg_code_we``, ``rg_code_valid``
+     - regs, tracker and training
+     - a firmware write of the live codes of a CS and the VALID it writes.
+       Not a handshake
    * - ``dt_offset``, ``dt_acq``, ``dt_kref_*``, ``ma_allow_level``
      - tracker and arbiter, regs
      - state read through ``TRK_EST``, ``TRK_REF`` and ``TRK_ALLOW``
@@ -694,6 +702,17 @@ commit that changes the ratio of a CS with tracked codes runs the training
 engine's ratio switch while the channel is still held, and ends when the
 switch ends.
 
+The tracker region of ``els_regs_trk`` holds four words per CS in its
+acquisition block: ``TRK_ACQ``, ``TRK_REF``, ``TRK_EST`` and ``TRK_LIMIT``,
+picked by the word address. ``TRK_LIMIT`` is a plain read-write word. Its
+unused bits are masked at the write, so they read 0, and each byte lane is
+written on its own strobe. Its ACQ_STARVE and SLEEP_CAP fields leave
+``els_regs`` as ``rg_trk_acq_starve`` and ``rg_trk_sleep_cap``, one slice per
+CS. The top level hands each channel the slices of its two CS, and
+``els_chan`` and ``els_trk`` pass them to the ``cfg_trk_acq_starve`` and
+``cfg_trk_sleep_cap`` inputs of each ``els_trk_cs``. Nothing else drives
+these inputs.
+
 Model-checking decisions
 ------------------------
 
@@ -811,12 +830,14 @@ Training
 --------
 
 ``els_train`` runs one job at a time per channel: a full training, a ratio
-switch or a wake verify. Wake verifies go first, then a ratio switch, then
-queued trainings in CS order. A training of an enabled CS waits while the CS
-is asleep or a sleep cycle holds the channel. One for a disabled CS is taken
-at once and ends with NOT_READY. While a job runs, ``tr_hold`` stops new
-traffic of the channel, ``tr_lock`` keeps probes out, and a ratio switch
-blocks its CS. The training reads reach the PHY through the maintenance slot.
+switch, a wake verify or the window measurement queued by a firmware write of
+the live codes. Wake verifies go first, then a ratio switch, then queued
+trainings in CS order, and queued measurements last. A training or
+measurement of an enabled CS waits while the CS is asleep or a sleep cycle
+holds the channel. A training for a disabled CS is taken at once and ends
+with NOT_READY. While a job runs, ``tr_hold`` stops new traffic of the
+channel, ``tr_lock`` keeps probes out, and a ratio switch blocks its CS. The
+training reads reach the PHY through the maintenance slot.
 
 A full training passes through three units. The sweeps of steps 1 to 4 are in
 ``els_train_sweep``, the window measurement of step 5 in ``els_train_window``
@@ -825,8 +846,9 @@ verify sit together in ``els_train_meas`` and hand their reads to
 ``els_train_read``, which offers one read at a time to the maintenance slot
 and returns its result to the engine that owns the running job. The window
 unit issues its own reads. While the job is in its window state, ``els_train``
-connects the read port to it, with the deskew codes of step 4, the 8-byte
-length and compare shift 0.
+connects the read port to it, with the deskew codes of step 4 (or the live
+ones when it measures at the live codes), the 8-byte length and compare
+shift 0.
 
 1. Taps per CK runs in ``els_train_ck``, which owns the read code and shift
    until it hands taps per beat back to the sweep. The intended beat and the
@@ -842,7 +864,8 @@ length and compare shift 0.
 4. Deskew. Both sides of the confirming sweep are instances of
    ``els_train_side`` driven by one pair of states. The sweep hands the
    window unit ``S - floor(w/2)`` and ``S + floor(w/2)`` (``sw_early``,
-   ``sw_late``), from which it places its zones.
+   ``sw_late``), from which it places its zones. They are formed in the
+   state that writes the corrected deskew codes, which also ends the sweep.
 
 The choices below are ours and go beyond the specification:
 
@@ -917,7 +940,9 @@ Short verify
 (``els_trk_ladder``) and reading (``els_trk_reading``), so a verify probe
 reads exactly like a tracker probe. A probe takes the tracker's probe code of
 its side when it is issued. At its result the verify takes the tracker's edge
-estimate of that side and its reference, or 0 for a side without one.
+estimate of that side and its reference. The engine starts a verify only on
+codes with both references taken, so every error is taken against a
+measured reference.
 
 The arithmetic runs one add per state: the reading, the reading less the
 reference, and the error, with the width ``L - E`` taken beside the late
@@ -926,8 +951,56 @@ spread ``e_L - e_E``, and last d, the settle test and the eye. Keeping the sum
 rather than d until the last state keeps the half tap of d. A round whose d is
 not 0 raises ``vf_shift`` with d on ``vf_move`` and then waits 22 cycles, so
 the next probe takes its code 24 cycles after the request. The centre read
-uses the live codes. A wake of a CS without valid codes has nothing to verify
-and reports no result.
+uses the live codes.
+
+Verify or measurement
+~~~~~~~~~~~~~~~~~~~~~
+
+Every wake verify (at a handshake exit or for an enabling commit), every
+verify of a switch after its set load and every measurement queued by a
+firmware write passes through one decision state
+(``JB_VERIFY_START``), which looks at the live VALID and at the tracker's
+taken flags of the CS:
+
+* codes that are not VALID end the job with nothing to verify, and only a
+  switch reports it;
+* a queued measurement whose CS has both references again, because a
+  training or a set load came first, ends without a report;
+* codes with both references run the short verify;
+* codes without both references run ``els_train_window`` at the live codes.
+
+The measurement starts the window unit with the tracker's
+``TRK_CODES.EARLY`` and ``LATE`` of the CS in place of ``sw_early`` and
+``sw_late``, so its zones are placed by the same rule as in training. The
+read port takes the live deskew codes from a register that follows them until
+the job enters its window state and then holds, so a firmware write during
+the reads does not reach them. ``els_train_load`` takes the sensor code seen
+as the window starts as ALIGN, because the offset predicted up to then is
+already in S. A passed measurement goes through the store states like a
+
+training. The tracker is loaded with the window's strobe, fraction, width and
+references and with the live deskew codes, and its strobe change counts into
+R through ``tr_ld_drift_add``. No stored set is written, ``TR_CK`` and
+``TR_EYE`` keep their values, and the job reports VERIFIED.
+
+A measurement that fails after a wake, a switch or an enabling commit sets the
+retraining flag and runs the full training, as a failed verify does, so a
+retraining that also fails clears the live VALID and that of a loaded set. A
+failed measurement queued by a firmware write ends the job and reports a
+failed training with the window's reason. It never retrains, because
+firmware chose those codes. A register notes any firmware write to the job's
+CS while the job runs. A measurement that ends with it set loads and reports
+nothing, because its codes were rewritten, and the write's own measurement,
+if it queued one, follows.
+
+A firmware write queues a measurement by setting a pending bit of its CS when
+it writes VALID = 1 to an enabled CS whose tracker width W is not 0. The
+zones are placed from the edge estimates, which need W, and W is 0 after
+reset until a training or a set load. The job takes the bit, waits 8 cycles
+until the tracker shows the write in its edge estimates, and then enters the
+decision state. While a sleep cycle closes the ports (``pm_close``), pending
+bits are neither taken nor counted in ``tr_busy``, so they do not hold up the
+drain, and they are taken after the wake.
 
 Stored sets and ratio switching
 -------------------------------
@@ -955,10 +1028,11 @@ channel:
    is VALID, the strobe is clamped to 0 to 255 and loaded with the set's
    deskew codes, ALIGN, fraction, width, references and REF_OK as stored.
 4. Wait until the tracker has the reference prediction of ALIGN, apply the
-   whole estimate, and run the short verify.
-5. Run a full training when the set is not VALID or the verify fails. When
-   that training fails too, clear the live VALID of the CS and the VALID of a
-   set that was loaded.
+   whole estimate, and run the short verify, or the window measurement when
+   the set has REF_OK = 0. The channel stays held until the switch ends.
+5. Run a full training when the set is not VALID or the verify or
+   measurement fails. When that training fails too, clear the live VALID of
+   the CS and the VALID of a set that was loaded.
 
 The drift term R is a signed ``DRIFT_W``-bit count of taps per CS, kept by
 the tracker. A load adds its drift term into R, saturating at the range.
@@ -971,9 +1045,10 @@ probe deskew codes with ``els_trk_ladder`` and the reading of each result
 with ``els_trk_reading``, and registers the reading before the CS sees it.
 Each CS has an ``els_trk_cs`` that holds the live strobe S and deskew codes,
 VALID, TRACKED, R, the loop offset F, the reference prediction REF, the apply
-of the whole estimate, the probe timer and the counters. Its ``els_trk_loop``
-holds V, W, the edge references and the acquisition, rebuilds the estimates
-C, E and L, and works each reading into the state.
+of the whole estimate, the sleep cap, the probe timer and the counters. Its
+``els_trk_loop`` holds V, W, the edge references, the latest error of each
+side and the acquisition, rebuilds the estimates C, E and L, and works each
+reading into the state.
 
 The per-CS module makes at most one change of S or F per cycle (V is added to
 F in the same cycle), in this order of priority:
@@ -986,16 +1061,16 @@ F in the same cycle), in this order of priority:
 
 Loads and firmware writes are registered in ``els_trk`` before they are
 decoded, so their decode does not share a cycle with the wide code updates
-behind them. Every signed sum that is narrowed to a field (R, the error, the
-reference differences, A, ``dt_offset`` and ``dt_frac``) goes through the
-function of ``els_sat.vh``.
+behind them. Every signed sum that is narrowed to a field (R, the error, A,
+``dt_offset`` and ``dt_frac``) goes through the function of ``els_sat.vh``.
 
 Eye estimate and loop
 ~~~~~~~~~~~~~~~~~~~~~
 
-F has ``TRK_LOOP_W`` bits. In every cycle it takes F + V and at most one
-other term: the verify move, the taps an apply takes out, the loop's step, or
-one tap for a strobe move. Three candidate sums are formed in parallel, each
+F has ``TRK_LOOP_W`` bits. In every cycle it takes F + V, with V replaced by
+0 while the sleep cap holds it back, and at most one other term: the verify
+move, the taps an apply takes out, the loop's step, or one tap for a strobe
+move. Three candidate sums are formed in parallel, each
 over two more bits than F and each held to the range of F on its own, the two
 guard bits showing an overflow without a compare:
 
@@ -1033,10 +1108,10 @@ verify 5 cycles after it reaches the tracker's ports, and in the probe codes
 one cycle later. A tap moved between S, Pend and F never shows in C.
 
 A reading runs through register steps: the difference to the edge estimate,
-the error (or a step of the reference average for a side without one), the
-three shifts and the threshold compares, the F step with the sums for V and
-W, the limits of V and W, and the eye check with the start of an acquisition.
-The F step waits while an apply is under way. A reading therefore changes F
+the error, the three shifts with the run value, the F step with the threshold
+compares and the sums for V and W, the limits of V and W, and the eye check
+with the start of an acquisition. The F step waits while an apply is under
+way. A reading therefore changes F
 6 cycles and V and W 7 cycles after its result, of which one cycle is spent in
 ``els_trk``. Every gain is a shift. The rate step shifts e by RATE_SHIFT less
 12, which equals ``(e << 12) >> RATE_SHIFT`` without the wide operand. A load
@@ -1047,9 +1122,13 @@ one-tap update of a reading comes when its steps are done, so the move it
 allows sees the new F. A burst boundary or the result of another CS counts at
 once.
 
-A side without a reference adds the difference of each of its first four
-readings into a sum two bits wider than an edge, and the cycle that adds the
-fourth takes the sum shifted right by two as the reference.
+Every reading is taken against a reference. References come only with a
+load: a training result, a set with REF_OK = 1 or a window measurement at the
+live codes. A load without them and a firmware write set both references to
+0 and clear their taken flags, and the CS then gets no due probes until a
+load brings them (see Probes below). The training engine measures codes
+loaded without references before the CS takes traffic, and codes written by
+firmware when it can place its zones (see Verify or measurement).
 
 The apply of the whole estimate runs in ``els_trk_cs`` once no reference
 request of the CS is out. It captures ``floor(Pend + 1/2)`` and
@@ -1063,20 +1142,55 @@ estimates show it.
 Acquisition
 ~~~~~~~~~~~
 
-The acquisition is part of ``els_trk_loop``. The run of same-sign errors
-over THRESH is compared in the shift step and advanced with the reading's F
-step, so an acquisition it starts begins at the eye check, after the reading's
-own update. A run that reaches RUN or more starts one, so lowering RUN below a
-run already counted does not lose it. Each reading takes the acquisition flag
-when it enters the steps and is worked in by those rules to the end.
+The acquisition is part of ``els_trk_loop``. The run counts run values m
+rather than errors. Two registers hold the latest error of each side, each
+with a flag. A reading writes the error of its side at its F step, whether
+the CS acquires or not. A training result, a set load and a firmware write
+clear both flags, and a verify move leaves them. In the shift step the
+reading forms m from its own error and the other side's latest one as the
+sum of both shifted right by one, plus one when both are odd, which gives
+``floor((e + e_other) / 2)`` without an adder wider than the error. While the
+other side's flag is clear, m is the reading's own error.
+
+The compares of m with plus and minus THRESH are made from its register, and
+the run advances with the reading's F step, so an acquisition it starts
+begins at the eye check, after the reading's own update. A run that reaches
+RUN or more starts one, so lowering RUN below a run already counted does not
+lose it. Each reading takes the acquisition flag when it enters the steps and
+is worked in by those rules to the end.
+
+The run keeps the sign of its last reading. An acquisition started by the
+run against the sign of a V that is not 0 clears V in the cycle it starts,
+with the same priority as a firmware write. The window's sum then gives the
+whole new rate. An acquisition started by a load, or by a run with the sign
+of V, keeps V.
 
 The rate window is a 32-bit down-counter loaded with ``2^LEN - 1``, which
-counts only the cycles in which V runs into F (the CS is VALID and TRACKED).
-It opens once per acquisition: a flag set at its end keeps a reading worked
-in after the end, while V still waits for A, from opening it again. A is a
-32-bit sum held to its range. The window's end takes two stages, the
-arithmetic shift by LEN and then the add to V with its limits, and the
-acquisition ends with the add.
+counts the cycles in which the CS is VALID and TRACKED, including those in
+which the sleep cap keeps V out of F. It opens once per acquisition: a flag
+set at its end keeps a reading worked in after the end, while V still waits
+for A, from opening it again. A is a 32-bit sum held to its range. The
+window's end takes two stages, the arithmetic shift by LEN and then the add
+to V with its limits, and the acquisition ends with the add.
+
+Sleep cap
+~~~~~~~~~
+
+The sleep cap is part of ``els_trk_cs``. The power manager's block of the CS
+is registered once, and while the registered block is high a sum of
+``TRK_SLEEP_CAP_W + TRK_LOOP_FRAC + 1`` bits adds ``|V|`` in every cycle in
+which V runs into F. ``|V|`` is V with its bits inverted when it is negative,
+with the sign as carry in, so it needs no adder of its own. The whole taps of
+the new sum are compared with SLEEP_CAP and the result is registered as a
+full flag, which takes V out of the sums of F from the next cycle. The add
+that reaches the cap is therefore the last one, and the sum passes the cap by
+less than one cycle's V. The flag falls with the block and the sum clears
+once the registered block falls, so each block starts from 0.
+
+Both the block and the compare are registered because the power manager's
+outputs and the register block would otherwise reach the sums of F, which
+already hold three carry-select adders in their cycle. The tracker sees a
+block one cycle late for that reason.
 
 Probes
 ~~~~~~
@@ -1087,10 +1201,19 @@ point that falls while a probe is still due is absorbed by it. A set load and
 an acquisition started by a persistent error restart the grid at the
 acquisition period, held to at least one cycle, and the grid returns to
 ``PERIOD`` when the acquisition ends. A count left from a longer period
-restarts at the new one. A due probe is taken in an idle slot, or at once
+restarts at the new one. The grid runs for a CS that lacks a reference, but
+no point is raised as due for it, and a due probe is dropped when its
+references are cleared. A due probe is taken in an idle slot, or at once
 when it has starved, and the arbiter then places it at the next burst
 boundary once the allowance covers it. The two CS take turns when both are
 due.
+
+The wait of a due probe is counted from its due point. The starvation time
+is picked in front of the compare with that count, ACQ_STARVE while the loop
+reports an acquisition and STARVE otherwise, and the compare is registered.
+A CS whose acquisition starts or ends while its probe waits therefore
+changes its limit at once, and the probe starves one cycle after its wait
+reaches the limit in force.
 
 A probe whose CS is blocked, or stops tracking, before the arbiter takes it
 is withdrawn, and the CS waits for its next due point. The channel passes
@@ -1208,7 +1331,8 @@ five phases.
      - ``pwr_ack`` high, waiting for ``pwr_req`` to fall
    * - EXIT
      - wake pulses, wake times, applies of the whole estimate and short
-       verifies, with ``pwr_ack`` still high. Then back to RUN, which drops
+       verifies (or window measurements of codes without references), with
+       ``pwr_ack`` still high. Then back to RUN, which drops
        ``pwr_ack``, or to DRAIN when ``pwr_req`` has risen again
 
 Idle is trusted only when it has been seen in two cycles in a row with the
@@ -1225,8 +1349,9 @@ time has ended, and the CS records why it woke:
 * a commit enabling a CS in UNKNOWN: pulse and wake time with the committed
   values, then AWAKE, and the commit applies;
 * a commit enabling a CS with valid live codes: after the wake, if one is
-  needed, the whole estimate is applied and a short verify runs before the
-  commit is answered;
+  needed, the whole estimate is applied and a short verify, or a window
+  measurement of codes without references, runs before the commit is
+  answered;
 * an MNT wake: the wake time starts when the op has ended, and a new MNT
   pulse restarts it.
 
@@ -1278,7 +1403,9 @@ Budgets
      - the reads counted under Read budget in the specification, each of
        about 100 cycles
    * - Re-lock after deep power-down, 4,000 cycles
-     - at most 9 pattern reads per device
+     - at most 9 pattern reads per device for codes with references, and
+       the sleep cap keeps what the rate carries through a long sleep
+       within the verify's reach
    * - Prediction within 16 cycles of ``temp_valid``
      - a 9-cycle pipeline, sensor codes never wait
    * - Strobe within 2 taps, probes at most 2%
