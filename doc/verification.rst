@@ -116,8 +116,11 @@ Unit tests
        (DR-27), maintenance ops, the template table and its read ports in
        reset, the XIP flush on a region change (DR-26), reset during a commit,
        the software header against the RTL map, live codes, training status,
-       stored sets and their write clash, the tracker, limit, predictor and
-       power registers, a commit that wakes a CS or switches its ratio, and a
+       stored sets and their write clash, the tracker, predictor and power
+       registers, ``TRK_LIMIT`` of every CS (reset value, unused bits reading
+       0, byte strobes, each CS's word and tracker ports apart from the
+       others' and the header's names and reset value), a commit that wakes
+       a CS or switches its ratio, and a
        commit met by a sleep request while it drains or after its drain
    * - ``sched_unit``
      - odd joins, the DR-03 hazard, write promotion, write age and
@@ -166,20 +169,32 @@ Unit tests
        never reaches traffic
    * - ``trk_unit``
      - the tracker against a model of its rules: the full-precision pending
-       offset and the strobe's moves, loads with fraction, width and
-       references, references averaged from four readings, the acquisition
+       offset and the strobe's moves, loads with fraction, width and the
+       references a training measures, no due probes for a CS loaded
+       without references while the other CS is probed, the acquisition
        period, window and rate update, a known rate learned in one window,
-       persistent and single large readings, sensor steps with no drift held
-       to the reading-noise budget, the estimate's parts and their
-       saturation, wake and verify applies, the probe period, grid,
-       starvation and withdrawal, predicted offsets, the drift term
+       persistent and single large readings, the run on the mean of both
+       sides (sides half a tap apart, only one side over THRESH, no error
+       of the other side since the load), V cleared by a persistent error
+       against its sign and kept by one with it, sensor steps with no drift
+       held to the reading-noise budget, the estimate's parts and their
+       saturation, wake and verify applies, the sleep cap (the carry of a
+       rate of one tap per 1,024 cycles stopped at caps of 2 and 3 taps in
+       each block, a cap of 0, a block shorter than its cap), the probe
+       period, grid, starvation at ACQ_STARVE while acquiring and at STARVE
+       otherwise, withdrawal, predicted offsets, the drift term
    * - ``trk_acq_unit``
      - the per-CS tracker alone against a model of the acquisition: the
        window learning a rate, a window opened at the start, persistent
-       errors, averaged references, moves following the rounding, a tap
-       passed from the pending offset to F, a firmware write in an
-       acquisition, a window that ends while the CS is asleep or while a
-       reading is worked in, a lowered RUN, a verify move during a reading
+       errors, the run value on the mean of both sides (a late reading under
+       THRESH that starts an acquisition, the mean deciding when one side
+       alone is over THRESH, a side without an error since the load, the
+       other side's error kept through a verify move), V cleared by a
+       persistent error against its sign and kept by one with it, moves
+       following the rounding, a tap passed from the pending offset to F, a
+       firmware write in an acquisition, a window that ends while the CS is
+       asleep or while a reading is worked in, a lowered RUN, a verify move
+       during a reading
    * - ``chan_allow_unit``
      - the probe allowance in a channel with the PHY model: gain and cap,
        each probe's charge of its full channel time, no probe below its
@@ -310,7 +325,10 @@ Top-level tests
        range, NOT_READY, with the live codes and sets left alone
    * - ``train_tset``
      - stored-set registers, ratio switches that train once and then only
-       verify, firmware sets, DR-08, a switch whose retraining fails
+       verify, firmware sets without references (a good one measured in
+       place of the verify and reported as VERIFIED, a bad one whose
+       measurement fails and retrains, an invalid one trained), DR-08, a
+       switch whose retraining fails
    * - ``train_corner``
      - training with writes queued and an XIP burst running, reset in
        mid-training
@@ -340,10 +358,24 @@ Top-level tests
        ``_s8`` targets
      - the same runs with the flat half-pass edge zone (TR-16), held to the
        same figures
-   * - ``drift_onset``, ``drift_rate_change``
+   * - ``drift_onset``, ``drift_rate_change`` and
+       ``drift_rate_change_s2`` to ``_s4``
      - drift that starts 30,000 cycles after each CS has ended its first
        acquisition, and drift that runs for 30,000 cycles, stops for
-       20,000, resumes for 20,000 and reverses for 30,000
+       20,000, resumes for 20,000 and reverses for 30,000, at seeds 1 to 4
+   * - ``drift_set_noref``
+     - both CS switched to clk/4 and back under traffic and drift, each
+       time onto a stored set with the model's centre codes and REF_OK = 0:
+       32 window reads at the loaded deskew codes before the first burst, a
+       passed measurement reported as VERIFIED with both references taken,
+       the first 20 bursts after it within 2 taps, and the measurement's
+       reads left out of the probe share, which stays under 2%
+   * - ``drift_acq_busy``
+     - the first acquisition after training under traffic that keeps the
+       channel over 80% busy: acquisition probes take burst boundaries after
+       ``ACQ_STARVE``, no two readings of a CS lie further apart than
+       ACQ_STARVE plus the allowance's pace, the longest burst and the take,
+       and the drift target holds
    * - ``drift_two_devices``, ``drift_quarter``, ``drift_tap28``,
        ``drift_tap52``, ``drift_rungs``
      - the same figures with two devices per channel at clk/2, one device
@@ -364,8 +396,8 @@ Top-level tests
        ``TRK_EST.OFFSET``) within 0.25 tap of the model's centre over 8 eye
        draws at each of 28, 40 and 52 ps and 8 with fractional skews (TR-6,
        TR-14), and residual skews of +1 and -1 tap that must not bias the
-       strobe, from stored sets without references and from training (TR-3,
-       TR-9)
+       strobe, from stored sets without references measured at the switch
+       before the first burst, and from training (TR-3, TR-9)
    * - ``trk_probe_unit``
      - the probe ladder and reading against their rules, with every rung
        left out in turn
@@ -404,6 +436,14 @@ Top-level tests
        sleep, against the 4,000-cycle target. A sensor step during the sleep
        must be applied as one predicted offset at the wake, so the verify's
        first round of ladder probes lies at the moved edge estimates
+   * - ``pwr_relock_long``
+     - a deep power-down of 1,000,000 cycles after the rate has been
+       learned, with 5 taps of unseen drift early in the sleep and a sensor
+       step half way. By half way through the sleep the rate has carried
+       between SLEEP_CAP less 0.25 tap and SLEEP_CAP plus 2/256 tap into
+       the estimate, each CS re-locks by its verify within 4,000 cycles
+       with at most 9 reads and no training, and traffic after the wake
+       keeps every burst within 2 taps
    * - ``pwr_sparse``
      - sparse reads with tracker and predictor at their defaults, clock
        enables against the 95% target
@@ -523,7 +563,16 @@ manager, stored sets, buffers and FIFO control add their own ``c_*`` points,
 among them a withdrawn offer (``els_mnt_arb_chk``), a starved probe taken
 (``els_trk_chk``), a rate at its limit (``els_trk_cs_chk``), a disable with
 predictions in flight (``els_pred_chk``), both handshake crossings
-(``els_pwr_chk``) and a set write clash (``els_tset_chk``).
+(``els_pwr_chk``) and a set write clash (``els_tset_chk``). The per-CS
+tracker checker also covers a rate held back by the sleep cap
+(``c_sleep_capped``), an acquisition started against the sign of V
+(``c_reversal``) and a starved probe of an acquiring CS
+(``c_acq_starved``). The training checker covers a load from a
+measurement at the live codes (``c_measure_load``) and a failed measurement
+after a firmware write (``c_write_measure_fail``), the register checker a
+``TRK_LIMIT`` write with unused bits set (``c_limit_write``), and the
+arbiter checker a probe taken after it had waited out a burst
+(``c_probe_after_burst``).
 
 The commit points are reached in ``regs_unit``. The first range rule
 covers latency, wrap, page, a zero time-out and the wake pulse together,
@@ -690,21 +739,24 @@ Invariants
      - ``els_sys_port_chk`` (``a_wrq_words_present``, ``a_chunk_owed``,
        ``a_chunk_id``, ``a_b_after_chunks``, ``a_b_order``,
        ``a_close_ar_open``, ``a_close_ar_shut``), ``formal/sys_port``
-   * - APB protocol and wait states
-     - ``els_regs_chk``
+   * - APB protocol and wait states, tracker register words and the
+       fields they drive, ``TRK_LIMIT`` among them
+     - ``els_regs_chk`` (``a_acq_fields``, ``a_limit_fields``,
+       ``a_allow_share``, ``a_trk_read``)
    * - ``xp_idle`` is low while the XIP side has any read or fill open
      - ``els_xip_chk`` (``a_idle_after_ar``, ``a_idle_no_read``,
        ``a_idle_no_fill_word``)
    * - One maintenance op at a time, in priority, never to a blocked CS,
        no probe during training. Probes and verify reads are 8 bytes, and a
        result carries the compare, with no match count for a cut or
-       timed-out read
+       timed-out read. A probe that holds its allowance is taken within the
+       time of two bursts of its offer
      - ``els_mnt_arb_chk`` (``a_one_grant``, ``a_tr_not_blocked``,
        ``a_dt_not_blocked``, ``a_no_probe_in_training``, ``a_offer_stable``,
        ``a_one_completion``, ``a_no_grant_in_flight``, ``a_done_to_owner``,
        ``a_owner_held``, ``a_idle_to_first``, ``a_wait_own``,
        ``a_probe_len``, ``a_training_len``, ``a_probe_result``,
-       ``a_training_result``), ``formal/mnt_arb``
+       ``a_training_result``, ``a_probe_boundary``), ``formal/mnt_arb``
    * - The codes at the PHY stay put from the cycle after a pattern read,
        probe or verify read is taken until its last word has returned, and
        no op starts before that
@@ -722,15 +774,38 @@ Invariants
      - ``els_train_chk`` (``a_reads_hold_traffic``, ``a_one_read``,
        ``a_done_or_fail``, ``a_done_reason``, ``a_no_load_in_flight``,
        ``a_invalidate_fails``)
-   * - Probes only in a legal slot and on a tracked CS, one at a time, stale
-       results dropped
+   * - Codes with both references are verified and codes without them
+       measured. A measurement at the live codes loads both references and
+       writes no set, one queued by a firmware write never trains, a failed
+       window loads nothing until its job ends or the retraining starts,
+       and the channel stays held from a set load to the end of its switch.
+       A training writes its set as it loads
+     - ``els_train_chk`` (``a_verify_with_references``,
+       ``a_measure_without_references``, ``a_measure_no_set``,
+       ``a_measure_load_tracks``, ``a_write_measure_no_training``,
+       ``a_set_load_holds``, ``a_failed_window_no_load``,
+       ``a_training_set_window``),
+       ``els_train_load_chk`` (``a_store_writes_both``)
+   * - Probes only in a legal slot and on a tracked CS with both references,
+       one at a time, a starved probe offered as soon as the probe path is
+       free, stale results dropped
      - ``els_trk_chk`` (``a_probe_slot``, ``a_probe_tracking``,
-       ``a_one_probe``, ``a_stale_at_take``, ``a_err_pulse``)
+       ``a_one_probe``, ``a_starved_offered``, ``a_stale_at_take``,
+       ``a_err_pulse``)
    * - Live strobe moves at most one tap per update, edge loops and drift
        term follow their rules, probe grid kept
      - ``els_trk_cs_chk`` (``a_one_action``, ``a_strobe_one_tap``,
        ``a_result_single_move``, ``a_early_loop``, ``a_late_loop``,
        ``a_rate_limit``, ``a_load_drift``, ``a_grid_free_running``)
+   * - Due probes only with both references. During a block, V carries at
+       most SLEEP_CAP taps plus one cycle's V into F. A persistent error
+       against the sign of V clears it and one with its sign keeps it, and
+       V changes from no other source than a window end, a rate step, a
+       firmware write or such a start. A due probe starves exactly when it
+       has waited ACQ_STARVE cycles while acquiring or STARVE otherwise
+     - ``els_trk_cs_chk`` (``a_due_tracking``, ``a_due_at_expiry``,
+       ``a_sleep_cap``, ``a_reversal_clears_rate``, ``a_start_keeps_rate``,
+       ``a_rate_sources``, ``a_starved_in_time``, ``a_starved_by_rule``)
    * - Channel datapath gate open while the channel has work, a cycle before
        every descriptor push, and for buffer pushes, pops and held words, PHY
        return words and read path pulses. Write words are announced a cycle
