@@ -1349,12 +1349,14 @@ Every cycle in which the CS is VALID and TRACKED, asleep or awake, V is added
 to F, so the rate carries the estimate between probes and through sleep.
 
 Drift is bounded by physics while a sleep may last seconds, so the offset the
-rate carries during a sleep is capped. While the power manager blocks the CS
-(its sleep entry op, the sleep and the wake time, seen by the tracker one
-cycle late), the tracker sums the magnitude of what V adds to F. After the
+rate carries during a sleep is capped. While the power manager closes the
+channel for a sleep cycle or blocks the CS (its entry op, the sleep and the
+wake time), seen by the tracker one cycle late, the tracker sums the
+magnitude of what V adds to F. After the
 cycle in which that sum reaches ``TRK_LIMIT.SLEEP_CAP`` whole taps, V is no
 longer added until the block ends, so the sum passes the cap by less than one
-cycle's V. The sum starts again at 0 with the next block. With SLEEP_CAP = 0
+cycle's V. The sum starts again at 0 with the next block. The few cycles from
+the end of the wake time to the wake's apply are not capped. With SLEEP_CAP = 0
 the rate carries at most one cycle's V through a sleep. The wake's verify finds what the cap leaves out. An
 uncapped rate would carry the estimate of a long sleep out of the verify's
 reach, or across the whole tap range, and turn the re-lock into a full
@@ -1601,7 +1603,9 @@ A persistent error starts an acquisition. The test reads both sides
 together, because after a reversal, or while W has not yet taken a
 difference between the references, the two sides' errors can differ by half
 a tap. Each CS keeps the error of its latest loop-updating reading of each
-side since its last training, load or firmware write. A reading's run value
+side, saturated readings included, since its last training, set load,
+measurement or firmware write. A verify move, a wake and the start of an
+acquisition keep them. A reading's run value
 is ``m = (e + e_other) >> 1`` (rounding towards minus infinity), with
 ``e_other`` the latest error of the other side, or ``m = e`` while the other
 side has none. Outside an acquisition, a reading with ``|m| > THRESH``
@@ -1616,8 +1620,8 @@ and m then always spans a reading of each side. A single reading never
 starts an acquisition, because a reading just after a drift step is a tap
 off by nature.
 
-An acquisition started this way whose m has the sign opposite to V (V not 0)
-sets V to 0 as it starts. The drift has then reversed, or V was far too
+An acquisition started this way whose m has the sign opposite to V (V not 0,
+after the reading's own V step) sets V to 0 as it starts. The drift has then reversed, or V was far too
 large, and the old rate would carry the estimate the wrong way while the
 window learns the new one. The window's sum then gives the whole new rate.
 An acquisition started any other way keeps V.
