@@ -1145,12 +1145,14 @@ Acquisition
 The acquisition is part of ``els_trk_loop``. The run counts run values m
 rather than errors. Two registers hold the latest error of each side, each
 with a flag. A reading writes the error of its side at its F step, whether
-the CS acquires or not. A training result, a set load and a firmware write
-clear both flags, and a verify move leaves them. In the shift step the
-reading forms m from its own error and the other side's latest one as the
-sum of both shifted right by one, plus one when both are odd, which gives
-``floor((e + e_other) / 2)`` without an adder wider than the error. While the
-other side's flag is clear, m is the reading's own error.
+the CS acquires or not and whether it is saturated or not. A training
+result, a set load, a measurement's load and a firmware write clear both
+flags, while a verify move, a wake's apply and the start of an acquisition
+leave them. In the shift step the reading forms m from its own error and
+the other side's latest one as the sum of both shifted right by one, plus
+one when both are odd, which gives ``floor((e + e_other) / 2)`` without an
+adder wider than the error. While the other side's flag is clear, m is the
+reading's own error.
 
 The compares of m with plus and minus THRESH are made from its register, and
 the run advances with the reading's F step, so an acquisition it starts
@@ -1159,11 +1161,12 @@ RUN or more starts one, so lowering RUN below a run already counted does not
 lose it. Each reading takes the acquisition flag when it enters the steps and
 is worked in by those rules to the end.
 
-The run keeps the sign of its last reading. An acquisition started by the
-run against the sign of a V that is not 0 clears V in the cycle it starts,
-with the same priority as a firmware write. The window's sum then gives the
-whole new rate. An acquisition started by a load, or by a run with the sign
-of V, keeps V.
+The run keeps the sign of its last reading. The start is made at the eye
+check, after the reading's own rate step, so the sign is compared with V as
+that step left it. An acquisition started by the run against the sign of a V
+that is not 0 clears V in the cycle it starts, with the same priority as a
+firmware write. The window's sum then gives the whole new rate. An
+acquisition started by a load, or by a run with the sign of V, keeps V.
 
 The rate window is a 32-bit down-counter loaded with ``2^LEN - 1``, which
 counts the cycles in which the CS is VALID and TRACKED, including those in
@@ -1176,16 +1179,18 @@ to V with its limits, and the acquisition ends with the add.
 Sleep cap
 ~~~~~~~~~
 
-The sleep cap is part of ``els_trk_cs``. The power manager's block of the CS
-is registered once, and while the registered block is high a sum of
-``TRK_SLEEP_CAP_W + TRK_LOOP_FRAC + 1`` bits adds ``|V|`` in every cycle in
-which V runs into F. ``|V|`` is V with its bits inverted when it is negative,
+The sleep cap is part of ``els_trk_cs``. Its block is the tracker's block
+input of the CS, which the channel forms from the power manager's block of
+the CS and ``pm_close``. It is registered once, and while the registered
+block is high a sum of ``TRK_SLEEP_CAP_W + TRK_LOOP_FRAC + 1`` bits adds
+``|V|`` in every cycle in which V runs into F. ``|V|`` is V with its bits inverted when it is negative,
 with the sign as carry in, so it needs no adder of its own. The whole taps of
 the new sum are compared with SLEEP_CAP and the result is registered as a
 full flag, which takes V out of the sums of F from the next cycle. The add
 that reaches the cap is therefore the last one, and the sum passes the cap by
 less than one cycle's V. The flag falls with the block and the sum clears
-once the registered block falls, so each block starts from 0.
+once the registered block falls, so each block starts from 0. The few cycles
+from the end of the wake time to the wake's apply are not capped.
 
 Both the block and the compare are registered because the power manager's
 outputs and the register block would otherwise reach the sums of F, which
