@@ -920,7 +920,8 @@ Results
 
 ``els_train_load`` loads the tracker and writes the stored set of the ratio
 latched at the start in the same cycle, both from the window's results, and
-the engine then updates ``TR_STATUS``. The set's DRIFT is formed one state
+the engine then updates ``TR_STATUS``. A measurement at the live codes only
+loads the tracker (see Verify or measurement). The set's DRIFT is formed one state
 earlier. A training that replaces VALID codes of its own ratio sends its
 strobe change to the tracker as ``tr_ld_drift_add``, and the set takes the
 live R plus that change, held to its range, so a later load of the set does
