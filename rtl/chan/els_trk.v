@@ -212,7 +212,7 @@ module els_trk (
   // not share a cycle with the wide code updates behind it.
   reg dt_ld_valid_q;
   reg dt_ld_cs_q;
-  reg dt_ld_shift_q;
+  reg [CS_PER_CH-1:0] dt_ld_shift_q;  // per CS, which splits the fanout into each loop offset
   reg [STROBE_W-1:0] dt_ld_strobe_q;
   reg [DESKEW_BUS_W-1:0] dt_ld_deskew_q;
   reg [TEMP_W-1:0] dt_ld_align_q;
@@ -232,7 +232,7 @@ module els_trk (
     if (!rst_n) begin
       dt_ld_valid_q <= 1'b0;
       dt_ld_cs_q <= 1'b0;
-      dt_ld_shift_q <= 1'b0;
+      dt_ld_shift_q <= {CS_PER_CH{1'b0}};
       dt_ld_strobe_q <= {STROBE_W{1'b0}};
       dt_ld_deskew_q <= {DESKEW_BUS_W{1'b0}};
       dt_ld_align_q <= {TEMP_W{1'b0}};
@@ -252,7 +252,7 @@ module els_trk (
       dt_fw_we_q <= rg_code_we;
       if (tr_ld_valid) begin
         dt_ld_cs_q <= tr_ld_cs;
-        dt_ld_shift_q <= tr_ld_shift;
+        dt_ld_shift_q <= {tr_ld_shift & tr_ld_cs, tr_ld_shift & ~tr_ld_cs};
         dt_ld_strobe_q <= tr_ld_strobe;
         dt_ld_deskew_q <= tr_ld_deskew;
         dt_ld_align_q <= tr_ld_align;
@@ -482,7 +482,7 @@ module els_trk (
           .ref_answer           (dt_ref_answer[cs]),
           .ref_value            (pd_value),
           .ld_valid             (dt_ld_cs[cs]),
-          .ld_shift             (dt_ld_shift_q),
+          .ld_shift             (dt_ld_shift_q[cs]),
           .ld_strobe            (dt_ld_strobe_q),
           .ld_deskew            (dt_ld_deskew_q),
           .ld_frac              (dt_ld_frac_q),
