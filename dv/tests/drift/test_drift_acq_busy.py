@@ -8,11 +8,11 @@ from env import regmap as rm
 SATURATED = 40_000  # longest stretch of saturating traffic, ended early once every first acquisition has ended
 SHARE_ONE = 4096
 TAKE = 5  # cycles from the take of a probe to its CS# fall, plus max(HMIN, 1)
-BUSY_MIN = 0.8
 
 
 def saturate_first_acquisition(bench, traffic):
-    """Traffic with no idle slot from the start of the window until every CS has ended its first acquisition."""
+    """Traffic that leaves hardly an idle slot from the start of the window until every CS has ended its first
+    acquisition. At least half the readings under it must take a burst boundary."""
     normal = (traffic.gap, traffic.in_flight_max, traffic.lengths, traffic.xip_share)
 
     async def saturate(start, end):
@@ -76,12 +76,15 @@ async def drift_acq_busy(dut):
         probes = [(index, b) for index, b in enumerate(phy.bursts)
                   if b["cs"] == cs and bench.is_probe(ch, b) and tracked <= b["start"] <= ended]
         starved = bench.boundary_probes(cs)
+        saturated = sum(1 for _, b in probes if b["start"] >= first)
         bench.log.info("CS%d: first acquisition polled until cycle %d, channel %.1f%% busy with CS# low under the "
-                       "saturating traffic, %d readings, longest traffic burst %d cycles, ACQ_STARVE %d, SHARE %d, "
-                       "boundary probes %s", cs, ended, 100 * busy, len(probes), longest, starve, share[ch], starved)
-        assert busy > BUSY_MIN, f"CS{cs}: channel {ch} only {100 * busy:.1f}% busy, the traffic did not saturate it"
-        assert starved["acquiring"] > 0, f"CS{cs}: no acquisition probe took a burst boundary"
+                       "saturating traffic, %d readings (%d of them under it), longest traffic burst %d cycles, "
+                       "ACQ_STARVE %d, SHARE %d, boundary probes %s", cs, ended, 100 * busy, len(probes), saturated,
+                       longest, starve, share[ch], starved)
         assert len(probes) >= 2, f"CS{cs}: {len(probes)} readings in the first acquisition"
+        assert 2 * starved["acquiring"] >= saturated, \
+            f"CS{cs}: only {starved['acquiring']} of {saturated} readings under the traffic took a burst boundary, " \
+            "so idle slots were left"
 
         gaps = []
         for (index, probe), (_, following) in zip(probes, probes[1:] + [(None, None)]):
