@@ -210,8 +210,7 @@ module els_trk (
   // LOAD PORTS
   // Loads and firmware writes are registered first, so their decode does
   // not share a cycle with the wide code updates behind it.
-  reg dt_ld_valid_q;
-  reg dt_ld_cs_q;
+  reg [CS_PER_CH-1:0] dt_ld_cs_q;  // load of each CS, decoded ahead to keep it off the offset adders
   reg [CS_PER_CH-1:0] dt_ld_shift_q;  // per CS, which splits the fanout into each loop offset
   reg [STROBE_W-1:0] dt_ld_strobe_q;
   reg [DESKEW_BUS_W-1:0] dt_ld_deskew_q;
@@ -230,8 +229,7 @@ module els_trk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dt_ld_valid_q <= 1'b0;
-      dt_ld_cs_q <= 1'b0;
+      dt_ld_cs_q <= {CS_PER_CH{1'b0}};
       dt_ld_shift_q <= {CS_PER_CH{1'b0}};
       dt_ld_strobe_q <= {STROBE_W{1'b0}};
       dt_ld_deskew_q <= {DESKEW_BUS_W{1'b0}};
@@ -248,10 +246,9 @@ module els_trk (
       dt_fw_deskew_q <= {DESKEW_BUS_W{1'b0}};
       dt_fw_valid_q <= 1'b0;
     end else begin
-      dt_ld_valid_q <= tr_ld_valid;
+      dt_ld_cs_q <= {tr_ld_valid & tr_ld_cs, tr_ld_valid & ~tr_ld_cs};
       dt_fw_we_q <= rg_code_we;
       if (tr_ld_valid) begin
-        dt_ld_cs_q <= tr_ld_cs;
         dt_ld_shift_q <= {tr_ld_shift & tr_ld_cs, tr_ld_shift & ~tr_ld_cs};
         dt_ld_strobe_q <= tr_ld_strobe;
         dt_ld_deskew_q <= tr_ld_deskew;
@@ -344,8 +341,7 @@ module els_trk (
   wire dt_withdraw = dt_op_valid_q & ~dt_op_ready & (pm_block[dt_op_cs_q] | ~dt_cs_run[dt_op_cs_q]);
   wire [CS_PER_CH-1:0] dt_probe_issue = {dt_issue & dt_op_cs_q, dt_issue & ~dt_op_cs_q};
   wire dt_result = dt_res_valid & dt_res_wait_q;
-  wire [CS_PER_CH-1:0] dt_ld_cs = {dt_ld_valid_q & dt_ld_cs_q, dt_ld_valid_q & ~dt_ld_cs_q};
-  wire [CS_PER_CH-1:0] dt_reload_cs = dt_ld_cs | dt_fw_we_q;
+  wire [CS_PER_CH-1:0] dt_reload_cs = dt_ld_cs_q | dt_fw_we_q;
   wire dt_probe_reloaded = dt_reload_cs[dt_op_cs_q] & (dt_op_valid_q | dt_res_wait_q);
   wire [STROBE_W-1:0] dt_pick_early = dt_probe_code_e[dt_probe_pick*STROBE_W+:STROBE_W];
   wire [STROBE_W-1:0] dt_pick_late = dt_probe_code_l[dt_probe_pick*STROBE_W+:STROBE_W];
@@ -481,7 +477,7 @@ module els_trk (
           .ref_grant            (dt_ref_grant[cs]),
           .ref_answer           (dt_ref_answer[cs]),
           .ref_value            (pd_value),
-          .ld_valid             (dt_ld_cs[cs]),
+          .ld_valid             (dt_ld_cs_q[cs]),
           .ld_shift             (dt_ld_shift_q[cs]),
           .ld_strobe            (dt_ld_strobe_q),
           .ld_deskew            (dt_ld_deskew_q),
