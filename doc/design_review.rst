@@ -8,7 +8,7 @@ added DR-15 to DR-18, a review of the changes made while the RTL was
 written added DR-19 to DR-33, and a review of the plan for training, stored
 sets, tracking, prediction and power management added DR-34 to DR-53. A
 review of the tracker, maintenance arbiter, power manager, stored sets and
-predictor RTL before tape-out added DR-54 to DR-68. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, and a review of its drift logs and of the revised plan added TR-6 to TR-16. Tests are named by their ``make test-NAME`` target and,
+predictor RTL before tape-out added DR-54 to DR-68. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
 after a dot, the test case. "Not yet run" means no test exercises the case in
 this landing, usually because the unit is not built. Those entries also stand
 in the known-issues list of the verification plan.
@@ -589,3 +589,28 @@ in the known-issues list of the verification plan.
      - high
      - the PHY model's edges have sampling jitter, so the pass rate falls smoothly across each zone. The flat zone stays as a stress run held to the same figures
      - the drift runs on jittered edges, ``drift_fixed_flat``, ``drift_variable_flat`` and their seeds 2 to 8
+   * - TR-17
+     - ``drift_variable`` seed 1: CS2 gets no idle slot for about 8,000 cycles late in its first acquisition, with a starvation time of 8,192. No rate carries the estimate yet, the eye moves 1.6 taps unseen, and the strobe ends 2.06 taps behind
+     - high
+     - while a CS acquires, a due probe takes the next burst boundary after ``TRK_LIMIT.ACQ_STARVE`` cycles without an idle slot, counted and charged to the allowance. Outside an acquisition STARVE holds
+     - ``drift_acq_busy`` (no two readings of an acquiring CS further apart than the starvation time plus the allowance's pace), ``trk_unit.starved_while_acquiring``, ``els_trk_cs_chk.a_starved_by_rule``, ``els_mnt_arb_chk.a_probe_boundary``, the drift runs (boundary probes counted per run)
+   * - TR-18
+     - Readings 2,000 to 2,700 cycles apart: a rate read at a 4,096-cycle point spans one gap and 0 or 1 whole step, so it is 0 in about half the runs, and dividing by the nominal length reads up to a third low
+     - medium
+     - none built. The loop model (``dv/model/loop_model.py``) found that a rate scaled by the real span from the second to fourth reading of the window, through a 16-entry reciprocal table, changed the misses by -6 to +7 in 1,200 runs, and one from the first reading doubled them, so V still waits for the whole window
+     - the loop model's figures in the specification's reset values
+   * - TR-19
+     - ``drift_rate_change`` after the reversal: the carried rate moves the estimate the wrong way, 0.54 tap per 2,700-cycle gap, while the eye steps the other way. The same-sign run keeps breaking, because the two sides' errors differ by half a tap
+     - high
+     - the persistent-error run is kept on the mean of the reading's error and the other side's latest error, and an acquisition started against the sign of V sets V to 0 as it starts
+     - ``drift_rate_change`` and ``drift_rate_change_s2`` to ``_s4``, ``trk_unit.mean_error_sides_apart``, ``trk_unit.reversal_clears_rate``, ``trk_acq_unit.mean_of_sides``, ``trk_acq_unit.reversal_clears_rate``, ``trk_acq_unit.same_sign_keeps_rate``
+   * - TR-20
+     - A deep power-down of 1,000,000 cycles with an 18% rate error leaves the estimate 36 taps off. The verify cannot find the edges, a full training runs, and the re-lock takes up to 40,000 cycles
+     - high
+     - the offset the rate carries while the power manager blocks the CS is capped at ``TRK_LIMIT.SLEEP_CAP`` whole taps, and the wake's verify finds the rest
+     - ``pwr_relock_long`` (a deep power-down of 1,000,000 cycles with 5 taps of unseen drift and a sensor step, re-locked by the verify), ``trk_unit.sleep_cap``, ``els_trk_cs_chk.a_sleep_cap``
+   * - TR-21
+     - ``drift_residuals``: references averaged over four readings per side take about 11,000 cycles with the loop frozen, keep the drift seen meanwhile, and the strobe runs 3 taps behind on average (worst 5.55)
+     - high
+     - a load of codes without references runs training's closing window measurement at the loaded codes before the CS takes traffic, outside the allowance, and loads centre, fraction, width and both references from it. The averaging path is gone
+     - ``drift_residuals``, ``drift_set_noref``, ``train_tset.tset_firmware``, ``train_fw_measure``, ``train_no_window``, ``trk_unit.no_probes_without_references``, assertions of ``els_train_chk``
