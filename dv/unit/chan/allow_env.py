@@ -120,7 +120,8 @@ class AllowEnv:
                     cfg_trk_width_shift=pack([4, 4], 4), cfg_trk_acq_shift=pack([1, 1], 4),
                     cfg_trk_acq_len=pack([14, 14], 5), cfg_trk_acq_pos_shift=pack([1, 1], 4),
                     cfg_trk_acq_thresh=pack([12, 12], 8), cfg_trk_acq_run=pack([2, 2], 4),
-                    cfg_trk_acq_settle=pack([2, 2], 4))
+                    cfg_trk_acq_settle=pack([2, 2], 4), cfg_trk_acq_starve=pack([256, 256], 12),
+                    cfg_trk_sleep_cap=pack([3, 3], 4))
 
     def apply_cfg(self):
         dut, cfg = self.dut, self.cfg

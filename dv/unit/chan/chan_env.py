@@ -40,6 +40,7 @@ IDLE_INPUTS = {
     "cfg_trk_acq_shift": 0x11, "cfg_trk_pos_shift": 0x11, "cfg_trk_rate_shift": 15 | 15 << 5,
     "cfg_trk_width_shift": 0x44, "cfg_trk_acq_len": 14 | 14 << 5, "cfg_trk_acq_pos_shift": 0x11,
     "cfg_trk_acq_thresh": 0x0C0C, "cfg_trk_acq_run": 0x22, "cfg_trk_acq_settle": 0x22, "cfg_allow_share": 77,
+    "cfg_trk_acq_starve": 256 | 256 << 12, "cfg_trk_sleep_cap": 3 | 3 << 4,
 }
 
 
