@@ -16,7 +16,7 @@ def events(cs):
     return sum(1 << (lsb + cs) for lsb in TRAINING_EVENTS)
 
 
-async def expect_measured(bench, cs, strobe, deskew, mark, drift_before, ck_div=0):
+async def expect_measured(bench, cs, strobe, deskew, mark, drift_before, edges, ck_div=0):
     """The CS is TRACKED after one window measurement at the written codes, with both references taken,
     the strobe at the rounding of the measured centre and the estimate on the model's eye centre."""
     env = bench.env
@@ -32,7 +32,7 @@ async def expect_measured(bench, cs, strobe, deskew, mark, drift_before, ck_div=
     state = await bench.tracker(cs)
     live, valid, live_deskew = await bench.live_codes(cs)
     reads = env.phy[cs >> 1].pattern_reads(cs, mark)
-    bench.expect_window_reads(cs, reads, strobe, deskew)
+    bench.expect_window_reads(cs, reads, strobe, deskew, edges)
 
     assert valid and live_deskew == list(deskew), \
         f"CS{cs}: live codes VALID {valid} {live_deskew} after the measurement, written {deskew}"
@@ -96,7 +96,7 @@ async def fw_write_near_centre(dut):
         f"CS0: tracker {written} right after the firmware write, which clears TRACKED and the references"
     assert written["offset"] == 0 and written["rate"] == 0, f"CS0: tracker {written} right after the firmware write"
 
-    await expect_measured(bench, 0, strobe, deskew, mark, drift_before)
+    await expect_measured(bench, 0, strobe, deskew, mark, drift_before, (written["early"], written["late"]))
     await bench.traffic([0], operations=20)
     await bench.expect_centred(0)
     await bench.finish()
@@ -117,10 +117,11 @@ async def fw_write_far_from_eye(dut):
     await env.write_reg("IRQ_EN", 1 << rm.ERR_TRAIN_FAIL_LSB)
     mark = len(env.phy[0].bursts)
     await bench.write_live_codes(0, strobe, deskew)
+    written = await bench.tracker(0)
     waited = await bench.wait_failed(0)
     assert waited is not None, f"CS0: no TRAIN_FAIL within {MEASURE_LIMIT} cycles of codes a beat off the eye"
     reads = env.phy[0].pattern_reads(0, mark)
-    bench.expect_window_reads(0, reads, strobe, deskew)
+    bench.expect_window_reads(0, reads, strobe, deskew, (written["early"], written["late"]))
     assert every_read_misses(bench, 0, reads, deskew), "a window read of the far codes can pass in the model"
 
     # NOTHING LOADED, FAILURE REPORTED
@@ -174,7 +175,7 @@ async def fw_write_disabled_then_enable(dut):
     cfg.enable = 1
     await env.write_reg("CS_CFG", cfg.cfg_word(), 2)
     await env.commit(1 << 2, limit=40_000)
-    await expect_measured(bench, 2, strobe, deskew, mark, drift_before)
+    await expect_measured(bench, 2, strobe, deskew, mark, drift_before, (state["early"], state["late"]))
     await bench.traffic([2], operations=20)
     await bench.expect_centred(2)
     await bench.finish()

@@ -4,7 +4,7 @@ import cocotb
 
 from env import regmap as rm
 from train_bench import (MB, SENSOR_CODE, WINDOW_CENTRE_LIMIT, WINDOW_ZONE, TrainBench, aligned_codes,
-                         strict_eyes)
+                         edge_codes, strict_eyes)
 
 TARGET = "test-train_no_window"
 JITTER = {cs: dict(edges="jitter") for cs in range(rm.NUM_CS)}
@@ -100,7 +100,7 @@ async def switch_set_measured(dut):
     dut._log.info("%s: switch onto a set without references took %d cycles, %d pattern reads, TR_STATUS %s",
                   TARGET, switched.cycles, len(switched.pattern_reads), status)
     assert not switched.full_reads, f"CS0: the switch ran {len(switched.full_reads)} training reads"
-    bench.expect_window_reads(0, switched.pattern_reads, strobe, deskew)
+    bench.expect_window_reads(0, switched.pattern_reads, strobe, deskew, edge_codes(strobe, 0, (late - early) * 256))
     assert status["done"] and status["verified"] and not status["retrained"] and not status["fail"], \
         f"CS0: TR_STATUS {status} after a switch whose measurement passed"
     state = await bench.tracker(0)
@@ -139,7 +139,7 @@ async def switch_set_no_window(dut):
     dut._log.info("%s: switch onto a set off the eye took %d cycles, %d pattern reads, TR_STATUS %s", TARGET,
                   switched.cycles, len(switched.pattern_reads), status)
     measured = switched.pattern_reads[:WINDOW_READS]
-    bench.expect_window_reads(0, measured, strobe, deskew)
+    bench.expect_window_reads(0, measured, strobe, deskew, edge_codes(strobe, 0, SET_WIDTH * 256))
     eye = bench.eye(0)
     missed = all(eye.pass_rate(eye.position(bit, burst["codes"][0], deskew[bit], 1, burst["start"]), 1, bit) < 1e-12
                  for burst in measured for bit in range(8))

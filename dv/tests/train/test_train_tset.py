@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
 from env import regmap as rm
-from train_bench import MB, SENSOR_CODE, VERIFY_READS_MAX, WINDOW_READS, TrainBench, aligned_codes
+from train_bench import MB, SENSOR_CODE, VERIFY_READS_MAX, WINDOW_READS, TrainBench, aligned_codes, edge_codes
 
 TARGET = "test-train_tset"
 
@@ -22,7 +22,7 @@ def expect_verified(result):
     assert not result.full_reads, f"CS{cs}: the switch ran {len(result.full_reads)} training reads"
 
 
-def expect_measured(bench, result, strobe, deskew):
+def expect_measured(bench, result, strobe, deskew, edges):
     """A switch onto a set without references measures the window at its codes in place of the verify."""
     cs = result.cs
     status = result.status
@@ -30,7 +30,7 @@ def expect_measured(bench, result, strobe, deskew):
         f"CS{cs}: TR_STATUS {status} after a switch whose window measurement passed, expected VERIFIED"
     assert not result.err >> (rm.ERR_TRAIN_DONE_LSB + cs) & 1, f"CS{cs}: a passed measurement set ERR.TRAIN_DONE"
     assert not result.full_reads, f"CS{cs}: the switch ran {len(result.full_reads)} training reads"
-    bench.expect_window_reads(cs, result.pattern_reads, strobe, deskew)
+    bench.expect_window_reads(cs, result.pattern_reads, strobe, deskew, edges)
 
 
 def expect_loaded(result, stored):
@@ -154,7 +154,7 @@ async def tset_firmware(dut):
     await bench.write_set(0, 1, strobe=good, deskew=deskew, early=early, late=late, align=SENSOR_CODE,
                           width=(late - early) * 256)
     switched = await bench.switch(0, 1)
-    expect_measured(bench, switched, good, deskew)
+    expect_measured(bench, switched, good, deskew, edge_codes(good, 0, (late - early) * 256))
     expect_loaded(switched, dict(strobe=good, deskew=deskew, drift=0))
     at_quarter = (switched.strobe, switched.deskew)
     assert not switched.sets[0]["valid"], "CS0: live codes that were not VALID were written back as VALID"
@@ -173,7 +173,8 @@ async def tset_firmware(dut):
     assert switched.status["retrained"] and switched.status["done"] and not switched.status["verified"], \
         f"CS2: TR_STATUS {switched.status} after a failed window measurement"
     assert switched.full_reads, "CS2: a failed window measurement ran no training"
-    bench.expect_window_reads(2, switched.pattern_reads[:WINDOW_READS], wrong, deskew)
+    bench.expect_window_reads(2, switched.pattern_reads[:WINDOW_READS], wrong, deskew,
+                              edge_codes(wrong, 0, 40 * 256))
     err = await env.read_reg("ERR")
     assert err >> (rm.ERR_VERIFY_FAIL_LSB + 2) & 1, f"ERR {err:#x}: VERIFY_FAIL of CS2 not set"
     assert not err >> (rm.ERR_TRAIN_FAIL_LSB + 2) & 1, f"ERR {err:#x}: TRAIN_FAIL of CS2 set"

@@ -50,6 +50,12 @@ def strict_eyes(overrides=None):
             for cs in range(rm.NUM_CS)]
 
 
+def edge_codes(strobe, frac, width):
+    """TRK_CODES.EARLY and LATE of an estimate loaded from a set, with no pending offset."""
+    centre = 256 * strobe + frac
+    return tuple(min(255, max(0, (edge + 128) >> 8)) for edge in (centre - (width >> 1), centre + (width >> 1)))
+
+
 def unpack_deskew(low, high):
     packed = (low & 0x3FFF_FFFF) | (high & 0x3FF) << 30
     return [(packed >> (5 * bit)) & 0x1F for bit in range(8)]
@@ -492,10 +498,11 @@ class TrainBench:
                         f"{kind} of {payload} bytes at {address:#x} returned wrong data"
 
     @staticmethod
-    def expect_window_reads(cs, reads, strobe, deskew):
+    def expect_window_reads(cs, reads, strobe, deskew, edges=None):
         """The reads of one window measurement: every code of an early zone and then of a late zone read
         twice in a row, 8 bytes each, all with the same flat deskew codes, the zones on either side of
-        ``strobe``. Returns the first code of each zone."""
+        ``strobe``, and with ``edges`` (TRK_CODES.EARLY and LATE) from EARLY - 4 and LATE - 3. Returns the
+        first code of each zone."""
         assert len(reads) == 2 * 2 * WINDOW_ZONE, \
             f"CS{cs}: {len(reads)} pattern reads in the window measurement, expected {4 * WINDOW_ZONE}"
         bus = sum(code << (5 * bit) for bit, code in enumerate(deskew))
@@ -509,6 +516,10 @@ class TrainBench:
         assert codes == expected, f"CS{cs}: window reads at strobe codes {codes}, expected two zones read twice"
         assert early < strobe < late + WINDOW_ZONE - 1, \
             f"CS{cs}: zones from {early} and {late} do not lie on either side of strobe {strobe}"
+        if edges is not None:
+            assert (early, late) == (edges[0] - 4, edges[1] - 3), \
+                f"CS{cs}: zones from {early} and {late}, the edge estimates {edges} place them at " \
+                f"{edges[0] - 4} and {edges[1] - 3}"
         return early, late
 
     async def finish(self):

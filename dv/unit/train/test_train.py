@@ -669,13 +669,12 @@ async def wake_verify_shifts_early(dut):
 
 
 def measured_window(env, reads, strobe, deskew, early, late):
-    """Step 5 by the model over the reads of a window measurement at ``strobe`` and ``deskew``. The
-    specification places no zones for loaded codes, so they are taken from the reads and logged against
-    the edge estimates ``early`` and ``late`` the tracker held."""
+    """Step 5 by the model over the reads of a window measurement at ``strobe`` and ``deskew``, its zones
+    placed from the edge estimates ``early`` and ``late`` the tracker held."""
     assert len(reads) == WINDOW_READS and all(b["data_periods"] == PROBE_PERIODS for b in reads), \
         f"measurement reads of {[b['data_periods'] for b in reads]} data periods, expected {WINDOW_READS} " \
         f"of {PROBE_PERIODS}"
-    starts = reads[0]["codes"][0], reads[WINDOW_READS // 2]["codes"][0]
+    starts = early - 4, late - 3
     window = expected_window(env.word_log, reads, strobe, deskew, None, zone_starts=starts)
     seen = [tuple(b["codes"]) for b in reads]
     assert window.complete and seen == window.codes, f"measurement read codes {seen}, expected {window.codes}"

@@ -37,7 +37,7 @@ def zones(strobe, narrowest):
 def expected_window(log, reads, strobe, deskew, narrowest, zone_starts=None):
     """Step 5 over ``reads`` (its 8-byte reads in order) after a step 4 that left ``strobe`` and
     ``deskew``, with ``narrowest`` the narrowest per-DQ window of step 3. A measurement of loaded
-    codes has no step 3, so its zones are given as ``zone_starts`` (Q_E, Q_L) instead."""
+    codes places its zones from the edge estimates instead, given as ``zone_starts`` (Q_E, Q_L)."""
     out = Window()
     q_e, q_l = zone_starts if zone_starts is not None else zones(strobe, narrowest)
     if q_e < 0:
