@@ -4,9 +4,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from env import regmap as rm
 from model import psram_phy as pm
 
 CLK_NS = 3
+LIMIT = rm.trk_limit_fields(rm.TRK_LIMIT_RESET)  # the tracker limits at their reset values
 WATCHDOG = 400000
 
 # Op kinds, template slots and reason codes as the specification numbers them
@@ -183,6 +185,8 @@ class TrainEnv:
                     cfg_trk_acq_len=pack([14, 14], 5), cfg_trk_acq_pos_shift=pack([1, 1], 4),
                     cfg_trk_acq_thresh=pack([12, 12], 8), cfg_trk_acq_run=pack([2, 2], 4),
                     cfg_trk_acq_settle=pack([2, 2], 4), cfg_allow_share=77,
+                    cfg_trk_acq_starve=pack([LIMIT['acq_starve']] * 2, rm.LIMIT_ACQ_STARVE_W),
+                    cfg_trk_sleep_cap=pack([LIMIT['sleep_cap']] * 2, rm.LIMIT_SLEEP_CAP_W),
                     cfg_trk_pos_shift=pack([1, 1], 4), cfg_trk_rate_shift=pack([16, 16], 5),
                     cfg_trk_width_shift=pack([4, 4], 4), rg_code_we=0, rg_code_strobe=0, rg_code_deskew=0,
                     rg_code_valid=0, pd_en=0, pd_valid=0, pd_src=0, pd_ch=0, pd_tag=0, pd_code=0,
