@@ -42,16 +42,22 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   a drift term, and ratio switches reload a set instead of retraining.
 - Drift tracking with ladder probes in idle slots: an 8-byte pattern read with the strobe at one
   edge and the eight DQs spread over deskew rungs around it measures where the edge is, against
-  references from training, from a stored set or from averaged readings. One centre estimate per
-  CS kept at full precision (live strobe, predicted offset not yet applied and loop offset), a
-  drift rate learned over an acquisition window after each load and after a persistent error, and
-  one-tap moves between bursts. A per-channel probe allowance charges every probe its full channel
-  time. Drift prediction from the 10-bit sensor code with a two-cell EV LUT cascade segment index
+  references from training, from a stored set or from a window measurement of loaded codes. One
+  centre estimate per CS kept at full precision (live strobe, predicted offset not yet applied and
+  loop offset), a drift rate learned over an acquisition window after each load and after a
+  persistent error of both sides' mean (a reversal starts it from a rate of 0), acquisition probes
+  that take a burst boundary after 256 cycles without an idle slot, and one-tap moves between
+  bursts. A per-channel probe allowance charges every probe its full channel time. Drift prediction from the 10-bit sensor code with a two-cell EV LUT cascade segment index
   and a second-order Horner evaluator, loaded by firmware.
+- Codes without references (a stored set without them at a switch, a wake or an enable, or a
+  firmware write of the live codes of a tracked CS) get training's window measurement at those
+  codes before the CS takes traffic, so no reference is ever formed from readings spread over
+  time.
 - Power management: datapath, XIP line-store and predictor clock gates driven from flops, a
-  four-phase `pwr_req`/`pwr_ack` handshake, deep power-down or hybrid sleep per CS, wake with the
-  rounding of the whole centre estimate applied and a short verify of at most 9 ladder-probe reads
-  whose moves go into the loop offset, no tracker probe later than `6 + max(HMIN, 1)` cycles after
+  four-phase `pwr_req`/`pwr_ack` handshake, deep power-down or hybrid sleep per CS, the drift the
+  rate carries through a sleep capped at 3 taps, wake with the rounding of the whole centre
+  estimate applied and a short verify of at most 9 ladder-probe reads whose moves go into the loop
+  offset, no tracker probe later than `6 + max(HMIN, 1)` cycles after
   `pwr_req`, and a wake before the first access after reset.
 - APB4 registers with shadowed per-CS configuration, a draining commit, template table, training
   control and results, stored sets, tracker loop settings and predictor tables, power control,
