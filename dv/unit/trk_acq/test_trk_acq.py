@@ -612,3 +612,57 @@ async def mean_through_verify_move(dut):
         bench.check(f"early reading {index}", ["acq"])
         await bench.wait(READING_GAP)
     assert not model.acquiring and all(-THRESH_12 < mean < 0 for _, _, mean in model.run_values[1:]), model.run_values
+
+
+async def fresh_load(bench, kref):
+    """A load whose acquisition ends at once, so that neither side has an error and the next m is the reading's own."""
+    dut, settings = bench.dut, bench.cfg
+    dut.cfg_trk_acq_len.value = 0
+    settings.acq_len = 0
+    await bench.set_load(100, width=10 * 256, kref=kref)
+    await bench.wait(8)
+    bench.model.window_end()
+    bench.check("load", ["acq", "rate"])
+    dut.cfg_trk_acq_len.value = 12
+    settings.acq_len = 12
+
+
+async def exact_reading(bench, late, error):
+    """A reading whose error is exactly ``error``, which the references of the load must allow."""
+    model = bench.model
+    x, rest = divmod(model.edge(late) + model.kref[int(late)] + error, 32)
+    assert rest == 0, f"no reading gives an error of {error}, the edge and reference leave {rest}"
+    got = await bench.reading(late, x)
+    assert got == error, f"the model took an error of {got}, not {error}"
+
+
+@cocotb.test()
+async def mean_at_threshold(dut):
+    """A run value of exactly THRESH is not over it, and m rounds towards minus infinity. With RUN 1 one reading over
+    THRESH starts an acquisition. References of 0 and -1/256 tap allow an early error of 0 and a late one of
+    385/256 tap, whose m is 192/256 (0.75 tap), then after a new load an early error of exactly -0.75 tap, and last
+    an early error of about -1 tap, which does start one."""
+    settings = run_settings(acq_run=1)
+    bench = Bench(dut, settings)
+    await bench.start()
+    model = bench.model
+    kref = (0, -1)
+
+    await fresh_load(bench, kref)
+    for late, error in ((False, 0), (True, 2 * THRESH_12 + 1)):
+        await exact_reading(bench, late, error)
+        bench.check(f"{'late' if late else 'early'} error {error}", ["acq"])
+        await bench.wait(READING_GAP)
+    assert model.run_values[-1][2] == THRESH_12 and not model.acquiring, model.run_values
+
+    # a negative error also steps V by -1, so it comes after the readings that need F exactly 0
+    await fresh_load(bench, kref)
+    await exact_reading(bench, False, -THRESH_12)
+    bench.check("early error -THRESH", ["acq"])
+    assert model.run_values[-1][2] == -THRESH_12 and not model.acquiring, model.run_values
+    await bench.wait(READING_GAP)
+
+    await fresh_load(bench, kref)
+    await bench.error_reading(False, -256)
+    bench.check("early error of about -1 tap", ["acq"])
+    assert model.run_values[-1][2] < -THRESH_12 and model.acquiring, model.run_values
