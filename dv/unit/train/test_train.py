@@ -1170,6 +1170,40 @@ async def busy_while_queued(dut):
 
 
 @cocotb.test()
+async def measurement_queue(dut):
+    """Codes written after a reset, while W is 0, queue no measurement, so the CS never reads busy and no pattern
+    read goes out. Once a training has taken W, VALID codes written to that CS while the other CS trains queue a
+    measurement, which waits behind the training like a queued training and reads busy all along, and then runs."""
+    env = TrainEnv(dut, 71, tap_ps=40.0)
+    await env.start()
+    mark = len(env.busy)
+    await env.load_codes(0, 97, [16] * 8)
+    await env.wait_cycles(200)
+    assert not any(busy & 1 for busy in env.busy[mark:]), "codes written with W = 0 made CS 0 busy"
+    assert not env.ends and not [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD], \
+        "codes written with W = 0 were measured"
+
+    end, _, _ = await env.train(0)
+    assert end.ok and end.cs == 0, f"training of CS 0 failed, reason {end.reason}"
+    codes = env.live(0)
+    train = cocotb.start_soon(env.train(1))
+    await env.wait_cycles(200)
+    since = env.phy.cycle
+    await env.load_codes(0, codes["strobe"], codes["deskew"])
+    mark = len(env.busy)
+    end, _, _ = await train
+    assert end.ok and end.cs == 1, f"training of CS 1 failed, reason {end.reason}"
+    assert all(busy & 1 for busy in env.busy[mark:]), "CS 0 not busy while its measurement waited"
+    for _ in range(20000):
+        if not int(dut.tr_busy.value) & 1:
+            break
+        await FallingEdge(dut.clk)
+    assert not int(dut.tr_busy.value) & 1, "CS 0 still busy 20,000 cycles after the training of CS 1"
+    assert [b for b in env.pattern_bursts(since) if b["cs"] == 0], "the queued measurement did not run"
+    env.check_phy()
+
+
+@cocotb.test()
 async def wake_without_codes(dut):
     # nothing to verify on a CS that never had valid codes, and no training result either
     env = TrainEnv(dut, 66, tap_ps=40.0)
