@@ -162,7 +162,8 @@ Unit tests
        confirming sweep, ALIGN taken
        at step 3, failed retraining clearing VALID, a starved probe offer
        taken back when training starts, a power manager op granted ahead of
-       a waiting probe
+       a waiting probe, codes written while W is 0 left unmeasured, and a
+       measurement queued behind a training that reads busy
    * - ``train_step1_unit``
      - taps per CK against adversarial eyes: a stray pass below the window,
        a next-beat edge missed by every DQ, and a pattern-read timeout that
@@ -189,7 +190,8 @@ Unit tests
        errors, the run value on the mean of both sides (a late reading under
        THRESH that starts an acquisition, the mean deciding when one side
        alone is over THRESH, a side without an error since the load, the
-       other side's error kept through a verify move), V cleared by a
+       other side's error kept through a verify move, a mean of exactly
+       THRESH on either sign and its rounding), V cleared by a
        persistent error against its sign and kept by one with it, moves
        following the rounding, a tap passed from the pending offset to F, a
        firmware write in an acquisition, a window that ends while the CS is
@@ -1323,6 +1325,19 @@ records the old place.
      - one row for each of the two parts in the file that had none there.
        The only line of the offset in ``els_trk_loop`` that an operator
        changes is a reset value, so M83 flips it
+   * - M84 to M97
+     - ``draw.py --seed 7 --per-file 1`` (or ``2``), with ``--lines`` and
+       ``--match`` aimed at one part at a time and ``--logic data`` for the
+       data rows
+     - rows for the logic of the tracker and training landing: the sleep
+       cap (M84) and the acquisition starvation time (M85) in
+       ``els_trk_cs``, the run on the mean (M86, M87) and the reversal
+       clear (M88) in ``els_trk_loop``, the measurement job (M89 to M92)
+       and the firmware-write queue (M93 to M95) in ``els_train`` and
+       ``els_train_load``, and ``TRK_LIMIT`` (M96, M97) in
+       ``els_regs_trk``. The new logic holds only three data lines that an
+       operator changes (``cs_free``, ``code_write`` and the lane mask of
+       ``TRK_LIMIT``), so 3 of the 14 rows are data
 
 The class column of the first 30 rows was set again by the corrected rule,
 and the note of each changed row says so. M04, M11, M21, M25 and M29 (reset
@@ -1336,6 +1351,11 @@ The split of the scheduler and the shared buffer control moved six rows.
 M06, M27 and M28 followed their unchanged text. M05, M11 and M12 went into
 ``els_fifo_ctrl`` with their ``rb_`` and ``wb_`` names changed to ``fc_``,
 so they were moved by hand, noted, and run again there (all still killed).
+
+The tracker and training landing moved the lines of 20 rows (M13, M45, M49,
+M50, M60, M63, M64, M65, M67, M69, M70, M74, M77 to M83). Every one kept its
+text and followed it, and each was run again where it now stands, M83 aside.
+No line was lost.
 
 A row names the make test that should catch it, or one case of that test
 (``NAME.CASE``) where the whole test is slow to fail. A mutant is judged only
@@ -1410,9 +1430,10 @@ nobaseline).
      - M69 swaps a case label of the verify for ``VS_EARLY``, a state the
        verify rewrite removed. Its text is back in ``els_train_verify``, so
        it follows it and is run, and it still does not elaborate
-   * - killed (68)
+   * - killed (80)
      - M01 to M05, M07 to M13, M15 to M18, M20, M23, M24, M27, M31 to M42,
-       M44, M45, M47 to M68, M70, M72 to M82. M60 to M69 were drawn
+       M44, M45, M47 to M68, M70, M72 to M82, M84 to M88, M90, M91, M93 to
+       M97. M60 to M69 were drawn
        for the files of the split training and register units. M67 survived
        ``train_unit`` until ``train_unit.switch_waits_for_reference`` held a
        reference request across two switches, and its row now names that
@@ -1434,7 +1455,37 @@ nobaseline).
        added, M13 only after the channel checker's clock-gate assertions
        were added, and M41 only after ``xip_unit.prefetch_two_ahead`` was
        added (a second prefetch step went back to the demand line and no
-       test counted the lines of a depth-2 prefetch)
+       test counted the lines of a depth-2 prefetch).
+       M86 and M87 survived ``trk_unit``, which has no run value exactly at
+       THRESH, and are killed by ``trk_acq_unit.mean_at_threshold``, added
+       for them (a mean of exactly -0.75 tap, and one of 0.75 tap from an
+       even and an odd error). M90 and M94 survived their first cases and
+       are killed by ``train_unit.measurement_queue``, added for them:
+       codes written while W is 0 queue no measurement, and a measurement
+       queued behind a training reads busy. M95 survived
+       ``train_unit.full_training_40ps`` and is killed by
+       ``train_unit.busy_while_queued``. Every training row names one case,
+       because ``train_unit`` fails on the RTL of this landing as a whole
+       (a starvation assertion of the tracker's checker, from
+       ``training_stops_probes`` on) and ``train_fw_measure`` fails in
+       ``fw_write_disabled_then_enable``
+   * - survived (2)
+     - M89 counts the wait of the measurement job down instead of up, which
+       cuts it from 8 cycles to 2. The window then takes its zones in the
+       cycle in which the tracker's edge estimates first show the write (5
+       cycles after it in the bench of ``train_unit``) rather than 6 cycles
+       later, so the measurement is the same. It survives both
+       ``train_fw_measure`` cases that pass and is not proved, because a
+       proof needs the training engine and the tracker together.
+       M92 inverts the condition under which ``els_train_load`` copies the
+       sweep's CK and common window for ``TR_CK`` and ``TR_EYE``, so the
+       copies follow the sweep in every cycle but the store. The registers
+       take them only at the end of a successful full training, when both
+       designs carry the values of that training's sweep, so
+       ``train_unit.full_training_40ps`` and
+       ``train_fail.train_deskew_range`` pass. It is not proved either.
+       ``make mutants`` fails on both until they are killed, proved or
+       waived
    * - equivalent, eqy (3)
      - M06, M28 and M30 widen a wire or a part-select whose value is
        truncated where it is used
@@ -1488,8 +1539,9 @@ What was run
   ``train_slot_unit`` and ``trk_unit`` pass with them.
 * ``make formal`` in that run: all 23 tasks pass, the probe allowance's
   task among them.
-* ``make mutants``: the table of this release (83 rows) as given in the
-  mutation section, with M82 and M83 run by ``run.py`` after the CI run.
+* ``make mutants``: the table of the previous release (83 rows). On the RTL
+  of this landing ``run.py`` ran the 14 new rows and every row whose line
+  moved, M83 aside, with the outcomes given in the mutation section.
 * ``make synth``, ``make pnr`` and ``make gls`` on the RTL of this release:
   172,375 cells, 39,808 registers, 4 register-file macros, 27,792 um2 and a
   worst setup slack of +153.0 ps in synthesis. Layout of the whole block
