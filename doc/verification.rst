@@ -1355,7 +1355,7 @@ so they were moved by hand, noted, and run again there (all still killed).
 The tracker and training landing moved the lines of 20 rows (M13, M45, M49,
 M50, M60, M63, M64, M65, M67, M69, M70, M74, M77 to M83). Every one kept its
 text and followed it, and each was run again where it now stands, M83 aside.
-No line was lost.
+No line was lost. With M84 to M97 the table holds 97 rows.
 
 A row names the make test that should catch it, or one case of that test
 (``NAME.CASE``) where the whole test is slow to fail. A mutant is judged only
