@@ -1327,8 +1327,8 @@ records the old place.
        changes is a reset value, so M83 flips it
    * - M84 to M97
      - ``draw.py --seed 7 --per-file 1`` (or ``2``), with ``--lines`` and
-       ``--match`` aimed at one part at a time and ``--logic data`` for the
-       data rows
+       ``--match`` aimed at one part at a time, and ``--logic data``, then
+       ``--logic control``, for the firmware-write queue and ``TRK_LIMIT``
      - rows for the logic of the tracker and training landing: the sleep
        cap (M84) and the acquisition starvation time (M85) in
        ``els_trk_cs``, the run on the mean (M86, M87) and the reversal
