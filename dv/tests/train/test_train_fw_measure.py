@@ -150,7 +150,8 @@ async def fw_write_far_from_eye(dut):
 
 @cocotb.test()
 async def fw_write_disabled_then_enable(dut):
-    """A write of the live codes of a disabled CS starts nothing. The commit that enables the CS measures them."""
+    """A write of the live codes of a disabled CS starts nothing, and the commit that enables the CS takes them
+    as they are: no measurement, no verify, the codes untracked as written."""
     bench = await TrainBench.create(dut, {2: dict(base=2 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
     env = bench.env
     phy = env.phy[1]
@@ -164,18 +165,21 @@ async def fw_write_disabled_then_enable(dut):
     # WRITE WHILE DISABLED
     strobe, deskew = trained.strobe - 1, list(trained.deskew)
     mark = len(phy.bursts)
-    drift_before = await bench.drift(2)
     await bench.write_live_codes(2, strobe, deskew)
     await ClockCycles(dut.clk, QUIET)
     assert not phy.pattern_reads(2, mark), f"CS2: {len(phy.pattern_reads(2, mark))} pattern reads while disabled"
     state = await bench.tracker(2)
     assert not state["tracked"], f"CS2: tracker {state} after a write while disabled"
 
-    # THE ENABLE MEASURES
+    # THE ENABLE TAKES THE CODES AS THEY ARE
     cfg.enable = 1
     await env.write_reg("CS_CFG", cfg.cfg_word(), 2)
     await env.commit(1 << 2, limit=40_000)
-    await expect_measured(bench, 2, strobe, deskew, mark, drift_before, (state["early"], state["late"]))
+    await ClockCycles(dut.clk, QUIET)
+    assert not phy.pattern_reads(2, mark), f"CS2: {len(phy.pattern_reads(2, mark))} pattern reads after the enable"
+    state = await bench.tracker(2)
+    assert not state["tracked"], f"CS2: tracker {state} after the enable of firmware codes"
+    live = await env.read_reg("CS_STROBE", 2)
+    assert live & 0xFF == strobe and live >> 31 & 1, f"CS2: STROBE {live:#x} after the enable, written {strobe} VALID"
     await bench.traffic([2], operations=20)
-    await bench.expect_centred(2)
     await bench.finish()
