@@ -1569,55 +1569,68 @@ Known issues
 Each line is an open item of this landing and its reason. A test that fails
 stays in the suite and is listed here and in ``dv/known_failures.txt``.
 
-* The drift target is missed at three of the sixteen target runs after the
-  second attempt at the tracker's third design (the design, then a pass of
-  analysis and tuning that gave the acquisition its full position gain).
-  ``drift_fixed`` passes at every seed from 1 to 8 (worst 1.95 taps), and
-  ``drift_variable`` misses at seeds 1, 2 and 8 (worst 2.48 taps, 1 to 18
-  bursts), with probes at most 1.84% of channel time counted in full and no
-  miscompare. Every miss falls in the first acquisition, before its rate
-  window of 16,384 cycles ends and while V is still 0. The allowance holds
-  one probe, so acquisition probes come every 1,840 to 2,600 cycles rather
-  than every 1,500, and at seed 1 a probe waited 8,000 cycles for an idle
-  slot. A rate estimate at half the window helped in the loop model (20 to
-  15 misses in 180 runs) and was not built.
+* The drift target is missed at one of the sixteen target runs after the
+  second attempt at the tracker's fourth design (the design, then a pass
+  with the loop model that set ``TRK_ACQ.RUN`` to 1 for the run on both
+  sides). ``drift_fixed`` passes at every seed from 1 to 8, and
+  ``drift_variable`` at every seed but 2, where 4 bursts of CS2 lie 2.13
+  taps behind, 5,000 cycles into the first acquisition and before its rate
+  window ends (17 bursts at 2.48 taps on the third design). Probes take at
+  most 1.87% of channel time counted in full, and no data miscompares. The
+  provisional rate that would carry the estimate before the window ends did
+  not lower the misses in the loop model, so it was not built.
+* ``drift_rate_change`` passes at seeds 1 and 4 and misses by one burst at
+  seeds 2 (+2.20 taps) and 3 (-2.17 taps), in acquisitions whose rate
+  windows span a reversal or a resumption of the drift (27 bursts at 2.71
+  taps on the third design).
 * The flat half-pass edge zone (TR-16), held to the same figures, misses at
-  three seeds of eight in each latency mode (worst 2.83 taps, fixed, seed
-  7), because no number of reads places such an edge closer than a whole
-  tap.
-* The other configurations, with the worst burst from the eye centre: two
-  devices per channel at clk/2 2.29 taps (one burst), one device at clk/4
-  3.37 taps, two devices at clk/4 (TR-4) 3.32 taps, and drift that stops,
-  resumes and reverses 2.71 taps. After the reversal the early and late
-  errors differ by about half a tap, so the run of same-sign readings that
-  starts an acquisition keeps breaking. With two devices at clk/4 a CS gets
-  one reading every 8,000 to 10,000 cycles within the allowance, about two
-  taps of drift, and the loop model holds no setting within 2 taps there.
-  Fixed taps of 28 and 52 ps, rungs left out, drift followed by the
-  predictor, a drift onset after the first acquisition, temperature steps,
-  and a deep power-down with unseen drift and a step stay within 2 taps.
-* Stored sets loaded without references (REF_OK = 0) form each side's
-  reference from its first four readings, and the loop makes no update of
-  that side meanwhile. With the bench's starvation time of 8,192 cycles
-  those readings take about 11,000 cycles, and the drift seen in that time
-  stays in the references: with residual skews of +1 and -1 tap the strobe
-  runs 3 taps behind on average (worst 5.55 taps) in
-  ``drift_residuals.drift_residual_skews``. The same skews after a training
-  stay within 1.49 taps. Data still compares, because the eye is about 40
-  taps wide.
-* A short verify of a side without a reference reads it against ``K = 0``,
-  so it carries the ladder's residual bias of up to about 3/8 tap (TR-3).
+  four seeds of eight in fixed latency and six in variable latency, worst
+  2.35 taps (2.83 on the third design, three seeds each). No number of reads
+  places such an edge closer than a whole tap, and the acquisitions that
+  the run on both sides starts more often (RUN 1) are fed those readings.
+* Two devices per channel at clk/2 miss by one burst (2.32 taps). Two
+  devices at clk/4 (TR-4), measured against the same figures, reach 3.10
+  taps in 29 bursts. A CS gets one reading every 5,300 and 8,000 to 10,000
+  cycles there within the allowance, and the loop model holds neither
+  configuration within 2 taps with any of the remedies of this design or
+  with a banked allowance. One device at clk/4 now passes (1.87 taps),
+  and so do fixed taps of 28 and 52 ps, rungs left out, drift followed by
+  the predictor, a drift onset after the first acquisition, temperature
+  steps, a deep power-down with unseen drift and a step, a
+  1,000,000-cycle deep power-down, and stored sets without references.
+* After a long sleep in which the drift stopped, V keeps moving the
+  estimate after the wake until a persistent error starts an acquisition.
+  In the loop model this misses in 88 of 200 runs of two devices per
+  channel at clk/2 within 20,000 cycles of the wake (none at one device).
+  Starting an acquisition at a wake whose sleep reached the cap would cut
+  this, and was not built.
+* The window measurement of codes without references takes up to
+  ``32 * T_pat + 64`` cycles (5,216 at fixed latency 16), so a wake of such
+  codes is not covered by the 4,000-cycle re-lock budget. After this
+  landing only codes written by firmware whose measurement failed, or
+  written while W was 0, reach a wake without references.
+* Codes written by firmware after a reset, or to a disabled CS, are not
+  measured (W is 0 or the CS is off) and stay untracked until a training
+  or a set load, as the specification says.
+* A read that never sees RWDS is cut at the 8-byte probe length before the
+  RWDS timeout, so a window measurement of a silent device ends with
+  ``DESKEW_RANGE`` rather than ``TIMEOUT``. It still fails, and after a
+  load the CS is retrained.
+* A failed measurement after a firmware write clears a ``TRAIN.START`` of
+  the same CS written while it ran, because the register block clears the
+  pending bit on a failure that is not a verify.
+* The RTL has 20,532 lines under ``rtl/`` without the checkers (17,696 of
+  code), against 20,448 (17,629) before the fourth design.
 * When S sits at code 0 or 255, the apply of the whole estimate moves REF
   by every whole tap of the pending offset although S cannot take them, so
   the centre estimate loses those taps. The specification states this rule,
   and a one-tap move at a code limit keeps the tap in the pending offset
   instead.
-* Three mutant rows are waived, one over the limit of two: M83, a reset
-  value of the tracker loop's offset register drawn by an aimed draw, is
-  neither killed nor proved (see the mutation section).
-* The step-5 window outcome NO_WINDOW has no test, because the eye models
-  give every DQ the same window width. DESKEW_RANGE is reached by an eye that
-  moves between steps 4 and 5 (``train_unit.window_edge_outside_zone``).
+* Five mutant rows are waived, three over the limit of two: M83, a reset
+  value of the tracker loop's offset register, M89, the wait of the
+  measurement job after a firmware write, and M92, the copies behind
+  ``TR_CK`` and ``TR_EYE``, are neither killed nor proved (see the mutation
+  section).
 * Between ``pwr_req`` falling and ``pwr_ack`` falling, verify reads and
   tracker probes look alike at the pins, so the rule that no probe is picked
   before ``pwr_ack`` falls is checked by assertion only in that interval.
