@@ -145,9 +145,13 @@ module els_mnt_allow (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      al_out_q  <= {OUT_W{1'b0}};
+      al_out_q <= {OUT_W{1'b0}};
       al_wait_q <= {WAIT_W{1'b1}};
-      al_hi_q   <= {HI_W{1'b1}};
+      al_hi_q <= {HI_W{1'b1}};
+      al_state_q <= AL_IDLE;
+      al_cs_q <= 1'b0;
+      al_probe_cs_max_q <= {CS_MAX_W{1'b0}};
+      al_rose_q <= 1'b0;
     end else begin
       case ({
         phy_ck_en, phy_rx_valid
@@ -166,16 +170,6 @@ module els_mnt_allow (
       end else if (al_hi_q != {HI_W{1'b1}}) begin
         al_hi_q <= al_hi_q + 1'b1;
       end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      al_state_q <= AL_IDLE;
-      al_cs_q <= 1'b0;
-      al_probe_cs_max_q <= {CS_MAX_W{1'b0}};
-      al_rose_q <= 1'b0;
-    end else begin
       case (al_state_q)
         AL_IDLE: begin
           if (al_grant) begin
