@@ -717,7 +717,9 @@ module els_trk_cs (
     end
   end
 
-  // LIVE CODES
+  // LIVE CODES, REQUESTS AND EYE ERRORS
+  wire dt_new_err = lp_done & lp_eye_small & ~dt_err_state_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_strobe_q <= CODE_MIN;
@@ -727,6 +729,10 @@ module els_trk_cs (
       dt_tracked_q <= 1'b0;
       dt_align_q <= {TEMP_W{1'b0}};
       dt_drift_q <= {DRIFT_W{1'b0}};
+      dt_apply_q <= 1'b0;
+      dt_err_state_q <= 1'b0;
+      dt_err_q <= 1'b0;
+      dt_retrain_q <= 1'b0;
     end else begin
       dt_strobe_d_q <= dt_strobe_q;
       if (dt_do_set) begin
@@ -764,19 +770,6 @@ module els_trk_cs (
           dt_align_q <= pred_code;
         end
       end
-    end
-  end
-
-  // APPLY REQUESTS AND EYE ERRORS
-  wire dt_new_err = lp_done & lp_eye_small & ~dt_err_state_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_apply_q <= 1'b0;
-      dt_err_state_q <= 1'b0;
-      dt_err_q <= 1'b0;
-      dt_retrain_q <= 1'b0;
-    end else begin
       dt_err_q <= dt_new_err;
       dt_retrain_q <= dt_new_err & cfg_trk_auto;
       // A reload that cancels a taken estimate asks for it again
@@ -902,18 +895,6 @@ module els_trk_cs (
   end
 
   // REPORTED ESTIMATE
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_pending_q <= {PRED_W{1'b0}};
-      dt_pend_q <= {PEND_FX_W{1'b0}};
-      dt_est_q <= {MIX_W{1'b0}};
-    end else begin
-      dt_pending_q <= {{(PRED_W - PEND_W) {dt_pend_whole[PEND_W-1]}}, dt_pend_whole};
-      dt_pend_q <= dt_pend_fx[PEND_FX_W-1:0];
-      dt_est_q <= dt_mix;
-    end
-  end
-
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the low bits of a held value are kept
   wire [SAT_W-1:0] dt_offset_held = sat_fit(
@@ -947,14 +928,38 @@ module els_trk_cs (
   // A count left from a longer period restarts the grid at the new one
   wire dt_period_cut = (dt_period_count_q >= dt_period);
 
+  // COUNTERS
+  // Events are registered before the 32-bit increments, which keeps the
+  // increments off the paths from the channel's handshakes.
+  reg [TRK_CNT_W-1:0] dt_probes_q;
+  reg [TRK_CNT_W-1:0] dt_fails_q;
+  reg [TRK_CNT_W-1:0] dt_starve_count_q;
+  reg dt_count_probe_q;
+  reg dt_count_fail_q;
+  reg dt_count_starve_q;
+  reg dt_starved_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dt_pending_q <= {PRED_W{1'b0}};
+      dt_pend_q <= {PEND_FX_W{1'b0}};
+      dt_est_q <= {MIX_W{1'b0}};
       dt_period_count_q <= {TRK_PERIOD_W{1'b0}};
       dt_acq_period_q <= {{(TRK_PERIOD_W - 1) {1'b0}}, 1'b1};
       dt_due_q <= 1'b0;
       dt_wait_q <= {TRK_STARVE_W{1'b0}};
       dt_side_q <= 1'b0;
+      dt_count_probe_q <= 1'b0;
+      dt_count_fail_q <= 1'b0;
+      dt_count_starve_q <= 1'b0;
+      dt_starved_q <= 1'b0;
+      dt_probes_q <= {TRK_CNT_W{1'b0}};
+      dt_fails_q <= {TRK_CNT_W{1'b0}};
+      dt_starve_count_q <= {TRK_CNT_W{1'b0}};
     end else begin
+      dt_pending_q <= {{(PRED_W - PEND_W) {dt_pend_whole[PEND_W-1]}}, dt_pend_whole};
+      dt_pend_q <= dt_pend_fx[PEND_FX_W-1:0];
+      dt_est_q <= dt_mix;
       dt_acq_period_q <= (dt_acq_period == {TRK_PERIOD_W{1'b0}}) ?
           {{(TRK_PERIOD_W - 1) {1'b0}}, 1'b1} : dt_acq_period;
       if (dt_grid_restart) begin
@@ -979,30 +984,6 @@ module els_trk_cs (
       if (probe_issue) begin
         dt_side_q <= ~dt_side_q;
       end
-    end
-  end
-
-  // COUNTERS
-  // Events are registered before the 32-bit increments, which keeps the
-  // increments off the paths from the channel's handshakes.
-  reg [TRK_CNT_W-1:0] dt_probes_q;
-  reg [TRK_CNT_W-1:0] dt_fails_q;
-  reg [TRK_CNT_W-1:0] dt_starve_count_q;
-  reg dt_count_probe_q;
-  reg dt_count_fail_q;
-  reg dt_count_starve_q;
-  reg dt_starved_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_count_probe_q <= 1'b0;
-      dt_count_fail_q <= 1'b0;
-      dt_count_starve_q <= 1'b0;
-      dt_starved_q <= 1'b0;
-      dt_probes_q <= {TRK_CNT_W{1'b0}};
-      dt_fails_q <= {TRK_CNT_W{1'b0}};
-      dt_starve_count_q <= {TRK_CNT_W{1'b0}};
-    end else begin
       dt_count_probe_q <= probe_issue;
       dt_count_fail_q <= dt_own_result & (res_bad | res_saturated);
       dt_count_starve_q <= probe_issue & probe_starved;
