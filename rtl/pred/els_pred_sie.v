@@ -43,16 +43,13 @@ module els_pred_sie (
   output wire [CELL1_W-1:0] cell1_rdata;
   output wire [ARAIL2_W-1:0] cell2_rdata;
 
-  wire [RAIL_W-1:0] pd_rail_s1;
-  wire [ARAIL1_W-1:0] pd_arail1_s1;
-  wire [ARAIL2_W-1:0] pd_arail2_s2;
-  reg [ARAIL1_W-1:0] pd_arail1_s2;
-  reg [SEG_IDX_W-1:0] pd_index_s3;
+  reg  [ ARAIL1_W-1:0] pd_arail1_s2;
+  reg  [SEG_IDX_W-1:0] pd_index_s3;
 
   // CELL 1
   // The cascade is the EV form of Numerical Function Generators Using
   // Edge-Valued Binary Decision Diagrams, section IV-A.
-  wire [CELL1_AW-1:0] pd_cell1_addr = tb_cell1_re ? tb_index[CELL1_AW-1:0] : code_high_s0;
+  wire [ CELL1_AW-1:0] pd_cell1_addr = tb_cell1_re ? tb_index[CELL1_AW-1:0] : code_high_s0;
 
   els_ram_1r1w #(
       .DEPTH (CELL1_NUM),
@@ -68,8 +65,8 @@ module els_pred_sie (
       .rd_data(cell1_rdata)
   );
 
-  assign pd_rail_s1   = cell1_rdata[RAIL_W-1:0];
-  assign pd_arail1_s1 = cell1_rdata[CELL1_W-1:RAIL_W];
+  wire [  RAIL_W-1:0] pd_rail_s1 = cell1_rdata[RAIL_W-1:0];
+  wire [ARAIL1_W-1:0] pd_arail1_s1 = cell1_rdata[CELL1_W-1:RAIL_W];
 
   // CELL 2
   wire [CELL2_AW-1:0] pd_cell2_addr = tb_cell2_re ? tb_index : {pd_rail_s1, code_low_s1};
@@ -88,7 +85,7 @@ module els_pred_sie (
       .rd_data(cell2_rdata)
   );
 
-  assign pd_arail2_s2 = cell2_rdata;
+  wire [ARAIL2_W-1:0] pd_arail2_s2 = cell2_rdata;
 
   // ARAIL ADDER
   // The index wraps at 64, as the cascade tables are built for a modulo sum.
