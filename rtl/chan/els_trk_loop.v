@@ -220,6 +220,10 @@ module els_trk_loop (
       {{(CENTRE_W - EDGE_FX_W) {dt_kref_l_q[EDGE_FX_W-1]}}, dt_kref_l_q}
   );
 
+  // PROBE CODES
+  wire [EYE_W-1:0] dt_early_code = edge_code(dt_early_round_q);
+  wire [EYE_W-1:0] dt_late_code = edge_code(dt_late_round_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_offset_fx_q <= {EDGE_FX_W{1'b0}};
@@ -234,6 +238,8 @@ module els_trk_loop (
       dt_late_ref_round_q <= {CENTRE_W{1'b0}};
       dt_down_ref_round_q <= {CENTRE_W{1'b0}};
       dt_up_ref_round_q <= {CENTRE_W{1'b0}};
+      dt_early_probe_q <= {EYE_W{1'b0}};
+      dt_late_probe_q <= {EYE_W{1'b0}};
     end else begin
       dt_offset_fx_q <= offset[TRK_LOOP_W-1:TRK_LOOP_FRAC-EDGE_FRAC];
       dt_centre_q <= dt_strobe_fx + dt_pending_fx + dt_offset_ext;
@@ -247,20 +253,8 @@ module els_trk_loop (
       dt_late_ref_round_q <= dt_centre_q + dt_up_ref_round_q;
       dt_down_ref_round_q <= ROUND_HALF - dt_half_width + dt_kref_e_ext;
       dt_up_ref_round_q <= ROUND_HALF + dt_half_width + dt_kref_l_ext;
-    end
-  end
-
-  // PROBE CODES
-  wire [EYE_W-1:0] dt_early_code = edge_code(dt_early_round_q);
-  wire [EYE_W-1:0] dt_late_code = edge_code(dt_late_round_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_early_probe_q <= {EYE_W{1'b0}};
-      dt_late_probe_q  <= {EYE_W{1'b0}};
-    end else begin
       dt_early_probe_q <= edge_code(dt_early_ref_round_q);
-      dt_late_probe_q  <= edge_code(dt_late_ref_round_q);
+      dt_late_probe_q <= edge_code(dt_late_ref_round_q);
     end
   end
 
@@ -478,6 +472,17 @@ module els_trk_loop (
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // RATE AND WIDTH
+  wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~dt_drop;
+  wire dt_rate_take = dt_settle & ~dt_acq_q;
+  wire dt_reversal = dt_persist_start & (dt_run_up_q ? dt_rate_q[TRK_RATE_W-1] :
+      ~dt_rate_q[TRK_RATE_W-1] & (|dt_rate_q));  // a run against the sign of V clears V
+  wire signed [ACQ_SUM_W:0] dt_window_sum = $signed(
+      {{(ACQ_SUM_W + 1 - TRK_RATE_W) {dt_rate_q[TRK_RATE_W-1]}}, dt_rate_q}
+  ) + $signed(
+      {dt_window_rate_q[ACQ_SUM_W-1], dt_window_rate_q}
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_run_q <= {TRK_ACQ_RUN_W{1'b0}};
@@ -492,6 +497,8 @@ module els_trk_loop (
       dt_window_rate_q <= {ACQ_SUM_W{1'b0}};
       dt_window_add_q <= 1'b0;
       dt_window_shut_q <= 1'b0;
+      dt_rate_q <= {TRK_RATE_W{1'b0}};
+      dt_width_q <= {TRK_WIDTH_W{1'b0}};
     end else begin
       // The window's end takes two stages: the shift by LEN, then the add to V
       dt_window_end_q <= dt_window_done & ~dt_acq_begin;
@@ -539,25 +546,6 @@ module els_trk_loop (
           dt_acc_q <= dt_acc_held[ACQ_SUM_W-1:0];
         end
       end
-    end
-  end
-
-  // RATE AND WIDTH
-  wire dt_settle = (dt_upd_q == UPD_SETTLE) & ~dt_drop;
-  wire dt_rate_take = dt_settle & ~dt_acq_q;
-  wire dt_reversal = dt_persist_start & (dt_run_up_q ? dt_rate_q[TRK_RATE_W-1] :
-      ~dt_rate_q[TRK_RATE_W-1] & (|dt_rate_q));  // a run against the sign of V clears V
-  wire signed [ACQ_SUM_W:0] dt_window_sum = $signed(
-      {{(ACQ_SUM_W + 1 - TRK_RATE_W) {dt_rate_q[TRK_RATE_W-1]}}, dt_rate_q}
-  ) + $signed(
-      {dt_window_rate_q[ACQ_SUM_W-1], dt_window_rate_q}
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_rate_q  <= {TRK_RATE_W{1'b0}};
-      dt_width_q <= {TRK_WIDTH_W{1'b0}};
-    end else begin
       if (fw_we || dt_reversal) begin
         dt_rate_q <= {TRK_RATE_W{1'b0}};
       end else if (dt_window_add_q) begin
