@@ -206,7 +206,6 @@ module els_trk (
   wire [CS_PER_CH-1:0] dt_cs_busy;
   wire [CS_PER_CH-1:0] dt_cs_run;
 
-
   // LOAD PORTS
   // Loads and firmware writes are registered first, so their decode does
   // not share a cycle with the wide code updates behind it.
@@ -355,45 +354,6 @@ module els_trk (
       .lad_use         (dt_pick_use)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_op_valid_q <= 1'b0;
-      dt_op_cs_q <= 1'b0;
-      dt_op_side_q <= 1'b0;
-      dt_op_starved_q <= 1'b0;
-      dt_op_strobe_q <= {STROBE_W{1'b0}};
-      dt_op_deskew_q <= {DESKEW_BUS_W{1'b0}};
-      dt_op_use_q <= {DQ_BITS{1'b0}};
-      dt_res_wait_q <= 1'b0;
-      dt_res_stale_q <= 1'b0;
-      dt_probe_last_q <= 1'b1;
-    end else begin
-      if (dt_take) begin
-        dt_op_valid_q <= 1'b1;
-        dt_op_cs_q <= dt_probe_pick;
-        dt_op_side_q <= dt_cs_side[dt_probe_pick];
-        dt_op_starved_q <= ~ch_idle_slot;
-        dt_op_strobe_q <= dt_cs_side[dt_probe_pick] ? dt_pick_late : dt_pick_early;
-        dt_op_deskew_q <= dt_pick_ladder;
-        dt_op_use_q <= dt_pick_use;
-        dt_probe_last_q <= dt_probe_pick;
-      end else if (dt_issue | dt_withdraw) begin
-        dt_op_valid_q <= 1'b0;
-      end
-      if (dt_issue) begin
-        dt_res_wait_q <= 1'b1;
-      end else if (dt_result) begin
-        dt_res_wait_q <= 1'b0;
-      end
-      // A reload in the cycle of the take is missed by the codes just taken
-      if (dt_take) begin
-        dt_res_stale_q <= dt_reload_cs[dt_probe_pick];
-      end else if (dt_probe_reloaded) begin
-        dt_res_stale_q <= 1'b1;
-      end
-    end
-  end
-
   // READING
   // The reading is formed in the cycle of the result and registered, so the
   // chip selects see it one cycle later. A reload of the CS in that cycle
@@ -419,6 +379,16 @@ module els_trk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dt_op_valid_q <= 1'b0;
+      dt_op_cs_q <= 1'b0;
+      dt_op_side_q <= 1'b0;
+      dt_op_starved_q <= 1'b0;
+      dt_op_strobe_q <= {STROBE_W{1'b0}};
+      dt_op_deskew_q <= {DESKEW_BUS_W{1'b0}};
+      dt_op_use_q <= {DQ_BITS{1'b0}};
+      dt_res_wait_q <= 1'b0;
+      dt_res_stale_q <= 1'b0;
+      dt_probe_last_q <= 1'b1;
       dt_rd_valid_q <= 1'b0;
       dt_rd_cs_q <= 1'b0;
       dt_rd_side_q <= 1'b0;
@@ -427,6 +397,29 @@ module els_trk (
       dt_rd_sat_q <= 1'b0;
       dt_rd_reading_q <= {READ_W{1'b0}};
     end else begin
+      if (dt_take) begin
+        dt_op_valid_q <= 1'b1;
+        dt_op_cs_q <= dt_probe_pick;
+        dt_op_side_q <= dt_cs_side[dt_probe_pick];
+        dt_op_starved_q <= ~ch_idle_slot;
+        dt_op_strobe_q <= dt_cs_side[dt_probe_pick] ? dt_pick_late : dt_pick_early;
+        dt_op_deskew_q <= dt_pick_ladder;
+        dt_op_use_q <= dt_pick_use;
+        dt_probe_last_q <= dt_probe_pick;
+      end else if (dt_issue | dt_withdraw) begin
+        dt_op_valid_q <= 1'b0;
+      end
+      if (dt_issue) begin
+        dt_res_wait_q <= 1'b1;
+      end else if (dt_result) begin
+        dt_res_wait_q <= 1'b0;
+      end
+      // A reload in the cycle of the take is missed by the codes just taken
+      if (dt_take) begin
+        dt_res_stale_q <= dt_reload_cs[dt_probe_pick];
+      end else if (dt_probe_reloaded) begin
+        dt_res_stale_q <= 1'b1;
+      end
       dt_rd_valid_q <= dt_result;
       if (dt_result) begin
         dt_rd_cs_q <= dt_op_cs_q;
