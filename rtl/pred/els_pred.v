@@ -162,6 +162,12 @@ module els_pred (
   reg pd_valid_s8;
   reg [META_W-1:0] pd_meta_s0;
 
+  // TABLE ACCESS REGISTERS
+  reg pd_tb_we_q;
+  reg pd_tb_re_q;
+  reg [PD_ADDR_W-1:0] pd_tb_addr_q;
+  reg [COEF_W-1:0] pd_tb_wdata_q;  // widest table field
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pd_valid_s0 <= 1'b0;
@@ -173,7 +179,11 @@ module els_pred (
       pd_valid_s6 <= 1'b0;
       pd_valid_s7 <= 1'b0;
       pd_valid_s8 <= 1'b0;
-      pd_meta_s0  <= {META_W{1'b0}};
+      pd_meta_s0 <= {META_W{1'b0}};
+      pd_tb_we_q <= 1'b0;
+      pd_tb_re_q <= 1'b0;
+      pd_tb_addr_q <= {PD_ADDR_W{1'b0}};
+      pd_tb_wdata_q <= {COEF_W{1'b0}};
     end else begin
       pd_valid_s0 <= pd_take;
       pd_valid_s1 <= pd_valid_s0 & pd_en_q;
@@ -187,22 +197,6 @@ module els_pred (
       if (pd_take) begin
         pd_meta_s0 <= pd_meta_in;
       end
-    end
-  end
-
-  // TABLE ACCESS REGISTERS
-  reg pd_tb_we_q;
-  reg pd_tb_re_q;
-  reg [PD_ADDR_W-1:0] pd_tb_addr_q;
-  reg [COEF_W-1:0] pd_tb_wdata_q;  // widest table field
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pd_tb_we_q <= 1'b0;
-      pd_tb_re_q <= 1'b0;
-      pd_tb_addr_q <= {PD_ADDR_W{1'b0}};
-      pd_tb_wdata_q <= {COEF_W{1'b0}};
-    end else begin
       pd_tb_we_q <= rg_pd_we;
       pd_tb_re_q <= rg_pd_re;
       if (rg_pd_we | rg_pd_re) begin
