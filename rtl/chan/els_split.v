@@ -103,45 +103,6 @@ module els_split (
   wire [ROOM_W-1:0] sl_rb_room_d =
       !sl_rb_apply ? ROOM_MAX : (rb_free == {BUF_CNT_W{1'b0}}) ? {ROOM_W{1'b0}} : sl_rb_bytes - sl_low3;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sl_v1_q <= 1'b0;
-      sl_rem_room_q <= {ROOM_W{1'b0}};
-      sl_page_room_q <= {ROOM_W{1'b0}};
-      sl_cont_room_q <= {ROOM_W{1'b0}};
-      sl_cs_room_q <= {ROOM_W{1'b0}};
-      sl_word_room_q <= {ROOM_W{1'b0}};
-      sl_rb_room_q <= {ROOM_W{1'b0}};
-    end else begin
-      sl_v1_q <= sl_start & ~sl_flush;
-      if (sl_start) begin
-        sl_rem_room_q  <= {{(ROOM_W - CNT_W) {1'b0}}, sl_rem};
-        sl_page_room_q <= sl_page_room_d;
-        sl_cont_room_q <= sl_cont_room_d;
-        sl_cs_room_q   <= sl_cs_room_d;
-        sl_word_room_q <= sl_word_room_d;
-        sl_rb_room_q   <= sl_rb_room_d;
-      end
-    end
-  end
-
-  // STAGE 2, PAIRWISE MINIMUM
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sl_v2_q <= 1'b0;
-      sl_min_a_q <= {ROOM_W{1'b0}};
-      sl_min_b_q <= {ROOM_W{1'b0}};
-      sl_min_c_q <= {ROOM_W{1'b0}};
-    end else begin
-      sl_v2_q <= sl_v1_q & ~sl_flush;
-      if (sl_v1_q) begin
-        sl_min_a_q <= (sl_rem_room_q < sl_page_room_q) ? sl_rem_room_q : sl_page_room_q;
-        sl_min_b_q <= (sl_cont_room_q < sl_cs_room_q) ? sl_cont_room_q : sl_cs_room_q;
-        sl_min_c_q <= (sl_word_room_q < sl_rb_room_q) ? sl_word_room_q : sl_rb_room_q;
-      end
-    end
-  end
-
   // STAGE 3, PIECE LENGTH
   wire sl_a_le_b = (sl_min_a_q <= sl_min_b_q);
   wire sl_a_le_c = (sl_min_a_q <= sl_min_c_q);
@@ -152,18 +113,6 @@ module els_split (
                                sl_b_le_c ? sl_min_b_q : sl_min_c_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sl_v3_q <= 1'b0;
-      sl_n_q  <= {CNT_W{1'b0}};
-    end else begin
-      sl_v3_q <= sl_v2_q & ~sl_flush;
-      if (sl_v2_q) begin
-        sl_n_q <= sl_min_d[CNT_W-1:0];
-      end
-    end
-  end
-
   // STAGE 4, NEXT POSITION AND WORDS
   /* verilator lint_off UNUSEDSIGNAL */
   // The span is at most 1038, so bit 11 and the byte offset are not needed.
@@ -173,6 +122,19 @@ module els_split (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sl_v1_q <= 1'b0;
+      sl_rem_room_q <= {ROOM_W{1'b0}};
+      sl_page_room_q <= {ROOM_W{1'b0}};
+      sl_cont_room_q <= {ROOM_W{1'b0}};
+      sl_cs_room_q <= {ROOM_W{1'b0}};
+      sl_word_room_q <= {ROOM_W{1'b0}};
+      sl_rb_room_q <= {ROOM_W{1'b0}};
+      sl_v2_q <= 1'b0;
+      sl_min_a_q <= {ROOM_W{1'b0}};
+      sl_min_b_q <= {ROOM_W{1'b0}};
+      sl_min_c_q <= {ROOM_W{1'b0}};
+      sl_v3_q <= 1'b0;
+      sl_n_q <= {CNT_W{1'b0}};
       sl_done <= 1'b0;
       sl_n <= {CNT_W{1'b0}};
       sl_len <= {LEN_W{1'b0}};
@@ -183,6 +145,25 @@ module els_split (
       sl_addr_next <= {DEV_ADDR_W{1'b0}};
       sl_room_next <= {CS_ROOM_W{1'b0}};
     end else begin
+      sl_v1_q <= sl_start & ~sl_flush;
+      if (sl_start) begin
+        sl_rem_room_q  <= {{(ROOM_W - CNT_W) {1'b0}}, sl_rem};
+        sl_page_room_q <= sl_page_room_d;
+        sl_cont_room_q <= sl_cont_room_d;
+        sl_cs_room_q   <= sl_cs_room_d;
+        sl_word_room_q <= sl_word_room_d;
+        sl_rb_room_q   <= sl_rb_room_d;
+      end
+      sl_v2_q <= sl_v1_q & ~sl_flush;
+      if (sl_v1_q) begin
+        sl_min_a_q <= (sl_rem_room_q < sl_page_room_q) ? sl_rem_room_q : sl_page_room_q;
+        sl_min_b_q <= (sl_cont_room_q < sl_cs_room_q) ? sl_cont_room_q : sl_cs_room_q;
+        sl_min_c_q <= (sl_word_room_q < sl_rb_room_q) ? sl_word_room_q : sl_rb_room_q;
+      end
+      sl_v3_q <= sl_v2_q & ~sl_flush;
+      if (sl_v2_q) begin
+        sl_n_q <= sl_min_d[CNT_W-1:0];
+      end
       sl_done <= sl_v3_q & ~sl_flush;
       if (sl_v3_q) begin
         sl_n <= sl_n_q;
