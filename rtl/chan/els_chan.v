@@ -973,14 +973,6 @@ module els_chan (
   wire ch_idle_slot = sc_idle && !ma_busy && !mt_valid && !pm_op_valid && !tr_busy[0] &&
       !tr_busy[1];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ch_cs_high_q <= 1'b1;
-    end else begin
-      ch_cs_high_q <= ch_cs_high;
-    end
-  end
-
   // REFERENCE REQUESTS IN FLIGHT
   // A request counts from the cycle it is raised to three cycles after its answer, by when
   // the tracker shows the pending offset the answer gives.
@@ -993,9 +985,11 @@ module els_chan (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ch_cs_high_q  <= 1'b1;
       ch_ref_out_q  <= {CS_PER_CH{1'b0}};
       ch_ref_tail_q <= {(2 * CS_PER_CH) {1'b0}};
     end else begin
+      ch_cs_high_q <= ch_cs_high;
       for (k = 0; k < CS_PER_CH; k = k + 1) begin
         if (dt_ref_answer[k] || !pd_en) begin
           ch_ref_out_q[k] <= 1'b0;
