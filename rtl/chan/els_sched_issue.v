@@ -563,18 +563,6 @@ module els_sched_issue (
     if (!rst_n) begin
       sc_busy_q <= 1'b0;
       sc_holdoff_q <= 1'b0;
-    end else begin
-      if (sc_pick) begin
-        sc_busy_q <= 1'b1;
-      end else if (sc_sl_done || sc_flush || (sc_pk_v_q && !sc_fetch)) begin
-        sc_busy_q <= 1'b0;
-      end
-      sc_holdoff_q <= sc_op_fire | sc_flush | sc_op_drop;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       sc_op_v_q <= 1'b0;
       sc_op_offered_q <= 1'b0;
       sc_op_mt_q <= 1'b0;
@@ -603,6 +591,12 @@ module els_sched_issue (
       sc_op_addr_next_q <= {DEV_ADDR_W{1'b0}};
       sc_op_room_next_q <= {ROOM_W{1'b0}};
     end else begin
+      if (sc_pick) begin
+        sc_busy_q <= 1'b1;
+      end else if (sc_sl_done || sc_flush || (sc_pk_v_q && !sc_fetch)) begin
+        sc_busy_q <= 1'b0;
+      end
+      sc_holdoff_q <= sc_op_fire | sc_flush | sc_op_drop;
       if (sc_op_fire || sc_op_drop) begin
         sc_op_v_q <= 1'b0;
         sc_op_offered_q <= 1'b0;
