@@ -366,31 +366,24 @@ module els_seq (
   wire [PAGE_OFF_W-1:0] page_mask = ~({PAGE_OFF_W{1'b1}} << run_page_lg);
   wire end_page_last = &(sq_end_q | ~page_mask);
 
+  // CA ADDRESS PLACEMENT
+  // The 64-bit placement is split over the template read and CS# setup cycles.
+  wire [WADDR_W-1:0] op_waddr = {{(WADDR_W - DEV_ADDR_W + 1) {1'b0}}, sq_addr_q[DEV_ADDR_W-1:1]};
+  wire [TF_LO_W_W-1:0] tt_lo_w = tt_entry[TF_LO_W_LSB+:TF_LO_W_W];
+  wire [TF_HI_W_W-1:0] tt_hi_w = tt_entry[TF_HI_W_LSB+:TF_HI_W_W];
+  wire [CA_PER_W-1:0] tt_ca_per = tt_entry[TF_BEATS_LSB+1+:CA_PER_W];
+  wire [WADDR_W-1:0] tt_lo_mask = ~({WADDR_W{1'b1}} << tt_lo_w);
+  wire [TF_CA_W-1:0] lo_val_wide = {{(TF_CA_W - WADDR_W) {1'b0}}, sq_lo_val_q};
+  wire [TF_CA_W-1:0] lo_mask_wide = {{(TF_CA_W - WADDR_W) {1'b0}}, sq_lo_mask_q};
+  wire [TF_CA_W-1:0] hi_val_wide = {{(TF_CA_W - WADDR_W) {1'b0}}, sq_hi_val_q};
+  wire [TF_CA_W-1:0] hi_mask_wide = {{(TF_CA_W - WADDR_W) {1'b0}}, sq_hi_mask_q};
+  wire [TF_CA_W-1:0] hi_sh = hi_val_wide << sq_hi_pos_q;
+  wire [TF_CA_W-1:0] hi_fm = hi_mask_wide << sq_hi_pos_q;
+  wire [TF_CA_W-1:0] ca_placed = (sq_ca_const_q & ~(sq_lo_fm_q | hi_fm)) | sq_lo_sh_q | hi_sh;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_tail_ok_q <= 1'b0;
-    end else begin
-      sq_tail_ok_q <= sq_end_q[0] && (sq_end_wrap_q || !end_page_last);
-    end
-  end
-
-  // CA ADDRESS PLACEMENT
-  // The 64-bit placement is split over the template read and CS# setup cycles.
-  wire [  WADDR_W-1:0] op_waddr = {{(WADDR_W - DEV_ADDR_W + 1) {1'b0}}, sq_addr_q[DEV_ADDR_W-1:1]};
-  wire [TF_LO_W_W-1:0] tt_lo_w = tt_entry[TF_LO_W_LSB+:TF_LO_W_W];
-  wire [TF_HI_W_W-1:0] tt_hi_w = tt_entry[TF_HI_W_LSB+:TF_HI_W_W];
-  wire [ CA_PER_W-1:0] tt_ca_per = tt_entry[TF_BEATS_LSB+1+:CA_PER_W];
-  wire [  WADDR_W-1:0] tt_lo_mask = ~({WADDR_W{1'b1}} << tt_lo_w);
-  wire [  TF_CA_W-1:0] lo_val_wide = {{(TF_CA_W - WADDR_W) {1'b0}}, sq_lo_val_q};
-  wire [  TF_CA_W-1:0] lo_mask_wide = {{(TF_CA_W - WADDR_W) {1'b0}}, sq_lo_mask_q};
-  wire [  TF_CA_W-1:0] hi_val_wide = {{(TF_CA_W - WADDR_W) {1'b0}}, sq_hi_val_q};
-  wire [  TF_CA_W-1:0] hi_mask_wide = {{(TF_CA_W - WADDR_W) {1'b0}}, sq_hi_mask_q};
-  wire [  TF_CA_W-1:0] hi_sh = hi_val_wide << sq_hi_pos_q;
-  wire [  TF_CA_W-1:0] hi_fm = hi_mask_wide << sq_hi_pos_q;
-  wire [  TF_CA_W-1:0] ca_placed = (sq_ca_const_q & ~(sq_lo_fm_q | hi_fm)) | sq_lo_sh_q | hi_sh;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       sq_ca_const_q <= {TF_CA_W{1'b0}};
       sq_lo_pos_q <= {TF_LO_POS_W{1'b0}};
       sq_hi_pos_q <= {TF_HI_POS_W{1'b0}};
@@ -405,6 +398,7 @@ module els_seq (
       sq_hi_val_q <= {WADDR_W{1'b0}};
       sq_hi_mask_q <= {WADDR_W{1'b0}};
     end else begin
+      sq_tail_ok_q <= sq_end_q[0] && (sq_end_wrap_q || !end_page_last);
       if (sq_state_q == ST_FIELD) begin
         sq_ca_const_q <= tt_entry[TF_CA_LSB+:TF_CA_W];
         sq_lo_pos_q <= tt_entry[TF_LO_POS_LSB+:TF_LO_POS_W];
@@ -582,6 +576,13 @@ module els_seq (
   wire ret_lat_dec = sq_rx_valid_s1 && (sq_ret_ca_q == {CA_PER_W{1'b0}}) &&
       (sq_ret_lat_q != {LAT_CNT_W{1'b0}});
 
+  // PHY OUTPUTS
+  wire [CS_PER_CH-1:0] cs_low_in = sc_op_cs ? 2'b01 : 2'b10;
+  wire [CS_PER_CH-1:0] cs_low_run = sq_cs_q ? 2'b01 : 2'b10;
+  wire [PHY_DQ_W-1:0] ca_beats = {sq_ca_q[TF_CA_W-9:TF_CA_W-16], sq_ca_q[TF_CA_W-1:TF_CA_W-8]};
+  wire [PHY_DQ_W-1:0] reg_beats = {sq_reg_data_q[7:0], sq_reg_data_q[15:8]};
+
+  // RETURN TRACKING, PHY OUTPUTS AND READ PATH EVENTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_rx_valid_s1 <= 1'b0;
@@ -592,6 +593,20 @@ module els_seq (
       sq_collision_q <= 1'b0;
       sq_out_q <= {OUT_W{1'b0}};
       sq_quiet_q <= {RXDLY_W{1'b1}};
+      sq_ck_en_q <= 1'b0;
+      sq_ck_div_q <= 1'b0;
+      sq_cs_n_q <= {CS_PER_CH{1'b1}};
+      sq_dq_out_q <= {PHY_DQ_W{1'b0}};
+      sq_dq_oe_q <= 1'b0;
+      sq_rwds_out_q <= {PHY_RWDS_W{1'b0}};
+      sq_rwds_oe_q <= 1'b0;
+      sq_strobe_q <= {STROBE_W{1'b0}};
+      sq_deskew_q <= DESKEW_RESET;
+      sq_hi_cnt_q <= {CS_HMIN_W{1'b1}};
+      sq_rb_start_q <= 1'b0;
+      sq_rb_end_q <= 1'b0;
+      sq_rb_periods_q <= {PER_W{1'b0}};
+      sq_mt_end_q <= 1'b0;
     end else begin
       sq_rx_valid_s1 <= phy_rx_valid;
       case ({
@@ -634,28 +649,6 @@ module els_seq (
           sq_collision_q <= collision_now;
         end
       end
-    end
-  end
-
-  // PHY OUTPUTS
-  wire [CS_PER_CH-1:0] cs_low_in = sc_op_cs ? 2'b01 : 2'b10;
-  wire [CS_PER_CH-1:0] cs_low_run = sq_cs_q ? 2'b01 : 2'b10;
-  wire [ PHY_DQ_W-1:0] ca_beats = {sq_ca_q[TF_CA_W-9:TF_CA_W-16], sq_ca_q[TF_CA_W-1:TF_CA_W-8]};
-  wire [ PHY_DQ_W-1:0] reg_beats = {sq_reg_data_q[7:0], sq_reg_data_q[15:8]};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_ck_en_q <= 1'b0;
-      sq_ck_div_q <= 1'b0;
-      sq_cs_n_q <= {CS_PER_CH{1'b1}};
-      sq_dq_out_q <= {PHY_DQ_W{1'b0}};
-      sq_dq_oe_q <= 1'b0;
-      sq_rwds_out_q <= {PHY_RWDS_W{1'b0}};
-      sq_rwds_oe_q <= 1'b0;
-      sq_strobe_q <= {STROBE_W{1'b0}};
-      sq_deskew_q <= DESKEW_RESET;
-      sq_hi_cnt_q <= {CS_HMIN_W{1'b1}};
-    end else begin
       sq_ck_en_q <= emit;
 
       // codes move only here, with both CS# high and every word back
@@ -700,17 +693,6 @@ module els_seq (
           sq_rwds_oe_q <= 1'b0;
         end
       end
-    end
-  end
-
-  // READ PATH EVENTS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_rb_start_q <= 1'b0;
-      sq_rb_end_q <= 1'b0;
-      sq_rb_periods_q <= {PER_W{1'b0}};
-      sq_mt_end_q <= 1'b0;
-    end else begin
       sq_rb_start_q <= (sq_state_q == ST_CS);
       sq_rb_end_q   <= finish;
       if (finish) begin
