@@ -186,15 +186,6 @@ module els_rdp (
       rp_rx_valid_s1 <= 1'b0;
       rp_rx_rwds_s1 <= {PHY_RWDS_W{1'b0}};
       rp_rx_dq_s1 <= {PHY_DQ_W{1'b0}};
-    end else begin
-      rp_rx_valid_s1 <= phy_rx_valid;
-      rp_rx_rwds_s1 <= phy_rwds_in;
-      rp_rx_dq_s1 <= phy_dq_in;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       rp_burst_q <= 1'b0;
       rp_read_q <= 1'b0;
       rp_win_wait_q <= {SKIP_W{1'b0}};
@@ -211,6 +202,9 @@ module els_rdp (
       rp_done_q <= 1'b0;
       rp_flush_q <= 1'b0;
     end else begin
+      rp_rx_valid_s1 <= phy_rx_valid;
+      rp_rx_rwds_s1 <= phy_rwds_in;
+      rp_rx_dq_s1 <= phy_dq_in;
       rp_timeout_q <= tmo_hit;
       if (sq_rb_start) begin
         rp_burst_q <= 1'b1;
@@ -462,32 +456,12 @@ module els_rdp (
   wire dest_xip = (rp_dest_q == DEST_XIP);
   wire dest_cmp = (rp_dest_q == DEST_CMP);
 
-  // TIMEOUT CARRY
+  // TIMEOUT CARRY AND OUTPUT STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rp_settled_q  <= 1'b0;
       rp_carry_q    <= 1'b0;
       rp_tmo_save_q <= {TIMEOUT_W{1'b0}};
-    end else begin
-      if (sq_rb_start) begin
-        rp_settled_q <= 1'b0;
-        if (sq_rb_read && !sq_rb_first) begin
-          rp_carry_q <= 1'b0;
-        end
-      end else if (settle) begin
-        rp_settled_q <= 1'b1;
-        // pattern reads are never resumed, so they leave no count behind
-        if (!rp_settled_q) begin
-          rp_carry_q <= !rp_timed_out_q && !dest_cmp;
-          rp_tmo_save_q <= rp_tmo_cnt_q;
-        end
-      end
-    end
-  end
-
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       rp_state_q <= OS_IDLE;
       rp_dest_q <= DEST_RBUF;
       rp_line_q <= {XIP_LINE_W{1'b0}};
@@ -507,6 +481,19 @@ module els_rdp (
       rp_fail_q <= {DQ_BITS{1'b0}};
       rp_pass_q <= {(DQ_BITS * PASS_CNT_W) {1'b0}};
     end else begin
+      if (sq_rb_start) begin
+        rp_settled_q <= 1'b0;
+        if (sq_rb_read && !sq_rb_first) begin
+          rp_carry_q <= 1'b0;
+        end
+      end else if (settle) begin
+        rp_settled_q <= 1'b1;
+        // pattern reads are never resumed, so they leave no count behind
+        if (!rp_settled_q) begin
+          rp_carry_q <= !rp_timed_out_q && !dest_cmp;
+          rp_tmo_save_q <= rp_tmo_cnt_q;
+        end
+      end
       // settle a cut or timed-out piece, or place bytes
       if (settle_tmo) begin
         rp_state_q <= OS_FILL;
