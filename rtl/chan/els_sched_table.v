@@ -77,7 +77,7 @@ module els_sched_table (
   input wire [WRAP_LG_W-1:0] enq_wrap_lg;
   output wire [QUEUE_CNT_W-1:0] sc_free;
   output wire sc_empty;
-  output reg sc_run_q;
+  output reg sc_run_q;  // low in reset, so neither port takes a request
 
   // READY ENTRIES
   output reg [QUEUE_DEPTH-1:0] sc_rd_rdy_q;
@@ -205,16 +205,6 @@ module els_sched_table (
     end
   endfunction
 
-  // OUT OF RESET
-  // Neither port takes a request while reset is asserted.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sc_run_q <= 1'b0;
-    end else begin
-      sc_run_q <= 1'b1;
-    end
-  end
-
   // ENQUEUE STAGE 1, SLOT
   wire sc_enq_fire = enq_valid & enq_ready;
   wire [QUEUE_IDX_W-1:0] sc_free_idx = first_one(~sc_alloc_q);
@@ -225,6 +215,7 @@ module els_sched_table (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sc_run_q <= 1'b0;
       sc_e1_v_q <= 1'b0;
       sc_e1_idx_q <= {QUEUE_IDX_W{1'b0}};
       sc_e1_write_q <= 1'b0;
@@ -235,6 +226,7 @@ module els_sched_table (
       sc_e1_len_q <= {LEN_W{1'b0}};
       sc_e1_wlg_q <= {WRAP_LG_W{1'b0}};
     end else begin
+      sc_run_q  <= 1'b1;
       sc_e1_v_q <= sc_enq_fire;
       if (sc_enq_fire) begin
         sc_e1_idx_q <= sc_free_idx;
