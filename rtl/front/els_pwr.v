@@ -257,6 +257,9 @@ module els_pwr (
     endcase
   end
 
+  // PHASE REGISTERS AND XIP FLUSH FOR DEEP POWER-DOWN
+  // The device loses its contents, so the XIP lines go stale before the first entry op is
+  // offered. The port is idle by then and every line is freed at once.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pm_phase_q <= PH_RUN;
@@ -264,6 +267,7 @@ module els_pwr (
       pwr_ack <= 1'b0;
       pm_close <= 1'b0;
       pm_hold <= {NUM_CH{1'b0}};
+      pm_xip_flush <= 1'b0;
     end else begin
       pm_phase_q <= pm_phase_d;
       pm_idle_seen_q <= (pm_phase_q == PH_DRAIN) && pm_all_idle;
@@ -271,16 +275,6 @@ module els_pwr (
       pm_close <= (pm_phase_d != PH_RUN);
       pm_hold <= {NUM_CH{(pm_phase_d == PH_ENTER) || (pm_phase_d == PH_SLEEP) ||
           (pm_phase_d == PH_EXIT)}};
-    end
-  end
-
-  // XIP FLUSH FOR DEEP POWER-DOWN
-  // The device loses its contents, so the XIP lines go stale before the first entry op is
-  // offered. The port is idle by then and every line is freed at once.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pm_xip_flush <= 1'b0;
-    end else begin
       pm_xip_flush <= |(pm_go_sleep & ~rg_pwr_mode);
     end
   end
