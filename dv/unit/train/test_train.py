@@ -669,13 +669,12 @@ async def wake_verify_shifts_early(dut):
 
 
 def measured_window(env, reads, strobe, deskew, early, late):
-    """Step 5 by the model over the reads of a window measurement at ``strobe`` and ``deskew``. The
-    specification places no zones for loaded codes, so they are taken from the reads and logged against
-    the edge estimates ``early`` and ``late`` the tracker held."""
+    """Step 5 by the model over the reads of a window measurement at ``strobe`` and ``deskew``, its zones
+    placed from the edge estimates ``early`` and ``late`` the tracker held."""
     assert len(reads) == WINDOW_READS and all(b["data_periods"] == PROBE_PERIODS for b in reads), \
         f"measurement reads of {[b['data_periods'] for b in reads]} data periods, expected {WINDOW_READS} " \
         f"of {PROBE_PERIODS}"
-    starts = reads[0]["codes"][0], reads[WINDOW_READS // 2]["codes"][0]
+    starts = early - 4, late - 3
     window = expected_window(env.word_log, reads, strobe, deskew, None, zone_starts=starts)
     seen = [tuple(b["codes"]) for b in reads]
     assert window.complete and seen == window.codes, f"measurement read codes {seen}, expected {window.codes}"
@@ -1166,6 +1165,40 @@ async def busy_while_queued(dut):
     assert all(busy & 2 for busy in env.busy[mark:-1]), "CS 1 not busy during its switch"
     await env.wait_cycles(4)
     assert int(dut.tr_busy.value) == 0
+    env.check_phy()
+
+
+@cocotb.test()
+async def measurement_queue(dut):
+    """Codes written after a reset, while W is 0, queue no measurement, so the CS never reads busy and no pattern
+    read goes out. Once a training has taken W, VALID codes written to that CS while the other CS trains queue a
+    measurement, which waits behind the training like a queued training and reads busy all along, and then runs."""
+    env = TrainEnv(dut, 71, tap_ps=40.0)
+    await env.start()
+    mark = len(env.busy)
+    await env.load_codes(0, 97, [16] * 8)
+    await env.wait_cycles(200)
+    assert not any(busy & 1 for busy in env.busy[mark:]), "codes written with W = 0 made CS 0 busy"
+    assert not env.ends and not [b for b in env.phy.bursts if b["cmd"] == pm.CMD_PAT_RD], \
+        "codes written with W = 0 were measured"
+
+    end, _, _ = await env.train(0)
+    assert end.ok and end.cs == 0, f"training of CS 0 failed, reason {end.reason}"
+    codes = env.live(0)
+    train = cocotb.start_soon(env.train(1))
+    await env.wait_cycles(200)
+    since = env.phy.cycle
+    await env.load_codes(0, codes["strobe"], codes["deskew"])
+    mark = len(env.busy)
+    end, _, _ = await train
+    assert end.ok and end.cs == 1, f"training of CS 1 failed, reason {end.reason}"
+    assert all(busy & 1 for busy in env.busy[mark:]), "CS 0 not busy while its measurement waited"
+    for _ in range(20000):
+        if not int(dut.tr_busy.value) & 1:
+            break
+        await FallingEdge(dut.clk)
+    assert not int(dut.tr_busy.value) & 1, "CS 0 still busy 20,000 cycles after the training of CS 1"
+    assert [b for b in env.pattern_bursts(since) if b["cs"] == 0], "the queued measurement did not run"
     env.check_phy()
 
 
