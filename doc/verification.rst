@@ -1619,8 +1619,6 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * A failed measurement after a firmware write clears a ``TRAIN.START`` of
   the same CS written while it ran, because the register block clears the
   pending bit on a failure that is not a verify.
-* The RTL has 20,532 lines under ``rtl/`` without the checkers (17,696 of
-  code), against 20,448 (17,629) before the fourth design.
 * When S sits at code 0 or 255, the apply of the whole estimate moves REF
   by every whole tap of the pending offset although S cannot take them, so
   the centre estimate loses those taps. The specification states this rule,
