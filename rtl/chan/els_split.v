@@ -145,6 +145,7 @@ module els_split (
       sl_addr_next <= {DEV_ADDR_W{1'b0}};
       sl_room_next <= {CS_ROOM_W{1'b0}};
     end else begin
+      // Stage 1, rooms
       sl_v1_q <= sl_start & ~sl_flush;
       if (sl_start) begin
         sl_rem_room_q  <= {{(ROOM_W - CNT_W) {1'b0}}, sl_rem};
@@ -154,16 +155,22 @@ module els_split (
         sl_word_room_q <= sl_word_room_d;
         sl_rb_room_q   <= sl_rb_room_d;
       end
+
+      // Stage 2, pairwise minimum
       sl_v2_q <= sl_v1_q & ~sl_flush;
       if (sl_v1_q) begin
         sl_min_a_q <= (sl_rem_room_q < sl_page_room_q) ? sl_rem_room_q : sl_page_room_q;
         sl_min_b_q <= (sl_cont_room_q < sl_cs_room_q) ? sl_cont_room_q : sl_cs_room_q;
         sl_min_c_q <= (sl_word_room_q < sl_rb_room_q) ? sl_word_room_q : sl_rb_room_q;
       end
+
+      // Stage 3, piece length
       sl_v3_q <= sl_v2_q & ~sl_flush;
       if (sl_v2_q) begin
         sl_n_q <= sl_min_d[CNT_W-1:0];
       end
+
+      // Stage 4, next position and words
       sl_done <= sl_v3_q & ~sl_flush;
       if (sl_v3_q) begin
         sl_n <= sl_n_q;
