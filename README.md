@@ -95,8 +95,8 @@ keeps probes under 1.84% of channel time.
 | One-line RTL mutants | 83 rows: 68 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds | no survivor, at most two waived | `make mutants` |
 | Proofs | 23 of 23 tasks pass: the splitter unbounded on its own and to depth 24 inside the scheduler; scheduler counts and dependency rows unbounded, its ordering and nothing lost or duplicated to depth 24, chaining order to depth 28; buffers, maintenance arbiter, probe allowance (never below zero), power handshake and decoder unbounded, power-manager progress to depth 60; XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
 | Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | seeds 1 to 52 pass on the RTL of this release; eight of them run in CI | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
-| Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 20 pass, latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8; seeds 1 to 3 run in CI | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
-| Protocol models | all three pass (the maintenance slot in 1,546,216 states), each planted fault found | pass | `make model` |
+| Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 3 pass in CI on this release; seeds 4 to 20 passed on the previous release's RTL (latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8) and were not run again on this one | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
+| Protocol models | all three pass (the maintenance slot in 1,546,216 states), each planted fault found, on the RTL and documents of this release | pass | `make model` |
 | CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | 1,437 s (24.0 minutes) in a clean clone with an empty HOME, with a mutant run of 2 to 3 jobs and, for its last 12 minutes, a layout run on 3 cores beside it; every step passed except coverage, on four cover points (see the coverage row) | half an hour | `.ci/run` |
 
 The failing cases and missed targets are listed, with their reasons, in the known-issues list of
@@ -111,8 +111,8 @@ setup and 20 ps of hold uncertainty.
 
 | Step | Result | Measured by |
 |---|---|---|
-| Synthesis of `els_psramc`, slow corner, 3.0 ns | 172,375 cells, 39,808 registers, 4 macros, 27,792 um2; worst setup slack +153.0 ps (the tracker's loop offset), no negative slack | `make synth` |
-| Layout of the whole block | die 237.9 x 237.9 um, 198,525 cells (29,192 um2) and 4 macros (1,124 um2), 54.5% utilization; every net routed, no DRC violation; setup +402.4 ps at WC (`phy1_rx_valid` to the sequencer), +702.0 ps at BC; hold +36.4 ps at WC (predictor pipeline), +7.2 ps at BC (read path to the buffer macro); 123 s of flow time on 6 cores | `make pnr` |
+| Synthesis of `els_psramc`, slow corner, 3.0 ns | 175,231 cells, 40,044 registers, 4 macros, 28,024 um2; worst setup slack +117.7 ps (a tracker load into the loop offset), no negative slack | `make synth` |
+| Layout of the whole block | die 238.8 x 238.8 um, 202,174 cells (29,462 um2) and 4 macros (1,124 um2), 54.6% utilization; every net routed, no DRC violation; setup +291.9 ps at WC (`phy1_rx_valid` to the sequencer), +639.2 ps at BC (`apb_pwrite` to `apb_pslverr`); hold +40.5 ps at WC and +6.4 ps at BC (both in the predictor pipeline); 708 s of flow time on 4 cores | `make pnr` |
 | Routed netlist against the RTL, whole block | equivalent, macros compared at their pins | `make pnr` (its last step) |
 | Routed netlist from unknown values | leaves reset with every control output known; passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
 
