@@ -1,4 +1,3 @@
-# Elsinore-PSRAMC build entry points. Tool invocations live in tools/flow.mk.
 .DEFAULT_GOAL := all
 ROOT := $(abspath .)
 BUILD ?= $(ROOT)/build
