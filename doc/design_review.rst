@@ -123,7 +123,7 @@ in the known-issues list of the verification plan.
      - medium
      - one loop per edge, strobe at the midpoint, pending offsets applied at
        every burst boundary
-     - ``trk_unit.edge_loops``, ``trk_unit.steady_drift``,
+     - ``trk_unit.loop_readings``, ``trk_unit.follows_drift``,
        ``drift_fixed.drift_fixed_latency``
    * - DR-12
      - With a 35 ps nominal tap, 256 taps do not hold two beat boundaries at
@@ -283,7 +283,7 @@ in the known-issues list of the verification plan.
      - Probes that wait for idle slots move each edge less than one tap per 5,000 cycles, so the strobe falls behind the drift
      - high
      - probe due times on a fixed grid, a starvation default of 256 cycles, and edge loops that carry a rate so a steady drift is followed faster than one tap per result
-     - ``trk_unit.probe_grid``, ``trk_unit.steady_drift``, ``drift_fixed.drift_fixed_latency``, ``drift_variable.drift_variable_latency``
+     - ``trk_unit.probe_grid``, ``trk_unit.follows_drift``, ``drift_fixed.drift_fixed_latency``, ``drift_variable.drift_variable_latency``
    * - DR-39
      - The two devices of a channel wake one after the other, so the second wake time falls inside the first device's re-lock budget
      - high
@@ -303,7 +303,7 @@ in the known-issues list of the verification plan.
      - The edge estimates come from the common window measured before deskew, so the tracked eye starts narrower than MIN_EYE and retrains without end
      - medium
      - the edges start at the strobe plus and minus half the narrowest per-DQ window
-     - ``train_unit.edges_from_narrowest_dq``
+     - ``train_unit.edges_from_window``
    * - DR-43
      - A CS# maximum just above the commit's floor cuts every 16-byte training read
      - medium
@@ -313,7 +313,7 @@ in the known-issues list of the verification plan.
      - A probe result that moves an edge and takes a pending predicted step moves the strobe two taps
      - medium
      - one move per update: either the midpoint follow or the pending step
-     - ``trk_unit.result_moves_once``, assertion ``a_tap_per_update``
+     - ``trk_unit.moves_follow_rounding``, assertions ``a_one_action`` and ``a_strobe_one_tap``
    * - DR-45
      - A sensor step in the middle of training stores codes under the wrong alignment code
      - medium
@@ -553,12 +553,12 @@ in the known-issues list of the verification plan.
      - A reading's error is about 0.3 tap, and a side's reference is its first reading, so that error stays in the side for the whole run
      - medium
      - references come from training's flat reads (four ladder readings averaged), from the stored set, or from the first four readings of the side averaged
-     - ``trk_unit.firmware_reference``, ``trk_acq_unit.references_averaged``, ``train_unit``
+     - ``trk_unit.measured_references_taken``, ``trk_unit.no_probes_without_references``, ``train_unit``
    * - TR-10
      - The reset period of 3,000 cycles gave 1.0% to 1.5% of channel time counting CS# low only, and nothing bounds acquisitions and starved probes together
      - medium
      - a per-channel allowance gains SHARE/4096 cycle per cycle and every probe pays its full channel time against a bound it cannot pass (a probe CS# limit of its own). The drift bench counts the same time
-     - ``chan_unit.probe_charge``, ``chan_unit.no_probe_while_short``, ``chan_unit.level_and_cap``, assertions of ``els_mnt_allow_chk``, every drift run
+     - ``chan_allow_unit.probe_charge``, ``chan_allow_unit.no_probe_while_short``, ``chan_allow_unit.level_and_cap``, assertions of ``els_mnt_allow_chk``, every drift run
    * - TR-11
      - A burst just after an unseen drift step: whole code 0.5, step 1 and four other parts at a quarter tap each give 2.5 taps
      - high
