@@ -122,7 +122,8 @@ in the known-issues list of the verification plan.
        strobe sit 3 taps off, or fails both probes together
      - medium
      - one loop per edge, strobe at the midpoint, pending offsets applied at
-       every burst boundary
+       every burst boundary. Since TR-1 and TR-7 a ladder probe reads each
+       edge and the strobe follows one centre estimate
      - ``trk_unit.loop_readings``, ``trk_unit.follows_drift``,
        ``drift_fixed.drift_fixed_latency``
    * - DR-12
@@ -138,7 +139,8 @@ in the known-issues list of the verification plan.
        takes 3,920 of the 4,000 cycles
      - medium
      - binary search, at most 9 reads per device, and both wake timers of a
-       channel run together (DR-39)
+       channel run together (DR-39). Since TR-5 the verify reads ladder
+       probes, still within 9 reads per device
      - ``pwr_relock`` at 28, 40 and 52 ps, ``pwr_unit.parallel_wake_relock``
    * - DR-14
      - After a reset during deep power-down the first access drives CS#
@@ -172,7 +174,9 @@ in the known-issues list of the verification plan.
      - medium
      - codes change only while both CS# are high and every emitted word has
        returned. A probe holds its codes until its word is back, and the
-       default probe period is 2,400 cycles to stay under 2% (DR-33)
+       default probe period is 2,400 cycles to stay under 2% (DR-33). The
+       reset period is now 3,000 cycles, and the probe allowance bounds the
+       share (TR-10)
      - the code-change check of the PHY model in every top-level test, and
        its probe-return check in the drift tests
    * - DR-18
@@ -257,8 +261,11 @@ in the known-issues list of the verification plan.
    * - DR-33
      - A probe period of 2,200 cycles puts probes at exactly 2.0% of channel time
      - low
-     - default probe period 2,400 cycles (1.8%)
-     - ``drift_fixed.drift_fixed_latency`` measures 1.25% and 1.22%
+     - default probe period 2,400 cycles (1.8%), since replaced by a period
+       of 3,000 cycles and the probe allowance (TR-10)
+     - ``drift_fixed.drift_fixed_latency`` and
+       ``drift_variable.drift_variable_latency``, which fail when probes take
+       more than 2% of channel time
    * - DR-34
      - Training step 4 sets the strobe 16 taps past the common centre, but step 3 already swept at deskew 16, so every DQ is sampled 12 to 16 taps late and training reports success
      - high
@@ -282,7 +289,7 @@ in the known-issues list of the verification plan.
    * - DR-38
      - Probes that wait for idle slots move each edge less than one tap per 5,000 cycles, so the strobe falls behind the drift
      - high
-     - probe due times on a fixed grid, a starvation default of 256 cycles, and edge loops that carry a rate so a steady drift is followed faster than one tap per result
+     - probe due times on a fixed grid, a starvation default of 256 cycles, and edge loops that carry a rate so a steady drift is followed faster than one tap per result. Since TR-1 one rate V per CS carries the estimate
      - ``trk_unit.probe_grid``, ``trk_unit.follows_drift``, ``drift_fixed.drift_fixed_latency``, ``drift_variable.drift_variable_latency``
    * - DR-39
      - The two devices of a channel wake one after the other, so the second wake time falls inside the first device's re-lock budget
@@ -292,7 +299,7 @@ in the known-issues list of the verification plan.
    * - DR-40
      - The verify corrects one edge only and searches 8 taps, so a drift of 10 taps during a long wake time always retrains
      - medium
-     - a binary search over 32 taps that shifts both edges and the strobe, counted into the drift term
+     - a binary search over 32 taps that shifts both edges and the strobe, counted into the drift term. Since TR-5 and TR-15 ladder probes measure both edges, and each move goes into F
      - ``train_unit.wake_verify_shifts_late``, ``train_unit.wake_verify_shifts_early``
    * - DR-41
      - A short pattern read with no RWDS toggle never completes
@@ -302,7 +309,7 @@ in the known-issues list of the verification plan.
    * - DR-42
      - The edge estimates come from the common window measured before deskew, so the tracked eye starts narrower than MIN_EYE and retrains without end
      - medium
-     - the edges start at the strobe plus and minus half the narrowest per-DQ window
+     - the edges start at the strobe plus and minus half the narrowest per-DQ window. Since TR-6 the window step of training measures W and both references
      - ``train_unit.edges_from_window``
    * - DR-43
      - A CS# maximum just above the commit's floor cuts every 16-byte training read
@@ -312,7 +319,7 @@ in the known-issues list of the verification plan.
    * - DR-44
      - A probe result that moves an edge and takes a pending predicted step moves the strobe two taps
      - medium
-     - one move per update: either the midpoint follow or the pending step
+     - one move per update: either the midpoint follow or the pending step. Since TR-7 the strobe follows the rounding of the centre estimate, one tap per update
      - ``trk_unit.moves_follow_rounding``, assertions ``a_one_action`` and ``a_strobe_one_tap``
    * - DR-45
      - A sensor step in the middle of training stores codes under the wrong alignment code
@@ -352,7 +359,7 @@ in the known-issues list of the verification plan.
    * - DR-52
      - A full training needs up to 251 pattern reads, not the 220 of the budget
      - low
-     - budget of 260 reads, and the neighbouring beat searched only where it can be. The repeated reads of TR-2 raise it to 289
+     - budget of 260 reads, and the neighbouring beat searched only where it can be. The repeated reads of TR-2 raise it to 289. The bound is now 291 reads, 259 of 16 bytes and 32 of 8 bytes (specification, Read budget)
      - ``train_time`` counts the reads
    * - DR-53
      - Confirm-sweep deskew codes below 0 wrap to 30 or 31 and shift the midpoint
@@ -522,7 +529,7 @@ in the known-issues list of the verification plan.
    * - TR-3
      - Residual skews in whole taps, DQ0 at +1 and DQ1 to DQ7 at -1, centre 0. A thermometer over rotating rungs averages the DQs and settles at -0.75, and whole-tap steps and loop noise take the strobe past 2 taps
      - high
-     - the rung pattern is fixed and the tracker follows the movement since its codes were set, against a reference taken by the first reading of each side, so the residuals cancel
+     - the rung pattern is fixed and the tracker follows the movement since its codes were set, against a reference taken by the first reading of each side, so the residuals cancel. Since TR-6 and TR-21 the references are measured by training or by the window measurement
      - ``drift_residuals.drift_residual_skews``, ``trk_unit.residual_bias``
    * - TR-4
      - At clk/4, fixed latency 6 and two devices, a probe holds CS# low 64 cycles, so 2% allows a probe of each device about every 6,700 cycles. A one-period probe places the edge to about 1.5 taps and the rate takes some 40,000 cycles to learn
@@ -552,7 +559,7 @@ in the known-issues list of the verification plan.
    * - TR-9
      - A reading's error is about 0.3 tap, and a side's reference is its first reading, so that error stays in the side for the whole run
      - medium
-     - references come from training's flat reads (four ladder readings averaged), from the stored set, or from the first four readings of the side averaged
+     - references come from training's flat reads (four ladder readings averaged), from the stored set, or from the first four readings of the side averaged. TR-21 removed the averaging of readings
      - ``trk_unit.measured_references_taken``, ``trk_unit.no_probes_without_references``, ``train_unit``
    * - TR-10
      - The reset period of 3,000 cycles gave 1.0% to 1.5% of channel time counting CS# low only, and nothing bounds acquisitions and starved probes together
