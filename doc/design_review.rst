@@ -9,9 +9,7 @@ written added DR-19 to DR-33, and a review of the plan for training, stored
 sets, tracking, prediction and power management added DR-34 to DR-53. A
 review of the tracker, maintenance arbiter, power manager, stored sets and
 predictor RTL before tape-out added DR-54 to DR-68. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
-after a dot, the test case. "Not yet run" means no test exercises the case in
-this landing, usually because the unit is not built. Those entries also stand
-in the known-issues list of the verification plan.
+after a dot, the test case, and runs by their make target.
 
 .. list-table::
    :header-rows: 1
@@ -400,7 +398,7 @@ in the known-issues list of the verification plan.
      - none. The adds are 6 and 13 bits wide, about 1.8 ns on the slow corner.
        If synthesis shows less slack, the two limited rates can be formed from
        the rate register ahead of the edge cycle
-     - synthesis slack report
+     - ``make synth``, which leaves no negative slack in the whole block
    * - DR-58
      - ``PRED_CTRL.EN`` rises in the last cycles of a wake time. The apply
        pulse finds the tracker's reference request out, the tracker defers the
@@ -418,7 +416,7 @@ in the known-issues list of the verification plan.
        cycle, so paths run from the tracker through the arbiter into the
        scheduler and back (``els_mnt_arb.v``, withdraw and ready terms)
      - timing risk
-     - changed, slack not yet measured. The slot fields are registered at the
+     - changed. The slot fields are registered at the
        offer, and a block of the CS ends an offer one cycle later, so
        ``pm_block`` reaches neither the scheduler nor a ready. The offer still
        follows its owner's request in the same cycle, because the tracker
@@ -426,7 +424,7 @@ in the known-issues list of the verification plan.
        not see. ``ma_valid`` and the readies are the offer state and the
        owner's request, and a probe now waits at most one cycle longer
      - ``formal/mnt_arb`` prove and cover, ``chan_unit``, ``top_mnt``,
-       synthesis slack report (not yet run)
+       ``make synth``, which leaves no negative slack in the whole block
    * - DR-60
      - Each channel reads a whole stored set through an 8-to-1 mux of flops
        addressed by its own index, a combinational path from the channel back
@@ -444,12 +442,12 @@ in the known-issues list of the verification plan.
      - timing risk
      - fixed. LG is held in 64 x 4 flops written with the table, and ``d`` is
        masked in stage 3 from the index register. Stage 4 holds the C2 read
-       and the multiply, and the latency stays at 9. In synthesis of
-       ``els_pred`` the worst path into the first product starts at ``d`` with
+       and the multiply, and the latency stays at 9. In
+       ``make synth-unit-els_pred`` the worst path into the first product starts at ``d`` with
        +590 ps, where it started at the LG read with +574 ps, and the new
        stage 3 path keeps more than +1,703 ps
      - ``pred_rtl_unit`` (all 1,024 codes bit-exact), ``pred_unit``,
-       synthesis of ``els_pred``
+       ``make synth-unit-els_pred``
    * - DR-62
      - The C1 and C0 sums are three-operand adds followed by two signed
        compares for the saturation in the same stage (``els_pred_eval.v``, u
@@ -457,19 +455,19 @@ in the known-issues list of the verification plan.
      - timing risk
      - fixed. Both sums are 19 bits wide and cannot wrap, so the saturation
        takes the overflow from the sum's bits above the result width, which
-       gives the compares' result for every sum. Synthesis builds both adds
+       gives the compares' result for every sum. ``make synth-unit-els_pred`` builds both adds
        as ripple adders and leaves +1,436 ps on ``u`` and +1,129 ps on ``y``
        (+1,377 ps and +1,427 ps with the compares)
-     - ``pred_rtl_unit``, ``pred_unit``, synthesis of ``els_pred``
+     - ``pred_rtl_unit``, ``pred_unit``, ``make synth-unit-els_pred``
    * - DR-63
      - The RAIL read from cell 1 forms the address of cell 2 in the same cycle,
        a RAM-to-RAM path (``els_pred_sie.v``, cell 2 address)
      - timing risk
      - checked, no change. Both cells are flops, also with the RAM macro
-       selected, which only takes 128 x 64 arrays. Synthesis of ``els_pred``
+       selected, which only takes 128 x 64 arrays. ``make synth-unit-els_pred``
        leaves +1,693 ps on the cell 2 read after the changes of DR-61 and
        DR-62 and more than +1,712 ps before them, so the stage split is kept
-     - synthesis of ``els_pred``
+     - ``make synth-unit-els_pred``
    * - DR-64
      - The per-channel op arbiter state of the power manager is declared as an
        array of registers rather than a vector (``els_pwr.v``, op port)
