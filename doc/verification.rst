@@ -794,11 +794,14 @@ Invariants
      - ``els_trk_chk`` (``a_probe_slot``, ``a_probe_tracking``,
        ``a_one_probe``, ``a_starved_offered``, ``a_stale_at_take``,
        ``a_err_pulse``)
-   * - Live strobe moves at most one tap per update, edge loops and drift
-       term follow their rules, probe grid kept
+   * - Live strobe moves at most one tap per update and follows the rounding
+       of the centre estimate, the rate stays within its limit, the drift
+       term moves only with a tap between S and F, a set load or an apply,
+       probe grid kept
      - ``els_trk_cs_chk`` (``a_one_action``, ``a_strobe_one_tap``,
-       ``a_result_single_move``, ``a_early_loop``, ``a_late_loop``,
-       ``a_rate_limit``, ``a_load_drift``, ``a_grid_free_running``)
+       ``a_up_rounds``, ``a_down_rounds``, ``a_move_keeps_estimate``,
+       ``a_rate_limit``, ``a_drift_moves``, ``a_drift_moves_down``,
+       ``a_drift_sources``, ``a_grid_free_running``)
    * - Due probes only with both references. During a block, V carries at
        most SLEEP_CAP taps plus one cycle's V into F. A persistent error
        against the sign of V clears it and one with its sign keeps it, and
