@@ -1183,12 +1183,13 @@ tracker probe, ``MNT`` ops, and a commit with its drain, apply and ratio
 switch, built from the conditions of the RTL. It checks that no op reaches a
 sleeping or blocked CS, that no state gets a message it does not expect, that
 nothing deadlocks, and that every commit and every sleep cycle can finish. It
-explores about 942,000 states in about 45 s, with at most three firmware or
-SoC requests between two quiet points. What it leaves out is listed in the
-model notes, section "Maintenance-slot protocol model". Two planted faults are
-deliberate test faults: a draining commit that keeps its hold through a sleep
-request (the hang the RTL avoids), found as a deadlock, and an arbiter that
-ignores the power manager's block.
+explores 1,546,216 states in about 43 s with two threads, with at most three
+firmware or SoC requests between two quiet points. What it leaves out is
+listed in the model notes, section "Maintenance-slot protocol model". Three
+planted faults are deliberate test faults: a draining commit that keeps its
+hold through a sleep request (the hang the RTL avoids), found as a deadlock,
+an arbiter that ignores the power manager's block, and an arbiter that keeps
+a waiting probe when ``pm_close`` rises.
 
 Counterexamples as test cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
