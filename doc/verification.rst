@@ -81,6 +81,9 @@ Unit tests
      - region lookups with overlapping and disabled regions, enqueue
        arbitration and fairness against a cycle model, holds and closes,
        prefetch drops, invalidation exactly in the chunk's enqueue cycle
+   * - ``addr_dec_reset``
+     - reset with requests pending on every source, then all three sources
+       presented in the first cycle after it
    * - ``bufs_unit``
      - both buffers under random push, pop, reservation and release with
        gated clocks, reset under traffic, an access in the first cycle
@@ -168,6 +171,9 @@ Unit tests
      - taps per CK against adversarial eyes: a stray pass below the window,
        a next-beat edge missed by every DQ, and a pattern-read timeout that
        never reaches traffic
+   * - ``train_slot_unit``
+     - a power manager op granted while a probe is eligible, with the probe's
+       allowance filled while an ``MNT`` op holds the slot
    * - ``trk_unit``
      - the tracker against a model of its rules: the full-precision pending
        offset and the strobe's moves, loads with fraction, width and the
@@ -184,6 +190,9 @@ Unit tests
        each block, a cap of 0, a block shorter than its cap), the probe
        period, grid, starvation at ACQ_STARVE while acquiring and at STARVE
        otherwise, withdrawal, predicted offsets, the drift term
+   * - ``trk_probe_unit``
+     - the probe ladder and reading against their rules, with every rung
+       left out in turn
    * - ``trk_acq_unit``
      - the per-CS tracker alone against a model of the acquisition: the
        window learning a rate, a window opened at the start, persistent
@@ -400,9 +409,6 @@ Top-level tests
        TR-14), and residual skews of +1 and -1 tap that must not bias the
        strobe, from stored sets without references measured at the switch
        before the first burst, and from training (TR-3, TR-9)
-   * - ``trk_probe_unit``
-     - the probe ladder and reading against their rules, with every rung
-       left out in turn
    * - ``drift_sensor``
      - drift that follows a temperature ramp, tracked by the predictor with
        a longer probe period
