@@ -487,7 +487,7 @@ in that mode (1, 3, 12, 13, 18 to 37, 50 and 51). Seeds 2, 4 to 6, 8, 10 and
 40 to 42 passed without it, and seeds 11 and 15 to 17 with sleep requests
 kept out of commits only.
 
-Those seeds ran before the two fixes. On the RTL of this landing, after the
+Those seeds ran before the two fixes. On the RTL of this release, after the
 tracker redesign and before only the last timing change of the tracker's
 loop offset (which keeps its function), seeds 1 to 52 all pass, in 47 to
 82 s each. One failure of seed 70 on an earlier tree was a testbench fault
@@ -600,7 +600,7 @@ channel, ``train_unit.probe_waiting_held_by_training``) replaces the point of
 a waiting probe offer taken back as training starts. A probe offer is now
 shown only with the sequencer idle, so the scheduler can refuse it only in
 the cycle it hands a traffic op to that idle sequencer, and training would
-have to start in exactly that cycle, which no test of this landing times. The window checker's ``c_range`` (a window step that ends in
+have to start in exactly that cycle, which no test times. The window checker's ``c_range`` (a window step that ends in
 DESKEW_RANGE) is reached by ``train_unit.window_edge_outside_zone``. The
 allowance checker's ``c_probe_high_min`` counts a probe's channel
 time ended by the CS# high minimum one cycle after its last word was already
@@ -1258,7 +1258,7 @@ A draw can be aimed at one part of a file. ``--lines FIRST-LAST`` keeps only
 the lines in that range, and ``--match REGEX`` only the lines whose code
 matches the pattern. Lines are still picked with ``shuf`` among those left,
 and only the rows already in that part count against ``--per-file`` or
-``--per-unit``. We use it to draw for logic that a landing adds to a file
+``--per-unit``. We use it to draw for logic that a change adds to a file
 that already has its rows.
 
 Every fault is control or data logic. Data logic computes a payload, an
@@ -1298,8 +1298,8 @@ records the old place.
    * - M43 to M50
      - ``draw.py --seed 3 --per-unit 1 --logic data``, then ``--logic
        control``, for the units ``train``, ``trk``, ``pred`` and ``pwr``
-     - one data row and one control row for each unit added in the
-       landing that built them, drawn once its own tests passed
+     - one data row and one control row for each of these units, drawn
+       once its own tests passed
    * - M51 to M59
      - ``draw.py --seed 4 --per-file 1``, on the design files without a
        row
@@ -1339,7 +1339,7 @@ records the old place.
      - ``draw.py --seed 7 --per-file 1`` (or ``2``), with ``--lines`` and
        ``--match`` aimed at one part at a time, and ``--logic data``, then
        ``--logic control``, for the firmware-write queue and ``TRK_LIMIT``
-     - rows for the logic of the tracker and training landing: the sleep
+     - rows for the tracker and training logic of this release: the sleep
        cap (M84) and the acquisition starvation time (M85) in
        ``els_trk_cs``, the run on the mean (M86, M87) and the reversal
        clear (M88) in ``els_trk_loop``, the measurement job (M89 to M92)
@@ -1362,7 +1362,7 @@ M06, M27 and M28 followed their unchanged text. M05, M11 and M12 went into
 ``els_fifo_ctrl`` with their ``rb_`` and ``wb_`` names changed to ``fc_``,
 so they were moved by hand, noted, and run again there (all still killed).
 
-The tracker and training landing moved the lines of 20 rows (M13, M45, M49,
+The tracker and training changes of this release moved the lines of 20 rows (M13, M45, M49,
 M50, M60, M63, M64, M65, M67, M69, M70, M74, M77 to M83). Every one kept its
 text and followed it, and each was run again where it now stands, M83 aside.
 No line was lost. With M84 to M97 the table holds 97 rows.
@@ -1434,7 +1434,7 @@ nobaseline).
        adapter was replaced by ``els_mnt_arb``, M43, whose line left
        ``els_pred_eval`` when the offset mask moved to stage 3 (DR-61), M46,
        whose line went when the tracker moved to ladder probes, and M71,
-       whose line went in the tracker's redesign of this landing. Each was
+       whose line went in the tracker's redesign of this release. Each was
        killed until then
    * - nobuild (1)
      - M69 swaps a case label of the verify for ``VS_EARLY``, a state the
@@ -1483,7 +1483,7 @@ nobaseline).
    * - equivalent, output miter (4)
      - M22, M25, M26 and M29 change only the reset value of a register that
        is loaded before it is used. M22, M25 and M26 were proved again on
-       the files of this landing
+       the files of this release
    * - waived (5)
      - M89 counts the wait of the measurement job down instead of up, which
        cuts it from 8 cycles to 2. The window then takes its zones in the
@@ -1517,7 +1517,7 @@ nobaseline).
        stands until that proof is made.
        M21 changes the reset value of the commit's CS index, which every
        commit loads before it acts. Proved equivalent on the earlier RTL, it
-       is no longer so under the output miter of this landing, because the
+       is no longer so under the output miter of this release, because the
        CS field of the ratio-switch request now leaves the block and shows
        the reset value while no switch is requested, which no user of that
        field reads.
