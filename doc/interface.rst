@@ -1660,8 +1660,8 @@ never opens it again.
 The window counts the cycles in which the CS is VALID and TRACKED, asleep or
 awake, including those in which the sleep cap holds V back. An acquisition started by a firmware
 write therefore does not end by itself: it holds ``TRK_EST.ACQ`` at 1 until
-the next training or set load, which starts the acquisition that learns the
-rate. This holds for every SETTLE, including 0.
+the next training, set load or window measurement, which starts the
+acquisition that learns the rate. This holds for every SETTLE, including 0.
 
 A is the movement of the eye over the window that V did not carry, so the
 shift by LEN turns it into taps per cycle without a divide. The steps the
@@ -2984,8 +2984,9 @@ hardware's write is kept and the APB write is lost.
    * - +0x10
      - [31]
      - REF_OK
-     - both references are measured ones. With 0, a load of the set leaves
-       the tracker to form its references from acquisition readings
+     - both references are measured ones. With 0, a load of the set is
+       followed by a window measurement at its codes (see Codes without
+       references)
    * - +0x14
      - [8:0]
      - FRAC
