@@ -1551,8 +1551,9 @@ whether the slot is idle or not: traffic is held from the point the running
 burst can take no further chained piece, and the channel takes the probe once
 the sequencer is idle, so a probe never waits behind a burst after it has been
 taken. A picked probe that has not been taken is withdrawn when a sleep entry
-begins (see Entry) or when the power manager starts to hold its CS. Its CS
-then waits for its next due point. The result of a probe is dropped when the
+begins (see Entry), when the power manager starts to hold its CS, or when its
+CS stops tracking (design review DR-54). Its CS then waits for its next due
+point. The result of a probe is dropped when the
 codes of its CS were loaded or written after it was picked.
 
 Loop
