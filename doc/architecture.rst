@@ -244,8 +244,8 @@ combinational answers in the same cycle.
        held back
    * - ``tr_ts_*``, ``ts_rdata``
      - training, stored sets
-     - whole-set write, and a combinational read of one of the channel's
-       four sets (``tr_ts_ridx``)
+     - whole-set write, and a registered read of one of the channel's four
+       sets, one cycle after its index (``tr_ts_ridx``)
    * - ``tr_ld_*``, ``tr_apply``
      - training, tracker
      - a one-cycle load of live codes, alignment code, drift term,
