@@ -651,13 +651,16 @@ the piece marked last ends. A piece that ends mid-word keeps the partial word
 for the next piece of its entry. An odd first byte and the byte past an odd
 end are dropped.
 
-The timeout counter counts returned words without an RWDS change from word
-``CA + 2*LAT``, the latest point data could start, and restarts on every
-change. It is not cleared for a piece with ``first`` = 0, so a silent device
+The timeout counter counts returned words that bring no byte of the piece,
+from the end of the latency the sequencer used (word ``CA + LAT`` in variable
+mode without a collision, ``CA + 2*LAT`` otherwise), and restarts on every
+word that brings one (design review DR-21). The resume of a piece that was
+cut (``first`` = 0) takes over the count it had at the cut, so a silent device
 is caught across CS# limit cuts. On timeout the rdp pushes error words for the
 rest of the piece and completes it with ``CPL_TIMEOUT``. The sched marks the
-entry failed and issues its remaining pieces as ``OP_SKIP``. The sequencer
-uses ``CH.RX_DELAY`` only to know when the last word of a burst is back.
+entry failed and issues its remaining pieces as ``OP_SKIP``. No unit reads
+``CH.RX_DELAY``, because the sequencer learns that the last word of a burst
+is back from ``rp_drained``.
 
 Destinations are the read buffer, the XIP line of the op's tag (word index
 from the address) and the pattern comparator. The comparator checks byte
