@@ -678,12 +678,13 @@ Registers and commit
 --------------------
 
 ``els_regs_cs`` holds the shadow and active copies of each CS's configuration,
-and the live codes are read from the trackers. ``els_regs_commit`` runs one
-commit at a time per channel: raise ``rg_hold``, wait for ``ch_idle``, check
-the shadow values (refuse on a bad LAT, WRAP_LG, PAGE_LG, a CS# maximum with
-``D < 1`` or a timeout above ``D``), send template ``8 + cs`` through the
-maintenance slot when SEND was set, copy shadow to active and drop
-``rg_hold``. Doing the whole commit as one step keeps acknowledged posted
+and the live codes are read from the trackers. ``els_regs_commit`` takes one
+commit at a time and checks its shadow values first, in three stages (refuse
+on a bad LAT, WRAP_LG, PAGE_LG, a CS# maximum with ``D < 1``, a timeout of 0
+or above ``D``, or a wake pulse not below ``CS_MAX``). A refused commit never
+holds the channel (design review DR-25). An accepted one raises ``rg_hold``,
+waits for ``ch_idle``, sends template ``8 + cs`` through the maintenance slot
+when SEND was set, copies shadow to active and drops ``rg_hold``. Doing the whole commit as one step keeps acknowledged posted
 writes and the device's own configuration in step with the controller's
 (design review DR-15). The template table is a flop array read by each channel
 with a one-cycle latency.
