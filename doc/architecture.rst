@@ -982,7 +982,6 @@ the job enters its window state and then holds, so a firmware write during
 the reads does not reach them. ``els_train_load`` takes the sensor code seen
 as the window starts as ALIGN, because the offset predicted up to then is
 already in S. A passed measurement goes through the store states like a
-
 training. The tracker is loaded with the window's strobe, fraction, width and
 references and with the live deskew codes, and its strobe change counts into
 R through ``tr_ld_drift_add``. No stored set is written, ``TR_CK`` and
