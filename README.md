@@ -47,7 +47,8 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   loop offset), a drift rate learned over an acquisition window after each load and after a
   persistent error of both sides' mean (a reversal starts it from a rate of 0), acquisition probes
   that take a burst boundary after 256 cycles without an idle slot, and one-tap moves between
-  bursts. A per-channel probe allowance charges every probe its full channel time. Drift prediction from the 10-bit sensor code with a two-cell EV LUT cascade segment index
+  bursts. A per-channel probe allowance charges every probe its full channel time.
+- Drift prediction from the 10-bit sensor code with a two-cell EV LUT cascade segment index
   and a second-order Horner evaluator, loaded by firmware.
 - Codes without references (a stored set without them at a switch, a wake or an enable, or a
   firmware write of the live codes of a tracked CS) get training's window measurement at those
