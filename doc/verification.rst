@@ -846,7 +846,9 @@ Formal proofs
 ``make formal`` proves scheduler properties in SymbiYosys on a harness with a
 fixed configuration, addresses below 256 and entries of at most 32 bytes.
 Each property is also an assertion of ``els_sched_table_chk`` or
-``els_sched_issue_chk`` in simulation.
+``els_sched_issue_chk`` in simulation. The results in this section come from
+``make formal``, and each task also runs alone as ``make formal-BLOCK-TASK``
+(``formal-sched-chain``, ``formal-split-split_sched-bmc`` and so on).
 
 .. list-table::
    :header-rows: 1
