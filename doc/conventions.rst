@@ -183,8 +183,8 @@ Tests
   ``dv/tests/<group>/``. Each folder registers its tests in a ``tests.mk``
   fragment (``TESTS += name`` and ``name_TOP``, ``name_MODULE``,
   ``name_FLIST``, ``name_PYPATH``).
-* Shared testbench code is in ``dv/env/`` and the two reference models in
-  ``dv/model/``. Test inputs the project writes go in ``dv/tests/cases/``,
+* Shared testbench code is in ``dv/env/``, and the two reference models and
+  the tracker's loop model are in ``dv/model/``. Test inputs the project writes go in ``dv/tests/cases/``,
   files taken from elsewhere in ``dv/tests/fixtures/``.
 * Every test is self-checking, has a fixed seed and a cycle watchdog, and
   takes its expected values from a model.
