@@ -845,8 +845,8 @@ What it leaves out
 * The timing bounds of the entry and exit.
 * More than three overlapping requests from firmware and the SoC.
 
-Planted fault
--------------
+Planted faults
+--------------
 
 ``model/run.sh`` checks the model once as written and once with each fault
 below. Each is a deliberate test fault, made by changing one constant in a
