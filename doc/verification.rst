@@ -617,7 +617,8 @@ tests that use it, so all top-level tests share one model, and two file lists
 that name the same files share theirs. A changed source file gives a new
 model. Plusargs of a test (the tap size of ``train_time_28`` and the like)
 are passed as in ``make test``. Every run starts from zero state, and random
-starts are covered by the simulator runs. ``COV_TESTS`` picks a subset. The
+start states run on the simulator only, in ``top_smoke``, ``top_dev_order``,
+``top_reset`` and ``pred_unit``. ``COV_TESTS`` picks a subset. The
 target first counts the test cases like ``make test`` and then writes the
 report, and it fails if either fails. CI runs it as ``make -j8 coverage``.
 
