@@ -1421,6 +1421,8 @@ Budgets
      - one probe per ``PERIOD`` at about 50 cycles of channel time, and the
        probe allowance as the hard limit on the share
    * - Sequential 128-byte reads at least 80% of raw bandwidth
-     - chaining up to the page boundary, near 95% at a 1 KB page
+     - chaining up to the page boundary. ``make test-traffic_bw`` measures
+       the target
    * - Sparse reads, clock enables low 95%
-     - about 100 active cycles per read plus about 50 per probe
+     - about 100 active cycles per read plus about 50 per probe.
+       ``make test-pwr_sparse`` measures the target
