@@ -50,10 +50,10 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   bursts. A per-channel probe allowance charges every probe its full channel time.
 - Drift prediction from the 10-bit sensor code with a two-cell EV LUT cascade segment index
   and a second-order Horner evaluator, loaded by firmware.
-- Codes without references (a stored set without them at a switch, a wake or an enable, or a
-  firmware write of the live codes of a tracked CS) get training's window measurement at those
-  codes before the CS takes traffic, so no reference is ever formed from readings spread over
-  time.
+- Codes without references get training's window measurement at those codes. A stored set
+  without them is measured at a switch, a wake or an enable before the CS takes traffic, and a
+  firmware write of the live codes of an enabled CS with a known eye width is measured between
+  bursts like a queued training. No reference is ever formed from readings spread over time.
 - Power management: datapath, XIP line-store and predictor clock gates driven from flops, a
   four-phase `pwr_req`/`pwr_ack` handshake, deep power-down or hybrid sleep per CS, the drift the
   rate carries through a sleep capped at 3 taps, wake with the rounding of the whole centre
