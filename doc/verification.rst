@@ -163,9 +163,9 @@ Unit tests
        fraction, width and references, window zones past either end of the
        tap range, a window step without a common window, a clamped
        confirming sweep, ALIGN taken
-       at step 3, failed retraining clearing VALID, a starved probe offer
-       taken back when training starts, a power manager op granted ahead of
-       a waiting probe, codes written while W is 0 left unmeasured, and a
+       at step 3, failed retraining clearing VALID, a probe that waited for
+       its allowance held while a training runs, a power manager op granted
+       ahead of a waiting probe, codes written while W is 0 left unmeasured, and a
        measurement queued behind a training that reads busy
    * - ``train_step1_unit``
      - taps per CK against adversarial eyes: a stray pass below the window,
