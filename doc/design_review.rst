@@ -111,7 +111,8 @@ after a dot, the test case, and runs by their make target.
      - high
      - one probe at a time holding CS# for CA, latency and one data period.
        The target is measured on one device per channel at clk/2, and other
-       configurations are reported
+       configurations are reported. Since TR-4 a probe reads four data
+       periods, and the probe allowance of TR-10 bounds the share
      - ``drift_fixed.drift_fixed_latency``,
        ``drift_variable.drift_variable_latency`` (probe share measured),
        ``drift_clk4.drift_quarter_clock`` (reported, a known issue)
