@@ -147,7 +147,7 @@ run each step, and their versions, are listed in `tools/README.rst`.
 |---|---|
 | `rtl/` | design (`els_psramc.f`), checkers (`els_psramc_chk.f`), include files |
 | `dv/` | models, harness, unit and top-level tests, mutant scripts, macro simulation model |
-| `doc/` | specification (`interface.rst`), architecture, design review, verification plan, models |
+| `doc/` | specification (`interface.rst`), architecture, design review, verification plan, models, coding conventions |
 | `model/` | Murphi models of the ordering rules and the maintenance slot |
 | `syn/` | timing constraints, layout settings and report scripts |
 | `sw/` | C register header |
