@@ -9,7 +9,7 @@ written added DR-19 to DR-33, and a review of the plan for training, stored
 sets, tracking, prediction and power management added DR-34 to DR-53. A
 review of the tracker, maintenance arbiter, power manager, stored sets and
 predictor RTL before tape-out added DR-54 to DR-68. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
-after a dot, the test case, and runs by their make target.
+after a dot, the test case. Other runs are named by their make target.
 
 .. list-table::
    :header-rows: 1
@@ -558,7 +558,7 @@ after a dot, the test case, and runs by their make target.
    * - TR-9
      - A reading's error is about 0.3 tap, and a side's reference is its first reading, so that error stays in the side for the whole run
      - medium
-     - references come from training's flat reads (four ladder readings averaged), from the stored set, or from the first four readings of the side averaged. TR-21 removed the averaging of readings
+     - references come from training's flat reads (four ladder readings averaged), from the stored set, or from the first four readings of the side averaged. TR-21 removed the averaging of a side's first probe readings
      - ``trk_unit.measured_references_taken``, ``trk_unit.no_probes_without_references``, ``train_unit``
    * - TR-10
      - The reset period of 3,000 cycles gave 1.0% to 1.5% of channel time counting CS# low only, and nothing bounds acquisitions and starved probes together
