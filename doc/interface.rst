@@ -1501,13 +1501,11 @@ word 0, compare shift 0) with the strobe at one edge estimate and the eight
 DQs spread over a ladder of deskew offsets around it. DQ ``i`` is read with
 deskew ``D_i + 4 - i``, where ``D_i`` is its live deskew code, so it samples
 where a strobe of ``Q + i - 4`` would sample with the live deskew. Q is the
-probe code of the side, taken when the probe is picked. Once the side's
-reference K is taken, Q is ``E + K`` for an early probe and ``L + K`` for a
-late one, rounded to the nearest code (a half rounds up) and held to 0 to
-255, so the ladder stays centred on where the probes see the edge. While a
-side forms its reference, Q is ``TRK_CODES.EARLY - 2`` or
-``TRK_CODES.LATE + 2``, held to 0 to 255, because a probe sees the edge in
-the middle of the noisy zone. A rung whose deskew code would leave 0 to 31 is
+probe code of the side, taken when the probe is picked. Q is ``E + K`` for
+an early probe and ``L + K`` for a late one, with K the reference of the
+side, rounded to the nearest code (a half rounds up) and held to 0 to 255, so
+the ladder stays centred on where the probes see the edge. Probes run only
+with both references taken (see Loop). A rung whose deskew code would leave 0 to 31 is
 left out: that DQ is read with ``D_i`` and its count is not used. The ladder
 codes go with the probe only. The live codes of the CS never take them, and
 the next op of the channel does not start until the probe's last word has
