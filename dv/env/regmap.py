@@ -94,7 +94,8 @@ ERR_TRK_ERR_LSB = 10
 ERR_VERIFY_FAIL_LSB = 14
 ERR_WAKE_ERR_LSB = 18
 ERR_TRAIN_DONE_LSB = 22
-ERR_W = 26
+ERR_W = 6
+ERR_ALL_W = 26
 STATUS_IDLE_LSB = 0
 STATUS_MNT_BUSY = 2
 STATUS_TRAIN_BUSY = 3
@@ -446,9 +447,7 @@ def trk_cfg(period=TRK_PERIOD_RESET, min_eye=8, auto_retrain=0, en=1):
             | (auto_retrain & 1) << TRK_AUTO_RETRAIN | (en & 1) << TRK_EN)
 
 
-def trk_starve(starve=256, acq_probes=None, acq_shift=2):
-    """TRK_STARVE value. ``acq_probes`` is accepted for older callers and ignored, since the field is retired."""
-    del acq_probes
+def trk_starve(starve=256, acq_shift=1):
     return (starve & 0xFFFF) << TRK_STARVE_LSB | (acq_shift & 0xF) << TRK_ACQ_SHIFT_LSB
 
 
@@ -457,8 +456,8 @@ def trk_loop(pos_shift=1, rate_shift=TRK_RATE_SHIFT_RESET, width_shift=4):
             | (width_shift & 0xF) << TRK_WIDTH_SHIFT_LSB)
 
 
-def trk_acq(length=14, pos_shift=1, thresh=0x18, run=4, settle=4):
-    """TRK_ACQ value. ``thresh`` is in taps with 4 fraction bits (0x18 is 1.5 taps)."""
+def trk_acq(length=14, pos_shift=0, thresh=0x0C, run=1, settle=2):
+    """TRK_ACQ value. ``thresh`` is in taps with 4 fraction bits (0x0C is 0.75 tap)."""
     return ((length & 0x1F) << ACQ_LEN_LSB | (pos_shift & 0xF) << ACQ_POS_SHIFT_LSB
             | (thresh & 0xFF) << ACQ_THRESH_LSB | (run & 0xF) << ACQ_RUN_LSB
             | (settle & 0xF) << ACQ_SETTLE_LSB)

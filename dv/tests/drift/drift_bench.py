@@ -379,7 +379,7 @@ class DriftBench:
 
     async def train(self):
         env = self.env
-        await env.write_reg("ERR", (1 << rm.ERR_W) - 1)
+        await env.write_reg("ERR", (1 << rm.ERR_ALL_W) - 1)
         start = self.cycle
         await env.write_reg("TRAIN", 1 << rm.TRAIN_ALL)
         per_channel = max(sum(1 for cs in self.css if cs >> 1 == ch) for ch in self.channels())

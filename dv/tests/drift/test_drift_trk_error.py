@@ -19,7 +19,7 @@ async def drift_tracker_error(dut):
         assert (codes >> 8 & 0xFF) - (codes & 0xFF) >= 8, f"CS{cs}: tracked eye {codes:#x} already below the default"
 
     # NO ERROR AT THE DEFAULT MINIMUM
-    await bench.env.write_reg("ERR", (1 << rm.ERR_W) - 1)
+    await bench.env.write_reg("ERR", (1 << rm.ERR_ALL_W) - 1)
     traffic = DriftTraffic(bench, bench.css, gap=(30, 120))
     await traffic.run(bench.cycle + 4_000)
     err = await bench.env.read_reg("ERR")

@@ -386,7 +386,7 @@ class MixedBench(PwrBench):
         """Interrupt enables and the predictor. The tables survive a reset, so they are loaded only once."""
         env = self.env
         await env.write_reg("IRQ_EN", IRQ_ENABLES)
-        await env.write_reg("ERR", (1 << rm.ERR_W) - 1)
+        await env.write_reg("ERR", (1 << rm.ERR_ALL_W) - 1)
         self.err_expected = 0
         if load_tables:
             await self.load_linear_prediction(enable=False)

@@ -77,7 +77,7 @@ async def switch_without_stored_set(dut):
     env = bench.env
     stored = await env.read_addr(rm.tset_addr(2, 1, 0))
     assert not stored >> rm.TS_VALID & 1, f"set of CS2 at clk/4 is VALID before any switch ({stored:#x})"
-    await env.write_reg("ERR", (1 << rm.ERR_W) - 1)
+    await env.write_reg("ERR", (1 << rm.ERR_ALL_W) - 1)
 
     took = await bench.commit_cs(2, ck_div=1, send=True)
     status = await env.read_reg("CS_TR_STATUS", 2)

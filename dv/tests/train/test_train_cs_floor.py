@@ -64,7 +64,7 @@ async def train_cs_floor(dut):
         await bench.configure(cs, base=BASES[cs], cs_max=cs_max, timeout=room, **setting)
     assert training_floor(SETTINGS[2]["lat"], 0) <= limits[2], "CS2 would also cut its clk/2 reads"
     before = {cs: await keep_firmware_state(bench, cs, SETTINGS[cs]["ck_div"]) for cs in SETTINGS}
-    await env.write_reg("ERR", (1 << rm.ERR_W) - 1)
+    await env.write_reg("ERR", (1 << rm.ERR_ALL_W) - 1)
 
     results = await bench.train(0b0101)
     err = await env.read_reg("ERR")

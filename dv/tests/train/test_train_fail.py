@@ -46,7 +46,7 @@ async def train_truncated(dut):
         dut._log.info("CS%d windows at ratio %d: %s", cs, ratio, " ".join(f"{a:.1f}..{b:.1f}" for a, b in windows))
 
     # ENABLING CS2 AT CLK/4 WITH FIRMWARE CODES THAT ARE NOT VALID IS A PLAIN COMMIT, CHECKED AT THE END
-    await env.write_reg("ERR", (1 << rm.ERR_W) - 1)
+    await env.write_reg("ERR", (1 << rm.ERR_ALL_W) - 1)
     await bench.configure(0, base=0 * MB)
     mark = len(env.phy[1].bursts)
     strobe, deskew = FIRMWARE_CODES[2]
@@ -88,7 +88,7 @@ async def train_timeout(dut):
     env = bench.env
     before = await load_previous(bench, 0, 0)
     env.device(0).no_rwds = True
-    await env.write_reg("ERR", (1 << rm.ERR_W) - 1)
+    await env.write_reg("ERR", (1 << rm.ERR_ALL_W) - 1)
 
     results = await bench.train(0b0101)
     dut._log.info("%s: silent CS0 failed after %d cycles", TARGET, results[0].cycles)

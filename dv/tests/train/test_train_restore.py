@@ -93,7 +93,7 @@ async def train_restore(dut):
     for cs, base in BASES.items():
         phy = env.phy[cs >> 1]
         mark = len(phy.bursts)
-        await env.write_reg("ERR", (1 << rm.ERR_W) - 1)
+        await env.write_reg("ERR", (1 << rm.ERR_ALL_W) - 1)
         start = await bench.drift(cs)
         await bench.configure(cs, base=base, ck_div=1)
         err = await env.read_reg("ERR")
