@@ -184,8 +184,11 @@ Tests
   fragment (``TESTS += name`` and ``name_TOP``, ``name_MODULE``,
   ``name_FLIST``, ``name_PYPATH``).
 * Shared testbench code is in ``dv/env/``, and the two reference models and
-  the tracker's loop model are in ``dv/model/``. Test inputs the project writes go in ``dv/tests/cases/``,
-  files taken from elsewhere in ``dv/tests/fixtures/``.
+  the tracker's loop model are in ``dv/model/``. Test inputs that the project
+  writes would go in ``dv/tests/cases/`` and files taken from elsewhere in
+  ``dv/tests/fixtures/``. There are none today, because every test builds its
+  stimulus and expected values from its seed and the models, so neither
+  folder exists.
 * Every test is self-checking, has a fixed seed and a cycle watchdog, and
   takes its expected values from a model.
 * A test that has passed keeps passing. A new test that fails stays in the
