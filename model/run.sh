@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Model-check the Murphi protocol models. Usage: model/run.sh [BUILD_DIR]
-# Each model must pass as written, and each fault switch must make it fail,
-# so a check that can no longer fire is noticed.
 set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -60,6 +57,8 @@ check() {
   fi
 }
 
+# Each model must pass as written, and each fault switch must make it fail,
+# so a check that can no longer fire is noticed.
 check xip_order "$here/xip_order.m" pass
 check xip_order_early_inv "$here/xip_order.m" fail EARLY_INV true
 check sched_pipe "$here/sched_pipe.m" pass

@@ -1,7 +1,6 @@
-# Settings for the stock OpenROAD flow on ASAP7; the netlist comes from synthesis (make synth).
-# DESIGN_NAME may name a single unit instead of the whole design.
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
+# DESIGN_NAME may name a single unit instead of the whole design.
 export DESIGN_NAME ?= els_psramc
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export PLATFORM = asap7

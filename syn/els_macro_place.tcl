@@ -1,5 +1,3 @@
-# Register-file placement, read by the flow before its macro placer
-
 # The four macros sit at the side edges with their pins, all on the left edge of
 # the unturned macro, toward the core. Channel 0 is on the left (mirrored) and
 # channel 1 on the right. Each pin edge lies between two M5 strap pairs of the

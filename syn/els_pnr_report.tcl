@@ -1,5 +1,3 @@
-# Figures of the routed block, written beside the flow's reports for the layout target
-
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
