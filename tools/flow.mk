@@ -1,5 +1,3 @@
-# Tool steps behind the Makefile targets.
-
 SIM_RUN := $(ROOT)/tools/run_cocotb.sh
 TEST_DIR := $(BUILD)/test
 

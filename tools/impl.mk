@@ -1,5 +1,3 @@
-# Synthesis, layout and equivalence steps behind the Makefile targets.
-
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_SCRIPT := $(ROOT)/tools/synth.tcl
 SYNTH_SDC := $(ROOT)/syn/els_psramc.sdc

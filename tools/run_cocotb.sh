@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Run one cocotb test module on the simulator and fail unless every test in it passed.
-# usage: run_cocotb.sh BUILD_DIR TOPLEVEL TEST_MODULE FILELIST [SEED] [extra simulator args...]
 set -euo pipefail
 build=$1; top=$2; module=$3; flist=$4; seed=${5:-1}
 shift $(( $# < 5 ? $# : 5 ))

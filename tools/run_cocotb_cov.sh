@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Run one cocotb test module on a Verilator model built with line, branch and cover-point counting.
-# usage: run_cocotb_cov.sh RUN_DIR MODEL_ROOT TOPLEVEL TEST_MODULE FILELIST SEED [plusargs...]
 set -euo pipefail
 run=$1; models=$2; top=$3; module=$4; flist=$5; seed=$6
 shift 6

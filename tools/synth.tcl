@@ -1,5 +1,3 @@
-# Run as: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR [THREADS [DEFINE..]]
-
 if {[llength $argv] < 4} {
   puts stderr "usage: gatesyn synth.tcl TOP FILELIST SDC OUTDIR \[THREADS \[DEFINE..\]\]"
   exit 2
