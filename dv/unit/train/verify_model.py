@@ -99,7 +99,8 @@ def watch_words(env):
 class Estimate:
     """The tracker's view of one CS in 1/256 tap, with no pending offset and no drift rate.
 
-    ``kref_e`` and ``kref_l`` are None for a side whose reference is not taken.
+    ``kref_e`` and ``kref_l`` are None for codes without references, which are measured and
+    never probed.
     """
 
     def __init__(self, strobe, frac, width, kref_e=None, kref_l=None):
@@ -123,9 +124,6 @@ class Estimate:
     def probe_code(self, late):
         kref = self.kref_l if late else self.kref_e
         edge = self.late if late else self.early
-        if kref is None:
-            # the guard code, outside the last code that passed every training read
-            return min(255, max(0, code_of(edge) + (2 if late else -2)))
         return code_of(edge + kref)
 
     def apply(self, pend):
@@ -182,7 +180,7 @@ def expected_verify(log, reads, estimate, deskew):
             counts = match_counts(log.data(reads[index]))
             index += 1
             x, saturated[late_side] = reading(late_side, code, counts, use)
-            kref = (estimate.kref_l if late_side else estimate.kref_e) or 0
+            kref = estimate.kref_l if late_side else estimate.kref_e
             edge = estimate.late if late_side else estimate.early
             errors[late_side] = 32 * x - kref - edge
         d = (errors[False] + errors[True] + 1) >> 1
