@@ -565,7 +565,8 @@ maintenance op runs between bursts and is never placed inside one.
 * Training and sleep. A training that runs or is queued when ``pwr_req``
   rises finishes before the entry starts. A training requested from
   ``pwr_req`` rising until ``pwr_ack`` falls waits until the wake has ended
-  and then runs.
+  and then runs. ``pwr_req`` passes a two-flop synchronizer, so a request in
+  the first three cycles after it rises may instead run before the entry.
 * ``MNT`` and training never meet on one CS, because ``MNT`` takes only a
   disabled CS and a training start for a disabled CS fails with NOT_READY.
   An ``MNT`` op on the other CS of the channel waits for the slot and may run
@@ -842,6 +843,12 @@ of its CS, and so the stored set it will write, when it starts.
 
 A training is started by ``TRAIN.START[c]`` or by ``TRAIN.ALL``, which starts
 every CS whose active ``EN`` is 1. Requests queue per CS and run in CS order.
+A start for a CS whose training is still queued joins that request, so the CS
+trains once. A start for a CS whose training has left the queue and runs
+queues one more training of the CS, and a start in the cycle the training
+leaves the queue may do either. A start in the cycle in which a training of
+the CS ends is a new request. ``TRAIN.START[c]`` reads 1 until the training
+that the write started or joined has ended.
 A start for a disabled CS fails at once with NOT_READY and nothing is sent. A
 request for a CS that is not awake (``PWR_STATUS`` state other than 0) waits
 until its wake has ended. Traffic to a CS that trains waits in its queue and
@@ -2719,6 +2726,11 @@ Global registers
 Unlisted bits are reserved, read zero and ignore writes. The IDLE reset value
 holds once reset has ended.
 
+``ERR`` holds the only W1C fields of the map. When a write of 1 to an ``ERR``
+bit falls in the cycle in which the hardware sets that bit, the bit stays set,
+so no event is lost. The other bits of the write clear as usual, and ``IRQ``
+and ``irq`` follow the bit that stayed set.
+
 Per-CS registers
 ~~~~~~~~~~~~~~~~
 
@@ -2727,6 +2739,14 @@ shadowed. STROBE and the two DESKEW registers read the live codes, which
 training, set loads and the tracker also change. A write to any of the three
 loads all nine codes and VALID of the CS at once, taking the bytes not
 written from the live values of that cycle, and clears TRACKED.
+
+A write that falls in the cycle in which a training result, a set load or a
+verify move of the same CS reaches its tracker is lost. The load is made as if
+the write had not happened: the three registers read the loaded codes
+afterwards, VALID and TRACKED are as the load leaves them, and the write
+queues no window measurement. A write in the cycle in which the live VALID
+of the CS is cleared, after a verify or a ratio switch whose training failed,
+is kept with the VALID it writes.
 
 .. list-table::
    :header-rows: 1
@@ -3354,6 +3374,14 @@ for a training, a drain or a sleep cycle. A commit written while the engine
 is free is therefore refused, or passes to step 1 below, within 8 cycles of
 the APB write, also during a sleep cycle. A commit pending behind another one
 is taken only after that one has ended.
+
+A write of 1 to ``COMMIT.CS[c]`` while that bit reads 1 adds no commit. Before
+the commit has been taken, the write joins it, its ``SEND`` bit is added, and
+the commit copies the shadow values as they stand when it is taken. Once the
+commit has been taken, the write has no effect, its ``SEND`` bit included. A
+write in the cycle in which the commit ends starts a new commit. Firmware that
+changes the shadow values of a CS whose commit is pending therefore waits for
+``COMMIT.CS[c]`` to read 0 and writes it again.
 
 A refused commit sends nothing, leaves the active values unchanged and sets
 ``ERR.REFUSED[c]``. An accepted commit runs in this order, and its
