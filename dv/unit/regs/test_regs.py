@@ -6,7 +6,7 @@ import re
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 import regs_model as rm
@@ -86,6 +86,7 @@ class Channels:
         self.switch_state = [None, None]
         self.switch_outcome = None  # (ok, retrained, model update) reported with the next switch's end
         self.outcome_driven = False
+        self.manual_wake = False  # the test answers wake and verify requests itself
 
     def idle(self, ch):
         return self.cycle >= self.busy_until[ch]
@@ -100,7 +101,7 @@ class Channels:
         wake_req = int(dut.cm_wake_req.value)
         wake_verify = int(dut.cm_wake_verify.value)
         wake_done = 0
-        for cs in range(rm.NUM_CS):
+        for cs in range(rm.NUM_CS if not self.manual_wake else 0):
             state = self.wake_state.get(cs)
             if wake_req >> cs & 1 and state is None:
                 self.wake_state[cs] = state = {
@@ -122,7 +123,8 @@ class Channels:
                 del self.wake_state[cs]
             else:
                 state["wait"] -= 1
-        dut.pm_wake_done.value = wake_done
+        if not self.manual_wake:
+            dut.pm_wake_done.value = wake_done
         dut.pm_state.value = self.pm_state
 
         sw_req = int(dut.cm_sw_req.value)
@@ -1840,3 +1842,231 @@ async def commit_sleep_crossings(dut):
     await cycles(3)
     env.check_outputs()
     assert not chans.violations, chans.violations
+
+
+# REQUESTS THAT MEET
+
+async def write_meeting(dut, addr, data, events, strb=0xF, during=None):
+    """One APB write driven on the pins, with ``events`` (input name -> value) driven for exactly
+    its access cycle, and ``during`` called in that cycle. The APB master must be idle."""
+    # the master drops PSEL on the rising edge after its last transfer has returned
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.s_apb_paddr.value = addr
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_pwdata.value = data
+    dut.s_apb_pstrb.value = strb
+    dut.s_apb_pprot.value = 0
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    await FallingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    for name, value in events.items():
+        getattr(dut, name).value = value
+    await Timer(1, unit="ns")
+    assert int(dut.s_apb_pready.value) == 1, "write took a wait state"
+    assert int(dut.s_apb_pslverr.value) == 0, "write answered with PSLVERR"
+    if during is not None:
+        during()
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0  # the master sets PWRITE only for its writes
+    for name in events:
+        getattr(dut, name).value = 0
+
+
+@cocotb.test()
+async def err_set_meets_clear(dut):
+    """A W1C write of an ERR bit in the cycle the hardware sets it leaves the bit set, while the
+    other bits of the write clear."""
+    env = Env(dut, 41)
+    await env.start(40000)
+    model = env.model
+    await env.write(rm.IRQ_EN, rm.ERR_MASK)
+
+    async def fill():
+        # every bit set through its own source, one cycle each
+        await pulse(dut, ch_timeout_evt=0b11, dt_err=0b1111, pm_vf_fail_evt=0b1111,
+                    pm_wake_err_evt=0b1111)
+        await pulse(dut, tr_done=0b11, tr_cs=0b10)
+        await pulse(dut, tr_fail=0b11, tr_cs=0b01, tr_reason=0x11)
+        await pulse(dut, tr_done=0b11, tr_cs=0b01)
+        await pulse(dut, tr_fail=0b11, tr_cs=0b10, tr_reason=0x11)
+        for cs in range(rm.NUM_CS):
+            model.tr_outcome(cs, True)
+            model.tr_outcome(cs, False, reason=1)
+        model.err |= 0b11 | 0xF << rm.ERR_TRK | 0xF << rm.ERR_VERIFY | 0xF << rm.ERR_WAKE
+        await env.read_check(rm.ERR)
+
+    # (event inputs for the access cycle, ERR bits they set)
+    cases = [
+        (dict(ch_timeout_evt=0b01), 1 << 0),
+        (dict(ch_timeout_evt=0b10), 1 << 1),
+        (dict(dt_err=0b0100), 1 << (rm.ERR_TRK + 2)),
+        (dict(pm_vf_fail_evt=0b1000), 1 << (rm.ERR_VERIFY + 3)),
+        (dict(pm_wake_err_evt=0b0001), 1 << (rm.ERR_WAKE + 0)),
+        (dict(tr_fail=0b01, tr_cs=0b00, tr_reason=0x3), 1 << (rm.ERR_TRAIN_FAIL + 0)),
+        (dict(tr_done=0b10, tr_cs=0b10), 1 << (rm.ERR_TRAIN_DONE + 3)),
+    ]
+    for events, bits in cases:
+        await fill()
+        await write_meeting(dut, rm.ERR, rm.ERR_MASK, events)
+        model.err = bits
+        await env.read_check(rm.ERR)
+        await env.read_check(rm.IRQ)
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        assert int(dut.irq.value) == 1, f"irq low with ERR 0x{bits:07x} enabled"
+        await env.write(rm.ERR, rm.ERR_MASK)
+        model.err = 0
+        await env.read_check(rm.ERR)
+
+    # a refused commit sets REFUSED in the cycle its check ends, four cycles after the write
+    await env.write(cs_addr(2, 0x08), 0)  # TIMEOUT 0 is refused
+    model.shadow[2][0x08] = 0
+    await write_meeting(dut, rm.COMMIT, 1 << 2, {})
+    seen = []
+    await write_meeting(dut, rm.ERR, rm.ERR_MASK, {},
+                        during=lambda: seen.append(int(dut.u_regs.u_commit.cm_refuse.value)))
+    assert seen == [1], "the ERR write missed the cycle of the refusal"
+    model.err = 1 << (2 + 2)
+    await env.read_check(rm.ERR)
+    await env.read_check(rm.COMMIT)
+
+
+@cocotb.test()
+async def train_start_meets_end(dut):
+    """A TRAIN.START write in the cycle its CS's training ends is a new request: it reaches the
+    engine and the bit reads 1 until the next end."""
+    env = Env(dut, 42)
+    await env.start(40000)
+    model = env.model
+    await enable_cs(env, 0b0010)
+    await env.write(rm.TRAIN, 1 << 1)
+    await env.read_check(rm.TRAIN)
+    starts = []
+    await write_meeting(dut, rm.TRAIN, 1 << 1, dict(tr_done=0b01, tr_cs=0b01),
+                        during=lambda: starts.append(int(dut.rg_tr_start.value)))
+    assert starts == [0b0010], f"rg_tr_start {starts}"
+    model.tr_outcome(1, True)
+    model.train |= 1 << 1
+    await env.read_check(rm.TRAIN)
+    await env.read_check(rm.ERR)
+    await pulse(dut, tr_done=0b01, tr_cs=0b01)
+    model.tr_outcome(1, True)
+    await env.read_check(rm.TRAIN)
+
+
+@cocotb.test()
+async def train_start_while_running(dut):
+    """A TRAIN.START write while its CS's training runs queues one more training, so the bit
+    reads 1 until that second training has ended."""
+    env = Env(dut, 43)
+    await env.start(40000)
+    await enable_cs(env, 0b0010)
+    starts = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            value = int(dut.rg_tr_start.value)
+            if value:
+                starts.append(value)
+
+    cocotb.start_soon(watch())
+    await env.write(rm.TRAIN, 1 << 1)
+    dut.tr_busy.value = 1 << 1  # the engine has taken the request and trains CS 1
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+    await env.write(rm.TRAIN, 1 << 1)
+    assert starts == [0b0010, 0b0010], f"rg_tr_start {starts}"
+    await pulse(dut, tr_done=0b01, tr_cs=0b01)  # the first training ends, the second is queued
+    got = await env.apb.read(rm.TRAIN)
+    assert got & 0xF == 0b0010, f"TRAIN 0x{got:08x} after the first of two trainings ended"
+    await pulse(dut, tr_done=0b01, tr_cs=0b01)
+    dut.tr_busy.value = 0
+    got = await env.apb.read(rm.TRAIN)
+    assert got & 0xF == 0, f"TRAIN 0x{got:08x} after both trainings ended"
+
+
+def active_lat(dut, cs):
+    return field(dut, "rg_cs_lat", cs, 5)
+
+
+def cfg_with_lat(cfg, lat):
+    return cfg & ~(0x1F << 4) | lat << 4
+
+
+@cocotb.test()
+async def commit_write_while_pending(dut):
+    """A COMMIT.CS write for a CS whose commit has been taken joins it: the values taken at the
+    start are applied, its SEND bit is dropped, and no second commit follows."""
+    env = Env(dut, 44)
+    await env.start(40000)
+    rng, chans = env.rng, env.chans
+    cfg, timing, wake = valid_cfg_at(rng, 0)
+    cfg = cfg_with_lat(cfg, 8)
+    for ofs, value in ((0x04, cfg), (0x08, timing), (0x0C, wake)):
+        await env.write(cs_addr(1, ofs), value)
+    chans.busy_until[0] = 10**9
+    await env.write(rm.COMMIT, 1 << 1)
+    for _ in range(30):
+        await FallingEdge(dut.clk)
+    assert int(dut.rg_hold.value) & 1, "commit did not hold channel 0"
+    # shadow values after the snapshot, and a second request with SEND
+    await env.write(cs_addr(1, 0x04), cfg_with_lat(cfg, 5))
+    ops_before = len(chans.mt_log)
+    await env.write(rm.COMMIT, 1 << 1 | 1 << 9)
+    got = await env.apb.read(rm.COMMIT)
+    assert got & 0xF0F == 0x202, f"COMMIT 0x{got:08x} while pending"
+    chans.busy_until[0] = chans.cycle
+    await env.wait_commit_done()
+    for _ in range(60):
+        await FallingEdge(dut.clk)
+    assert active_lat(dut, 1) == 8, f"LAT {active_lat(dut, 1)}, expected the first snapshot's 8"
+    assert len(chans.mt_log) == ops_before, f"the dropped SEND sent {chans.mt_log[ops_before:]}"
+    assert int(dut.rg_hold.value) == 0
+    got = await env.apb.read(rm.COMMIT)
+    assert got & 0xF0F == 0, f"COMMIT 0x{got:08x} after the end"
+    # a write once the bit reads 0 commits the new shadow values
+    await env.write(rm.COMMIT, 1 << 1)
+    await env.wait_commit_done()
+    assert active_lat(dut, 1) == 5, f"LAT {active_lat(dut, 1)}, expected 5"
+
+
+@cocotb.test()
+async def commit_write_meets_end(dut):
+    """A COMMIT.CS write in the cycle the commit of that CS ends starts a new commit, which takes
+    the shadow values of that time."""
+    env = Env(dut, 45)
+    await env.start(40000)
+    rng, chans = env.rng, env.chans
+    chans.manual_wake = True
+    dut.pm_wake_done.value = 0
+    chans.pm_state &= ~(3 << 4)  # CS 2 awake, so its enable only verifies
+    await env.write(cs_addr(2, 0x14), 1 << 31 | 0x40)
+    dut.dt_tracked.value = 1 << 2
+    cfg, timing, wake = valid_cfg_at(rng, 0)
+    cfg = cfg_with_lat(cfg, 9)
+    for ofs, value in ((0x04, cfg), (0x08, timing), (0x0C, wake)):
+        await env.write(cs_addr(2, ofs), value)
+    await env.write(rm.COMMIT, 1 << 2)
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+        if int(dut.cm_wake_req.value) >> 2 & 1:
+            break
+    assert int(dut.cm_wake_verify.value) >> 2 & 1, "the enable did not ask for its verify"
+    assert active_lat(dut, 2) == 9
+    await env.write(cs_addr(2, 0x04), cfg_with_lat(cfg, 4))
+    finish = []
+    await write_meeting(dut, rm.COMMIT, 1 << 2, dict(pm_wake_done=1 << 2),
+                        during=lambda: finish.append(int(dut.u_regs.u_commit.cm_finish.value)))
+    assert finish == [1], "the write missed the cycle in which the commit ended"
+    await FallingEdge(dut.clk)
+    got = await env.apb.read(rm.COMMIT)
+    assert got & 0xF == 1 << 2 or active_lat(dut, 2) == 4, \
+        f"COMMIT 0x{got:08x} and LAT {active_lat(dut, 2)}: the write was lost"
+    await env.wait_commit_done()
+    assert active_lat(dut, 2) == 4, f"LAT {active_lat(dut, 2)}, expected the new 4"
