@@ -7,7 +7,7 @@ from model import psram_phy as pm
 from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, TIMEOUT, TR_OK,
                        TRUNC_HIGH, TRUNC_LOW, TrainEnv, common_window, expected_deskew,
                        expected_outcome, narrowest_window, pack, sample_beat, set_fields,
-                       set_record, signed)
+                       set_record, signed, unpack)
 from verify_model import PROBE_BYTES, Estimate, code_of, expected_verify, watch_words
 from window_model import ZONE as ZONE_CODES, expected_window, zones
 
@@ -1633,4 +1633,130 @@ async def switch_waits_for_reference(dut):
     codes = [request[2] for request in env.ref_requests]
     assert codes == [SENSOR_CODE, FIRST_CODE, FIRST_CODE, SECOND_CODE], \
         f"reference requests for codes {[hex(code) for code in codes]}"
+    env.check_phy()
+
+
+# REQUESTS THAT MEET
+
+async def start_pulse(env, mask):
+    await env.pulse("rg_tr_start", mask)
+
+
+async def write_on_load(env, cs, strobe, deskew, valid, shift=0):
+    """Drive a firmware write of CS ``cs``'s live codes in the cycle of the engine's next load of
+    that CS, and return the load."""
+    dut = env.dut
+    while True:
+        await FallingEdge(dut.clk)
+        if (int(dut.tr_ld_valid.value) and int(dut.tr_ld_cs.value) == cs
+                and int(dut.tr_ld_shift.value) == shift):
+            break
+    load = dict(strobe=int(dut.tr_ld_strobe.value), deskew=unpack(int(dut.tr_ld_deskew.value), 5, 8))
+    dut.rg_code_we.value = 1 << cs
+    dut.rg_code_strobe.value = strobe
+    dut.rg_code_deskew.value = pack(deskew, 5)
+    dut.rg_code_valid.value = valid
+    await FallingEdge(dut.clk)
+    dut.rg_code_we.value = 0
+    return load
+
+
+@cocotb.test()
+async def train_start_while_queued_or_running(dut):
+    """A start for a CS whose training is queued joins it, and one for a CS whose training runs
+    queues one more. CS 0 therefore trains twice and CS 1 once, in CS order."""
+    env = TrainEnv(dut, 81, tap_ps=40.0)
+    await env.start()
+    await start_pulse(env, 0b01)
+    await env.wait_cycles(300)
+    await start_pulse(env, 0b10)
+    await env.wait_cycles(100)
+    await start_pulse(env, 0b10)
+    await start_pulse(env, 0b01)
+    ends = await env.wait_end(3)
+    assert [end.cs for end in ends] == [0, 0, 1], f"trainings ended for CS {[end.cs for end in ends]}"
+    assert all(end.ok for end in ends), f"reasons {[end.reason for end in ends]}"
+    await env.wait_cycles(3000)
+    assert len(env.ends) == 3, f"a further training ran for CS {env.ends[3].cs}"
+    assert int(dut.tr_busy.value) == 0
+    env.check_phy()
+
+
+@cocotb.test()
+async def code_write_meets_training_load(dut):
+    """A firmware write of the live codes in the cycle a training loads them is lost: the trained
+    codes stay, tracked and VALID, and no measurement or report follows."""
+    env = TrainEnv(dut, 82, tap_ps=40.0)
+    await env.start()
+    # a first training gives the CS an eye width, so a write of VALID codes would queue a measurement
+    end, _, _ = await env.train(0)
+    assert end.ok, f"first training failed, reason {end.reason}"
+    before = len(env.ends)
+    writer = cocotb.start_soon(write_on_load(env, 0, 3, [9] * 8, 1))
+    end, _, since = await env.train(0)
+    assert end.ok, f"training failed, reason {end.reason}"
+    load = await writer
+    await env.wait_cycles(3000)
+    live = env.live(0)
+    assert live["strobe"] == load["strobe"] and live["deskew"] == load["deskew"], \
+        f"live codes {live}, the training loaded {load}"
+    assert live["valid"] == 1 and int(dut.dt_tracked.value) & 1, "trained codes not VALID and tracked"
+    assert len(env.ends) == before + 1, f"{len(env.ends) - before - 1} further reports after the training"
+    after = [b for b in env.pattern_bursts(since) if b["start"] > env.phy.cycle - 3000]
+    assert not after, f"{len(after)} pattern reads after the training"
+    assert int(dut.tr_busy.value) == 0
+    env.check_phy()
+
+
+@cocotb.test()
+async def code_write_meets_set_load(dut):
+    """A firmware write of the live codes, with VALID 0, in the cycle a ratio switch loads a set
+    without references is lost: the switch still measures the set's codes and reports a passed
+    measurement, and the CS ends VALID and tracked with both references."""
+    env, _ = await full_training(dut, 83, 40, eye_kwargs=WIDE_QUIET)
+    await switch(env, 0, 0, 1)
+    stored = set_fields(env.sets[0])
+    env.sets[0] = set_record(stored["strobe"], stored["deskew"], stored["early"], stored["late"],
+                             align=stored["align"], drift=signed(stored["drift"], 9),
+                             frac=stored["frac"], width=stored["width"])
+    env.cfg[0].ck_div = 0
+    env.apply_cfg()
+    before = len(env.ends)
+    writer = cocotb.start_soon(write_on_load(env, 0, 3, [9] * 8, 0))
+    await FallingEdge(dut.clk)
+    dut.cm_sw_cs.value = 0
+    dut.cm_sw_old_ratio.value = 1
+    dut.cm_sw_new_ratio.value = 0
+    dut.cm_sw_req.value = 1
+    done = env.sw_done
+    while env.sw_done == done:
+        await FallingEdge(dut.clk)
+    dut.cm_sw_req.value = 0
+    load = await writer
+    await env.wait_cycles(3000)
+    live = env.live(0)
+    assert live["valid"] == 1 and live["deskew"] == load["deskew"], \
+        f"live codes {live}, the set load gave {load}"
+    ends = env.ends[before:]
+    assert len(ends) == 1 and ends[0].ok and ends[0].verified == 1, \
+        f"switch reports {[(e.ok, e.verified, e.reason) for e in ends]}, expected one passed measurement"
+    assert int(dut.dt_kref_ok.value) & 0b11 == 0b11, "the CS has no references after the switch"
+    env.check_phy()
+
+
+@cocotb.test()
+async def train_start_meets_sleep(dut):
+    """A start in the cycle a sleep cycle closes the channel waits until the wake has ended."""
+    env = TrainEnv(dut, 84, tap_ps=40.0)
+    await env.start()
+    await FallingEdge(dut.clk)
+    dut.pm_close.value = 1
+    dut.rg_tr_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.rg_tr_start.value = 0
+    await env.wait_cycles(800)
+    assert not env.ends and not env.phy.bursts, "training ran inside the sleep cycle"
+    dut.pm_close.value = 0
+    first, = await env.wait_end(1)
+    assert first.ok and first.cs == 0, f"training of CS 0 failed, reason {first.reason}"
     env.check_phy()
