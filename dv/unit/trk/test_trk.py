@@ -2181,3 +2181,38 @@ async def load_exact_estimate(dut):
                 if got != value:
                     bad.append(f"cycle {cycle} CS{cs}: {name} {got}, load gives {value}")
     assert not bad, "; ".join(bad[:6])
+
+
+@cocotb.test()
+async def firmware_write_meets_load(dut):
+    """A firmware write of the live codes in the cycle of a training result, a set load or a verify move
+    of the same CS is lost, so the tracker follows the load alone."""
+    settings = flat(rate_shift=12)
+    env, rng = await start(dut, 47, period=(60, 0), settings=settings)
+    env.eye = [EyeStandIn(100.3, 140.2, jitter=0.5), EyeStandIn()]
+    env.load(0, 120, 40)
+    await env.cycles(800)
+    await env.quiet()
+    cs = env.model.cs[0]
+    for kind in ("training", "verify move", "set without references"):
+        if kind == "training":
+            env.load(0, 119, 40)
+        elif kind == "verify move":
+            env.shift(0, 2 * ONE_TAP + 50)
+        else:
+            env.load(0, 121, 38, kref=None)
+        load = env.actions.pop()
+
+        def both(load=load):
+            load()
+            dut.rg_code_we.value = 1
+            dut.rg_code_strobe.value = 7
+            dut.rg_code_deskew.value = rng.getrandbits(40)
+            dut.rg_code_valid.value = 0
+        env.actions.append(both)
+        await env.quiet()
+        await env.cycles(200)
+        assert field(dut, "dt_strobe", 0, 8) == cs.strobe, f"{kind}: strobe {field(dut, 'dt_strobe', 0, 8)}"
+        assert field(dut, "dt_valid", 0, 1) == 1 and field(dut, "dt_tracked", 0, 1) == 1, \
+            f"{kind}: the lost write changed VALID or TRACKED"
+        assert field(dut, "dt_deskew", 0, 40) == cs.deskew, f"{kind}: deskew codes of the lost write"
