@@ -123,8 +123,11 @@ Unit tests
        registers, ``TRK_LIMIT`` of every CS (reset value, unused bits reading
        0, byte strobes, each CS's word and tracker ports apart from the
        others' and the header's names and reset value), a commit that wakes
-       a CS or switches its ratio, and a
-       commit met by a sleep request while it drains or after its drain
+       a CS or switches its ratio, a
+       commit met by a sleep request while it drains or after its drain, and
+       requests that meet in one cycle (an ``ERR`` clear against every set
+       source, ``TRAIN.START`` at a training's end and while one runs, and
+       ``COMMIT.CS`` while its commit is pending and at its end)
    * - ``sched_unit``
      - odd joins, the DR-03 hazard, write promotion, write age and
        watermark, buffer-word caps, wrap chaining rules, wrap split at the
@@ -165,8 +168,11 @@ Unit tests
        confirming sweep, ALIGN taken
        at step 3, failed retraining clearing VALID, a probe that waited for
        its allowance held while a training runs, a power manager op granted
-       ahead of a waiting probe, codes written while W is 0 left unmeasured, and a
-       measurement queued behind a training that reads busy
+       ahead of a waiting probe, codes written while W is 0 left unmeasured, a
+       measurement queued behind a training that reads busy, starts for a CS
+       whose training is queued or runs, a start as a sleep cycle closes the
+       channel, and a firmware code write in the cycle of a training's load
+       or a switch's set load
    * - ``train_step1_unit``
      - taps per CK against adversarial eyes: a stray pass below the window,
        a next-beat edge missed by every DQ, and a pattern-read timeout that
@@ -189,7 +195,8 @@ Unit tests
        rate of one tap per 1,024 cycles stopped at caps of 2 and 3 taps in
        each block, a cap of 0, a block shorter than its cap), the probe
        period, grid, starvation at ACQ_STARVE while acquiring and at STARVE
-       otherwise, withdrawal, predicted offsets, the drift term
+       otherwise, withdrawal, predicted offsets, the drift term, and a
+       firmware code write lost to a load or verify move in the same cycle
    * - ``trk_probe_unit``
      - the probe ladder and reading against their rules, with every rung
        left out in turn
@@ -1632,6 +1639,14 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * A failed measurement after a firmware write clears a ``TRAIN.START`` of
   the same CS written while it ran, because the register block clears the
   pending bit on a failure that is not a verify.
+* ``TRAIN.START[c]`` written while a training of the CS runs queues a
+  second training, but reads 0 once the first one ends, for the same reason
+  (``regs_unit.train_start_while_running``).
+* A firmware write of the live codes that is lost to a ratio switch's load
+  of a set without references still marks the switch's window measurement
+  stale. The switch then ends with no report, which its own checker
+  (``a_switch_done_ends``) flags, and the CS keeps codes without references
+  (``train_unit.code_write_meets_set_load``).
 * When S sits at code 0 or 255, the apply of the whole estimate moves REF
   by every whole tap of the pending offset although S cannot take them, so
   the centre estimate loses those taps. The specification states this rule,
