@@ -1202,6 +1202,72 @@ async def measurement_queue(dut):
     env.check_phy()
 
 
+MEASURE_WAIT = 8  # cycles the measurement job waits for the tracker to show a firmware write
+
+
+async def watch_engine(dut, trace):
+    """Per cycle: the firmware write strobes, the engine holding a CS and its read request."""
+    while True:
+        await FallingEdge(dut.clk)
+        trace.append((int(dut.rg_code_we.value), int(dut.u_train.tr_hold.value),
+                      int(dut.u_train.tr_op_valid.value)))
+
+
+@cocotb.test()
+async def fw_write_waits_for_estimates(dut):
+    """Firmware writes codes twice in consecutive cycles, the second time back to the trained ones, so that
+    the second write meets the engine taking the measurement the first one queued. The zones must come from
+    the edge estimates of the second write. The job waits 8 cycles and passes its decision state before the
+    window asks for its first read."""
+    env, _ = await full_training(dut, 21, 40, eye_kwargs=QUIET)
+    live = env.live(0)
+    strobe, deskew = live["strobe"], live["deskew"]
+    trace = []
+    watcher = cocotb.start_soon(watch_engine(dut, trace))
+    since = env.phy.cycle
+    loads_before, ends_before = len(env.loads), len(env.ends)
+
+    # TWO WRITES
+    await FallingEdge(dut.clk)
+    dut.rg_code_we.value = 1
+    dut.rg_code_strobe.value = strobe + 2
+    dut.rg_code_deskew.value = pack(deskew, 5)
+    dut.rg_code_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.rg_code_strobe.value = strobe
+    await FallingEdge(dut.clk)
+    dut.rg_code_we.value = 0
+    await env.wait_cycles(MEASURE_WAIT)
+    written = env.live(0)
+    written_refs = int(dut.dt_kref_ok.value) & 3
+    end, = await env.wait_end(1)
+    await env.wait_cycles(4)
+    watcher.cancel()
+
+    # ONE MEASUREMENT OF THE SECOND CODES
+    assert len(env.ends) == ends_before + 1, \
+        f"{len(env.ends) - ends_before} reports after the writes, expected one"
+    assert end.ok and end.cs == 0 and end.verified == 1 and end.retrained == 0, \
+        f"the measurement ended with ok {end.ok}, CS {end.cs}, verified {end.verified}, retrained {end.retrained}"
+    assert written["strobe"] == strobe and written["deskew"] == deskew and not written_refs, \
+        f"tracker {written} and references taken {written_refs:#b} after the writes"
+    reads = [b for b in env.pattern_bursts(since) if b["cs"] == 0]
+    window = measured_window(env, reads, strobe, deskew, written["early"], written["late"])
+    assert window.reason == TR_OK, f"the model's window step gives reason {window.reason} at the trained codes"
+    check_load(env, loads_before, window)
+
+    # WAIT BEFORE THE DECISION
+    second = [index for index, (we, _, _) in enumerate(trace) if we][-1]
+    taken = next(index for index, (_, hold, _) in enumerate(trace) if hold)
+    first_read = next(index for index, (_, _, valid) in enumerate(trace) if valid and index > taken)
+    dut._log.info(f"second write seen at trace cycle {second}, CS taken from {taken}, first window read asked "
+                  f"for at {first_read}")
+    assert first_read - taken >= MEASURE_WAIT + 1, \
+        f"the first window read was asked for {first_read - taken} cycles after the job took the CS, " \
+        f"before its wait of {MEASURE_WAIT} cycles and its decision state"
+    env.check_phy()
+
+
 @cocotb.test()
 async def wake_without_codes(dut):
     # nothing to verify on a CS that never had valid codes, and no training result either
