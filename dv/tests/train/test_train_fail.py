@@ -1,10 +1,12 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from env import regmap as rm
 from train_bench import MB, TrainBench, strict_eyes
 
 TARGET = "test-train_fail"
 FIRMWARE_CODES = {0: (37, [10, 11, 12, 13, 14, 15, 16, 17]), 2: (141, [20, 19, 18, 17, 16, 15, 14, 13])}
+JB_SETTLE = 11  # job state of the training engine that waits for a loaded set to settle
 FIRMWARE_SET = dict(strobe=99, deskew=[3, 4, 5, 6, 7, 8, 9, 30], early=80, late=120, align=7, drift=-2, valid=1,
                     width=40 * 256)
 
@@ -151,3 +153,77 @@ async def train_not_ready(dut):
     status = await env.read_reg("STATUS")
     assert not status >> rm.STATUS_TRAIN_BUSY & 1, f"STATUS {status:#x}: TRAIN_BUSY after a refused start"
     env.check_models()
+
+
+
+async def invalidate_at_settle(bench, cs, strobe):
+    """Firmware writes codes without VALID once the switch's engine waits for the loaded set to settle."""
+    engine = getattr(bench.dut, f"u_chan{cs >> 1}").u_train
+    while int(engine.tr_job_q.value) != JB_SETTLE:
+        await RisingEdge(bench.dut.clk)
+    await bench.env.write_reg("CS_STROBE", strobe & 0xFF, cs)
+
+
+async def tr_values(bench, cs):
+    return dict(ck=await bench.env.read_reg("CS_TR_CK", cs), eye=await bench.env.read_reg("CS_TR_EYE", cs))
+
+
+async def switch_with_codes_dropped(bench, cs):
+    """A switch onto a VALID set whose load firmware overwrites with codes that are not VALID, so that the
+    switch ends with nothing to verify."""
+    await bench.write_set(cs, 1, **FIRMWARE_SET)
+    strobe, _, _ = await bench.live_codes(cs)
+    injector = cocotb.start_soon(invalidate_at_settle(bench, cs, strobe))
+    switched = await bench.switch(cs, 1)
+    assert injector.done(), f"CS{cs}: the switch never waited for its set to settle"
+    bench.dut._log.info("%s: CS%d switch with its codes overwritten ended after %d cycles, TR_STATUS %s, "
+                        "%d pattern reads", TARGET, cs, switched.cycles, switched.status, len(switched.pattern_reads))
+    live = await bench.live_codes(cs)
+    assert not switched.pattern_reads and live == (strobe, 0, FIRMWARE_SET["deskew"]), \
+        f"CS{cs}: {len(switched.pattern_reads)} pattern reads and live codes {live} after the switch, the codes " \
+        "without VALID came too late to end it before a verify or measurement"
+
+
+def expect_kept(cs, before, after):
+    assert after == before, \
+        f"CS{cs}: TR_CK {after['ck']:#x} and TR_EYE {rm.tr_eye_fields(after['eye'])} after the switch, its last " \
+        f"successful training left {before['ck']:#x} and {rm.tr_eye_fields(before['eye'])}"
+
+
+@cocotb.test()
+async def switch_after_failure_keeps_tr_eye(dut):
+    """TR_CK and TR_EYE keep the values of the last successful training through a failed training and a
+    switch that ends with nothing to verify."""
+    eyes = strict_eyes({0: dict(insertion=-14.0)})
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=28.0, eye=eyes)
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+    before = await tr_values(bench, 0)
+
+    # A TRAINING THAT FAILS AFTER ITS COMMON WINDOW
+    bench.eye(0).skew = [-20, 20, 0, 0, 3, -3, 0, 0]
+    failed = (await bench.train(0b0001))[0]
+    bench.expect_fail(failed, rm.REASON_DESKEW_RANGE)
+
+    await switch_with_codes_dropped(bench, 0)
+    expect_kept(0, before, await tr_values(bench, 0))
+    bench.env.check_models()
+
+
+@cocotb.test()
+async def switch_after_other_cs_keeps_tr_eye(dut):
+    """The same switch of CS0 after CS1, on the same channel, has trained since CS0. CS0 keeps its own TR_CK
+    and TR_EYE."""
+    eyes = strict_eyes({0: dict(insertion=-14.0), 1: dict(insertion=-4.0)})
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB), 1: dict(base=2 * MB)}, tap_ps=28.0, eye=eyes)
+    results = await bench.train(0b0001)
+    bench.expect_done(results[0], ck_div=0)
+    before = await tr_values(bench, 0)
+    results = await bench.train(0b0010)
+    bench.expect_done(results[1], ck_div=0)
+    other = await tr_values(bench, 1)
+    assert other != before, f"CS1 trained to the TR_CK and TR_EYE of CS0 ({other}), so the case shows nothing"
+
+    await switch_with_codes_dropped(bench, 0)
+    expect_kept(0, before, await tr_values(bench, 0))
+    bench.env.check_models()
