@@ -162,8 +162,11 @@ Unit tests
        confirming sweep, ALIGN taken
        at step 3, failed retraining clearing VALID, a starved probe offer
        taken back when training starts, a power manager op granted ahead of
-       a waiting probe, codes written while W is 0 left unmeasured, and a
-       measurement queued behind a training that reads busy
+       a waiting probe, codes written while W is 0 left unmeasured, a
+       measurement queued behind a training that reads busy, and a
+       measurement taken in the cycle of a second firmware write, which
+       places its zones from that write and waits 8 cycles before its
+       decision
    * - ``train_step1_unit``
      - taps per CK against adversarial eyes: a stray pass below the window,
        a next-beat edge missed by every DQ, and a pattern-read timeout that
@@ -324,7 +327,10 @@ Top-level tests
        minus 12 taps (DR-06), an eye low in the range, ``TRAIN.ALL``
    * - ``train_fail``
      - truncated windows at each end, a silent device, a deskew out of
-       range, NOT_READY, with the live codes and sets left alone
+       range, NOT_READY, with the live codes and sets left alone, and
+       ``TR_CK`` and ``TR_EYE`` kept through a failed training and through a
+       ratio switch that ends with nothing to verify, after a failed
+       training or after a training of the other CS of the channel
    * - ``train_tset``
      - stored-set registers, ratio switches that train once and then only
        verify, firmware sets without references (a good one measured in
@@ -1430,10 +1436,10 @@ nobaseline).
      - M69 swaps a case label of the verify for ``VS_EARLY``, a state the
        verify rewrite removed. Its text is back in ``els_train_verify``, so
        it follows it and is run, and it still does not elaborate
-   * - killed (80)
+   * - killed (82)
      - M01 to M05, M07 to M13, M15 to M18, M20, M23, M24, M27, M31 to M42,
-       M44, M45, M47 to M68, M70, M72 to M82, M84 to M88, M90, M91, M93 to
-       M97. M60 to M69 were drawn
+       M44, M45, M47 to M68, M70, M72 to M82, M84 to M97. M60 to M69 were
+       drawn
        for the files of the split training and register units. M67 survived
        ``train_unit`` until ``train_unit.switch_waits_for_reference`` held a
        reference request across two switches, and its row now names that
@@ -1466,7 +1472,31 @@ nobaseline).
        ``train_unit.full_training_40ps`` and is killed by
        ``train_unit.busy_while_queued``. Every training row names one case,
        because ``train_unit`` failed as a whole when they were run (its
-       bench did not yet drive the tracker's limit inputs)
+       bench did not yet drive the tracker's limit inputs).
+       M89 counts the wait of the measurement job down instead of up, which
+       cuts it from 8 cycles to 2. The tracker shows a firmware write in its
+       edge estimates 5 cycles after it, so the zones stay those of the
+       write even when a second write meets the job as it is taken, and the
+       mutant survived both ``train_fw_measure`` cases that pass. It is
+       killed by ``train_unit.fw_write_waits_for_estimates``, added for it,
+       which checks the wait of 8 cycles before the decision state that the
+       architecture gives the job (the first window read is asked for 5
+       cycles after the job takes the CS, against at least 9). An output
+       miter on ``els_train`` fails at depth 6, because the mutant reaches
+       its decision state 6 cycles early, so it is not equivalent at any
+       scope that holds the job.
+       M92 inverts the condition under which ``els_train_load`` copies the
+       sweep's CK and common window for ``TR_CK`` and ``TR_EYE``, so the
+       copies follow the sweep in every cycle but the store. It survived
+       ``train_unit.full_training_40ps`` and
+       ``train_fail.train_deskew_range``, and is killed by
+       ``train_fail.switch_after_failure_keeps_tr_eye``, added for it. A
+       ratio switch whose set load firmware overwrites with codes that are
+       not VALID ends with nothing to verify and reports DONE without
+       VERIFIED, which the register block takes into ``TR_CK`` and
+       ``TR_EYE``. After a failed training the mutant's copies hold that
+       training's window, so ``TR_EYE`` changes (75 to 93 against 63 to
+       101 in the case)
    * - equivalent, eqy (3)
      - M06, M28 and M30 widen a wire or a part-select whose value is
        truncated where it is used
@@ -1474,25 +1504,8 @@ nobaseline).
      - M22, M25, M26 and M29 change only the reset value of a register that
        is loaded before it is used. M22, M25 and M26 were proved again on
        the files of this landing
-   * - waived (5)
-     - M89 counts the wait of the measurement job down instead of up, which
-       cuts it from 8 cycles to 2. The window then takes its zones in the
-       cycle in which the tracker's edge estimates first show the write (5
-       cycles after it in the bench of ``train_unit``) rather than 6 cycles
-       later, so the measurement is the same. It survives both
-       ``train_fw_measure`` cases that pass and is not proved, because a
-       proof needs the training engine and the tracker together.
-       M92 inverts the condition under which ``els_train_load`` copies the
-       sweep's CK and common window for ``TR_CK`` and ``TR_EYE``, so the
-       copies follow the sweep in every cycle but the store. The registers
-       take them only at the end of a successful full training, when both
-       designs carry the values of that training's sweep, so
-       ``train_unit.full_training_40ps`` and
-       ``train_fail.train_deskew_range`` pass. It is not proved either.
-       Both are waived over the limit of two, as known issues, until a
-       proof over the training engine and the tracker, or over the register
-       block, is made.
-       M83 sets the reset value of the loop's registered offset ``C - S``
+   * - waived (3)
+     - M83 sets the reset value of the loop's registered offset ``C - S``
        to all ones. The register is loaded from F in every cycle, so the
        value lasts one cycle after reset. ``trk_unit`` passes, including
        ``trk_unit.outputs_after_reset`` and
@@ -1540,6 +1553,16 @@ What was run
 * ``make mutants``: the table of the previous release (83 rows). On the RTL
   of this landing ``run.py`` ran the 14 new rows and every row whose line
   moved, M83 aside, with the outcomes given in the mutation section.
+  ``run.py --ids M84`` to ``M97`` was then run again on this RTL with one
+  job. Thirteen rows are killed by the cases they name, and M92 survived
+  ``train_fail.train_deskew_range``. With the cases added for M89 and M92,
+  ``run.py --ids M89 M92`` kills both. The output miter of
+  ``dv/mutants/equiv.py`` on ``els_train`` for M89, run as a bounded check
+  with the SMT engine, fails at depth 6.
+* ``make test-train_fail`` after the two ``TR_EYE`` cases were added: every
+  case passes but ``switch_after_other_cs_keeps_tr_eye``, a known failure.
+  Of ``train_unit`` only the added case
+  ``fw_write_waits_for_estimates`` was run, and it passes.
 * ``make synth``, ``make pnr`` and ``make gls`` on the RTL of this release:
   172,375 cells, 39,808 registers, 4 register-file macros, 27,792 um2 and a
   worst setup slack of +153.0 ps in synthesis. Layout of the whole block
@@ -1624,11 +1647,15 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   the centre estimate loses those taps. The specification states this rule,
   and a one-tap move at a code limit keeps the tap in the pending offset
   instead.
-* Five mutant rows are waived, three over the limit of two: M83, a reset
-  value of the tracker loop's offset register, M89, the wait of the
-  measurement job after a firmware write, and M92, the copies behind
-  ``TR_CK`` and ``TR_EYE``, are neither killed nor proved (see the mutation
-  section).
+* Three mutant rows are waived, one over the limit of two: M83, a reset
+  value of the tracker loop's offset register, is neither killed nor proved
+  (see the mutation section).
+* A ratio switch that ends with nothing to verify, because firmware wrote
+  codes without VALID while the switch loaded its set, reports DONE without
+  VERIFIED. The register block then gives the CS the channel's copies of
+  ``TR_CK`` and ``TR_EYE``, which belong to the last successful training of
+  either CS, so ``train_fail.switch_after_other_cs_keeps_tr_eye`` sees
+  ``TR_EYE`` of CS0 take the window of CS1 (57 to 101 against 63 to 101).
 * Between ``pwr_req`` falling and ``pwr_ack`` falling, verify reads and
   tracker probes look alike at the pins, so the rule that no probe is picked
   before ``pwr_ack`` falls is checked by assertion only in that interval.

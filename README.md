@@ -94,7 +94,7 @@ keeps probes under 1.96% of channel time.
 |---|---|---|---|
 | Unit, top-level and stress tests | 474 cases passed and 0 failed, with 15 further cases failing as listed known issues (the drift figures), in a clean clone of this release's code | every test passes | `make test` |
 | Line and branch coverage of the shipped RTL, same tests on Verilator | lines 98.4%, branches 97.6%, 143 of 143 cover points, no exclusion, in a clean clone after the CI run below (in that run four points were missed, since reached or replaced) | 90% each, every point | `make coverage` |
-| One-line RTL mutants | 97 rows: 80 killed, 7 proved equivalent, 5 waived (three over the limit, a known issue), 4 gone with their lines, 1 that no longer builds | no survivor, at most two waived | `make mutants` |
+| One-line RTL mutants | 97 rows: 82 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds | no survivor, at most two waived | `make mutants` |
 | Proofs | 23 of 23 tasks pass: the splitter unbounded on its own and to depth 24 inside the scheduler; scheduler counts and dependency rows unbounded, its ordering and nothing lost or duplicated to depth 24, chaining order to depth 28; buffers, maintenance arbiter, probe allowance (never below zero), power handshake and decoder unbounded, power-manager progress to depth 60; XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
 | Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | seeds 1 to 52 pass on the RTL of this release; eight of them run in CI | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
 | Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 3 pass in CI on this release; seeds 4 to 20 passed on the previous release's RTL (latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8) and were not run again on this one | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
