@@ -48,3 +48,10 @@ train_no_window_MODULE := test_train_no_window
 $(foreach t,$(TRAIN_MEASURE),$(eval $(t)_TOP := els_psramc))
 $(foreach t,$(TRAIN_MEASURE),$(eval $(t)_FLIST := dv/tests/top/files.f))
 $(foreach t,$(TRAIN_MEASURE),$(eval $(t)_PYPATH := dv/tests/train))
+
+# NO COMMON WINDOW IN THE MEASUREMENT OF A SET LOAD AND OF A FIRMWARE WRITE
+TESTS += train_measure_no_window
+train_measure_no_window_MODULE := test_train_measure_no_window
+train_measure_no_window_TOP := els_psramc
+train_measure_no_window_FLIST := dv/tests/top/files.f
+train_measure_no_window_PYPATH := dv/tests/train
