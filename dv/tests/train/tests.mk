@@ -49,6 +49,13 @@ $(foreach t,$(TRAIN_MEASURE),$(eval $(t)_TOP := els_psramc))
 $(foreach t,$(TRAIN_MEASURE),$(eval $(t)_FLIST := dv/tests/top/files.f))
 $(foreach t,$(TRAIN_MEASURE),$(eval $(t)_PYPATH := dv/tests/train))
 
+# FIRMWARE WRITES OF THE LIVE CODES AND THE WINDOW MEASUREMENT THEY QUEUE
+TESTS += train_fw_rules
+train_fw_rules_MODULE := test_train_fw_rules
+train_fw_rules_TOP := els_psramc
+train_fw_rules_FLIST := dv/tests/top/files.f
+train_fw_rules_PYPATH := dv/tests/train
+
 # NO COMMON WINDOW IN THE MEASUREMENT OF A SET LOAD AND OF A FIRMWARE WRITE
 TESTS += train_measure_no_window
 train_measure_no_window_MODULE := test_train_measure_no_window

@@ -1,0 +1,253 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from env import regmap as rm
+from measure_model import TR_OK, expected_codes, measured, reason_name, word_log
+from train_bench import MB, MEASURE_LIMIT, VERIFY_READ_BYTES, TrainBench, aligned_codes, strict_eyes
+
+TARGET = "test-train_fw_rules"
+JITTER = {cs: dict(edges="jitter") for cs in range(rm.NUM_CS)}
+QUIET = 4000  # cycles in which a write that queues nothing must start no read
+MEASURE_READS = 32
+NEAR = 1  # taps between the written strobe and the trained one
+FIRST_READS = 6  # reads of a measurement before firmware replaces its codes
+FAR_MARGIN = 40
+SETTLE = 8  # cycles from a write of the live codes to a read of the tracker's view of them
+EVENT_LSBS = (rm.ERR_TRAIN_DONE_LSB, rm.ERR_TRAIN_FAIL_LSB, rm.ERR_VERIFY_FAIL_LSB, rm.ERR_WAKE_ERR_LSB)
+
+
+def events(cs):
+    return sum(1 << (lsb + cs) for lsb in EVENT_LSBS)
+
+
+def bus_of(deskew):
+    return sum(code << (5 * bit) for bit, code in enumerate(deskew))
+
+
+async def snapshot(bench, cs):
+    """What a window measurement must leave as it was."""
+    env = bench.env
+    return dict(tr_ck=await env.read_reg("CS_TR_CK", cs), tr_eye=await env.read_reg("CS_TR_EYE", cs),
+                sets=[(await bench.read_set(cs, ratio))["words"] for ratio in (0, 1)])
+
+
+async def write_strobe(bench, cs, strobe, valid=1):
+    """One firmware write of the live codes: STROBE with VALID, the deskew codes left as they are."""
+    await bench.env.write_reg("CS_STROBE", valid << rm.STROBE_VALID | strobe & 0xFF, cs)
+    return bench.cycle
+
+
+async def expect_loaded(bench, cs, window, written, drift_before, before):
+    """The registers after a passed measurement of firmware codes, all from the model's window step."""
+    env = bench.env
+    assert window.reason == TR_OK, \
+        f"CS{cs}: the model's window step gives {reason_name(window.reason)} on these reads, so this case " \
+        "checks no passed measurement"
+    state = await bench.tracker(cs)
+    strobe, valid, _ = await bench.live_codes(cs)
+    early, late = expected_codes(window)
+    seen = dict(strobe=strobe, valid=valid, offset=state["offset"], kref_e=state["kref_e"], kref_l=state["kref_l"],
+                ok=(state["ok_e"], state["ok_l"]), tracked=state["tracked"], codes=(state["early"], state["late"]),
+                acq=state["acq"], rate=state["rate"])
+    want = dict(strobe=window.strobe, valid=1, offset=window.frac, kref_e=window.kref_e, kref_l=window.kref_l,
+                ok=(1, 1), tracked=1, codes=(early, late), acq=1, rate=0)
+    bench.log.info("%s: CS%d measured strobe %d frac %d width %d references %d %d, registers %s", TARGET, cs,
+                   window.strobe, window.frac, window.width, window.kref_e, window.kref_l, seen)
+    for key, value in want.items():
+        assert seen[key] == value, f"CS{cs}: {key} {seen[key]} after the measurement, the model's window gives {value}"
+    drift = await bench.drift(cs)
+    assert drift - drift_before == window.strobe - written, \
+        f"CS{cs}: drift term {drift_before} -> {drift}, the load moved the strobe {written} -> {window.strobe}"
+
+    status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", cs))
+    assert (status["done"], status["verified"], status["retrained"], status["fail"], status["reason"],
+            status["busy"]) == (1, 1, 0, 0, 0, 0), f"CS{cs}: TR_STATUS {status} after a passed measurement"
+    err = await env.read_reg("ERR")
+    assert not err & events(cs), f"ERR {err:#x}: a passed measurement sets none of the training events of CS{cs}"
+    after = await snapshot(bench, cs)
+    for key in before:
+        assert after[key] == before[key], f"CS{cs}: {key} {after[key]} after the measurement, before {before[key]}"
+
+
+def far_strobe(bench, cs, trained):
+    beat = round(bench.eye(cs).beat_taps(0))
+    if trained + beat + FAR_MARGIN <= 255:
+        return trained + beat
+    return trained - beat
+
+
+@cocotb.test()
+async def fw_write_loaded_exactly(dut):
+    """A firmware write of the strobe of a trained, enabled CS while traffic runs: the traffic picked before the
+    measurement uses the written codes, none runs during its 32 reads, and the registers then hold exactly what
+    the window step gives for those reads. TR_STATUS reports a passed verify, no training event is set, V is
+    0 and an acquisition runs, and TR_CK, TR_EYE and the stored sets keep their values."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    word_log(env, 0)
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+    await bench.traffic([0], operations=8)
+    before = await snapshot(bench, 0)
+    drift_before = await bench.drift(0)
+    await env.write_reg("ERR", events(0))
+
+    # WRITE WHILE TRAFFIC RUNS
+    traffic = cocotb.start_soon(bench.traffic([0], operations=30, max_length=128))
+    await ClockCycles(dut.clk, 300)
+    written = trained.strobe + NEAR
+    mark = len(phy.bursts)
+    wrote = await write_strobe(bench, 0, written)
+    await ClockCycles(dut.clk, SETTLE)
+    state = await bench.tracker(0)
+    assert not state["tracked"] and not (state["ok_e"] or state["ok_l"]) and state["rate"] == 0, \
+        f"CS0: tracker {state} right after the write"
+    waited = await bench.wait_tracked(0)
+    assert waited is not None, f"CS0: not TRACKED {MEASURE_LIMIT} cycles after the write of strobe {written}"
+    await traffic
+
+    # THE MEASUREMENT AGAINST THE MODEL
+    reads = phy.pattern_reads(0, mark)
+    assert len(reads) >= MEASURE_READS, f"CS0: {len(reads)} pattern reads after the write"
+    window = measured(env, 0, reads[:MEASURE_READS], written, trained.deskew, state["early"], state["late"])
+    await expect_loaded(bench, 0, window, written, drift_before, before)
+    extra = reads[MEASURE_READS:]
+    assert not extra, f"CS0: {len(extra)} pattern reads after the measurement with tracking off"
+
+    # TRAFFIC AROUND IT
+    first, last = reads[0], reads[MEASURE_READS - 1]
+    bus = bus_of(trained.deskew)
+    picked = [b for b in phy.bursts[mark:] if b["cs"] == 0 and b["kind"] in ("read", "write")]
+    inside = [b for b in picked if first["start"] <= b["start"] <= last["end"]]
+    assert not inside, f"CS0: {inside[0]['kind']} burst at cycle {inside[0]['start']} inside the measurement " \
+        f"from {first['start']} to {last['end']}"
+    ahead = [b for b in picked if wrote < b["start"] < first["start"]]
+    behind = [b for b in picked if b["start"] > last["end"]]
+    dut._log.info("%s: %d bursts between the write and the measurement, %d after it, measured %d cycles after "
+                  "the write", TARGET, len(ahead), len(behind), first["start"] - wrote)
+    for burst in ahead:
+        assert burst["codes"] == (written, bus), \
+            f"CS0: {burst['kind']} at cycle {burst['start']} before the measurement with codes {burst['codes']}, " \
+            f"written {(written, bus)}"
+    for burst in behind:
+        assert burst["codes"] == (window.strobe, bus), \
+            f"CS0: {burst['kind']} at cycle {burst['start']} after the measurement with codes {burst['codes']}, " \
+            f"loaded {(window.strobe, bus)}"
+    assert behind, "CS0: no traffic after the measurement, so the loaded codes were not seen in use"
+    await bench.expect_centred(0)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fw_write_not_valid(dut):
+    """A firmware write that leaves VALID at 0 on a trained, enabled CS queues no measurement. The CS is
+    untracked without references, TRK_EST.ACQ reads 1 and TR_STATUS keeps the training's outcome, until a
+    training makes it tracked again."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+    status_before = await env.read_reg("CS_TR_STATUS", 0)
+    await env.write_reg("ERR", events(0))
+
+    mark = len(phy.bursts)
+    await write_strobe(bench, 0, trained.strobe, valid=0)
+    await ClockCycles(dut.clk, QUIET)
+    reads = phy.pattern_reads(0, mark)
+    assert not reads, f"CS0: {len(reads)} pattern reads after a write that left VALID at 0"
+    state = await bench.tracker(0)
+    assert (state["tracked"], state["ok_e"], state["ok_l"], state["acq"], state["offset"], state["rate"]) == \
+        (0, 0, 0, 1, 0, 0), f"CS0: tracker {state} after a write with VALID 0"
+    status = await env.read_reg("CS_TR_STATUS", 0)
+    assert status == status_before, f"CS0: TR_STATUS {status:#x} after the write, {status_before:#x} before"
+    err = await env.read_reg("ERR")
+    assert not err & events(0), f"ERR {err:#x} after a write that queued nothing"
+
+    retrained = (await bench.train(0b0001))[0]
+    bench.expect_done(retrained, ck_div=0)
+    state = await bench.tracker(0)
+    assert state["tracked"] and state["ok_e"] and state["ok_l"] and state["acq"], \
+        f"CS0: tracker {state} after the training"
+    await bench.traffic([0], operations=10)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fw_write_after_reset(dut):
+    """Codes written to an enabled CS after reset, while W is still 0, are taken as they are: no measurement,
+    untracked, TRK_EST.ACQ at 1, TR_STATUS untouched, and traffic runs on them."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    strobe, deskew, _, _ = aligned_codes(bench, 0, 0)
+    mark = len(phy.bursts)
+    await bench.write_live_codes(0, strobe, deskew)
+    await ClockCycles(dut.clk, QUIET)
+    reads = phy.pattern_reads(0, mark)
+    assert not reads, f"CS0: {len(reads)} pattern reads after codes written with W at 0"
+    state = await bench.tracker(0)
+    assert (state["tracked"], state["ok_e"], state["ok_l"], state["acq"], state["offset"], state["rate"]) == \
+        (0, 0, 0, 1, 0, 0), f"CS0: tracker {state} after codes written with W at 0"
+    assert (state["early"], state["late"]) == (strobe, strobe), \
+        f"CS0: TRK_CODES edges {state['early']} and {state['late']} with W at 0, strobe {strobe}"
+    status = await env.read_reg("CS_TR_STATUS", 0)
+    assert status == 0, f"CS0: TR_STATUS {status:#x} although nothing was trained or measured"
+    assert await bench.live_codes(0) == (strobe, 1, deskew), f"CS0: live codes {await bench.live_codes(0)}"
+    await bench.traffic([0], operations=20)
+    assert not phy.pattern_reads(0, mark), "CS0: pattern reads during traffic on firmware codes"
+    await bench.finish()
+
+
+@cocotb.test()
+async def fw_write_replaced_while_measuring(dut):
+    """Codes a beat off the eye are written, and while their measurement runs firmware writes the trained codes.
+    The first measurement is dropped without a load or a report, so TRAIN_FAIL never rises, and the second
+    write's own measurement runs and is loaded as the model's window step gives."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    word_log(env, 0)
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+    before = await snapshot(bench, 0)
+    await env.write_reg("ERR", events(0))
+    await env.write_reg("IRQ_EN", 1 << rm.ERR_TRAIN_FAIL_LSB)
+
+    # FAR CODES, THEN THE TRAINED ONES WHILE THEY ARE MEASURED
+    far = far_strobe(bench, 0, trained.strobe)
+    mark = len(phy.bursts)
+    await write_strobe(bench, 0, far)
+    start = bench.cycle
+    while len(phy.pattern_reads(0, mark)) < FIRST_READS:
+        assert bench.cycle - start < MEASURE_LIMIT, "CS0: the measurement of the far codes did not start"
+        await ClockCycles(dut.clk, 1)
+    drift_before = await bench.drift(0)
+    wrote = await write_strobe(bench, 0, trained.strobe)
+    await ClockCycles(dut.clk, SETTLE)
+    state = await bench.tracker(0)
+
+    start = bench.cycle
+    while not (await env.read_reg("TRK_CODES", 0)) >> 24 & 1:
+        err = await env.read_reg("ERR")
+        assert not err >> rm.ERR_TRAIN_FAIL_LSB & 1, f"ERR {err:#x}: the dropped measurement reported a failure"
+        assert bench.cycle - start < MEASURE_LIMIT, f"CS0: not TRACKED {MEASURE_LIMIT} cycles after the second write"
+    await ClockCycles(dut.clk, QUIET)
+
+    # ONE LOAD, FROM THE SECOND MEASUREMENT
+    # The rule says when the dropped measurement leaves no trace, not after how many reads it stops, so its
+    # reads are only counted here
+    reads = phy.pattern_reads(0, mark)
+    kept, dropped = reads[-MEASURE_READS:], reads[:-MEASURE_READS]
+    dut._log.info("%s: second write at cycle %d, %d reads before the last measurement, at (start, strobe) %s",
+                  TARGET, wrote, len(dropped), [(b["start"], b["codes"][0]) for b in dropped])
+    assert len(dropped) <= MEASURE_READS, f"CS0: {len(dropped)} reads before the write's own measurement"
+    assert kept[0]["start"] > wrote and all(b["end"] < kept[0]["start"] for b in dropped), \
+        "CS0: the write's own measurement did not follow the dropped one"
+    window = measured(env, 0, kept, trained.strobe, trained.deskew, state["early"], state["late"])
+    await expect_loaded(bench, 0, window, trained.strobe, drift_before, before)
+    assert not int(dut.irq.value), "irq high with only TRAIN_FAIL enabled, after a dropped measurement"
+    await env.write_reg("IRQ_EN", 0)
+    await bench.traffic([0], operations=10)
+    await bench.finish()
