@@ -84,3 +84,9 @@ top_review_TOP := els_psramc
 top_review_MODULE := test_review
 top_review_FLIST := dv/tests/top/files.f
 top_review_PYPATH := dv/tests/top
+
+TESTS += top_trk_limit
+top_trk_limit_TOP := els_psramc
+top_trk_limit_MODULE := test_trk_limit
+top_trk_limit_FLIST := dv/tests/top/files.f
+top_trk_limit_PYPATH := dv/tests/top
