@@ -13,6 +13,9 @@ NEAR = 1  # taps between the written strobe and the trained one
 FIRST_READS = 6  # reads of a measurement before firmware replaces its codes
 FAR_MARGIN = 40
 SETTLE = 8  # cycles from a write of the live codes to a read of the tracker's view of them
+MEASURE_BOUND = 3936  # cycles from the start of a measurement to its load, clk/2 and latency 6
+POLL_SLACK = 64  # cycles between the load and the poll of TRK_CODES that sees it
+ZONE_LOW, ZONE_HIGH = 4, 251  # lowest EARLY and highest LATE whose zones fit the code range
 EVENT_LSBS = (rm.ERR_TRAIN_DONE_LSB, rm.ERR_TRAIN_FAIL_LSB, rm.ERR_VERIFY_FAIL_LSB, rm.ERR_WAKE_ERR_LSB)
 
 
@@ -103,6 +106,7 @@ async def fw_write_loaded_exactly(dut):
     state = await bench.tracker(0)
     assert not state["tracked"] and not (state["ok_e"] or state["ok_l"]) and state["rate"] == 0, \
         f"CS0: tracker {state} right after the write"
+    polled = bench.cycle
     waited = await bench.wait_tracked(0)
     assert waited is not None, f"CS0: not TRACKED {MEASURE_LIMIT} cycles after the write of strobe {written}"
     await traffic
@@ -112,6 +116,10 @@ async def fw_write_loaded_exactly(dut):
     assert len(reads) >= MEASURE_READS, f"CS0: {len(reads)} pattern reads after the write"
     window = measured(env, 0, reads[:MEASURE_READS], written, trained.deskew, state["early"], state["late"])
     await expect_loaded(bench, 0, window, written, drift_before, before)
+    took = polled + waited - reads[0]["start"]
+    assert took <= MEASURE_BOUND + POLL_SLACK, \
+        f"CS0: TRACKED {took} cycles after the first read of the measurement, bound {MEASURE_BOUND} plus " \
+        f"{POLL_SLACK} for the polling"
     extra = reads[MEASURE_READS:]
     assert not extra, f"CS0: {len(extra)} pattern reads after the measurement with tracking off"
 
@@ -249,5 +257,45 @@ async def fw_write_replaced_while_measuring(dut):
     await expect_loaded(bench, 0, window, trained.strobe, drift_before, before)
     assert not int(dut.irq.value), "irq high with only TRAIN_FAIL enabled, after a dropped measurement"
     await env.write_reg("IRQ_EN", 0)
+    await bench.traffic([0], operations=10)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fw_write_zones_outside_range(dut):
+    """Firmware strobes so low that EARLY falls below 4, and then so high that LATE passes 251, end their
+    measurements in TRUNC_LOW and TRUNC_HIGH before any read. Each is reported as a failed training with that
+    reason and its codes stay VALID and untracked."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+
+    for strobe, reason in ((2, rm.REASON_TRUNC_LOW), (253, rm.REASON_TRUNC_HIGH)):
+        await env.write_reg("ERR", events(0))
+        mark = len(phy.bursts)
+        await write_strobe(bench, 0, strobe)
+        await ClockCycles(dut.clk, SETTLE)
+        state = await bench.tracker(0)
+        assert state["early"] < ZONE_LOW or state["late"] > ZONE_HIGH, \
+            f"CS0: edges {state['early']} and {state['late']} after a write of strobe {strobe} fit the code range"
+        waited = await bench.wait_failed(0)
+        assert waited is not None, f"CS0: no TRAIN_FAIL {MEASURE_LIMIT} cycles after a write of strobe {strobe}"
+        await ClockCycles(dut.clk, QUIET)
+        reads = phy.pattern_reads(0, mark)
+        status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 0))
+        err = await env.read_reg("ERR")
+        state = await bench.tracker(0)
+        dut._log.info("%s: strobe %d, edges %d and %d, TR_STATUS %s after %d cycles", TARGET, strobe,
+                      state["early"], state["late"], status, waited)
+        assert not reads, f"CS0: {len(reads)} pattern reads for strobe {strobe}, whose zones leave the code range"
+        assert (status["fail"], status["reason"], status["done"], status["verified"]) == (1, reason, 0, 0), \
+            f"CS0: TR_STATUS {status} after strobe {strobe}, expected FAIL with {rm.REASON_NAMES[reason]}"
+        assert err & events(0) == 1 << rm.ERR_TRAIN_FAIL_LSB, f"ERR {err:#x}: expected TRAIN_FAIL alone of CS0"
+        assert (state["tracked"], state["ok_e"], state["ok_l"]) == (0, 0, 0), f"CS0: tracker {state}"
+        assert await bench.live_codes(0) == (strobe, 1, trained.deskew), f"CS0: live codes {await bench.live_codes(0)}"
+
+    bench.expect_done((await bench.train(0b0001))[0], ck_div=0)
     await bench.traffic([0], operations=10)
     await bench.finish()
