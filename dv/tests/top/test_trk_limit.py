@@ -7,6 +7,7 @@ from env.els_env import ElsEnv, test_seed
 
 # From the register table: ACQ_STARVE [11:0] RW reset 256, SLEEP_CAP [19:16] RW reset 3, the rest reads 0
 RESET = 0x0003_0100
+ACQ_RESET = 0x0210_C00E  # TRK_ACQ beside it, with THRESH 12 and RUN 1 for the mean of both sides
 FIELDS = 0x000F_0FFF
 RANDOM_WRITES = 24
 
@@ -17,7 +18,7 @@ def byte_mask(strb):
 
 @cocotb.test()
 async def trk_limit_access(dut):
-    """TRK_LIMIT of every CS through the top's APB port: the reset value, read-back of ACQ_STARVE and SLEEP_CAP
+    """TRK_LIMIT of every CS through the top's APB port: the reset value (and that of TRK_ACQ), read-back of ACQ_STARVE and SLEEP_CAP
     with every other bit at 0, writes of one byte lane at a time, no PSLVERR, and no write reaching another CS's
     word or the TRK_EST and TRK_ACQ words beside it."""
     seed = test_seed()
@@ -30,6 +31,9 @@ async def trk_limit_access(dut):
     for cs in range(rm.NUM_CS):
         value = await env.read_reg("TRK_LIMIT", cs)
         assert value == RESET, f"CS{cs}: TRK_LIMIT {value:#010x} after reset, {RESET:#010x} expected"
+    for cs in range(rm.NUM_CS):
+        value = await env.read_reg("TRK_ACQ", cs)
+        assert value == ACQ_RESET, f"CS{cs}: TRK_ACQ {value:#010x} after reset, {ACQ_RESET:#010x} expected"
     neighbours = {cs: (await env.read_reg("TRK_ACQ", cs), await env.read_reg("TRK_REF", cs),
                        await env.read_reg("TRK_EST", cs)) for cs in range(rm.NUM_CS)}
 
