@@ -3,7 +3,8 @@
 # all with jittered eye edges. The _flat targets run the same with the flat half-pass edge zone.
 # drift_tapN runs at a tap size of N ps, and drift_rate_change_sN at seed N
 DRIFT_TESTS := fixed variable sensor clk4 two_devices quarter rungs temp_step probe_word train_centre \
-  residuals wake dpd_step rules trk_error starve sleep reset onset rate_change set_noref acq_busy
+  residuals wake dpd_step rules trk_error starve sleep reset onset rate_change set_noref acq_busy \
+  starve_rules
 DRIFT_SEEDS := 2 3 4 5 6 7 8
 DRIFT_RATE_SEEDS := 2 3 4
 DRIFT_TAPS := 28 52
