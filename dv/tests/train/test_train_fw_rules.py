@@ -81,9 +81,10 @@ def far_strobe(bench, cs, trained):
 
 @cocotb.test()
 async def fw_write_loaded_exactly(dut):
-    """A firmware write of the strobe of a trained, enabled CS while traffic runs: the traffic picked before the
-    measurement uses the written codes, none runs during its 32 reads, and the registers then hold exactly what
-    the window step gives for those reads. TR_STATUS reports a passed verify, no training event is set, V is
+    """A firmware write of the strobe of a trained, enabled CS while traffic runs. No burst runs during the
+    measurement's 32 reads, a burst that starts between the write and the measurement uses the written codes,
+    every burst after it uses the loaded ones, and the registers then hold exactly what the window step gives
+    for those reads. TR_STATUS reports a passed verify, no training event is set, V is
     0 and an acquisition runs, and TR_CK, TR_EYE and the stored sets keep their values."""
     bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
     env = bench.env
