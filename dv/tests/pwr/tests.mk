@@ -32,3 +32,9 @@ $(foreach t,$(PWR_PROBE),$(eval $(t)_FLIST := dv/tests/top/files.f))
 $(foreach t,$(PWR_PROBE),$(eval $(t)_PYPATH := dv/tests/pwr))
 pwr_probe_s2_ARGS := +PROBE_SEED=2
 pwr_probe_s3_ARGS := +PROBE_SEED=3
+
+TESTS += pwr_sleep_cap
+pwr_sleep_cap_MODULE := test_pwr_sleep_cap
+pwr_sleep_cap_TOP := els_psramc
+pwr_sleep_cap_FLIST := dv/tests/top/files.f
+pwr_sleep_cap_PYPATH := dv/tests/pwr
