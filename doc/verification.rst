@@ -283,6 +283,10 @@ Top-level tests
    * - ``top_reset``
      - reset values, reset in mid-burst and during sleep, words returned after
        reset dropped, the first burst after reset
+   * - ``top_trk_limit``
+     - ``TRK_LIMIT`` of every CS through the APB port: reset value, fields
+       and unlisted bits, byte lanes, no effect on another CS or on the
+       words beside it, and the reset value of ``TRK_ACQ``
    * - ``stress_ci``
      - seven random-traffic knob sets (latency, variable latency with pauses,
        clk/4, wrap mode with short pages, short CS# limits, heavy
@@ -344,6 +348,22 @@ Top-level tests
        end a training with NO_WINDOW and leave codes, estimate and sets
        alone, and ratio switches onto sets without references that measure
        and load the window, or find none and retrain
+   * - ``train_fw_rules``
+     - firmware writes of the live codes. A write under traffic is measured
+       between bursts within 3,936 cycles and loaded exactly as the model's
+       window step gives for the reads seen (strobe, ``TRK_EST.OFFSET``,
+       ``TRK_REF``, edge codes, drift term and ``TR_STATUS``), with no
+       training event and the sets, ``TR_CK`` and ``TR_EYE`` kept. Writes
+       with VALID = 0 or while W is 0 queue nothing, codes whose zones leave
+       the range end in TRUNC_LOW and TRUNC_HIGH without a read, and codes
+       rewritten during their measurement leave no load or report of the
+       first one
+   * - ``train_measure_no_window``
+     - an eye that moves between the two zones of a measurement, so that
+       the model's window step finds no common window: at a ratio switch
+       onto a set without references, which must retrain, and after a
+       firmware write, which must report FAIL with NO_WINDOW and leave the
+       codes untracked
    * - ``train_cs_floor``, ``train_restore``
      - a CS# maximum below the training floor cuts every training read and
        fails it, one at the floor trains (DR-43), and saved sets restored
@@ -414,6 +434,13 @@ Top-level tests
        where enabled
    * - ``drift_starve``
      - probes take burst boundaries under saturating traffic and are counted
+   * - ``drift_starve_rules``
+     - under traffic that keeps the channel over 80% busy, with
+       ``ACQ_STARVE`` 64 and ``STARVE`` 65,535 the acquisition after a
+       training starves probes and the 38,000 cycles after it starve none,
+       and with ``ACQ_STARVE`` 4,095 and ``STARVE`` 64 the next acquisition
+       starves at most one probe per 4,095 cycles and the cycles after it
+       starve more
    * - ``drift_sleep``
      - a temperature step during deep power-down applied as one offset at
        wake
@@ -446,6 +473,11 @@ Top-level tests
        the estimate, each CS re-locks by its verify within 4,000 cycles
        with at most 9 reads and no training, and traffic after the wake
        keeps every burst within 2 taps
+   * - ``pwr_sleep_cap``
+     - ``SLEEP_CAP`` written to 1 and 0 on two CS after the rate has been
+       learned: over a 200,000-cycle deep power-down the estimate moves by
+       the cap of each CS, with the same margins as ``pwr_relock_long``,
+       and both wakes pass their verify
    * - ``pwr_sparse``
      - sparse reads with tracker and predictor at their defaults, clock
        enables against the 95% target
