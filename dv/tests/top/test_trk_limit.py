@@ -18,9 +18,9 @@ def byte_mask(strb):
 
 @cocotb.test()
 async def trk_limit_access(dut):
-    """TRK_LIMIT of every CS through the top's APB port: the reset value (and that of TRK_ACQ), read-back of ACQ_STARVE and SLEEP_CAP
-    with every other bit at 0, writes of one byte lane at a time, no PSLVERR, and no write reaching another CS's
-    word or the TRK_EST and TRK_ACQ words beside it."""
+    """TRK_LIMIT of every CS through the top's APB port: the reset value (and that of TRK_ACQ), read-back of
+    ACQ_STARVE and SLEEP_CAP with every other bit at 0, writes of one byte lane at a time, no PSLVERR, and no
+    write reaching another CS's word or the TRK_ACQ, TRK_REF and TRK_EST words beside it."""
     seed = test_seed()
     rng = random.Random(seed)
     env = ElsEnv(dut, seed=seed)
