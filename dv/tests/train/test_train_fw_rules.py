@@ -3,7 +3,7 @@ from cocotb.triggers import ClockCycles
 
 from env import regmap as rm
 from measure_model import TR_OK, expected_codes, measured, reason_name, word_log
-from train_bench import MB, MEASURE_LIMIT, VERIFY_READ_BYTES, TrainBench, aligned_codes, strict_eyes
+from train_bench import MB, MEASURE_LIMIT, TRAIN_BUDGET, VERIFY_READ_BYTES, TrainBench, aligned_codes, strict_eyes
 
 TARGET = "test-train_fw_rules"
 JITTER = {cs: dict(edges="jitter") for cs in range(rm.NUM_CS)}
@@ -299,4 +299,57 @@ async def fw_write_zones_outside_range(dut):
 
     bench.expect_done((await bench.train(0b0001))[0], ck_div=0)
     await bench.traffic([0], operations=10)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fw_write_behind_own_training(dut):
+    """CS1 trains while a training of CS0 waits, and firmware then writes the live codes of CS0. The training
+    was queued first, so it trains the codes before the write's measurement starts, and the measurement ends
+    without a report: TR_STATUS of CS0 shows the training's DONE and no VERIFIED, and the tracker holds the
+    training's result as its stored set gives it."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB), 1: dict(base=1 * MB)}, tap_ps=40.0,
+                                    eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    results = await bench.train(0b0011)
+    for cs in (0, 1):
+        bench.expect_done(results[cs], ck_div=0)
+
+    # CS1 TRAINS, CS0 QUEUED, THEN THE WRITE
+    await env.write_reg("ERR", events(0) | events(1))
+    mark = len(phy.bursts)
+    await env.write_reg("TRAIN", 1 << (rm.TRAIN_START_LSB + 1))
+    await env.write_reg("TRAIN", 1 << rm.TRAIN_START_LSB)
+    queued = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 0))
+    assert queued["busy"], f"CS0: TR_STATUS {queued} while its training waits behind CS1's"
+    await write_strobe(bench, 0, results[0].strobe + NEAR)
+
+    start = bench.cycle
+    done = 1 << rm.ERR_TRAIN_DONE_LSB | 1 << (rm.ERR_TRAIN_DONE_LSB + 1)
+    while (await env.read_reg("ERR")) & done != done:
+        assert bench.cycle - start < 2 * TRAIN_BUDGET, "the two trainings did not both end"
+        await ClockCycles(dut.clk, 100)
+    await ClockCycles(dut.clk, QUIET)
+
+    # THE TRAINING'S OUTCOME STANDS
+    reads = phy.pattern_reads(0, mark)
+    long_reads = [index for index, b in enumerate(reads) if b["bytes_read"] > VERIFY_READ_BYTES]
+    after = reads[long_reads[-1] + 1 + MEASURE_READS:] if long_reads else reads
+    dut._log.info("%s: CS0 had %d pattern reads, %d of them after its training's window reads", TARGET,
+                  len(reads), len(after))
+    assert long_reads and long_reads[0] == 0, "CS0: the training did not run before any other read of CS0"
+    status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 0))
+    assert (status["done"], status["verified"], status["retrained"], status["fail"], status["busy"]) == \
+        (1, 0, 0, 0, 0), f"CS0: TR_STATUS {status}, the training's outcome without a later report expected"
+    err = await env.read_reg("ERR")
+    assert err & events(0) == 1 << rm.ERR_TRAIN_DONE_LSB, f"ERR {err:#x}: TRAIN_DONE alone expected of CS0"
+    stored = await bench.read_set(0, 0)
+    state = await bench.tracker(0)
+    strobe, valid, deskew = await bench.live_codes(0)
+    seen = (strobe, deskew, state["offset"], state["kref_e"], state["kref_l"], state["ok_e"], state["ok_l"])
+    want = (stored["strobe"], stored["deskew"], stored["frac"], stored["kref_e"], stored["kref_l"], 1, 1)
+    assert seen == want and valid and state["tracked"], \
+        f"CS0: live codes and tracker {seen} after the training, its stored set gives {want}"
+    await bench.traffic([0, 1], operations=10)
     await bench.finish()
