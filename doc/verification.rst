@@ -357,7 +357,8 @@ Top-level tests
        with VALID = 0 or while W is 0 queue nothing, codes whose zones leave
        the range end in TRUNC_LOW and TRUNC_HIGH without a read, and codes
        rewritten during their measurement leave no load or report of the
-       first one
+       first one. A write behind a training of the same CS that was queued
+       first leaves the training's outcome and estimate standing
    * - ``train_measure_no_window``
      - an eye that moves between the two zones of a measurement, so that
        the model's window step finds no common window: at a ratio switch
