@@ -18,9 +18,10 @@ def byte_mask(strb):
 
 @cocotb.test()
 async def trk_limit_access(dut):
-    """TRK_LIMIT of every CS through the top's APB port: the reset value (and that of TRK_ACQ), read-back of
-    ACQ_STARVE and SLEEP_CAP with every other bit at 0, writes of one byte lane at a time, no PSLVERR, and no
-    write reaching another CS's word or the TRK_ACQ, TRK_REF and TRK_EST words beside it."""
+    """TRK_LIMIT of every CS through the top's APB port: the reset value, read-back of ACQ_STARVE and SLEEP_CAP
+    with every other bit at 0, writes of one byte lane at a time, no PSLVERR, and no write reaching another CS's
+    word or the TRK_ACQ, TRK_REF and TRK_EST words beside it. Also the reset value of TRK_ACQ, and TRK_STARVED
+    at 0 after reset and a write."""
     seed = test_seed()
     rng = random.Random(seed)
     env = ElsEnv(dut, seed=seed)
@@ -34,6 +35,10 @@ async def trk_limit_access(dut):
     for cs in range(rm.NUM_CS):
         value = await env.read_reg("TRK_ACQ", cs)
         assert value == ACQ_RESET, f"CS{cs}: TRK_ACQ {value:#010x} after reset, {ACQ_RESET:#010x} expected"
+    for cs in range(rm.NUM_CS):
+        await env.write_reg("TRK_STARVED", 0xFFFF_FFFF, cs)
+        value = await env.read_reg("TRK_STARVED", cs)
+        assert value == 0, f"CS{cs}: TRK_STARVED {value:#x} after reset and a write, RO with reset 0"
     neighbours = {cs: (await env.read_reg("TRK_ACQ", cs), await env.read_reg("TRK_REF", cs),
                        await env.read_reg("TRK_EST", cs)) for cs in range(rm.NUM_CS)}
 
