@@ -16,6 +16,7 @@ SHORT_SPAN = 30_000
 POLL = 200
 ACQ_LIMIT = 30_000  # polling for the end of an acquisition
 BUSY_MIN = 0.8
+SHARE_ONE = 4096
 # A probe that starved just before the acquisition ended may still wait for the allowance, up to its bound of
 # 79 cycles at SHARE 255, so the polls this long after a change of TRK_EST.ACQ are left out
 GUARD = 1_500
@@ -134,3 +135,39 @@ async def drift_starve_rules(dut):
     assert not traffic.errors, f"{len(traffic.errors)} read or write errors, first: {traffic.errors[0]}"
     bench.env.check_models()
     bench.mirror.check_logs(ordered=False)
+
+
+ALLOW_SHARE = 16  # a probe's bound of 79 cycles takes about 20,000 cycles to gather
+ALLOW_SPAN = 70_000
+WAIT_STARVE = 1_000  # longer than any burst of the light traffic, so an idle slot always comes first
+
+
+@cocotb.test()
+async def drift_allowance_wait_not_starved(dut):
+    """Light traffic leaves an idle slot within every starvation time of 1,000 cycles, inside and outside an
+    acquisition, but SHARE 16 makes each picked probe wait about 20,000 cycles for the allowance. That wait is
+    not starvation, so TRK_STARVED stays 0 while TRK_PROBES counts the probes that ran."""
+    cs = 0
+    bench = DriftBench(dut, (cs,))
+    await bench.start(watchdog=TRAIN_CYCLES + ALLOW_SPAN + 40_000)
+    await limits(bench, cs, WAIT_STARVE, WAIT_STARVE)
+    await bench.env.write_reg("TRK_ALLOW", rm.trk_allow(ALLOW_SHARE), 0)
+    await bench.track()
+
+    traffic = DriftTraffic(bench, [cs], gap=(300, 600), in_flight=1, xip_share=0.3, write_share=0.3,
+                           lengths=(8, 16, 32, 64))
+    before = await bench.counters()
+    start = bench.cycle
+    await traffic.run(start + ALLOW_SPAN)
+    await traffic.drain()
+    after = await bench.counters()
+    probes = (after[cs]["probes"] - before[cs]["probes"]) & 0xFFFF_FFFF
+    starved = (after[cs]["starved"] - before[cs]["starved"]) & 0xFFFF_FFFF
+    paid = ALLOW_SPAN * ALLOW_SHARE // SHARE_ONE
+    bench.log.info("%d probes and %d starved probes in %d cycles, %d cycles of allowance gathered", probes,
+                   starved, bench.cycle - start, paid)
+    assert probes >= 2, f"CS{cs}: {probes} probes in {ALLOW_SPAN} cycles, so no wait for the allowance was seen"
+    assert starved == 0, f"CS{cs}: {starved} of {probes} probes counted as starved, although idle slots came " \
+        f"within {WAIT_STARVE} cycles and only the allowance held them"
+    assert not traffic.errors, f"{len(traffic.errors)} read or write errors, first: {traffic.errors[0]}"
+    bench.env.check_models()
