@@ -441,7 +441,8 @@ Top-level tests
        training starves probes and the 38,000 cycles after it starve none,
        and with ``ACQ_STARVE`` 4,095 and ``STARVE`` 64 the next acquisition
        starves at most one probe per 4,095 cycles and the cycles after it
-       starve more
+       starve more. Under light traffic with SHARE 16 the probes wait about
+       20,000 cycles each for the allowance, and none is counted as starved
    * - ``drift_sleep``
      - a temperature step during deep power-down applied as one offset at
        wake
