@@ -10,6 +10,7 @@ from cocotbext.axi import AxiResp
 from env import regmap as rm
 from env.els_env import ElsEnv, WatchdogTimeout, test_seed
 from env.mirror import Mirror
+from drift_trace import DriftTrace
 from pred import pred_table as pt
 
 MB = 1 << 20
@@ -28,6 +29,9 @@ STARVE = 8192
 # Runs start from training. With DRIFT_START=sets they load the model's centre codes as a stored
 # set instead, through a ratio switch, for runs where training is not available.
 START_BY = os.environ.get("DRIFT_START", "train")
+# DRIFT_TRACE=1 polls the tracker through every window, logs each strobe miss split into its parts and
+# writes drift_trace.json beside the results, which "python3 drift_trace.py FILE" splits again
+TRACE = bool(os.environ.get("DRIFT_TRACE"))
 EDGES = "jitter"  # eye edges of the drift runs, +DRIFT_EDGES=flat for the flat half-pass zone
 
 TRK_LIVE_LSB = 16  # TRK_CODES fields above EARLY and LATE
@@ -85,6 +89,7 @@ class Sensor:
 
     def __init__(self, env, code=CODE_START, period=SENSOR_PERIOD):
         self.env = env
+        self.trace = None
         self.code = code
         self.period = period
         self.reported = None
@@ -104,6 +109,8 @@ class Sensor:
                 for phy in self.env.phy:
                     for device in phy.devices:
                         device.eye.set_temperature(code)
+                if self.trace is not None:
+                    self.trace.note_sensor(self.env.phy[0].cycle, code)
             self.reported = code
             self.readings += 1
             dut.temp_code.value = code
@@ -273,6 +280,8 @@ class DriftBench:
                       " and ".join(f"{phy.devices[0].eye.tap_ps:.1f}" for phy in self.env.phy))
         self.fields = dict(ck_div=ck_div, var_lat=var_lat, lat=6, size_lg=8)
         self.sensor = Sensor(self.env)
+        self.trace = DriftTrace(self) if TRACE else None
+        self.sensor.trace = self.trace
         self.table = pt.PredTable.from_function(eye_curve, PRED_ERROR)
         self.mirror = None
         self.train_cycles = None
@@ -615,6 +624,7 @@ class DriftBench:
                     device.eye.drift_sign = 1
         self.watching = True
         watch = cocotb.start_soon(self.watch_acquisitions())
+        trace = cocotb.start_soon(self.trace.poll()) if self.trace else None
         task = cocotb.start_soon(scenario(start, start + cycles)) if scenario else None
         await traffic.run(start + cycles)
         end = self.cycle
@@ -623,6 +633,8 @@ class DriftBench:
         await traffic.drain()
         self.watching = False
         await watch
+        if trace is not None:
+            await trace
         after = await self.counters()
         counted = self.cycle
         for phy in env.phy:
@@ -650,6 +662,8 @@ class DriftBench:
             figures["counters"][cs]["boundary"] = self.boundary_probes(cs)
         figures["rate"] = {cs: after[cs]["rate"] for cs in self.css}
         self.report(figures, traffic)
+        if self.trace is not None:
+            self.trace.report(figures)
         return figures
 
     def report(self, figures, traffic):
