@@ -313,6 +313,48 @@ def split_misses(data):
     return lines
 
 
+PARTS = (("unseen steps", "unseen_steps"), ("after the last reading", "after_reading"),
+         ("rate carried", "rate_carried"), ("prediction less sensor", "prediction_error"),
+         ("rounding of C", "rounding"), ("S against the rounding", "update_limit"),
+         ("sensor step inside the burst", "inside"))
+
+
+def split_bursts(data, over):
+    """Lines that split every read and write burst of the window farther than ``over`` taps from the eye
+    centre, as the PHY checks it, with each part signed towards the burst's own error, and their means."""
+    lines = []
+    totals = {key: 0.0 for _, key in PARTS}
+    count = 0
+    for cs in sorted(data["cs"], key=int):
+        channel = Channel(data, int(cs))
+        for start, _, strobe, end in channel.bursts:
+            if not data["start"] <= start < data["end"]:
+                continue
+            checked = channel.centre(start) + channel.sensor_taps(end) - channel.sensor_taps(start)
+            if abs(strobe - checked) <= over:
+                continue
+            parts = channel.split(start, strobe)
+            if "rounding" not in parts:
+                continue
+            parts["prediction_error"] = parts["predicted"] - parts["sensor_moved"]
+            parts["inside"] = -parts["during"]
+            sign = 1 if strobe > checked else -1
+            count += 1
+            for _, key in PARTS:
+                totals[key] += sign * parts[key]
+            lines.append(f"CS{cs} {start - data['start']:6d} {strobe - checked:+.2f} acq {parts['poll']['acq']} "
+                         f"V {parts['poll']['rate']:5d} since {parts['since_last']:5d} "
+                         + " ".join(f"{parts[key]:+.2f}" for _, key in PARTS))
+    if count:
+        lines.append(f"{count} bursts past {over} taps; mean part towards the error: "
+                     + ", ".join(f"{name} {totals[key] / count:+.2f}" for name, key in PARTS))
+    return lines
+
+
 if __name__ == "__main__":
     with open(sys.argv[1]) as handle:
-        print("\n".join(split_misses(json.load(handle))))
+        trace = json.load(handle)
+    if len(sys.argv) > 2:
+        print("\n".join(split_bursts(trace, float(sys.argv[2]))))
+    else:
+        print("\n".join(split_misses(trace)))
