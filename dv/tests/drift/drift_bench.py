@@ -30,7 +30,8 @@ STARVE = 8192
 # set instead, through a ratio switch, for runs where training is not available.
 START_BY = os.environ.get("DRIFT_START", "train")
 # DRIFT_TRACE=1 polls the tracker through every window, logs each strobe miss split into its parts and
-# writes drift_trace.json beside the results, which "python3 drift_trace.py FILE" splits again
+# writes drift_trace.json beside the results. "python3 drift_trace.py FILE" splits the misses again, and
+# "python3 drift_trace.py FILE TAPS" every burst farther than TAPS from the eye centre
 TRACE = bool(os.environ.get("DRIFT_TRACE"))
 EDGES = "jitter"  # eye edges of the drift runs, +DRIFT_EDGES=flat for the flat half-pass zone
 

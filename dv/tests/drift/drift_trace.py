@@ -5,7 +5,9 @@ from types import SimpleNamespace
 
 from cocotb.triggers import ClockCycles
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+# Run on its own, the script finds the models two folders up
+if __name__ == "__main__":
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 from model import psram_phy as pm  # noqa: E402
 
 PROBE_BYTES = 8
