@@ -87,7 +87,7 @@ class DriftTrace:
             sweep += 1
             await ClockCycles(self.bench.dut.clk, 1)
 
-    def _reading(self, cs, record, deskew):
+    def _reading(self, cs, record):
         words = self.words.get((cs, record["start"]), [])[:PROBE_BYTES // 2]
         seen = [0] * RUNGS
         expected = [0.0] * RUNGS
@@ -120,7 +120,7 @@ class DriftTrace:
                 drift=dict(drift_period=eye.drift_period, drift_start=eye.drift_start, drift_sign=eye.drift_sign,
                            drift_plan=eye.drift_plan),
                 polls=self.polls.get(cs, []), refs=self.refs.get(cs, []),
-                probes=[self._reading(cs, b, deskew) for b in bursts
+                probes=[self._reading(cs, b) for b in bursts
                         if b["kind"] == "pattern" and (cs >> 1, b["start"]) not in self.bench.measured],
                 bursts=[(b["start"], b["kind"], b["codes"][0], b["end"]) for b in bursts
                         if b["kind"] in ("read", "write")])
@@ -150,7 +150,6 @@ class Channel:
         self.deskew = record["deskew"]
         self.eye = SimpleNamespace(**record["drift"])
         self.sensor = [(c, taps[str(cs)]) for c, _, taps in data["sensor"]]
-        self.codes = [(c, code) for c, code, _ in data["sensor"]]
         self.polls = [self._poll(*p) for p in record["polls"]]
         self.refs = record["refs"]
         self.bursts = record["bursts"]
@@ -167,9 +166,6 @@ class Channel:
 
     def sensor_taps(self, cycle):
         return next((taps for c, taps in reversed(self.sensor) if c <= cycle), 0.0)
-
-    def code(self, cycle):
-        return next((code for c, code in reversed(self.codes) if c <= cycle), None)
 
     def centre(self, cycle):
         return self.record["centre_base"] + self.drift_taps(cycle) + self.sensor_taps(cycle)
