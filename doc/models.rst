@@ -446,7 +446,8 @@ need them:
 * Strobe distance. At the end of every read and write burst outside reset,
   the model takes the burst's strobe code and the centre of the common
   window of all DQs with the burst's deskew codes, at the cycle the burst
-  started. ``strobe_worst`` keeps the largest distance per CS and
+  started. The drift, the sensor's shift and any step are all taken as they
+  stood at that cycle, since the codes cannot move inside a burst. ``strobe_worst`` keeps the largest distance per CS and
   ``strobe_checked`` counts the bursts. With ``strobe_limit`` set, a burst
   farther than the limit fails the test, or is kept in ``strobe_misses``
   when ``strobe_defer`` is set.

@@ -325,6 +325,7 @@ class Burst:
         self.data_beats = 0
         self.data_periods = 0
         self.level = 0
+        self.eye_shift = 0.0  # eye's sensor shift and step at CS# fall
         self.pause_left = 0
         self.bytes_read = 0
         self.bytes_written = 0
@@ -439,6 +440,8 @@ class PsramDevice:
         else:
             collision = self.rng.random() < self.refresh_prob
         self.burst = Burst(self.cs, cycle, self.fixed or collision)
+        if self.eye is not None:
+            self.burst.eye_shift = self.eye.sensor_taps + self.eye.step_taps
 
     def finish(self, cycle):
         burst = self.burst
@@ -927,7 +930,10 @@ class PsramPhy:
             return
         strobe, deskew_bus = burst.codes
         deskew = [(deskew_bus >> (5 * i)) & 0x1F for i in range(8)]
-        distance = strobe - device.eye.centre_strobe(deskew, burst.ck_div, burst.start)
+        # The eye's sensor shift and steps are kept as of now, so take back what moved since the start
+        eye = device.eye
+        moved = eye.sensor_taps + eye.step_taps - burst.eye_shift
+        distance = strobe - (eye.centre_strobe(deskew, burst.ck_div, burst.start) - moved)
         self.strobe_checked += 1
         self.strobe_distances.setdefault(device.cs, []).append(distance)
         if abs(distance) > abs(self.strobe_worst.get(device.cs, 0.0)):
