@@ -114,6 +114,20 @@ class CsConfig:
         periods = self.cs_max >> (1 + self.ck_div)
         return periods - (rm.CA_PERIODS_MAX + 2 * self.lat + rm.TAIL_PERIODS)
 
+    # PATTERN READ TIMES
+    def pattern_read_cycles(self, ck_div=None):
+        """T_pat: one pattern read with the return of its words and its compare, at ``ck_div`` or the CS's own."""
+        period = 2 * (1 + (self.ck_div if ck_div is None else ck_div))
+        return (pm.CA_BEATS // 2 + 2 * self.lat + 8 + 6) * period + max(self.hmin, 1) + 48
+
+    def measurement_cycles(self, ck_div=None):
+        """Longest window measurement of codes without references, from its start to the load."""
+        return rm.MEASURE_READS * self.pattern_read_cycles(ck_div) + rm.MEASURE_EXTRA
+
+    def verify_cycles(self, ck_div=None):
+        """Longest short verify: four rounds and the centre read."""
+        return rm.VERIFY_READS * self.pattern_read_cycles(ck_div) + rm.VERIFY_EXTRA
+
 
 def project_templates(device_cfgs=None):
     """Template table for the project's CA layout, as {entry: 128-bit value}.

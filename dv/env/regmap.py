@@ -270,6 +270,18 @@ TF_REG_WR = 115
 CA_PERIODS_MAX = 4
 TAIL_PERIODS = 1
 
+# VERIFY, WINDOW MEASUREMENT AND WAKE TIMES, with T_pat of one pattern read
+VERIFY_READS = 9  # four rounds of two probes and the centre read
+VERIFY_EXTRA = 160  # 40 cycles per round for its error, displacement, shift load and tracker wait
+MEASURE_READS = 32  # two zones of 8 codes, each read twice
+MEASURE_EXTRA = 64
+WAKE_APPLY_MAX = 72  # apply of the pending offset before a wake's verify
+RELOCK_BUDGET = 4000  # end of the wake time to the last verify of a channel, codes with references
+EXIT_VERIFY_EXTRA = 232  # per verified CS in the exit bound, the apply and the verify's own cycles
+TRAIN_PATTERN_TIMES = 291  # a whole training in T_pat
+EXIT_EXTRA = 8
+EXIT_PULSE_EXTRA = 8  # per woken CS beside its wake pulse and CS# high minimum
+
 NUM_CH = 2
 CS_PER_CH = 2
 NUM_CS = 4
