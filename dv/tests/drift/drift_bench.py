@@ -463,6 +463,14 @@ class DriftBench:
             assert traffic["start"] > reads[-1]["end"], \
                 f"CS{cs}: a {traffic['kind']} burst at cycle {traffic['start']} before the measurement ended " \
                 f"at cycle {reads[-1]['end']}"
+
+        # Measurement time, from the first read's CS# fall to the return of the last read's words
+        last = reads[-1]
+        span = max(last["end"], last["last_return"] or 0) - reads[0]["start"]
+        bound = self.env.cs_cfg[cs].measurement_cycles(ratio)
+        self.log.info("CS%d: window measurement at CK_DIV %d took %d cycles from its first read to its last "
+                      "word, bound %d", cs, ratio, span, bound)
+        assert span <= bound, f"CS{cs}: window measurement at CK_DIV {ratio} took {span} cycles, bound {bound}"
         self.measured.update((cs >> 1, b["start"]) for b in reads)
         return codes, reads[-1]["end"]
 

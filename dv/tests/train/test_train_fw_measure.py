@@ -9,6 +9,7 @@ JITTER = {cs: dict(edges="jitter") for cs in range(rm.NUM_CS)}
 NEAR = 2  # taps between the written strobe and the trained one
 FAR_MARGIN = 40  # codes kept between the far strobe and either end of the range
 QUIET = 4000  # cycles in which a write to a disabled CS must start nothing
+MEASURE_LAT16 = 5216  # longest window measurement at clk/2, fixed latency 16 and HMIN 15
 TRAINING_EVENTS = (rm.ERR_TRAIN_DONE_LSB, rm.ERR_TRAIN_FAIL_LSB, rm.ERR_VERIFY_FAIL_LSB, rm.ERR_WAKE_ERR_LSB)
 
 
@@ -96,6 +97,29 @@ async def fw_write_near_centre(dut):
         f"CS0: tracker {written} right after the firmware write, which clears TRACKED and the references"
     assert written["offset"] == 0 and written["rate"] == 0, f"CS0: tracker {written} right after the firmware write"
 
+    await expect_measured(bench, 0, strobe, deskew, mark, drift_before, (written["early"], written["late"]))
+    await bench.traffic([0], operations=20)
+    await bench.expect_centred(0)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fw_write_latency16(dut):
+    """As the write near the centre, at fixed latency 16 with HMIN 15, where a pattern read takes longest at clk/2
+    and the measurement may take up to 5,216 cycles."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB, lat=16, var_lat=0, hmin=15)}, tap_ps=40.0,
+                                    eye=strict_eyes(JITTER))
+    env = bench.env
+    assert env.cs_cfg[0].measurement_cycles() == MEASURE_LAT16, "the CS is not set up at the slowest pattern read"
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+
+    strobe, deskew = trained.strobe + NEAR, list(trained.deskew)
+    drift_before = await bench.drift(0)
+    await env.write_reg("ERR", events(0))
+    mark = len(env.phy[0].bursts)
+    await bench.write_live_codes(0, strobe, deskew)
+    written = await bench.tracker(0)
     await expect_measured(bench, 0, strobe, deskew, mark, drift_before, (written["early"], written["late"]))
     await bench.traffic([0], operations=20)
     await bench.expect_centred(0)

@@ -497,8 +497,7 @@ class TrainBench:
                     assert result.data == mirror.expect(address, payload), \
                         f"{kind} of {payload} bytes at {address:#x} returned wrong data"
 
-    @staticmethod
-    def expect_window_reads(cs, reads, strobe, deskew, edges=None):
+    def expect_window_reads(self, cs, reads, strobe, deskew, edges=None):
         """The reads of one window measurement: every code of an early zone and then of a late zone read
         twice in a row, 8 bytes each, all with the same flat deskew codes, the zones on either side of
         ``strobe``, and with ``edges`` (TRK_CODES.EARLY and LATE) from EARLY - 4 and LATE - 3. Returns the
@@ -520,6 +519,14 @@ class TrainBench:
             assert (early, late) == (edges[0] - 4, edges[1] - 3), \
                 f"CS{cs}: zones from {early} and {late}, the edge estimates {edges} place them at " \
                 f"{edges[0] - 4} and {edges[1] - 3}"
+
+        # Measurement time, from the first read's CS# fall to the return of the last read's words
+        ratio = reads[0]["ck_div"]
+        span = max(reads[-1]["end"], reads[-1]["last_return"] or 0) - reads[0]["start"]
+        bound = self.env.cs_cfg[cs].measurement_cycles(ratio)
+        self.log.info("CS%d: window measurement at CK_DIV %d took %d cycles from its first read to its last word, "
+                      "bound %d", cs, ratio, span, bound)
+        assert span <= bound, f"CS{cs}: window measurement at CK_DIV {ratio} took {span} cycles, bound {bound}"
         return early, late
 
     async def finish(self):
