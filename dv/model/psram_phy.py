@@ -334,6 +334,7 @@ class Burst:
         self.timing_flagged = False
         self.access_flagged = False
         self.last_return = None  # cycle the last word of the burst came back
+        self.strobe_distance = None  # taps from the eye centre as the strobe check found it
         self.record = None  # summary kept by the PHY, once CS# has risen
 
     def summary(self):
@@ -342,7 +343,7 @@ class Burst:
                     long_latency=self.long_latency, data_start=self.data_start,
                     data_periods=self.data_periods, bytes_read=self.bytes_read,
                     bytes_written=self.bytes_written, ck_div=self.ck_div, codes=self.codes,
-                    last_return=self.last_return)
+                    last_return=self.last_return, strobe_distance=self.strobe_distance)
 
 
 class PsramDevice:
@@ -928,6 +929,7 @@ class PsramPhy:
         strobe, deskew_bus = burst.codes
         deskew = [(deskew_bus >> (5 * i)) & 0x1F for i in range(8)]
         distance = strobe - device.eye.centre_strobe(deskew, burst.ck_div, burst.start)
+        burst.strobe_distance = distance
         self.strobe_checked += 1
         self.strobe_distances.setdefault(device.cs, []).append(distance)
         if abs(distance) > abs(self.strobe_worst.get(device.cs, 0.0)):

@@ -46,15 +46,14 @@ def switch_to(bench, ratio, loads):
 
 def first_bursts(bench, cs, ratio, after):
     """Strobe distances from the eye centre of the first read and write bursts of ``cs`` at ``ratio`` that
-    started after cycle ``after``."""
-    eye = bench.env.device(cs).eye
+    started after cycle ``after``. They are taken as the PHY found them when each burst ended, because the eye
+    follows the sensor code as it is now and cannot place a past burst afterwards."""
     distances = []
     for burst in bench.env.phy[cs >> 1].bursts:
         if burst["cs"] == cs and burst["kind"] in ("read", "write") and burst["ck_div"] == ratio \
                 and burst["start"] > after:
-            strobe, bus = burst["codes"]
-            deskew = [bus >> (5 * bit) & 0x1F for bit in range(8)]
-            distances.append((burst["start"], strobe - eye.centre_strobe(deskew, ratio, burst["start"])))
+            assert burst["strobe_distance"] is not None, f"CS{cs}: burst at cycle {burst['start']} not measured"
+            distances.append((burst["start"], burst["strobe_distance"]))
             if len(distances) == FIRST_BURSTS:
                 break
     return distances
