@@ -794,11 +794,11 @@ HANDSHAKE_LIMIT = 20_000
 VERIFY_READS_MAX = 9
 
 
-async def wait_ack(bench, level):
+async def wait_ack(bench, level, step=4):
     start = bench.cycle
     while int(bench.dut.pwr_ack.value) != level:
         assert bench.cycle - start < HANDSHAKE_LIMIT, f"pwr_ack not {level} {HANDSHAKE_LIMIT} cycles after pwr_req"
-        await ClockCycles(bench.dut.clk, 4)
+        await ClockCycles(bench.dut.clk, step)
     return bench.cycle - start
 
 

@@ -46,6 +46,43 @@ def strict_eyes(seed, tap_ps=None):
     return eyes
 
 
+def last_word(burst):
+    """Cycle a read burst was done with: CS# high and its last word returned."""
+    return max(burst["end"], burst["last_return"] or 0)
+
+
+def check_wake_times(env, log, pulses, verifies, retrained, exit_cycles):
+    """The stated times of a wake of codes with references. The CS of a channel are applied and verified one
+    after the other once their wake times have ended, so the n-th of them is done within n applies and verifies
+    of the end of its own wake time. The exit, from pwr_req falling to pwr_ack falling, keeps to its bound.
+    ``pulses`` maps each woken CS to its wake pulse, ``verifies`` to its verify reads and ``retrained`` to
+    whether its verify failed. Returns the exit bound."""
+    exit_bound = 0
+    failures = []
+    for ch in sorted({cs >> 1 for cs in pulses}):
+        css = [cs for cs in sorted(pulses) if cs >> 1 == ch]
+        cfgs = {cs: env.cs_cfg[cs] for cs in css}
+        bound = 0
+        for cs in sorted(css, key=lambda cs: last_word(verifies[cs][-1])):
+            bound += rm.WAKE_APPLY_MAX + cfgs[cs].verify_cycles()
+            done = last_word(verifies[cs][-1]) - (pulses[cs]["end"] + cfgs[cs].wake_time)
+            log.info("CS%d: verified %d cycles after the end of its wake time, bound %d", cs, done, bound)
+            if done > bound:
+                failures.append(f"CS{cs}: verified {done} cycles after the end of its wake time, bound {bound}")
+
+        channel = sum(cfg.wake_pulse + max(cfg.hmin, 1) + rm.EXIT_PULSE_EXTRA for cfg in cfgs.values())
+        channel += max(cfg.wake_time for cfg in cfgs.values())
+        for cs, cfg in cfgs.items():
+            t_pat = cfg.pattern_read_cycles()
+            channel += rm.EXIT_VERIFY_EXTRA + rm.VERIFY_READS * t_pat + retrained[cs] * rm.TRAIN_PATTERN_TIMES * t_pat
+        exit_bound = max(exit_bound, channel)
+    exit_bound += rm.EXIT_EXTRA
+    log.info("exit took %d cycles from pwr_req falling to pwr_ack falling, bound %d", exit_cycles, exit_bound)
+    assert not failures, f"{len(failures)} CS verified late, first: {failures[0]}"
+    assert exit_cycles <= exit_bound, f"exit took {exit_cycles} cycles, bound {exit_bound}"
+    return exit_bound
+
+
 async def keep_busy(bench, seed, stop, in_flight=8):
     """Random traffic on every configured CS until ``stop`` holds an item."""
     traffic = RandomTraffic(bench, seed, window=0x2000)

@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles
 from env import regmap as rm
 from env.els_env import test_seed
 from model import tlm
-from pwr_bench import ALL_HYBRID, MODE_DPD, MODE_HS, REGIONS, PwrBench, strict_eyes
+from pwr_bench import ALL_HYBRID, MODE_DPD, MODE_HS, REGIONS, PwrBench, check_wake_times, strict_eyes
 
 LATENCY = 16
 RELOCK_BUDGET = 4000
@@ -94,9 +94,11 @@ async def relock(dut, tap_ps, mode=MODE_DPD):
     # FIGURES
     figures = []
     verifies = {}
+    pulses = {}
     for cs in REGIONS:
         wakes = bench.bursts(cs, "wake", released, fell)
         assert len(wakes) == 1, f"CS{cs}: {len(wakes)} wake pulses in the exit"
+        pulses[cs] = wakes[0]
         ready = wakes[0]["end"] + WAKE_TIME
         reads = bench.bursts(cs, "pattern", wakes[0]["end"], fell)
         assert reads, f"CS{cs}: no verify read before pwr_ack fell"
@@ -108,12 +110,15 @@ async def relock(dut, tap_ps, mode=MODE_DPD):
 
     assert predicted, f"PRED_OUT {out:#x} for code {code}, the table gives {16 * code:#x}"
     await bench.check_wake_clean(ALL_CS)
+    retrained = {}
     for cs in REGIONS:
         status = await env.read_reg("CS_TR_STATUS", cs)
+        retrained[cs] = status >> rm.TR_RETRAINED & 1
         assert status >> rm.TR_VERIFIED & 1, f"CS{cs}: TR_STATUS {status:#x} does not show a passed verify"
     for cs, reads, cycles in figures:
         assert reads <= VERIFY_READS_MAX, f"CS{cs}: {reads} verify reads, at most {VERIFY_READS_MAX} allowed"
         assert cycles <= RELOCK_BUDGET, f"CS{cs}: re-lock took {cycles} cycles, budget {RELOCK_BUDGET}"
+    check_wake_times(env, bench.log, pulses, verifies, retrained, fell - released)
 
     # WAKE APPLY AND VERIFY
     # The predicted step matches the eye's shift, so the first round of probes lies at the probe

@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles
 from drift.drift_bench import (DRIFT_PERIOD, PWR_STATE_ASLEEP, SLEEP_CAP_LSB, SLEEP_CAP_MASK, TRAIN_CYCLES,
                                VERIFY_READS_MAX, DriftBench, DriftTraffic, limit_address, wait_ack)
 from env import regmap as rm
+from pwr_bench import check_wake_times
 
 LEARN = 40_000  # tracking under unseen drift before the sleep, long enough to learn the rate
 SLEEP = 1_000_000  # cycles from pwr_ack rising to the release of pwr_req
@@ -84,16 +85,21 @@ async def pwr_relock_long(dut):
     # WAKE
     released = bench.cycle
     dut.pwr_req.value = 0
-    await wait_ack(bench, 0)
+    await wait_ack(bench, 0, step=1)
     fell = bench.cycle
     relock = {}
+    pulses = {}
+    verifies = {}
+    retrained = {}
     for cs in bench.css:
         wakes = bursts_of(bench, cs, "wake", released, fell)
         assert len(wakes) == 1, f"CS{cs}: {len(wakes)} wake pulses in the exit"
+        pulses[cs] = wakes[0]
         ready = wakes[0]["end"] + env.cs_cfg[cs].wake_time
         reads = bursts_of(bench, cs, "pattern", wakes[0]["end"], fell)
         assert reads, f"CS{cs}: no verify read before pwr_ack fell"
         relock[cs] = reads[-1]["end"] - ready
+        verifies[cs] = reads
         strobe = await bench.strobe(cs)
         deskew = await bench.deskew(cs)
         status = await env.read_reg("CS_TR_STATUS", cs)
@@ -101,6 +107,7 @@ async def pwr_relock_long(dut):
                        "the wake time to the end of the verify, strobe %d against the model's centre %.2f, "
                        "TR_STATUS %#x", cs, moved[cs], len(reads), relock[cs], strobe, bench.centre(cs, deskew),
                        status)
+        retrained[cs] = status >> rm.TR_RETRAINED & 1
         assert not status >> rm.TR_RETRAINED & 1, f"CS{cs}: TR_STATUS {status:#x}, the wake ran a full training"
         assert status >> rm.TR_VERIFIED & 1, f"CS{cs}: TR_STATUS {status:#x} shows no passed verify"
         assert len(reads) <= VERIFY_READS_MAX, f"CS{cs}: {len(reads)} verify reads, at most {VERIFY_READS_MAX}"
@@ -112,6 +119,7 @@ async def pwr_relock_long(dut):
                    "to the wake, %.0f s of it asleep", relock, fell - released, slept - wall, slept - sleep_wall)
     for cs, cycles in relock.items():
         assert cycles <= RELOCK_BUDGET, f"CS{cs}: re-lock took {cycles} cycles, budget {RELOCK_BUDGET}"
+    check_wake_times(env, bench.log, pulses, verifies, retrained, fell - released)
     for cs in bench.css:
         sign = 1 if rate[cs] > 0 else -1
         assert cap[cs] - CAP_EARLY <= sign * carried[cs] <= cap[cs] + CAP_OVER, \
