@@ -336,9 +336,14 @@ Top-level tests
        mid-training
    * - ``train_fw_measure``
      - firmware codes near the trained centre measured and tracked with the
-       centre estimate within 0.25 tap of the model's, codes a beat off the
-       eye left as written and untracked with the failure reported, and
-       codes written to a disabled CS measured by the enabling commit
+       centre estimate within 0.25 tap of the model's, also at fixed latency
+       16 with HMIN 15 where the measurement may take 5,216 cycles, codes a
+       beat off the eye left as written and untracked with the failure
+       reported, and codes written to a disabled CS measured by the enabling
+       commit. Here and in ``train_tset``, ``train_no_window``,
+       ``drift_set_noref`` and ``drift_residuals`` every window measurement
+       must fit in ``32 * T_pat + 64`` cycles for the settings of its CS,
+       counted from the first read's CS# fall to the last read's last word
    * - ``train_no_window``
      - one DQ narrower than the coarse step and one DQ moved off the others
        end a training with NO_WINDOW and leave codes, estimate and sets
@@ -435,7 +440,10 @@ Top-level tests
        request
    * - ``pwr_relock``
      - re-lock after deep power-down at 28, 40 and 52 ps and after hybrid
-       sleep, against the 4,000-cycle target. A sensor step during the sleep
+       sleep, against the 4,000-cycle target. The n-th CS verified on a
+       channel must be done within n times ``72 + 9 * T_pat + 160`` cycles
+       of the end of its wake time, and the exit within its bound under
+       Exit in the interface specification. A sensor step during the sleep
        must be applied as one predicted offset at the wake, so the verify's
        first round of ladder probes lies at the moved edge estimates
    * - ``pwr_relock_long``
@@ -444,7 +452,8 @@ Top-level tests
        step half way. By half way through the sleep the rate has carried
        between SLEEP_CAP less 0.25 tap and SLEEP_CAP plus 2/256 tap into
        the estimate, each CS re-locks by its verify within 4,000 cycles
-       with at most 9 reads and no training, and traffic after the wake
+       and within ``72 + 9 * T_pat + 160`` cycles, with at most 9 reads and
+       no training, the exit keeps to its bound, and traffic after the wake
        keeps every burst within 2 taps
    * - ``pwr_sparse``
      - sparse reads with tracker and predictor at their defaults, clock
@@ -1562,6 +1571,70 @@ What was run
   ratio switch's apply wait and the APB read fix, which neither drift run
   exercises. The runs that involve loads and switches were run again after
   the first of the two.
+* The configurations held to the drift target beside ``drift_fixed`` and
+  ``drift_variable``, at seeds 2 to 4 (``drift_rate_change`` at 5 to 8), on
+  the RTL of this release, outside ``make test`` with
+  ``dv/tests/drift/run_seeds.sh`` and tabled by ``seed_figures.py``. Each row gives the worst burst over the seeds that
+  failed, or over all seeds where none did. Probes took at most 1.87% of
+  channel time in the 100,000-cycle windows and at most 1.84% over each
+  ``drift_set_noref`` run, and no data miscompared.
+  The first-burst check of ``drift_set_noref`` now takes each distance as
+  the PHY found it when the burst ended. It used to place past bursts on the
+  eye as the sensor code had left it at the end of the run, and so failed
+  seeds 3 and 4 at -3.88 and -2.07 taps, although the PHY had seen no burst
+  past 2 taps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Test
+     - Seeds passed
+     - Misses
+   * - ``drift_two_devices``
+     - 4
+     - 2: 82 of 1,251 bursts, worst -2.74 taps. 3: 6 bursts, -2.50
+   * - ``drift_quarter``
+     - 2
+     - 3: 3 of 740 bursts, -2.37. 4: 2 bursts, -2.02
+   * - ``drift_onset``
+     - 2
+     - 3: 1 of 1,245 bursts, -2.10. 4: 2 bursts, -2.10
+   * - ``drift_residuals``
+     - none
+     - 2: mean -0.40 tap in the trained case (limit 0.375). 3: 2 of 639
+       bursts, -2.06, loaded from sets. 4: mean -0.39 tap, loaded from sets
+   * - ``drift_set_noref``
+     - 2, 3, 4
+     - none, worst -1.87, first bursts after a load at most 1.57 taps
+       off
+   * - ``drift_dpd_step``
+     - 2, 3, 4
+     - none, worst -0.76 after the wake
+   * - ``drift_temp_step``
+     - 3, 4
+     - 2: 2 of 629 bursts, -2.33
+   * - ``drift_tap28``, ``drift_tap52``
+     - 2, 3, 4
+     - none, worst -1.84
+   * - ``drift_acq_busy``
+     - 4
+     - 2: 13 of 473 bursts, -2.48. 3: 1 burst, -2.30. The readings kept
+       their gap bound at every seed
+   * - ``drift_rate_change``
+     - 6
+     - 5: 13 of 1,269 bursts, +2.35. 7: 6 bursts, +2.13. 8: 17 bursts,
+       +2.12, all 6,700 to 15,800 cycles after the reversal
+
+* The window measurements, wake verifies and exits held to their stated
+  times (see ``train_fw_measure`` and ``pwr_relock`` above). Measurements
+  took 1,702 to 1,766 cycles at clk/2 against 3,520, 2,854 to 2,918 at
+  clk/4 against 5,376, and 3,166 at fixed latency 16 with HMIN 15 against
+  5,216. In ``pwr_relock`` the first CS of a channel was verified within
+  332 cycles of the end of its wake time against 1,564 and the second
+  within 576 against 3,128, and the exit took 1,959 cycles against 4,516.
+  ``pwr_relock_long`` re-locked in 347 cycles against 1,204 with an exit of
+  1,646 against 2,502.
 
 Known issues
 ------------
@@ -1593,11 +1666,16 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   taps in 29 bursts. A CS gets one reading every 5,300 and 8,000 to 10,000
   cycles there within the allowance, and the loop model holds neither
   configuration within 2 taps with any of the remedies of this design or
-  with a banked allowance. One device at clk/4 now passes (1.87 taps),
-  and so do fixed taps of 28 and 52 ps, rungs left out, drift followed by
-  the predictor, a drift onset after the first acquisition, temperature
-  steps, a deep power-down with unseen drift and a step, a
+  with a banked allowance. At seed 1 one device at clk/4 passes (1.87
+  taps), and so do fixed taps of 28 and 52 ps, rungs left out, drift
+  followed by the predictor, a drift onset after the first acquisition,
+  temperature steps, a deep power-down with unseen drift and a step, a
   1,000,000-cycle deep power-down, and stored sets without references.
+* At seeds 2 to 4 (see What was run) one device at clk/4, the drift onset,
+  the residual skews, temperature steps and an acquisition under saturating
+  traffic each miss at one or more seeds, worst 2.48 taps. Two devices per
+  channel at clk/2 miss by 82 bursts at seed 2, and ``drift_rate_change``
+  misses at seeds 5, 7 and 8 after the reversal.
 * After a long sleep in which the drift stopped, V keeps moving the
   estimate after the wake until a persistent error starts an acquisition.
   In the loop model this misses in 88 of 200 runs of two devices per
