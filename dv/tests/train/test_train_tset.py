@@ -11,7 +11,7 @@ from train_bench import MB, SENSOR_CODE, VERIFY_READS_MAX, WINDOW_READS, TrainBe
 TARGET = "test-train_tset"
 
 
-def expect_verified(result):
+def expect_verified(bench, result):
     cs = result.cs
     status = result.status
     assert status["verified"] and status["done"] and not status["retrained"] and not status["fail"], \
@@ -20,6 +20,14 @@ def expect_verified(result):
     assert 3 <= len(result.pattern_reads) <= VERIFY_READS_MAX, \
         f"CS{cs}: {len(result.pattern_reads)} pattern reads in the switch, expected 3 to {VERIFY_READS_MAX}"
     assert not result.full_reads, f"CS{cs}: the switch ran {len(result.full_reads)} training reads"
+
+    # Verify time, from the first read's CS# fall to the last read's last word
+    reads = result.pattern_reads
+    span = max(reads[-1]["end"], reads[-1]["last_return"] or 0) - reads[0]["start"]
+    bound = bench.env.cs_cfg[cs].verify_cycles(result.ratio)
+    bench.log.info("CS%d: verify of the switch to CK_DIV %d took %d cycles from its first read to its last word, "
+                   "bound %d", cs, result.ratio, span, bound)
+    assert span <= bound, f"CS{cs}: verify of the switch took {span} cycles, bound {bound}"
 
 
 def expect_measured(bench, result, strobe, deskew, edges):
@@ -130,7 +138,7 @@ async def tset_switch(dut):
             switched = await bench.switch(cs, ratio)
             dut._log.info("%s: CS%d switch to ratio %d took %d cycles with %d pattern reads", TARGET, cs, ratio,
                           switched.cycles, len(switched.pattern_reads))
-            expect_verified(switched)
+            expect_verified(bench, switched)
             expect_loaded(switched, loaded)
             # The verify's reading noise goes into F, so S takes a tap only where C sits near a half
             assert abs(switched.drift - switched.drift_before) <= 1, \
@@ -242,7 +250,7 @@ async def tset_retrain_fails(dut):
     env = bench.env
     bench.expect_done((await bench.train(0b0001))[0], ck_div=0)
     expect_trained(await bench.switch(0, 1))
-    expect_verified(await bench.switch(0, 0))
+    expect_verified(bench, await bench.switch(0, 0))
 
     # THE EYE MOVES PAST CODE 255 AT CLK/4
     bench.eye(0).truncate("high", ck_div=1, cycle=bench.cycle)
