@@ -327,7 +327,8 @@ Top-level tests
        range, NOT_READY, with the live codes and sets left alone
    * - ``train_tset``
      - stored-set registers, ratio switches that train once and then only
-       verify, firmware sets without references (a good one measured in
+       verify, each verify within ``9 * T_pat + 160`` cycles from its first
+       read's CS# fall to its last word, firmware sets without references (a good one measured in
        place of the verify and reported as VERIFIED, a bad one whose
        measurement fails and retrains, an invalid one trained), DR-08, a
        switch whose retraining fails
@@ -1626,11 +1627,14 @@ What was run
      - 5: 13 of 1,269 bursts, +2.35. 7: 6 bursts, +2.13. 8: 17 bursts,
        +2.12, all 6,700 to 15,800 cycles after the reversal
 
-* The window measurements, wake verifies and exits held to their stated
-  times (see ``train_fw_measure`` and ``pwr_relock`` above). Measurements
+* The window measurements, switch and wake verifies and exits held to
+  their stated times (see ``train_fw_measure``, ``train_tset`` and
+  ``pwr_relock`` above). Measurements
   took 1,702 to 1,766 cycles at clk/2 against 3,520, 2,854 to 2,918 at
   clk/4 against 5,376, and 3,166 at fixed latency 16 with HMIN 15 against
-  5,216. In ``pwr_relock`` the first CS of a channel was verified within
+  5,216. The verifies of ``train_tset``'s switches took 159 to 188 cycles
+  at clk/2 against 1,132 and 290 to 296 at clk/4 against 1,654. In
+  ``pwr_relock`` the first CS of a channel was verified within
   332 cycles of the end of its wake time against 1,564 and the second
   within 576 against 3,128, and the exit took 1,959 cycles against 4,516.
   ``pwr_relock_long`` re-locked in 347 cycles against 1,204 with an exit of
