@@ -1575,15 +1575,15 @@ What was run
 * The configurations held to the drift target beside ``drift_fixed`` and
   ``drift_variable``, at seeds 2 to 4 (``drift_rate_change`` at 5 to 8), on
   the RTL of this release, outside ``make test`` with
-  ``dv/tests/drift/run_seeds.sh`` and tabled by ``seed_figures.py``. Each row gives the worst burst over the seeds that
-  failed, or over all seeds where none did. Probes took at most 1.87% of
-  channel time in the 100,000-cycle windows and at most 1.84% over each
-  ``drift_set_noref`` run, and no data miscompared.
-  The first-burst check of ``drift_set_noref`` now takes each distance as
-  the PHY found it when the burst ended. It used to place past bursts on the
-  eye as the sensor code had left it at the end of the run, and so failed
-  seeds 3 and 4 at -3.88 and -2.07 taps, although the PHY had seen no burst
-  past 2 taps.
+  ``dv/tests/drift/run_seeds.sh`` and tabled by ``seed_figures.py``. Each
+  row gives the worst burst over the seeds that failed, or over all seeds
+  where none did. Probes took at most 1.87% of channel time in the
+  100,000-cycle windows and at most 1.84% over each ``drift_set_noref`` run,
+  and no data miscompared. The first-burst check of ``drift_set_noref`` now
+  takes each distance as the PHY found it when the burst ended. It used to
+  place past bursts on the eye as the sensor code had left it at the end of
+  the run, and so failed seeds 3 and 4 at -3.88 and -2.07 taps, although the
+  PHY had seen no burst past 2 taps.
 
 .. list-table::
    :header-rows: 1
@@ -1627,16 +1627,15 @@ What was run
      - 5: 13 of 1,269 bursts, +2.35. 7: 6 bursts, +2.13. 8: 17 bursts,
        +2.12, all 6,700 to 15,800 cycles after the reversal
 
-* The window measurements, switch and wake verifies and exits held to
-  their stated times (see ``train_fw_measure``, ``train_tset`` and
-  ``pwr_relock`` above). Measurements
-  took 1,702 to 1,766 cycles at clk/2 against 3,520, 2,854 to 2,918 at
-  clk/4 against 5,376, and 3,166 at fixed latency 16 with HMIN 15 against
-  5,216. The verifies of ``train_tset``'s switches took 159 to 188 cycles
-  at clk/2 against 1,132 and 290 to 296 at clk/4 against 1,654. In
-  ``pwr_relock`` the first CS of a channel was verified within
-  332 cycles of the end of its wake time against 1,564 and the second
-  within 576 against 3,128, and the exit took 1,959 cycles against 4,516.
+* The window measurements, switch and wake verifies and exits held to their
+  stated times (see ``train_fw_measure``, ``train_tset`` and ``pwr_relock``
+  above). Measurements took 1,702 to 1,766 cycles at clk/2 against 3,520,
+  2,854 to 2,918 at clk/4 against 5,376, and 3,166 at fixed latency 16 with
+  HMIN 15 against 5,216. The verifies of ``train_tset``'s switches took 159
+  to 188 cycles at clk/2 against 1,132 and 290 to 296 at clk/4 against
+  1,654. In ``pwr_relock`` the first CS of a channel was verified within 332
+  cycles of the end of its wake time against 1,564 and the second within 576
+  against 3,128, and the exit took 1,959 cycles against 4,516.
   ``pwr_relock_long`` re-locked in 347 cycles against 1,204 with an exit of
   1,646 against 2,502.
 
