@@ -335,6 +335,7 @@ class Burst:
         self.timing_flagged = False
         self.access_flagged = False
         self.last_return = None  # cycle the last word of the burst came back
+        self.strobe_distance = None  # taps from the eye centre as the strobe check found it
         self.record = None  # summary kept by the PHY, once CS# has risen
 
     def summary(self):
@@ -343,7 +344,7 @@ class Burst:
                     long_latency=self.long_latency, data_start=self.data_start,
                     data_periods=self.data_periods, bytes_read=self.bytes_read,
                     bytes_written=self.bytes_written, ck_div=self.ck_div, codes=self.codes,
-                    last_return=self.last_return)
+                    last_return=self.last_return, strobe_distance=self.strobe_distance)
 
 
 class PsramDevice:
@@ -934,6 +935,7 @@ class PsramPhy:
         eye = device.eye
         moved = eye.sensor_taps + eye.step_taps - burst.eye_shift
         distance = strobe - (eye.centre_strobe(deskew, burst.ck_div, burst.start) - moved)
+        burst.strobe_distance = distance
         self.strobe_checked += 1
         self.strobe_distances.setdefault(device.cs, []).append(distance)
         if abs(distance) > abs(self.strobe_worst.get(device.cs, 0.0)):

@@ -473,6 +473,14 @@ class DriftBench:
             assert traffic["start"] > reads[-1]["end"], \
                 f"CS{cs}: a {traffic['kind']} burst at cycle {traffic['start']} before the measurement ended " \
                 f"at cycle {reads[-1]['end']}"
+
+        # Measurement time, from the first read's CS# fall to the return of the last read's words
+        last = reads[-1]
+        span = max(last["end"], last["last_return"] or 0) - reads[0]["start"]
+        bound = self.env.cs_cfg[cs].measurement_cycles(ratio)
+        self.log.info("CS%d: window measurement at CK_DIV %d took %d cycles from its first read to its last "
+                      "word, bound %d", cs, ratio, span, bound)
+        assert span <= bound, f"CS{cs}: window measurement at CK_DIV {ratio} took {span} cycles, bound {bound}"
         self.measured.update((cs >> 1, b["start"]) for b in reads)
         return codes, reads[-1]["end"]
 
@@ -801,11 +809,11 @@ HANDSHAKE_LIMIT = 20_000
 VERIFY_READS_MAX = 9
 
 
-async def wait_ack(bench, level):
+async def wait_ack(bench, level, step=4):
     start = bench.cycle
     while int(bench.dut.pwr_ack.value) != level:
         assert bench.cycle - start < HANDSHAKE_LIMIT, f"pwr_ack not {level} {HANDSHAKE_LIMIT} cycles after pwr_req"
-        await ClockCycles(bench.dut.clk, 4)
+        await ClockCycles(bench.dut.clk, step)
     return bench.cycle - start
 
 
