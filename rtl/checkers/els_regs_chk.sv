@@ -32,6 +32,7 @@ module els_regs_chk (
     rg_pd_we,
     rg_code_we,
     rg_tr_start,
+    rg_train,
     tr_busy,
     cm_wake_req,
     cm_wake_verify,
@@ -106,6 +107,7 @@ module els_regs_chk (
   input logic rg_pd_we;
   input logic [NUM_CS-1:0] rg_code_we;
   input logic [NUM_CS-1:0] rg_tr_start;
+  input logic [NUM_CS-1:0] rg_train;
   input logic [NUM_CS-1:0] tr_busy;
   input logic [NUM_CS-1:0] cm_wake_req;
   input logic [NUM_CS-1:0] cm_wake_verify;
@@ -226,6 +228,29 @@ module els_regs_chk (
   assert property ($onehot0(rg_code_we));
   a_train_enabled :
   assert property ((rg_tr_start & ~rg_cs_en) == 0);
+
+  // TRAIN.START HELD UNTIL THE ENGINE HAS TAKEN AND ENDED ITS TRAINING
+  // A start in a sleep cycle waits in the engine outside tr_busy until the wake has ended
+  logic [NUM_CS-1:0] start_in_sleep_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_in_sleep_q <= '0;
+    end else begin
+      start_in_sleep_q <= (start_in_sleep_q & ~(tr_busy & {NUM_CS{!pm_close}})) |
+          (rg_tr_start & {NUM_CS{pm_close}});
+    end
+  end
+
+  generate
+    for (cs = 0; cs < NUM_CS; cs = cs + 1) begin : g_train
+      a_train_start_sets :
+      assert property (rg_tr_start[cs] |=> rg_train[cs]);
+      a_train_held_busy :
+      assert property (rg_train[cs] && tr_busy[cs] |=> rg_train[cs]);
+      a_train_held_sleep :
+      assert property (start_in_sleep_q[cs] |-> rg_train[cs]);
+    end
+  endgenerate
 
   // WAKE AND SWITCH STEPS OF A COMMIT RUN UNDER ITS HOLD
   a_wake_one :

@@ -614,6 +614,7 @@ module els_regs (
       .tr_rxdly        (tr_rxdly),
       .dt_err          (dt_err),
       .ch_timeout_evt  (ch_timeout_evt),
+      .pm_close        (pm_close),
       .pm_ack          (pm_ack),
       .pm_state        (pm_state),
       .pm_retrained    (pm_retrained),

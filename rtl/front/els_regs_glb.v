@@ -39,6 +39,7 @@ module els_regs_glb (
     tr_rxdly,
     dt_err,
     ch_timeout_evt,
+    pm_close,
     pm_ack,
     pm_state,
     pm_retrained,
@@ -119,6 +120,7 @@ module els_regs_glb (
   // EVENTS
   input wire [NUM_CS-1:0] dt_err;
   input wire [NUM_CH-1:0] ch_timeout_evt;
+  input wire pm_close;
   input wire pm_ack;
   input wire [NUM_CS*PWR_STATE_W-1:0] pm_state;
   input wire [NUM_CS-1:0] pm_retrained;
@@ -219,6 +221,8 @@ module els_regs_glb (
   reg [ERR_ALL_W-1:0] gl_err_q;
   reg gl_irq_q;
   reg [NUM_CS-1:0] gl_train_q;
+  reg [NUM_CS-1:0] gl_train_ended_q;  // a training of the CS ended since the start
+  reg [NUM_CS-1:0] gl_train_held_q;  // start held back by a sleep cycle
   reg [PRED_W-1:0] gl_pd_out_value_q;
   reg [TEMP_W-1:0] gl_pd_out_code_q;
   reg gl_pd_out_valid_q;
@@ -270,14 +274,21 @@ module els_regs_glb (
   assign rg_tr_start  = gl_train_req & rg_cs_en;
   assign gl_tr_refuse = gl_train_req & ~rg_cs_en;
 
-  // A passed verify is not the end of a requested training
-  wire [NUM_CS-1:0] gl_train_clr = (gl_tr_done | gl_tr_fail) & ~gl_tr_verified;
+  // The bit clears at a training end only once the engine has nothing queued or running for
+  // the CS, because a start during a training queues one more. A start during a sleep cycle is
+  // held outside tr_busy until the cycle after the wake, so it keeps the bit until then.
+  wire [NUM_CS-1:0] gl_train_end = (gl_tr_done | gl_tr_fail) & ~gl_tr_verified;
+  wire [NUM_CS-1:0] gl_train_clr = (gl_train_end | gl_train_ended_q) & ~tr_busy & ~gl_train_held_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gl_train_q <= {NUM_CS{1'b0}};
+      gl_train_ended_q <= {NUM_CS{1'b0}};
+      gl_train_held_q <= {NUM_CS{1'b0}};
     end else begin
       gl_train_q <= (gl_train_q & ~gl_train_clr) | rg_tr_start;
+      gl_train_ended_q <= (gl_train_ended_q | gl_train_end) & ~gl_train_clr & ~rg_tr_start;
+      gl_train_held_q <= (gl_train_held_q | rg_tr_start) & {NUM_CS{pm_close}};
     end
   end
 
