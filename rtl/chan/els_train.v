@@ -509,7 +509,10 @@ module els_train (
       assign eye_known[gi] = |dt_width[gi*TRK_WIDTH_W+:TRK_WIDTH_W];
     end
   endgenerate
-  wire [CS_PER_CH-1:0] code_write = rg_code_we & cfg_en & eye_known & {CS_PER_CH{rg_code_valid}};
+  // The tracker drops a firmware write that meets a load of the same CS
+  wire [CS_PER_CH-1:0] cs_onehot = tr_cs_q ? 2'b10 : 2'b01;
+  wire [CS_PER_CH-1:0] code_kept = rg_code_we & ~({CS_PER_CH{tr_ld_valid}} & cs_onehot);
+  wire [CS_PER_CH-1:0] code_write = code_kept & cfg_en & eye_known & {CS_PER_CH{rg_code_valid}};
   wire pick_vf = |pm_vf_req;
   wire pick_sw = !pick_vf && cm_sw_req;
   wire pick_tr = !pick_vf && !cm_sw_req && (|pend_ready);
@@ -567,7 +570,7 @@ module els_train (
         tr_pend_q  <= tr_pend_q | tr_defer_q | rg_tr_start | dt_retrain_req;
       end
       tr_mpend_q <= tr_mpend_q | code_write;
-      if (rg_code_we[tr_cs_q] && !idle) begin
+      if (code_kept[tr_cs_q] && !idle) begin
         tr_stale_q <= 1'b1;
       end
       if (!windowing) begin
@@ -772,7 +775,6 @@ module els_train (
 
   // OUTPUTS
   wire active = !idle && (tr_job_q != JB_GAP);
-  wire [CS_PER_CH-1:0] cs_onehot = tr_cs_q ? 2'b10 : 2'b01;
 
   assign tr_op_cs = tr_cs_q;
   assign tr_ck_force = active ? cs_onehot : {CS_PER_CH{1'b0}};

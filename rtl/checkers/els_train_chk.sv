@@ -47,7 +47,11 @@ module els_train_chk (
     tr_window_start_q,
     tr_vf_start_q,
     tr_sw_start_q,
-    cs_kref_ok
+    cs_kref_ok,
+    rg_code_we,
+    tr_cs_q,
+    tr_mpend_q,
+    tr_stale_q
 );
 
   `include "els_defs.vh"
@@ -100,6 +104,10 @@ module els_train_chk (
   input logic tr_vf_start_q;
   input logic tr_sw_start_q;
   input logic [1:0] cs_kref_ok;
+  input logic [CS_PER_CH-1:0] rg_code_we;
+  input logic tr_cs_q;
+  input logic [CS_PER_CH-1:0] tr_mpend_q;
+  input logic tr_stale_q;
 
   localparam [4:0] JB_VERIFY = 5'd13;  // values of els_train
   localparam [4:0] JB_WINDOW = 5'd17;
@@ -243,6 +251,14 @@ module els_train_chk (
   assert property (tr_meas_q |-> !tr_ts_we);
   a_measure_load_tracks :
   assert property (tr_ld_valid && tr_meas_q |-> tr_ld_kref_ok && !tr_ld_shift);
+  // The tracker drops a firmware write that meets a load of the same CS, so the engine neither
+  // queues a measurement for it nor takes the running job's codes as changed
+  a_lost_write_ignored :
+  assert property (tr_ld_valid && rg_code_we[tr_cs_q] |=> $stable(
+      tr_mpend_q
+  ) && $stable(
+      tr_stale_q
+  ));
   a_write_measure_no_training :
   assert property (tr_kind_q == KIND_MEASURE |-> (tr_job_q != JB_CHECK) && !tr_sw_start_q &&
       !(|tr_invalidate));
