@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from env import regmap as rm
-from train_bench import MB, MEASURE_LIMIT, WINDOW_CENTRE_LIMIT, TrainBench, strict_eyes
+from train_bench import MB, MEASURE_LIMIT, TRAIN_LIMIT, WINDOW_CENTRE_LIMIT, TrainBench, strict_eyes
 
 TARGET = "test-train_fw_measure"
 JITTER = {cs: dict(edges="jitter") for cs in range(rm.NUM_CS)}
@@ -145,6 +145,41 @@ async def fw_write_far_from_eye(dut):
     recovered = (await bench.train(0b0001))[0]
     bench.expect_done(recovered, ck_div=0)
     await bench.traffic([0], operations=10)
+    await bench.finish()
+
+
+@cocotb.test()
+async def train_start_during_failed_measurement(dut):
+    """A TRAIN.START written while the measurement of far firmware codes runs queues a training. The bit
+    still reads 1 after the measurement has failed and reads 0 once that training has ended."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+
+    # START WHILE THE MEASUREMENT READS
+    strobe, deskew = far_strobe(bench, 0, trained.strobe), list(trained.deskew)
+    await env.write_reg("ERR", events(0))
+    mark = len(env.phy[0].bursts)
+    await bench.write_live_codes(0, strobe, deskew)
+    start = bench.cycle
+    while not env.phy[0].pattern_reads(0, mark):
+        assert bench.cycle - start <= MEASURE_LIMIT, "the measurement of the written codes never read"
+        await ClockCycles(dut.clk, 8)
+    await env.write_reg("TRAIN", 1 << rm.TRAIN_START_LSB)
+    assert await bench.wait_failed(0) is not None, f"CS0: no TRAIN_FAIL within {MEASURE_LIMIT} cycles"
+    err = await env.read_reg("ERR")
+    started = (await env.read_reg("TRAIN")) >> rm.TRAIN_START_LSB & 1
+    assert not err >> rm.ERR_TRAIN_DONE_LSB & 1, f"ERR {err:#x}: the queued training ended with the measurement"
+    assert started, "TRAIN.START of CS0 reads 0 after the failed measurement, before its training has run"
+
+    # THE QUEUED TRAINING ENDS
+    start = bench.cycle
+    while not (await env.read_reg("ERR")) >> rm.ERR_TRAIN_DONE_LSB & 1:
+        assert bench.cycle - start <= TRAIN_LIMIT, f"CS0: the queued training has not ended after {TRAIN_LIMIT} cycles"
+        await ClockCycles(dut.clk, 40)
+    started = (await env.read_reg("TRAIN")) >> rm.TRAIN_START_LSB & 1
+    assert not started, "TRAIN.START of CS0 still reads 1 after its training ended"
     await bench.finish()
 
 
