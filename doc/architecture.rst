@@ -706,6 +706,17 @@ commit that changes the ratio of a CS with tracked codes runs the training
 engine's ratio switch while the channel is still held, and ends when the
 switch ends.
 
+``TRAIN.START[c]`` is set by a start of an enabled CS. The register block
+cannot see whether the engine still holds that request or has taken it, so it
+clears the bit only after a training end of the CS (a passed verify is not
+one) once ``tr_busy[c]`` is low. A start while the CS trains leaves a request
+queued in the engine, which keeps ``tr_busy[c]`` high across the end of the
+running training. A start made during a sleep cycle waits in the engine outside
+``tr_busy`` until the wake has ended, so the block holds the bit while
+``pm_close`` is high and for one cycle after. The bit therefore stays 1 past
+the end of its own training while a verify, switch, measurement or automatic
+retraining of the same CS is queued, until that has ended as well.
+
 The tracker region of ``els_regs_trk`` holds four words per CS in its
 acquisition block: ``TRK_ACQ``, ``TRK_REF``, ``TRK_EST`` and ``TRK_LIMIT``,
 picked by the word address. ``TRK_LIMIT`` is a plain read-write word. Its
@@ -992,7 +1003,7 @@ retraining flag and runs the full training, as a failed verify does, so a
 retraining that also fails clears the live VALID and that of a loaded set. A
 failed measurement queued by a firmware write ends the job and reports a
 failed training with the window's reason. It never retrains, because
-firmware chose those codes. A register notes any firmware write to the job's
+firmware chose those codes. A register notes a firmware write to the job's
 CS while the job runs. A measurement that ends with it set loads and reports
 nothing, because its codes were rewritten, and the write's own measurement,
 if it queued one, follows.
@@ -1005,6 +1016,11 @@ until the tracker shows the write in its edge estimates, and then enters the
 decision state. While a sleep cycle closes the ports (``pm_close``), pending
 bits are neither taken nor counted in ``tr_busy``, so they do not hold up the
 drain, and they are taken after the wake.
+
+The tracker drops a firmware write that falls in the cycle of a load of the
+same CS (a training result, a set load or a verify move). The engine masks
+such a write with ``tr_ld_valid`` before it reaches the pending bit or the
+register of the running job, so the job goes on with the loaded codes.
 
 Stored sets and ratio switching
 -------------------------------

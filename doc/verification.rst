@@ -353,7 +353,9 @@ Top-level tests
    * - ``train_fw_measure``
      - firmware codes near the trained centre measured and tracked with the
        centre estimate within 0.25 tap of the model's, codes a beat off the
-       eye left as written and untracked with the failure reported, and
+       eye left as written and untracked with the failure reported, a
+       ``TRAIN.START`` written while such a measurement runs that still
+       reads 1 after its failure and 0 once its training has ended, and
        codes written to a disabled CS measured by the enabling commit
    * - ``train_no_window``
      - one DQ narrower than the coarse step and one DQ moved off the others
@@ -802,6 +804,14 @@ Invariants
        ``a_set_load_holds``, ``a_failed_window_no_load``,
        ``a_training_set_window``),
        ``els_train_load_chk`` (``a_store_writes_both``)
+   * - A firmware code write lost to a load of the same CS queues no
+       measurement and leaves the running job's codes current
+     - ``els_train_chk`` (``a_lost_write_ignored``)
+   * - ``TRAIN.START[c]`` reads 1 from its write while the engine has the
+       CS queued or running, and a start made in a sleep cycle holds it
+       until the engine shows its request after the wake
+     - ``els_regs_chk`` (``a_train_start_sets``, ``a_train_held_busy``,
+       ``a_train_held_sleep``)
    * - Probes only in a legal slot and on a tracked CS with both references,
        one at a time, a starved probe offered as soon as the probe path is
        free, stale results dropped
@@ -1636,17 +1646,6 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   RWDS timeout, so a window measurement of a silent device ends with
   ``DESKEW_RANGE`` rather than ``TIMEOUT``. It still fails, and after a
   load the CS is retrained.
-* A failed measurement after a firmware write clears a ``TRAIN.START`` of
-  the same CS written while it ran, because the register block clears the
-  pending bit on a failure that is not a verify.
-* ``TRAIN.START[c]`` written while a training of the CS runs queues a
-  second training, but reads 0 once the first one ends, for the same reason
-  (``regs_unit.train_start_while_running``).
-* A firmware write of the live codes that is lost to a ratio switch's load
-  of a set without references still marks the switch's window measurement
-  stale. The switch then ends with no report, which its own checker
-  (``a_switch_done_ends``) flags, and the CS keeps codes without references
-  (``train_unit.code_write_meets_set_load``).
 * When S sits at code 0 or 255, the apply of the whole estimate moves REF
   by every whole tap of the pending offset although S cannot take them, so
   the centre estimate loses those taps. The specification states this rule,
