@@ -126,7 +126,8 @@ Unit tests
        a CS or switches its ratio, a
        commit met by a sleep request while it drains or after its drain, and
        requests that meet in one cycle (an ``ERR`` clear against every set
-       source, ``TRAIN.START`` at a training's end and while one runs, and
+       source, ``TRAIN.START`` at a training's end, while one runs and in a
+       sleep cycle that a training end meets, and
        ``COMMIT.CS`` while its commit is pending and at its end)
    * - ``sched_unit``
      - odd joins, the DR-03 hazard, write promotion, write age and

@@ -1991,6 +1991,39 @@ async def train_start_while_running(dut):
     assert got & 0xF == 0, f"TRAIN 0x{got:08x} after both trainings ended"
 
 
+@cocotb.test()
+async def train_start_in_sleep_meets_end(dut):
+    """A TRAIN.START written in a sleep cycle while its CS trains waits in the engine until the wake
+    has ended, so the bit reads 1 after the running training ends and until the waiting one ends."""
+    env = Env(dut, 46)
+    await env.start(40000)
+    await enable_cs(env, 0b0010)
+    await env.write(rm.TRAIN, 1 << 1)
+    dut.tr_busy.value = 1 << 1  # the engine trains CS 1
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+    dut.pm_close.value = 1
+    await env.write(rm.TRAIN, 1 << 1)  # held in the engine outside tr_busy
+    await FallingEdge(dut.clk)
+    dut.tr_busy.value = 0
+    await pulse(dut, tr_done=0b01, tr_cs=0b01)  # the running training ends in the sleep cycle
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+    got = await env.apb.read(rm.TRAIN)
+    assert got & 0xF == 0b0010, f"TRAIN 0x{got:08x} in the sleep cycle, with a training still held"
+    dut.pm_close.value = 0
+    await FallingEdge(dut.clk)  # the engine queues the held start at the end of this cycle
+    dut.tr_busy.value = 1 << 1
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+    got = await env.apb.read(rm.TRAIN)
+    assert got & 0xF == 0b0010, f"TRAIN 0x{got:08x} after the wake, with the held training queued"
+    dut.tr_busy.value = 0
+    await pulse(dut, tr_done=0b01, tr_cs=0b01)
+    got = await env.apb.read(rm.TRAIN)
+    assert got & 0xF == 0, f"TRAIN 0x{got:08x} after the held training ended"
+
+
 def active_lat(dut, cs):
     return field(dut, "rg_cs_lat", cs, 5)
 
