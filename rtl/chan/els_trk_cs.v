@@ -111,6 +111,7 @@ module els_trk_cs (
   localparam integer OFFSET_W = 16;
   localparam integer SLEEP_SUM_W = TRK_SLEEP_CAP_W + TRK_LOOP_FRAC + 1;
   localparam signed [MIX_W-1:0] HALF_TAP = 1 <<< (PRED_FRAC - 1);
+  localparam signed [MIX_W-1:0] LEAD_TAP = 3 <<< (PRED_FRAC - 4);
   localparam signed [REF_W-1:0] REF_TAP = 1 <<< PRED_FRAC;
   localparam signed [SUM_W-1:0] LOOP_TAP = 1 <<< TRK_LOOP_FRAC;
   localparam signed [SUM_W-1:0] LOOP_MAX = (1 <<< (TRK_LOOP_W - 1)) - 1;
@@ -269,6 +270,7 @@ module els_trk_cs (
   wire lp_acq_up;
   wire lp_window;
   wire lp_window_end;
+  wire [1:0] lp_lead;
   wire lp_rate_step;
   wire [EDGE_FX_W+1:0] lp_centre;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -313,6 +315,11 @@ module els_trk_cs (
   // F >= 1/2 and F < -1/2 are read from the top bits of F alone
   wire dt_offset_up = ~dt_offset_q[TRK_LOOP_W-1] & (|dt_offset_q[TRK_LOOP_W-2:HALF_LSB]);
   wire dt_offset_down = dt_offset_q[TRK_LOOP_W-1] & ~(&dt_offset_q[TRK_LOOP_W-2:HALF_LSB]);
+
+  // Moves round X + D, with the lead D of an open rate window
+  wire signed [MIX_W-1:0] dt_lead_fx = !lp_lead[1] ? {MIX_W{1'b0}} : lp_lead[0] ? LEAD_TAP : -LEAD_TAP;
+  wire dt_cut_up = (dt_cut_ext >= HALF_TAP - dt_lead_fx);
+  wire dt_cut_down = (dt_cut_ext < -HALF_TAP - dt_lead_fx);
 
   // MOVE COMPARES
   // The compares take P and REF whether or not Pend is active, and pd_en
@@ -359,10 +366,10 @@ module els_trk_cs (
   wire [MIX_W-1:0] dt_ref_not = ~dt_ref_ext;
   wire dt_pend_high_neg = mix_sign(dt_pred_ext, dt_ref_not, {MIX_W{1'b0}}, 1 - HALF_TAP);
   wire dt_pend_low_neg = mix_sign(dt_pred_ext, dt_ref_not, {MIX_W{1'b0}}, 1 + HALF_TAP);
-  wire dt_mix_high_neg = mix_sign(dt_pred_ext, dt_ref_not, dt_cut_ext, 1 - HALF_TAP);
-  wire dt_mix_low_neg = mix_sign(dt_pred_ext, dt_ref_not, dt_cut_ext, 1 + HALF_TAP);
-  wire dt_x_up_on = dt_pend_ready ? ~dt_mix_high_neg : dt_offset_up;  // X >= 1/2
-  wire dt_x_down_on = dt_pend_ready ? dt_mix_low_neg : dt_offset_down;  // X < -1/2
+  wire dt_mix_high_neg = mix_sign(dt_pred_ext, dt_ref_not, dt_cut_ext, 1 - HALF_TAP + dt_lead_fx);
+  wire dt_mix_low_neg = mix_sign(dt_pred_ext, dt_ref_not, dt_cut_ext, 1 + HALF_TAP + dt_lead_fx);
+  wire dt_x_up_on = dt_pend_ready ? ~dt_mix_high_neg : dt_cut_up;  // X + D >= 1/2
+  wire dt_x_down_on = dt_pend_ready ? dt_mix_low_neg : dt_cut_down;  // X + D < -1/2
   wire dt_pend_up_on = dt_pend_ready & ~dt_pend_high_neg;  // Pend >= 1/2
   wire dt_pend_down_on = dt_pend_ready & dt_pend_low_neg;  // Pend < -1/2
 
@@ -398,8 +405,8 @@ module els_trk_cs (
   wire dt_strobe_bottom = (dt_strobe_q == CODE_MIN);
   wire dt_up_on = dt_x_up_on & ~dt_strobe_top;
   wire dt_down_on = dt_x_down_on & ~dt_strobe_bottom;
-  wire dt_up_off = dt_offset_up & ~dt_strobe_top;
-  wire dt_down_off = dt_offset_down & ~dt_strobe_bottom;
+  wire dt_up_off = dt_cut_up & ~dt_strobe_top;
+  wire dt_down_off = dt_cut_down & ~dt_strobe_bottom;
   wire dt_pass_fwd_on = ~dt_up_on & ~dt_down_on & dt_pend_up_on & dt_offset_down;
   wire dt_pass_back_on = ~dt_up_on & ~dt_down_on & dt_pend_down_on & dt_offset_up;
   wire dt_up = pd_en ? dt_up_on : dt_up_off;
@@ -836,6 +843,7 @@ module els_trk_cs (
       .lp_acq_up        (lp_acq_up),
       .lp_window        (lp_window),
       .lp_window_end    (lp_window_end),
+      .lp_lead          (lp_lead),
       .lp_rate_step     (lp_rate_step),
       .lp_centre        (lp_centre)
   );

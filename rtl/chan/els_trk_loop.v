@@ -48,6 +48,7 @@ module els_trk_loop (
     lp_acq_up,
     lp_window,
     lp_window_end,
+    lp_lead,
     lp_rate_step,
     lp_centre
 );
@@ -148,6 +149,7 @@ module els_trk_loop (
   output wire lp_acq_up;  // sign of the run that started it, 1 for errors above +THRESH
   output wire lp_window;  // the rate window is open
   output wire lp_window_end;  // V takes the window's sum
+  output wire [1:0] lp_lead;  // S leads C while the window is open, {on, up}
   output wire lp_rate_step;  // V takes a tracking reading
   output wire [EDGE_FX_W+1:0] lp_centre;  // C as the edges see it
 
@@ -441,6 +443,7 @@ module els_trk_loop (
   reg signed [ACQ_SUM_W-1:0] dt_window_rate_q;
   reg dt_window_add_q;
   reg dt_window_shut_q;  // the window of this acquisition has closed
+  reg [1:0] dt_lead_q;
 
   wire dt_over_up = (dt_mean_q > dt_thresh_fx);  // |m| above THRESH, by sign
   wire dt_over_down = (dt_mean_q < -dt_thresh_fx);
@@ -460,6 +463,8 @@ module els_trk_loop (
   wire dt_open = dt_acq_step & ~dt_window_q & ~dt_window_shut_q &
       ({1'b0, dt_settle_q} + 1'b1 >= {1'b0, cfg_acq_settle});
   wire dt_window_done = dt_window_q & accrue & (dt_window_count_q == {WINDOW_W{1'b0}});
+  wire dt_acc_up = ~dt_acc_q[ACQ_SUM_W-1] & (|dt_acc_q[ACQ_SUM_W-2:TRK_LOOP_FRAC]);  // A >= 1 tap
+  wire dt_acc_down = dt_acc_q[ACQ_SUM_W-1] & ~(&dt_acc_q[ACQ_SUM_W-2:TRK_LOOP_FRAC]);  // A < -1 tap
   wire signed [ACQ_SUM_W:0] dt_acc_sum = $signed(
       {dt_acc_q[ACQ_SUM_W-1], dt_acc_q}
   ) + $signed(
@@ -497,6 +502,7 @@ module els_trk_loop (
       dt_window_rate_q <= {ACQ_SUM_W{1'b0}};
       dt_window_add_q <= 1'b0;
       dt_window_shut_q <= 1'b0;
+      dt_lead_q <= 2'b00;
       dt_rate_q <= {TRK_RATE_W{1'b0}};
       dt_width_q <= {TRK_WIDTH_W{1'b0}};
     end else begin
@@ -505,6 +511,13 @@ module els_trk_loop (
       dt_window_add_q <= dt_window_end_q & ~dt_acq_begin;
       if (dt_window_end_q) begin
         dt_window_rate_q <= dt_acc_q >>> cfg_acq_len;
+      end
+
+      // The lead keeps its sign while |A| is under a tap, and ends with the window
+      if (dt_acq_begin || !dt_window_q || dt_window_done) begin
+        dt_lead_q <= 2'b00;
+      end else if (dt_acc_up || dt_acc_down) begin
+        dt_lead_q <= {1'b1, dt_acc_up};
       end
 
       if (dt_acq_begin) begin
@@ -602,6 +615,7 @@ module els_trk_loop (
   assign lp_acq_up = dt_run_up_q;
   assign lp_window = dt_window_q;
   assign lp_window_end = dt_window_add_q;
+  assign lp_lead = dt_lead_q;
   assign lp_rate_step = dt_rate_take;
   assign lp_centre = dt_centre_q;
 
