@@ -60,6 +60,7 @@ module els_trk_cs_chk (
     cs_kref_ok,
     lp_window,
     lp_window_end,
+    lp_lead,
     lp_rate_step,
     lp_centre,
     dt_accrue,
@@ -149,6 +150,7 @@ module els_trk_cs_chk (
   input logic [1:0] cs_kref_ok;
   input logic lp_window;
   input logic lp_window_end;
+  input logic [1:0] lp_lead;
   input logic lp_rate_step;
   input logic [EDGE_FX_W+1:0] lp_centre;
   input logic dt_accrue;
@@ -191,6 +193,7 @@ module els_trk_cs_chk (
   localparam longint LOOP_ONE = longint'(1) << TRK_LOOP_FRAC;
   localparam longint LOOP_TOP = (longint'(1) << (TRK_LOOP_W - 1)) - 1;
   localparam longint TAP = 256;  // one tap in 1/256 tap
+  localparam longint LEAD = 48;  // lead of S over C, three sixteenths of a tap
   localparam int WIDTH_TOP = 255 << EDGE_FRAC;
   localparam int CUT = TRK_LOOP_FRAC - EDGE_FRAC;
 
@@ -204,6 +207,7 @@ module els_trk_cs_chk (
   wire signed [63:0] pend = dt_pend_active ? longint'(pred) - longint'(ref_value) : 0;
   wire signed [63:0] cut = longint'(offset) >>> CUT;
   wire signed [63:0] mix = pend + cut;
+  wire signed [63:0] lead = !lp_lead[1] ? 0 : lp_lead[0] ? LEAD : -LEAD;
   wire signed [63:0] kept = (longint'(dt_strobe_q) << TRK_LOOP_FRAC) - (longint'(ref_value) << CUT) +
       longint'(offset);
   wire offset_clear = (longint'(offset) + longint'(rate) + 2 * LOOP_ONE < LOOP_TOP) &&
@@ -302,9 +306,9 @@ module els_trk_cs_chk (
 
   // MOVES
   a_up_rounds :
-  assert property (dt_move_up |-> mix >= TAP / 2 && dt_strobe_q != '1);
+  assert property (dt_move_up |-> mix + lead >= TAP / 2 && dt_strobe_q != '1);
   a_down_rounds :
-  assert property (dt_move_down |-> mix < -TAP / 2 && dt_strobe_q != '0);
+  assert property (dt_move_down |-> mix + lead < -TAP / 2 && dt_strobe_q != '0);
   a_up_source :
   assert property (dt_move_up |-> (pend >= TAP / 2) == dt_pend_move_up);
   a_down_source :
@@ -316,7 +320,8 @@ module els_trk_cs_chk (
   assert property (dt_pass_down |-> !dt_move_up && !dt_move_down && pend < -TAP / 2 &&
                    longint'(offset) >= LOOP_ONE / 2);
   a_no_move_inside :
-  assert property (dt_do_step |-> !(mix >= -TAP / 2 && mix < TAP / 2 && !dt_pass_up && !dt_pass_down));
+  assert property (dt_do_step |-> !(mix + lead >= -TAP / 2 && mix + lead < TAP / 2 && !dt_pass_up &&
+                                     !dt_pass_down));
   a_move_keeps_estimate :
   assert property (disable iff (span_off) dt_do_step && offset_clear && !ref_answer |=>
                    kept == $past(kept) + $past(accrual));
@@ -451,6 +456,18 @@ module els_trk_cs_chk (
   // After a firmware write the acquisition waits for the load that tracks the CS again
   a_acq_held_untracked :
   assert property (disable iff (span_off) lp_acquiring && !dt_accrue |=> lp_acquiring);
+  // LEAD
+  // S leads C only while the window is open. The lead is set from A, which
+  // changes only with an acquiring reading's F step, and is held until the
+  // window closes or an acquisition starts.
+  a_lead_in_window :
+  assert property (lp_lead[1] |-> lp_window);
+  a_lead_cleared_at_start :
+  assert property (disable iff (span_off) acq_begin |=> !lp_lead[1]);
+  a_lead_held :
+  assert property (disable iff (span_off) lp_lead[1] && !acq_begin |=> lp_lead[1] || !lp_window);
+  a_lead_after_step :
+  assert property (disable iff (span_off) lp_lead[1] && !$stable(lp_lead) |-> $past(lp_add_valid, 2));
   a_window_end_in_acq :
   assert property (lp_window_end |-> lp_acquiring);
   a_window_open_at_start :
@@ -619,6 +636,8 @@ module els_trk_cs_chk (
   cover property (dt_move_down && !dt_pend_move_down);
   c_pass :
   cover property (dt_pass_up || dt_pass_down);
+  c_lead_move :
+  cover property ((dt_move_up && mix < TAP / 2) || (dt_move_down && mix >= -TAP / 2));
   c_verify_move :
   cover property (dt_do_shift && dt_tracked_q);
   c_ref_cancelled :
