@@ -10,6 +10,7 @@ PROBE_BYTES = 8
 EDGE_FRAC = 8  # Pend, K, e, W, E and L
 ONE_TAP = 1 << EDGE_FRAC  # also one tap of a Q7.8 prediction
 HALF_TAP = ONE_TAP >> 1
+LEAD = 3 * ONE_TAP // 16  # of S over C while the rate window is open
 LOOP_FRAC = 20  # F and V
 LOOP_ONE = 1 << LOOP_FRAC
 LOOP_TO_EDGE = LOOP_FRAC - EDGE_FRAC
@@ -129,6 +130,7 @@ class CsModel:
         self.window_open = False
         self.window_cycles = 0
         self.window_sum = 0  # A
+        self.lead = 0  # what S follows beyond C, in 1/256 tap
         self.acquisitions = 0
         self.rate_updates = []  # (V before, A, V after) of every window end
         self.readings = []  # (side, X, saturated, e or None) of every reading used
@@ -201,6 +203,7 @@ class ChannelModel:
         cs.rate_updates.append((before, cs.window_sum, cs.rate))
         cs.acquiring = False
         cs.window_open = False
+        cs.lead = 0
         cs.run = 0
 
     def block(self, mask):
@@ -219,6 +222,7 @@ class ChannelModel:
         cs.acq_count = 0
         cs.window_sum = 0
         cs.window_cycles = 0
+        cs.lead = 0
         cs.window_open = self.settings[index].acq_settle == 0
         cs.run = 0
 
@@ -240,7 +244,7 @@ class ChannelModel:
         cs = self.cs[index]
         pend = self.pending(index)
         loop = self.loop_cut(index)
-        total = pend + loop
+        total = pend + loop + cs.lead
         if total >= HALF_TAP and cs.strobe < CODE_MAX:
             cs.strobe += 1
             self.take(cs, index, pend >= HALF_TAP, 1)
@@ -429,6 +433,9 @@ class ChannelModel:
             cs.offset = clamp(cs.offset + step, LOOP_MIN, LOOP_MAX)
             if cs.window_open:
                 cs.window_sum = clamp(cs.window_sum + step, SUM_MIN, SUM_MAX)
+                # the lead keeps its sign while |A| is under a tap
+                if cs.window_sum >= LOOP_ONE or cs.window_sum < -LOOP_ONE:
+                    cs.lead = LEAD if cs.window_sum > 0 else -LEAD
             cs.acq_count += 1
             if cs.acquiring and not cs.window_open and cs.acq_count == settings.acq_settle:
                 cs.window_open = True

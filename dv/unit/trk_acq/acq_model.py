@@ -3,6 +3,7 @@ specification states them, in integers: S in codes, Pend, F, K and W in 1/256 ta
 
 ONE_TAP = 256
 HALF = 128
+LEAD = 48  # three sixteenths of a tap
 LOOP_UNITS = 1 << 12  # F's units of 2^-20 tap per 1/256 tap
 RATE_MAX = 1024
 EDGE_MAX = (1 << 17) - 1
@@ -44,6 +45,7 @@ class CsModel:
         self.window = False
         self.settled = 0
         self.acc = 0
+        self.lead = 0  # what S follows beyond C while the window is open, 1/256 tap
         self.run = 0
         self.run_up = False
         self.run_values = []  # (late, e, m) of every reading outside an acquisition
@@ -91,6 +93,7 @@ class CsModel:
         self.window = self.cfg.acq_settle == 0
         self.settled = 0
         self.acc = 0
+        self.lead = 0
         self.run = 0
 
     def advance(self, cycles):
@@ -102,6 +105,7 @@ class CsModel:
         self.rate = held(self.rate + (self.acc >> self.cfg.acq_len), -RATE_MAX, RATE_MAX)
         self.window = False
         self.acquiring = False
+        self.lead = 0
 
     # READING
     def reading(self, late, x):
@@ -117,6 +121,9 @@ class CsModel:
         if acquiring:
             if self.window:
                 self.acc += step
+                # the lead keeps its sign while |A| is under a tap
+                if self.acc >= 1 << 20 or self.acc < -(1 << 20):
+                    self.lead = LEAD if self.acc > 0 else -LEAD
             else:
                 self.settled += 1
                 if self.settled >= self.cfg.acq_settle:
@@ -149,7 +156,7 @@ class CsModel:
         pend, mix = self.pend(), self.mix()
         f_half_up = self.offset >= (1 << 19)
         f_half_down = self.offset < -(1 << 19)
-        if mix >= HALF and self.strobe < 255:
+        if mix + self.lead >= HALF and self.strobe < 255:
             self.strobe += 1
             if pend >= HALF:
                 self.ref += ONE_TAP
@@ -158,7 +165,7 @@ class CsModel:
                 self.offset -= 1 << 20
                 self.drift += 1
                 self.moves["loop"] += 1
-        elif mix < -HALF and self.strobe > 0:
+        elif mix + self.lead < -HALF and self.strobe > 0:
             self.strobe -= 1
             if pend < -HALF:
                 self.ref -= ONE_TAP

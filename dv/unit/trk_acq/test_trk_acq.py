@@ -2,7 +2,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from acq_model import CsModel, Settings
+from acq_model import HALF, LEAD, CsModel, Settings
 
 CLK_NS = 3
 READING_GAP = 40  # cycles between two readings, longer than the loop's update
@@ -666,3 +666,56 @@ async def mean_at_threshold(dut):
     await bench.error_reading(False, -256)
     bench.check("early error of about -1 tap", ["acq"])
     assert model.run_values[-1][2] < -THRESH_12 and model.acquiring, model.run_values
+
+
+@cocotb.test()
+async def lead_in_window(dut):
+    """Once A reaches a tap in the open window, S follows X + 3/16 tap in the sign of A, and the lead stays while
+    |A| falls back under a tap. An X of 0.35 tap then moves S up, and an X of -0.6 tap leaves it. The lead ends
+    with the window, after which an X of -0.6 tap moves S down."""
+    settings = Settings(acq_len=11, acq_pos_shift=0, acq_settle=1, acq_run=0)
+    window = 1 << settings.acq_len
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    await bench.set_load(100, frac=0)
+
+    async def update(where, slack=None):
+        await bench.pulse(boundary=1)
+        model.update()
+        await bench.wait(4)
+        bench.check(where, ["strobe", "offset", "acq"], slack)
+
+    # the first reading opens the window, the next three bring A to 1.35 taps
+    for index in range(4):
+        await bench.error_reading(index % 2 == 1, 115)
+        bench.check(f"reading {index}", ["strobe", "offset", "acq"])
+        if index == 1:
+            await update("update after two readings")
+    assert model.acc >= 1 << 20 and model.lead == LEAD, f"the model's A is {model.acc}, lead {model.lead}"
+    await update("update with the lead")
+    await bench.error_reading(False, 141)
+    assert HALF - LEAD <= model.mix() < HALF, f"X is {model.mix()}"
+    strobe = model.strobe
+    await update("move made by the lead")
+    assert model.strobe == strobe + 1, "the model made no move"
+    assert -HALF - LEAD <= model.mix() < -HALF, f"X is {model.mix()}"
+    await update("move held back by the lead")
+    assert model.strobe == strobe + 1, "the model moved S"
+
+    # two readings bring A back near 0 and X to -0.625 tap, whole taps apart
+    await bench.error_reading(True, -243)
+    target = -160 - model.mix()
+    await bench.error_reading(False, target + 256 * round((-243 - target) / 256))
+    for index in range(3):
+        await update(f"update {index} after A fell back")
+    assert model.lead == LEAD and abs(model.acc) < 1 << 20, f"the model's A is {model.acc}, lead {model.lead}"
+    assert -HALF - LEAD <= model.mix() < -HALF, f"X is {model.mix()}"
+
+    # the small V of the window's end runs into F from a cycle the model does not know to the cycle
+    await bench.wait(window)
+    model.window_end()
+    bench.check("window end", ["rate", "acq"])
+    strobe = model.strobe
+    await update("update after the window", {"offset": 4})
+    assert model.lead == 0 and model.strobe == strobe - 1, "the model kept S"
