@@ -79,6 +79,18 @@ class Settings:
     bank: int = 0  # allowance cap in cycles, 0 for the largest bound
     sleep_cap: int = 3  # whole taps
     wake_capped: int = 0  # a wake after the cap was reached: 1 starts an acquisition, 2 also sets V to 0
+    lead: int = 48  # S leads C by this (1/256 tap) in the sign of A once |A| reaches a tap, 0 for none
+    lead_hold: int = 1  # 0 drops the lead while |A| is under a tap again
+    restart: int = 0  # a mean over THRESH in an open window: 1 against A restarts it, 2 against V sets V
+    # to 0 and restarts it, 3 against V sets V to 0 only
+    reopen: int = 0  # readings after a window's end that test the run against reopen_thresh
+    reopen_thresh: int = 6
+    acq_mean: int = 0  # F step while acquiring from the mean of both sides instead of the reading's error
+    acq_rate: int = 0  # V steps while acquiring, at RATE_SHIFT plus this less 1, 0 for none
+    acc_mean: int = 0  # A sums the mean of both sides instead of the F steps
+    acq_windows: int = 1  # rate windows per acquisition, each one's sum going into V
+    first_len: int = 0  # LEN of the first of several windows, 0 for LEN
+    start_gain: int = 0  # 1: the reading that starts an acquisition takes the acquisition's position gain
 
 
 SETTING_TYPES = {name: int for name in Settings.__dataclass_fields__}
@@ -236,6 +248,9 @@ class Tracker:
         self.pending = False  # a due probe waits for its slot or the allowance
         self.stamp = 0  # generation of the posted due point
         self.opened = False
+        self.lead = 0  # what S follows beyond C, in 2^-20 tap
+        self.since_window = None  # readings since the last window's end
+        self.windows = 0
 
         # figures
         self.worst = 0.0
@@ -251,7 +266,7 @@ class Tracker:
         return self.centre0 + self.truth.offset(cycle)
 
     def target(self, c):
-        return (c + ONE // 2) >> 20
+        return (c + self.lead + ONE // 2) >> 20
 
     def advance(self, cycle):
         """Run V into the estimate up to ``cycle`` and follow the strobe, keeping its worst distance."""
@@ -326,6 +341,7 @@ class Tracker:
 
     # loop
     def begin_acquisition(self, cycle, by_error, error):
+        self.lead = 0
         if by_error and self.set.reversal and self.v and (error > 0) != (self.v > 0):
             self.v = 0
         self.acq = True
@@ -335,23 +351,39 @@ class Tracker:
         self.carried = 0
         self.window_readings = 0
         self.v_base = self.v
+        self.windows = 0
         self.window_open = cycle if self.set.settle == 0 else None
-        self.window_end = cycle + (1 << self.set.acq_len) if self.set.settle == 0 else None
+        self.window_end = cycle + (1 << self.window_len()) if self.set.settle == 0 else None
         self.opened = self.set.settle == 0
         self.grid = cycle
         self.grid_period = self.acq_period
 
+    def window_len(self):
+        first = self.windows == 0 and self.set.acq_windows > 1 and self.set.first_len
+        return self.set.first_len if first else self.set.acq_len
+
     def end_window(self, cycle):
+        """V takes the window's sum. Returns whether the acquisition ends."""
+        self.lead = 0
         total = self.acc + (self.carried if self.set.provisional else 0)
         total = sat(total, ACC_MAX)
-        self.v = sat(self.v_base + (total >> self.set.acq_len), V_MAX)
+        base = self.v_base if self.set.provisional else self.v
+        self.v = sat(base + (total >> self.window_len()), V_MAX)
+        self.windows += 1
+        if self.windows < self.set.acq_windows:
+            self.acc = 0
+            self.window_open = cycle
+            self.window_end = cycle + (1 << self.window_len())
+            return False
         self.acq = False
         self.window_open = None
         self.window_end = None
+        self.since_window = 0
         # the count left from the short period runs out, then PERIOD holds
         passed = (cycle - self.grid) // self.grid_period + 1
         self.grid = self.grid + passed * self.grid_period - self.config.period
         self.grid_period = self.config.period
+        return True
 
     def next_due(self, after):
         """First grid point after ``after``."""
@@ -362,12 +394,38 @@ class Tracker:
         set_ = self.set
         e = self.error(side, eighths)
         if self.acq:
-            step = (e << 12) >> set_.acq_pos_shift
+            other = self.latest[1 - side]
+            m = ((e + other) >> 1) if other is not None else e
+            step = ((m if set_.acq_mean else e) << 12) >> set_.acq_pos_shift
             self.shift(step)
             self._width(side, e)
             self.latest[side] = e
+            if set_.acq_rate:
+                self.v = sat(self.v + ((e << 12) >> (self.rate_shift + set_.acq_rate - 1)), V_MAX)
+            if self.window_open is not None and set_.restart and abs(m) > (set_.thresh << 4):
+                if set_.restart == 1:
+                    against = self.acc != 0 and (m > 0) != (self.acc > 0)
+                else:
+                    against = self.v != 0 and (m > 0) != (self.v > 0)
+                if against and set_.restart > 1:
+                    self.v = 0
+                    self.v_base = 0
+                if against and set_.restart < 3:
+                    self.acc = 0
+                    self.lead = 0
+                    self.window_open = cycle
+                    self.window_end = cycle + (1 << self.window_len())
+                    self.opened = True
+                    return False
             if self.window_open is not None:
+                if set_.acc_mean:
+                    step = (m << 12) >> set_.acq_pos_shift
                 self.acc = sat(self.acc + step, ACC_MAX)
+                # with lead_hold the lead keeps its sign while |A| is under a tap
+                if set_.lead and (self.acc >= ONE or self.acc < -ONE):
+                    self.lead = (set_.lead << 12) * (1 if self.acc > 0 else -1)
+                elif not set_.lead_hold:
+                    self.lead = 0
                 self.window_readings += 1
                 if set_.provisional and self.window_readings >= set_.provisional:
                     self._provisional(cycle)
@@ -375,7 +433,7 @@ class Tracker:
                 self.acq_count += 1
                 if self.acq_count >= set_.settle:
                     self.window_open = cycle
-                    self.window_end = cycle + (1 << set_.acq_len)
+                    self.window_end = cycle + (1 << self.window_len())
                     self.opened = True
             return False
 
@@ -386,6 +444,9 @@ class Tracker:
         self.v = sat(self.v + ((e << 12) >> self.rate_shift), V_MAX)
         self._width(side, e)
         thresh = set_.thresh << 4
+        if set_.reopen and self.since_window is not None and self.since_window < set_.reopen:
+            self.since_window += 1
+            thresh = set_.reopen_thresh << 4
         over = abs(m) > thresh
         up = m > 0
         kept = side if set_.run_kind == 2 else 0
@@ -398,6 +459,8 @@ class Tracker:
         self.runs_up[kept] = up
         if set_.run and self.runs[kept] >= set_.run:
             self.runs = [0, 0]
+            if set_.start_gain:
+                self.shift(((e << 12) >> set_.acq_pos_shift) - ((e << 12) >> set_.pos_shift))
             self.begin_acquisition(cycle, by_error=True, error=m)
             return True
         return False
@@ -590,8 +653,10 @@ class Run:
         elif kind == "window":
             tracker, number = data
             if tracker.acq and number == tracker.acquisitions and tracker.window_end == cycle:
-                tracker.end_window(cycle)
-                self.schedule(tracker, cycle)
+                if tracker.end_window(cycle):
+                    self.schedule(tracker, cycle)
+                else:
+                    self.post(tracker.window_end, "window", (tracker, tracker.acquisitions))
 
     def share(self, first):
         spent = sum(cost for cycle, cost in self.channel.spent if first <= cycle < first + WINDOW)
