@@ -1456,7 +1456,9 @@ Moves of the live strobe
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 S follows the rounding of C, one tap per update, and only while every CS# of
-the channel is high. An update is a cycle with a burst boundary of the
+the channel is high. While the rate window of an acquisition is open, S
+follows ``C + D`` instead, with the lead D described under Acquisition, and D
+is 0 at every other time. An update is a cycle with a burst boundary of the
 channel (the first cycle in which every CS# is high again after a burst), a
 probe result of the channel that is not a reading of this CS, or the end of
 the loop's work on a reading of this CS while the channel has an idle slot.
@@ -1464,11 +1466,11 @@ In the cycle of an update, with ``X = Pend + F`` (F cut as for E) formed from
 the parts of that cycle, at most one of these is made, and S shows it from
 the next cycle:
 
-* ``X >= 1/2`` and S below 255: S moves one tap up. When ``Pend >= 1/2`` the
-  tap comes from Pend (REF gains one tap and R is unchanged), otherwise from
+* ``X + D >= 1/2`` and S below 255: S moves one tap up. When ``Pend >= 1/2``
+  the tap comes from Pend (REF gains one tap and R is unchanged), otherwise from
   F (F loses one tap and R gains one).
-* ``X < -1/2`` and S above 0: S moves one tap down. When ``Pend < -1/2`` the
-  tap comes from Pend (REF loses one tap), otherwise from F (F gains one tap
+* ``X + D < -1/2`` and S above 0: S moves one tap down. When ``Pend < -1/2``
+  the tap comes from Pend (REF loses one tap), otherwise from F (F gains one tap
   and R loses one).
 * Otherwise, when ``Pend >= 1/2`` and ``F < -1/2``, a tap passes from Pend to
   F: REF gains one tap, F gains one tap and R loses one. When
@@ -1481,8 +1483,8 @@ a loop change of F in the same cycle blocks the move, the next update makes
 it.
 
 Applying the estimate at once, at a wake or after a verify move, takes the
-rounding of C into S in one step. With Pend and X as above, captured when no
-reference request of the CS is out:
+rounding of C into S in one step, without the lead. With Pend and X as above,
+captured when no reference request of the CS is out:
 
 * ``p = floor(Pend + 1/2)`` taps go from Pend into S, and REF gains p taps;
 * ``m = floor(X + 1/2) - p`` taps go from F into S, F loses them and R gains
@@ -1647,6 +1649,11 @@ While the CS acquires:
 * while the window is open, the F step of every reading, ``(e << 12) >>
   TRK_ACQ.POS_SHIFT``, is added to a sum A (signed 32 bits, held to its
   range);
+* once A has reached a whole tap in the window (``A >= 1`` tap or
+  ``A < -1`` tap after a reading's add), S leads C by ``D = 3/16`` tap in the
+  sign of A (see Moves of the live strobe). D keeps its sign while ``|A|`` is
+  below a tap again, takes the other sign when A passes a tap the other way,
+  and returns to 0 when the window closes or an acquisition starts;
 * once the window has counted ``2^LEN`` cycles, ``V = V + A >> LEN``
   (arithmetic, rounding towards minus infinity), held to -1024 to +1024. The
   acquisition ends, and the probes return to PERIOD.
@@ -1668,6 +1675,12 @@ shift by LEN turns it into taps per cycle without a divide. The steps the
 position followed are averaged over the whole window, and a single step does
 not move the rate. The rate's error after a window is at most about one step over
 ``2^LEN`` cycles, and the loop's rate gain works off the rest.
+
+Until the window ends, the drift that A shows is carried by nothing, and C
+waits at the latest reading while the eye steps on. The lead moves S 3/16
+tap towards the eye's next step, which shortens what a step that no reading
+has seen yet puts between S and the eye. C, the errors, A and the probe codes
+do not take the lead.
 
 Reset values and their reasoning
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1723,9 +1736,9 @@ reading, a drift step, a sensor step, a prediction or the end of a rate
 window), and works every reading with the tracker's integer arithmetic. C and
 F are kept in 2^-20 tap, V in 2^-20 tap per cycle, and errors, W and the
 references in 1/256 tap. Every gain is an arithmetic shift, and the run,
-SETTLE and LEN rules are those of Loop and Acquisition. Between events V runs
-into C, and S moves one tap per burst boundary (taken as 100 cycles apart)
-towards the rounding of C.
+SETTLE and LEN rules and the lead are those of Loop and Acquisition. Between
+events V runs into C, and S moves one tap per burst boundary (taken as 100
+cycles apart) towards the rounding of C plus the lead.
 
 The eye and its errors are modelled as follows:
 
@@ -1810,8 +1823,9 @@ differences of about 20 runs in 2,800 lie within their scatter. With SHARE
 --config all --seeds 200`` prints the figures of the reset values, and its
 options ``--case`` and ``--sweep`` select the other cases and settings.
 
-The whole set against the design before ``ACQ_STARVE``, the reversal and the
-mean (runs missing 2 taps of 2,800, and the worst strobe error in taps):
+The whole set against the design before ``ACQ_STARVE``, the reversal, the
+mean and the lead (runs missing 2 taps of 2,800, and the worst strobe error in
+taps):
 
 .. list-table::
    :header-rows: 1
@@ -1852,16 +1866,21 @@ mean (runs missing 2 taps of 2,800, and the worst strobe error in taps):
      - 2,208
      - 1,438
      - 2,800
-   * - reset values
+   * - all of these, without the lead
      - 500, 3.53
      - 2,193, 4.61
      - 1,377, 4.14
      - 2,800, 6.48
+   * - reset values, with the lead
+     - 487, 3.53
+     - 2,160, 4.61
+     - 1,353, 4.14
+     - 2,800, 6.48
 
 Loop and acquisition fields
-  Each field was moved on its own from the reset values at one device per
-  channel at clk/2 (500 runs missing of 2,800). A position gain of 1/4
-  (POS_SHIFT 2) missed in 728 runs, RATE_SHIFT 16 in 550 and both together
+  Each field was moved on its own from the reset values, before the lead, at
+  one device per channel at clk/2 (500 runs missing of 2,800). A position
+  gain of 1/4 (POS_SHIFT 2) missed in 728 runs, RATE_SHIFT 16 in 550 and both together
   in 786. ACQ_SHIFT 2 missed in 585, LEN 13 and 15 in 550 and 587, SETTLE 1
   and 4 in 528 and 554. ACQ POS_SHIFT 1 missed in 748. V carries no drift
   while the CS acquires, so at a gain of 1/2 the position trails the eye by
@@ -1969,6 +1988,85 @@ Allowance bank
   2,724 to 2,800 of 2,800. The full bank speeds the first acquisition, but
   the lower share thins the probes of every later one, so it is not built.
 
+Lead of the strobe
+  The drift misses of the fourth design came from whole-tap steps that no
+  reading had seen while a CS acquired with V at 0 or with an old V. The
+  model tried S following C plus 1/8, 3/16 or 1/4 tap in the sign of A once
+  A had reached a tap (setting ``lead``). Against the design without it, the
+  same seeds at 600 per direction (8,400 runs per configuration) gave these
+  misses:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 28 24 24 24
+
+     * - Lead
+       - One, clk/2
+       - Two, clk/2
+       - One, clk/4
+     * - none
+       - 1,577
+       - 6,620
+       - 4,068
+     * - 1/8 tap
+       - 1,517
+       - 6,545
+       - 4,005
+     * - 3/16 tap
+       - 1,520
+       - 6,518
+       - 3,991
+     * - 1/4 tap
+       - 1,548
+       - 6,503
+       - 3,983
+
+  With 3/16 tap, 149 runs at one device at clk/2 passed that had missed and
+  92 missed that had passed, 120 and 18 with two devices, and 96 and 19 at
+  clk/4. A quarter tap helps most where readings are far apart but turns
+  more runs into misses at one device at clk/2 (182 and 153), and an eighth
+  helps least at clk/4, so we take 3/16. A lead dropped whenever ``|A|`` fell
+  under a tap again missed in 1,574 runs at 3/16 tap and 1,613 at a quarter,
+  against 1,520 and 1,548 for one that keeps its sign (``lead_hold=0``). With
+  two devices at clk/4 every run still misses. The 400 runs without drift and
+  the 200 wakes of each sleep case did not change. A lead set by a reading
+  far off in noise can point the wrong way: the worst start case at one
+  device at clk/2 grew from 2.61 to 3.33 taps, in a run that missed by 2.33
+  taps without the lead. The lead is fixed, with no register field.
+
+Other remedies tried
+  Each of these was added to the model on its own, without the lead
+  (``--set lead=0`` with the settings ``restart``, ``reopen``, ``acq_mean``,
+  ``acq_rate``, ``acc_mean``, ``acq_windows`` and ``start_gain``), and none
+  was built. The figures are the misses at 200 seeds per direction at one
+  device at clk/2, two devices at clk/2 and one device at clk/4, against
+  500, 2,193 and 1,377.
+
+  * An open window restarted by a mean over THRESH against the sign of A
+    missed in 499, 2,192 and 1,380 runs. Against the sign of V, with V set
+    to 0 as at a reversal, it missed in 493, 2,197 and 1,394, and with V set
+    to 0 but the window left running in 491, 2,195 and 1,379. At clk/4 a
+    restart keeps V at 0 for a whole new window while readings are 5,300
+    cycles apart. The position gain of 1 sets C on each reading whatever V
+    is, so clearing a wrong V removes only what it carried since the latest
+    reading.
+  * A threshold of 6 or 8 (THRESH 12 otherwise) for the first four readings
+    after a window ends missed in 583, 2,159 and 1,378 runs, and 541, 2,178
+    and 1,362. These start 1.3 and 0.6 more acquisitions per run at one
+    device at clk/2.
+  * The F step in an acquisition taken from the mean of both sides missed in
+    540, 2,470 and 1,643 runs. The other side's error was taken before the
+    last correction, so half of it is counted twice.
+  * The loop's rate gain kept in an acquisition missed in 510, 2,162 and
+    1,359 runs at RATE_SHIFT, and 494, 2,166 and 1,364 at half that gain.
+  * A summed from the mean of both sides, which keeps a difference between
+    the sides' references out of the window's sum, missed in 515, 2,156 and
+    1,343 runs.
+  * Two windows, the first of 8,192 cycles, missed in 542, 2,141 and 1,174
+    runs, and the position gain of 1 for the reading that starts an
+    acquisition in 521, 2,143 and 1,222. Both help where readings are far
+    apart and cost more at one device at clk/2.
+
 Sleep cap
   The sleep cases learn the rate from a drift starting 3,000 cycles after the
   training, then sleep from 40,000 cycles with V set to the true rate with an
@@ -2017,14 +2115,14 @@ Sleep cap
   11 taps, three saturated rounds of 3.5 taps and a last one under a tap,
   fails the verify and turns the wake into a full training.
 
-These values still miss 2 taps in 500 of 2,800 model runs of one device per
-channel at clk/2, mostly in the rate change (137 of 400) and the waits
-(220 of 1,200), and in 1 of 400 runs without drift. With two devices per
+These values still miss 2 taps in 487 of 2,800 model runs of one device per
+channel at clk/2, mostly in the rate change (130 of 400) and the waits
+(217 of 1,200), and in 1 of 400 runs without drift. With two devices per
 channel or at clk/4 a CS gets one reading every 5,300 cycles, and at clk/4
 with two devices one every 10,600 cycles, while the drift moves a tap every
 5,000 cycles. A drift that starts after the first acquisition has ended
-therefore passes 2 taps before a persistent error can be seen, and 2,193,
-1,377 and all 2,800 runs miss.
+therefore passes 2 taps before a persistent error can be seen, and 2,160,
+1,353 and all 2,800 runs miss.
 
 Predicted offsets
 ~~~~~~~~~~~~~~~~~
