@@ -597,8 +597,8 @@ in the known-issues list of the verification plan.
    * - TR-18
      - Readings 2,000 to 2,700 cycles apart: a rate read at a 4,096-cycle point spans one gap and 0 or 1 whole step, so it is 0 in about half the runs, and dividing by the nominal length reads up to a third low
      - medium
-     - none built. The loop model (``dv/model/loop_model.py``) found that a rate scaled by the real span from the second to fourth reading of the window, through a 16-entry reciprocal table, changed the misses by -6 to +7 in 1,200 runs, and one from the first reading doubled them, so V still waits for the whole window
-     - the loop model's figures in the specification's reset values
+     - none built. The loop model (``dv/model/loop_model.py``) found that a rate scaled by the real span from the second to fourth reading of the window, through a 16-entry reciprocal table, changed the misses by -6 to +7 in 1,200 runs, and one from the first reading doubled them, so V still waits for the whole window. Once the window's sum A reaches a tap, S leads C by 3/16 tap in the sign of A until the window closes, which lowered the model's misses by 57, 102 and 77 of 8,400 runs at one device at clk/2, two devices at clk/2 and one device at clk/4
+     - the loop model's figures in the specification's reset values, ``trk_acq_unit.lead_in_window``, ``els_trk_cs_chk.a_lead_held``
    * - TR-19
      - ``drift_rate_change`` after the reversal: the carried rate moves the estimate the wrong way, 0.54 tap per 2,700-cycle gap, while the eye steps the other way. The same-sign run keeps breaking, because the two sides' errors differ by half a tap
      - high

@@ -568,10 +568,11 @@ predictions in flight (``els_pred_chk``), both handshake crossings
 (``els_pwr_chk``) and a set write clash (``els_tset_chk``). The per-CS
 tracker checker also covers a rate held back by the sleep cap
 (``c_sleep_capped``), an acquisition started against the sign of V
-(``c_reversal``) and a starved probe of an acquiring CS
-(``c_acq_starved``). The training checker covers a load from a
-measurement at the live codes (``c_measure_load``) and a failed measurement
-after a firmware write (``c_write_measure_fail``), the register checker a
+(``c_reversal``), a starved probe of an acquiring CS (``c_acq_starved``)
+and a move that only the lead makes (``c_lead_move``). The training checker
+covers a load from a measurement at the live codes (``c_measure_load``) and a
+failed measurement after a firmware write (``c_write_measure_fail``), the
+register checker a
 ``TRK_LIMIT`` write with unused bits set (``c_limit_write``), and the
 arbiter checker a probe taken after it had waited out a burst
 (``c_probe_after_burst``).
@@ -808,6 +809,12 @@ Invariants
      - ``els_trk_cs_chk`` (``a_due_tracking``, ``a_due_at_expiry``,
        ``a_sleep_cap``, ``a_reversal_clears_rate``, ``a_start_keeps_rate``,
        ``a_rate_sources``, ``a_starved_in_time``, ``a_starved_by_rule``)
+   * - Moves round X plus the lead. The lead is on only while the rate window
+       is open, is cleared by every start, stays on until the window closes,
+       and turns on or changes sign only two cycles after an F step
+     - ``els_trk_cs_chk`` (``a_up_rounds``, ``a_down_rounds``,
+       ``a_no_move_inside``, ``a_lead_in_window``,
+       ``a_lead_cleared_at_start``, ``a_lead_held``, ``a_lead_after_step``)
    * - Channel datapath gate open while the channel has work, a cycle before
        every descriptor push, and for buffer pushes, pops and held words, PHY
        return words and read path pulses. Write words are announced a cycle
@@ -1578,11 +1585,14 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   window ends (17 bursts at 2.48 taps on the third design). Probes take at
   most 1.87% of channel time counted in full, and no data miscompares. The
   provisional rate that would carry the estimate before the window ends did
-  not lower the misses in the loop model, so it was not built.
-* ``drift_rate_change`` passes at seeds 1 and 4 and misses by one burst at
-  seeds 2 (+2.20 taps) and 3 (-2.17 taps), in acquisitions whose rate
-  windows span a reversal or a resumption of the drift (27 bursts at 2.71
-  taps on the third design).
+  not lower the misses in the loop model, so it was not built. The lead of
+  the strobe in an open rate window leaves this run as it was, because the
+  window holds no reading yet when the step comes.
+* ``drift_rate_change`` passes at seeds 1, 3 and 4 and misses by one burst
+  at seed 2 (+2.20 taps), in an acquisition whose rate window spans the
+  reversal (27 bursts at 2.71 taps on the third design). Seed 3 (-2.17
+  taps, in a window that spans the drift's resumption) passes with the lead
+  of the strobe, at 1.93 taps. At seed 2 the same burst still misses.
 * The flat half-pass edge zone (TR-16), held to the same figures, misses at
   four seeds of eight in fixed latency and six in variable latency, worst
   2.35 taps (2.83 on the third design, three seeds each). No number of reads
@@ -1590,7 +1600,7 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   the run on both sides starts more often (RUN 1) are fed those readings.
 * Two devices per channel at clk/2 miss by one burst (2.32 taps). Two
   devices at clk/4 (TR-4), measured against the same figures, reach 3.10
-  taps in 29 bursts. A CS gets one reading every 5,300 and 8,000 to 10,000
+  taps in 28 bursts. A CS gets one reading every 5,300 and 8,000 to 10,000
   cycles there within the allowance, and the loop model holds neither
   configuration within 2 taps with any of the remedies of this design or
   with a banked allowance. One device at clk/4 now passes (1.87 taps),
