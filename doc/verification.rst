@@ -447,8 +447,10 @@ Top-level tests
      - reads right behind probes with every probe word sampled with the
        probe's own codes (TR-1), the trained centre estimate (strobe plus
        ``TRK_EST.OFFSET``) within 0.25 tap of the model's centre over 8 eye
-       draws at each of 28, 40 and 52 ps and 8 with fractional skews (TR-6,
-       TR-14), and residual skews of +1 and -1 tap that must not bias the
+       draws at each of 28, 40 and 52 ps, 8 with fractional skews and the
+       eyes of every CS in the drift runs of seeds 1 to 8 (TR-6, TR-14),
+       and so is the centre at which the stored width and references keep
+       the probes of a loop model on a still eye, and residual skews of +1 and -1 tap that must not bias the
        strobe, from stored sets without references measured at the switch
        before the first burst, and from training (TR-3, TR-9)
    * - ``drift_sensor``
@@ -1756,6 +1758,13 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   reversal (27 bursts at 2.71 taps on the third design). Seed 3 (-2.17
   taps, in a window that spans the drift's resumption) passes with the lead
   of the strobe, at 1.93 taps. At seed 2 the same burst still misses.
+* ``drift_train_centre`` misses in 1 of 64 trainings, where the references
+  keep the probes of its loop model -0.290 taps from the eye centre (the
+  drift eye of seed 3, CS1, with the estimate at -0.141). The estimate
+  itself stays within 0.200 taps. The common reference error (the probes'
+  centre less the estimate) reaches 0.254 taps and exceeds the 0.1 tap of
+  the error budget in 19 trainings. Most of it is the noise of the ladder
+  reading taken from two reads per code.
 * The flat half-pass edge zone (TR-16), held to the same figures, misses at
   four seeds of eight in fixed latency and six in variable latency, worst
   2.35 taps (2.83 on the third design, three seeds each). No number of reads
