@@ -711,14 +711,14 @@ module els_train (
             tr_job_q <= JB_VERIFY_START;
           end
         end
-        // A wake of a CS without valid codes has nothing to verify and reports no result, and
-        // neither does a firmware write whose codes have been trained or loaded since. Codes
-        // without both references are measured instead of verified.
+        // A wake or switch of a CS without valid codes has nothing to verify and reports no
+        // result, and neither does a firmware write whose codes have been trained or loaded
+        // since. Codes without both references are measured instead of verified.
         JB_VERIFY_START: begin
           if (!dt_valid[tr_cs_q] || ((tr_kind_q == KIND_MEASURE) && (&cs_kref_ok))) begin
             tr_ok_q <= 1'b1;
             tr_reason_q <= TR_OK;
-            tr_report_q <= (tr_kind_q == KIND_SWITCH);
+            tr_report_q <= 1'b0;
             tr_job_q <= JB_END;
           end else if (!(&cs_kref_ok)) begin
             tr_meas_q <= 1'b1;
