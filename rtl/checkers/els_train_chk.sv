@@ -39,6 +39,13 @@ module els_train_chk (
     tw_kref_l,
     tr_vf_done,
     tr_sw_done,
+    tr_verified,
+    tr_taps_ck,
+    tr_early,
+    tr_late,
+    tr_centre,
+    dt_valid,
+    tr_cs_q,
     tr_busy,
     tr_invalidate,
     tr_job_q,
@@ -91,6 +98,13 @@ module els_train_chk (
   input logic [KREF_W-1:0] tw_kref_l;
   input logic [CS_PER_CH-1:0] tr_vf_done;
   input logic tr_sw_done;
+  input logic tr_verified;
+  input logic [TAPS_CK_W-1:0] tr_taps_ck;
+  input logic [EYE_W-1:0] tr_early;
+  input logic [EYE_W-1:0] tr_late;
+  input logic [EYE_W-1:0] tr_centre;
+  input logic [CS_PER_CH-1:0] dt_valid;
+  input logic tr_cs_q;
   input logic [CS_PER_CH-1:0] tr_busy;
   input logic [CS_PER_CH-1:0] tr_invalidate;
   input logic [4:0] tr_job_q;
@@ -106,6 +120,7 @@ module els_train_chk (
   localparam [4:0] JB_IDLE = 5'd0;
   localparam [4:0] JB_STORE = 5'd4;
   localparam [4:0] JB_CHECK = 5'd1;
+  localparam [4:0] JB_VERIFY_START = 5'd12;
   localparam [1:0] KIND_SWITCH = 2'd1;
   localparam [1:0] KIND_MEASURE = 2'd3;
 
@@ -192,8 +207,24 @@ module els_train_chk (
 
   a_one_wake_done :
   assert property ($onehot0(tr_vf_done));
+  // A job whose CS has no VALID codes at its decision state has nothing to verify
+  logic no_codes_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      no_codes_q <= 1'b0;
+    end else if (tr_job_q == JB_IDLE) begin
+      no_codes_q <= 1'b0;
+    end else if ((tr_job_q == JB_VERIFY_START) && !dt_valid[tr_cs_q]) begin
+      no_codes_q <= 1'b1;
+    end
+  end
+
   a_switch_done_ends :
-  assert property (tr_sw_done |-> tr_done || tr_fail);
+  assert property (tr_sw_done && !no_codes_q |-> tr_done || tr_fail);
+  a_no_codes_no_report :
+  assert property (no_codes_q |-> !tr_done && !tr_fail);
+  c_switch_no_codes :
+  cover property (tr_sw_done && no_codes_q);
   a_invalidate_one_cs :
   assert property ($onehot0(tr_invalidate));
   a_invalidate_fails :
@@ -231,6 +262,30 @@ module els_train_chk (
   assert property ((tr_job_q == JB_STORE) && !tr_meas_q |=> tr_ts_we && tr_ts_wdata[TS_REF_OK] &&
       (set_strobe == tw_strobe) && (set_early <= set_strobe) && (set_strobe <= set_late) &&
       (tr_ts_wdata[TS_FRAC_LSB+:FRAC_W] == tw_frac));
+
+  // TR_CK AND TR_EYE
+  // The register block copies the window into TR_CK and TR_EYE of the CS at DONE without
+  // VERIFIED. That report must end a full training of the job's CS, and the copies change only
+  // at the store of such a training.
+  logic trained_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trained_q <= 1'b0;
+    end else if (tr_job_q == JB_IDLE) begin
+      trained_q <= 1'b0;
+    end else if ((tr_job_q == JB_STORE) && !tr_meas_q) begin
+      trained_q <= 1'b1;
+    end
+  end
+
+  a_eye_report_trained :
+  assert property (tr_done && !tr_verified |-> trained_q);
+  a_eye_copies_at_store :
+  assert property (!$stable(
+      {tr_taps_ck, tr_early, tr_late, tr_centre}
+  ) |-> $past(
+      (tr_job_q == JB_STORE) && !tr_meas_q
+  ));
 
   // MEASUREMENT AT THE LIVE CODES
   // Codes with both references are verified and codes without them measured. A measurement
