@@ -967,8 +967,8 @@ firmware write passes through one decision state
 (``JB_VERIFY_START``), which looks at the live VALID and at the tracker's
 taken flags of the CS:
 
-* codes that are not VALID end the job with nothing to verify, and only a
-  switch reports it;
+* codes that are not VALID end the job with nothing to verify and no
+  report, whether it is a wake, a switch or a queued measurement;
 * a queued measurement whose CS has both references again, because a
   training or a set load came first, ends without a report;
 * codes with both references run the short verify;

@@ -1302,6 +1302,10 @@ while the channel is still held, the switch runs these steps:
 ``TR_STATUS.VERIFIED`` or ``TR_STATUS.RETRAINED`` tells which path was taken.
 A switch to a set that is not VALID runs a plain training, which leaves both
 bits at 0 and sets neither ``ERR.VERIFY_FAIL[c]`` nor ``ERR.WAKE_ERR[c]``.
+When firmware writes the live codes without VALID during the set load, the
+switch has nothing to verify and ends without a result. It leaves
+``TR_STATUS``, ``TR_CK``, ``TR_EYE`` and the training and verify bits of
+``ERR`` as they were. A wake of a CS without VALID codes ends the same way.
 The commit ends, and ``COMMIT.CS[c]`` reads 0, only after the switch. Switching
 back and forth with both sets VALID never retrains unless a verify fails.
 
@@ -1453,11 +1457,18 @@ The measurement places its zones on ``TRK_CODES.EARLY`` and ``LATE``, so it
 needs the eye width W that the tracker keeps through a firmware write. A
 write queues a measurement only when the CS is enabled and its W is not 0.
 After a reset W is 0, so codes written then, or written to a disabled CS,
-are taken as they are and stay untracked until a training or a set load. A
-measurement whose CS gets new codes from firmware while it runs is dropped
-without a load or a report, and the write's own measurement follows. One
-whose codes were trained or loaded with references before it starts ends
-without a report.
+are taken as they are and stay untracked until a training or a set load.
+``TRK_CODES`` and ``TRK_EST`` show a firmware write of the live codes to
+every read whose first access cycle comes 5 or more cycles after the
+write's access cycle. The edge estimates are rebuilt through a pipeline, so
+a read issued right after the write can still show the edges of the old
+codes.
+
+A measurement whose CS gets new codes from firmware while it runs still
+finishes its reads, which hold the channel as the rest of the measurement
+does. It is then dropped without a load or a report, and the measurement
+queued by the new write, if any, follows. A measurement whose codes were
+trained or loaded with references before it starts ends without a report.
 
 Moves of the live strobe
 ~~~~~~~~~~~~~~~~~~~~~~~~
