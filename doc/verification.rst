@@ -841,6 +841,13 @@ Invariants
        ``a_set_load_holds``, ``a_failed_window_no_load``,
        ``a_training_set_window``),
        ``els_train_load_chk`` (``a_store_writes_both``)
+   * - Only a full training of the job's CS reports DONE without VERIFIED,
+       which gives ``TR_CK`` and ``TR_EYE`` their values, and the window
+       copies change only at its store. A job whose CS has no VALID codes
+       at its decision state reports nothing
+     - ``els_train_chk`` (``a_eye_report_trained``,
+       ``a_eye_copies_at_store``, ``a_no_codes_no_report``,
+       ``a_switch_done_ends``)
    * - Probes only in a legal slot and on a tracked CS with both references,
        one at a time, a starved probe offered as soon as the probe path is
        free, stale results dropped
@@ -1543,13 +1550,11 @@ nobaseline).
        copies follow the sweep in every cycle but the store. It survived
        ``train_unit.full_training_40ps`` and
        ``train_fail.train_deskew_range``, and is killed by
-       ``train_fail.switch_after_failure_keeps_tr_eye``, added for it. A
-       ratio switch whose set load firmware overwrites with codes that are
-       not VALID ends with nothing to verify and reports DONE without
-       VERIFIED, which the register block takes into ``TR_CK`` and
-       ``TR_EYE``. After a failed training the mutant's copies hold that
-       training's window, so ``TR_EYE`` changes (75 to 93 against 63 to
-       101 in the case)
+       ``train_fail.switch_after_failure_keeps_tr_eye``, added for it.
+       That switch ends without a report, so the register block keeps
+       ``TR_EYE`` and the case's own checks pass on the mutant. The kill
+       comes from ``els_train_chk.a_eye_copies_at_store`` in the same run,
+       which fires when the copies change outside a training's store
    * - equivalent, eqy (3)
      - M06, M28 and M30 widen a wire or a part-select whose value is
        truncated where it is used
@@ -1612,10 +1617,14 @@ What was run
   ``run.py --ids M89 M92`` kills both. The output miter of
   ``dv/mutants/equiv.py`` on ``els_train`` for M89, run as a bounded check
   with the SMT engine, fails at depth 6.
-* ``make test-train_fail`` after the two ``TR_EYE`` cases were added: every
-  case passes but ``switch_after_other_cs_keeps_tr_eye``, a known failure.
-  Of ``train_unit`` only the added case
-  ``fw_write_waits_for_estimates`` was run, and it passes.
+* After a switch with nothing to verify was made to end without a report:
+  ``make lint`` and ``make elab`` pass, ``train_fail`` passes all 6 cases,
+  ``train_unit`` passes 62 of 63 and ``regs_unit`` 28 of 29 (the known
+  failures ``code_write_meets_set_load`` and ``train_start_while_running``),
+  and ``train_restore`` and ``pwr_relock`` pass. On the RTL before the fix
+  ``switch_after_other_cs_keeps_tr_eye`` fails its check and trips
+  ``a_no_codes_no_report`` and ``a_eye_report_trained``. ``run.py --ids
+  M92`` kills M92 through ``a_eye_copies_at_store``.
 * ``make synth``, ``make pnr`` and ``make gls`` on the RTL of this release:
   172,375 cells, 39,808 registers, 4 register-file macros, 27,792 um2 and a
   worst setup slack of +153.0 ps in synthesis. Layout of the whole block
@@ -1711,12 +1720,6 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * Three mutant rows are waived, one over the limit of two: M83, a reset
   value of the tracker loop's offset register, is neither killed nor proved
   (see the mutation section).
-* A ratio switch that ends with nothing to verify, because firmware wrote
-  codes without VALID while the switch loaded its set, reports DONE without
-  VERIFIED. The register block then gives the CS the channel's copies of
-  ``TR_CK`` and ``TR_EYE``, which belong to the last successful training of
-  either CS, so ``train_fail.switch_after_other_cs_keeps_tr_eye`` sees
-  ``TR_EYE`` of CS0 take the window of CS1 (57 to 101 against 63 to 101).
 * Between ``pwr_req`` falling and ``pwr_ack`` falling, verify reads and
   tracker probes look alike at the pins, so the rule that no probe is picked
   before ``pwr_ack`` falls is checked by assertion only in that interval.
