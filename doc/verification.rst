@@ -1621,7 +1621,9 @@ What was run
   ``make lint`` and ``make elab`` pass, ``train_fail`` passes all 6 cases,
   ``train_unit`` passes 62 of 63 and ``regs_unit`` 28 of 29 (the known
   failures ``code_write_meets_set_load`` and ``train_start_while_running``),
-  and ``train_restore`` and ``pwr_relock`` pass. On the RTL before the fix
+  and ``train_restore``, ``pwr_relock``, ``train_tset`` and
+  ``train_fw_rules`` pass. ``make cov-train_fail`` passes and reaches the
+  added cover point ``c_switch_no_codes``. On the RTL before the fix
   ``switch_after_other_cs_keeps_tr_eye`` fails its check and trips
   ``a_no_codes_no_report`` and ``a_eye_report_trained``. ``run.py --ids
   M92`` kills M92 through ``a_eye_copies_at_store``.
