@@ -379,7 +379,12 @@ Top-level tests
        the range end in TRUNC_LOW and TRUNC_HIGH without a read, and codes
        rewritten during their measurement leave no load or report of the
        first one. A write behind a training of the same CS that was queued
-       first leaves the training's outcome and estimate standing
+       first leaves the training's outcome and estimate standing. Writes
+       just after ``pwr_req`` rises and while the CS is in hybrid sleep start
+       no read in the sleep cycle. The wake measures the written codes in
+       place of its verify, with 32 flat reads after the wake time and
+       before ``pwr_ack`` falls, loaded as the model gives and reported as
+       VERIFIED, and the queued measurement ends without a report
    * - ``train_measure_no_window``
      - an eye that moves between the two zones of a measurement, so that
        the model's window step finds no common window: at a ratio switch

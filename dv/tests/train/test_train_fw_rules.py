@@ -16,6 +16,12 @@ SETTLE = 8  # cycles from a write of the live codes to a read of the tracker's v
 MEASURE_BOUND = 3936  # cycles from the start of a measurement to its load, clk/2 and latency 6
 POLL_SLACK = 64  # cycles between the load and the poll of TRK_CODES that sees it
 ZONE_LOW, ZONE_HIGH = 4, 251  # lowest EARLY and highest LATE whose zones fit the code range
+SLEEP_LIMIT = 20_000  # cycles from a change of pwr_req to pwr_ack following it
+ENTRY_WRITE = 4  # cycles from pwr_req rising to the write, past its synchronizer
+ASLEEP = 4000  # cycles asleep after pwr_ack rose
+HYBRID_CS0 = 0b0001  # PWR_CTRL.MODE
+PWR_HOLD = 4
+PWR_RETRAINED_LSB = 12
 EVENT_LSBS = (rm.ERR_TRAIN_DONE_LSB, rm.ERR_TRAIN_FAIL_LSB, rm.ERR_VERIFY_FAIL_LSB, rm.ERR_WAKE_ERR_LSB)
 
 
@@ -353,3 +359,102 @@ async def fw_write_behind_own_training(dut):
         f"CS0: live codes and tracker {seen} after the training, its stored set gives {want}"
     await bench.traffic([0, 1], operations=10)
     await bench.finish()
+
+
+async def wait_ack(bench, level, limit=SLEEP_LIMIT):
+    start = bench.cycle
+    while int(bench.dut.pwr_ack.value) != level:
+        assert bench.cycle - start < limit, f"pwr_ack not {level} {limit} cycles after pwr_req changed"
+        await ClockCycles(bench.dut.clk, 1)
+    return bench.cycle
+
+
+async def expect_measured_at_wake(bench, cs, mark, asked, fell, written, deskew, edges, drift_before, before):
+    """The pattern reads of ``cs`` since burst ``mark`` are one window measurement at the written codes, run
+    after the wake time and before pwr_ack fell, in place of the wake's verify, and no other measurement
+    follows. The registers then hold what the model's window step gives for those reads."""
+    env = bench.env
+    phy = env.phy[cs >> 1]
+    await ClockCycles(bench.dut.clk, QUIET)
+    wakes = [b for b in phy.bursts[mark:] if b["cs"] == cs and b["kind"] == "wake"]
+    reads = phy.pattern_reads(cs, mark)
+    assert len(wakes) == 1, f"CS{cs}: {len(wakes)} wake pulses in the sleep cycle"
+    awake = wakes[0]["end"] + env.cs_cfg[cs].wake_time
+    bench.log.info("%s: CS%d pwr_req rose at %d, wake pulse ended at %d, wake time over at %d, pwr_ack fell at "
+                   "%d, %d pattern reads from %s to %s", TARGET, cs, asked, wakes[0]["end"], awake, fell, len(reads),
+                   reads[0]["start"] if reads else None, reads[-1]["end"] if reads else None)
+    early = [b for b in reads if b["start"] < awake]
+    assert not early, f"CS{cs}: pattern read at cycle {early[0]['start']} in the sleep cycle, before the wake time " \
+        f"ended at {awake}"
+    assert len(reads) == MEASURE_READS, \
+        f"CS{cs}: {len(reads)} pattern reads after the wake, one window measurement of {MEASURE_READS} expected " \
+        "and the queued one ending without a report"
+    assert reads[-1]["end"] < fell, \
+        f"CS{cs}: the measurement ended at cycle {reads[-1]['end']}, after pwr_ack fell at {fell}, so it did not " \
+        "run in place of the wake's verify"
+    window = measured(env, cs, reads, written, deskew, *edges)
+    await expect_loaded(bench, cs, window, written, drift_before, before)
+    power = await env.read_reg("PWR_STATUS")
+    assert power >> 2 * cs & 3 == 0 and not power >> (PWR_RETRAINED_LSB + cs) & 1, \
+        f"CS{cs}: PWR_STATUS {power:#x} after a wake whose measurement passed"
+    return window
+
+
+@cocotb.test()
+async def fw_write_in_sleep_cycle(dut):
+    """Firmware writes the live strobe of a trained CS once just after pwr_req rises and once while the CS is
+    asleep in hybrid sleep. Neither measurement runs in the sleep cycle. The wake runs the window measurement
+    of the written codes in place of its verify, 32 flat reads after the wake time and before pwr_ack falls,
+    reported as a passed verify and loaded as the model's window step gives, and the write's queued
+    measurement then ends without a report."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    word_log(env, 0)
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+    await bench.traffic([0], operations=8)
+    await env.write_reg("PWR_CTRL", HYBRID_CS0 << rm.PWR_MODE_LSB | PWR_HOLD << rm.PWR_HOLD_LSB)
+    before = await snapshot(bench, 0)
+    strobe = trained.strobe
+
+    for when in ("entry", "asleep"):
+        await env.write_reg("ERR", events(0))
+        drift_before = await bench.drift(0)
+        status_before = await env.read_reg("CS_TR_STATUS", 0)
+        written = strobe + NEAR if when == "entry" else strobe - NEAR
+        mark = len(phy.bursts)
+        dut.pwr_req.value = 1
+        asked = bench.cycle
+        if when == "entry":
+            await ClockCycles(dut.clk, ENTRY_WRITE)
+            await write_strobe(bench, 0, written)
+            await wait_ack(bench, 1)
+        else:
+            await wait_ack(bench, 1)
+            await write_strobe(bench, 0, written)
+        await ClockCycles(dut.clk, SETTLE)
+        state = await bench.tracker(0)
+        assert not state["tracked"] and not (state["ok_e"] or state["ok_l"]), \
+            f"CS0: tracker {state} right after the write in the sleep cycle"
+        power = await env.read_reg("PWR_STATUS")
+        assert power & 3 == 2, f"CS0: PWR_STATUS {power:#x} after pwr_ack rose, asleep expected"
+
+        # ASLEEP, NOTHING MEASURED
+        await ClockCycles(dut.clk, ASLEEP)
+        reads = phy.pattern_reads(0, mark)
+        assert not reads, f"CS0: pattern read at cycle {reads[0]['start']} while asleep, written {when}"
+        status = await env.read_reg("CS_TR_STATUS", 0)
+        assert status == status_before, \
+            f"CS0: TR_STATUS {status:#x} while asleep, {status_before:#x} before the sleep cycle"
+
+        # THE WAKE MEASURES
+        dut.pwr_req.value = 0
+        fell = await wait_ack(bench, 0)
+        window = await expect_measured_at_wake(bench, 0, mark, asked, fell, written, trained.deskew,
+                                               (state["early"], state["late"]), drift_before, before)
+        strobe = window.strobe
+        await bench.traffic([0], operations=10)
+    await bench.expect_centred(0)
+    await bench.finish()
+
