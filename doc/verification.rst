@@ -384,7 +384,12 @@ Top-level tests
        no read in the sleep cycle. The wake measures the written codes in
        place of its verify, with 32 flat reads after the wake time and
        before ``pwr_ack`` falls, loaded as the model gives and reported as
-       VERIFIED, and the queued measurement ends without a report
+       VERIFIED, and the queued measurement ends without a report. A write
+       made after a ratio switch's commit has applied, while the switch
+       waits behind a training of the other CS, is stored by the switch's
+       write-back without references, and once the switch has loaded a set
+       with references the write's measurement ends without a read or a
+       report, leaving the switch's VERIFIED and the set's references
    * - ``train_measure_no_window``
      - an eye that moves between the two zones of a measurement, so that
        the model's window step finds no common window: at a ratio switch

@@ -3,7 +3,9 @@ from cocotb.triggers import ClockCycles
 
 from env import regmap as rm
 from measure_model import TR_OK, expected_codes, measured, reason_name, word_log
-from train_bench import MB, MEASURE_LIMIT, TRAIN_BUDGET, VERIFY_READ_BYTES, TrainBench, aligned_codes, strict_eyes
+from model import psram_phy as pm
+from train_bench import (MB, MEASURE_LIMIT, TRAIN_BUDGET, VERIFY_READ_BYTES, VERIFY_READS_MAX, TrainBench,
+                         aligned_codes, strict_eyes)
 
 TARGET = "test-train_fw_rules"
 JITTER = {cs: dict(edges="jitter") for cs in range(rm.NUM_CS)}
@@ -22,6 +24,7 @@ ASLEEP = 4000  # cycles asleep after pwr_ack rose
 HYBRID_CS0 = 0b0001  # PWR_CTRL.MODE
 PWR_HOLD = 4
 PWR_RETRAINED_LSB = 12
+AFTER_SEND = 200  # cycles from the end of a commit's template write to a write that must follow its apply
 EVENT_LSBS = (rm.ERR_TRAIN_DONE_LSB, rm.ERR_TRAIN_FAIL_LSB, rm.ERR_VERIFY_FAIL_LSB, rm.ERR_WAKE_ERR_LSB)
 
 
@@ -458,3 +461,86 @@ async def fw_write_in_sleep_cycle(dut):
     await bench.expect_centred(0)
     await bench.finish()
 
+
+@cocotb.test()
+async def fw_write_behind_set_load(dut):
+    """While CS1 trains, a commit switches CS0 from clk/4 back to clk/2, whose stored set holds references. Once
+    the commit has sent its template, and so applied, firmware writes the live strobe of CS0. The switch comes
+    first, so its write-back stores the written strobe without references, its set load brings references, and
+    the write's queued measurement then ends without a report: no flat reads, TR_STATUS shows the switch's
+    verify, and the tracker keeps the loaded references."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB), 1: dict(base=1 * MB)}, tap_ps=40.0,
+                                    eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    results = await bench.train(0b0011)
+    for cs in (0, 1):
+        bench.expect_done(results[cs], ck_div=0)
+    quarter = await bench.switch(0, 1)
+    assert quarter.full_reads and quarter.sets[1]["valid"] and quarter.sets[1]["ref_ok"], \
+        f"CS0: the switch to clk/4 did not train a set with references, TR_STATUS {quarter.status}"
+    half = quarter.sets[0]
+    assert half["valid"] and half["ref_ok"], f"CS0: clk/2 set {half} after the switch away from it"
+
+    # CS1 TRAINS, CS0 SWITCHES BACK, THEN THE WRITE
+    await env.write_reg("ERR", events(0) | events(1))
+    mark = len(phy.bursts)
+    await env.write_reg("TRAIN", 1 << (rm.TRAIN_START_LSB + 1))
+    cfg = env.cs_cfg[0]
+    cfg.ck_div = 0
+    await env.write_reg("CS_CFG", cfg.cfg_word(), 0)
+    await env.write_reg("COMMIT", 1 << rm.COMMIT_CS_LSB | 1 << rm.COMMIT_SEND_LSB)
+    start = bench.cycle
+    while True:
+        sent = [b for b in phy.bursts[mark:] if b["cs"] == 0 and b["kind"] == "reg"
+                and b["word_addr"] == pm.DEV_REG_CFG]
+        if sent:
+            break
+        assert bench.cycle - start < TRAIN_BUDGET, "CS0: the commit sent no template"
+        await ClockCycles(dut.clk, 1)
+    await ClockCycles(dut.clk, AFTER_SEND)
+    written = quarter.strobe + NEAR
+    wrote = await write_strobe(bench, 0, written)
+
+    start = bench.cycle
+    while (await env.read_reg("COMMIT")) & 1 << rm.COMMIT_CS_LSB:
+        assert bench.cycle - start < 2 * TRAIN_BUDGET, "CS0: the commit did not end"
+        await ClockCycles(dut.clk, 100)
+    while not (await env.read_reg("ERR")) >> (rm.ERR_TRAIN_DONE_LSB + 1) & 1:
+        assert bench.cycle - start < 2 * TRAIN_BUDGET, "CS1: the training did not end"
+        await ClockCycles(dut.clk, 100)
+    await ClockCycles(dut.clk, QUIET)
+
+    training = [b for b in phy.pattern_reads(1, mark) if b["start"] > wrote]
+    assert training, f"CS1: no training read after the write at cycle {wrote}, so the switch may have run already"
+
+    # THE SWITCH CAME FIRST
+    reads = phy.pattern_reads(0, mark)
+    bus = bus_of(quarter.deskew)
+    flat = [b for b in reads if b["codes"] == (written, bus)]
+    stored = await bench.read_set(0, 1)
+    dut._log.info("%s: template sent at cycle %d, write at %d, CS0 had %d pattern reads after it (%d at the "
+                  "written codes), clk/4 set written back with strobe %d REF_OK %d", TARGET, sent[0]["end"], wrote,
+                  len(reads), len(flat), stored["strobe"], stored["ref_ok"])
+    assert not flat, f"CS0: {len(flat)} pattern reads at the written codes, so the write's measurement ran " \
+        "before the set load or after it"
+    assert (stored["strobe"], stored["ref_ok"], stored["valid"]) == (written, 0, 1), \
+        f"CS0: clk/4 set {stored} after the switch, its write-back should hold the written strobe {written} " \
+        "without references"
+    assert len(reads) <= VERIFY_READS_MAX and all(b["bytes_read"] == VERIFY_READ_BYTES for b in reads), \
+        f"CS0: {len(reads)} pattern reads of {[b['bytes_read'] for b in reads]} bytes after the write, only the " \
+        "switch's verify expected"
+
+    # NO REPORT FROM THE MEASUREMENT
+    status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 0))
+    assert (status["done"], status["verified"], status["retrained"], status["fail"], status["busy"]) == \
+        (1, 1, 0, 0, 0), f"CS0: TR_STATUS {status}, the switch's passed verify and no later report expected"
+    err = await env.read_reg("ERR")
+    assert not err & events(0), f"ERR {err:#x}: no training event of CS0 expected"
+    state = await bench.tracker(0)
+    strobe, valid, deskew = await bench.live_codes(0)
+    seen = (deskew, state["kref_e"], state["kref_l"], state["ok_e"], state["ok_l"], state["tracked"], valid)
+    want = (half["deskew"], half["kref_e"], half["kref_l"], 1, 1, 1, 1)
+    assert seen == want, f"CS0: live deskew and tracker {seen} after the switch, the clk/2 set gives {want}"
+    await bench.traffic([0, 1], operations=10)
+    await bench.finish()
