@@ -457,7 +457,13 @@ Top-level tests
        a longer probe period
    * - ``drift_rules``
      - enabling the predictor or loading a table moves no trained strobe
-       (DR-18), table access rules
+       (DR-18), table access rules, and persistent errors once the rate of
+       a drift of one tap per 5,000 cycles is learned, read through
+       ``TRK_EST.ACQ`` and the rate in ``TRK_LOOP``. A step of 3 taps with
+       the drift starts an acquisition that keeps V. A reversal of the
+       drift starts one that clears V to 0 and holds it there until the
+       rate window ends, which then gives the new rate to within two
+       whole-tap steps over the window
    * - ``drift_trk_error``
      - an eye below ``MIN_EYE`` raises ``TRK_ERR``, automatic retraining only
        where enabled

@@ -1,13 +1,29 @@
 import cocotb
 import numpy as np
+from cocotb.triggers import ClockCycles
 
-from drift_bench import (CODE_START, PRED_ERROR, STROBE_LIMIT, TRAIN_CYCLES, TRK_LIVE_LSB, DriftBench, DriftTraffic,
-                         eye_curve, signed)
+from drift_bench import (CODE_START, DRIFT_PERIOD, PRED_ERROR, STROBE_LIMIT, TRAIN_CYCLES, TRK_LIVE_LSB, DriftBench,
+                         DriftTraffic, eye_curve, signed)
+from env import regmap as rm
 from pred import pred_table as pt
 
 # Longest probe period, so that probes move the strobe by at most a tap during the test. Probing
 # is left on because a period of 0 might also stop the predicted offsets.
 QUIET_PERIOD = 0xFFFF
+
+# PERSISTENT ERRORS
+POLL = 100  # cycles between polls of TRK_EST.ACQ and the rate
+ACQ_LEN = 14  # TRK_ACQ.LEN at reset
+RATE_ONE = 1 << 20  # V of one tap per cycle
+DRIFT_RATE = RATE_ONE / DRIFT_PERIOD
+WINDOW_STEP = RATE_ONE >> ACQ_LEN  # V of one whole-tap step over the rate window
+STEP_TAPS = 3  # eye step in the drift's direction, inside the ladder's reach
+# The largest V step of one reading, from an error at the ladder's reach of 4.5 taps, at RATE_SHIFT 15
+READING_STEP_MAX = (int(4.5 * 256) << 12) >> 15
+LEARN_SPAN = 12_000  # cycles after the first acquisition ends, before the step
+SETTLED_SPAN = 9_000  # cycles after an acquisition ends, before the next change of the drift
+START_LIMIT = 20_000  # cycles from a change of the drift to the acquisition it starts
+END_LIMIT = 40_000  # cycles from the start of an acquisition to its end
 
 
 def pending(value):
@@ -111,4 +127,96 @@ async def drift_pred_registers(dut):
         if address in locked:
             seen = await bench.read(address)
             assert seen == value, f"{address:#06x} reads {seen:#x} after a refused write, {value:#x} was loaded"
+    bench.env.check_models()
+
+
+async def poll_rate(bench, cs):
+    """TRK_EST.ACQ, the rate read after it and ACQ again, so that a rate read inside an acquisition is known."""
+    env = bench.env
+    first = (await env.read_reg("TRK_EST", cs)) >> rm.EST_ACQ & 1
+    rate = rm.trk_rate(await env.read_reg("TRK_LOOP", cs))
+    last = (await env.read_reg("TRK_EST", cs)) >> rm.EST_ACQ & 1
+    return first, rate, last
+
+
+async def quiet_span(bench, cs, span):
+    """Poll for ``span`` cycles, and on until the CS is not acquiring; returns the last rate polled."""
+    end = bench.cycle + span
+    deadline = end + END_LIMIT
+    acquiring = False
+    while True:
+        first, rate, last = await poll_rate(bench, cs)
+        if (first or last) and not acquiring:
+            bench.log.info("CS%d: acquiring at cycle %d with the drift steady, rate %d", cs, bench.cycle, rate)
+        acquiring = first or last
+        if not acquiring and bench.cycle >= end:
+            return rate
+        assert bench.cycle < deadline, f"CS{cs}: still acquiring {END_LIMIT} cycles after the span"
+        await ClockCycles(bench.dut.clk, POLL)
+
+
+async def next_acquisition(bench, cs, label, running=False):
+    """Poll until an acquisition starts, or with ``running`` is found running, and then ends. Returns the rate
+    polled last before it, the rates polled inside it and the rate after it."""
+    start = bench.cycle
+    before = None
+    while True:
+        first, rate, last = await poll_rate(bench, cs)
+        if first:
+            break
+        before = rate
+        assert bench.cycle - start < START_LIMIT, f"CS{cs}: no acquisition {START_LIMIT} cycles after the {label}"
+        await ClockCycles(bench.dut.clk, POLL)
+    began = bench.cycle
+    inside = [rate] if last else []
+    while True:
+        await ClockCycles(bench.dut.clk, POLL)
+        first, rate, last = await poll_rate(bench, cs)
+        if first and last:
+            inside.append(rate)
+        if not first and not last:
+            break
+        assert bench.cycle - began < END_LIMIT, f"CS{cs}: the acquisition after the {label} did not end"
+    bench.log.info("CS%d: acquisition after the %s from cycle %d to %d, rate %s before it, %s inside (%d polls), "
+                   "%d after", cs, label, began, bench.cycle, before, sorted(set(inside)), len(inside), rate)
+    assert running or before is not None, f"CS{cs}: acquiring at the first poll after the {label}"
+    assert inside, f"CS{cs}: no poll inside the acquisition after the {label}"
+    return before, inside, rate
+
+
+@cocotb.test()
+async def drift_persistent_error(dut):
+    """With the rate learned from a drift of one tap per 5,000 cycles, a step of 3 taps in the drift's direction
+    gives a persistent error of V's sign, and its acquisition keeps V. The drift then reverses, and the persistent
+    error against V starts an acquisition that clears V to 0 at its start and keeps it there until the rate
+    window ends, which gives the whole new rate. Rates are read through TRK_LOOP and TRK_EST.ACQ."""
+    bench = DriftBench(dut, (0,))
+    await bench.start(watchdog=TRAIN_CYCLES + 200_000)
+    await bench.set_firmware_tracking()
+    await bench.track()
+    eye = bench.env.device(0).eye
+    eye.drift_period = DRIFT_PERIOD
+    eye.drift_plan = [(bench.cycle, 1)]
+
+    # RATE LEARNED
+    await next_acquisition(bench, 0, "training", running=True)
+    learned = await quiet_span(bench, 0, LEARN_SPAN)
+    bench.log.info("CS0: rate %d learned, the drift is %.1f", learned, DRIFT_RATE)
+    assert learned > READING_STEP_MAX, f"CS0: rate {learned} after the first acquisition, the drift is {DRIFT_RATE:.1f}"
+
+    # STEP WITH THE DRIFT: V KEPT
+    eye.step_taps += STEP_TAPS
+    before, inside, _ = await next_acquisition(bench, 0, "step")
+    assert len(set(inside)) == 1 and inside[0] >= before - READING_STEP_MAX and inside[0] > 0, \
+        f"CS0: rate {inside} inside an acquisition started by an error of V's sign, {before} before it"
+    await quiet_span(bench, 0, SETTLED_SPAN)
+
+    # REVERSAL: V CLEARED
+    eye.drift_plan.append((bench.cycle, -1))
+    before, inside, after = await next_acquisition(bench, 0, "reversal")
+    assert before > READING_STEP_MAX, \
+        f"CS0: rate {before} just before the acquisition, too small to stay positive after the reading's own step"
+    assert set(inside) == {0}, f"CS0: rate {inside} inside the acquisition after the reversal, 0 expected"
+    assert abs(after + DRIFT_RATE) <= 2 * WINDOW_STEP, \
+        f"CS0: rate {after} after the reversal's rate window, the drift is {-DRIFT_RATE:.1f}"
     bench.env.check_models()
