@@ -384,7 +384,10 @@ Top-level tests
        no read in the sleep cycle. The wake measures the written codes in
        place of its verify, with 32 flat reads after the wake time and
        before ``pwr_ack`` falls, loaded as the model gives and reported as
-       VERIFIED, and the queued measurement ends without a report. A write
+       VERIFIED, and the queued measurement ends without a report. So does
+       a write queued behind a training of the other CS when ``pwr_req``
+       rises before that training ends, which finishes before the entry
+       while the measurement waits for the wake. A write
        made after a ratio switch's commit has applied, while the switch
        waits behind a training of the other CS, is stored by the switch's
        write-back without references, and once the switch has loaded a set

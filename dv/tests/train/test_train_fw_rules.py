@@ -22,6 +22,8 @@ SLEEP_LIMIT = 20_000  # cycles from a change of pwr_req to pwr_ack following it
 ENTRY_WRITE = 4  # cycles from pwr_req rising to the write, past its synchronizer
 ASLEEP = 4000  # cycles asleep after pwr_ack rose
 HYBRID_CS0 = 0b0001  # PWR_CTRL.MODE
+BOTH_HYBRID = 0b0011
+BEFORE_REQUEST = 2000  # cycles from the write to pwr_req, inside CS1's training
 PWR_HOLD = 4
 PWR_RETRAINED_LSB = 12
 AFTER_SEND = 200  # cycles from the end of a commit's template write to a write that must follow its apply
@@ -544,3 +546,52 @@ async def fw_write_behind_set_load(dut):
     assert seen == want, f"CS0: live deskew and tracker {seen} after the switch, the clk/2 set gives {want}"
     await bench.traffic([0, 1], operations=10)
     await bench.finish()
+
+
+@cocotb.test()
+async def fw_write_queued_at_sleep(dut):
+    """Firmware writes the live strobe of CS0 while CS1 trains, so its measurement waits, and pwr_req rises before
+    that training ends. The training finishes before the entry, but the queued measurement does not run in the
+    sleep cycle. The wake of CS0 measures the written codes in place of its verify, CS1 is verified, and the
+    queued measurement ends without a report."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB), 1: dict(base=1 * MB)}, tap_ps=40.0,
+                                    eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    word_log(env, 0)
+    results = await bench.train(0b0011)
+    for cs in (0, 1):
+        bench.expect_done(results[cs], ck_div=0)
+    await env.write_reg("PWR_CTRL", BOTH_HYBRID << rm.PWR_MODE_LSB | PWR_HOLD << rm.PWR_HOLD_LSB)
+    before = await snapshot(bench, 0)
+    drift_before = await bench.drift(0)
+    await env.write_reg("ERR", events(0) | events(1))
+
+    # MEASUREMENT QUEUED BEHIND CS1, THEN pwr_req
+    mark = len(phy.bursts)
+    await env.write_reg("TRAIN", 1 << (rm.TRAIN_START_LSB + 1))
+    written = results[0].strobe + NEAR
+    await write_strobe(bench, 0, written)
+    await ClockCycles(dut.clk, SETTLE)
+    state = await bench.tracker(0)
+    await ClockCycles(dut.clk, BEFORE_REQUEST)
+    dut.pwr_req.value = 1
+    asked = bench.cycle
+    await wait_ack(bench, 1, limit=TRAIN_BUDGET)
+    training = [b for b in phy.pattern_reads(1, mark) if b["start"] > asked]
+    assert training, f"CS1: no training read after pwr_req rose at cycle {asked}, so nothing was queued then"
+    err = await env.read_reg("ERR")
+    assert err >> (rm.ERR_TRAIN_DONE_LSB + 1) & 1, f"ERR {err:#x}: CS1's training did not end before the entry"
+
+    # ASLEEP, THEN THE WAKE
+    await ClockCycles(dut.clk, ASLEEP)
+    dut.pwr_req.value = 0
+    fell = await wait_ack(bench, 0)
+    await expect_measured_at_wake(bench, 0, mark, asked, fell, written, results[0].deskew,
+                                  (state["early"], state["late"]), drift_before, before)
+    status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 1))
+    assert (status["verified"], status["retrained"], status["fail"]) == (1, 0, 0), \
+        f"CS1: TR_STATUS {status} after its wake verify"
+    await bench.traffic([0, 1], operations=10)
+    await bench.finish()
+
