@@ -387,12 +387,15 @@ Top-level tests
        VERIFIED, and the queued measurement ends without a report. So does
        a write queued behind a training of the other CS when ``pwr_req``
        rises before that training ends, which finishes before the entry
-       while the measurement waits for the wake. A write
-       made after a ratio switch's commit has applied, while the switch
-       waits behind a training of the other CS, is stored by the switch's
-       write-back without references, and once the switch has loaded a set
-       with references the write's measurement ends without a read or a
-       report, leaving the switch's VERIFIED and the set's references
+       while the measurement waits for the wake. A write made after a ratio
+       switch's commit has applied, while the switch waits behind a
+       training of the other CS, is stored by the switch's write-back
+       without references, and once the switch has loaded a set with
+       references the write's measurement ends without a read or a report,
+       leaving the switch's VERIFIED and the set's references.
+       Codes whose own measurement failed are measured again at the next
+       wake, and that failure is followed by a full training before
+       ``pwr_ack`` falls, with RETRAINED and VERIFY_FAIL and no TRAIN_FAIL
    * - ``train_measure_no_window``
      - an eye that moves between the two zones of a measurement, so that
        the model's window step finds no common window: at a ratio switch

@@ -595,3 +595,69 @@ async def fw_write_queued_at_sleep(dut):
     await bench.traffic([0, 1], operations=10)
     await bench.finish()
 
+
+@cocotb.test()
+async def fw_codes_failed_then_wake(dut):
+    """Firmware codes a beat off the eye fail their measurement and stay VALID and untracked. A sleep cycle
+    follows, and the wake measures them in place of its verify. That measurement fails too, so unlike the one
+    the write queued it is followed by a full training before pwr_ack falls: RETRAINED in TR_STATUS and
+    PWR_STATUS, VERIFY_FAIL, no TRAIN_FAIL or WAKE_ERR, and trained codes."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    word_log(env, 0)
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+    await env.write_reg("PWR_CTRL", HYBRID_CS0 << rm.PWR_MODE_LSB | PWR_HOLD << rm.PWR_HOLD_LSB)
+
+    # CODES THAT FAIL THEIR MEASUREMENT
+    far = far_strobe(bench, 0, trained.strobe)
+    await env.write_reg("ERR", events(0))
+    await write_strobe(bench, 0, far)
+    waited = await bench.wait_failed(0)
+    assert waited is not None, f"CS0: no TRAIN_FAIL {MEASURE_LIMIT} cycles after codes a beat off the eye"
+    await ClockCycles(dut.clk, QUIET)
+    state = await bench.tracker(0)
+    assert (state["tracked"], state["ok_e"], state["ok_l"]) == (0, 0, 0) and \
+        await bench.live_codes(0) == (far, 1, trained.deskew), \
+        f"CS0: tracker {state} and live codes {await bench.live_codes(0)} after the failed measurement"
+
+    # SLEEP CYCLE
+    await env.write_reg("ERR", events(0))
+    mark = len(phy.bursts)
+    dut.pwr_req.value = 1
+    await wait_ack(bench, 1)
+    await ClockCycles(dut.clk, ASLEEP)
+    dut.pwr_req.value = 0
+    released = bench.cycle
+    fell = await wait_ack(bench, 0, limit=2 * TRAIN_BUDGET)
+
+    # MEASURED, FAILED, RETRAINED
+    reads = phy.pattern_reads(0, mark)
+    wakes = [b for b in phy.bursts[mark:] if b["cs"] == 0 and b["kind"] == "wake"]
+    assert len(wakes) == 1, f"CS0: {len(wakes)} wake pulses in the sleep cycle"
+    awake = wakes[0]["end"] + env.cs_cfg[0].wake_time
+    dut._log.info("%s: released at %d, wake time over at %d, pwr_ack fell at %d, %d pattern reads", TARGET,
+                  released, awake, fell, len(reads))
+    assert reads and reads[0]["start"] > awake and reads[-1]["end"] < fell, \
+        f"CS0: pattern reads from {reads[0]['start'] if reads else None} to {reads[-1]['end'] if reads else None}, " \
+        f"expected between the end of the wake time at {awake} and the fall of pwr_ack at {fell}"
+    window = measured(env, 0, reads[:MEASURE_READS], far, trained.deskew, state["early"], state["late"])
+    assert window.reason != TR_OK, "the model's window step passes the far codes, so this case checks no failure"
+    following = reads[MEASURE_READS:MEASURE_READS + 1]
+    assert following and following[0]["bytes_read"] > VERIFY_READ_BYTES, \
+        f"CS0: the read after the wake's measurement reads {[b['bytes_read'] for b in following]} bytes, a " \
+        "training's 16-byte read expected"
+    status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 0))
+    assert (status["done"], status["retrained"], status["verified"], status["fail"]) == (1, 1, 0, 0), \
+        f"CS0: TR_STATUS {status}, a wake whose measurement fails must retrain"
+    power = await env.read_reg("PWR_STATUS")
+    assert power & 3 == 0 and power >> PWR_RETRAINED_LSB & 1, f"CS0: PWR_STATUS {power:#x} after the retraining"
+    err = await env.read_reg("ERR")
+    assert err >> rm.ERR_VERIFY_FAIL_LSB & 1 and not err >> rm.ERR_TRAIN_FAIL_LSB & 1 and \
+        not err >> rm.ERR_WAKE_ERR_LSB & 1, f"ERR {err:#x}: VERIFY_FAIL without TRAIN_FAIL or WAKE_ERR expected"
+    retrained = await bench.result(0, mark=phy.bursts.index(following[0]))
+    bench.expect_done(retrained, ck_div=0)
+    await bench.traffic([0], operations=10)
+    await bench.expect_centred(0)
+    await bench.finish()
