@@ -384,7 +384,8 @@ Top-level tests
        no read in the sleep cycle. The wake measures the written codes in
        place of its verify, with 32 flat reads after the wake time and
        before ``pwr_ack`` falls, loaded as the model gives and reported as
-       VERIFIED, and the queued measurement ends without a report. So does
+       VERIFIED, and the queued measurement ends without a report, after
+       which probes run on the measured references. So does
        a write queued behind a training of the other CS when ``pwr_req``
        rises before that training ends, which finishes before the entry
        while the measurement waits for the wake. A write made after a ratio

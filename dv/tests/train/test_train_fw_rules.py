@@ -23,6 +23,8 @@ ENTRY_WRITE = 4  # cycles from pwr_req rising to the write, past its synchronize
 ASLEEP = 4000  # cycles asleep after pwr_ack rose
 HYBRID_CS0 = 0b0001  # PWR_CTRL.MODE
 BOTH_HYBRID = 0b0011
+TRACK_SPAN = 6000  # cycles of tracking after the last wake, four acquisition probe periods
+TRACK_PROBES_MIN = 2
 BEFORE_REQUEST = 2000  # cycles from the write to pwr_req, inside CS1's training
 PWR_HOLD = 4
 PWR_RETRAINED_LSB = 12
@@ -460,6 +462,21 @@ async def fw_write_in_sleep_cycle(dut):
                                                (state["early"], state["late"]), drift_before, before)
         strobe = window.strobe
         await bench.traffic([0], operations=10)
+
+    # TRACKING RUNS ON THE MEASURED REFERENCES
+    probes = await env.read_reg("TRK_PROBES", 0)
+    mark = len(phy.bursts)
+    await env.write_reg("TRK_CFG", rm.trk_cfg(en=1), 0)
+    await bench.traffic([0], operations=30)
+    await ClockCycles(dut.clk, TRACK_SPAN)
+    counted = await env.read_reg("TRK_PROBES", 0) - probes
+    seen = len(phy.pattern_reads(0, mark))
+    state = await bench.tracker(0)
+    dut._log.info("%s: %d probes counted and %d pattern reads seen with tracking on, tracker %s", TARGET, counted,
+                  seen, state)
+    assert counted >= TRACK_PROBES_MIN and counted == seen, \
+        f"CS0: {counted} probes counted and {seen} pattern reads seen after tracking was enabled"
+    assert state["tracked"] and state["ok_e"] and state["ok_l"], f"CS0: tracker {state} with tracking on"
     await bench.expect_centred(0)
     await bench.finish()
 
