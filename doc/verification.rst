@@ -470,7 +470,11 @@ Top-level tests
        the drift starts an acquisition that keeps V. A reversal of the
        drift starts one that clears V to 0 and holds it there until the
        rate window ends, which then gives the new rate to within two
-       whole-tap steps over the window
+       whole-tap steps over the window. Without drift, an eye narrowed by
+       1.5 taps on each side with W held gives every reading an error over
+       a THRESH of 1.25 taps, of alternating sign as the position steps
+       show, and no acquisition starts, because the test takes the mean of
+       both sides
    * - ``drift_trk_error``
      - an eye below ``MIN_EYE`` raises ``TRK_ERR``, automatic retraining only
        where enabled

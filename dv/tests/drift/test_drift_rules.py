@@ -2,8 +2,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from drift_bench import (CODE_START, DRIFT_PERIOD, PRED_ERROR, STROBE_LIMIT, TRAIN_CYCLES, TRK_LIVE_LSB, DriftBench,
-                         DriftTraffic, eye_curve, signed)
+from drift_bench import (CODE_START, DRIFT_PERIOD, PERIOD_DEFAULT, PRED_ERROR, STROBE_LIMIT, TRAIN_CYCLES,
+                         TRK_LIVE_LSB, DriftBench, DriftTraffic, eye_curve, signed)
 from env import regmap as rm
 from pred import pred_table as pt
 
@@ -24,6 +24,15 @@ LEARN_SPAN = 12_000  # cycles after the first acquisition ends, before the step
 SETTLED_SPAN = 9_000  # cycles after an acquisition ends, before the next change of the drift
 START_LIMIT = 20_000  # cycles from a change of the drift to the acquisition it starts
 END_LIMIT = 40_000  # cycles from the start of an acquisition to its end
+# A symmetric narrowing of the eye by NARROW taps a side gives the two sides errors of opposite sign and about
+# 4/3 NARROW each once the position swings between them, while their mean stays near 0. The first reading after
+# it pairs with an older error of the other side, so its mean is NARROW / 2, under THRESH_WIDE
+NARROW = 1.5
+THRESH_WIDE = 20  # TRK_ACQ.THRESH of 1.25 taps
+WIDTH_FROZEN = 15  # TRK_LOOP.WIDTH_SHIFT, so that W keeps the trained width and the errors stay
+NARROW_SPAN = 30_000
+NARROW_READINGS_MIN = 8
+SWING_MIN = 0.3  # taps of centre estimate between two polls that mark a reading's position step
 
 
 def pending(value):
@@ -220,3 +229,56 @@ async def drift_persistent_error(dut):
     assert abs(after + DRIFT_RATE) <= 2 * WINDOW_STEP, \
         f"CS0: rate {after} after the reversal's rate window, the drift is {-DRIFT_RATE:.1f}"
     bench.env.check_models()
+
+
+async def centre(bench, cs):
+    """Centre estimate C in taps, from the live strobe and TRK_EST, and whether the CS acquires. The strobe is
+    read on both sides of TRK_EST, and the reads are repeated when a strobe move falls between them."""
+    while True:
+        strobe = await bench.strobe(cs)
+        offset, acquiring = await bench.estimate(cs)
+        if await bench.strobe(cs) == strobe:
+            return strobe + offset, acquiring
+
+
+@cocotb.test()
+async def drift_mean_of_both_sides(dut):
+    """Without drift, the eye narrows by 1.5 taps on each side while W is held. Every reading then has an error
+    over THRESH of 1.25 taps, early ones positive and late ones negative, which the position steps of half an
+    error show through TRK_EST.OFFSET. The persistent-error test takes the mean of both sides' latest errors,
+    which stays under THRESH, so no acquisition starts."""
+    bench = DriftBench(dut, (0,))
+    await bench.start(watchdog=TRAIN_CYCLES + 120_000)
+    await bench.set_firmware_tracking()
+    await bench.track()
+    env = bench.env
+    await bench.set_tracking(period=PERIOD_DEFAULT, width_shift=WIDTH_FROZEN)
+    await env.write_reg("TRK_ACQ", rm.trk_acq(thresh=THRESH_WIDE), 0)
+    await next_acquisition(bench, 0, "training", running=True)
+    await quiet_span(bench, 0, SETTLED_SPAN)
+
+    # NARROWER EYE
+    eye = env.device(0).eye
+    eye.eye_frac -= 2 * NARROW / eye.beat_taps(0)
+    probes = await env.read_reg("TRK_PROBES", 0)
+    start = bench.cycle
+    last, _ = await centre(bench, 0)
+    steps = []
+    while bench.cycle - start < NARROW_SPAN:
+        await ClockCycles(dut.clk, POLL)
+        now, acquiring = await centre(bench, 0)
+        assert not acquiring, f"CS0: acquisition started {bench.cycle - start} cycles after the narrowing, " \
+            f"position steps {steps}"
+        if abs(now - last) >= SWING_MIN:
+            steps.append(round(now - last, 3))
+        last = now
+    readings = await env.read_reg("TRK_PROBES", 0) - probes
+    over = [step for step in steps[1:] if abs(2 * step) > THRESH_WIDE / 16]
+    bench.log.info("CS0: %d readings after the narrowing, position steps %s, %d of them after the first from "
+                   "errors over THRESH", readings, steps, len(over))
+    assert readings >= NARROW_READINGS_MIN, f"CS0: {readings} readings in {NARROW_SPAN} cycles"
+    assert len(over) >= len(steps[1:]) // 2 and len(over) >= NARROW_READINGS_MIN // 2, \
+        f"CS0: position steps {steps} show too few errors over THRESH, so the case is not reached"
+    assert any(step > 0 for step in over) and any(step < 0 for step in over), \
+        f"CS0: position steps {steps} over THRESH all of one sign"
+    env.check_models()
