@@ -388,7 +388,24 @@ Top-level tests
        the range end in TRUNC_LOW and TRUNC_HIGH without a read, and codes
        rewritten during their measurement leave no load or report of the
        first one. A write behind a training of the same CS that was queued
-       first leaves the training's outcome and estimate standing
+       first leaves the training's outcome and estimate standing. Writes
+       just after ``pwr_req`` rises and while the CS is in hybrid sleep start
+       no read in the sleep cycle. The wake measures the written codes in
+       place of its verify, with 32 flat reads after the wake time and
+       before ``pwr_ack`` falls, loaded as the model gives and reported as
+       VERIFIED, and the queued measurement ends without a report, after
+       which probes run on the measured references. So does
+       a write queued behind a training of the other CS when ``pwr_req``
+       rises before that training ends, which finishes before the entry
+       while the measurement waits for the wake. A write made after a ratio
+       switch's commit has applied, while the switch waits behind a
+       training of the other CS, is stored by the switch's write-back
+       without references, and once the switch has loaded a set with
+       references the write's measurement ends without a read or a report,
+       leaving the switch's VERIFIED and the set's references.
+       Codes whose own measurement failed are measured again at the next
+       wake, and that failure is followed by a full training before
+       ``pwr_ack`` falls, with RETRAINED and VERIFY_FAIL and no TRAIN_FAIL
    * - ``train_measure_no_window``
      - an eye that moves between the two zones of a measurement, so that
        the model's window step finds no common window: at a ratio switch
@@ -458,7 +475,17 @@ Top-level tests
        a longer probe period
    * - ``drift_rules``
      - enabling the predictor or loading a table moves no trained strobe
-       (DR-18), table access rules
+       (DR-18), table access rules, and persistent errors once the rate of
+       a drift of one tap per 5,000 cycles is learned, read through
+       ``TRK_EST.ACQ`` and the rate in ``TRK_LOOP``. A step of 3 taps with
+       the drift starts an acquisition that keeps V. A reversal of the
+       drift starts one that clears V to 0 and holds it there until the
+       rate window ends, which then gives the new rate to within two
+       whole-tap steps over the window. Without drift, an eye narrowed by
+       1.5 taps on each side with W held gives every reading an error over
+       a THRESH of 1.25 taps, of alternating sign as the position steps
+       show, and no acquisition starts, because the test takes the mean of
+       both sides
    * - ``drift_trk_error``
      - an eye below ``MIN_EYE`` raises ``TRK_ERR``, automatic retraining only
        where enabled

@@ -3,7 +3,9 @@ from cocotb.triggers import ClockCycles
 
 from env import regmap as rm
 from measure_model import TR_OK, expected_codes, measured, reason_name, word_log
-from train_bench import MB, MEASURE_LIMIT, TRAIN_BUDGET, VERIFY_READ_BYTES, TrainBench, aligned_codes, strict_eyes
+from model import psram_phy as pm
+from train_bench import (MB, MEASURE_LIMIT, TRAIN_BUDGET, VERIFY_READ_BYTES, VERIFY_READS_MAX, TrainBench,
+                         aligned_codes, strict_eyes)
 
 TARGET = "test-train_fw_rules"
 JITTER = {cs: dict(edges="jitter") for cs in range(rm.NUM_CS)}
@@ -16,6 +18,17 @@ SETTLE = 8  # cycles from a write of the live codes to a read of the tracker's v
 MEASURE_BOUND = 3936  # cycles from the start of a measurement to its load, clk/2 and latency 6
 POLL_SLACK = 64  # cycles between the load and the poll of TRK_CODES that sees it
 ZONE_LOW, ZONE_HIGH = 4, 251  # lowest EARLY and highest LATE whose zones fit the code range
+SLEEP_LIMIT = 20_000  # cycles from a change of pwr_req to pwr_ack following it
+ENTRY_WRITE = 4  # cycles from pwr_req rising to the write, past its synchronizer
+ASLEEP = 4000  # cycles asleep after pwr_ack rose
+HYBRID_CS0 = 0b0001  # PWR_CTRL.MODE
+BOTH_HYBRID = 0b0011
+TRACK_SPAN = 6000  # cycles of tracking after the last wake, four acquisition probe periods
+TRACK_PROBES_MIN = 2
+BEFORE_REQUEST = 2000  # cycles from the write to pwr_req, inside CS1's training
+PWR_HOLD = 4
+PWR_RETRAINED_LSB = 12
+AFTER_SEND = 200  # cycles from the end of a commit's template write to a write that must follow its apply
 EVENT_LSBS = (rm.ERR_TRAIN_DONE_LSB, rm.ERR_TRAIN_FAIL_LSB, rm.ERR_VERIFY_FAIL_LSB, rm.ERR_WAKE_ERR_LSB)
 
 
@@ -352,4 +365,316 @@ async def fw_write_behind_own_training(dut):
     assert seen == want and valid and state["tracked"], \
         f"CS0: live codes and tracker {seen} after the training, its stored set gives {want}"
     await bench.traffic([0, 1], operations=10)
+    await bench.finish()
+
+
+async def wait_ack(bench, level, limit=SLEEP_LIMIT):
+    start = bench.cycle
+    while int(bench.dut.pwr_ack.value) != level:
+        assert bench.cycle - start < limit, f"pwr_ack not {level} {limit} cycles after pwr_req changed"
+        await ClockCycles(bench.dut.clk, 1)
+    return bench.cycle
+
+
+async def expect_measured_at_wake(bench, cs, mark, asked, fell, written, deskew, edges, drift_before, before):
+    """The pattern reads of ``cs`` since burst ``mark`` are one window measurement at the written codes, run
+    after the wake time and before pwr_ack fell, in place of the wake's verify, and no other measurement
+    follows. The registers then hold what the model's window step gives for those reads."""
+    env = bench.env
+    phy = env.phy[cs >> 1]
+    await ClockCycles(bench.dut.clk, QUIET)
+    wakes = [b for b in phy.bursts[mark:] if b["cs"] == cs and b["kind"] == "wake"]
+    reads = phy.pattern_reads(cs, mark)
+    assert len(wakes) == 1, f"CS{cs}: {len(wakes)} wake pulses in the sleep cycle"
+    awake = wakes[0]["end"] + env.cs_cfg[cs].wake_time
+    bench.log.info("%s: CS%d pwr_req rose at %d, wake pulse ended at %d, wake time over at %d, pwr_ack fell at "
+                   "%d, %d pattern reads from %s to %s", TARGET, cs, asked, wakes[0]["end"], awake, fell, len(reads),
+                   reads[0]["start"] if reads else None, reads[-1]["end"] if reads else None)
+    early = [b for b in reads if b["start"] < awake]
+    assert not early, f"CS{cs}: pattern read at cycle {early[0]['start']} in the sleep cycle, before the wake time " \
+        f"ended at {awake}"
+    assert len(reads) == MEASURE_READS, \
+        f"CS{cs}: {len(reads)} pattern reads after the wake, one window measurement of {MEASURE_READS} expected " \
+        "and the queued one ending without a report"
+    assert reads[-1]["end"] < fell, \
+        f"CS{cs}: the measurement ended at cycle {reads[-1]['end']}, after pwr_ack fell at {fell}, so it did not " \
+        "run in place of the wake's verify"
+    window = measured(env, cs, reads, written, deskew, *edges)
+    await expect_loaded(bench, cs, window, written, drift_before, before)
+    power = await env.read_reg("PWR_STATUS")
+    assert power >> 2 * cs & 3 == 0 and not power >> (PWR_RETRAINED_LSB + cs) & 1, \
+        f"CS{cs}: PWR_STATUS {power:#x} after a wake whose measurement passed"
+    return window
+
+
+@cocotb.test()
+async def fw_write_in_sleep_cycle(dut):
+    """Firmware writes the live strobe of a trained CS once just after pwr_req rises and once while the CS is
+    asleep in hybrid sleep. Neither measurement runs in the sleep cycle. The wake runs the window measurement
+    of the written codes in place of its verify, 32 flat reads after the wake time and before pwr_ack falls,
+    reported as a passed verify and loaded as the model's window step gives, and the write's queued
+    measurement then ends without a report."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    word_log(env, 0)
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+    await bench.traffic([0], operations=8)
+    await env.write_reg("PWR_CTRL", HYBRID_CS0 << rm.PWR_MODE_LSB | PWR_HOLD << rm.PWR_HOLD_LSB)
+    before = await snapshot(bench, 0)
+    strobe = trained.strobe
+
+    for when in ("entry", "asleep"):
+        await env.write_reg("ERR", events(0))
+        drift_before = await bench.drift(0)
+        status_before = await env.read_reg("CS_TR_STATUS", 0)
+        written = strobe + NEAR if when == "entry" else strobe - NEAR
+        mark = len(phy.bursts)
+        dut.pwr_req.value = 1
+        asked = bench.cycle
+        if when == "entry":
+            await ClockCycles(dut.clk, ENTRY_WRITE)
+            await write_strobe(bench, 0, written)
+            await wait_ack(bench, 1)
+        else:
+            await wait_ack(bench, 1)
+            await write_strobe(bench, 0, written)
+        await ClockCycles(dut.clk, SETTLE)
+        state = await bench.tracker(0)
+        assert not state["tracked"] and not (state["ok_e"] or state["ok_l"]), \
+            f"CS0: tracker {state} right after the write in the sleep cycle"
+        power = await env.read_reg("PWR_STATUS")
+        assert power & 3 == 2, f"CS0: PWR_STATUS {power:#x} after pwr_ack rose, asleep expected"
+
+        # ASLEEP, NOTHING MEASURED
+        await ClockCycles(dut.clk, ASLEEP)
+        reads = phy.pattern_reads(0, mark)
+        assert not reads, f"CS0: pattern read at cycle {reads[0]['start']} while asleep, written {when}"
+        status = await env.read_reg("CS_TR_STATUS", 0)
+        assert status == status_before, \
+            f"CS0: TR_STATUS {status:#x} while asleep, {status_before:#x} before the sleep cycle"
+
+        # THE WAKE MEASURES
+        dut.pwr_req.value = 0
+        fell = await wait_ack(bench, 0)
+        window = await expect_measured_at_wake(bench, 0, mark, asked, fell, written, trained.deskew,
+                                               (state["early"], state["late"]), drift_before, before)
+        strobe = window.strobe
+        await bench.traffic([0], operations=10)
+
+    # TRACKING RUNS ON THE MEASURED REFERENCES
+    probes = await env.read_reg("TRK_PROBES", 0)
+    mark = len(phy.bursts)
+    await env.write_reg("TRK_CFG", rm.trk_cfg(en=1), 0)
+    await bench.traffic([0], operations=30)
+    await ClockCycles(dut.clk, TRACK_SPAN)
+    counted = await env.read_reg("TRK_PROBES", 0) - probes
+    seen = len(phy.pattern_reads(0, mark))
+    state = await bench.tracker(0)
+    dut._log.info("%s: %d probes counted and %d pattern reads seen with tracking on, tracker %s", TARGET, counted,
+                  seen, state)
+    assert counted >= TRACK_PROBES_MIN and counted == seen, \
+        f"CS0: {counted} probes counted and {seen} pattern reads seen after tracking was enabled"
+    assert state["tracked"] and state["ok_e"] and state["ok_l"], f"CS0: tracker {state} with tracking on"
+    await bench.expect_centred(0)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fw_write_behind_set_load(dut):
+    """While CS1 trains, a commit switches CS0 from clk/4 back to clk/2, whose stored set holds references. Once
+    the commit has sent its template, and so applied, firmware writes the live strobe of CS0. The switch comes
+    first, so its write-back stores the written strobe without references, its set load brings references, and
+    the write's queued measurement then ends without a report: no flat reads, TR_STATUS shows the switch's
+    verify, and the tracker keeps the loaded references."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB), 1: dict(base=1 * MB)}, tap_ps=40.0,
+                                    eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    results = await bench.train(0b0011)
+    for cs in (0, 1):
+        bench.expect_done(results[cs], ck_div=0)
+    quarter = await bench.switch(0, 1)
+    assert quarter.full_reads and quarter.sets[1]["valid"] and quarter.sets[1]["ref_ok"], \
+        f"CS0: the switch to clk/4 did not train a set with references, TR_STATUS {quarter.status}"
+    half = quarter.sets[0]
+    assert half["valid"] and half["ref_ok"], f"CS0: clk/2 set {half} after the switch away from it"
+
+    # CS1 TRAINS, CS0 SWITCHES BACK, THEN THE WRITE
+    await env.write_reg("ERR", events(0) | events(1))
+    mark = len(phy.bursts)
+    await env.write_reg("TRAIN", 1 << (rm.TRAIN_START_LSB + 1))
+    cfg = env.cs_cfg[0]
+    cfg.ck_div = 0
+    await env.write_reg("CS_CFG", cfg.cfg_word(), 0)
+    await env.write_reg("COMMIT", 1 << rm.COMMIT_CS_LSB | 1 << rm.COMMIT_SEND_LSB)
+    start = bench.cycle
+    while True:
+        sent = [b for b in phy.bursts[mark:] if b["cs"] == 0 and b["kind"] == "reg"
+                and b["word_addr"] == pm.DEV_REG_CFG]
+        if sent:
+            break
+        assert bench.cycle - start < TRAIN_BUDGET, "CS0: the commit sent no template"
+        await ClockCycles(dut.clk, 1)
+    await ClockCycles(dut.clk, AFTER_SEND)
+    written = quarter.strobe + NEAR
+    wrote = await write_strobe(bench, 0, written)
+
+    start = bench.cycle
+    while (await env.read_reg("COMMIT")) & 1 << rm.COMMIT_CS_LSB:
+        assert bench.cycle - start < 2 * TRAIN_BUDGET, "CS0: the commit did not end"
+        await ClockCycles(dut.clk, 100)
+    while not (await env.read_reg("ERR")) >> (rm.ERR_TRAIN_DONE_LSB + 1) & 1:
+        assert bench.cycle - start < 2 * TRAIN_BUDGET, "CS1: the training did not end"
+        await ClockCycles(dut.clk, 100)
+    await ClockCycles(dut.clk, QUIET)
+
+    training = [b for b in phy.pattern_reads(1, mark) if b["start"] > wrote]
+    assert training, f"CS1: no training read after the write at cycle {wrote}, so the switch may have run already"
+
+    # THE SWITCH CAME FIRST
+    reads = phy.pattern_reads(0, mark)
+    bus = bus_of(quarter.deskew)
+    flat = [b for b in reads if b["codes"] == (written, bus)]
+    stored = await bench.read_set(0, 1)
+    dut._log.info("%s: template sent at cycle %d, write at %d, CS0 had %d pattern reads after it (%d at the "
+                  "written codes), clk/4 set written back with strobe %d REF_OK %d", TARGET, sent[0]["end"], wrote,
+                  len(reads), len(flat), stored["strobe"], stored["ref_ok"])
+    assert not flat, f"CS0: {len(flat)} pattern reads at the written codes, so the write's measurement ran " \
+        "before the set load or after it"
+    assert (stored["strobe"], stored["ref_ok"], stored["valid"]) == (written, 0, 1), \
+        f"CS0: clk/4 set {stored} after the switch, its write-back should hold the written strobe {written} " \
+        "without references"
+    assert len(reads) <= VERIFY_READS_MAX and all(b["bytes_read"] == VERIFY_READ_BYTES for b in reads), \
+        f"CS0: {len(reads)} pattern reads of {[b['bytes_read'] for b in reads]} bytes after the write, only the " \
+        "switch's verify expected"
+
+    # NO REPORT FROM THE MEASUREMENT
+    status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 0))
+    assert (status["done"], status["verified"], status["retrained"], status["fail"], status["busy"]) == \
+        (1, 1, 0, 0, 0), f"CS0: TR_STATUS {status}, the switch's passed verify and no later report expected"
+    err = await env.read_reg("ERR")
+    assert not err & events(0), f"ERR {err:#x}: no training event of CS0 expected"
+    state = await bench.tracker(0)
+    strobe, valid, deskew = await bench.live_codes(0)
+    seen = (deskew, state["kref_e"], state["kref_l"], state["ok_e"], state["ok_l"], state["tracked"], valid)
+    want = (half["deskew"], half["kref_e"], half["kref_l"], 1, 1, 1, 1)
+    assert seen == want, f"CS0: live deskew and tracker {seen} after the switch, the clk/2 set gives {want}"
+    await bench.traffic([0, 1], operations=10)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fw_write_queued_at_sleep(dut):
+    """Firmware writes the live strobe of CS0 while CS1 trains, so its measurement waits, and pwr_req rises before
+    that training ends. The training finishes before the entry, but the queued measurement does not run in the
+    sleep cycle. The wake of CS0 measures the written codes in place of its verify, CS1 is verified, and the
+    queued measurement ends without a report."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB), 1: dict(base=1 * MB)}, tap_ps=40.0,
+                                    eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    word_log(env, 0)
+    results = await bench.train(0b0011)
+    for cs in (0, 1):
+        bench.expect_done(results[cs], ck_div=0)
+    await env.write_reg("PWR_CTRL", BOTH_HYBRID << rm.PWR_MODE_LSB | PWR_HOLD << rm.PWR_HOLD_LSB)
+    before = await snapshot(bench, 0)
+    drift_before = await bench.drift(0)
+    await env.write_reg("ERR", events(0) | events(1))
+
+    # MEASUREMENT QUEUED BEHIND CS1, THEN pwr_req
+    mark = len(phy.bursts)
+    await env.write_reg("TRAIN", 1 << (rm.TRAIN_START_LSB + 1))
+    written = results[0].strobe + NEAR
+    await write_strobe(bench, 0, written)
+    await ClockCycles(dut.clk, SETTLE)
+    state = await bench.tracker(0)
+    await ClockCycles(dut.clk, BEFORE_REQUEST)
+    dut.pwr_req.value = 1
+    asked = bench.cycle
+    await wait_ack(bench, 1, limit=TRAIN_BUDGET)
+    training = [b for b in phy.pattern_reads(1, mark) if b["start"] > asked]
+    assert training, f"CS1: no training read after pwr_req rose at cycle {asked}, so nothing was queued then"
+    err = await env.read_reg("ERR")
+    assert err >> (rm.ERR_TRAIN_DONE_LSB + 1) & 1, f"ERR {err:#x}: CS1's training did not end before the entry"
+
+    # ASLEEP, THEN THE WAKE
+    await ClockCycles(dut.clk, ASLEEP)
+    dut.pwr_req.value = 0
+    fell = await wait_ack(bench, 0)
+    await expect_measured_at_wake(bench, 0, mark, asked, fell, written, results[0].deskew,
+                                  (state["early"], state["late"]), drift_before, before)
+    status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 1))
+    assert (status["verified"], status["retrained"], status["fail"]) == (1, 0, 0), \
+        f"CS1: TR_STATUS {status} after its wake verify"
+    await bench.traffic([0, 1], operations=10)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fw_codes_failed_then_wake(dut):
+    """Firmware codes a beat off the eye fail their measurement and stay VALID and untracked. A sleep cycle
+    follows, and the wake measures them in place of its verify. That measurement fails too, so unlike the one
+    the write queued it is followed by a full training before pwr_ack falls: RETRAINED in TR_STATUS and
+    PWR_STATUS, VERIFY_FAIL, no TRAIN_FAIL or WAKE_ERR, and trained codes."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    word_log(env, 0)
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+    await env.write_reg("PWR_CTRL", HYBRID_CS0 << rm.PWR_MODE_LSB | PWR_HOLD << rm.PWR_HOLD_LSB)
+
+    # CODES THAT FAIL THEIR MEASUREMENT
+    far = far_strobe(bench, 0, trained.strobe)
+    await env.write_reg("ERR", events(0))
+    await write_strobe(bench, 0, far)
+    waited = await bench.wait_failed(0)
+    assert waited is not None, f"CS0: no TRAIN_FAIL {MEASURE_LIMIT} cycles after codes a beat off the eye"
+    await ClockCycles(dut.clk, QUIET)
+    state = await bench.tracker(0)
+    assert (state["tracked"], state["ok_e"], state["ok_l"]) == (0, 0, 0) and \
+        await bench.live_codes(0) == (far, 1, trained.deskew), \
+        f"CS0: tracker {state} and live codes {await bench.live_codes(0)} after the failed measurement"
+
+    # SLEEP CYCLE
+    await env.write_reg("ERR", events(0))
+    mark = len(phy.bursts)
+    dut.pwr_req.value = 1
+    await wait_ack(bench, 1)
+    await ClockCycles(dut.clk, ASLEEP)
+    dut.pwr_req.value = 0
+    released = bench.cycle
+    fell = await wait_ack(bench, 0, limit=2 * TRAIN_BUDGET)
+
+    # MEASURED, FAILED, RETRAINED
+    reads = phy.pattern_reads(0, mark)
+    wakes = [b for b in phy.bursts[mark:] if b["cs"] == 0 and b["kind"] == "wake"]
+    assert len(wakes) == 1, f"CS0: {len(wakes)} wake pulses in the sleep cycle"
+    awake = wakes[0]["end"] + env.cs_cfg[0].wake_time
+    dut._log.info("%s: released at %d, wake time over at %d, pwr_ack fell at %d, %d pattern reads", TARGET,
+                  released, awake, fell, len(reads))
+    assert reads and reads[0]["start"] > awake and reads[-1]["end"] < fell, \
+        f"CS0: pattern reads from {reads[0]['start'] if reads else None} to {reads[-1]['end'] if reads else None}, " \
+        f"expected between the end of the wake time at {awake} and the fall of pwr_ack at {fell}"
+    window = measured(env, 0, reads[:MEASURE_READS], far, trained.deskew, state["early"], state["late"])
+    assert window.reason != TR_OK, "the model's window step passes the far codes, so this case checks no failure"
+    following = reads[MEASURE_READS:MEASURE_READS + 1]
+    assert following and following[0]["bytes_read"] > VERIFY_READ_BYTES, \
+        f"CS0: the read after the wake's measurement reads {[b['bytes_read'] for b in following]} bytes, a " \
+        "training's 16-byte read expected"
+    status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 0))
+    assert (status["done"], status["retrained"], status["verified"], status["fail"]) == (1, 1, 0, 0), \
+        f"CS0: TR_STATUS {status}, a wake whose measurement fails must retrain"
+    power = await env.read_reg("PWR_STATUS")
+    assert power & 3 == 0 and power >> PWR_RETRAINED_LSB & 1, f"CS0: PWR_STATUS {power:#x} after the retraining"
+    err = await env.read_reg("ERR")
+    assert err >> rm.ERR_VERIFY_FAIL_LSB & 1 and not err >> rm.ERR_TRAIN_FAIL_LSB & 1 and \
+        not err >> rm.ERR_WAKE_ERR_LSB & 1, f"ERR {err:#x}: VERIFY_FAIL without TRAIN_FAIL or WAKE_ERR expected"
+    retrained = await bench.result(0, mark=phy.bursts.index(following[0]))
+    bench.expect_done(retrained, ck_div=0)
+    await bench.traffic([0], operations=10)
+    await bench.expect_centred(0)
     await bench.finish()
