@@ -848,7 +848,10 @@ trains once. A start for a CS whose training has left the queue and runs
 queues one more training of the CS, and a start in the cycle the training
 leaves the queue may do either. A start in the cycle in which a training of
 the CS ends is a new request. ``TRAIN.START[c]`` reads 1 until the training
-that the write started or joined has ended.
+that the write started or joined has ended and no other job of the training
+engine (a verify, a switch, a window measurement or a retraining) is queued
+or running for the CS. Firmware that waits for the bit to fall therefore also
+waits for that work, which ends within its own stated time.
 A start for a disabled CS fails at once with NOT_READY and nothing is sent. A
 request for a CS that is not awake (``PWR_STATUS`` state other than 0) waits
 until its wake has ended. Traffic to a CS that trains waits in its queue and
