@@ -11,9 +11,13 @@ test: $(addprefix test-,$(TESTS))
 # A test fragment sets NAME_RANDOM_INIT := 1 to start every register of its top from a random value
 random_init = $(if $($(1)_RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $($(1)_TOP))
 
+# STOP_AT_ERROR=1 ends a run at the simulator's first error, such as a failed assertion. The mutant
+# runs set it, because the first error already fails the run.
+stop_at_error = $(if $(filter 1,$(STOP_AT_ERROR)),--stop-after-errors 1)
+
 $(addprefix test-,$(TESTS)): test-%:
 	@mkdir -p $(TEST_DIR)/$*
-	@if PYTHONPATH=$(ROOT)/$($*_PYPATH) $(SIM_RUN) $(TEST_DIR)/$* $($*_TOP) $($*_MODULE) $(ROOT)/$($*_FLIST) $(SEED) $(call random_init,$*) $($*_ARGS) > $(TEST_DIR)/$*.log 2>&1; \
+	@if PYTHONPATH=$(ROOT)/$($*_PYPATH) $(SIM_RUN) $(TEST_DIR)/$* $($*_TOP) $($*_MODULE) $(ROOT)/$($*_FLIST) $(SEED) $(call random_init,$*) $(stop_at_error) $($*_ARGS) > $(TEST_DIR)/$*.log 2>&1; \
 	  then echo pass > $(TEST_DIR)/$*.verdict; else echo fail > $(TEST_DIR)/$*.verdict; fi
 	@echo "== $*: $$(cat $(TEST_DIR)/$*.verdict)"; grep -E "^(PASS|FAIL|SKIP) |failed|no test ran|no readable" $(TEST_DIR)/$*.log || true
 
