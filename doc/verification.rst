@@ -1366,8 +1366,9 @@ the tree outside ``dv/mutants``), and otherwise runs the test on an unmutated
 copy. It then applies each row to its own copy in the build folder, checks
 that it elaborates, runs its test and records the status. The longest rows
 start first, by their last time in the build folder or else by their test's
-time. A run stops at its first failing case, because one failure decides
-the verdict, and under ``make -j`` the runs share make's job slots. A case
+time. A run stops at its first failing case or at the first error of the
+simulator (a failed assertion of a checker), because one failure decides the
+verdict, and under ``make -j`` the runs share make's job slots. A case
 listed in ``dv/known_failures.txt`` fails on the design itself, so it is left
 out of the baseline and of every mutant run of its test, and judges no
 mutant.

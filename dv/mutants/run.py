@@ -9,7 +9,8 @@ timeout (wall-clock limit of this script, not a kill), nobaseline (the test
 fails on the unmutated tree, so the mutant cannot be judged).
 
 A row's test is a make test (NAME) or one case of it (NAME.CASE). A run stops
-at its first failing case, since one failure decides the verdict.
+at its first failing case or its first simulator error (STOP_AT_ERROR=1),
+since one failure decides the verdict.
 """
 
 import argparse
@@ -96,8 +97,8 @@ def run_test(tree, test, out, seed, limit):
         env["COCOTB_TEST_FILTER"] = r"^(?!.*\.(?:" + "|".join(map(re.escape, skipped)) + r")$)"
     try:
         with open(out / "make.log", "w") as stream:
-            subprocess.run(["make", "-C", str(tree), f"test-{name}", f"BUILD={out}", f"SEED={seed}"],
-                           stdout=stream, stderr=subprocess.STDOUT, env=env, timeout=limit)
+            command = ["make", "-C", str(tree), f"test-{name}", f"BUILD={out}", f"SEED={seed}", "STOP_AT_ERROR=1"]
+            subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT, env=env, timeout=limit)
     except subprocess.TimeoutExpired:
         return "timeout", 0.0
     outcome, seconds = results_of(out / "test" / name)
