@@ -37,16 +37,23 @@ include tools/impl.mk
 all: lint test elab
 
 # CI
-# Every step shares one pool of jobs, so proofs, mutants and coverage fill the cores beside the
-# tests. The longest tests start first, the mutants start once the tests named in their rows have
-# run, and -k lets every step finish and report before a failure fails the whole.
+# Every step shares one pool of jobs. make starts the targets of ci-runs in the order listed as job
+# slots come free, so the longest test, coverage and proof runs start first and the short ones fill
+# the end. The first top-level coverage run builds the model that the others share, so it starts
+# at once. make starts a target whose prerequisites are still running only after it has started
+# every other target, so the mutant runner is listed after the tests, by when the tests its rows
+# name have run. -k lets every step finish and report before a failure fails the whole.
 JOBS ?= $(shell nproc)
-LONG_TESTS := train_unit pwr_relock_long pwr_probe pwr_probe_s2 pwr_probe_s3 pwr_reset pwr_entry \
-  stress_ci traffic_random
+CI_LONG := test-pwr_relock_long cov-pwr_relock_long test-pwr_probe_s2 test-pwr_probe_s3 test-train_unit \
+  cov-train_unit cov-pwr_probe_s2 test-pwr_probe cov-pwr_probe formal-sched-bmc test-pwr_entry \
+  formal-split-split_sched-bmc test-pwr_reset cov-pwr_entry test-trk_unit cov-trk_unit test-stress_ci \
+  test-drift_train_centre test-traffic_random test-drift_residuals formal-mnt_arb-allow \
+  formal-pwr-progress formal-xip-bmc
 ci:
 	$(MAKE) -k -j$(JOBS) ci-runs
 
-ci-runs: lint elab $(addprefix test-,$(filter $(LONG_TESTS),$(TESTS))) ci-mutants formal-tasks test coverage
+ci-runs: lint elab $(filter $(addprefix test-,$(TESTS)) $(addprefix cov-,$(COV_TESTS)) formal-%,$(CI_LONG)) \
+  formal-tasks test ci-mutants coverage
 
 # MUTANTS
 # A row names a test (NAME) or one case of it (NAME.CASE). The + hands make's job slots to run.py.
