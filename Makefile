@@ -23,11 +23,13 @@ export ELS_TREE_ID
 endif
 
 # COVERAGE REPEATS
-# The seed and flat-edge repeats of drift_fixed and drift_variable and the third probe seed run in
-# make test only. They run their base test's testbench with another seed or eye edge model, and
-# every line, branch and cover point their coverage runs reached was also reached by runs that stay
-# in the coverage step. pwr_probe_s2 stays, as the only run seen to withdraw a maintenance offer.
-COV_REPEATS := pwr_probe_s3 $(addprefix drift_,$(DRIFT_FLAT) \
+# These repeats run in make test only: the seed and flat-edge repeats of drift_fixed and
+# drift_variable, the seed repeats of drift_rate_change, drift_tap28 and the third probe seed. Each
+# runs the testbench of a test that stays in the coverage step with another seed, eye edge model or
+# tap size, and every line, branch and cover point its coverage run reached was also reached by runs
+# that stay. pwr_probe_s2 stays, as the only run seen to withdraw a maintenance offer.
+COV_REPEATS := pwr_probe_s3 drift_tap28 $(addprefix drift_rate_change_s,$(DRIFT_RATE_SEEDS)) \
+  $(addprefix drift_,$(DRIFT_FLAT) \
   $(foreach s,$(DRIFT_SEEDS),fixed_s$(s) variable_s$(s) fixed_flat_s$(s) variable_flat_s$(s)))
 
 include tools/flow.mk

@@ -615,13 +615,18 @@ starts are covered by the simulator runs. ``COV_TESTS`` picks a subset. The
 target first counts the test cases like ``make test`` and then writes the
 report, and it fails if either fails. CI runs it as ``make -j8 coverage``.
 
-The seed and flat-edge repeats of ``drift_fixed`` and ``drift_variable``, and
-``pwr_probe_s3`` (``COV_REPEATS`` in the Makefile), run in ``make test`` only,
-to keep CI under half an hour. They run the testbench of their base test with
-another seed or eye edge model. We ran all 31 of them on Verilator, and every
-line, branch and cover point they reached was also reached by runs that stay
-in the coverage step (``drift_onset``, ``drift_starve``, ``pwr_probe`` and
-others).
+The seed and flat-edge repeats of ``drift_fixed`` and ``drift_variable``, the
+seed repeats of ``drift_rate_change``, ``drift_tap28`` and ``pwr_probe_s3``
+(``COV_REPEATS`` in the Makefile) run in ``make test`` only, to shorten CI.
+Each runs the testbench of a test that stays in the coverage step with another
+seed, eye edge model or tap size. We ran all 35 of them on Verilator, and
+every line, branch and cover point they reached was also reached by runs that
+stay in the coverage step. For the first 31 these were ``drift_onset``,
+``drift_starve``, ``pwr_probe`` and others. For ``drift_rate_change_s2`` to
+``_s4`` and ``drift_tap28`` six runs were enough (``drift_rate_change``,
+``drift_fixed``, ``drift_tap52``, ``mixed_ci``, ``mixed_found`` and
+``top_smoke``). The seed repeats of ``mixed_random`` stay, because each
+reached points that none of those six did.
 
 ``dv/coverage_report.py`` merges the runs and counts the shipped RTL only,
 without the checkers. A line is hit when any instance runs it. A branch is an
