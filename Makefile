@@ -24,11 +24,13 @@ endif
 
 # COVERAGE REPEATS
 # These repeats run in make test only: the seed and flat-edge repeats of drift_fixed and
-# drift_variable, the seed repeats of drift_rate_change, drift_tap28 and the third probe seed. Each
-# runs the testbench of a test that stays in the coverage step with another seed, eye edge model or
-# tap size, and every line, branch and cover point its coverage run reached was also reached by runs
-# that stay. pwr_probe_s2 stays, as the only run seen to withdraw a maintenance offer.
+# drift_variable, the seed repeats of drift_rate_change, drift_tap28, three of the eight mixed_random
+# seeds and the third probe seed. Each runs the testbench of a test that stays in the coverage step
+# with another seed, eye edge model or tap size, and every line, branch and cover point its coverage
+# run reached was also reached by runs that stay. pwr_probe_s2 stays, as the only run seen to
+# withdraw a maintenance offer.
 COV_REPEATS := pwr_probe_s3 drift_tap28 $(addprefix drift_rate_change_s,$(DRIFT_RATE_SEEDS)) \
+  mixed_random_s6 mixed_random_s9 mixed_random_s33 \
   $(addprefix drift_,$(DRIFT_FLAT) \
   $(foreach s,$(DRIFT_SEEDS),fixed_s$(s) variable_s$(s) fixed_flat_s$(s) variable_flat_s$(s)))
 

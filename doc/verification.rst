@@ -616,17 +616,18 @@ target first counts the test cases like ``make test`` and then writes the
 report, and it fails if either fails. CI runs it as ``make -j8 coverage``.
 
 The seed and flat-edge repeats of ``drift_fixed`` and ``drift_variable``, the
-seed repeats of ``drift_rate_change``, ``drift_tap28`` and ``pwr_probe_s3``
-(``COV_REPEATS`` in the Makefile) run in ``make test`` only, to shorten CI.
-Each runs the testbench of a test that stays in the coverage step with another
-seed, eye edge model or tap size. We ran all 35 of them on Verilator, and
-every line, branch and cover point they reached was also reached by runs that
-stay in the coverage step. For the first 31 these were ``drift_onset``,
-``drift_starve``, ``pwr_probe`` and others. For ``drift_rate_change_s2`` to
-``_s4`` and ``drift_tap28`` six runs were enough (``drift_rate_change``,
-``drift_fixed``, ``drift_tap52``, ``mixed_ci``, ``mixed_found`` and
-``top_smoke``). The seed repeats of ``mixed_random`` stay, because each
-reached points that none of those six did.
+seed repeats of ``drift_rate_change``, ``drift_tap28``, ``mixed_random_s6``,
+``_s9`` and ``_s33``, and ``pwr_probe_s3`` (``COV_REPEATS`` in the Makefile)
+run in ``make test`` only, to shorten CI. Each runs the testbench of a test
+that stays in the coverage step with another seed, eye edge model or tap size.
+We ran all 38 of them on Verilator, and every line, branch and cover point
+they reached was also reached by runs that stay in the coverage step. For the
+first 31 these were ``drift_onset``, ``drift_starve``, ``pwr_probe`` and
+others. For the last seven, eleven runs were enough: ``drift_rate_change``,
+``drift_fixed``, ``drift_tap52``, ``mixed_ci``, ``mixed_found``,
+``top_smoke`` and the ``mixed_random`` seeds 13, 27, 39, 41 and 42. Each of
+seeds 39, 41 and 42 reached a point that no other run of that set did, so
+they stay.
 
 ``dv/coverage_report.py`` merges the runs and counts the shipped RTL only,
 without the checkers. A line is hit when any instance runs it. A branch is an
