@@ -22,11 +22,15 @@ export ELS_TREE_ID
 endif
 
 # COVERAGE REPEATS
-# The seed and flat-edge repeats of drift_fixed and drift_variable and the third probe seed run in
-# make test only. They run their base test's testbench with another seed or eye edge model, and
-# every line, branch and cover point their coverage runs reached was also reached by runs that stay
-# in the coverage step. pwr_probe_s2 stays, as the only run seen to withdraw a maintenance offer.
-COV_REPEATS := pwr_probe_s3 $(addprefix drift_,$(DRIFT_FLAT) \
+# These repeats run in make test only: the seed and flat-edge repeats of drift_fixed and
+# drift_variable, the seed repeats of drift_rate_change, drift_tap28, three of the eight mixed_random
+# seeds and the third probe seed. Each runs the testbench of a test that stays in the coverage step
+# with another seed, eye edge model or tap size, and every line, branch and cover point its coverage
+# run reached was also reached by runs that stay. pwr_probe_s2 stays, as the only run seen to
+# withdraw a maintenance offer.
+COV_REPEATS := pwr_probe_s3 drift_tap28 $(addprefix drift_rate_change_s,$(DRIFT_RATE_SEEDS)) \
+  mixed_random_s6 mixed_random_s9 mixed_random_s33 \
+  $(addprefix drift_,$(DRIFT_FLAT) \
   $(foreach s,$(DRIFT_SEEDS),fixed_s$(s) variable_s$(s) fixed_flat_s$(s) variable_flat_s$(s)))
 
 include tools/flow.mk
@@ -36,16 +40,23 @@ include tools/impl.mk
 all: lint test elab
 
 # CI
-# Every step shares one pool of jobs, so proofs, mutants and coverage fill the cores beside the
-# tests. The longest tests start first, the mutants start once the tests named in their rows have
-# run, and -k lets every step finish and report before a failure fails the whole.
+# Every step shares one pool of jobs. make starts the targets of ci-runs in the order listed as job
+# slots come free, so the longest test, coverage and proof runs start first and the short ones fill
+# the end. The first top-level coverage run builds the model that the others share, so it starts
+# at once. make starts a target whose prerequisites are still running only after it has started
+# every other target, so the mutant runner is listed after the tests, by when the tests its rows
+# name have run. -k lets every step finish and report before a failure fails the whole.
 JOBS ?= $(shell nproc)
-LONG_TESTS := train_unit pwr_relock_long pwr_probe pwr_probe_s2 pwr_probe_s3 pwr_reset pwr_entry \
-  stress_ci traffic_random
+CI_LONG := test-pwr_relock_long cov-pwr_relock_long test-pwr_probe_s2 test-pwr_probe_s3 test-train_unit \
+  cov-train_unit cov-pwr_probe_s2 test-pwr_probe cov-pwr_probe formal-sched-bmc test-pwr_entry \
+  formal-split-split_sched-bmc test-pwr_reset cov-pwr_entry test-trk_unit cov-trk_unit test-stress_ci \
+  test-drift_train_centre test-traffic_random test-drift_residuals formal-mnt_arb-allow \
+  formal-pwr-progress formal-xip-bmc
 ci:
 	$(MAKE) -k -j$(JOBS) ci-runs
 
-ci-runs: lint elab $(addprefix test-,$(filter $(LONG_TESTS),$(TESTS))) ci-mutants formal-tasks test coverage
+ci-runs: lint elab $(filter $(addprefix test-,$(TESTS)) $(addprefix cov-,$(COV_TESTS)) formal-%,$(CI_LONG)) \
+  formal-tasks test ci-mutants coverage
 
 # MUTANTS
 # A row names a test (NAME) or one case of it (NAME.CASE). The + hands make's job slots to run.py.

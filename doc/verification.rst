@@ -711,13 +711,19 @@ start states run on the simulator only, in ``top_smoke``, ``top_dev_order``,
 target first counts the test cases like ``make test`` and then writes the
 report, and it fails if either fails. CI runs it as ``make -j8 coverage``.
 
-The seed and flat-edge repeats of ``drift_fixed`` and ``drift_variable``, and
-``pwr_probe_s3`` (``COV_REPEATS`` in the Makefile), run in ``make test`` only,
-to keep CI under half an hour. They run the testbench of their base test with
-another seed or eye edge model. We ran all 31 of them on Verilator, and every
-line, branch and cover point they reached was also reached by runs that stay
-in the coverage step (``drift_onset``, ``drift_starve``, ``pwr_probe`` and
-others).
+The seed and flat-edge repeats of ``drift_fixed`` and ``drift_variable``, the
+seed repeats of ``drift_rate_change``, ``drift_tap28``, ``mixed_random_s6``,
+``_s9`` and ``_s33``, and ``pwr_probe_s3`` (``COV_REPEATS`` in the Makefile)
+run in ``make test`` only, to shorten CI. Each runs the testbench of a test
+that stays in the coverage step with another seed, eye edge model or tap size.
+We ran all 38 of them on Verilator, and every line, branch and cover point
+they reached was also reached by runs that stay in the coverage step. For the
+first 31 these were ``drift_onset``, ``drift_starve``, ``pwr_probe`` and
+others. For the last seven, eleven runs were enough: ``drift_rate_change``,
+``drift_fixed``, ``drift_tap52``, ``mixed_ci``, ``mixed_found``,
+``top_smoke`` and the ``mixed_random`` seeds 13, 27, 39, 41 and 42. Each of
+seeds 39, 41 and 42 reached a point that no other run of that set did, so
+they stay.
 
 ``dv/coverage_report.py`` merges the runs and counts the shipped RTL only,
 without the checkers. A line is hit when any instance runs it. A branch is an
@@ -1489,8 +1495,9 @@ the tree outside ``dv/mutants``), and otherwise runs the test on an unmutated
 copy. It then applies each row to its own copy in the build folder, checks
 that it elaborates, runs its test and records the status. The longest rows
 start first, by their last time in the build folder or else by their test's
-time. A run stops at its first failing case, because one failure decides
-the verdict, and under ``make -j`` the runs share make's job slots. A case
+time. A run stops at its first failing case or at the first error of the
+simulator (a failed assertion of a checker), because one failure decides the
+verdict, and under ``make -j`` the runs share make's job slots. A case
 listed in ``dv/known_failures.txt`` fails on the design itself, so it is left
 out of the baseline and of every mutant run of its test, and judges no
 mutant.
