@@ -56,7 +56,6 @@ module els_train_chk (
     tr_sw_start_q,
     cs_kref_ok,
     rg_code_we,
-    tr_cs_q,
     tr_mpend_q,
     tr_stale_q
 );
@@ -119,7 +118,6 @@ module els_train_chk (
   input logic tr_sw_start_q;
   input logic [1:0] cs_kref_ok;
   input logic [CS_PER_CH-1:0] rg_code_we;
-  input logic tr_cs_q;
   input logic [CS_PER_CH-1:0] tr_mpend_q;
   input logic tr_stale_q;
 
