@@ -1804,12 +1804,19 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   taps, in a window that spans the drift's resumption) passes with the lead
   of the strobe, at 1.93 taps. At seed 2 the same burst still misses.
 * ``drift_train_centre`` misses in 1 of 64 trainings, where the references
-  keep the probes of its loop model -0.290 taps from the eye centre (the
-  drift eye of seed 3, CS1, with the estimate at -0.141). The estimate
+  keep the probes of its loop model -0.272 taps from the eye centre (the
+  drift eye of seed 5, CS0, with the estimate at -0.035). The estimate
   itself stays within 0.200 taps. The common reference error (the probes'
-  centre less the estimate) reaches 0.254 taps and exceeds the 0.1 tap of
-  the error budget in 19 trainings. Most of it is the noise of the ladder
-  reading taken from two reads per code.
+  centre less the estimate) reaches 0.279 taps and exceeds the 0.1 tap of
+  the error budget in 17 trainings. Most of it is the noise of the ladder
+  reading taken from two reads per code. The rest comes from the reference
+  rule, which reads the ladder at the two codes around each edge while the
+  probes read at the rounding of ``E + K``, so an eye with one DQ left a
+  whole tap off keeps a bias (-0.18 tap on the drift eye of seed 2, CS2). A
+  rule that takes each reference at the code the probes settle on removed
+  that bias but did no better over 384 trainings of a model (0.126 against
+  0.117 tap rms, as it reads one code where the present rule reads two), so
+  it was not built.
 * The flat half-pass edge zone (TR-16), held to the same figures, misses at
   four seeds of eight in fixed latency and six in variable latency, worst
   2.35 taps (2.83 on the third design, three seeds each). No number of reads
