@@ -162,8 +162,9 @@ Unit tests
        confirming sweep, ALIGN taken
        at step 3, failed retraining clearing VALID, a starved probe offer
        taken back when training starts, a power manager op granted ahead of
-       a waiting probe, codes written while W is 0 left unmeasured, and a
-       measurement queued behind a training that reads busy
+       a waiting probe, codes written while W is 0 left unmeasured, a
+       measurement queued behind a training that reads busy, and a
+       measurement dropped by a second write of the codes while it runs
    * - ``train_step1_unit``
      - taps per CK against adversarial eyes: a stray pass below the window,
        a next-beat edge missed by every DQ, and a pattern-read timeout that

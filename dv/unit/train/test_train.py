@@ -1203,6 +1203,53 @@ async def measurement_queue(dut):
 
 
 @cocotb.test()
+async def measurement_dropped_by_write(dut):
+    """Codes written while the measurement of earlier written codes runs drop that measurement without a load or
+    a report. The second write's own measurement then runs at its codes and gives the one load and report."""
+    env, _ = await full_training(dut, 25, 40, eye_kwargs=WIDE_QUIET)
+    trained = env.live(0)
+    before, drift, ends = len(env.loads), env.drift(0), len(env.ends)
+
+    # FIRST WRITE, MEASURED UNTIL A FEW READS HAVE GONE OUT
+    since = env.phy.cycle
+    await env.load_codes(0, trained["strobe"] + 2, trained["deskew"])
+    for _ in range(20000):
+        if len([b for b in env.pattern_bursts(since) if b["cs"] == 0]) >= 4:
+            break
+        await FallingEdge(dut.clk)
+    first = [b for b in env.pattern_bursts(since) if b["cs"] == 0]
+    assert len(first) >= 4, f"{len(first)} pattern reads in 20,000 cycles after the first write"
+    assert len(env.ends) == ends and len(env.loads) == before, "the first measurement ended before the second write"
+
+    # SECOND WRITE WHILE IT RUNS
+    strobe = trained["strobe"] - 2
+    await env.load_codes(0, strobe, trained["deskew"])
+    written = env.live(0)
+    for _ in range(20000):
+        if len(env.ends) > ends:
+            break
+        await FallingEdge(dut.clk)
+    await env.wait_cycles(2000)
+    assert len(env.ends) == ends + 1, f"{len(env.ends) - ends} reports after two writes, one expected"
+    end = env.ends[-1]
+    assert end.cs == 0 and end.ok and end.verified == 1 and end.retrained == 0, \
+        f"the measurement ended with ok {end.ok}, verified {end.verified}, retrained {end.retrained}"
+    loads = [load for load in env.loads[before:] if not load["shift"]]
+    assert len(loads) == 1, f"{len(loads)} loads after two writes, one expected"
+
+    # THE LOAD IS THE SECOND MEASUREMENT'S
+    reads = [b for b in env.pattern_bursts(since) if b["cs"] == 0]
+    assert len(reads) >= WINDOW_READS + len(first), f"{len(reads)} pattern reads after two writes"
+    window = measured_window(env, reads[-WINDOW_READS:], strobe, trained["deskew"], written["early"],
+                             written["late"])
+    assert window.reason == TR_OK, f"the model's window step gives reason {window.reason} at the written codes"
+    check_load(env, before, window)
+    assert env.drift(0) == drift + window.strobe - strobe, \
+        f"R {drift} -> {env.drift(0)}, the measurement moved S from {strobe} to {window.strobe}"
+    env.check_phy()
+
+
+@cocotb.test()
 async def wake_without_codes(dut):
     # nothing to verify on a CS that never had valid codes, and no training result either
     env = TrainEnv(dut, 66, tap_ps=40.0)
