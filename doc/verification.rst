@@ -180,7 +180,8 @@ Unit tests
        of the other side since the load), V cleared by a persistent error
        against its sign and kept by one with it, sensor steps with no drift
        held to the reading-noise budget, the estimate's parts and their
-       saturation, wake and verify applies, the sleep cap (the carry of a
+       saturation, wake and verify applies, applies held at codes 0 and
+       255 by a verify move or a pending offset, the sleep cap (the carry of a
        rate of one tap per 1,024 cycles stopped at caps of 2 and 3 taps in
        each block, a cap of 0, a block shorter than its cap), the probe
        period, grid, starvation at ACQ_STARVE while acquiring and at STARVE

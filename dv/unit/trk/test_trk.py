@@ -875,6 +875,49 @@ async def verify_shift(dut):
     await env.quiet()
 
 
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def apply_held_at_code_limits(dut):
+    """Applies whose taps pass either end of the tap range. A verify move of 6 taps at S = 252 or 3 leaves S at 255
+    or 0, F keeps the 3 taps S could not take and R counts only the 3 it took. A pending offset of about -6 taps
+    at S = 3 holds S at 0 and leaves R alone, since its taps go to REF."""
+    env, rng = await start(dut, 48, period=(0, 0), settings=flat())
+    env.load(0, 252, 40, kref=(0, 0))
+    env.load(1, 3, 40, kref=(0, 0))
+    await env.quiet()
+    drift = [field(dut, "dt_drift", cs, 9, signed=True) for cs in range(CS_COUNT)]
+
+    # VERIFY MOVES PAST 255 AND 0
+    env.shift(0, 6 * ONE_TAP)
+    env.shift(1, -6 * ONE_TAP)
+    await env.quiet()
+    for cs, (strobe, taken, kept) in enumerate(((255, 3, 3), (0, -3, -3))):
+        assert field(dut, "dt_strobe", cs, 8) == env.model.cs[cs].strobe == strobe, \
+            f"CS{cs}: strobe {field(dut, 'dt_strobe', cs, 8)} after the move, {strobe} expected"
+        assert field(dut, "dt_drift", cs, 9, signed=True) == drift[cs] + taken, \
+            f"CS{cs}: R {drift[cs]} -> {field(dut, 'dt_drift', cs, 9, signed=True)}, S took {taken} taps"
+        assert field(dut, "dt_offset", cs, 16, signed=True) == kept * ONE_TAP, \
+            f"CS{cs}: C - S {field(dut, 'dt_offset', cs, 16, signed=True)}, F keeps {kept} taps"
+
+    # PENDING OFFSET PAST 0
+    env.load(1, 3, 40, kref=(0, 0), align=400)
+    env.enable(True)
+    env.sensor(400)
+    await env.quiet()
+    assert env.model.pending(1) == 0
+    drift = field(dut, "dt_drift", 1, 9, signed=True)
+    env.sensor(358)
+    await env.quiet()
+    assert whole_taps(env.model.pending(1)) == -6, f"pending {env.model.pending(1)} of the model"
+    env.apply(1)
+    await env.quiet()
+    assert field(dut, "dt_strobe", 1, 8) == env.model.cs[1].strobe == 0, \
+        f"strobe {field(dut, 'dt_strobe', 1, 8)} after the apply, 0 expected"
+    assert field(dut, "dt_drift", 1, 9, signed=True) == drift, "the pending taps counted into R"
+    assert whole_taps(env.model.pending(1)) == 0
+    await env.cycles(200)
+    await env.quiet()
+
+
 def model_offset(env, cs):
     return env.model.estimate(cs)
 
