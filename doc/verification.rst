@@ -198,7 +198,8 @@ Unit tests
        following the rounding, a tap passed from the pending offset to F, a
        firmware write in an acquisition, a window that ends while the CS is
        asleep or while a reading is worked in, a lowered RUN, a verify move
-       during a reading
+       during a reading, V and W held at the bottom of their ranges, and W
+       held at 255 taps
    * - ``chan_allow_unit``
      - the probe allowance in a channel with the PHY model: gain and cap,
        each probe's charge of its full channel time, no probe below its
@@ -1626,6 +1627,12 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   the centre estimate loses those taps. The specification states this rule,
   and a one-tap move at a code limit keeps the tap in the pending offset
   instead.
+* ``trk_acq_unit.width_held_at_top`` fails. A late reading that takes W
+  past 255 taps leaves W at 255 and 255/256 taps (the top of its 16-bit
+  register), and ``els_trk_cs_chk.a_width_range`` stops the run, because it
+  holds W to 255 taps as the specification words the limit. Both unit
+  models hold W where the RTL does. The case runs last in its test, so the
+  others still run.
 * Five mutant rows are waived, three over the limit of two: M83, a reset
   value of the tracker loop's offset register, M89, the wait of the
   measurement job after a firmware write, and M92, the copies behind

@@ -444,6 +444,27 @@ async def sleep_across_window_end(dut):
     dut.pm_block.value = 0
 
 
+
+
+@cocotb.test()
+async def window_and_width_held(dut):
+    """In a window of 256 cycles a late reading 4 taps early takes W below 0 and V below -1024, and both are held
+    there."""
+    settings = Settings(width_shift=0, acq_len=8, acq_pos_shift=1, acq_settle=0, acq_run=0)
+    bench = Bench(dut, settings)
+    model = bench.model
+    await bench.start()
+    await bench.set_load(100, width=1 * 256)
+    bench.check("after the load")
+    await bench.error_reading(True, -4 * 256)
+    bench.check("reading 4 taps early", ["offset", "width", "acq"])
+    assert model.width == 0, f"the model's W {model.width}"
+    await bench.wait((1 << settings.acq_len) + 20)
+    model.window_end()
+    bench.check("window end", ["rate", "acq", "width"])
+    assert model.rate == -1024, f"the model's V {model.rate}"
+
+
 THRESH_12 = 12 << 4  # 0.75 tap in 1/256 tap
 
 
@@ -666,3 +687,17 @@ async def mean_at_threshold(dut):
     await bench.error_reading(False, -256)
     bench.check("early error of about -1 tap", ["acq"])
     assert model.run_values[-1][2] < -THRESH_12 and model.acquiring, model.run_values
+
+
+# A failing case ends the run where a checker stops it, so this one stays last
+@cocotb.test()
+async def width_held_at_top(dut):
+    """With W at 254 taps a late reading 4 taps late takes W past 255 taps, and W is held at 255 taps."""
+    settings = Settings(width_shift=0, acq_len=8, acq_pos_shift=1, acq_settle=0, acq_run=0)
+    bench = Bench(dut, settings)
+    await bench.start()
+    await bench.set_load(100, width=254 * 256)
+    bench.check("after the load")
+    await bench.error_reading(True, 4 * 256)
+    width = int(dut.cs_width.value)
+    assert width == 255 * 256, f"W {width / 256:.3f} taps after a step to 258 taps, held to 255 expected"
