@@ -160,7 +160,9 @@ Unit tests
        fraction, width and references, window zones past either end of the
        tap range, a window step without a common window, a clamped
        confirming sweep, ALIGN taken
-       at step 3, failed retraining clearing VALID, a starved probe offer
+       at step 3, failed retraining clearing VALID (also when the
+       retraining after a failed wake verify fails its window step), a
+       starved probe offer
        taken back when training starts, a power manager op granted ahead of
        a waiting probe, codes written while W is 0 left unmeasured, a
        measurement queued behind a training that reads busy, and a

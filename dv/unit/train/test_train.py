@@ -1374,6 +1374,47 @@ async def wake_retrain_fail_clears_valid(dut):
     assert env.sets == stored, "a wake without a set load wrote a set"
 
 
+
+@cocotb.test()
+async def wake_retrain_window_fail_clears_valid(dut):
+    """A wake verify fails on an eye moved 40 taps, and the retraining that follows passes steps 1 to 4 but
+    fails its window step with DESKEW_RANGE, because the eye moves 8 taps late once the first window read of
+    the retraining has returned. VALID is cleared as after any failed retraining."""
+    kwargs = dict(edge_noise=0.0)
+    env, _ = await full_training(dut, 20, 40, eye_kwargs=[kwargs, {}])
+    eye = env.phy.devices[0].eye
+    eye.step_taps += 40
+    assert expected_outcome(eye, 0) == TR_OK, "the moved eye cannot be trained"
+    outside, q_e, q_l = window_range_quiet(eye, 0, WINDOW_STEP_SHIFT)
+    assert outside == list(range(8)) and q_e >= 0 and q_l + 7 <= 255, \
+        f"only DQs {outside} outside their zones after the move, zones {q_e} and {q_l}"
+    codes = env.live(0)
+    since = env.phy.cycle
+
+    async def move_at_window_step():
+        while True:
+            reads = env.pattern_bursts(since)
+            longs = [index for index, b in enumerate(reads) if b["data_periods"] == LONG_PERIODS]
+            if longs and any(b["data_periods"] == PROBE_PERIODS for b in reads[longs[0]:]):
+                break
+            await FallingEdge(dut.clk)
+        eye.step_taps += WINDOW_STEP_SHIFT
+    cocotb.start_soon(move_at_window_step())
+
+    end, fail, bad, reads = await wake_verify(env, 0)
+    assert not end.ok and end.reason == DESKEW_RANGE and end.retrained == 1, \
+        f"ended with ok {end.ok}, reason {end.reason}, retrained {end.retrained}"
+    assert fail == 1 and bad == 1, f"the wake reported fail {fail} and bad {bad}"
+    long_reads = [b for b in reads if b["data_periods"] == LONG_PERIODS]
+    first_long = reads.index(long_reads[0])
+    window_reads = [b for b in reads[first_long:] if b["data_periods"] == PROBE_PERIODS]
+    assert len(window_reads) == WINDOW_READS, f"{len(window_reads)} window reads in the retraining"
+    live = env.live(0)
+    assert live["valid"] == 0, "live VALID still set after verify and retraining failed"
+    assert live["deskew"] == codes["deskew"], "a failed retraining changed the deskew codes"
+    env.check_phy()
+
+
 # TRACKER PROBE WITHOUT A READING
 @cocotb.test()
 async def probe_timeout_no_reading(dut):
