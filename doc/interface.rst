@@ -1602,7 +1602,8 @@ arithmetic and rounding towards minus infinity:
 * ``V = V + (e << 12) >> RATE_SHIFT``, in units of 2^-20 tap per cycle
   (values of RATE_SHIFT below 12 act as 12), then held to -1024 to +1024;
 * ``W = W - e >> WIDTH_SHIFT`` for an early probe and
-  ``W = W + e >> WIDTH_SHIFT`` for a late one, held to 0 to 255 taps.
+  ``W = W + e >> WIDTH_SHIFT`` for a late one, held to the range of its
+  register, 0 to 255 255/256 taps.
 
 The gains are per reading, so they are set for the probe period in use: one
 reading every PERIOD cycles, alternating sides. With the reset values the

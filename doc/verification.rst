@@ -167,15 +167,17 @@ Unit tests
        fraction, width and references, window zones past either end of the
        tap range, a window step without a common window, a clamped
        confirming sweep, ALIGN taken
-       at step 3, failed retraining clearing VALID, a probe that waited for
-       its allowance held while a training runs, a power manager op granted
-       ahead of a waiting probe, codes written while W is 0 left unmeasured, a
-       measurement queued behind a training that reads busy, starts for a CS
-       whose training is queued or runs, a start as a sleep cycle closes the
-       channel, a firmware code write in the cycle of a training's load or a
-       switch's set load, and a measurement taken in the cycle of a second
-       firmware write, which places its zones from that write and waits 8
-       cycles before its decision
+       at step 3, failed retraining clearing VALID (also when the
+       retraining after a failed wake verify fails its window step), a probe
+       that waited for its allowance held while a training runs, a power
+       manager op granted ahead of a waiting probe, codes written while W is
+       0 left unmeasured, a measurement queued behind a training that reads
+       busy, starts for a CS whose training is queued or runs, a start as a
+       sleep cycle closes the channel, a firmware code write in the cycle of
+       a training's load or a switch's set load, a measurement taken in the
+       cycle of a second firmware write, which places its zones from that
+       write and waits 8 cycles before its decision, and a measurement
+       dropped by a second write of the codes while it runs
    * - ``train_step1_unit``
      - taps per CK against adversarial eyes: a stray pass below the window,
        a next-beat edge missed by every DQ, and a pattern-read timeout that
@@ -194,7 +196,8 @@ Unit tests
        of the other side since the load), V cleared by a persistent error
        against its sign and kept by one with it, sensor steps with no drift
        held to the reading-noise budget, the estimate's parts and their
-       saturation, wake and verify applies, the sleep cap (the carry of a
+       saturation, wake and verify applies, applies held at codes 0 and
+       255 by a verify move or a pending offset, the sleep cap (the carry of a
        rate of one tap per 1,024 cycles stopped at caps of 2 and 3 taps in
        each block, a cap of 0, a block shorter than its cap), the probe
        period, grid, starvation at ACQ_STARVE while acquiring and at STARVE
@@ -215,7 +218,8 @@ Unit tests
        following the rounding, a tap passed from the pending offset to F, a
        firmware write in an acquisition, a window that ends while the CS is
        asleep or while a reading is worked in, a lowered RUN, a verify move
-       during a reading
+       during a reading, V and W held at the bottom of their ranges, and W
+       held at 255 taps
    * - ``chan_allow_unit``
      - the probe allowance in a channel with the PHY model: gain and cap,
        each probe's charge of its full channel time, no probe below its

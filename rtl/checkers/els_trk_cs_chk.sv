@@ -194,7 +194,7 @@ module els_trk_cs_chk (
   localparam longint LOOP_TOP = (longint'(1) << (TRK_LOOP_W - 1)) - 1;
   localparam longint TAP = 256;  // one tap in 1/256 tap
   localparam longint LEAD = 48;  // lead of S over C, three sixteenths of a tap
-  localparam int WIDTH_TOP = 255 << EDGE_FRAC;
+  localparam int WIDTH_TOP = (256 << EDGE_FRAC) - 1;  // top of the 16-bit W register
   localparam int CUT = TRK_LOOP_FRAC - EDGE_FRAC;
 
   // ESTIMATE PARTS

@@ -1269,6 +1269,53 @@ async def fw_write_waits_for_estimates(dut):
 
 
 @cocotb.test()
+async def measurement_dropped_by_write(dut):
+    """Codes written while the measurement of earlier written codes runs drop that measurement without a load or
+    a report. The second write's own measurement then runs at its codes and gives the one load and report."""
+    env, _ = await full_training(dut, 25, 40, eye_kwargs=WIDE_QUIET)
+    trained = env.live(0)
+    before, drift, ends = len(env.loads), env.drift(0), len(env.ends)
+
+    # FIRST WRITE, MEASURED UNTIL A FEW READS HAVE GONE OUT
+    since = env.phy.cycle
+    await env.load_codes(0, trained["strobe"] + 2, trained["deskew"])
+    for _ in range(20000):
+        if len([b for b in env.pattern_bursts(since) if b["cs"] == 0]) >= 4:
+            break
+        await FallingEdge(dut.clk)
+    first = [b for b in env.pattern_bursts(since) if b["cs"] == 0]
+    assert len(first) >= 4, f"{len(first)} pattern reads in 20,000 cycles after the first write"
+    assert len(env.ends) == ends and len(env.loads) == before, "the first measurement ended before the second write"
+
+    # SECOND WRITE WHILE IT RUNS
+    strobe = trained["strobe"] - 2
+    await env.load_codes(0, strobe, trained["deskew"])
+    written = env.live(0)
+    for _ in range(20000):
+        if len(env.ends) > ends:
+            break
+        await FallingEdge(dut.clk)
+    await env.wait_cycles(2000)
+    assert len(env.ends) == ends + 1, f"{len(env.ends) - ends} reports after two writes, one expected"
+    end = env.ends[-1]
+    assert end.cs == 0 and end.ok and end.verified == 1 and end.retrained == 0, \
+        f"the measurement ended with ok {end.ok}, verified {end.verified}, retrained {end.retrained}"
+    loads = [load for load in env.loads[before:] if not load["shift"]]
+    assert len(loads) == 1, f"{len(loads)} loads after two writes, one expected"
+
+    # THE LOAD IS THE SECOND MEASUREMENT'S
+    reads = [b for b in env.pattern_bursts(since) if b["cs"] == 0]
+    assert len(reads) >= WINDOW_READS + len(first), f"{len(reads)} pattern reads after two writes"
+    window = measured_window(env, reads[-WINDOW_READS:], strobe, trained["deskew"], written["early"],
+                             written["late"])
+    assert window.reason == TR_OK, f"the model's window step gives reason {window.reason} at the written codes"
+    check_load(env, before, window)
+    assert env.drift(0) == drift + window.strobe - strobe, \
+        f"R {drift} -> {env.drift(0)}, the measurement moved S from {strobe} to {window.strobe}"
+    env.check_phy()
+
+
+@cocotb.test()
 async def wake_without_codes(dut):
     # nothing to verify on a CS that never had valid codes, and no training result either
     env = TrainEnv(dut, 66, tap_ps=40.0)
@@ -1391,6 +1438,47 @@ async def wake_retrain_fail_clears_valid(dut):
     assert live["valid"] == 0, "live VALID still set after verify and training failed"
     assert live["strobe"] == codes["strobe"] and live["deskew"] == codes["deskew"]
     assert env.sets == stored, "a wake without a set load wrote a set"
+
+
+
+@cocotb.test()
+async def wake_retrain_window_fail_clears_valid(dut):
+    """A wake verify fails on an eye moved 40 taps, and the retraining that follows passes steps 1 to 4 but
+    fails its window step with DESKEW_RANGE, because the eye moves 8 taps late once the first window read of
+    the retraining has returned. VALID is cleared as after any failed retraining."""
+    kwargs = dict(edge_noise=0.0)
+    env, _ = await full_training(dut, 20, 40, eye_kwargs=[kwargs, {}])
+    eye = env.phy.devices[0].eye
+    eye.step_taps += 40
+    assert expected_outcome(eye, 0) == TR_OK, "the moved eye cannot be trained"
+    outside, q_e, q_l = window_range_quiet(eye, 0, WINDOW_STEP_SHIFT)
+    assert outside == list(range(8)) and q_e >= 0 and q_l + 7 <= 255, \
+        f"only DQs {outside} outside their zones after the move, zones {q_e} and {q_l}"
+    codes = env.live(0)
+    since = env.phy.cycle
+
+    async def move_at_window_step():
+        while True:
+            reads = env.pattern_bursts(since)
+            longs = [index for index, b in enumerate(reads) if b["data_periods"] == LONG_PERIODS]
+            if longs and any(b["data_periods"] == PROBE_PERIODS for b in reads[longs[0]:]):
+                break
+            await FallingEdge(dut.clk)
+        eye.step_taps += WINDOW_STEP_SHIFT
+    cocotb.start_soon(move_at_window_step())
+
+    end, fail, bad, reads = await wake_verify(env, 0)
+    assert not end.ok and end.reason == DESKEW_RANGE and end.retrained == 1, \
+        f"ended with ok {end.ok}, reason {end.reason}, retrained {end.retrained}"
+    assert fail == 1 and bad == 1, f"the wake reported fail {fail} and bad {bad}"
+    long_reads = [b for b in reads if b["data_periods"] == LONG_PERIODS]
+    first_long = reads.index(long_reads[0])
+    window_reads = [b for b in reads[first_long:] if b["data_periods"] == PROBE_PERIODS]
+    assert len(window_reads) == WINDOW_READS, f"{len(window_reads)} window reads in the retraining"
+    live = env.live(0)
+    assert live["valid"] == 0, "live VALID still set after verify and retraining failed"
+    assert live["deskew"] == codes["deskew"], "a failed retraining changed the deskew codes"
+    env.check_phy()
 
 
 # TRACKER PROBE WITHOUT A READING
