@@ -10,7 +10,7 @@ from cocotbext.axi import AxiResp
 from env import regmap as rm
 from env.els_env import ElsEnv, WatchdogTimeout, test_seed
 from env.mirror import Mirror
-from drift_trace import DriftTrace
+from drift.drift_trace import DriftTrace
 from pred import pred_table as pt
 
 MB = 1 << 20
@@ -848,6 +848,19 @@ async def deep_sleep(bench, cycles, step=0):
         assert status >> rm.TR_VERIFIED & 1, f"CS{cs}: TR_STATUS {status:#x} shows no passed verify after the wake"
         assert reads[cs] <= VERIFY_READS_MAX, f"CS{cs}: {reads[cs]} verify reads, at most {VERIFY_READS_MAX}"
     return reads
+
+
+async def learned_bench(dut, css, learn, watchdog):
+    """A bench whose CS have trained, tracked and learned the drift's rate over ``learn`` cycles of traffic."""
+    bench = DriftBench(dut, css)
+    await bench.start(watchdog=watchdog)
+    await bench.set_firmware_tracking()
+    await bench.track()
+    await bench.load_predictor()
+    traffic = DriftTraffic(bench, bench.css)
+    figures = await bench.run_window(traffic, drift=True, cycles=learn)
+    bench.check(figures, traffic, await bench.allowance_share(learn), strobe=False)
+    return bench, traffic
 
 
 async def sleep_run(dut, css, sleep, step=0, learn=40_000, after=10_000):

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from drift.drift_bench import (DRIFT_PERIOD, PWR_STATE_ASLEEP, SLEEP_CAP_LSB, SLEEP_CAP_MASK, TRAIN_CYCLES,
-                               VERIFY_READS_MAX, DriftBench, DriftTraffic, limit_address, wait_ack)
+                               VERIFY_READS_MAX, learned_bench, limit_address, wait_ack)
 from env import regmap as rm
 from pwr_bench import check_wake_times
 
@@ -32,14 +32,7 @@ async def pwr_relock_long(dut):
     estimate out of the verify's reach (TR-20), so each CS re-locks within 4,000 cycles of the end of its wake
     time without a training, and traffic after the wake compares with every burst within 2 taps."""
     wall = time.monotonic()
-    bench = DriftBench(dut, (0, 2))
-    await bench.start(watchdog=TRAIN_CYCLES + LEARN + SLEEP + AFTER + 80_000)
-    await bench.set_firmware_tracking()
-    await bench.track()
-    await bench.load_predictor()
-    traffic = DriftTraffic(bench, bench.css)
-    figures = await bench.run_window(traffic, drift=True, cycles=LEARN)
-    bench.check(figures, traffic, await bench.allowance_share(LEARN), strobe=False)
+    bench, traffic = await learned_bench(dut, (0, 2), LEARN, TRAIN_CYCLES + LEARN + SLEEP + AFTER + 80_000)
     env = bench.env
 
     # RATE AND CAP BEFORE THE SLEEP

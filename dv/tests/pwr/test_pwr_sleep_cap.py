@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from drift.drift_bench import (DRIFT_PERIOD, PWR_STATE_ASLEEP, TRAIN_CYCLES, DriftBench, DriftTraffic, limit_address,
+from drift.drift_bench import (DRIFT_PERIOD, PWR_STATE_ASLEEP, TRAIN_CYCLES, learned_bench, limit_address,
                                wait_ack)
 from env import regmap as rm
 
@@ -20,14 +20,7 @@ async def pwr_sleep_cap(dut):
     """SLEEP_CAP written to 1 on CS0 and 0 on CS2 after the rate has been learned. Through a sleep of 200,000
     cycles, which the rate alone would carry many taps, TRK_EST.OFFSET moves by the cap of each CS and no more
     than one cycle's V past it. The drift stops at the entry, so both wakes re-lock with a verify."""
-    bench = DriftBench(dut, tuple(CAPS))
-    await bench.start(watchdog=TRAIN_CYCLES + LEARN + SLEEP + AFTER + 80_000)
-    await bench.set_firmware_tracking()
-    await bench.track()
-    await bench.load_predictor()
-    traffic = DriftTraffic(bench, bench.css)
-    figures = await bench.run_window(traffic, drift=True, cycles=LEARN)
-    bench.check(figures, traffic, await bench.allowance_share(LEARN), strobe=False)
+    bench, traffic = await learned_bench(dut, tuple(CAPS), LEARN, TRAIN_CYCLES + LEARN + SLEEP + AFTER + 80_000)
     env = bench.env
 
     # CAPS AND RATES

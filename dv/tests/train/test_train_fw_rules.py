@@ -92,6 +92,18 @@ def far_strobe(bench, cs, trained):
     return trained - beat
 
 
+async def trained_cs0(dut, log_words=False):
+    """A bench whose CS0 has trained on a strict eye with jitter, with the PHY's words logged if asked."""
+    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    env = bench.env
+    phy = env.phy[0]
+    if log_words:
+        word_log(env, 0)
+    trained = (await bench.train(0b0001))[0]
+    bench.expect_done(trained, ck_div=0)
+    return bench, env, phy, trained
+
+
 @cocotb.test()
 async def fw_write_loaded_exactly(dut):
     """A firmware write of the strobe of a trained, enabled CS while traffic runs. No burst runs during the
@@ -99,12 +111,7 @@ async def fw_write_loaded_exactly(dut):
     every burst after it uses the loaded ones, and the registers then hold exactly what the window step gives
     for those reads. TR_STATUS reports a passed verify, no training event is set, V is
     0 and an acquisition runs, and TR_CK, TR_EYE and the stored sets keep their values."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
-    env = bench.env
-    phy = env.phy[0]
-    word_log(env, 0)
-    trained = (await bench.train(0b0001))[0]
-    bench.expect_done(trained, ck_div=0)
+    bench, env, phy, trained = await trained_cs0(dut, log_words=True)
     await bench.traffic([0], operations=8)
     before = await snapshot(bench, 0)
     drift_before = await bench.drift(0)
@@ -166,11 +173,7 @@ async def fw_write_not_valid(dut):
     """A firmware write that leaves VALID at 0 on a trained, enabled CS queues no measurement. The CS is
     untracked without references, TRK_EST.ACQ reads 1 and TR_STATUS keeps the training's outcome, until a
     training makes it tracked again."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
-    env = bench.env
-    phy = env.phy[0]
-    trained = (await bench.train(0b0001))[0]
-    bench.expect_done(trained, ck_div=0)
+    bench, env, phy, trained = await trained_cs0(dut)
     status_before = await env.read_reg("CS_TR_STATUS", 0)
     await env.write_reg("ERR", events(0))
 
@@ -227,12 +230,7 @@ async def fw_write_replaced_while_measuring(dut):
     """Codes a beat off the eye are written, and while their measurement runs firmware writes the trained codes.
     The first measurement is dropped without a load or a report, so TRAIN_FAIL never rises, and the second
     write's own measurement runs and is loaded as the model's window step gives."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
-    env = bench.env
-    phy = env.phy[0]
-    word_log(env, 0)
-    trained = (await bench.train(0b0001))[0]
-    bench.expect_done(trained, ck_div=0)
+    bench, env, phy, trained = await trained_cs0(dut, log_words=True)
     before = await snapshot(bench, 0)
     await env.write_reg("ERR", events(0))
     await env.write_reg("IRQ_EN", 1 << rm.ERR_TRAIN_FAIL_LSB)
@@ -280,11 +278,7 @@ async def fw_write_zones_outside_range(dut):
     """Firmware strobes so low that EARLY falls below 4, and then so high that LATE passes 251, end their
     measurements in TRUNC_LOW and TRUNC_HIGH before any read. Each is reported as a failed training with that
     reason and its codes stay VALID and untracked."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
-    env = bench.env
-    phy = env.phy[0]
-    trained = (await bench.train(0b0001))[0]
-    bench.expect_done(trained, ck_div=0)
+    bench, env, phy, trained = await trained_cs0(dut)
 
     for strobe, reason in ((2, rm.REASON_TRUNC_LOW), (253, rm.REASON_TRUNC_HIGH)):
         await env.write_reg("ERR", events(0))
@@ -414,12 +408,7 @@ async def fw_write_in_sleep_cycle(dut):
     of the written codes in place of its verify, 32 flat reads after the wake time and before pwr_ack falls,
     reported as a passed verify and loaded as the model's window step gives, and the write's queued
     measurement then ends without a report."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
-    env = bench.env
-    phy = env.phy[0]
-    word_log(env, 0)
-    trained = (await bench.train(0b0001))[0]
-    bench.expect_done(trained, ck_div=0)
+    bench, env, phy, trained = await trained_cs0(dut, log_words=True)
     await bench.traffic([0], operations=8)
     await env.write_reg("PWR_CTRL", HYBRID_CS0 << rm.PWR_MODE_LSB | PWR_HOLD << rm.PWR_HOLD_LSB)
     before = await snapshot(bench, 0)
@@ -619,12 +608,7 @@ async def fw_codes_failed_then_wake(dut):
     follows, and the wake measures them in place of its verify. That measurement fails too, so unlike the one
     the write queued it is followed by a full training before pwr_ack falls: RETRAINED in TR_STATUS and
     PWR_STATUS, VERIFY_FAIL, no TRAIN_FAIL or WAKE_ERR, and trained codes."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
-    env = bench.env
-    phy = env.phy[0]
-    word_log(env, 0)
-    trained = (await bench.train(0b0001))[0]
-    bench.expect_done(trained, ck_div=0)
+    bench, env, phy, trained = await trained_cs0(dut, log_words=True)
     await env.write_reg("PWR_CTRL", HYBRID_CS0 << rm.PWR_MODE_LSB | PWR_HOLD << rm.PWR_HOLD_LSB)
 
     # CODES THAT FAIL THEIR MEASUREMENT
