@@ -1196,6 +1196,13 @@ for A, from opening it again. A is a 32-bit sum held to its range. The
 window's end takes two stages, the arithmetic shift by LEN and then the add
 to V with its limits, and the acquisition ends with the add.
 
+The strobe's lead is a two-bit register of ``els_trk_loop`` (on and up). A
+reading's add sets it once ``|A|`` reaches a tap while the window is open,
+and it keeps its sign until the window closes or an acquisition starts.
+``els_trk_cs`` adds plus or minus 3/16 tap to the constants of its move
+compares, so each compare still has one carry-save input. The centre, the
+errors, A and the probe codes never see the lead.
+
 Sleep cap
 ~~~~~~~~~
 

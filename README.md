@@ -47,7 +47,9 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   loop offset), a drift rate learned over an acquisition window after each load and after a
   persistent error of both sides' mean (a reversal starts it from a rate of 0), acquisition probes
   that take a burst boundary after 256 cycles without an idle slot, and one-tap moves between
-  bursts. A per-channel probe allowance charges every probe its full channel time.
+  bursts. Once an open rate window has summed a tap of drift, the live strobe leads the estimate
+  by 3/16 tap in that direction until the window closes. A per-channel probe allowance charges
+  every probe its full channel time.
 - Drift prediction from the 10-bit sensor code with a two-cell EV LUT cascade segment index
   and a second-order Horner evaluator, loaded by firmware.
 - Codes without references get training's window measurement at those codes. A stored set
@@ -114,8 +116,8 @@ setup and 20 ps of hold uncertainty.
 
 | Step | Result | Measured by |
 |---|---|---|
-| Synthesis of `els_psramc`, slow corner, 3.0 ns | 175,231 cells, 40,044 registers, 4 macros, 28,024 um2; worst setup slack +117.7 ps (a tracker load into the loop offset), no negative slack | `make synth` |
-| Layout of the whole block | die 238.8 x 238.8 um, 202,174 cells (29,462 um2) and 4 macros (1,124 um2), 54.6% utilization; every net routed, no DRC violation; setup +291.9 ps at WC (`phy1_rx_valid` to the sequencer), +639.2 ps at BC (`apb_pwrite` to `apb_pslverr`); hold +40.5 ps at WC and +6.4 ps at BC (both in the predictor pipeline); 708 s of flow time on 4 cores | `make pnr` |
+| Synthesis of `els_psramc`, slow corner, 3.0 ns | 175,520 cells, 40,060 registers, 4 macros, 28,038 um2; worst setup slack +133.7 ps (a tracker load into the loop offset), no negative slack | `make synth` |
+| Layout of the whole block | die 238.9 x 238.9 um, 200,647 cells (29,318 um2) and 4 macros (1,124 um2), 54.3% utilization; every net routed, no DRC violation; setup +338.5 ps at WC (`phy1_rx_valid` to the sequencer), +718.0 ps at BC (`apb_pwrite` to `apb_pslverr`); hold +37.4 ps at WC (in the probe allowance) and +6.1 ps at BC (in the predictor pipeline); 670 s of flow time on 4 cores | `make pnr` |
 | Routed netlist against the RTL, whole block | equivalent, macros compared at their pins | `make pnr` (its last step) |
 | Routed netlist from unknown values | leaves reset with every control output known; passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
 
