@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Run drift tests at other seeds, two at a time, each seed in its own build folder.
-# usage: run_seeds.sh [-j JOBS] NAME:SEED ...   (results in build/seeds/sSEED/test/NAME)
 set -uo pipefail
 jobs=2
 if [ "${1:-}" = "-j" ]; then jobs=$2; shift 2; fi

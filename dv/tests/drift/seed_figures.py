@@ -1,8 +1,3 @@
-"""Table of the drift figures of runs left by run_seeds.sh: one row per run and window.
-
-usage: seed_figures.py SEEDS_DIR   (the build/seeds folder, holding sN/test/NAME)
-"""
-
 import re
 import sys
 from pathlib import Path
