@@ -1659,76 +1659,50 @@ nobaseline).
 What was run
 ------------
 
-* ``.ci/run`` in a clean clone with an empty ``HOME``, on the RTL of this
-  release before the last test, checker and mutant-table changes: lint,
-  elaboration, every test, coverage, every proof task and every mutant row
-  then in the table, in one job pool of 8. It ran for 1,437 s, with a
-  mutant run of 2 to 3 jobs beside it and, for its last 12 minutes, a
-  layout run on 3 cores. Lint, elaboration, test, formal and mutants
-  passed. Coverage reached 139 of 143 cover points, with lines at 98.3% and
-  branches at 97.5%. The four points are reached or replaced since then
-  (see the cover points above), and ``make coverage`` was run again in a
-  clean clone with every test and ``train_unit`` once more after its last case: line coverage 98.4% (4,550 of 4,623 lines), branch coverage 97.6% (1,749 of 1,792 arms), every one of the 143 cover points reached, no exclusion.
-* ``make test`` in that run: 443 cases passed and 0 failed outside the 14
-  known failures listed below and in ``dv/known_failures.txt``.
-  ``train_unit.window_edge_outside_zone``, ``train_slot_unit`` and
-  ``trk_unit.load_exact_estimate`` were added after it, and ``train_unit``,
-  ``train_slot_unit`` and ``trk_unit`` pass with them.
-* ``make formal`` in that run: all 23 tasks pass, the probe allowance's
-  task among them.
-* ``make mutants``: the table of the previous release (83 rows). On the RTL
-  of this landing ``run.py`` ran the 14 new rows and every row whose line
-  moved, M83 aside, with the outcomes given in the mutation section.
-  ``run.py --ids M84`` to ``M97`` was then run again on this RTL with one
-  job. Thirteen rows are killed by the cases they name, and M92 survived
-  ``train_fail.train_deskew_range``. With the cases added for M89 and M92,
-  ``run.py --ids M89 M92`` kills both. The output miter of
-  ``dv/mutants/equiv.py`` on ``els_train`` for M89, run as a bounded check
-  with the SMT engine, fails at depth 6.
-* After a switch with nothing to verify was made to end without a report:
-  ``make lint`` and ``make elab`` pass, ``train_fail`` passes all 6 cases,
-  ``train_unit`` passes 62 of 63 and ``regs_unit`` 28 of 29 (the known
-  failures ``code_write_meets_set_load`` and ``train_start_while_running``),
-  and ``train_restore``, ``pwr_relock``, ``train_tset`` and
-  ``train_fw_rules`` pass. ``make cov-train_fail`` passes and reaches the
-  added cover point ``c_switch_no_codes``. On the RTL before the fix
-  ``switch_after_other_cs_keeps_tr_eye`` fails its check and trips
-  ``a_no_codes_no_report`` and ``a_eye_report_trained``. ``run.py --ids
-  M92`` kills M92 through ``a_eye_copies_at_store``.
+* ``.ci/run`` in a clean clone with an empty ``HOME``, on the code of this
+  release (the commit before this section's figures and the last update of
+  the known-failure list): lint, elaboration,
+  every test, coverage, every proof task and every mutant row of the table,
+  in one job pool of 8. It ran for 2,575 s (42.9 minutes). For its first 10
+  minutes two power tests, the last seeds of the mixed sweep and the
+  gate-level runs shared the machine, the protocol models ran beside it at
+  low priority, and for 13 minutes near its end the drift seed runs below
+  ran on 4 cores. Lint, elaboration, coverage, formal and mutants passed.
+  The test step failed on one case, given in the next item.
+* ``make test`` in that run: 516 cases passed, with 12 known failures listed
+  below and in ``dv/known_failures.txt``. One further case failed there,
+  ``drift_fixed_flat`` at seed 1, which the strobe's lead turned from a pass
+  into a miss, and it was then added to that list, which holds 13 cases. Run
+  on its own with the strobe check's fix but without the lead, it passes.
+* ``make coverage`` in that run: line coverage 99.0% (4,510 of 4,554 lines),
+  branch coverage 97.8% (1,719 of 1,758 arms), all 152 cover points reached,
+  no exclusion, 488 cases passed and the 3 known failures among its runs.
+* ``make formal`` in that run: all 23 tasks pass.
+* ``make mutants`` in that run: every row of the table ran with the outcome
+  it records: 82 killed, 7 proved equivalent, 3 waived, 4 gone with their
+  lines and 1 that no longer builds.
 * ``make synth``, ``make pnr`` and ``make gls`` on the RTL of this release:
-  172,375 cells, 39,808 registers, 4 register-file macros, 27,792 um2 and a
-  worst setup slack of +153.0 ps in synthesis. Layout of the whole block
-  with every net routed and no DRC violation, setup +402.4 ps (WC) and
-  +702.0 ps (BC), hold +36.4 ps (WC) and +7.2 ps (BC). These were run again
-  after the two reference holds moved to the shared saturation function. The routed netlist
-  is proved equal to the RTL with the macros compared at their pins, leaves
-  reset with every control output known and passes ``top_smoke``. Before
-  the register reads were decoded from the held setup address, synthesis
-  missed by 90 ps on the APB read mux.
+  175,520 cells, 40,060 registers, 4 register-file macros, 28,038 um2 and a
+  worst setup slack of +133.7 ps in synthesis. Layout of the whole block
+  with every net routed and no DRC violation, setup +338.5 ps (WC) and
+  +718.0 ps (BC), hold +37.4 ps (WC) and +6.1 ps (BC). The routed netlist is
+  proved equal to the RTL with the macros compared at their pins, leaves
+  reset with every control output known and passes ``top_smoke``.
 * The mixed sweep (``make test-mixed_random STRESS=1 SEED=N``), seeds 1 to
   52, on the RTL of this release: every seed passes.
-* ``pwr_probe`` at seeds 1 to 20: every seed passes, the latest probe CS#
-  fall 7 cycles after ``pwr_req`` against a bound of 8.
-* ``make model``: the three models pass and each planted fault is found,
-  the maintenance slot in 1,546,216 states (run by the maintenance-slot
-  change of this release, before the last RTL changes, which do not touch
-  what it models).
-* The drift runs as given above, on the RTL of this release before the
-  ratio switch's apply wait and the APB read fix, which neither drift run
-  exercises. The runs that involve loads and switches were run again after
-  the first of the two.
+* ``make model`` on this release: the three models pass and each planted
+  fault is found, the maintenance slot in 1,546,216 states.
+* ``pwr_probe`` at seeds 1 to 3 in the CI run above. Seeds 4 to 20 passed on
+  the previous release and were not run again.
 * The configurations held to the drift target beside ``drift_fixed`` and
   ``drift_variable``, at seeds 2 to 4 (``drift_rate_change`` at 5 to 8), on
-  the RTL of this release, outside ``make test`` with
-  ``dv/tests/drift/run_seeds.sh`` and tabled by ``seed_figures.py``. Each
-  row gives the worst burst over the seeds that failed, or over all seeds
-  where none did. Probes took at most 1.87% of channel time in the
-  100,000-cycle windows and at most 1.84% over each ``drift_set_noref`` run,
-  and no data miscompared. The first-burst check of ``drift_set_noref`` now
-  takes each distance as the PHY found it when the burst ended. It used to
-  place past bursts on the eye as the sensor code had left it at the end of
-  the run, and so failed seeds 3 and 4 at -3.88 and -2.07 taps, although the
-  PHY had seen no burst past 2 taps.
+  the code of this release, outside ``make test`` with
+  ``dv/tests/drift/run_seeds.sh -j 4 NAME:SEED ...`` and tabled by
+  ``seed_figures.py``. Each row gives the worst burst over the seeds that
+  failed, or over all seeds where none did. Probes took at most 1.95% of
+  channel time in the 100,000-cycle windows, ``drift_set_noref`` at most
+  1.84% over each run (one of its 30,000-cycle stretches reached 2.03% at
+  seed 3), and no data miscompared.
 
 .. list-table::
    :header-rows: 1
@@ -1739,24 +1713,22 @@ What was run
      - Misses
    * - ``drift_two_devices``
      - 4
-     - 2: 82 of 1,251 bursts, worst -2.74 taps. 3: 6 bursts, -2.50
+     - 2: 82 of 1,251 bursts, worst -2.74 taps. 3: 5 bursts, -2.50
    * - ``drift_quarter``
      - 2
-     - 3: 3 of 740 bursts, -2.37. 4: 2 bursts, -2.02
+     - 3: 1 of 740 bursts, -2.02. 4: 2 of 770 bursts, -2.02
    * - ``drift_onset``
      - 2
-     - 3: 1 of 1,245 bursts, -2.10. 4: 2 bursts, -2.10
+     - 3: 1 of 1,245 bursts, -2.10. 4: 2 of 1,256 bursts, -2.10
    * - ``drift_residuals``
-     - none
-     - 2: mean -0.40 tap in the trained case (limit 0.375). 3: 2 of 639
-       bursts, -2.06, loaded from sets. 4: mean -0.39 tap, loaded from sets
+     - 2, 4
+     - 3: 1 of 639 bursts, -2.06, in the trained case
    * - ``drift_set_noref``
      - 2, 3, 4
-     - none, worst -1.87, first bursts after a load at most 1.57 taps
-       off
+     - none, worst -1.87
    * - ``drift_dpd_step``
      - 2, 3, 4
-     - none, worst -0.76 after the wake
+     - none, worst -1.33, and -0.76 after the wake
    * - ``drift_temp_step``
      - 3, 4
      - 2: 2 of 629 bursts, -2.33
@@ -1764,13 +1736,13 @@ What was run
      - 2, 3, 4
      - none, worst -1.84
    * - ``drift_acq_busy``
-     - 4
-     - 2: 13 of 473 bursts, -2.48. 3: 1 burst, -2.30. The readings kept
-       their gap bound at every seed
+     - 3, 4
+     - 2: 13 of 473 bursts, -2.48. The readings kept their gap bound at
+       every seed
    * - ``drift_rate_change``
      - 6
-     - 5: 13 of 1,269 bursts, +2.35. 7: 6 bursts, +2.13. 8: 17 bursts,
-       +2.12, all 6,700 to 15,800 cycles after the reversal
+     - 5: 13 of 1,269 bursts, +2.35. 7: 6 of 1,256 bursts, +2.13. 8: 16 of
+       1,267 bursts, +2.12, all after the reversal
 
 * The window measurements, switch and wake verifies and exits held to their
   stated times (see ``train_fw_measure``, ``train_tset`` and ``pwr_relock``
@@ -1787,26 +1759,34 @@ What was run
 Known issues
 ------------
 
-Each line is an open item of this landing and its reason. A test that fails
+Each line is an open item of this release and its reason. A test that fails
 stays in the suite and is listed here and in ``dv/known_failures.txt``.
 
-* The drift target is missed at one of the sixteen target runs after the
-  second attempt at the tracker's fourth design (the design, then a pass
-  with the loop model that set ``TRK_ACQ.RUN`` to 1 for the run on both
-  sides). ``drift_fixed`` passes at every seed from 1 to 8, and
+* The drift target is missed at one of the sixteen target runs after two
+  attempts at the tracker's fourth design (the design with its loop-model
+  reset values, then the strobe's lead and the strobe check's fix).
+  ``drift_fixed`` passes at every seed from 1 to 8 (worst 1.95 taps), and
   ``drift_variable`` at every seed but 2, where 4 bursts of CS2 lie 2.13
   taps behind, 5,000 cycles into the first acquisition and before its rate
-  window ends (17 bursts at 2.48 taps on the third design). Probes take at
-  most 1.87% of channel time counted in full, and no data miscompares. The
-  provisional rate that would carry the estimate before the window ends did
-  not lower the misses in the loop model, so it was not built. The lead of
-  the strobe in an open rate window leaves this run as it was, because the
-  window holds no reading yet when the step comes.
+  window ends (17 bursts at 2.48 taps on the third design). A traced run
+  splits the miss into a whole-tap step no reading has seen yet (1.00), the
+  rounding of C (0.30), the last reading's noise (0.20) and the references'
+  common error on that eye (0.63, see ``drift_train_centre``). Probes take
+  at most 1.82% of channel time counted in full, and no data miscompares.
+  The provisional rate, a window restart against A or V, a lower threshold
+  after a window, a position step from the mean of both sides and a banked
+  allowance did not lower the misses in the loop model, so none was built.
+  The lead leaves this run as it was, because the window holds no tap of A
+  yet when the step comes.
 * ``drift_rate_change`` passes at seeds 1, 3 and 4 and misses by one burst
-  at seed 2 (+2.20 taps), in an acquisition whose rate window spans the
-  reversal (27 bursts at 2.71 taps on the third design). Seed 3 (-2.17
-  taps, in a window that spans the drift's resumption) passes with the lead
-  of the strobe, at 1.93 taps. At seed 2 the same burst still misses.
+  at seed 2 (+2.20 taps, 27 bursts at 2.71 taps on the third design). A
+  sensor step lands 16 cycles before that burst, which C takes but S cannot
+  until the next update, on top of an unseen whole-tap step and a V of the
+  old direction kept by an acquisition that started just before the
+  reversal. Seed 3 missed (-2.17 taps) only because the PHY model's strobe
+  check took the sensor's eye move at CS# rise instead of at the burst's
+  start, as the model's specification defines it. With the check fixed it
+  passes at 1.93 taps.
 * ``drift_train_centre`` misses in 1 of 64 trainings, where the references
   keep the probes of its loop model -0.272 taps from the eye centre (the
   drift eye of seed 5, CS0, with the estimate at -0.035). The estimate
@@ -1822,25 +1802,32 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   0.117 tap rms, as it reads one code where the present rule reads two), so
   it was not built.
 * The flat half-pass edge zone (TR-16), held to the same figures, misses at
-  four seeds of eight in fixed latency and six in variable latency, worst
-  2.35 taps (2.83 on the third design, three seeds each). No number of reads
-  places such an edge closer than a whole tap, and the acquisitions that
-  the run on both sides starts more often (RUN 1) are fed those readings.
+  five seeds of eight in fixed latency (1, 2, 3, 5 and 8, worst 2.29
+  taps) and at three in variable latency (1, 6 and 7, worst 2.32 taps). No
+  number of reads places such an edge closer than a whole tap. The strobe's
+  lead turned variable latency at seeds 2, 5 and 8 into passes and fixed
+  latency at seed 1 into a miss (12 bursts at 2.29 taps).
 * Two devices per channel at clk/2 miss by one burst (2.32 taps). Two
-  devices at clk/4 (TR-4), measured against the same figures, reach 3.10
-  taps in 28 bursts. A CS gets one reading every 5,300 and 8,000 to 10,000
-  cycles there within the allowance, and the loop model holds neither
-  configuration within 2 taps with any of the remedies of this design or
-  with a banked allowance. At seed 1 one device at clk/4 passes (1.87
-  taps), and so do fixed taps of 28 and 52 ps, rungs left out, drift
-  followed by the predictor, a drift onset after the first acquisition,
-  temperature steps, a deep power-down with unseen drift and a step, a
-  1,000,000-cycle deep power-down, and stored sets without references.
-* At seeds 2 to 4 (see What was run) one device at clk/4, the drift onset,
-  the residual skews, temperature steps and an acquisition under saturating
-  traffic each miss at one or more seeds, worst 2.48 taps. Two devices per
-  channel at clk/2 miss by 82 bursts at seed 2, and ``drift_rate_change``
-  misses at seeds 5, 7 and 8 after the reversal.
+  unseen whole-tap steps fit between two readings of a CS there (one every
+  5,250 cycles within the allowance), while V is still 0 in the first
+  acquisition. Two devices at clk/4 (TR-4), measured against the same
+  figures, reach 3.10 taps in 28 bursts, with a reading every 8,000 to
+  10,000 cycles. The loop model holds neither configuration within 2 taps
+  with any of the remedies tried or with a banked allowance.
+* At seeds 2 to 4 (see What was run) several configurations held to the
+  drift target miss: two devices per channel at clk/2 (82 bursts at seed
+  2, worst 2.74 taps), one device at clk/4, the drift onset, the residual
+  skews, temperature steps, an acquisition under saturating traffic and
+  ``drift_rate_change`` at seeds 5, 7 and 8, worst 2.48 taps outside two
+  devices. Each miss has a whole-tap step that no reading has seen yet in
+  it, as in the traced runs.
+* ``.ci/run`` takes about 45 minutes on an idle machine with 8 cores, over
+  the half hour it aims at, after two attempts (the drift repeats, then more
+  repeats, the first-error stop of the mutant runs and the start order). The
+  test step alone needs about 1,320 s of the 8 cores, and the coverage step's
+  Verilator runs of the same tests about 1,030 s more. Meeting the half hour
+  would take a coverage step chosen by a set cover over per-run coverage
+  data, faster testbench models or more cores.
 * After a long sleep in which the drift stopped, V keeps moving the
   estimate after the wake until a persistent error starts an acquisition.
   In the loop model this misses in 88 of 200 runs of two devices per
@@ -1850,7 +1837,7 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * The window measurement of codes without references takes up to
   ``32 * T_pat + 64`` cycles (5,216 at fixed latency 16), so a wake of such
   codes is not covered by the 4,000-cycle re-lock budget. After this
-  landing only codes written by firmware whose measurement failed, or
+  release only codes written by firmware whose measurement failed, or
   written while W was 0, reach a wake without references.
 * Codes written by firmware after a reset, or to a disabled CS, are not
   measured (W is 0 or the CS is off) and stay untracked until a training

@@ -72,37 +72,50 @@ Figures come from the tests of `make test` at seed 1 unless a seed or target is 
 
 | Requirement target | Result | Target | Measured by |
 |---|---|---|---|
-| Full training of one device at 166 MHz CK | latency 6: 11,649 cycles at 28 ps, 10,905 at 40 ps, 9,726 at 52 ps; fixed latency 16: 19,047, 18,066 and 15,927; variable latency 16: 14,697, 13,809 and 12,312 (155 to 185 pattern reads, 32 of them the window step's); the worst case by the read budget is 291 reads, 37,283 cycles at fixed latency 16 and the longest receive delay | at most 40,000 cycles | `make test-train_time_28`, `_40`, `_52`, `train_time_fixed16_28` to `_52`, `train_time_variable16_28` to `_52` |
-| Re-lock after deep power-down, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 572 cycles, 3 verify reads per device, at 28, 40 and 52 ps and in hybrid sleep; `pwr_req` fall to `pwr_ack` fall 1,959 cycles. After a deep power-down of 1,000,000 cycles with 5 taps of unseen drift and a sensor step, 345 cycles and no training, the rate's carry held to its cap of 3 taps | at most 4,000 cycles | `make test-pwr_relock`, `pwr_relock_long` |
-| Strobe within 2 taps of the eye centre over 100,000 cycles of random traffic, one device per channel, clk/2, latency 6, fixed and variable, seeds 1 to 8, eye edges with sampling jitter | fixed passes at every seed (worst 1.95 taps, seed 6); variable passes at every seed but 2, where 4 bursts of 1,270 lie 2.13 taps behind in the first acquisition (worst elsewhere 1.92 taps, seed 7); no miscompare (a known issue). Probes that took a burst boundary: 4 to 13 per CS and run, 2 to 11 of them in acquisitions | within 2 taps, no miscompare | `make test-drift_fixed`, `drift_fixed_s2` to `_s8`, and the same for `drift_variable` |
+| Full training of one device at 166 MHz CK | latency 6: 11,649 cycles at 28 ps, 10,905 at 40 ps, 9,726 at 52 ps. Fixed latency 16: 19,047, 18,066 and 15,927. Variable latency 16: 14,697, 13,809 and 12,312 (155 to 185 pattern reads, 32 of them the window step's). The worst case by the read budget is 291 reads, 37,283 cycles at fixed latency 16 and the longest receive delay | at most 40,000 cycles | `make test-train_time_28`, `_40`, `_52`, `train_time_fixed16_28` to `_52`, `train_time_variable16_28` to `_52` |
+| Re-lock after deep power-down, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 572 cycles, 3 verify reads per device, at 28, 40 and 52 ps and in hybrid sleep, and 1,959 cycles from `pwr_req` falling to `pwr_ack` falling. After a deep power-down of 1,000,000 cycles with 7.4 taps of unseen eye movement and a sensor step, 345 cycles with 5 verify reads and no training, the rate's carry held to its cap of 3 taps | at most 4,000 cycles | `make test-pwr_relock`, `pwr_relock_long` |
+| Strobe within 2 taps of the eye centre over 100,000 cycles of random traffic, one device per channel, clk/2, latency 6, fixed and variable, seeds 1 to 8, eye edges with sampling jitter | fixed latency passes at every seed (worst 1.95 taps, seed 6). Variable latency passes at every seed but 2, where 4 bursts of 1,270 lie 2.13 taps behind in the first acquisition (worst elsewhere 1.83 taps, seed 4). No data miscompares. Probes that took a burst boundary: 3 to 13 per CS and run, 2 to 11 of them in acquisitions | within 2 taps, no miscompare | `make test-drift_fixed`, `drift_fixed_s2` to `_s8`, and the same for `drift_variable` |
 | Tracking probes, same runs, each probe counted from its CS# fall until the next op could start | at most 1.82% of channel time | at most 2% | same |
 | Sequential 128-byte reads, fixed latency 6, CK at clk/2 | 95.2% (channel 0) and 95.3% (channel 1) of raw DQ bandwidth | at least 80% | `make test-traffic_bw` |
 | Sparse load, one 32-byte read every 20,000 cycles, datapath clock enables low | channel 0 97.50%, channel 1 97.56%, XIP line store and predictor 100% | at least 95% | `make test-pwr_sparse` |
 | Predictor over all 1,024 codes | within 0.73 ULP of NumPy, and within the segmentation's error bound against each generated curve | 1 ULP of NumPy, within the segmentation's error | `make test-pred_unit` |
 
-Held to the same drift figures: drift that stops, resumes and reverses passes at seeds 1 and 4
-and misses by one burst at seeds 2 and 3 (worst 2.20 taps); two devices per channel at clk/2
-miss by one burst (2.32 taps); the flat half-pass edge zone passes at four seeds of eight in
-fixed and at two in variable latency (worst 2.35 taps). One device at clk/4 (1.87 taps), stored
-sets without references loaded by a switch under traffic (1.91 taps from the first burst) and
-with residual skews (1.49 taps), an acquisition under saturating traffic (readings at most 2,802
-cycles apart against a bound of 3,111), fixed taps of 28 and 52 ps, rungs left out, drift
-followed by the predictor, a drift onset after the first acquisition, temperature steps of 12 to
-24 codes, and deep power-downs with unseen drift and a step stay within 2 taps. Two devices per
-channel at clk/4 reach 3.10 taps. The trained centre estimate lies within 0.149 tap of the eye
-centre over 32 trainings at 28, 40 and 52 ps (`make test-drift_train_centre`). Every drift run
-keeps probes under 1.96% of channel time.
+The other drift configurations are held to the same figures.
+
+- Drift that stops, resumes and reverses passes at seeds 1, 3 and 4 (worst 1.97 taps) and misses
+  by one burst at seed 2 (+2.20 taps) (`make test-drift_rate_change`, `_s2` to `_s4`).
+- Two devices per channel at clk/2 miss by one burst (2.32 taps, `make test-drift_two_devices`).
+- The flat half-pass edge zone passes at three seeds of eight in fixed latency and at five in
+  variable latency, worst 2.32 taps (`make test-drift_fixed_flat`, `drift_variable_flat` and
+  their `_s2` to `_s8`).
+- These stay within 2 taps: one device at clk/4 (1.87 taps, `make test-drift_quarter`), stored
+  sets without references loaded by a switch under traffic (1.62 taps, and 1.12 over the first 20
+  bursts after each load,
+  `drift_set_noref`) and with residual skews (1.41 taps, `drift_residuals`), an acquisition under
+  saturating traffic (1.36 taps, `drift_acq_busy`), fixed taps of 28 and 52 ps (`drift_tap28`,
+  `drift_tap52`), rungs left out (`drift_rungs`), drift followed by the predictor
+  (`drift_sensor`), a drift onset after the first acquisition (`drift_onset`), temperature
+  steps (`drift_temp_step`), and deep power-downs with unseen drift and a step (`drift_wake`,
+  `drift_dpd_step`).
+- Two devices per channel at clk/4, measured against the same figures, reach 3.10 taps in 28
+  bursts (`make test-drift_clk4`).
+- The trained centre estimate lies within 0.200 tap of the eye centre over 64 trainings, but
+  in one of them the references keep the probes 0.272 tap off (`make test-drift_train_centre`).
+- Every drift run keeps probes under 1.96% of channel time.
+
+These are seed 1 of each configuration (and the seeds named). At seeds 2 to 4 several of them
+miss, as the known issues of `doc/verification.rst` list.
 
 | Check | Result | Target | Measured by |
 |---|---|---|---|
-| Unit, top-level and stress tests | 474 cases passed and 0 failed, with 15 further cases failing as listed known issues (the drift figures), in a clean clone of this release's code | every test passes | `make test` |
-| Line and branch coverage of the shipped RTL, same tests on Verilator | lines 98.4%, branches 97.6%, 143 of 143 cover points, no exclusion, in a clean clone after the CI run below (in that run four points were missed, since reached or replaced) | 90% each, every point | `make coverage` |
-| One-line RTL mutants | 97 rows: 82 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds | no survivor, at most two waived | `make mutants` |
-| Proofs | 23 of 23 tasks pass: the splitter unbounded on its own and to depth 24 inside the scheduler; scheduler counts and dependency rows unbounded, its ordering and nothing lost or duplicated to depth 24, chaining order to depth 28; buffers, maintenance arbiter, probe allowance (never below zero), power handshake and decoder unbounded, power-manager progress to depth 60; XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
-| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | seeds 1 to 52 pass on the RTL of this release; eight of them run in CI | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
-| Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 3 pass in CI on this release; seeds 4 to 20 passed on the previous release's RTL (latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8) and were not run again on this one | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
-| Protocol models | all three pass (the maintenance slot in 1,546,216 states), each planted fault found, on the RTL and documents of this release | pass | `make model` |
-| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | 1,437 s (24.0 minutes) in a clean clone with an empty HOME, with a mutant run of 2 to 3 jobs and, for its last 12 minutes, a layout run on 3 cores beside it; every step passed except coverage, on four cover points (see the coverage row) | half an hour | `.ci/run` |
+| Unit, top-level and stress tests | 516 cases passed and 0 failed, with 13 further cases failing as listed known issues (the drift figures), in the CI run below | every test passes | `make test` |
+| Line and branch coverage of the shipped RTL, same tests on Verilator | lines 99.0%, branches 97.8%, 152 of 152 cover points, no exclusion, in the CI run below | 90% each, every point | `make coverage` |
+| One-line RTL mutants | 97 rows: 82 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds, all run in the CI run below | no survivor, at most two waived | `make mutants` |
+| Proofs | 23 of 23 tasks pass. Unbounded: the splitter on its own, the scheduler's counts and dependency rows, the buffers, the maintenance arbiter, the probe allowance (never below zero), the power handshake and the decoder. Bounded: the splitter inside the scheduler and the scheduler's ordering and nothing lost or duplicated to depth 24, chaining order to depth 28, power-manager progress to depth 60, XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
+| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | seeds 1 to 52 pass on the RTL of this release, and eight of them run in CI | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
+| Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 3 pass in CI on this release. Seeds 4 to 20 passed on the previous release's RTL (latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8) and were not run again | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
+| Protocol models | all three pass (the maintenance slot in 1,546,216 states), each planted fault found, on this release | pass | `make model` |
+| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | 2,575 s (42.9 minutes) in a clean clone with an empty HOME, with other runs beside it for part of the time (see `doc/verification.rst`). Every step passed but the test step, on one case since added to the known issues. About 45 minutes are expected on an idle machine, a known issue | half an hour | `.ci/run` |
 
 The failing cases and missed targets are listed, with their reasons, in the known-issues list of
 `doc/verification.rst`.
@@ -116,10 +129,10 @@ setup and 20 ps of hold uncertainty.
 
 | Step | Result | Measured by |
 |---|---|---|
-| Synthesis of `els_psramc`, slow corner, 3.0 ns | 175,520 cells, 40,060 registers, 4 macros, 28,038 um2; worst setup slack +133.7 ps (a tracker load into the loop offset), no negative slack | `make synth` |
-| Layout of the whole block | die 238.9 x 238.9 um, 200,647 cells (29,318 um2) and 4 macros (1,124 um2), 54.3% utilization; every net routed, no DRC violation; setup +338.5 ps at WC (`phy1_rx_valid` to the sequencer), +718.0 ps at BC (`apb_pwrite` to `apb_pslverr`); hold +37.4 ps at WC (in the probe allowance) and +6.1 ps at BC (in the predictor pipeline); 670 s of flow time on 4 cores | `make pnr` |
+| Synthesis of `els_psramc`, slow corner, 3.0 ns | 175,520 cells, 40,060 registers, 4 macros, 28,038 um2, worst setup slack +133.7 ps (a tracker load into the loop offset), no negative slack | `make synth` |
+| Layout of the whole block | die 238.9 x 238.9 um, 200,647 cells (29,318 um2) and 4 macros (1,124 um2), 54.3% utilization. Every net routed, no DRC violation. Setup +338.5 ps at WC (`phy1_rx_valid` to the sequencer) and +718.0 ps at BC (`apb_pwrite` to `apb_pslverr`), hold +37.4 ps at WC (in the probe allowance) and +6.1 ps at BC (in the predictor pipeline). 670 s of flow time on 4 cores | `make pnr` |
 | Routed netlist against the RTL, whole block | equivalent, macros compared at their pins | `make pnr` (its last step) |
-| Routed netlist from unknown values | leaves reset with every control output known; passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
+| Routed netlist from unknown values | leaves reset with every control output known and passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
 
 These runs were made on the RTL of this release. The layout script and its settings are in `syn/`.
 
