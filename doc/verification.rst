@@ -1804,9 +1804,10 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * The flat half-pass edge zone (TR-16), held to the same figures, misses at
   five seeds of eight in fixed latency (1, 2, 3, 5 and 8, worst 2.29
   taps) and at three in variable latency (1, 6 and 7, worst 2.32 taps). No
-  number of reads places such an edge closer than a whole tap. The strobe's
-  lead turned variable latency at seeds 2, 5 and 8 into passes and fixed
-  latency at seed 1 into a miss (12 bursts at 2.29 taps).
+  number of reads places such an edge closer than a whole tap. Run with and
+  without it, the strobe's lead turned variable latency at seeds 2 and 5
+  into passes and fixed latency at seed 1 into a miss (12 bursts at 2.29
+  taps). Variable latency at seed 8 passes since the strobe check's fix.
 * Two devices per channel at clk/2 miss by one burst (2.32 taps). Two
   unseen whole-tap steps fit between two readings of a CS there (one every
   5,250 cycles within the allowance), while V is still 0 in the first
