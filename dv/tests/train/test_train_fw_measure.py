@@ -80,10 +80,9 @@ def every_read_misses(bench, cs, reads, deskew, ck_div=0):
 @cocotb.test()
 async def fw_write_near_centre(dut):
     """Firmware codes a little off the trained centre are measured, loaded and tracked, and traffic compares."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    bench, results = await TrainBench.trained(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
     env = bench.env
-    trained = (await bench.train(0b0001))[0]
-    bench.expect_done(trained, ck_div=0)
+    trained = results[0]
     await bench.traffic([0], operations=8)
 
     # WRITE NEAR THE CENTRE
@@ -130,10 +129,9 @@ async def fw_write_latency16(dut):
 async def fw_write_far_from_eye(dut):
     """Firmware codes a beat off the eye find no window: they stay as written and untracked, and the failure
     is reported like a failed training. A training afterwards recovers the CS."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    bench, results = await TrainBench.trained(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
     env = bench.env
-    trained = (await bench.train(0b0001))[0]
-    bench.expect_done(trained, ck_div=0)
+    trained = results[0]
 
     # WRITE A BEAT AWAY
     strobe, deskew = far_strobe(bench, 0, trained.strobe), list(trained.deskew)
@@ -176,10 +174,9 @@ async def fw_write_far_from_eye(dut):
 async def train_start_during_failed_measurement(dut):
     """A TRAIN.START written while the measurement of far firmware codes runs queues a training. The bit
     still reads 1 after the measurement has failed and reads 0 once that training has ended."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    bench, results = await TrainBench.trained(dut, {0: dict(base=0 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
     env = bench.env
-    trained = (await bench.train(0b0001))[0]
-    bench.expect_done(trained, ck_div=0)
+    trained = results[0]
 
     # START WHILE THE MEASUREMENT READS
     strobe, deskew = far_strobe(bench, 0, trained.strobe), list(trained.deskew)
@@ -211,11 +208,10 @@ async def train_start_during_failed_measurement(dut):
 async def fw_write_disabled_then_enable(dut):
     """A write of the live codes of a disabled CS starts nothing, and the commit that enables the CS takes them
     as they are: no measurement, no verify, the codes untracked as written."""
-    bench = await TrainBench.create(dut, {2: dict(base=2 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
+    bench, results = await TrainBench.trained(dut, {2: dict(base=2 * MB)}, tap_ps=40.0, eye=strict_eyes(JITTER))
     env = bench.env
     phy = env.phy[1]
-    trained = (await bench.train(0b0100))[2]
-    bench.expect_done(trained, ck_div=0)
+    trained = results[2]
     cfg = env.cs_cfg[2]
     cfg.enable = 0
     await env.write_reg("CS_CFG", cfg.cfg_word(), 2)

@@ -315,13 +315,10 @@ async def fw_write_behind_own_training(dut):
     was queued first, so it trains the codes before the write's measurement starts, and the measurement ends
     without a report: TR_STATUS of CS0 shows the training's DONE and no VERIFIED, and the tracker holds the
     training's result as its stored set gives it."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB), 1: dict(base=1 * MB)}, tap_ps=40.0,
-                                    eye=strict_eyes(JITTER))
+    bench, results = await TrainBench.trained(dut, {0: dict(base=0 * MB), 1: dict(base=1 * MB)}, tap_ps=40.0,
+                                              eye=strict_eyes(JITTER))
     env = bench.env
     phy = env.phy[0]
-    results = await bench.train(0b0011)
-    for cs in (0, 1):
-        bench.expect_done(results[cs], ck_div=0)
 
     # CS1 TRAINS, CS0 QUEUED, THEN THE WRITE
     await env.write_reg("ERR", events(0) | events(1))
@@ -477,13 +474,10 @@ async def fw_write_behind_set_load(dut):
     first, so its write-back stores the written strobe without references, its set load brings references, and
     the write's queued measurement then ends without a report: no flat reads, TR_STATUS shows the switch's
     verify, and the tracker keeps the loaded references."""
-    bench = await TrainBench.create(dut, {0: dict(base=0 * MB), 1: dict(base=1 * MB)}, tap_ps=40.0,
-                                    eye=strict_eyes(JITTER))
+    bench, results = await TrainBench.trained(dut, {0: dict(base=0 * MB), 1: dict(base=1 * MB)}, tap_ps=40.0,
+                                              eye=strict_eyes(JITTER))
     env = bench.env
     phy = env.phy[0]
-    results = await bench.train(0b0011)
-    for cs in (0, 1):
-        bench.expect_done(results[cs], ck_div=0)
     quarter = await bench.switch(0, 1)
     assert quarter.full_reads and quarter.sets[1]["valid"] and quarter.sets[1]["ref_ok"], \
         f"CS0: the switch to clk/4 did not train a set with references, TR_STATUS {quarter.status}"

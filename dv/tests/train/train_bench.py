@@ -148,6 +148,17 @@ class TrainBench:
             await bench.configure(cs, **fields)
         return bench
 
+    @classmethod
+    async def trained(cls, dut, regions, **create_args):
+        """A bench whose CS in ``regions`` have trained at clk/2 and passed :meth:`expect_done`. Returns the
+        bench and the training results by CS."""
+        bench = await cls.create(dut, regions, **create_args)
+        mask = sum(1 << cs for cs in regions)
+        results = await bench.train(mask)
+        for cs in regions:
+            bench.expect_done(results[cs], ck_div=0)
+        return bench, results
+
     @property
     def cycle(self):
         return self.env.phy[0].cycle
