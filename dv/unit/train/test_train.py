@@ -1229,14 +1229,8 @@ async def fw_write_waits_for_estimates(dut):
 
     # TWO WRITES
     await FallingEdge(dut.clk)
-    dut.rg_code_we.value = 1
-    dut.rg_code_strobe.value = strobe + 2
-    dut.rg_code_deskew.value = pack(deskew, 5)
-    dut.rg_code_valid.value = 1
-    await FallingEdge(dut.clk)
-    dut.rg_code_strobe.value = strobe
-    await FallingEdge(dut.clk)
-    dut.rg_code_we.value = 0
+    await env.drive_codes(0, strobe + 2, deskew)
+    await env.drive_codes(0, strobe, deskew)
     await env.wait_cycles(MEASURE_WAIT)
     written = env.live(0)
     written_refs = int(dut.dt_kref_ok.value) & 3
@@ -1806,12 +1800,7 @@ async def write_on_load(env, cs, strobe, deskew, valid, shift=0):
                 and int(dut.tr_ld_shift.value) == shift):
             break
     load = dict(strobe=int(dut.tr_ld_strobe.value), deskew=unpack(int(dut.tr_ld_deskew.value), 5, 8))
-    dut.rg_code_we.value = 1 << cs
-    dut.rg_code_strobe.value = strobe
-    dut.rg_code_deskew.value = pack(deskew, 5)
-    dut.rg_code_valid.value = valid
-    await FallingEdge(dut.clk)
-    dut.rg_code_we.value = 0
+    await env.drive_codes(cs, strobe, deskew, valid)
     return load
 
 

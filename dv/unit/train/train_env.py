@@ -322,15 +322,19 @@ class TrainEnv:
 
     # FIRMWARE VIEW
     async def load_codes(self, cs, strobe, deskew, valid=1):
+        await FallingEdge(self.dut.clk)
+        await self.drive_codes(cs, strobe, deskew, valid)
+        await self.wait_cycles(4)
+
+    async def drive_codes(self, cs, strobe, deskew, valid=1):
+        """Drive a firmware write of the live codes for one cycle, from a falling edge."""
         dut = self.dut
-        await FallingEdge(dut.clk)
         dut.rg_code_we.value = 1 << cs
         dut.rg_code_strobe.value = strobe
         dut.rg_code_deskew.value = pack(deskew, 5)
         dut.rg_code_valid.value = valid
         await FallingEdge(dut.clk)
         dut.rg_code_we.value = 0
-        await self.wait_cycles(4)
 
     def live(self, cs):
         dut = self.dut
