@@ -349,6 +349,21 @@ class Env:
         raise AssertionError("commit still pending")
 
 
+def watch_starts(dut):
+    """Collect every nonzero value of the training start pulses, sampled at falling edges."""
+    starts = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            value = int(dut.rg_tr_start.value)
+            if value:
+                starts.append(value)
+
+    cocotb.start_soon(watch())
+    return starts
+
+
 def random_valid_cfg(rng, enable=True):
     """CFG, TIMING and WAKE_PULSE values that every commit rule accepts."""
     lat = rng.randint(3, 16)
@@ -1179,16 +1194,7 @@ async def training_status(dut):
     env = Env(dut, 32)
     await env.start(120000)
     rng, model = env.rng, env.model
-    starts = []
-
-    async def watch():
-        while True:
-            await FallingEdge(dut.clk)
-            value = int(dut.rg_tr_start.value)
-            if value:
-                starts.append(value)
-
-    cocotb.start_soon(watch())
+    starts = watch_starts(dut)
 
     # nothing enabled: every start fails at once with NOT_READY and sends nothing
     await env.write(rm.TRAIN, 0x1F)
@@ -1966,16 +1972,7 @@ async def train_start_while_running(dut):
     env = Env(dut, 43)
     await env.start(40000)
     await enable_cs(env, 0b0010)
-    starts = []
-
-    async def watch():
-        while True:
-            await FallingEdge(dut.clk)
-            value = int(dut.rg_tr_start.value)
-            if value:
-                starts.append(value)
-
-    cocotb.start_soon(watch())
+    starts = watch_starts(dut)
     await env.write(rm.TRAIN, 1 << 1)
     dut.tr_busy.value = 1 << 1  # the engine has taken the request and trains CS 1
     for _ in range(20):
