@@ -509,6 +509,11 @@ module els_rdp (
         rp_left_q <= rp_left_q - {{(CNT_W - 4) {1'b0}}, step};
         rp_pos_q <= pos_next;
         rp_pushed_q <= pushed_next;
+      end
+
+      // The comparator takes its bytes directly. A pattern read that runs between a cut piece
+      // and its resume must leave the partial word of that piece as it is.
+      if ((use_byte || fill) && !dest_cmp) begin
         rp_fresh_q <= 1'b0;
         if (word_out) begin
           rp_asm_q <= {AXI_DATA_W{1'b0}};
@@ -541,7 +546,9 @@ module els_rdp (
         rp_fail_q <= {DQ_BITS{1'b0}};
         rp_pass_q <= {(DQ_BITS * PASS_CNT_W) {1'b0}};
         // A first piece that gets no byte leaves the word kept by a cut piece alone
-        rp_fresh_q <= head_first;
+        if (head_dest != DEST_CMP) begin
+          rp_fresh_q <= head_first;
+        end
       end
     end
   end

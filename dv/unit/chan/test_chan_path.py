@@ -159,8 +159,12 @@ class PathEnv(BaseEnv):
                 "len": count - 1, "dest": entry.dest, "tag": entry.tag, "first": int(first),
                 "last": int(last), "rsv": rsv}
 
-    async def read(self, entry, piece_max=None, pieces=None, max_pieces=64):
-        """Issue one read entry as the scheduler would, resuming after cuts."""
+    async def read(self, entry, piece_max=None, pieces=None, max_pieces=64, between=None):
+        """Issue one read entry as the scheduler would, resuming after cuts.
+
+        ``between`` is awaited after every cut, before the resume is issued, as a maintenance op
+        may take the channel there.
+        """
         state = {"pos": 0, "first": True, "failed": False}
         entry.pushes = []
         sizes = list(pieces or [])
@@ -176,7 +180,18 @@ class PathEnv(BaseEnv):
             await self.wait_cpls(before + 1)
             await self.wait_cycles(2)
             self.settle(entry, state, before)
+            if between and entry.cpls[-1][0] == CPL_CUT:
+                await between()
         return entry
+
+    async def pattern_read(self, cs, count=16):
+        """One pattern read of the comparator, as a probe, training or verify read runs it."""
+        before = len(self.cpls)
+        self.ops.append({"kind": OP_PAT, "cs": cs, "tmpl": TMPL_PAT_RD, "addr": 0, "len": count - 1,
+                         "dest": DEST_CMP, "first": 1, "last": 1})
+        await self.wait_cpls(before + 1)
+        await self.wait_cycles(2)
+        assert self.cpls[before][0] == CPL_OK, f"pattern read completed with {self.cpls[before]}"
 
     def piece(self, entry, state, count, chain=False):
         kind = OP_SKIP if state["failed"] else OP_RD
@@ -947,5 +962,47 @@ async def resume_without_progress(dut):
     bursts = len(dev.bursts)
     entry = await read_and_check(env, Entry(0, 0x200, 64))
     assert entry.cpls == [(CPL_OK, 64)] and len(dev.bursts) == bursts + 1
+    dev.pause_beats = set()
+    env.check_phy()
+
+
+@cocotb.test()
+async def pattern_read_keeps_cut_word(dut):
+    # A pattern read between a piece cut inside a buffer word and its resume must leave the bytes
+    # that the cut piece placed in that word: a system read (word 0x78 holds 3 of its bytes after
+    # the cut) and an XIP line fill (word 7 of the line holds 3 bytes).
+    env = await start_env(dut, 60, cs_max=200)
+    dev = env.phy.devices[0]
+    dev.pause_beats = set(range(40, 85))
+    patterns = []
+
+    async def probe():
+        patterns.append(len(env.cmps))
+        await env.pattern_read(0, 8)
+        await env.pattern_read(1, 16)
+
+    entry = Entry(0, 0x000, 128)
+    await env.read(entry, between=probe)
+    got = bytes_at_cut(0x000, 128, cut_periods(200, 2) - 3 - 12, dev.pause_beats)
+    assert got == 123 and entry.cpls == [(CPL_CUT, got), (CPL_OK, 128 - got)], f"{entry.cpls}"
+    assert patterns, "no pattern read ran between the cut and the resume"
+    check_entry_words(entry, entry.pushes, env.model[0])
+
+    for c in env.cfg:
+        c.cs_max = 101
+    env.apply_cfg()
+    dev.pause_beats = set(range(20, 31))
+    line = Entry(0, 0x2440, 64, dest=DEST_XIP, tag=3)
+    mark = len(env.xw)
+    await env.read(line, between=probe)
+    got = bytes_at_cut(0x2440, 64, cut_periods(101, 2) - 3 - 12, dev.pause_beats)
+    assert got == 59 and line.cpls == [(CPL_CUT, got), (CPL_OK, 64 - got)], f"{line.cpls}"
+    words = env.xw[mark:]
+    assert [w[1] for w in words] == list(range(8)), f"XIP words {[w[1] for w in words]}"
+    for tag, word, data, err in words:
+        expect = int.from_bytes(env.model[0][0x2440 + 8 * word:0x2448 + 8 * word], "little")
+        assert tag == 3 and not err and data == expect, \
+            f"XIP word {word}: {data:#018x}, expected {expect:#018x}"
+    assert len(patterns) == 2
     dev.pause_beats = set()
     env.check_phy()
