@@ -142,6 +142,9 @@ module els_rdp (
   reg [TIMEOUT_W-1:0] rp_tmo_cnt_q;
   reg [TIMEOUT_W-1:0] rp_tmo_lim_q;
   reg [TIMEOUT_W-1:0] rp_tmo_save_q;  // count at the cut, for the resume
+  reg rp_short_q;  // a traffic piece ended short, and the next later piece resumes it
+  reg rp_resume_q;  // this burst resumes a piece that ended short
+  reg rp_gain_q;  // a word of this burst brought a byte
   reg rp_carry_q;  // the saved count belongs to the cut piece that resumes next
   reg rp_settled_q;  // a piece of this burst already took the cut or the timeout
   reg rp_timed_out_q;
@@ -166,10 +169,12 @@ module els_rdp (
   wire chg1 = word_rd && in_win && (rp_rx_rwds_s1[1] ^ rp_rx_rwds_s1[0]);
   wire [TIMEOUT_W:0] tmo_next = {1'b0, rp_tmo_cnt_q} + 1'b1;
   // Only a word that brings a byte of a piece restarts the count. The dropped byte of an odd start
-  // and bytes past the last piece do not, so a resume that never gets a byte still times out.
-  wire progress = (rp_state_q == OS_RUN) && ((chg0 && chg1) || ((chg0 || chg1) && !rp_skip_q));
-  wire tmo_hit = word_rd && in_tmo && !progress && !rp_timed_out_q &&
-      (tmo_next >= {1'b0, rp_tmo_lim_q});
+  // does not, so a resume that never gets a byte still times out. Words that come back once every
+  // piece of the burst is complete are not counted.
+  wire receiving = (rp_state_q == OS_RUN);
+  wire progress = receiving && ((chg0 && chg1) || ((chg0 || chg1) && !rp_skip_q));
+  wire tmo_step = in_tmo && receiving && !rp_timed_out_q;
+  wire tmo_hit = word_rd && tmo_step && !progress && (tmo_next >= {1'b0, rp_tmo_lim_q});
   wire bytes_ok = !rp_timed_out_q;
 
   wire [SKIP_W-1:0] start_win = {{(SKIP_W - CA_PER_W) {1'b0}}, sq_rb_ca} +
@@ -218,7 +223,7 @@ module els_rdp (
         rp_words_q <= {PER_W{1'b0}};
         rp_end_seen_q <= 1'b0;
         rp_done_q <= 1'b0;
-        // only the resume of the piece that was cut carries its count
+        // only a resume after a resume that got no byte carries its count
         if (sq_rb_read) begin
           rp_tmo_cnt_q <= (!sq_rb_first && rp_carry_q) ? rp_tmo_save_q : {TIMEOUT_W{1'b0}};
         end
@@ -243,7 +248,7 @@ module els_rdp (
             end
             if (progress) begin
               rp_tmo_cnt_q <= {TIMEOUT_W{1'b0}};
-            end else if (in_tmo && !rp_timed_out_q) begin
+            end else if (tmo_step) begin
               rp_tmo_cnt_q <= tmo_next[TIMEOUT_W-1:0];
             end
             if (tmo_hit) begin
@@ -480,18 +485,34 @@ module els_rdp (
       rp_fresh_q <= 1'b1;
       rp_fail_q <= {DQ_BITS{1'b0}};
       rp_pass_q <= {(DQ_BITS * PASS_CNT_W) {1'b0}};
+      rp_short_q <= 1'b0;
+      rp_resume_q <= 1'b0;
+      rp_gain_q <= 1'b0;
     end else begin
       if (sq_rb_start) begin
         rp_settled_q <= 1'b0;
+        rp_gain_q <= 1'b0;
+        if (sq_rb_read) begin
+          rp_resume_q <= !sq_rb_first && rp_short_q;
+        end
         if (sq_rb_read && !sq_rb_first) begin
+          rp_short_q <= 1'b0;
           rp_carry_q <= 1'b0;
         end
-      end else if (settle) begin
-        rp_settled_q <= 1'b1;
-        // pattern reads are never resumed, so they leave no count behind
-        if (!rp_settled_q) begin
-          rp_carry_q <= !rp_timed_out_q && !dest_cmp;
-          rp_tmo_save_q <= rp_tmo_cnt_q;
+      end else begin
+        if (progress) begin
+          rp_gain_q <= 1'b1;
+        end
+        // Pattern reads are never resumed, so they leave the state of a cut traffic piece alone.
+        // A resume that got no byte passes its count on, so a device that never toggles RWDS ends
+        // in a timeout also where a page end stops every resume early.
+        if (settle) begin
+          rp_settled_q <= 1'b1;
+          if (!rp_settled_q && !dest_cmp) begin
+            rp_short_q <= !rp_timed_out_q;
+            rp_carry_q <= !rp_timed_out_q && rp_resume_q && !rp_gain_q;
+            rp_tmo_save_q <= rp_tmo_cnt_q;
+          end
         end
       end
       // settle a cut or timed-out piece, or place bytes

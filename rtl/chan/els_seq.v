@@ -233,6 +233,11 @@ module els_seq (
   reg sq_data_rd_q;
   reg sq_data_wr_q;
   reg [SLACK_W-1:0] sq_slack_q;
+  reg [SLACK_W-1:0] sq_miss_q;  // bytes of the burst not yet returned
+  reg [PAGE_OFF_W-1:0] sq_room_q;  // page bytes left if every word in flight brings two, minus one
+  reg sq_care_q;  // the burst resumes a piece, so no word in flight counts as delivered
+  reg sq_short_q;  // the last traffic read burst ended with bytes missing
+  reg sq_tmo_seen_q;  // the read burst timed out
   reg [PER_W-1:0] sq_periods_q;
   reg [PER_W-1:0] sq_end_next_q;  // CS# low cycles if one more period is emitted
   reg sq_stop_q;
@@ -446,7 +451,13 @@ module els_seq (
   wire do_lat = !do_ca && !do_reg && ((sq_lat_left_q != {LAT_CNT_W{1'b0}}) || lat_extend);
   wire in_data = !do_ca && !do_reg && !do_lat;
   wire do_wr = in_data && sq_data_wr_q && slack_pos;
-  wire do_rd = in_data && sq_data_rd_q && slack_pos && !rp_timeout && !sq_stop_q;
+  // A burst that resumes a piece also clocks on while any of its bytes is missing, as long as the
+  // device would stay inside the page even if every word in flight brought two bytes. A piece
+  // shorter than the receive delay can thus no longer end before its pause has come back.
+  wire miss_pos = !sq_miss_q[SLACK_W-1] && (sq_miss_q != {SLACK_W{1'b0}});
+  wire room_pos = sq_end_wrap_q || (!sq_room_q[PAGE_OFF_W-1] && (sq_room_q != {PAGE_OFF_W{1'b0}}));
+  wire care_pos = sq_care_q && miss_pos && room_pos;
+  wire do_rd = in_data && sq_data_rd_q && (slack_pos || care_pos) && !rp_timeout && !sq_stop_q;
   wire want = do_ca || do_reg || do_lat || do_wr || do_rd;
   wire emit = decide && want && room;
   wire finish = decide && !emit;
@@ -461,6 +472,38 @@ module els_seq (
   wire [2:0] slack_delta = ret_gain - ((emit && (do_wr || do_rd)) ? 3'd2 : 3'd0);
   wire [SLACK_W-1:0] slack_base = sq_slack_q + (sq_add_valid_q ? sq_add_q : {SLACK_W{1'b0}});
   wire [SLACK_W-1:0] slack_d = slack_base + {{(SLACK_W - 3) {slack_delta[2]}}, slack_delta};
+
+  // RESUME TRACKING
+  wire [PAGE_LG_W-1:0] in_page_lg = cfg_page_lg[sc_op_cs*PAGE_LG_W+:PAGE_LG_W];
+  wire [PAGE_OFF_W-1:0] in_page_mask = ~({PAGE_OFF_W{1'b1}} << in_page_lg);
+  wire [PAGE_OFF_W-1:0] in_room = (in_page_mask & ~sc_op_addr[PAGE_OFF_W-1:0]) |
+      {{(PAGE_OFF_W - 1) {1'b0}}, 1'b1};
+  wire [SLACK_W-1:0] ret_taken = ret_data ? {{(SLACK_W - 2) {1'b0}}, rp_ret_bytes} :
+      {SLACK_W{1'b0}};
+  wire [SLACK_W-1:0] miss_base = sq_miss_q + (sq_add_valid_q ? sq_add_q : {SLACK_W{1'b0}});
+  wire short_now = (sq_kind_q == OP_RD) ? (miss_pos && !sq_tmo_seen_q) : sq_short_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_miss_q <= {SLACK_W{1'b0}};
+      sq_room_q <= {PAGE_OFF_W{1'b0}};
+      sq_care_q <= 1'b0;
+      sq_short_q <= 1'b0;
+      sq_tmo_seen_q <= 1'b0;
+    end else if (accept_new) begin
+      sq_miss_q <= in_is_rd ? in_bytes2 : {SLACK_W{1'b0}};
+      sq_room_q <= in_room;
+      sq_care_q <= (sc_op_kind == OP_RD) && !sc_op_first && short_now;
+      sq_short_q <= short_now;
+      sq_tmo_seen_q <= 1'b0;
+    end else begin
+      sq_miss_q <= miss_base - ret_taken;
+      sq_room_q <= sq_room_q + {{(PAGE_OFF_W - 3) {slack_delta[2]}}, slack_delta};
+      if (rp_timeout) begin
+        sq_tmo_seen_q <= 1'b1;
+      end
+    end
+  end
 
   // FSM
   always @(*) begin

@@ -32,7 +32,15 @@ module els_rdp_chk (
     progress,
     tmo_hit,
     rp_tmo_save_q,
-    rp_settled_q
+    rp_settled_q,
+    rp_resume_q,
+    rp_gain_q,
+    dest_cmp,
+    load,
+    head_dest,
+    head_first,
+    rp_asm_q,
+    rp_asm_err_q
 );
 
   `include "els_defs.vh"
@@ -72,6 +80,14 @@ module els_rdp_chk (
   input logic tmo_hit;
   input logic [TIMEOUT_W-1:0] rp_tmo_save_q;
   input logic rp_settled_q;
+  input logic rp_resume_q;
+  input logic rp_gain_q;
+  input logic dest_cmp;
+  input logic load;
+  input logic [DEST_W-1:0] head_dest;
+  input logic head_first;
+  input logic [AXI_DATA_W-1:0] rp_asm_q;
+  input logic rp_asm_err_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -91,8 +107,36 @@ module els_rdp_chk (
   assert property (rp_flush_q |-> !rp_rx_valid_s1);
   a_second_count_only_long :
   assert property (rp_tmo_ext_q && rp_burst_q |-> sq_rb_lat_long);
-  a_carry_from_cut :
-  assert property ($rose(rp_carry_q) |-> $past(settle_cut));
+  // TIMEOUT COUNT
+  // Only a resume that got no byte hands its count to the next resume, and no word counts once
+  // every piece of the burst is complete.
+  a_carry_from_empty_resume :
+  assert property ($rose(
+      rp_carry_q
+  ) |-> $past(
+      settle_cut && !rp_settled_q && !dest_cmp && rp_resume_q && !rp_gain_q
+  ));
+  a_count_while_receiving :
+  assert property (tmo_hit |-> rp_state_q == 2'd1);
+
+  // PARTIAL WORD OF A CUT PIECE
+  // From the cut of a traffic piece to the load of its resume no op touches the assembly word
+  logic word_held_q;
+  wire  resume_load = load && (head_dest != DEST_CMP) && !head_first;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_held_q <= 1'b0;
+    end else if (settle_cut && !rp_settled_q && !dest_cmp) begin
+      word_held_q <= 1'b1;
+    end else if (resume_load) begin
+      word_held_q <= 1'b0;
+    end
+  end
+
+  a_cut_word_kept :
+  assert property (word_held_q |=> $stable(rp_asm_q) && $stable(rp_asm_err_q));
+  c_pattern_between :
+  cover property (word_held_q && load && (head_dest == DEST_CMP));
 
   // CUT READS
   // A piece counts as empty when no word brought it a byte before the cut

@@ -33,13 +33,24 @@ module els_seq_chk (
     lat_extend,
     collision_now,
     sq_data_rd_q,
-    rp_timeout
+    rp_timeout,
+    sq_care_q,
+    sq_room_q,
+    sq_end_wrap_q,
+    slack_pos,
+    care_pos,
+    do_rd,
+    finish,
+    in_data,
+    room,
+    sq_stop_q
 );
 
   `include "els_defs.vh"
 
   localparam integer OUT_W = 6;
   localparam integer LOW_W = WAKE_PULSE_W + 1;
+  localparam integer PAGE_OFF_W = 16;
   localparam [2:0] ST_PLACE = 3'd3;
   localparam [2:0] ST_RUN = 3'd5;
   localparam [2:0] ST_WAKE = 3'd6;
@@ -78,6 +89,16 @@ module els_seq_chk (
   input logic collision_now;
   input logic sq_data_rd_q;
   input logic rp_timeout;
+  input logic sq_care_q;
+  input logic [PAGE_OFF_W-1:0] sq_room_q;
+  input logic sq_end_wrap_q;
+  input logic slack_pos;
+  input logic care_pos;
+  input logic do_rd;
+  input logic finish;
+  input logic in_data;
+  input logic room;
+  input logic sq_stop_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -155,6 +176,16 @@ module els_seq_chk (
   a_long_latency_set :
   assert property ($rose(sq_lat_long_q) |-> $past(sq_state_q == ST_PLACE) || $past(emit && do_lat));
 
+  // READ DATA PERIODS
+  // A period that a resume emits beyond its own words keeps the device inside its page even if
+  // every word in flight brings two bytes, and a resume ends with bytes missing only at the page
+  // end, the CS# limit or a timeout.
+  a_resume_in_page :
+  assert property (emit && do_rd && !slack_pos && !sq_end_wrap_q |=>
+      !sq_room_q[PAGE_OFF_W-1] || sq_room_q == '1);
+  a_resume_runs_on :
+  assert property (finish && sq_care_q && in_data && care_pos |-> !room || rp_timeout || sq_stop_q);
+
   // DESCRIPTOR QUEUES
   a_rp_room :
   assert property (sq_rp_push |-> !rp_op_full);
@@ -186,6 +217,8 @@ module els_seq_chk (
   cover property (collision && wake_seen_q);
   c_cut_read :
   cover property (cut && sq_data_rd_q);
+  c_resume_period :
+  cover property (emit && do_rd && !slack_pos);
   c_timeout :
   cover property (sq_state_q == ST_RUN && rp_timeout);
   c_reset_in_burst :

@@ -174,6 +174,7 @@ class PathEnv(BaseEnv):
                 count = min(count, sizes.pop(0))
             elif piece_max:
                 count = min(count, piece_max)
+            count = min(count, self.linear_run(entry, state["pos"]))
             assert len(entry.cpls) < max_pieces, f"entry at {entry.addr:#x} resumed without end"
             before = len(self.cpls)
             self.ops.append(self.piece(entry, state, count))
@@ -192,6 +193,16 @@ class PathEnv(BaseEnv):
         await self.wait_cpls(before + 1)
         await self.wait_cycles(2)
         assert self.cpls[before][0] == CPL_OK, f"pattern read completed with {self.cpls[before]}"
+
+    def linear_run(self, entry, pos):
+        """Bytes from pos up to the container end of a wrap that runs as linear pieces."""
+        order = entry.order
+        if not entry.wrap_lg or self.cfg[entry.cs].wrap_lg == entry.wrap_lg:
+            return entry.count - pos
+        run = 1
+        while pos + run < entry.count and order[pos + run] == order[pos + run - 1] + 1:
+            run += 1
+        return run
 
     def piece(self, entry, state, count, chain=False):
         kind = OP_SKIP if state["failed"] else OP_RD
@@ -855,18 +866,22 @@ async def late_pause_cut(dut):
 
 @cocotb.test()
 async def short_silent_piece_variable(dut):
-    # variable latency without collision: the timeout counts from CA + LAT, so a one-period piece
-    # that never toggles counts one word per burst and ends in a timeout
+    # Variable latency without collision: the timeout counts from CA + LAT. A two-byte piece at the
+    # page end that never toggles gets one data period in every burst, since no resume may clock
+    # past the page. The first burst counts one word, and from the second resume on each resume
+    # continues the count of the one before, so the fifth burst ends in a timeout.
     timeout = 4
     env = await start_env(dut, 55, var_lat=1, lat=6, timeout=timeout, rx_delay=10)
     dev = env.phy.devices[1]
     dev.never_toggle = True
-    entry = Entry(1, 0x100, 2)
+    bursts = len(dev.bursts)
+    entry = Entry(1, 0x3FE, 2)
     await env.read(entry, max_pieces=3 * timeout)
-    assert entry.cpls == [(CPL_CUT, 0)] * (timeout - 1) + [(CPL_TIMEOUT, 0)], f"{entry.cpls}"
+    assert entry.cpls == [(CPL_CUT, 0)] * timeout + [(CPL_TIMEOUT, 0)], f"{entry.cpls}"
+    assert all(b["data_periods"] == 1 for b in dev.bursts[bursts:])
     assert {b["lat_count"] for b in dev.bursts} == {6}
     dev.never_toggle = False
-    await read_and_check(env, Entry(1, 0x100, 2))
+    await read_and_check(env, Entry(1, 0x3FE, 2))
     env.check_phy()
 
 
@@ -947,15 +962,23 @@ async def reset_codes(dut):
 @cocotb.test()
 async def resume_without_progress(dut):
     # The device pauses the first beat of every burst. A one-byte read at an odd address then gets
-    # only the dropped even byte in each burst. Words that bring no byte of the piece count toward
-    # the timeout although RWDS moved, so the resumes end in a timeout.
+    # only the dropped even byte in its first burst. Inside a page its resume clocks on past the
+    # pause and gets the byte.
     timeout = 6
     env = await start_env(dut, 59, timeout=timeout)
     dev = env.phy.devices[0]
     dev.pause_beats = {0}
-    entry = Entry(0, 0x101, 1)
+    entry = await read_and_check(env, Entry(0, 0x101, 1))
+    assert entry.cpls == [(CPL_CUT, 0), (CPL_OK, 1)], f"{entry.cpls}"
+
+    # At the page end no resume may clock past its own word, so each one gets only the dropped
+    # byte. Words that bring no byte of the piece count toward the timeout although RWDS moved,
+    # and each resume after the first continues the count, so the read ends in a timeout.
+    bursts = len(dev.bursts)
+    entry = Entry(0, 0x3FF, 1)
     await env.read(entry, max_pieces=3 * timeout)
-    assert entry.cpls == [(CPL_CUT, 0)] * (timeout - 1) + [(CPL_TIMEOUT, 0)], f"{entry.cpls}"
+    assert entry.cpls == [(CPL_CUT, 0)] * timeout + [(CPL_TIMEOUT, 0)], f"{entry.cpls}"
+    assert all(b["data_periods"] == 1 for b in dev.bursts[bursts:])
     check_entry_words(entry, entry.pushes, env.model[0], expect_err=True)
 
     # inside a page the byte owed after the pause comes with one more period
@@ -1004,5 +1027,26 @@ async def pattern_read_keeps_cut_word(dut):
         assert tag == 3 and not err and data == expect, \
             f"XIP word {word}: {data:#018x}, expected {expect:#018x}"
     assert len(patterns) == 2
+    dev.pause_beats = set()
+    env.check_phy()
+
+
+@cocotb.test()
+async def short_piece_pause(dut):
+    # TIMEOUT 12 and no device wrap: a 16-byte wrap started in the second half of its container
+    # runs as two linear pieces of 4 words. In every burst the device gives one data beat and then
+    # pauses for 10 beats (5 words), so the first burst of a piece ends before its pause has come
+    # back. No pause is 12 words long, so the read completes with every byte and no timeout.
+    env = await start_env(dut, 61, timeout=12, rx_delay=10)
+    dev = env.phy.devices[0]
+    dev.pause_beats = set(range(1, 11))
+    for addr, count, wrap_lg in ((0x1238, 16, 4), (0x1348, 16, 4), (0x1401, 7, 0)):
+        entry = Entry(0, addr, count, wrap_lg=wrap_lg)
+        await env.read(entry, max_pieces=8)
+        statuses = [c[0] for c in entry.cpls]
+        assert CPL_TIMEOUT not in statuses and statuses[-1] == CPL_OK, f"{addr:#x}: {entry.cpls}"
+        assert sum(got for _, got in entry.cpls) == count, f"{addr:#x}: {entry.cpls}"
+        check_entry_words(entry, entry.pushes, env.model[0])
+    assert env.timeouts == 0
     dev.pause_beats = set()
     env.check_phy()
