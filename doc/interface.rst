@@ -744,12 +744,20 @@ Data starts in the first period after the latency.
   of ``N`` bytes at byte offset ``A``. After that it emits further periods
   only while at least two bytes of the burst's device words are still owed,
   or while one is owed that belongs to the burst and the next device word
-  lies in the same page (or the burst is a device wrap). At every period
-  boundary it either emits a period or raises CS#, so it never waits with CS#
-  low, and a burst never reads past a page end. A burst also ends when the
-  next period would break the CS# limit (at most ``(CS_MAX - 1) / K`` periods,
-  rounded down) or when the RWDS timeout fires. A piece that ends short is
-  resumed later by a new burst that starts at its first missing byte.
+  lies in the same page (or the burst is a device wrap). Every word still in
+  flight counts here as two delivered bytes, so a pause in the last words of
+  a burst can leave its piece short. The burst that resumes a piece right
+  after a traffic read burst that ended short without a timeout (a resume
+  burst) also emits further periods while any byte of its pieces has not
+  returned, as long as the device would stay inside the page even if every
+  word in flight brought two bytes. A resume burst runs on through its pauses
+  and ends short only at the page end, at the CS# limit or on a timeout. At
+  every period boundary the sequencer either emits a period or raises CS#, so
+  it never waits with CS# low, and a burst never reads past a page end. A
+  burst also ends when the next period would break the CS# limit (at most
+  ``(CS_MAX - 1) / K`` periods, rounded down) or when the RWDS timeout fires.
+  A piece that ends short is resumed later by a new burst that starts at its
+  first missing byte.
   ``dq_oe`` and ``rwds_oe`` are low.
 * Register write: one period right after the CA phase, with the template's
   ``REG_DATA[15:8]`` on ``dq_out[7:0]`` and ``REG_DATA[7:0]`` on
@@ -771,14 +779,22 @@ The RWDS timeout counts returned words that bring no byte of the piece's own
 range. It starts at word ``CA + LAT`` in variable-latency mode without a
 refresh collision, and at word ``CA + 2*LAT`` otherwise. It restarts on every
 word that brings such a byte, so the dropped even byte of an odd start and
-bytes past the piece do not restart it. When it reaches
+bytes past the piece do not restart it. Words that return after every piece
+of the burst is complete are not counted. When it reaches
 ``TIMING.TIMEOUT`` words, the burst ends, the missing bytes of the
 transaction are answered SLVERR, ``ERR.TIMEOUT[ch]`` is set, and the interrupt
-is raised if enabled. The count carries across the pieces of one transaction
-that were resumed after a CS# limit cut, so a device that never drives RWDS
-always ends in a timeout (design review DR-09). Every other burst starts its
-count at zero, including the resume of a piece that was chained behind a cut
-or a timeout.
+is raised if enabled.
+
+Every burst starts its count at zero, except a resume burst that follows a
+resume burst which ended short with no word that brought a byte. It
+continues the count of that burst. Because a resume burst runs on through
+its pauses, a read whose pauses each stay shorter than ``TIMEOUT`` words
+completes. Only near a page end, where a resume burst is not clocked past
+its own words, can a device that pauses at the start of every burst leave
+each resume without a byte, and the carried count then ends the read in a
+timeout. A device that never
+drives RWDS therefore always ends in a timeout and never makes a piece
+resume for ever (design review DR-09).
 
 When a read burst ends short, only the piece that was receiving takes the
 result: a timeout, or a cut with the bytes it received. Every piece chained
