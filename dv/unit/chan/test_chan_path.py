@@ -1047,6 +1047,25 @@ async def short_piece_pause(dut):
         assert CPL_TIMEOUT not in statuses and statuses[-1] == CPL_OK, f"{addr:#x}: {entry.cpls}"
         assert sum(got for _, got in entry.cpls) == count, f"{addr:#x}: {entry.cpls}"
         check_entry_words(entry, entry.pushes, env.model[0])
+    await env.wait_idle()
+    assert env.timeouts == 0
+    dev.pause_beats = set()
+    env.check_phy()
+
+
+@cocotb.test()
+async def resume_trailing_words(dut):
+    # A resume clocks on until its byte has come back, so at receive delay 10 several words return
+    # after the piece is complete. They bring no byte of any piece and must not count toward a
+    # TIMEOUT of 3.
+    env = await start_env(dut, 62, timeout=3, rx_delay=10)
+    dev = env.phy.devices[0]
+    dev.pause_beats = {0}
+    bursts = len(dev.bursts)
+    entry = await read_and_check(env, Entry(0, 0x101, 1))
+    await env.wait_idle()
+    assert entry.cpls == [(CPL_CUT, 0), (CPL_OK, 1)], f"{entry.cpls}"
+    assert dev.bursts[bursts + 1]["data_periods"] > 4, "the resume took no period past its byte"
     assert env.timeouts == 0
     dev.pause_beats = set()
     env.check_phy()
