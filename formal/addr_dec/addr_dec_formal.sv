@@ -1,6 +1,8 @@
-// Formal harness of the address decoder's enqueue arbitration: three sources that hold their requests, free channel queues.
+// Formal harness of the address decoder's enqueue arbitration: three sources that hold their requests, free channel queues and CS state.
 module els_addr_dec_formal (
     clk,
+    rg_cs_en,
+    rg_cs_valid,
     rg_hold,
     pm_close,
     sp_rrq_valid,
@@ -30,6 +32,8 @@ module els_addr_dec_formal (
   localparam integer OPEN_MAX = 3;  // open channel cycles a request may wait
 
   input logic clk;
+  input logic [NUM_CS-1:0] rg_cs_en;
+  input logic [NUM_CS-1:0] rg_cs_valid;
   input logic [NUM_CH-1:0] rg_hold;
   input logic pm_close;
   input logic sp_rrq_valid;
@@ -54,6 +58,9 @@ module els_addr_dec_formal (
   // DESIGN
   logic rst_n;
   logic ad_rrq_ready;
+  logic ad_rrq_refused;
+  logic [NUM_CS-1:0] ad_cs_ok;
+  logic [NUM_CS-1:0] ad_cs_held;
   logic ad_wrq_ready;
   logic ad_xrq_ready;
   logic ad_xrq_drop;
@@ -71,14 +78,14 @@ module els_addr_dec_formal (
   logic ad_arl_hit, ad_arl_ok, ad_awl_hit, ad_awl_ok, ad_xl_hit, ad_xl_ok;
   logic [CS_IDX_W-1:0] ad_arl_cs, ad_awl_cs, ad_xl_cs;
 
-  // Four 4 KB regions at 0, 4, 8 and 12 KB, all enabled and trained.
+  // Four 4 KB regions at 0, 4, 8 and 12 KB. EN and VALID change freely.
   els_addr_dec u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .rg_cs_base     ({20'd3, 20'd2, 20'd1, 20'd0}),
       .rg_cs_size_lg  (16'd0),
-      .rg_cs_en       (4'hf),
-      .rg_cs_valid    (4'hf),
+      .rg_cs_en       (rg_cs_en),
+      .rg_cs_valid    (rg_cs_valid),
       .rg_hold        (rg_hold),
       .pm_close       (pm_close),
       .sp_arl_addr    (32'd0),
@@ -95,6 +102,7 @@ module els_addr_dec_formal (
       .ad_xl_cs       (ad_xl_cs),
       .sp_rrq_valid   (sp_rrq_valid),
       .ad_rrq_ready   (ad_rrq_ready),
+      .ad_rrq_refused (ad_rrq_refused),
       .sp_rrq_cs      (sp_rrq_cs),
       .sp_rrq_addr    ({18'd0, sp_rrq_cs, sp_rrq_addr}),
       .sp_rrq_len     (sp_rrq_len),
@@ -107,6 +115,8 @@ module els_addr_dec_formal (
       .sp_wrq_len     (sp_wrq_len),
       .sp_wrq_wrap_lg (sp_wrq_wrap_lg),
       .sp_wrq_id      (sp_wrq_id),
+      .ad_cs_ok       (ad_cs_ok),
+      .ad_cs_held     (ad_cs_held),
       .xb_xrq_valid   (xb_xrq_valid),
       .ad_xrq_ready   (ad_xrq_ready),
       .ad_xrq_drop    (ad_xrq_drop),
@@ -148,7 +158,7 @@ module els_addr_dec_formal (
   };
   always_comb assume (xb_xrq_prefetch || xb_xrq_region == xb_xrq_cs);
   always_ff @(posedge clk) begin
-    rrq_q <= run && sp_rrq_valid && !ad_rrq_ready;
+    rrq_q <= run && sp_rrq_valid && !ad_rrq_ready && !ad_rrq_refused;
     wrq_q <= run && sp_wrq_valid && !ad_wrq_ready;
     xrq_q <= run && xb_xrq_valid && !ad_xrq_ready;
     rrq_pl_q <= rrq_pl;
@@ -168,6 +178,7 @@ module els_addr_dec_formal (
   wire rd_ch = sp_rrq_cs[CS_IDX_W-1];
   wire wr_ch = sp_wrq_cs[CS_IDX_W-1];
   wire xp_ch = xb_xrq_cs[CS_IDX_W-1];
+  wire [NUM_CS-1:0] usable = rg_cs_en & rg_cs_valid;
   function automatic logic [SRC_W-1:0] src_of(input int c);
     src_of = ad_enq_src[c*SRC_W+:SRC_W];
   endfunction
@@ -214,11 +225,27 @@ module els_addr_dec_formal (
       ) == DEV_ADDR_W'(xb_xrq_addr) && src_of(
           xp_ch
       ) == (xb_xrq_prefetch ? SRC_XIP_PF : SRC_XIP_FILL)));
-      assert (!ad_xrq_drop || (xb_xrq_valid && xb_xrq_prefetch));
+      assert (!ad_xrq_drop || xb_xrq_valid);
+      assert (!ad_xrq_drop || xb_xrq_prefetch || !usable[xb_xrq_cs]);
       assert ($countones(
           take
       ) == 32'(ad_rrq_ready) + 32'(ad_wrq_ready) + 32'(ad_xrq_ready && !ad_xrq_drop));
       assert (ad_inv_valid == ad_wrq_ready);
+    end
+  end
+
+  // CS STATE AT ENQUEUE
+  // Reads and fills enter only for a usable CS. One of an unusable CS is refused exactly
+  // when its channel is not held, and never taken in the same cycle.
+  always_ff @(posedge clk) begin
+    if (run) begin
+      assert (!ad_rrq_ready || usable[sp_rrq_cs]);
+      assert (ad_rrq_refused == (sp_rrq_valid && !usable[sp_rrq_cs] && !rg_hold[rd_ch]));
+      assert (!(ad_xrq_ready && !ad_xrq_drop) || usable[xb_xrq_cs]);
+      assert (!(xb_xrq_valid && !xb_xrq_prefetch) ||
+              ad_xrq_drop == (!usable[xb_xrq_cs] && !rg_hold[xp_ch]));
+      assert (ad_cs_ok == usable);
+      assert (ad_cs_held == {{CS_PER_CH{rg_hold[1]}}, {CS_PER_CH{rg_hold[0]}}});
     end
   end
 
@@ -239,10 +266,10 @@ module els_addr_dec_formal (
       wr_pass_q <= '0;
       xp_pass_q <= '0;
     end else begin
-      rd_open_q <= (sp_rrq_valid && !ad_rrq_ready) ? rd_open_q + 4'(open[rd_ch]) : '0;
+      rd_open_q <= (sp_rrq_valid && !ad_rrq_ready && !ad_rrq_refused) ? rd_open_q + 4'(open[rd_ch]) : '0;
       wr_open_q <= (sp_wrq_valid && !ad_wrq_ready) ? wr_open_q + 4'(open[wr_ch]) : '0;
       xp_open_q <= (xp_counted && !ad_xrq_ready) ? xp_open_q + 4'(open[xp_ch]) : '0;
-      rd_pass_q <= (sp_rrq_valid && !ad_rrq_ready) ? rd_pass_q + 4'(take[rd_ch]) : '0;
+      rd_pass_q <= (sp_rrq_valid && !ad_rrq_ready && !ad_rrq_refused) ? rd_pass_q + 4'(take[rd_ch]) : '0;
       wr_pass_q <= (sp_wrq_valid && !ad_wrq_ready) ? wr_pass_q + 4'(take[wr_ch]) : '0;
       xp_pass_q <= (xp_counted && !ad_xrq_ready) ? xp_pass_q + 4'(take[xp_ch]) : '0;
     end
@@ -261,6 +288,8 @@ module els_addr_dec_formal (
              rd_pass_q == 4'(PASS_MAX - 1));
       cover (xp_pass_q == 4'(PASS_MAX - 1));
       cover (ad_xrq_drop);
+      cover (ad_xrq_drop && !xb_xrq_prefetch);
+      cover (ad_rrq_refused);
       cover (rd_open_q == 4'(OPEN_MAX - 1));
       cover (&take && ad_rrq_ready && ad_wrq_ready);
     end

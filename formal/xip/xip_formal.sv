@@ -158,7 +158,7 @@ module els_xip_formal (
 `endif
 
   // DECODER
-  // Drops answer prefetches only, and the decoder answers within READY_MAX cycles.
+  // A drop frees a prefetch or refuses a fill, and the decoder answers within READY_MAX cycles.
   wire xrq_fire = xb_xrq_valid && ad_xrq_ready;
   logic [CNT_W-1:0] xrq_wait_q;
   always_ff @(posedge clk) begin
@@ -166,7 +166,7 @@ module els_xip_formal (
     else xrq_wait_q <= xrq_wait_q + 1'b1;
   end
   always_comb begin
-    assume (!ad_xrq_drop || (ad_xrq_ready && xb_xrq_prefetch));
+    assume (!ad_xrq_drop || ad_xrq_ready);
     assume (!xb_xrq_valid || xrq_wait_q < READY_MAX || ad_xrq_ready);
   end
 

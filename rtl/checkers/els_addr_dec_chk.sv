@@ -2,10 +2,13 @@
 module els_addr_dec_chk (
     clk,
     rst_n,
+    rg_cs_en,
+    rg_cs_valid,
     rg_hold,
     pm_close,
     sp_rrq_valid,
     ad_rrq_ready,
+    ad_rrq_refused,
     sp_rrq_cs,
     sp_rrq_len,
     sp_rrq_id,
@@ -16,6 +19,8 @@ module els_addr_dec_chk (
     sp_wrq_len,
     sp_wrq_wrap_lg,
     sp_wrq_id,
+    ad_cs_ok,
+    ad_cs_held,
     xb_xrq_valid,
     xb_xrq_cs,
     xb_xrq_prefetch,
@@ -42,10 +47,13 @@ module els_addr_dec_chk (
 
   input logic clk;
   input logic rst_n;
+  input logic [NUM_CS-1:0] rg_cs_en;
+  input logic [NUM_CS-1:0] rg_cs_valid;
   input logic [NUM_CH-1:0] rg_hold;
   input logic pm_close;
   input logic sp_rrq_valid;
   input logic ad_rrq_ready;
+  input logic ad_rrq_refused;
   input logic [CS_IDX_W-1:0] sp_rrq_cs;
   input logic [LEN_W-1:0] sp_rrq_len;
   input logic [SYS_ID_W-1:0] sp_rrq_id;
@@ -56,6 +64,8 @@ module els_addr_dec_chk (
   input logic [LEN_W-1:0] sp_wrq_len;
   input logic [WRAP_LG_W-1:0] sp_wrq_wrap_lg;
   input logic [SYS_ID_W-1:0] sp_wrq_id;
+  input logic [NUM_CS-1:0] ad_cs_ok;
+  input logic [NUM_CS-1:0] ad_cs_held;
   input logic xb_xrq_valid;
   input logic [CS_IDX_W-1:0] xb_xrq_cs;
   input logic xb_xrq_prefetch;
@@ -99,10 +109,42 @@ module els_addr_dec_chk (
   assert property (ad_wrq_ready |-> sp_wrq_valid);
   a_xrq_ready_valid :
   assert property (ad_xrq_ready |-> xb_xrq_valid);
-  a_drop_prefetch_only :
-  assert property (ad_xrq_drop |-> ad_xrq_ready && xb_xrq_prefetch);
+  a_drop_answered :
+  assert property (ad_xrq_drop |-> ad_xrq_ready);
   a_drop_not_queued :
   assert property (ad_xrq_drop |-> ad_acc_xip == '0);
+
+  // CS STATE AT ENQUEUE
+  // A read or fill enters its queue only while its CS is enabled and VALID, and is refused
+  // only once its channel is free of a commit, since the commit may change both.
+  wire [NUM_CS-1:0] usable = rg_cs_en & rg_cs_valid;
+  wire rd_held = rg_hold[sp_rrq_cs[CS_IDX_W-1]];
+  wire xp_held = rg_hold[xb_xrq_cs[CS_IDX_W-1]];
+
+  a_cs_ok :
+  assert property (ad_cs_ok == usable);
+  a_cs_held :
+  assert property (ad_cs_held == {{CS_PER_CH{rg_hold[1]}}, {CS_PER_CH{rg_hold[0]}}});
+  a_rd_usable :
+  assert property (ad_rrq_ready |-> usable[sp_rrq_cs]);
+  a_rd_refused :
+  assert property (ad_rrq_refused == (sp_rrq_valid && !usable[sp_rrq_cs] && !rd_held));
+  a_refused_not_taken :
+  assert property (ad_rrq_refused |-> !ad_rrq_ready);
+  a_fill_usable :
+  assert property (ad_xrq_ready && !ad_xrq_drop |-> usable[xb_xrq_cs]);
+  a_fill_refused :
+  assert property (xb_xrq_valid && !xb_xrq_prefetch |->
+                   ad_xrq_drop == (!usable[xb_xrq_cs] && !xp_held));
+  a_prefetch_dropped :
+  assert property (xb_xrq_valid && xb_xrq_prefetch && !usable[xb_xrq_cs] |-> ad_xrq_drop);
+
+  c_rd_refused :
+  cover property (ad_rrq_refused);
+  c_fill_refused :
+  cover property (ad_xrq_drop && !xb_xrq_prefetch);
+  c_held_unusable :
+  cover property (sp_rrq_valid && rd_held && !usable[sp_rrq_cs]);
 
   // INVALIDATION ONLY WITH AN ACCEPTED WRITE CHUNK
   a_inv_with_write :

@@ -37,6 +37,7 @@ module els_sys_port_chk (
     input logic        sp_idle,
     input logic        sp_rrq_valid,
     input logic        ad_rrq_ready,
+    input logic        ad_rrq_refused,
     input logic [ 1:0] sp_rrq_cs,
     input logic [31:0] sp_rrq_addr,
     input logic [10:0] sp_rrq_len,
@@ -49,6 +50,7 @@ module els_sys_port_chk (
     input logic [10:0] sp_wrq_len,
     input logic [ 2:0] sp_wrq_wrap_lg,
     input logic [ 2:0] sp_wrq_id,
+    input logic        sp_chunk_skipped,
     input logic [ 1:0] sp_wb_push,
     input logic [ 1:0] wb_ready,
     input logic [ 1:0] rb_valid,
@@ -116,9 +118,12 @@ module els_sys_port_chk (
     fail_count++;
     $error("%m");
   end
+  // A refused read leaves the request port without a handshake
   a_rrq_hold :
-  assert property (p_hold(
-      sp_rrq_valid, ad_rrq_ready, {sp_rrq_cs, sp_rrq_addr, sp_rrq_len, sp_rrq_wrap_lg, sp_rrq_id}
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_rrq_valid && !ad_rrq_ready && !ad_rrq_refused |=> sp_rrq_valid &&
+      $stable(
+      {sp_rrq_cs, sp_rrq_addr, sp_rrq_len, sp_rrq_wrap_lg, sp_rrq_id}
   ))
   else begin
     fail_count++;
@@ -381,10 +386,24 @@ module els_sys_port_chk (
     $error("%m");
   end
 
+  // REFUSED READS
+  // A read that the decoder refuses at enqueue moves to the local error path with SLVERR
+  a_refused_to_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_rrq_valid && ad_rrq_refused |=> sp_ar_s2_valid_q && sp_ar_s2_err && sp_ar_s2_resp_q == 2'd2)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  c_refused_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sp_rrq_valid && ad_rrq_refused ##1 !sp_ar_s2_clear);
+
   // CHUNKS AND B
   // Each write is entered in AW order with the number of 512-byte chunks it owes, none for
   // a write answered locally. A chunk request must be owed by some write, the oldest that
-  // still owes one, and B comes in AW order only once its write owes none.
+  // still owes one, and B comes in AW order only once its write owes none. A chunk refused
+  // for its CS pays its debt without a request and turns the B of its write into SLVERR.
   logic [2:0] wq_id[8];
   logic [1:0] wq_resp[8];
   logic [3:0] wq_left[8];
@@ -419,14 +438,22 @@ module els_sys_port_chk (
         wq_resp[3'(wq_head+wq_count)] <= sp_aw_s2_drop ? sp_aw_s2_resp_q : 2'd0;
         wq_left[3'(wq_head+wq_count)] <= aw_chunks;
       end
-      if (wrq_hs && chunk_found) wq_left[chunk_at] <= wq_left[chunk_at] - 4'd1;
+      if ((wrq_hs || sp_chunk_skipped) && chunk_found)
+        wq_left[chunk_at] <= wq_left[chunk_at] - 4'd1;
+      if (sp_chunk_skipped && chunk_found) wq_resp[chunk_at] <= 2'd2;
       if (b_hs) wq_head <= wq_head + 3'd1;
       wq_count <= wq_count + int'(sp_aw_s2_fire) - int'(b_hs);
     end
   end
 
   a_chunk_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) wrq_hs |-> chunk_found)
+  assert property (@(posedge clk) disable iff (!rst_n) wrq_hs || sp_chunk_skipped |-> chunk_found)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+  a_skip_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) sp_chunk_skipped |-> !sp_wrq_valid)
   else begin
     fail_count++;
     $error("%m");

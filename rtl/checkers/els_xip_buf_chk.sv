@@ -34,6 +34,7 @@ module els_xip_buf_chk (
     input logic [ 7:0] line_reader_q,
     input logic [ 7:0] line_pin_q,
     input logic [63:0] line_arrived_q,
+    input logic [63:0] line_werr_q,
     input logic        s1_bind,
     input logic        s1_alloc,
     input logic        s1_rebind,
@@ -68,9 +69,26 @@ module els_xip_buf_chk (
       xb_xrq_valid, ad_xrq_ready, {xb_xrq_cs, xb_xrq_addr, xb_xrq_prefetch, xb_xrq_line}
   ));
 
-  a_drop_prefetch :
+  // A dropped prefetch frees its line, a refused fill ends at once with error words
+  a_drop_prefetch_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    xb_xrq_valid && ad_xrq_ready && ad_xrq_drop |-> xb_xrq_prefetch);
+    xb_xrq_valid && ad_xrq_ready && ad_xrq_drop && xb_xrq_prefetch |=>
+      line_state_q[$past(
+      xb_xrq_line
+  )] == LineFree);
+
+  a_refused_fill_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xb_xrq_valid && ad_xrq_ready && ad_xrq_drop && !xb_xrq_prefetch |=>
+      line_state_q[$past(
+      xb_xrq_line
+  )] != LineValid && line_stale_q[$past(
+      xb_xrq_line
+  )] && &line_arrived_q[$past(
+      xb_xrq_line
+  )*8+:8] && &line_werr_q[$past(
+      xb_xrq_line
+  )*8+:8]);
 
   a_req_room :
   assert property (@(posedge clk) disable iff (!rst_n) req_push |-> !req_full);
@@ -341,6 +359,10 @@ module els_xip_buf_chk (
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) xb_xrq_valid && ad_xrq_ready && ad_xrq_drop);
+
+  c_refused_fill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    xb_xrq_valid && ad_xrq_ready && ad_xrq_drop && !xb_xrq_prefetch);
 
   for (genvar i = 0; i < 8; i++) begin : g_stale_cover
     c_stale_alloc :

@@ -22,6 +22,7 @@ module els_addr_dec (
     ad_xl_cs,
     sp_rrq_valid,
     ad_rrq_ready,
+    ad_rrq_refused,
     sp_rrq_cs,
     sp_rrq_addr,
     sp_rrq_len,
@@ -34,6 +35,8 @@ module els_addr_dec (
     sp_wrq_len,
     sp_wrq_wrap_lg,
     sp_wrq_id,
+    ad_cs_ok,
+    ad_cs_held,
     xb_xrq_valid,
     ad_xrq_ready,
     ad_xrq_drop,
@@ -92,6 +95,7 @@ module els_addr_dec (
   // SYSTEM READS
   input wire sp_rrq_valid;
   output wire ad_rrq_ready;
+  output wire ad_rrq_refused;  // CS disabled or untrained at enqueue, answered locally
   input wire [CS_IDX_W-1:0] sp_rrq_cs;
   // The request's CS is already decoded, so bits above the device offset go unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -109,6 +113,10 @@ module els_addr_dec (
   input wire [LEN_W-1:0] sp_wrq_len;
   input wire [WRAP_LG_W-1:0] sp_wrq_wrap_lg;
   input wire [SYS_ID_W-1:0] sp_wrq_id;
+
+  // CS STATE FOR WRITE DATA
+  output wire [NUM_CS-1:0] ad_cs_ok;  // enabled and VALID
+  output wire [NUM_CS-1:0] ad_cs_held;  // its channel is held by a commit
 
   // XIP FILLS AND PREFETCHES
   input wire xb_xrq_valid;
@@ -206,6 +214,27 @@ module els_addr_dec (
   wire ad_pf_same = ad_pf_hit & ad_pf_ok & (ad_pf_cs == xb_xrq_cs);
   wire ad_pf_drop = xb_xrq_valid & xb_xrq_prefetch & (pm_close | ~ad_pf_same);
 
+  // CS STATE AT ENQUEUE
+  // Fills and system reads were decoded when their AR was taken, and a ratio switch or a
+  // commit may have cleared EN or VALID since. They are checked again here and refused
+  // rather than run with codes of another ratio.
+  wire [NUM_CS-1:0] ad_cs_use = rg_cs_en & rg_cs_valid;
+  wire rd_usable = ad_cs_use[sp_rrq_cs];
+  wire xip_usable = ad_cs_use[xb_xrq_cs];
+
+  genvar cs;
+  generate
+    for (cs = 0; cs < NUM_CS; cs = cs + 1) begin : g_cs
+      assign ad_cs_held[cs] = rg_hold[cs/CS_PER_CH];
+    end
+  endgenerate
+  assign ad_cs_ok = ad_cs_use;
+
+  // A demand fill of an unusable CS is refused once its channel is free of a commit
+  wire ad_fill_drop = xb_xrq_valid & ~xb_xrq_prefetch & ~xip_usable &
+      ~rg_hold[xb_xrq_cs[CS_IDX_W-1]];
+  assign ad_rrq_refused = sp_rrq_valid & ~rd_usable & ~rg_hold[sp_rrq_cs[CS_IDX_W-1]];
+
   // REQUESTS PER CHANNEL
   wire [NUM_CH-1:0] ad_req_rd;
   wire [NUM_CH-1:0] ad_req_wr;
@@ -218,9 +247,10 @@ module els_addr_dec (
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_chan
-      wire rd_here = sp_rrq_valid & (sp_rrq_cs[CS_IDX_W-1] == ch) & ~rg_hold[ch];
+      wire rd_here = sp_rrq_valid & rd_usable & (sp_rrq_cs[CS_IDX_W-1] == ch) & ~rg_hold[ch];
       wire wr_here = sp_wrq_valid & (sp_wrq_cs[CS_IDX_W-1] == ch) & ~rg_hold[ch];
-      wire xip_here = xb_xrq_valid & ~ad_pf_drop & (xb_xrq_cs[CS_IDX_W-1] == ch) & ~rg_hold[ch];
+      wire xip_here = xb_xrq_valid & xip_usable & ~ad_pf_drop & (xb_xrq_cs[CS_IDX_W-1] == ch) &
+          ~rg_hold[ch];
 
       assign ad_req_rd[ch]   = rd_here;
       assign ad_req_wr[ch]   = wr_here;
@@ -325,8 +355,8 @@ module els_addr_dec (
   // SOURCE HANDSHAKES
   assign ad_rrq_ready = |ad_acc_rd;
   assign ad_wrq_ready = |ad_acc_wr;
-  assign ad_xrq_ready = ad_pf_drop | (|ad_acc_xip);
-  assign ad_xrq_drop  = ad_pf_drop;
+  assign ad_xrq_ready = ad_pf_drop | ad_fill_drop | (|ad_acc_xip);
+  assign ad_xrq_drop  = ad_pf_drop | ad_fill_drop;
 
   // XIP INVALIDATION, SAME CYCLE AS THE WRITE CHUNK ENTERS ITS QUEUE
   // A wrap chunk writes its whole container from a start inside it, so the

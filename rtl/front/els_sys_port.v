@@ -43,6 +43,7 @@ module els_sys_port (
     ad_awl_cs,
     sp_rrq_valid,
     ad_rrq_ready,
+    ad_rrq_refused,
     sp_rrq_cs,
     sp_rrq_addr,
     sp_rrq_len,
@@ -55,6 +56,8 @@ module els_sys_port (
     sp_wrq_len,
     sp_wrq_wrap_lg,
     sp_wrq_id,
+    ad_cs_ok,
+    ad_cs_held,
     sp_wb_load,
     sp_wb_push,
     sp_wb_data,
@@ -129,6 +132,7 @@ module els_sys_port (
   // READ REQUEST TO THE DECODER
   output wire sp_rrq_valid;
   input wire ad_rrq_ready;
+  input wire ad_rrq_refused;  // CS no longer usable, answer with SLVERR
   output wire [CS_IDX_W-1:0] sp_rrq_cs;
   output wire [AXI_ADDR_W-1:0] sp_rrq_addr;
   output wire [LEN_W-1:0] sp_rrq_len;
@@ -143,6 +147,10 @@ module els_sys_port (
   output wire [LEN_W-1:0] sp_wrq_len;
   output wire [WRAP_LG_W-1:0] sp_wrq_wrap_lg;
   output wire [SYS_ID_W-1:0] sp_wrq_id;
+
+  // CS STATE FOR WRITE DATA
+  input wire [NUM_CS-1:0] ad_cs_ok;
+  input wire [NUM_CS-1:0] ad_cs_held;
 
   // PACKED WORDS INTO THE WRITE BUFFERS
   output wire [NUM_CH-1:0] sp_wb_load;
@@ -316,6 +324,9 @@ module els_sys_port (
   wire sp_ar_s2_fire = sp_ar_s2_valid_q && sp_ar_s2_clear && (sp_ar_s2_err || ad_rrq_ready);
   assign sp_ar_s1_ready = !sp_ar_s2_valid_q || sp_ar_s2_fire;
 
+  // A refused read moves to the error path and waits there for its ID's turn again
+  wire sp_ar_s2_refuse = sp_rrq_valid && ad_rrq_refused;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sp_ar_s2_valid_q <= 1'b0;
@@ -327,10 +338,15 @@ module els_sys_port (
         sp_ar_s2_path_q <= sp_ar_s1_path;
         sp_ar_s2_id_q   <= sp_ar_s1_id;
       end
+    end else if (sp_ar_s2_refuse) begin
+      sp_ar_s2_path_q <= PATH_ERR;
     end
   end
 
   always @(posedge clk) begin
+    if (sp_ar_s2_refuse) begin
+      sp_ar_s2_resp_q <= RESP_SLVERR;
+    end
     if (sp_ar_s1_ready && sp_ar_s1_valid) begin
       sp_ar_s2_resp_q <= sp_ar_s1_resp;
       sp_ar_s2_cs_q <= ad_arl_cs;
@@ -575,6 +591,11 @@ module els_sys_port (
   // ====================================================================
 
   wire sp_chunk_done;
+  wire sp_chunk_refused;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker only
+  wire sp_chunk_skipped;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   els_sys_wpack u_wpack (
       .clk          (clk),
@@ -586,7 +607,7 @@ module els_sys_port (
       .s_wready     (s_wready),
       .push_valid   (sp_aw_s2_fire),
       .push_drop    (sp_aw_s2_drop),
-      .push_ch      (sp_aw_s2_cs_q[CS_IDX_W-1]),
+      .push_cs      (sp_aw_s2_cs_q),
       .push_addr    (sp_aw_s2_addr_q),
       .push_size    (sp_aw_s2_size_q),
       .push_len     (sp_aw_s2_len_q),
@@ -598,7 +619,10 @@ module els_sys_port (
       .sp_wb_data   (sp_wb_data),
       .sp_wb_strb   (sp_wb_strb),
       .wb_ready     (wb_ready),
-      .chunk_done   (sp_chunk_done)
+      .ad_cs_ok     (ad_cs_ok),
+      .ad_cs_held   (ad_cs_held),
+      .chunk_done   (sp_chunk_done),
+      .chunk_refused(sp_chunk_refused)
   );
   assign sp_wlast_hs = s_wvalid && s_wready && s_wlast;
 
@@ -616,6 +640,8 @@ module els_sys_port (
       .push_wrap     (sp_aw_s2_wrap_q),
       .push_end      (sp_aw_s2_rend_q),
       .chunk_done    (sp_chunk_done),
+      .chunk_refused (sp_chunk_refused),
+      .chunk_skipped (sp_chunk_skipped),
       .sp_wrq_valid  (sp_wrq_valid),
       .ad_wrq_ready  (ad_wrq_ready),
       .sp_wrq_cs     (sp_wrq_cs),

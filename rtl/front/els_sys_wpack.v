@@ -9,7 +9,7 @@ module els_sys_wpack (
     s_wready,
     push_valid,
     push_drop,
-    push_ch,
+    push_cs,
     push_addr,
     push_size,
     push_len,
@@ -21,7 +21,10 @@ module els_sys_wpack (
     sp_wb_data,
     sp_wb_strb,
     wb_ready,
-    chunk_done
+    ad_cs_ok,
+    ad_cs_held,
+    chunk_done,
+    chunk_refused
 );
 
   `include "els_defs.vh"
@@ -30,8 +33,8 @@ module els_sys_wpack (
   localparam integer FIFO_DEPTH = 8;  // one entry per outstanding write
   localparam integer FIFO_AW = 3;
 
-  // Write entry: drop, channel, address bits, size, beats-1, incr, one-word wrap, container mask
-  localparam integer WD_W = 1 + 1 + CHUNK_OFF_W + 2 + AXI_LEN_W + 1 + 1 + 3;
+  // Write entry: drop, CS, address bits, size, beats-1, incr, one-word wrap, container mask
+  localparam integer WD_W = 1 + CS_IDX_W + CHUNK_OFF_W + 2 + AXI_LEN_W + 1 + 1 + 3;
   // W slice payload
   localparam integer W_W = AXI_DATA_W + AXI_STRB_W;
 
@@ -48,7 +51,7 @@ module els_sys_wpack (
   // WRITES IN AW ORDER
   input wire push_valid;
   input wire push_drop;  // refused write, beats are dropped
-  input wire push_ch;
+  input wire [CS_IDX_W-1:0] push_cs;
   input wire [CHUNK_OFF_W-1:0] push_addr;  // start address inside its 512-byte block
   input wire [1:0] push_size;
   input wire [AXI_LEN_W-1:0] push_len;
@@ -63,8 +66,14 @@ module els_sys_wpack (
   output wire [AXI_STRB_W-1:0] sp_wb_strb;
   input wire [NUM_CH-1:0] wb_ready;
 
-  // One pulse per chunk whose last word was pushed, or per refused write fully dropped
+  // CS STATE WHEN A CHUNK'S DATA STARTS
+  input wire [NUM_CS-1:0] ad_cs_ok;
+  input wire [NUM_CS-1:0] ad_cs_held;
+
+  // One pulse per chunk whose last word was pushed, per refused write fully dropped, or per
+  // chunk dropped because its CS was not usable when its data started
   output wire chunk_done;
+  output wire chunk_refused;
 
   integer i;
 
@@ -109,7 +118,7 @@ module els_sys_wpack (
       .rst_n(rst_n),
       .push(push_valid),
       .push_data({
-        push_drop, push_ch, push_addr, push_size, push_len, push_incr, push_one_word, push_cmask
+        push_drop, push_cs, push_addr, push_size, push_len, push_incr, push_one_word, push_cmask
       }),
       .full(),
       .pop(sp_wq_pop),
@@ -121,14 +130,14 @@ module els_sys_wpack (
 
   // CURRENT WRITE
   wire sp_w_drop;
-  wire sp_w_ch;
+  wire [CS_IDX_W-1:0] sp_w_cs;
   wire [CHUNK_OFF_W-1:0] sp_w_addr0;
   wire [1:0] sp_w_size;
   wire [AXI_LEN_W-1:0] sp_w_len;
   wire sp_w_incr;
   wire sp_w_one_word;
   wire [2:0] sp_w_cmask;
-  assign {sp_w_drop, sp_w_ch, sp_w_addr0, sp_w_size, sp_w_len, sp_w_incr, sp_w_one_word, sp_w_cmask} =
+  assign {sp_w_drop, sp_w_cs, sp_w_addr0, sp_w_size, sp_w_len, sp_w_incr, sp_w_one_word, sp_w_cmask} =
       sp_wq_head;
 
   reg sp_w_act_q;
@@ -189,10 +198,21 @@ module els_sys_wpack (
   wire sp_pk_fire = sp_pk_valid_q && wb_ready[sp_pk_ch_q];
   wire sp_pk_free = !sp_pk_valid_q || sp_pk_fire;
 
+  // CHUNK CHECK
+  // A chunk is checked against EN and VALID of its CS when its first beat is taken, and the
+  // beat waits while a commit holds the channel. A chunk of an unusable CS is dropped here,
+  // before any of its words reach the write buffer, and answered with SLVERR.
+  reg sp_w_start_q;  // next beat starts a chunk
+  reg sp_w_bad_q;
+  wire sp_w_ch = sp_w_cs[CS_IDX_W-1];
+  wire sp_w_wait = sp_w_start_q && !sp_w_drop && ad_cs_held[sp_w_cs];
+  wire sp_w_bad = sp_w_start_q ? (!sp_w_drop && !ad_cs_ok[sp_w_cs]) : sp_w_bad_q;
+  wire sp_w_skip = sp_w_drop || sp_w_bad;
+
   // A dropped beat waits for an empty word register, so its event never passes a chunk's
-  wire sp_w_take = sp_w_s1_valid && !sp_wq_empty &&
-      (sp_w_drop ? !sp_pk_valid_q : (!sp_w_close || sp_pk_free));
-  wire sp_w_load = sp_w_take && !sp_w_drop && sp_w_close;
+  wire sp_w_take = sp_w_s1_valid && !sp_wq_empty && !sp_w_wait &&
+      (sp_w_skip ? !sp_pk_valid_q : (!sp_w_close || sp_pk_free));
+  wire sp_w_load = sp_w_take && !sp_w_skip && sp_w_close;
 
   assign sp_w_s1_ready = sp_w_take;
   assign sp_wq_pop = sp_w_take && sp_w_last;
@@ -203,18 +223,22 @@ module els_sys_wpack (
       sp_w_addr_q <= {CHUNK_OFF_W{1'b0}};
       sp_w_cnt_q <= {AXI_LEN_W{1'b0}};
       sp_w_acc_strb_q <= {AXI_STRB_W{1'b0}};
+      sp_w_start_q <= 1'b1;
+      sp_w_bad_q <= 1'b0;
     end else if (sp_w_take) begin
-      sp_w_act_q  <= !sp_w_last;
-      sp_w_addr_q <= sp_w_addr_next;
-      sp_w_cnt_q  <= sp_w_cnt - 1'b1;
-      if (!sp_w_drop) begin
+      sp_w_act_q   <= !sp_w_last;
+      sp_w_addr_q  <= sp_w_addr_next;
+      sp_w_cnt_q   <= sp_w_cnt - 1'b1;
+      sp_w_start_q <= sp_w_chunk_end;
+      sp_w_bad_q   <= sp_w_bad;
+      if (!sp_w_skip) begin
         sp_w_acc_strb_q <= sp_w_close ? {AXI_STRB_W{1'b0}} : sp_w_merge_strb;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (sp_w_take && !sp_w_drop && !sp_w_close) begin
+    if (sp_w_take && !sp_w_skip && !sp_w_close) begin
       sp_w_acc_data_q <= sp_w_merge_data;
     end
     if (sp_w_load) begin
@@ -241,6 +265,8 @@ module els_sys_wpack (
   assign sp_wb_push = {sp_pk_fire && sp_pk_ch_q, sp_pk_fire && !sp_pk_ch_q};
   assign sp_wb_data = sp_pk_data_q;
   assign sp_wb_strb = sp_pk_strb_q;
-  assign chunk_done = (sp_pk_fire && sp_pk_chunk_end_q) || (sp_w_take && sp_w_drop && sp_w_last);
+  assign chunk_refused = sp_w_take && !sp_w_drop && sp_w_bad && sp_w_chunk_end;
+  assign chunk_done = (sp_pk_fire && sp_pk_chunk_end_q) || (sp_w_take && sp_w_drop && sp_w_last) ||
+      chunk_refused;
 
 endmodule

@@ -13,6 +13,8 @@ module els_sys_wreq (
     push_wrap,
     push_end,
     chunk_done,
+    chunk_refused,
+    chunk_skipped,
     sp_wrq_valid,
     ad_wrq_ready,
     sp_wrq_cs,
@@ -31,6 +33,7 @@ module els_sys_wreq (
   localparam integer PAGE_OFF_W = 12;
   localparam integer CHUNK_OFF_W = WRITE_CHUNK_LG;
   localparam integer EV_W = 6;  // up to 8 writes of 5 chunks
+  localparam integer EV_DEPTH = 64;
   localparam integer FIFO_DEPTH = 8;  // one entry per outstanding write
   localparam integer FIFO_AW = 3;
 
@@ -57,6 +60,8 @@ module els_sys_wreq (
 
   // COMPLETION EVENTS FROM THE W PATH
   input wire chunk_done;
+  input wire chunk_refused;  // with chunk_done: the chunk's words were dropped
+  output wire chunk_skipped;  // a refused chunk leaves the request register
 
   // WRITE CHUNK REQUEST TO THE DECODER
   output wire sp_wrq_valid;
@@ -122,6 +127,28 @@ module els_sys_wreq (
     end
   end
 
+  // REFUSED FLAG PER EVENT
+  reg [EV_DEPTH-1:0] sp_ev_bad_q;
+  reg [EV_W-1:0] sp_ev_wr_q;
+  reg [EV_W-1:0] sp_ev_rd_q;
+  wire sp_ev_bad = sp_ev_bad_q[sp_ev_rd_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_ev_bad_q <= {EV_DEPTH{1'b0}};
+      sp_ev_wr_q  <= {EV_W{1'b0}};
+      sp_ev_rd_q  <= {EV_W{1'b0}};
+    end else begin
+      if (sp_ev_inc) begin
+        sp_ev_bad_q[sp_ev_wr_q] <= chunk_refused;
+        sp_ev_wr_q <= sp_ev_wr_q + 1'b1;
+      end
+      if (sp_ev_dec) begin
+        sp_ev_rd_q <= sp_ev_rd_q + 1'b1;
+      end
+    end
+  end
+
   // CHUNK OF THE OLDEST WRITE
   wire sp_q_err;
   wire [AXI_RESP_W-1:0] sp_q_resp;
@@ -136,6 +163,9 @@ module els_sys_wreq (
       sp_q_end} = sp_qq_head;
 
   reg sp_q_first_q;
+  reg sp_wrq_bad_q;  // a chunk of the current write was refused
+  reg sp_wrq_skip_q;  // the request register holds a refused chunk
+  wire sp_q_bad = !sp_q_first_q && sp_wrq_bad_q;  // an earlier chunk of this write was refused
   reg [PAGE_OFF_W-1:CHUNK_OFF_W] sp_q_block_q;  // 512-byte block of the next chunk
 
   wire [PAGE_OFF_W-1:CHUNK_OFF_W] sp_q_block = sp_q_first_q ?
@@ -149,7 +179,7 @@ module els_sys_wreq (
 
   // REQUEST REGISTER
   reg sp_wrq_valid_q;
-  reg sp_wrq_local_q;  // refused write, completes without the decoder
+  reg sp_wrq_local_q;  // refused write or chunk, completes without the decoder
   reg sp_wrq_last_q;
   reg [AXI_RESP_W-1:0] sp_wrq_resp_q;
   reg [SYS_ID_W-1:0] sp_wrq_id_q;
@@ -174,15 +204,19 @@ module els_sys_wreq (
       sp_wrq_last_q <= 1'b0;
       sp_wrq_resp_q <= RESP_OKAY;
       sp_wrq_id_q <= {SYS_ID_W{1'b0}};
+      sp_wrq_bad_q <= 1'b0;
+      sp_wrq_skip_q <= 1'b0;
     end else begin
       if (sp_q_load) begin
         sp_q_first_q <= sp_q_err || sp_q_last;
         sp_q_block_q <= sp_q_block + 1'b1;
         sp_wrq_valid_q <= 1'b1;
-        sp_wrq_local_q <= sp_q_err;
+        sp_wrq_local_q <= sp_q_err || sp_ev_bad;
         sp_wrq_last_q <= sp_q_err || sp_q_last;
-        sp_wrq_resp_q <= sp_q_resp;
+        sp_wrq_resp_q <= (!sp_q_err && (sp_ev_bad || sp_q_bad)) ? RESP_SLVERR : sp_q_resp;
         sp_wrq_id_q <= sp_q_id;
+        sp_wrq_bad_q <= !(sp_q_err || sp_q_last) && (sp_ev_bad || sp_q_bad);
+        sp_wrq_skip_q <= !sp_q_err && sp_ev_bad;
       end else if (sp_wrq_done) begin
         sp_wrq_valid_q <= 1'b0;
       end
@@ -199,6 +233,7 @@ module els_sys_wreq (
   end
 
   assign sp_wrq_valid = sp_wrq_valid_q && !sp_wrq_local_q;
+  assign chunk_skipped = sp_wrq_done && sp_wrq_skip_q;
   assign sp_wrq_cs = sp_wrq_cs_q;
   assign sp_wrq_addr = sp_wrq_addr_q;
   assign sp_wrq_len = sp_wrq_len_q;

@@ -544,8 +544,14 @@ module els_xip_buf (
           case (line_state_q[i])
             LINE_ALLOC: begin
               if (req_pop && (req_head_line == i[XIP_LINE_W-1:0])) begin
-                line_state_q[i] <= ad_xrq_drop ? LINE_FREE : LINE_FILL;
+                line_state_q[i] <= (ad_xrq_drop && xb_xrq_prefetch) ? LINE_FREE : LINE_FILL;
                 line_pf_q[i] <= 1'b0;
+                // A refused fill arrives at once, every word an error
+                if (ad_xrq_drop && !xb_xrq_prefetch) begin
+                  line_stale_q[i] <= 1'b1;
+                  line_arrived_q[i*XIP_WORDS+:XIP_WORDS] <= {XIP_WORDS{1'b1}};
+                  line_werr_q[i*XIP_WORDS+:XIP_WORDS] <= {XIP_WORDS{1'b1}};
+                end
               end
             end
             LINE_FILL: begin

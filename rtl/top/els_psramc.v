@@ -303,6 +303,9 @@ module els_psramc (
   // REQUESTS INTO THE DECODER
   wire sp_rrq_valid;
   wire ad_rrq_ready;
+  wire ad_rrq_refused;
+  wire [NUM_CS-1:0] ad_cs_ok;
+  wire [NUM_CS-1:0] ad_cs_held;
   wire [CS_IDX_W-1:0] sp_rrq_cs;
   wire [AXI_ADDR_W-1:0] sp_rrq_addr;
   wire [LEN_W-1:0] sp_rrq_len;
@@ -402,6 +405,7 @@ module els_psramc (
       .ad_awl_cs     (ad_awl_cs),
       .sp_rrq_valid  (sp_rrq_valid),
       .ad_rrq_ready  (ad_rrq_ready),
+      .ad_rrq_refused(ad_rrq_refused),
       .sp_rrq_cs     (sp_rrq_cs),
       .sp_rrq_addr   (sp_rrq_addr),
       .sp_rrq_len    (sp_rrq_len),
@@ -414,6 +418,8 @@ module els_psramc (
       .sp_wrq_len    (sp_wrq_len),
       .sp_wrq_wrap_lg(sp_wrq_wrap_lg),
       .sp_wrq_id     (sp_wrq_id),
+      .ad_cs_ok      (ad_cs_ok),
+      .ad_cs_held    (ad_cs_held),
       .sp_wb_load    (sp_wb_load),
       .sp_wb_push    (sp_wb_push),
       .sp_wb_data    (sp_wb_data),
@@ -497,6 +503,7 @@ module els_psramc (
       .ad_xl_cs       (ad_xl_cs),
       .sp_rrq_valid   (sp_rrq_valid),
       .ad_rrq_ready   (ad_rrq_ready),
+      .ad_rrq_refused (ad_rrq_refused),
       .sp_rrq_cs      (sp_rrq_cs),
       .sp_rrq_addr    (sp_rrq_addr),
       .sp_rrq_len     (sp_rrq_len),
@@ -509,6 +516,8 @@ module els_psramc (
       .sp_wrq_len     (sp_wrq_len),
       .sp_wrq_wrap_lg (sp_wrq_wrap_lg),
       .sp_wrq_id      (sp_wrq_id),
+      .ad_cs_ok       (ad_cs_ok),
+      .ad_cs_held     (ad_cs_held),
       .xb_xrq_valid   (xb_xrq_valid),
       .ad_xrq_ready   (ad_xrq_ready),
       .ad_xrq_drop    (ad_xrq_drop),

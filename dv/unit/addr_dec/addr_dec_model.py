@@ -39,18 +39,30 @@ class Arbiter:
     def cycle(self, cfgs, rd, wr, xip, hold, close, ready):
         """rd, wr and xip are request dicts or None. Returns the expected outputs of one cycle."""
         out = {"rd_ready": False, "wr_ready": False, "xip_ready": False, "drop": False,
-               "enq": [None] * NUM_CH}
+               "refused": False, "enq": [None] * NUM_CH}
+        usable = [bool(c.en and c.valid) for c in cfgs]
+
+        def held(req):
+            return bool(hold >> (req["cs"] >> 1) & 1)
+
         if xip is not None and xip["prefetch"]:
             hit, ok, cs = lookup(cfgs, xip["addr"])
             if close or not (hit and ok and cs == xip["cs"]):
                 out["drop"] = True
                 out["xip_ready"] = True
+        # reads and fills are checked again at enqueue: an unusable CS refuses them once
+        # its channel is not held
+        if xip is not None and not xip["prefetch"] and not usable[xip["cs"]] and not held(xip):
+            out["drop"] = True
+            out["xip_ready"] = True
+        if rd is not None and not usable[rd["cs"]] and not held(rd):
+            out["refused"] = True
         for ch in range(NUM_CH):
             if hold >> ch & 1:
                 continue
-            req = [rd is not None and rd["cs"] >> 1 == ch,
+            req = [rd is not None and usable[rd["cs"]] and rd["cs"] >> 1 == ch,
                    wr is not None and wr["cs"] >> 1 == ch,
-                   xip is not None and not out["drop"] and xip["cs"] >> 1 == ch]
+                   xip is not None and not out["drop"] and usable[xip["cs"]] and xip["cs"] >> 1 == ch]
             if req[XIP] and xip["prefetch"] and (req[RD] or req[WR]):
                 req[XIP] = False
             grant = None

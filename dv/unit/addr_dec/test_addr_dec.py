@@ -88,6 +88,9 @@ def check_cycle(dut, exp, cycle):
     assert int(dut.ad_wrq_ready.value) == exp["wr_ready"], f"{tag}: ad_wrq_ready"
     assert int(dut.ad_xrq_ready.value) == exp["xip_ready"], f"{tag}: ad_xrq_ready"
     assert int(dut.ad_xrq_drop.value) == exp["drop"], f"{tag}: ad_xrq_drop"
+    assert int(dut.ad_rrq_refused.value) == exp["refused"], f"{tag}: ad_rrq_refused"
+    cs_use = sum(int(c.en and c.valid) << i for i, c in enumerate(exp["cfgs"]))
+    assert int(dut.ad_cs_ok.value) == cs_use, f"{tag}: ad_cs_ok"
     assert int(dut.ad_inv_valid.value) == exp["inv"], f"{tag}: ad_inv_valid"
     for ch in range(am.NUM_CH):
         entry = exp["enq"][ch]
@@ -156,6 +159,7 @@ async def run_random(dut, rng, cycles, cfgs, p_new, p_ready, p_hold, p_close, st
         dut.rg_hold.value, dut.pm_close.value, dut.ch_enq_ready.value = hold, close, ready
         drive_requests(dut, *pending)
         exp = arb.cycle(cfgs, *pending, hold=hold, close=close, ready=ready)
+        exp["cfgs"] = cfgs
         await ReadOnly()
         check_cycle(dut, exp, cycle)
         if exp["inv"]:
@@ -172,6 +176,9 @@ async def run_random(dut, rng, cycles, cfgs, p_new, p_ready, p_hold, p_close, st
         for kind, key in enumerate(("rd_ready", "wr_ready", "xip_ready")):
             if exp[key]:
                 pending[kind] = None
+        if exp["refused"]:
+            stats["refused"] = stats.get("refused", 0) + 1
+            pending[am.RD] = None
         await RisingEdge(dut.clk)
 
 
@@ -188,8 +195,9 @@ async def arbitration_random(dut):
         apply_cfgs(dut, cfgs)
         await run_random(dut, rng, 1000, cfgs, p_new=(0.5, 0.5, 0.5), p_ready=0.6, p_hold=0.1,
                          p_close=0.1, stats=stats)
-    dut._log.info("grants %s, invalidations %d, prefetch drops %d", stats["grants"], stats["inv"], stats["drop"])
-    assert stats["inv"] > 500 and stats["drop"] > 200
+    dut._log.info("grants %s, invalidations %d, drops %d, refused reads %d", stats["grants"], stats["inv"],
+                  stats["drop"], stats.get("refused", 0))
+    assert stats["inv"] > 500 and stats["drop"] > 200 and stats.get("refused", 0) > 50
 
 
 @cocotb.test()
@@ -273,3 +281,62 @@ async def prefetch_and_invalidation(dut):
         assert r["ad_wrq_ready"] + r["ad_xrq_ready"] == 1
         accepted.append("wr" if r["ad_wrq_ready"] else "fill")
     assert accepted.count("wr") == 2 and accepted.count("fill") == 2, accepted
+
+
+@cocotb.test()
+async def usable_at_enqueue(dut):
+    """A read or fill decoded before its CS lost VALID under a commit hold is refused at enqueue."""
+    await setup(dut, 5000)
+    cfgs = [am.CsConfig(i * 4, 2, 1, 1) for i in range(am.NUM_CS)]
+    apply_cfgs(dut, cfgs)
+    dut.ch_enq_ready.value = 0b11
+    rd = {"cs": 0, "addr": 0x0040, "len": 7, "wrap_lg": 0, "id": 2}
+    fill = {"cs": 0, "addr": 0x0400, "prefetch": False, "line": 3}
+    wr = {"cs": 1, "addr": 0x4200, "len": 15, "wrap_lg": 0, "id": 1}
+
+    async def one_cycle(rd, xip, hold):
+        await FallingEdge(dut.clk)
+        dut.rg_hold.value = hold
+        drive_requests(dut, rd, None, xip)
+        await ReadOnly()
+        result = {k: int(getattr(dut, k).value) for k in
+                  ("ad_rrq_ready", "ad_rrq_refused", "ad_xrq_ready", "ad_xrq_drop", "ad_enq_valid",
+                   "ad_cs_ok", "ad_cs_held")}
+        await RisingEdge(dut.clk)
+        return result
+
+    # held by a commit: nothing enters and nothing is refused, whatever VALID reads
+    for valid in (1, 0):
+        cfgs[0].valid = valid
+        apply_cfgs(dut, cfgs)
+        r = await one_cycle(rd, fill, hold=0b01)
+        assert r["ad_enq_valid"] & 1 == 0 and not r["ad_rrq_refused"] and not r["ad_xrq_ready"], r
+        assert r["ad_cs_held"] == 0b0011 and r["ad_cs_ok"] == 0b1111 - (1 - valid), r
+
+    # the switch ended with VALID cleared: both are answered locally, none enters the queue
+    r = await one_cycle(rd, None, hold=0)
+    assert r == dict(r, ad_rrq_ready=0, ad_rrq_refused=1, ad_enq_valid=0), r
+    r = await one_cycle(None, fill, hold=0)
+    assert r == dict(r, ad_xrq_ready=1, ad_xrq_drop=1, ad_enq_valid=0), r
+
+    # a disabled CS is refused the same way
+    cfgs[0].valid, cfgs[0].en = 1, 0
+    apply_cfgs(dut, cfgs)
+    r = await one_cycle(rd, fill, hold=0)
+    assert r["ad_rrq_refused"] and r["ad_xrq_drop"] and r["ad_enq_valid"] == 0, r
+
+    # usable again: both enter their channel
+    cfgs[0].en = 1
+    apply_cfgs(dut, cfgs)
+    r = await one_cycle(rd, None, hold=0)
+    assert r == dict(r, ad_rrq_ready=1, ad_rrq_refused=0, ad_enq_valid=1), r
+    r = await one_cycle(None, fill, hold=0)
+    assert r == dict(r, ad_xrq_ready=1, ad_xrq_drop=0, ad_enq_valid=1), r
+
+    # the other channel's write is not affected by CS 0
+    await FallingEdge(dut.clk)
+    cfgs[0].valid = 0
+    apply_cfgs(dut, cfgs)
+    drive_requests(dut, None, wr, None)
+    await ReadOnly()
+    assert int(dut.ad_wrq_ready.value) == 1

@@ -94,6 +94,11 @@ class SysPortEnv:
         self.p_rb_fill = 1.0
         self.rb_hold = False
 
+        # CS state at enqueue: usable (EN and VALID) and held by a commit, one bit per CS
+        self.cs_ok = 0xF
+        self.cs_held = 0
+        self.refused = 0
+
         # Memories: the device's, written from buffer words, and the AXI reference
         init = bytes(self.rng.getrandbits(8) for _ in range(MEM_SIZE))
         self.dev_mem = bytearray(init)
@@ -165,7 +170,10 @@ class SysPortEnv:
         d.ad_awl_ok.value = 0
         d.ad_awl_cs.value = 0
         d.ad_rrq_ready.value = 0
+        d.ad_rrq_refused.value = 0
         d.ad_wrq_ready.value = 0
+        d.ad_cs_ok.value = 0xF
+        d.ad_cs_held.value = 0
         d.wb_ready.value = 0
         d.rb_valid.value = 0
         d.rb_data.value = 0
@@ -283,6 +291,20 @@ class SysPortEnv:
             )
         )
         return entry
+
+    def expect_refused_read(self, entry):
+        """A read decoded OKAY whose CS is unusable at enqueue: SLVERR beats, no request."""
+        self.exp_rrq = deque(e for e in self.exp_rrq if e[0] is not entry.burst)
+        entry.resp = SLVERR
+        entry.beats = [(SLVERR, {}) for _ in entry.beats]
+
+    def expect_refused_write(self, entry, ref_before):
+        """A write whose data starts while its CS is unusable: no word, no chunk, B SLVERR."""
+        for ch in range(2):
+            self.exp_wrq[ch] = deque(e for e in self.exp_wrq[ch] if e[0] is not entry.burst)
+            self.exp_words[ch] = deque(e for e in self.exp_words[ch] if e[2] is not entry.burst)
+        self.ref_mem[:] = ref_before
+        entry.resp = SLVERR
 
     def pending(self):
         return sum(len(q) for q in self.rd_exp) + sum(len(q) for q in self.wr_exp)
@@ -508,7 +530,17 @@ class SysPortEnv:
 
             self._lookup(d.sp_arl_addr, d.ad_arl_hit, d.ad_arl_ok, d.ad_arl_cs)
             self._lookup(d.sp_awl_addr, d.ad_awl_hit, d.ad_awl_ok, d.ad_awl_cs)
-            self._put(d.ad_rrq_ready, int(rng.random() < self.p_rrq_ready))
+            # The decoder takes a read only for a usable CS and refuses one of an unusable CS
+            # whose channel is not held
+            rrq_cs = int(d.sp_rrq_cs.value) if int(d.sp_rrq_valid.value) else 0
+            rrq_ok = (self.cs_ok >> rrq_cs) & 1
+            rrq_held = (self.cs_held >> rrq_cs) & 1
+            refuse = int(d.sp_rrq_valid.value) and not rrq_ok and not rrq_held
+            self._put(d.ad_cs_ok, self.cs_ok)
+            self._put(d.ad_cs_held, self.cs_held)
+            self._put(d.ad_rrq_refused, int(refuse))
+            self.refused += int(refuse)
+            self._put(d.ad_rrq_ready, int(rng.random() < self.p_rrq_ready and rrq_ok and not rrq_held))
             self._put(d.ad_wrq_ready, int(rng.random() < self.p_wrq_ready))
 
             wb_ready = 0

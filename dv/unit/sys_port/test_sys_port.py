@@ -546,3 +546,52 @@ async def idle_follows_transactions(dut):
     rises = [c for c, value in env.idle_log[mark:] if value]
     assert len(rises) >= 2, f"idle rose {len(rises)} times"
     assert env.idle_misses == 0
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def usable_at_enqueue(dut):
+    """Reads and write chunks of a CS that lost VALID after their AR or AW are answered SLVERR."""
+    env = await start(dut, 21)
+
+    # A commit holds channel 0: a read and a write of CS 0 wait
+    env.cs_held = 0b0011
+    ref = bytearray(env.ref_mem)
+    wb = env.make_write(4, 0x00800, 15, 3, BURST_INCR)
+    held_write = env.send_write(wb, send_data=False)
+    held_read = env.send_read(Burst(3, 0x00100, 7, 3, BURST_INCR))
+    env.send_wdata(wb)
+    await env.cycles(100)
+    assert not held_read.done.is_set() and not held_write.done.is_set()
+    assert not any(owner is wb for _, _, owner in env.push_log), "a word entered while held"
+
+    # The switch ends with CS 0 no longer VALID
+    env.expect_refused_read(held_read)
+    env.expect_refused_write(held_write, ref)
+    env.cs_ok = 0b1110
+    env.cs_held = 0
+    await wait_done(env, [held_read, held_write])
+
+    # A refused read keeps its place behind a read of its ID on the same channel
+    env.rb_hold = True
+    first = env.send_read(Burst(6, 0x22200, 3, 3, BURST_INCR))
+    refused = env.send_read(Burst(6, 0x00200, 3, 3, BURST_INCR))
+    env.expect_refused_read(refused)
+    await env.cycles(200)
+    assert not first.done.is_set() and not refused.done.is_set()
+    env.rb_hold = False
+    await wait_done(env, [first, refused])
+
+    # A write of three chunks whose data arrives now is dropped whole; CS 1 still writes
+    ref = bytearray(env.ref_mem)
+    long_write = env.send_write(env.make_write(2, 0x00400, 127, 3, BURST_INCR))
+    env.expect_refused_write(long_write, ref)
+    good_write = env.send_write(env.make_write(2, 0x22100, 7, 3, BURST_INCR))
+    await wait_done(env, [long_write, good_write])
+
+    # Usable again: the refused writes left the device as it was
+    env.cs_ok = 0xF
+    env.send_read(Burst(1, 0x00400, 127, 3, BURST_INCR))
+    env.send_read(Burst(1, 0x00800, 15, 3, BURST_INCR))
+    env.send_read(Burst(1, 0x22100, 7, 3, BURST_INCR))
+    await env.quiesce()
+    assert env.refused >= 2, env.refused

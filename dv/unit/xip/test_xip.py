@@ -557,6 +557,38 @@ async def error_words(dut):
     env.check()
 
 
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refused_fills(dut):
+    """Fills refused at enqueue end the read's beats with SLVERR, and the lines are fetched again."""
+    env, master = await start(dut, 17)
+    env.ready_prob = 1.0
+
+    # A commit holds channel 0 while a read of four lines of CS 0 waits for its fills
+    env.held_channels = {0}
+    base = CS0 + 0x400
+    done = issue(master, base, 31)
+    await ClockCycles(dut.clk, 40)
+    assert not env.demand_requests(), "a fill left while its channel was held"
+
+    # The switch ends with CS 0 no longer usable: every fill is refused
+    env.refused_cs = {0}
+    env.held_channels = set()
+    await settle(env, master)
+    await done.wait()
+    record = env.ar_log[-1]
+    assert record["resps"] == [SLVERR] * 32, record["resps"]
+    fills = env.demand_requests()
+    assert len(fills) == 4 and all(r.dropped for r in fills), [(hex(r.addr), r.dropped) for r in fills]
+
+    # Usable again: the same lines are fetched, not hit
+    env.refused_cs = set()
+    since = env.now
+    record = await read(env, master, base, 31)
+    assert record["resps"] == [OKAY] * 32, record["resps"]
+    assert len(env.demand_requests(since)) == 4, "a refused line was hit"
+    env.check()
+
+
 # MISSES OF QUEUED BURSTS
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")

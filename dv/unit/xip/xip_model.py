@@ -212,6 +212,7 @@ class XipEnv:
         self.hold_requests = False
         self.hold_prefetch = False
         self.held_channels = set()  # channels a commit holds
+        self.refused_cs = set()  # CS whose EN or VALID fell after the AR: fills are refused
         # commit apply: the flush pulse and the switch to the new map
         self.next_regions = None
         self.flush_now = False
@@ -367,8 +368,14 @@ class XipEnv:
         prefetch = bool(int(dut.xb_xrq_prefetch.value))
         hit, _ok, hit_cs = lookup(self.regions, addr)
         dropped = prefetch and (self.closed or not hit or hit_cs != cs)
-        self.requests.append(Request(edge, addr, line, cs, prefetch, dropped))
-        if dropped:
+        refused = not prefetch and cs in self.refused_cs
+        self.requests.append(Request(edge, addr, line, cs, prefetch, dropped or refused))
+        if refused:
+            # the buffer ends the fill at once, every word an error
+            base = addr & ~(LINE_BYTES - 1)
+            for index in range(LINE_BYTES // WORD_BYTES):
+                self.error_words.setdefault(base + index * WORD_BYTES, []).append(edge)
+        if dropped or refused:
             return
         if prefetch and addr % LINE_BYTES:
             self.errors.append(f"prefetch address 0x{addr:08x} is not a line base")
