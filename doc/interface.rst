@@ -371,7 +371,9 @@ CS index wins. Because a burst never crosses 4 KB and a region is at least
 device is ``address & (size - 1)``.
 
 Decode, including the ``EN`` and ``VALID`` checks, uses the configuration
-active in the cycle the address is accepted (AR or AW handshake). Firmware
+active in the cycle the address is accepted (AR or AW handshake), and a piece
+that a commit or a ratio switch leaves without ``EN`` or ``VALID`` is refused
+later, as Maintenance operations and commits describes. Firmware
 changes ``BASE``, ``SIZE_LG`` or ``EN`` of a CS, or clears its
 ``STROBE.VALID``, only while no traffic to the old or the new region is
 outstanding.
@@ -543,7 +545,11 @@ Maintenance operations and commits
   applied, is stale from the start. A refused commit, or one that changes
   only other fields, marks nothing. A
   transaction accepted before that write but not yet queued (a read behind
-  its ID, a write still waiting for data) may run with either.
+  its ID, a write still waiting for data, the line fills of an XIP read) may
+  run with either, but ``EN`` and ``VALID`` of its CS are checked again when
+  each read or line fill enters its queue and when the data of each write
+  chunk starts, and a piece that finds either at 0 gets SLVERR and does not
+  reach the device.
 * A commit holds both CS of its channel, also when only one CS is committed.
 * Live codes change only between bursts. Every burst takes the codes of its
   CS when it starts, whether firmware, training, a stored-set load or the
