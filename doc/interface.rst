@@ -48,7 +48,8 @@ Clock, reset and miscellaneous
    * - ``irq``
      - out
      - 1
-     - level interrupt, high while ``IRQ`` is nonzero
+     - level interrupt, high while ``IRQ`` is nonzero, from a flop, one
+       cycle after ``IRQ`` changes
    * - ``pwr_req``
      - in
      - 1
@@ -399,7 +400,8 @@ Responses
      - none
    * - RWDS timeout on a traffic read
      - SLVERR from the first buffer word with a missing byte to the end of
-       the transaction
+       the transaction. On the XIP port only the beats served from the line
+       whose fill timed out.
      - burst ended, later pieces skipped
    * - Any other transaction
      - OKAY
@@ -426,8 +428,9 @@ Outstanding transactions
 * The system port gives B in AW order over all IDs, which is stricter than
   AXI4 asks. An AR or AW held for the same-ID rule also holds every later AR
   or AW of that port.
-* On the XIP port a hit returns its first beat three cycles after the AR
-  handshake and then one beat per cycle, also across lines. A miss on the
+* On the XIP port, on a hit, ``xip_rvalid`` rises at the third rising edge
+  of ``clk`` after the edge that completes the AR handshake, and then one
+  beat per cycle, also across lines. A miss on the
   first line of a queued read is requested when that read is accepted, so the
   fills of queued reads overlap.
 
@@ -455,9 +458,10 @@ Same ID
 * System reads of one ID return their R bursts in AR order, also when they
   go to different channels. A read of an ID that still has reads outstanding
   on the other channel is held until those have returned their last beat.
-* System writes of one ID give B in AW order, and reach their devices in AW
-  order. A write of an ID that still has writes outstanding on the other
-  channel is held the same way.
+* System writes of one ID give B in AW order. A write of an ID that still
+  has writes outstanding on the other channel is held until their B, so
+  writes of one ID reach each device in AW order. Across the two channels
+  they may land in either order.
 * A transaction answered locally (DECERR or SLVERR) keeps its place among
   transactions of its ID: its R beats or its B come after those of every
   earlier transaction of the same ID. It takes no queue entry and no device
