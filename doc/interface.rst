@@ -847,8 +847,11 @@ user data is touched. Steps 1 to 4 read 16 bytes and step 5 reads 8 bytes.
 The expected bytes are PATTERN0 to 3. With a compare shift of 0, byte ``i``
 of the read is checked against pattern byte ``i``. A shift of +1 checks it
 against pattern byte ``(i + 1) mod 16`` and a shift of -1 against
-``(i - 1) mod 16``. Each read carries its own codes, and the live codes of
-the CS do not change until the training ends. A training latches the ratio
+``(i - 1) mod 16``. With a shift of +1 byte 15, and with a shift of -1 byte
+0, is not compared. Each read carries its own codes, and the training changes
+the live codes of the CS only when it ends. The tracker keeps moving S of a
+tracked CS while it trains, and a failed training leaves S where the tracker
+moved it. A training latches the ratio
 of its CS, and so the stored set it will write, when it starts.
 
 A training is started by ``TRAIN.START[c]`` or by ``TRAIN.ALL``, which starts
@@ -975,8 +978,8 @@ Steps
      about half a tap outside the last code that passed in step 3, so each
      zone is centred where the common edge is expected, with room for the
      noisy zone on both sides. Before any read, TRUNC_LOW ends the training
-     when ``Q_E < 0`` and TRUNC_HIGH when ``Q_L + 7 > 255``, so a window
-     within four taps of either end of the tap range is never centred.
+     when ``Q_E < 0`` and TRUNC_HIGH when ``Q_L + 7 > 255``, so neither zone
+     reaches past an end of the tap range.
    * Reads. Every code of the early zone from ``Q_E`` upwards and then every
      code of the late zone from ``Q_L`` upwards is read twice in a row, 32
      reads in all. ``N_i(c)`` is the sum of the two counts of DQ ``i`` at
@@ -1083,7 +1086,8 @@ Outcome
 On success ``TR_STATUS.DONE`` and ``ERR.TRAIN_DONE[c]`` are set. On a failure
 the live codes, the tracker's estimate and the stored set keep their
 previous values, and ``TR_STATUS.FAIL``, ``TR_STATUS.REASON`` and
-``ERR.TRAIN_FAIL[c]`` are set.
+``ERR.TRAIN_FAIL[c]`` are set. The tracker keeps moving S of a tracked CS
+while it trains, and a failed training leaves S where the tracker moved it.
 
 .. list-table::
    :header-rows: 1
