@@ -187,8 +187,8 @@ module els_addr_dec_chk (
   assert property ($countones(take) == int'(ad_rrq_ready) + int'(ad_wrq_ready) + int'(xp_taken));
 
   // PROGRESS
-  // A waiting request is taken by the third cycle in which its channel is ready and not
-  // held, and at most two entries of other sources pass it. Prefetches take only idle
+  // A waiting request is taken or refused by the third cycle in which its channel is ready
+  // and not held, and at most two entries of other sources pass it. Prefetches take only idle
   // slots, so only fills are counted on the XIP side.
   wire [NUM_CH-1:0] open = ch_enq_ready & ~rg_hold;
   wire xp_counted = xb_xrq_valid && !xb_xrq_prefetch;
@@ -204,10 +204,10 @@ module els_addr_dec_chk (
       wr_pass <= 0;
       xp_pass <= 0;
     end else begin
-      rd_open <= (sp_rrq_valid && !ad_rrq_ready) ? rd_open + int'(open[rd_ch]) : 0;
+      rd_open <= (sp_rrq_valid && !ad_rrq_ready && !ad_rrq_refused) ? rd_open + int'(open[rd_ch]) : 0;
       wr_open <= (sp_wrq_valid && !ad_wrq_ready) ? wr_open + int'(open[wr_ch]) : 0;
       xp_open <= (xp_counted && !ad_xrq_ready) ? xp_open + int'(open[xp_ch]) : 0;
-      rd_pass <= (sp_rrq_valid && !ad_rrq_ready) ? rd_pass + int'(take[rd_ch]) : 0;
+      rd_pass <= (sp_rrq_valid && !ad_rrq_ready && !ad_rrq_refused) ? rd_pass + int'(take[rd_ch]) : 0;
       wr_pass <= (sp_wrq_valid && !ad_wrq_ready) ? wr_pass + int'(take[wr_ch]) : 0;
       xp_pass <= (xp_counted && !ad_xrq_ready) ? xp_pass + int'(take[xp_ch]) : 0;
     end
