@@ -1176,7 +1176,8 @@ training of the CS and sets ``TR_STATUS.RETRAINED``. Each update of
 ``TR_STATUS`` clears the other of these two bits. A verify whose retraining
 also fails sets ``ERR.TRAIN_FAIL[c]`` like any failed training, clears the
 live VALID of the CS (its traffic then gets SLVERR) and the VALID of the
-stored set that had been loaded, and sets ``ERR.WAKE_ERR[c]``.
+stored set that had been loaded, and sets ``ERR.WAKE_ERR[c]``. At a wake no
+set is loaded, and the stored sets keep their VALID.
 
 The verify hands each shift load to the training's load step as below.
 
@@ -1626,8 +1627,9 @@ position takes half of each error and the rate ``e * 2^-15`` tap per cycle.
 A saturated reading updates the state like any other. A probe without a
 reading, or a saturated one, counts in ``TRK_FAILS``. When the whole taps of
 W fall below ``TRK_CFG.MIN_EYE`` after an update, ``ERR.TRK_ERR[c]`` is set.
-With ``TRK_CFG.AUTO_RETRAIN`` = 1 a training of the CS is requested, once for
-each such event.
+A training of the CS is requested at the update at which the whole taps of W
+come to lie below ``MIN_EYE`` while ``TRK_CFG.AUTO_RETRAIN`` is 1, and not at
+later updates while they stay below.
 
 A load or firmware write of the CS also drops a reading that is still being
 worked in, unless the reading has already made its F step. A reading that
@@ -2328,7 +2330,9 @@ The predictor maps the 10-bit sensor code X (``temp_code``, taken when
 ``temp_valid`` is high) to a tap offset. ``temp_valid`` is a one-cycle strobe
 for each new sensor code. A sensor code is always taken in its own cycle, and
 its prediction is broadcast exactly 9 cycles after ``temp_valid`` while the
-predictor stays enabled, so no reading waits or is replaced. Tracker requests
+predictor stays enabled, so no reading waits or is replaced. A sensor code is
+taken from the second cycle after the access cycle of the write that sets
+``PRED_CTRL.EN``. Tracker requests
 for a reference prediction are accepted in cycles without a sensor code, the
 two channels taking turns. The code range is cut into at
 most 64 segments whose widths are powers of two and which start on a multiple
