@@ -651,9 +651,13 @@ the live codes are VALID and TRACKED at that point, a short verify follows the
 apply as for any enable (see Commit). An
 ``OP_WAKE`` through ``MNT`` on a disabled CS also marks it awake once its
 active ``WAKE_TIME`` has passed after the pulse, and a later enable then sends
-no second pulse. Every op to the CS is held until then. A commit with
+no second pulse. Every op to the CS is held until then. From the end of the
+pulse of an ``OP_WAKE`` sent through ``MNT`` until its wake time has passed
+the CS shows state 3. A commit drains only after the ``MNT`` op has ended, so
+an enable commit written during the pulse or the wake time sends no pulse of
+its own. A commit with
 ``COMMIT.SEND`` that enables the CS during that time therefore completes only
-after it, and traffic to the CS waits in its queue.
+after it, and traffic to the other CS of the channel waits in its queue.
 
 PHY behaviour of a burst
 ------------------------
@@ -2382,7 +2386,8 @@ Power manager
 -------------
 
 ``pwr_req`` is synchronized by two flops and answered by ``pwr_ack`` in a
-four-phase handshake.
+four-phase handshake. The SoC may stop ``clk`` after ``pwr_ack`` rises, and
+restarts it before ``pwr_req`` falls.
 
 Entry
 ~~~~~
