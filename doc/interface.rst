@@ -1565,6 +1565,9 @@ out with ``i >= 4`` and ``m_lo`` the number left out with ``i < 4``. With all
 rungs in use and a sharp edge, X is the edge position. A probe whose reading
 uses no rung in the noisy part of the ladder (every rung in use passed all 8
 bytes, or none passed any) is saturated: the edge lies outside the ladder.
+Bytes 0 and 7 of a ladder wholly outside the eye sample a latency beat or a
+beat past the burst, whose random bytes may match, so such a probe need not be
+saturated.
 A probe that is cut at the CS# limit or times out gives no reading.
 
 Early and late probes alternate per CS, one every ``PERIOD`` cycles, or
@@ -1629,7 +1632,8 @@ reading every PERIOD cycles, alternating sides. With the reset values the
 position takes half of each error and the rate ``e * 2^-15`` tap per cycle.
 
 A saturated reading updates the state like any other. A probe without a
-reading, or a saturated one, counts in ``TRK_FAILS``. When the whole taps of
+reading, or a saturated one, counts in ``TRK_FAILS``, and a probe of a ladder
+wholly outside the eye that reads random matches of bytes 0 and 7 does not. When the whole taps of
 W fall below ``TRK_CFG.MIN_EYE`` after an update, ``ERR.TRK_ERR[c]`` is set.
 A training of the CS is requested at the update at which the whole taps of W
 come to lie below ``MIN_EYE`` while ``TRK_CFG.AUTO_RETRAIN`` is 1, and not at

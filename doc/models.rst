@@ -192,8 +192,10 @@ The pattern read returns these bytes, repeated, whatever the address:
    FF 00 FF 00 FF 00 FF 00 CC 33 F0 0F 3C C3 69 96
 
 Every bit of the first eight bytes changes from beat to beat, so a probe
-sample that the eye takes from a neighbouring beat never matches inside the
-probe. Each bit of the second eight bytes differs somewhere from its value one
+sample that the eye takes from a neighbouring beat inside the probe never
+matches. The earlier neighbour of byte 0 is a latency beat and the later
+neighbour of byte 7 lies past the burst, and both carry random bytes, so a
+ladder wholly outside the eye still reads a few matching bytes there. Each bit of the second eight bytes differs somewhere from its value one
 and two beats away, which keeps the neighbouring-beat windows of training
 apart.
 
