@@ -1899,3 +1899,10 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * XIP reads accepted between the APB write to ``COMMIT`` and the commit's
   apply still decode with the old map, so firmware changes a region only with
   no traffic to it outstanding, as the specification says.
+* ``sys_port_unit.buffered_chunk_across_switch`` fails. A write chunk is
+  checked against ``EN`` and ``VALID`` when its first data beat is taken,
+  because a refused chunk must not leave words in the write buffer, and the
+  channel has no op that pops a chunk's words without a burst. A chunk whose
+  data was in the buffer when a commit hold began therefore still enters its
+  queue after a ratio switch whose training failed, and runs at the new
+  ratio.

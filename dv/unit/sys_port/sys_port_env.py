@@ -448,6 +448,8 @@ class SysPortEnv:
     def _on_wrq(self, cs, addr, length, wrap_lg, ident):
         self.wrq_log.append((self.cycle, ident, addr))
         path = cs >> 1
+        if not (self.cs_ok >> cs) & 1:
+            self.fail(f"write chunk {addr:#x} of CS {cs} enters its queue while the CS is unusable")
         if not self.exp_wrq[path]:
             self.fail(f"unexpected write request {addr:#x}")
             return
@@ -541,7 +543,9 @@ class SysPortEnv:
             self._put(d.ad_rrq_refused, int(refuse))
             self.refused += int(refuse)
             self._put(d.ad_rrq_ready, int(rng.random() < self.p_rrq_ready and rrq_ok and not rrq_held))
-            self._put(d.ad_wrq_ready, int(rng.random() < self.p_wrq_ready))
+            wrq_cs = int(d.sp_wrq_cs.value) if int(d.sp_wrq_valid.value) else 0
+            wrq_held = (self.cs_held >> wrq_cs) & 1
+            self._put(d.ad_wrq_ready, int(rng.random() < self.p_wrq_ready and not wrq_held))
 
             wb_ready = 0
             rb_valid = 0

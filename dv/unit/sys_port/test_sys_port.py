@@ -595,3 +595,27 @@ async def usable_at_enqueue(dut):
     env.send_read(Burst(1, 0x22100, 7, 3, BURST_INCR))
     await env.quiesce()
     assert env.refused >= 2, env.refused
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def buffered_chunk_across_switch(dut):
+    """A chunk whose data is buffered before a commit hold must not enter its queue for an unusable CS."""
+    env = await start(dut, 22)
+
+    # The chunk's words are all in the write buffer and its request waits when the hold begins
+    env.p_wrq_ready = 0.0
+    ref = bytearray(env.ref_mem)
+    entry = env.send_write(env.make_write(3, 0x00600, 15, 3, BURST_INCR))
+    await env.cycles(60)
+    assert int(dut.sp_wrq_valid.value), "the chunk request is not waiting"
+    env.cs_held = 0b0011
+    env.p_wrq_ready = 1.0
+    await env.cycles(20)
+
+    # The switch ends with CS 0 no longer VALID: the chunk may not run at the new ratio
+    env.expect_refused_write(entry, ref)
+    env.cs_ok = 0b1110
+    env.cs_held = 0
+    await wait_done(env, [entry])
+    env.cs_ok = 0xF
+    await env.quiesce()
