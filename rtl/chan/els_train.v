@@ -119,6 +119,7 @@ module els_train (
   localparam [4:0] JB_GAP = 5'd16;
   localparam [4:0] JB_WINDOW = 5'd17;  // window measurement after the sweeps or at the live codes
   localparam [4:0] JB_MEASURE = 5'd18;  // wait for the tracker to take a firmware write
+  localparam [4:0] JB_INVAL_WAIT = 5'd19;  // a switch waits for its VALID clear to land
 
   localparam integer KIND_W = 2;
   localparam [1:0] KIND_TRAIN = 2'd0;
@@ -751,7 +752,15 @@ module els_train (
         // The live codes are not valid for the ratio any more, and neither is a set loaded.
         JB_INVALIDATE: begin
           tr_invalidate_q <= 1'b1;
-          tr_job_q <= JB_END;
+          tr_job_q <= (tr_kind_q == KIND_SWITCH) ? JB_INVAL_WAIT : JB_END;
+        end
+        // The clear reaches VALID a few cycles later, through the tracker. The commit lets go
+        // of its hold when the switch ends, so the switch ends only once the decoder sees the
+        // clear, or a firmware write of the CS's codes has replaced it.
+        JB_INVAL_WAIT: begin
+          if (!dt_valid[tr_cs_q] || rg_code_we[tr_cs_q]) begin
+            tr_job_q <= JB_END;
+          end
         end
 
         // END OF A JOB

@@ -233,8 +233,9 @@ module els_train_chk (
   cover property (tr_sw_done && no_codes_q);
   a_invalidate_one_cs :
   assert property ($onehot0(tr_invalidate));
+  // A switch ends only once its VALID clear has landed, a few cycles later
   a_invalidate_fails :
-  assert property (|tr_invalidate |=> tr_fail);
+  assert property (|tr_invalidate |-> ##[1:16] tr_fail);
   a_invalidate_no_load :
   assert property (|tr_invalidate |-> !tr_ld_valid);
 
