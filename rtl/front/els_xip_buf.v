@@ -324,7 +324,9 @@ module els_xip_buf (
   assign s2_leave = xb_rd_valid && xp_rd_ready;
   assign xb_rd_id = s2_id_q;
   assign xb_rd_last = s2_last_q;
-  assign xb_rd_data = s2_lines ? line_data_q[s2_slot_q] : {AXI_DATA_W{1'b0}};
+  // An error word returns zero, since a refused fill never wrote its words
+  assign xb_rd_data = (s2_lines && !line_werr_q[s2_slot_q]) ? line_data_q[s2_slot_q] :
+      {AXI_DATA_W{1'b0}};
   assign xb_rd_resp = !s2_lines ? s2_resp_q : line_werr_q[s2_slot_q] ? RESP_SLVERR : RESP_OKAY;
   wire s2_release = s2_leave && s2_lines && s2_end_q && !s2_keep_q;
 
