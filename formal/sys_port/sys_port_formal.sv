@@ -1,4 +1,4 @@
-// Formal harness of the system port: free master, decoder, buffers and channels with bounded stalls.
+// Formal harness of the system port: free master, decoder, buffers and channels with bounded stalls, every CS usable.
 module els_sys_port_formal (
     clk,
     s_awid,
@@ -117,6 +117,7 @@ module els_sys_port_formal (
       .ad_awl_cs     ({sp_awl_addr[12], 1'b0}),
       .sp_rrq_valid  (sp_rrq_valid),
       .ad_rrq_ready  (ad_rrq_ready),
+      .ad_rrq_refused(1'b0),
       .sp_rrq_cs     (sp_rrq_cs),
       .sp_rrq_addr   (sp_rrq_addr),
       .sp_rrq_len    (sp_rrq_len),
@@ -129,6 +130,8 @@ module els_sys_port_formal (
       .sp_wrq_len    (sp_wrq_len),
       .sp_wrq_wrap_lg(sp_wrq_wrap_lg),
       .sp_wrq_id     (sp_wrq_id),
+      .ad_cs_ok      ({NUM_CS{1'b1}}),
+      .ad_cs_held    ({NUM_CS{1'b0}}),
       .sp_wb_push    (sp_wb_push),
       .sp_wb_data    (sp_wb_data),
       .sp_wb_strb    (sp_wb_strb),
