@@ -80,7 +80,9 @@ Unit tests
    * - ``addr_dec_unit``
      - region lookups with overlapping and disabled regions, enqueue
        arbitration and fairness against a cycle model, holds and closes,
-       prefetch drops, invalidation exactly in the chunk's enqueue cycle
+       prefetch drops, invalidation exactly in the chunk's enqueue cycle,
+       reads and fills refused at enqueue for a CS without ``EN`` or
+       ``VALID``
    * - ``addr_dec_reset``
      - reset with requests pending on every source, then all three sources
        presented in the first cycle after it
@@ -144,14 +146,17 @@ Unit tests
        across channels and local errors, eight outstanding each way, long
        unaligned bursts, ``pm_close`` with a write still owed data, a held
        write keeping buffer order (DR-19), one beat per cycle on R and W,
-       reset in traffic, ``sp_idle`` against the model, random traffic
+       reset in traffic, ``sp_idle`` against the model, random traffic,
+       reads and write chunks refused for a CS that lost ``VALID`` under a
+       commit hold
    * - ``xip_unit``
      - every burst type cold and warm, critical word first, prefetch depths,
        invalidation races, error words, four outstanding in AR order, the
        flush of every line by a commit that moves a region, a wrap that
        returns to its first line after the line went stale, illegal bursts,
        the victim choice under read-out, overlapping look-ahead fills, reset
-       in traffic, ``xp_idle`` against the model, a depth-2 prefetch
+       in traffic, ``xp_idle`` against the model, a depth-2 prefetch, fills
+       refused at enqueue
    * - ``train_unit``
      - the channel with strict eyes: full training at 28, 40 and 52 ps, at
        clk/4, latency 16 and variable latency, both CS, every failure reason,
