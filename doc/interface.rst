@@ -48,7 +48,8 @@ Clock, reset and miscellaneous
    * - ``irq``
      - out
      - 1
-     - level interrupt, high while ``IRQ`` is nonzero
+     - level interrupt, high while ``IRQ`` is nonzero, from a flop, one
+       cycle after ``IRQ`` changes
    * - ``pwr_req``
      - in
      - 1
@@ -371,7 +372,9 @@ CS index wins. Because a burst never crosses 4 KB and a region is at least
 device is ``address & (size - 1)``.
 
 Decode, including the ``EN`` and ``VALID`` checks, uses the configuration
-active in the cycle the address is accepted (AR or AW handshake). Firmware
+active in the cycle the address is accepted (AR or AW handshake), and a piece
+that a commit or a ratio switch leaves without ``EN`` or ``VALID`` is refused
+later, as Maintenance operations and commits describes. Firmware
 changes ``BASE``, ``SIZE_LG`` or ``EN`` of a CS, or clears its
 ``STROBE.VALID``, only while no traffic to the old or the new region is
 outstanding.
@@ -397,7 +400,8 @@ Responses
      - none
    * - RWDS timeout on a traffic read
      - SLVERR from the first buffer word with a missing byte to the end of
-       the transaction
+       the transaction. On the XIP port only the beats served from the line
+       whose fill timed out.
      - burst ended, later pieces skipped
    * - Any other transaction
      - OKAY
@@ -424,8 +428,9 @@ Outstanding transactions
 * The system port gives B in AW order over all IDs, which is stricter than
   AXI4 asks. An AR or AW held for the same-ID rule also holds every later AR
   or AW of that port.
-* On the XIP port a hit returns its first beat three cycles after the AR
-  handshake and then one beat per cycle, also across lines. A miss on the
+* On the XIP port, on a hit, ``xip_rvalid`` rises at the third rising edge
+  of ``clk`` after the edge that completes the AR handshake, and then one
+  beat per cycle, also across lines. A miss on the
   first line of a queued read is requested when that read is accepted, so the
   fills of queued reads overlap.
 
@@ -453,9 +458,10 @@ Same ID
 * System reads of one ID return their R bursts in AR order, also when they
   go to different channels. A read of an ID that still has reads outstanding
   on the other channel is held until those have returned their last beat.
-* System writes of one ID give B in AW order, and reach their devices in AW
-  order. A write of an ID that still has writes outstanding on the other
-  channel is held the same way.
+* System writes of one ID give B in AW order. A write of an ID that still
+  has writes outstanding on the other channel is held until their B, so
+  writes of one ID reach each device in AW order. Across the two channels
+  they may land in either order.
 * A transaction answered locally (DECERR or SLVERR) keeps its place among
   transactions of its ID: its R beats or its B come after those of every
   earlier transaction of the same ID. It takes no queue entry and no device
@@ -543,7 +549,11 @@ Maintenance operations and commits
   applied, is stale from the start. A refused commit, or one that changes
   only other fields, marks nothing. A
   transaction accepted before that write but not yet queued (a read behind
-  its ID, a write still waiting for data) may run with either.
+  its ID, a write still waiting for data, the line fills of an XIP read) may
+  run with either, but ``EN`` and ``VALID`` of its CS are checked again when
+  each read or line fill enters its queue and when the data of each write
+  chunk starts, and a piece that finds either at 0 gets SLVERR and does not
+  reach the device.
 * A commit holds both CS of its channel, also when only one CS is committed.
 * Live codes change only between bursts. Every burst takes the codes of its
   CS when it starts, whether firmware, training, a stored-set load or the
@@ -641,9 +651,13 @@ the live codes are VALID and TRACKED at that point, a short verify follows the
 apply as for any enable (see Commit). An
 ``OP_WAKE`` through ``MNT`` on a disabled CS also marks it awake once its
 active ``WAKE_TIME`` has passed after the pulse, and a later enable then sends
-no second pulse. Every op to the CS is held until then. A commit with
+no second pulse. Every op to the CS is held until then. From the end of the
+pulse of an ``OP_WAKE`` sent through ``MNT`` until its wake time has passed
+the CS shows state 3. A commit drains only after the ``MNT`` op has ended, so
+an enable commit written during the pulse or the wake time sends no pulse of
+its own. A commit with
 ``COMMIT.SEND`` that enables the CS during that time therefore completes only
-after it, and traffic to the CS waits in its queue.
+after it, and traffic to the other CS of the channel waits in its queue.
 
 PHY behaviour of a burst
 ------------------------
@@ -853,8 +867,11 @@ user data is touched. Steps 1 to 4 read 16 bytes and step 5 reads 8 bytes.
 The expected bytes are PATTERN0 to 3. With a compare shift of 0, byte ``i``
 of the read is checked against pattern byte ``i``. A shift of +1 checks it
 against pattern byte ``(i + 1) mod 16`` and a shift of -1 against
-``(i - 1) mod 16``. Each read carries its own codes, and the live codes of
-the CS do not change until the training ends. A training latches the ratio
+``(i - 1) mod 16``. With a shift of +1 byte 15, and with a shift of -1 byte
+0, is not compared. Each read carries its own codes, and the training changes
+the live codes of the CS only when it ends. The tracker keeps moving S of a
+tracked CS while it trains, and a failed training leaves S where the tracker
+moved it. A training latches the ratio
 of its CS, and so the stored set it will write, when it starts.
 
 A training is started by ``TRAIN.START[c]`` or by ``TRAIN.ALL``, which starts
@@ -981,8 +998,8 @@ Steps
      about half a tap outside the last code that passed in step 3, so each
      zone is centred where the common edge is expected, with room for the
      noisy zone on both sides. Before any read, TRUNC_LOW ends the training
-     when ``Q_E < 0`` and TRUNC_HIGH when ``Q_L + 7 > 255``, so a window
-     within four taps of either end of the tap range is never centred.
+     when ``Q_E < 0`` and TRUNC_HIGH when ``Q_L + 7 > 255``, so neither zone
+     reaches past an end of the tap range.
    * Reads. Every code of the early zone from ``Q_E`` upwards and then every
      code of the late zone from ``Q_L`` upwards is read twice in a row, 32
      reads in all. ``N_i(c)`` is the sum of the two counts of DQ ``i`` at
@@ -1089,7 +1106,8 @@ Outcome
 On success ``TR_STATUS.DONE`` and ``ERR.TRAIN_DONE[c]`` are set. On a failure
 the live codes, the tracker's estimate and the stored set keep their
 previous values, and ``TR_STATUS.FAIL``, ``TR_STATUS.REASON`` and
-``ERR.TRAIN_FAIL[c]`` are set.
+``ERR.TRAIN_FAIL[c]`` are set. The tracker keeps moving S of a tracked CS
+while it trains, and a failed training leaves S where the tracker moved it.
 
 .. list-table::
    :header-rows: 1
@@ -1178,7 +1196,8 @@ training of the CS and sets ``TR_STATUS.RETRAINED``. Each update of
 ``TR_STATUS`` clears the other of these two bits. A verify whose retraining
 also fails sets ``ERR.TRAIN_FAIL[c]`` like any failed training, clears the
 live VALID of the CS (its traffic then gets SLVERR) and the VALID of the
-stored set that had been loaded, and sets ``ERR.WAKE_ERR[c]``.
+stored set that had been loaded, and sets ``ERR.WAKE_ERR[c]``. At a wake no
+set is loaded, and the stored sets keep their VALID.
 
 The verify hands each shift load to the training's load step as below.
 
@@ -1562,6 +1581,9 @@ out with ``i >= 4`` and ``m_lo`` the number left out with ``i < 4``. With all
 rungs in use and a sharp edge, X is the edge position. A probe whose reading
 uses no rung in the noisy part of the ladder (every rung in use passed all 8
 bytes, or none passed any) is saturated: the edge lies outside the ladder.
+Bytes 0 and 7 of a ladder wholly outside the eye sample a latency beat or a
+beat past the burst, whose random bytes may match, so such a probe need not be
+saturated.
 A probe that is cut at the CS# limit or times out gives no reading.
 
 Early and late probes alternate per CS, one every ``PERIOD`` cycles, or
@@ -1626,10 +1648,12 @@ reading every PERIOD cycles, alternating sides. With the reset values the
 position takes half of each error and the rate ``e * 2^-15`` tap per cycle.
 
 A saturated reading updates the state like any other. A probe without a
-reading, or a saturated one, counts in ``TRK_FAILS``. When the whole taps of
+reading, or a saturated one, counts in ``TRK_FAILS``, and a probe of a ladder
+wholly outside the eye that reads random matches of bytes 0 and 7 does not. When the whole taps of
 W fall below ``TRK_CFG.MIN_EYE`` after an update, ``ERR.TRK_ERR[c]`` is set.
-With ``TRK_CFG.AUTO_RETRAIN`` = 1 a training of the CS is requested, once for
-each such event.
+A training of the CS is requested at the update at which the whole taps of W
+come to lie below ``MIN_EYE`` while ``TRK_CFG.AUTO_RETRAIN`` is 1, and not at
+later updates while they stay below.
 
 A load or firmware write of the CS also drops a reading that is still being
 worked in, unless the reading has already made its F step. A reading that
@@ -2330,7 +2354,9 @@ The predictor maps the 10-bit sensor code X (``temp_code``, taken when
 ``temp_valid`` is high) to a tap offset. ``temp_valid`` is a one-cycle strobe
 for each new sensor code. A sensor code is always taken in its own cycle, and
 its prediction is broadcast exactly 9 cycles after ``temp_valid`` while the
-predictor stays enabled, so no reading waits or is replaced. Tracker requests
+predictor stays enabled, so no reading waits or is replaced. A sensor code is
+taken from the second cycle after the access cycle of the write that sets
+``PRED_CTRL.EN``. Tracker requests
 for a reference prediction are accepted in cycles without a sensor code, the
 two channels taking turns. The code range is cut into at
 most 64 segments whose widths are powers of two and which start on a multiple
@@ -2380,7 +2406,8 @@ Power manager
 -------------
 
 ``pwr_req`` is synchronized by two flops and answered by ``pwr_ack`` in a
-four-phase handshake.
+four-phase handshake. The SoC may stop ``clk`` after ``pwr_ack`` rises, and
+restarts it before ``pwr_req`` falls.
 
 Entry
 ~~~~~

@@ -324,7 +324,9 @@ module els_xip_buf (
   assign s2_leave = xb_rd_valid && xp_rd_ready;
   assign xb_rd_id = s2_id_q;
   assign xb_rd_last = s2_last_q;
-  assign xb_rd_data = s2_lines ? line_data_q[s2_slot_q] : {AXI_DATA_W{1'b0}};
+  // An error word returns zero, since a refused fill never wrote its words
+  assign xb_rd_data = (s2_lines && !line_werr_q[s2_slot_q]) ? line_data_q[s2_slot_q] :
+      {AXI_DATA_W{1'b0}};
   assign xb_rd_resp = !s2_lines ? s2_resp_q : line_werr_q[s2_slot_q] ? RESP_SLVERR : RESP_OKAY;
   wire s2_release = s2_leave && s2_lines && s2_end_q && !s2_keep_q;
 
@@ -544,8 +546,14 @@ module els_xip_buf (
           case (line_state_q[i])
             LINE_ALLOC: begin
               if (req_pop && (req_head_line == i[XIP_LINE_W-1:0])) begin
-                line_state_q[i] <= ad_xrq_drop ? LINE_FREE : LINE_FILL;
+                line_state_q[i] <= (ad_xrq_drop && xb_xrq_prefetch) ? LINE_FREE : LINE_FILL;
                 line_pf_q[i] <= 1'b0;
+                // A refused fill arrives at once, every word an error
+                if (ad_xrq_drop && !xb_xrq_prefetch) begin
+                  line_stale_q[i] <= 1'b1;
+                  line_arrived_q[i*XIP_WORDS+:XIP_WORDS] <= {XIP_WORDS{1'b1}};
+                  line_werr_q[i*XIP_WORDS+:XIP_WORDS] <= {XIP_WORDS{1'b1}};
+                end
               end
             end
             LINE_FILL: begin
