@@ -238,6 +238,7 @@ module els_seq (
   reg sq_stop_q;
   reg [WAKE_PULSE_W-1:0] sq_wake_cnt_q;
   reg [CS_HMIN_W-1:0] sq_hi_cnt_q;
+  reg sq_hi_cs_q;  // CS of the last burst, whose HMIN holds both CS# high
   reg [OUT_W-1:0] sq_out_q;
   reg [RXDLY_W-1:0] sq_quiet_q;  // cycles left before the first burst after reset
 
@@ -269,7 +270,7 @@ module els_seq (
   wire [CS_MAX_W-1:0] op_cs_max = cfg_cs_max[sq_cs_q*CS_MAX_W+:CS_MAX_W];
   wire [TIMEOUT_W-1:0] op_timeout = cfg_timeout[sq_cs_q*TIMEOUT_W+:TIMEOUT_W];
   wire [WAKE_PULSE_W-1:0] in_wake_pulse = cfg_wake_pulse[sc_op_cs*WAKE_PULSE_W+:WAKE_PULSE_W];
-  wire [CS_HMIN_W-1:0] in_hmin = cfg_hmin[sc_op_cs*CS_HMIN_W+:CS_HMIN_W];
+  wire [CS_HMIN_W-1:0] hi_hmin = cfg_hmin[sq_hi_cs_q*CS_HMIN_W+:CS_HMIN_W];
   wire [WRAP_LG_W-1:0] in_wrap_lg = cfg_wrap_lg[sc_op_cs*WRAP_LG_W+:WRAP_LG_W];
 
   // OP CLASSES
@@ -284,7 +285,7 @@ module els_seq (
 
   // ACCEPT
   wire drained = (sq_out_q == {OUT_W{1'b0}}) && rp_drained;
-  wire hmin_ok = (sq_hi_cnt_q >= in_hmin);
+  wire hmin_ok = (sq_hi_cnt_q >= hi_hmin);
   wire path_room = in_is_wr ? !wp_op_full : ((in_is_rd || in_is_skip) ? !rp_op_full : 1'b1);
   wire quiet = (sq_quiet_q == {RXDLY_W{1'b0}});
   wire new_ok = (sq_state_q == ST_IDLE) && !sc_op_chain && drained && hmin_ok && path_room && quiet;
@@ -603,6 +604,7 @@ module els_seq (
       sq_strobe_q <= {STROBE_W{1'b0}};
       sq_deskew_q <= DESKEW_RESET;
       sq_hi_cnt_q <= {CS_HMIN_W{1'b1}};
+      sq_hi_cs_q <= 1'b0;
       sq_rb_start_q <= 1'b0;
       sq_rb_end_q <= 1'b0;
       sq_rb_periods_q <= {PER_W{1'b0}};
@@ -670,6 +672,7 @@ module els_seq (
         end
       end else begin
         sq_hi_cnt_q <= {CS_HMIN_W{1'b0}};
+        sq_hi_cs_q  <= sq_cs_n_q[0];
       end
 
       if (decide) begin

@@ -86,16 +86,22 @@ module els_seq_chk (
   // CS# LOW AND HIGH TIME
   logic [LOW_W-1:0] low_cycles_q;
   logic [CS_HMIN_W:0] high_cycles_q;
+  logic ended_cs_q;  // CS of the last burst, taken from the pins
   wire any_low = (phy_cs_n != {CS_PER_CH{1'b1}});
   wire [CS_MAX_W-1:0] cs_max = cfg_cs_max[sq_cs_q*CS_MAX_W+:CS_MAX_W];
-  wire [CS_HMIN_W-1:0] hmin = cfg_hmin[sq_cs_q*CS_HMIN_W+:CS_HMIN_W];
+  wire [CS_HMIN_W-1:0] hmin = cfg_hmin[ended_cs_q*CS_HMIN_W+:CS_HMIN_W];
+  wire [CS_HMIN_W:0] high_min = (hmin == '0) ? (CS_HMIN_W + 1)'(1) : {1'b0, hmin};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       low_cycles_q  <= '0;
       high_cycles_q <= '1;
+      ended_cs_q    <= 1'b0;
     end else begin
       low_cycles_q <= any_low ? low_cycles_q + 1'b1 : '0;
+      if (any_low) begin
+        ended_cs_q <= phy_cs_n[0];
+      end
       if (any_low) begin
         high_cycles_q <= '0;
       end else if (high_cycles_q != '1) begin
@@ -111,7 +117,7 @@ module els_seq_chk (
   a_cs_max :
   assert property (any_low && (sq_kind_q != OP_WAKE) |-> low_cycles_q < {{(LOW_W - CS_MAX_W) {1'b0}}, cs_max});
   a_cs_hmin :
-  assert property (any_low && !$past(any_low) |-> $past(high_cycles_q) >= {1'b0, hmin});
+  assert property (any_low && !$past(any_low) |-> high_cycles_q >= high_min);
   a_first_ck :
   assert property (any_low && !$past(any_low) && (sq_kind_q != OP_WAKE) |=> phy_ck_en);
 

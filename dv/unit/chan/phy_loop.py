@@ -155,6 +155,7 @@ class PhyLoop:
         self.prev_cs_n = 3
         self.low_start = None
         self.high_start = -1000  # CS# counts as high long before the first burst
+        self.active = None
         self.last_ck = None
         self.last_codes = None
         self.skip_codes = 0
@@ -182,9 +183,11 @@ class PhyLoop:
         if cs_n != self.prev_cs_n:
             if self.prev_cs_n == 3:
                 sel = 0 if cs_n == 2 else 1
+                # the high time follows the CS that ended the last burst
                 high = cycle - self.high_start
-                if high < self.hmin[sel]:
-                    self.errors.append(f"CS# high {high} cycles before {cycle}, minimum {self.hmin[sel]}")
+                least = max(self.hmin[self.active], 1) if self.active is not None else 0
+                if high < least:
+                    self.errors.append(f"CS# high {high} cycles before {cycle}, minimum {least}")
                 self.low_start = cycle
                 self.active = sel
                 self.devices[sel].begin(cycle)

@@ -949,3 +949,24 @@ async def resume_without_progress(dut):
     assert entry.cpls == [(CPL_OK, 64)] and len(dev.bursts) == bursts + 1
     dev.pause_beats = set()
     env.check_phy()
+
+
+@cocotb.test()
+async def hmin_of_ending_cs(dut):
+    # after a burst both CS# stay high for max(HMIN, 1) cycles of the CS that ended it
+    env = await start_env(dut, 60, rx_delay=4)
+    env.cfg[0].hmin = 15
+    env.cfg[1].hmin = 0
+    env.apply_cfg()
+    for i in range(8):
+        cs = i % 2
+        env.queue_write(Entry(cs, 0x400 + 0x20 * i, 16, write=True))
+    await env.wait_idle()
+    bursts = sorted((b["start"], b["start"] + b["low_cycles"], cs)
+                    for cs, dev in enumerate(env.phy.devices) for b in dev.bursts)
+    assert len(bursts) == 8, f"{len(bursts)} bursts"
+    for (_, rise, cs), (fall, _, _) in zip(bursts, bursts[1:]):
+        least = max(env.cfg[cs].hmin, 1)
+        assert fall - rise >= least, f"CS# high {fall - rise} cycles after a CS{cs} burst, minimum {least}"
+    env.check_memory()
+    env.check_phy()
