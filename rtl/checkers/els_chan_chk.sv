@@ -92,9 +92,30 @@ module els_chan_chk (
 
   // PHY RETURN AND READ PATH PULSES
   // A returned word is taken into the read path's input stage, which needs one more edge to
-  // clear. Every read path output pulse needs the edge that ends it.
+  // clear. Every read path output pulse needs the edge that ends it. Only words of periods
+  // emitted since reset are waited for. A word of a burst that reset cut may come back after
+  // reset and is dropped with the gate closed.
+  logic [OWED_W-1:0] out_q;  // periods emitted since reset whose word has not returned
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_q <= '0;
+    end else begin
+      case ({
+        phy_ck_en, phy_rx_valid
+      })
+        2'b10:   out_q <= out_q + 1'b1;
+        2'b01:   if (out_q != '0) out_q <= out_q - 1'b1;
+        default: out_q <= out_q;
+      endcase
+    end
+  end
+
   a_gate_return :
-  assert property (phy_rx_valid |-> ch_gate_en ##1 ch_gate_en);
+  assert property (phy_rx_valid && (out_q != '0) |-> ch_gate_en ##1 ch_gate_en);
+  a_words_counted :
+  assert property (out_q != '1);
+  c_stray_word :
+  cover property (phy_rx_valid && (out_q == '0) && !ch_gate_en);
   a_gate_pulses :
   assert property (rp_push || rp_rel_valid || rp_cmp_valid || rp_cpl_valid || rp_timeout || xw_valid
                    |-> ch_gate_en);

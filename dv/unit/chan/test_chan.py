@@ -592,3 +592,31 @@ async def random_cuts_and_pauses(dut):
     env.check_phy()
     statuses = {status for status, _ in cpls}
     assert statuses == {CPL_OK, CPL_CUT}, f"completion kinds {statuses}"
+
+
+@cocotb.test()
+async def reset_stray_word(dut):
+    # A word of a burst cut by reset comes back once the datapath gate has closed again. The
+    # channel drops it and every later transfer is right.
+    env = await start_env(dut, 47, rx_delay=10)
+    for delay in range(1, 7):
+        env.read(Entry(0, 0x100 + 0x80 * delay, 64))
+        while not int(dut.phy_ck_en.value):
+            await FallingEdge(dut.clk)
+        await env.wait_cycles(delay)
+        dut.rst_n.value = 0
+        env.phy.controller_reset()
+        env.enq.clear()
+        env.wb.clear()
+        env.mt.clear()
+        await env.wait_cycles(2)
+        dut.rst_n.value = 1
+        assert env.phy.in_flight, "no word in flight across the reset"
+        for cs, c in enumerate(env.cfg):
+            await load_codes(dut, cs, c.strobe, c.deskew)
+        env.model = [bytearray(d.mem) for d in env.phy.devices]
+        env.rb_words.clear()
+        env.reads.clear()
+        env.xw.clear()
+        await traffic(env, 1)
+
