@@ -315,7 +315,7 @@ An op is one CS# assertion, or a chained extension of the running one.
      - read buffer words reserved for the piece
    * - strobe, deskew
      - 8, 40
-     - codes the PHY must hold while the op runs
+     - codes of a pattern read, which the PHY holds while it runs
 
 ``sq_op_ready`` for a chain op is high only while the running burst can still
 take it, before its last data period. The sched may withdraw or change a
@@ -590,7 +590,7 @@ register, with ``els_split`` inside it.
      - ``els_split``, a few cycles, one add or compare per stage
    * - els_sched_issue
      - op register
-     - the op with its reservation and codes, offered to the sequencer
+     - the op with its reservation, offered to the sequencer
 
 One piece is in flight from pick to issue, and the pick skips the cycle after
 an issue or a rewind, so the registered ready bits and the entry fields never
@@ -612,7 +612,7 @@ Sequencer
 
 The sequencer runs one burst at a time and emits one period every 2 or 4
 cycles. It reads the op's template entry, which arrives one cycle after its
-index, applies the op's codes and ``ck_div`` while both CS# are high and ``rp_drained`` is
+index, applies ``ck_div`` of the op's CS while both CS# are high and ``rp_drained`` is
 set, drops CS# one cycle before the first period, and then:
 
 1. emits ``BEATS/2`` CA periods;
@@ -622,7 +622,16 @@ set, drops CS# one cycle before the first period, and then:
 3. emits data periods: writes take bytes and masks from the wrp from the
    first period after the latency, reads run until the rdp has every byte,
    the CS# limit cut or the timeout;
-4. raises CS# and holds both CS# high for ``HMIN`` cycles.
+4. raises CS# and holds both CS# high for ``HMIN`` cycles of that CS.
+
+A pattern read runs with the codes it brings, applied when the sequencer
+takes it. Every other burst takes the live codes of its CS from the trackers
+in the cycle the CA is placed, two cycles before CS# falls. No tracker move
+can fall between that cycle and CS# falling, since a boundary, a probe
+result and an idle slot all come earlier. A code that moved while the op
+waited in the scheduler therefore goes out with this burst, and the PHY sees
+one tap per tracker update. A firmware write that lands in the last two
+cycles before CS# falls goes to the next burst.
 
 Before each period the sequencer checks that the CS# low time with one more
 period, plus one cycle, stays within the CS# limit of the CS. A read still

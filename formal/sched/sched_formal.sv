@@ -126,8 +126,6 @@ module els_sched_formal (
       .cfg_ck_div   (cfg_ck_div),
       .cfg_page_lg  ({4'd7, 4'd7}),
       .cfg_cs_max   (cfg_cs_max),
-      .cfg_strobe   (16'd0),
-      .cfg_deskew   (80'd0),
       .cfg_wr_age   (8'd1),
       .cfg_wr_wmark (4'd3),
       .enq_valid    (enq_valid),

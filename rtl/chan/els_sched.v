@@ -8,8 +8,6 @@ module els_sched (
     cfg_ck_div,
     cfg_page_lg,
     cfg_cs_max,
-    cfg_strobe,
-    cfg_deskew,
     cfg_wr_age,
     cfg_wr_wmark,
     enq_valid,
@@ -72,8 +70,6 @@ module els_sched (
   input wire [CS_PER_CH-1:0] cfg_ck_div;
   input wire [CS_PER_CH*PAGE_LG_W-1:0] cfg_page_lg;
   input wire [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
-  input wire [CS_PER_CH*STROBE_W-1:0] cfg_strobe;
-  input wire [CS_PER_CH*DESKEW_BUS_W-1:0] cfg_deskew;
   input wire [AGE_W-1:0] cfg_wr_age;
   input wire [QUEUE_CNT_W-1:0] cfg_wr_wmark;
 
@@ -232,8 +228,6 @@ module els_sched (
       .cfg_ck_div      (cfg_ck_div),
       .cfg_page_lg     (cfg_page_lg),
       .cfg_cs_max      (cfg_cs_max),
-      .cfg_strobe      (cfg_strobe),
-      .cfg_deskew      (cfg_deskew),
       .sc_hold         (sc_hold),
       .sc_block        (sc_block),
       .sc_idle         (sc_idle),

@@ -6,8 +6,6 @@ module els_sched_issue (
     cfg_ck_div,
     cfg_page_lg,
     cfg_cs_max,
-    cfg_strobe,
-    cfg_deskew,
     sc_hold,
     sc_block,
     sc_idle,
@@ -99,8 +97,6 @@ module els_sched_issue (
   input wire [CS_PER_CH-1:0] cfg_ck_div;
   input wire [CS_PER_CH*PAGE_LG_W-1:0] cfg_page_lg;
   input wire [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
-  input wire [CS_PER_CH*STROBE_W-1:0] cfg_strobe;
-  input wire [CS_PER_CH*DESKEW_BUS_W-1:0] cfg_deskew;
 
   // TRAFFIC STOPS
   input wire sc_hold;
@@ -126,7 +122,7 @@ module els_sched_issue (
   output wire sc_op_first;
   output wire sc_op_last;
   output wire [BUF_CNT_W-1:0] sc_op_rsv;
-  output wire [STROBE_W-1:0] sc_op_strobe;
+  output wire [STROBE_W-1:0] sc_op_strobe;  // codes of a pattern read
   output wire [DESKEW_BUS_W-1:0] sc_op_deskew;
 
   // SEQUENCER STATE
@@ -641,8 +637,6 @@ module els_sched_issue (
         sc_op_first_q <= sc_f_first_q;
         sc_op_last_q <= sc_sl_last;
         sc_op_rsv_q <= sc_f_rb_q ? sc_sl_words : {BUF_CNT_W{1'b0}};
-        sc_op_strobe_q <= cfg_strobe[sc_f_cs_q*STROBE_W+:STROBE_W];
-        sc_op_deskew_q <= cfg_deskew[sc_f_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W];
         sc_op_write_q <= sc_f_write_q;
         sc_op_dwrap_q <= sc_f_dwrap_q;
         sc_op_pos_q <= sc_f_pos_q;

@@ -11,6 +11,8 @@ module els_seq (
     cfg_hmin,
     cfg_timeout,
     cfg_wake_pulse,
+    dt_strobe,
+    dt_deskew,
     sq_tt_idx,
     tt_entry,
     sc_op_valid,
@@ -108,6 +110,10 @@ module els_seq (
   input wire [CS_PER_CH*TIMEOUT_W-1:0] cfg_timeout;
   input wire [CS_PER_CH*WAKE_PULSE_W-1:0] cfg_wake_pulse;
 
+  // LIVE CODES OF THE TWO CS
+  input wire [CS_PER_CH*STROBE_W-1:0] dt_strobe;
+  input wire [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
+
   // TEMPLATE TABLE
   output wire [TMPL_IDX_W-1:0] sq_tt_idx;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -129,7 +135,7 @@ module els_seq (
   input wire sc_op_first;
   input wire sc_op_last;
   input wire [BUF_CNT_W-1:0] sc_op_rsv;
-  input wire [STROBE_W-1:0] sc_op_strobe;
+  input wire [STROBE_W-1:0] sc_op_strobe;  // codes of a pattern read
   input wire [DESKEW_BUS_W-1:0] sc_op_deskew;
   output wire sq_burst_open;
   output wire sq_idle;
@@ -275,6 +281,7 @@ module els_seq (
 
   // OP CLASSES
   wire in_is_rd = (sc_op_kind == OP_RD) || (sc_op_kind == OP_PAT);
+  wire in_is_pat = (sc_op_kind == OP_PAT);
   wire in_is_wr = (sc_op_kind == OP_WR);
   wire in_is_skip = (sc_op_kind == OP_SKIP);
   wire in_is_wake = (sc_op_kind == OP_WAKE);
@@ -282,6 +289,7 @@ module els_seq (
   wire run_is_rd = (sq_kind_q == OP_RD) || (sq_kind_q == OP_PAT);
   wire run_dev_wrap = (sq_tmpl_q == TMPL_WRAP_RD) || (sq_tmpl_q == TMPL_WRAP_WR);
   wire run_mt = (sq_kind_q == OP_REG) || (sq_kind_q == OP_WAKE);
+  wire run_live = (sq_kind_q != OP_PAT);
 
   // ACCEPT
   wire drained = (sq_out_q == {OUT_W{1'b0}}) && rp_drained;
@@ -654,10 +662,17 @@ module els_seq (
       sq_ck_en_q <= emit;
 
       // codes move only here, with both CS# high and every word back
+      // A pattern read brings its own codes. Any other burst takes the live codes of its CS in
+      // the CA placement cycle, the last one that still lets them settle before CS# falls.
       if (accept_new && !in_is_skip && !in_is_wake) begin
         sq_ck_div_q <= cfg_ck_div[sc_op_cs];
+      end
+      if (accept_new && in_is_pat) begin
         sq_strobe_q <= sc_op_strobe;
         sq_deskew_q <= sc_op_deskew;
+      end else if ((sq_state_q == ST_PLACE) && run_live) begin
+        sq_strobe_q <= dt_strobe[sq_cs_q*STROBE_W+:STROBE_W];
+        sq_deskew_q <= dt_deskew[sq_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W];
       end
 
       if ((sq_state_q == ST_CS) || (accept_new && in_is_wake)) begin

@@ -4,6 +4,8 @@ module els_seq_chk (
     rst_n,
     cfg_cs_max,
     cfg_hmin,
+    dt_strobe,
+    dt_deskew,
     phy_ck_en,
     phy_ck_div,
     phy_cs_n,
@@ -48,6 +50,8 @@ module els_seq_chk (
   input logic rst_n;
   input logic [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
   input logic [CS_PER_CH*CS_HMIN_W-1:0] cfg_hmin;
+  input logic [CS_PER_CH*STROBE_W-1:0] dt_strobe;
+  input logic [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
   input logic phy_ck_en;
   input logic phy_ck_div;
   input logic [CS_PER_CH-1:0] phy_cs_n;
@@ -120,6 +124,18 @@ module els_seq_chk (
   assert property (any_low && !$past(any_low) |-> high_cycles_q >= high_min);
   a_first_ck :
   assert property (any_low && !$past(any_low) && (sq_kind_q != OP_WAKE) |=> phy_ck_en);
+
+  // LIVE CODES AT THE START OF A BURST
+  // A pattern read runs with its own codes. Every other burst takes the live codes of its CS
+  // two cycles before its CS# falls, late enough that a code move made while its op waited
+  // is never left for the next burst.
+  wire live_burst = (sq_kind_q != OP_PAT) && (sq_kind_q != OP_WAKE);
+  wire [STROBE_W+DESKEW_BUS_W-1:0] live_codes = {
+    dt_strobe[sq_cs_q*STROBE_W+:STROBE_W], dt_deskew[sq_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W]
+  };
+  wire [STROBE_W+DESKEW_BUS_W-1:0] phy_codes = {phy_strobe_code, phy_deskew_code};
+  a_live_codes :
+  assert property (any_low && !$past(any_low) && live_burst |-> phy_codes == $past(live_codes, 2));
 
   // CK SPACING
   a_ck_gap_half :

@@ -620,3 +620,63 @@ async def reset_stray_word(dut):
         env.xw.clear()
         await traffic(env, 1)
 
+
+@cocotb.test()
+async def code_writes_follow_bursts(dut):
+    # Firmware rewrites the codes of CS0 every 30 to 200 cycles while both CS run back-to-back
+    # traffic. A burst carries the codes its CS has when its CS# falls. The PHY codes must be
+    # settled a cycle before CS# falls, so a write that lands in the last two cycles before the
+    # fall may go to the next burst instead.
+    env = await start_env(dut, 48, rx_delay=4)
+    rng = env.rng
+    live = deque(maxlen=3)
+    state = {"bursts": 0, "soon": 0, "last_write": None, "cycle": 0, "stop": False}
+    errors = []
+
+    async def writer():
+        while not state["stop"]:
+            await env.wait_cycles(rng.randint(30, 200))
+            await load_codes(dut, 0, rng.randrange(256), rng.getrandbits(40))
+            state["last_write"] = state["cycle"]
+
+    async def monitor():
+        prev_cs_n = 3
+        while not state["stop"]:
+            await FallingEdge(dut.clk)
+            state["cycle"] += 1
+            strobe = int(dut.dt_strobe.value)
+            deskew = int(dut.dt_deskew.value)
+            live.append([(strobe >> (8 * cs) & 0xFF, deskew >> (40 * cs) & ((1 << 40) - 1))
+                         for cs in range(2)])
+            cs_n = int(dut.phy_cs_n.value)
+            if prev_cs_n == 3 and cs_n != 3:
+                cs = 0 if cs_n == 2 else 1
+                carried = (int(dut.phy_strobe_code.value), int(dut.phy_deskew_code.value))
+                recent = [codes[cs] for codes in live]
+                state["bursts"] += 1
+                if cs == 0 and state["last_write"] is not None and \
+                        2 <= state["cycle"] - state["last_write"] <= 10:
+                    state["soon"] += 1
+                if carried not in recent:
+                    errors.append(f"cycle {state['cycle']}: CS{cs} burst carries strobe {carried[0]}, "
+                                  f"live strobe {recent[-1][0]}")
+            prev_cs_n = cs_n
+
+    cocotb.start_soon(writer())
+    cocotb.start_soon(monitor())
+    for _ in range(40):
+        for _ in range(rng.randint(6, 12)):
+            cs = rng.randrange(2)
+            addr = rng.randrange(0, 0x1000)
+            if rng.random() < 0.5:
+                count = rng.randint(1, min(48, 512 - (addr & 511)))
+                env.write(Entry(cs, addr, count, write=True))
+            else:
+                env.read(Entry(cs, addr, rng.randint(1, 48), tag=rng.randrange(8)))
+        await env.drain()
+        env.check_reads()
+    state["stop"] = True
+    assert not errors, f"{len(errors)} bursts with old codes, first: {errors[0]}"
+    assert state["soon"] >= 10, f"only {state['soon']} CS0 bursts started soon after a code write"
+    env.check_memory()
+    env.check_phy()

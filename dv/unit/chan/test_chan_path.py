@@ -47,6 +47,8 @@ class PathEnv(BaseEnv):
     def apply_cfg(self):
         super().apply_cfg()
         self.dut.cfg_page_lg.value = pack([self.page_lg] * 2, 4)
+        self.dut.dt_strobe.value = pack([c.strobe for c in self.cfg], 8)
+        self.dut.dt_deskew.value = pack([c.deskew for c in self.cfg], 40)
 
     async def start(self, templates=None):
         dut = self.dut

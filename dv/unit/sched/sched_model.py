@@ -26,16 +26,13 @@ def check(cond, msg):
 
 
 class CsConfig:
-    def __init__(self, lat=6, wrap_mode=0, wrap_lg=5, ck_div=0, page_lg=10, cs_max=1333,
-                 strobe=0, deskew=0):
+    def __init__(self, lat=6, wrap_mode=0, wrap_lg=5, ck_div=0, page_lg=10, cs_max=1333):
         self.lat = lat
         self.wrap_mode = wrap_mode
         self.wrap_lg = wrap_lg
         self.ck_div = ck_div
         self.page_lg = page_lg
         self.cs_max = cs_max
-        self.strobe = strobe
-        self.deskew = deskew
 
     def burst_bytes(self):
         """Data bytes one CS# assertion may carry, counted from its even start."""
@@ -249,8 +246,6 @@ class SchedModel:
         check(op["dest"] == entry.dest(), f"{entry}: dest {op['dest']}")
         check(op["tag"] == entry.tag, f"{entry}: tag {op['tag']}")
         check(op["first"] == (not entry.started), f"{entry}: first flag {op['first']}")
-        check(op["strobe"] == cfg.strobe, f"{entry}: strobe code")
-        check(op["deskew"] == cfg.deskew, f"{entry}: deskew code")
 
         # chaining
         if op["chain"]:

@@ -103,8 +103,6 @@ class Tb:
         dut.cfg_ck_div.value = pack("ck_div", 1)
         dut.cfg_page_lg.value = pack("page_lg", 4)
         dut.cfg_cs_max.value = pack("cs_max", 12)
-        dut.cfg_strobe.value = pack("strobe", 8)
-        dut.cfg_deskew.value = pack("deskew", 40)
 
     def set_priority(self, age, wmark):
         self.dut.cfg_wr_age.value = age
@@ -857,8 +855,7 @@ async def random_traffic(dut):
     for phase in range(4):
         cfg = [CsConfig(lat=rng.randint(3, 16), wrap_mode=rng.randrange(2), wrap_lg=rng.randint(4, 7),
                         ck_div=rng.randrange(2), page_lg=rng.randint(7, 12),
-                        cs_max=rng.choice([300, 600, 1333, 4095]), strobe=rng.randrange(256),
-                        deskew=rng.getrandbits(40)) for _ in range(2)]
+                        cs_max=rng.choice([300, 600, 1333, 4095])) for _ in range(2)]
         tb = Tb(dut, seed * 31 + phase, cfg=cfg)
         if phase == 0:
             await tb.start(age=rng.randint(0, 20), wmark=rng.randint(0, 8))
