@@ -291,6 +291,15 @@ module els_seq (
   wire run_mt = (sq_kind_q == OP_REG) || (sq_kind_q == OP_WAKE);
   wire run_live = (sq_kind_q != OP_PAT);
 
+  // LIVE CODES
+  // A burst that runs with the live codes of its CS takes them in the CA placement cycle. If
+  // they move in that cycle, CS# stays high one more cycle and the new ones are taken, so the
+  // burst starts with the codes its CS has in the cycle before CS# falls.
+  wire [STROBE_W-1:0] live_strobe = dt_strobe[sq_cs_q*STROBE_W+:STROBE_W];
+  wire [DESKEW_BUS_W-1:0] live_deskew = dt_deskew[sq_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W];
+  wire codes_moved = run_live && ((sq_strobe_q != live_strobe) || (sq_deskew_q != live_deskew));
+  wire cs_fall = (sq_state_q == ST_CS) && !codes_moved;
+
   // ACCEPT
   wire drained = (sq_out_q == {OUT_W{1'b0}}) && rp_drained;
   wire hmin_ok = (sq_hi_cnt_q >= hi_hmin);
@@ -485,7 +494,7 @@ module els_seq (
       ST_TMPL: sq_state_d = ST_FIELD;
       ST_FIELD: sq_state_d = ST_PLACE;
       ST_PLACE: sq_state_d = ST_CS;
-      ST_CS: sq_state_d = ST_RUN;
+      ST_CS: sq_state_d = codes_moved ? ST_CS : ST_RUN;
       ST_RUN: begin
         if (finish) begin
           sq_state_d = ST_IDLE;
@@ -662,20 +671,19 @@ module els_seq (
       sq_ck_en_q <= emit;
 
       // codes move only here, with both CS# high and every word back
-      // A pattern read brings its own codes. Any other burst takes the live codes of its CS in
-      // the CA placement cycle, the last one that still lets them settle before CS# falls.
+      // A pattern read brings its own codes.
       if (accept_new && !in_is_skip && !in_is_wake) begin
         sq_ck_div_q <= cfg_ck_div[sc_op_cs];
       end
       if (accept_new && in_is_pat) begin
         sq_strobe_q <= sc_op_strobe;
         sq_deskew_q <= sc_op_deskew;
-      end else if ((sq_state_q == ST_PLACE) && run_live) begin
-        sq_strobe_q <= dt_strobe[sq_cs_q*STROBE_W+:STROBE_W];
-        sq_deskew_q <= dt_deskew[sq_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W];
+      end else if (((sq_state_q == ST_PLACE) || (sq_state_q == ST_CS)) && run_live) begin
+        sq_strobe_q <= live_strobe;
+        sq_deskew_q <= live_deskew;
       end
 
-      if ((sq_state_q == ST_CS) || (accept_new && in_is_wake)) begin
+      if (cs_fall || (accept_new && in_is_wake)) begin
         sq_cs_n_q <= (accept_new && in_is_wake) ? cs_low_in : cs_low_run;
       end else if (finish || ((sq_state_q == ST_WAKE) && (sq_state_d == ST_IDLE))) begin
         sq_cs_n_q <= {CS_PER_CH{1'b1}};
@@ -711,7 +719,7 @@ module els_seq (
           sq_rwds_oe_q <= 1'b0;
         end
       end
-      sq_rb_start_q <= (sq_state_q == ST_CS);
+      sq_rb_start_q <= cs_fall;
       sq_rb_end_q   <= finish;
       if (finish) begin
         sq_rb_periods_q <= sq_periods_q;

@@ -35,7 +35,8 @@ module els_seq_chk (
     lat_extend,
     collision_now,
     sq_data_rd_q,
-    rp_timeout
+    rp_timeout,
+    codes_moved
 );
 
   `include "els_defs.vh"
@@ -43,6 +44,7 @@ module els_seq_chk (
   localparam integer OUT_W = 6;
   localparam integer LOW_W = WAKE_PULSE_W + 1;
   localparam [2:0] ST_PLACE = 3'd3;
+  localparam [2:0] ST_CS = 3'd4;
   localparam [2:0] ST_RUN = 3'd5;
   localparam [2:0] ST_WAKE = 3'd6;
 
@@ -82,6 +84,7 @@ module els_seq_chk (
   input logic collision_now;
   input logic sq_data_rd_q;
   input logic rp_timeout;
+  input logic codes_moved;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -126,16 +129,16 @@ module els_seq_chk (
   assert property (any_low && !$past(any_low) && (sq_kind_q != OP_WAKE) |=> phy_ck_en);
 
   // LIVE CODES AT THE START OF A BURST
-  // A pattern read runs with its own codes. Every other burst takes the live codes of its CS
-  // two cycles before its CS# falls, late enough that a code move made while its op waited
-  // is never left for the next burst.
+  // A pattern read runs with its own codes. Every other burst takes the live codes its CS has
+  // in the cycle before its CS# falls, so a code move made while its op waited is never left
+  // for the next burst.
   wire live_burst = (sq_kind_q != OP_PAT) && (sq_kind_q != OP_WAKE);
   wire [STROBE_W+DESKEW_BUS_W-1:0] live_codes = {
     dt_strobe[sq_cs_q*STROBE_W+:STROBE_W], dt_deskew[sq_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W]
   };
   wire [STROBE_W+DESKEW_BUS_W-1:0] phy_codes = {phy_strobe_code, phy_deskew_code};
   a_live_codes :
-  assert property (any_low && !$past(any_low) && live_burst |-> phy_codes == $past(live_codes, 2));
+  assert property (any_low && !$past(any_low) && live_burst |-> phy_codes == $past(live_codes));
 
   // CK SPACING
   a_ck_gap_half :
@@ -210,6 +213,8 @@ module els_seq_chk (
   cover property (cut && sq_data_rd_q);
   c_timeout :
   cover property (sq_state_q == ST_RUN && rp_timeout);
+  c_codes_moved_at_start :
+  cover property (sq_state_q == ST_CS && codes_moved);
   c_reset_in_burst :
   cover property (disable iff (1'b0) rst_n && any_low ##1 !rst_n);
 

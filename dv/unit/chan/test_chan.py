@@ -624,12 +624,11 @@ async def reset_stray_word(dut):
 @cocotb.test()
 async def code_writes_follow_bursts(dut):
     # Firmware rewrites the codes of CS0 every 30 to 200 cycles while both CS run back-to-back
-    # traffic. A burst carries the codes its CS has when its CS# falls. The PHY codes must be
-    # settled a cycle before CS# falls, so a write that lands in the last two cycles before the
-    # fall may go to the next burst instead.
+    # traffic. A burst carries the codes its CS has when its CS# falls. A write that takes
+    # effect at the very edge at which CS# falls may go to this burst or the next.
     env = await start_env(dut, 48, rx_delay=4)
     rng = env.rng
-    live = deque(maxlen=3)
+    live = deque(maxlen=2)
     state = {"bursts": 0, "soon": 0, "last_write": None, "cycle": 0, "stop": False}
     errors = []
 
