@@ -95,8 +95,9 @@ Unit tests
        collisions, odd starts and lengths, chained bursts, device wrap and
        XIP fills, RWDS pauses, CS# limit cuts, a silent device at both
        ratios, register writes and wakes, the datapath clock gate, reset in
-       mid-burst, cuts and timeouts with chained pieces behind them, random
-       cuts and pauses
+       mid-burst, a word of a cut burst returned after reset with the gate
+       closed, cuts and timeouts with chained pieces behind them, random
+       cuts and pauses, the codes of each burst under firmware code writes
    * - ``chan_path_unit``
      - sequencer, read path and write path against the op bus with a PHY
        loopback: latency at both CK ratios, variable latency, odd edges,
@@ -106,7 +107,8 @@ Unit tests
        behind a cut or timeout (DR-23), late pauses and page ends (DR-21),
        the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset,
        per-DQ match counts of pattern reads, held at 15 and without the
-       skipped byte of a shifted compare
+       skipped byte of a shifted compare, the CS# high time after bursts of
+       two CS with different ``HMIN``
    * - ``common_unit``
      - the reset synchronizer: assertion with no clock edge, release on
        exactly the second clock edge after ``rst_n`` rises, also after a
