@@ -621,48 +621,48 @@ async def reset_stray_word(dut):
         await traffic(env, 1)
 
 
+async def watch_burst_codes(env, state, errors):
+    """Compare the PHY codes of every burst with the live codes of its CS when its CS# falls.
+    A code change that takes effect at the very edge at which CS# falls may go to this burst or
+    the next, so the codes of the cycle before count too."""
+    dut = env.dut
+    live = deque(maxlen=2)
+    prev_cs_n = 3
+    while not state["stop"]:
+        await FallingEdge(dut.clk)
+        state["cycle"] += 1
+        strobe = int(dut.dt_strobe.value)
+        deskew = int(dut.dt_deskew.value)
+        live.append([(strobe >> (8 * cs) & 0xFF, deskew >> (40 * cs) & ((1 << 40) - 1)) for cs in range(2)])
+        cs_n = int(dut.phy_cs_n.value)
+        if prev_cs_n == 3 and cs_n != 3:
+            cs = 0 if cs_n == 2 else 1
+            carried = (int(dut.phy_strobe_code.value), int(dut.phy_deskew_code.value))
+            recent = [codes[cs] for codes in live]
+            state["starts"].append((state["cycle"], cs))
+            if carried not in recent:
+                errors.append(f"cycle {state['cycle']}: CS{cs} burst carries strobe {carried[0]}, "
+                              f"live strobe {recent[-1][0]}")
+        prev_cs_n = cs_n
+
+
 @cocotb.test()
 async def code_writes_follow_bursts(dut):
     # Firmware rewrites the codes of CS0 every 30 to 200 cycles while both CS run back-to-back
-    # traffic. A burst carries the codes its CS has when its CS# falls. A write that takes
-    # effect at the very edge at which CS# falls may go to this burst or the next.
+    # traffic. A burst carries the codes its CS has when its CS# falls.
     env = await start_env(dut, 48, rx_delay=4)
     rng = env.rng
-    live = deque(maxlen=2)
-    state = {"bursts": 0, "soon": 0, "last_write": None, "cycle": 0, "stop": False}
+    state = {"starts": [], "writes": [], "cycle": 0, "stop": False}
     errors = []
 
     async def writer():
         while not state["stop"]:
             await env.wait_cycles(rng.randint(30, 200))
             await load_codes(dut, 0, rng.randrange(256), rng.getrandbits(40))
-            state["last_write"] = state["cycle"]
-
-    async def monitor():
-        prev_cs_n = 3
-        while not state["stop"]:
-            await FallingEdge(dut.clk)
-            state["cycle"] += 1
-            strobe = int(dut.dt_strobe.value)
-            deskew = int(dut.dt_deskew.value)
-            live.append([(strobe >> (8 * cs) & 0xFF, deskew >> (40 * cs) & ((1 << 40) - 1))
-                         for cs in range(2)])
-            cs_n = int(dut.phy_cs_n.value)
-            if prev_cs_n == 3 and cs_n != 3:
-                cs = 0 if cs_n == 2 else 1
-                carried = (int(dut.phy_strobe_code.value), int(dut.phy_deskew_code.value))
-                recent = [codes[cs] for codes in live]
-                state["bursts"] += 1
-                if cs == 0 and state["last_write"] is not None and \
-                        2 <= state["cycle"] - state["last_write"] <= 10:
-                    state["soon"] += 1
-                if carried not in recent:
-                    errors.append(f"cycle {state['cycle']}: CS{cs} burst carries strobe {carried[0]}, "
-                                  f"live strobe {recent[-1][0]}")
-            prev_cs_n = cs_n
+            state["writes"].append(state["cycle"])
 
     cocotb.start_soon(writer())
-    cocotb.start_soon(monitor())
+    cocotb.start_soon(watch_burst_codes(env, state, errors))
     for _ in range(40):
         for _ in range(rng.randint(6, 12)):
             cs = rng.randrange(2)
@@ -675,7 +675,40 @@ async def code_writes_follow_bursts(dut):
         await env.drain()
         env.check_reads()
     state["stop"] = True
+    soon = sum(1 for start, cs in state["starts"]
+               if cs == 0 and any(2 <= start - write <= 10 for write in state["writes"]))
     assert not errors, f"{len(errors)} bursts with old codes, first: {errors[0]}"
-    assert state["soon"] >= 10, f"only {state['soon']} CS0 bursts started soon after a code write"
+    assert soon >= 10, f"only {soon} CS0 bursts started soon after a code write"
+    env.check_memory()
+    env.check_phy()
+
+
+@cocotb.test()
+async def code_write_at_burst_start(dut):
+    # A code write of CS0 is made 0 to 7 cycles after the channel's sequencer takes a CS0 op,
+    # so that it meets the burst in every cycle of its start up to CS# falling.
+    env = await start_env(dut, 49, rx_delay=4)
+    rng = env.rng
+    state = {"starts": [], "cycle": 0, "stop": False}
+    errors = []
+    cocotb.start_soon(watch_burst_codes(env, state, errors))
+    for offset in range(8):
+        for write in (True, False):
+            entry = Entry(0, 0x200 + 0x40 * offset, 16, write=write)
+            if write:
+                env.write(entry)
+            else:
+                env.read(entry)
+            while True:
+                await FallingEdge(dut.clk)
+                if int(dut.sc_op_valid.value) and int(dut.sq_op_ready.value):
+                    break
+            await env.wait_cycles(offset)
+            await load_codes(dut, 0, rng.randrange(256), rng.getrandbits(40))
+            await env.drain()
+            env.check_reads()
+    state["stop"] = True
+    assert len(state["starts"]) >= 16, f"{len(state['starts'])} bursts"
+    assert not errors, f"{len(errors)} bursts with old codes, first: {errors[0]}"
     env.check_memory()
     env.check_phy()
