@@ -11,6 +11,8 @@ module els_seq (
     cfg_hmin,
     cfg_timeout,
     cfg_wake_pulse,
+    dt_strobe,
+    dt_deskew,
     sq_tt_idx,
     tt_entry,
     sc_op_valid,
@@ -108,6 +110,10 @@ module els_seq (
   input wire [CS_PER_CH*TIMEOUT_W-1:0] cfg_timeout;
   input wire [CS_PER_CH*WAKE_PULSE_W-1:0] cfg_wake_pulse;
 
+  // LIVE CODES OF THE TWO CS
+  input wire [CS_PER_CH*STROBE_W-1:0] dt_strobe;
+  input wire [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
+
   // TEMPLATE TABLE
   output wire [TMPL_IDX_W-1:0] sq_tt_idx;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -129,7 +135,7 @@ module els_seq (
   input wire sc_op_first;
   input wire sc_op_last;
   input wire [BUF_CNT_W-1:0] sc_op_rsv;
-  input wire [STROBE_W-1:0] sc_op_strobe;
+  input wire [STROBE_W-1:0] sc_op_strobe;  // codes of a pattern read
   input wire [DESKEW_BUS_W-1:0] sc_op_deskew;
   output wire sq_burst_open;
   output wire sq_idle;
@@ -243,6 +249,7 @@ module els_seq (
   reg sq_stop_q;
   reg [WAKE_PULSE_W-1:0] sq_wake_cnt_q;
   reg [CS_HMIN_W-1:0] sq_hi_cnt_q;
+  reg sq_hi_cs_q;  // CS of the last burst, whose HMIN holds both CS# high
   reg [OUT_W-1:0] sq_out_q;
   reg [RXDLY_W-1:0] sq_quiet_q;  // cycles left before the first burst after reset
 
@@ -274,11 +281,12 @@ module els_seq (
   wire [CS_MAX_W-1:0] op_cs_max = cfg_cs_max[sq_cs_q*CS_MAX_W+:CS_MAX_W];
   wire [TIMEOUT_W-1:0] op_timeout = cfg_timeout[sq_cs_q*TIMEOUT_W+:TIMEOUT_W];
   wire [WAKE_PULSE_W-1:0] in_wake_pulse = cfg_wake_pulse[sc_op_cs*WAKE_PULSE_W+:WAKE_PULSE_W];
-  wire [CS_HMIN_W-1:0] in_hmin = cfg_hmin[sc_op_cs*CS_HMIN_W+:CS_HMIN_W];
+  wire [CS_HMIN_W-1:0] hi_hmin = cfg_hmin[sq_hi_cs_q*CS_HMIN_W+:CS_HMIN_W];
   wire [WRAP_LG_W-1:0] in_wrap_lg = cfg_wrap_lg[sc_op_cs*WRAP_LG_W+:WRAP_LG_W];
 
   // OP CLASSES
   wire in_is_rd = (sc_op_kind == OP_RD) || (sc_op_kind == OP_PAT);
+  wire in_is_pat = (sc_op_kind == OP_PAT);
   wire in_is_wr = (sc_op_kind == OP_WR);
   wire in_is_skip = (sc_op_kind == OP_SKIP);
   wire in_is_wake = (sc_op_kind == OP_WAKE);
@@ -286,10 +294,20 @@ module els_seq (
   wire run_is_rd = (sq_kind_q == OP_RD) || (sq_kind_q == OP_PAT);
   wire run_dev_wrap = (sq_tmpl_q == TMPL_WRAP_RD) || (sq_tmpl_q == TMPL_WRAP_WR);
   wire run_mt = (sq_kind_q == OP_REG) || (sq_kind_q == OP_WAKE);
+  wire run_live = (sq_kind_q != OP_PAT);
+
+  // LIVE CODES
+  // A burst that runs with the live codes of its CS takes them in the CA placement cycle. If
+  // they move in that cycle, CS# stays high one more cycle and the new ones are taken, so the
+  // burst starts with the codes its CS has in the cycle before CS# falls.
+  wire [STROBE_W-1:0] live_strobe = dt_strobe[sq_cs_q*STROBE_W+:STROBE_W];
+  wire [DESKEW_BUS_W-1:0] live_deskew = dt_deskew[sq_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W];
+  wire codes_moved = run_live && ((sq_strobe_q != live_strobe) || (sq_deskew_q != live_deskew));
+  wire cs_fall = (sq_state_q == ST_CS) && !codes_moved;
 
   // ACCEPT
   wire drained = (sq_out_q == {OUT_W{1'b0}}) && rp_drained;
-  wire hmin_ok = (sq_hi_cnt_q >= in_hmin);
+  wire hmin_ok = (sq_hi_cnt_q >= hi_hmin);
   wire path_room = in_is_wr ? !wp_op_full : ((in_is_rd || in_is_skip) ? !rp_op_full : 1'b1);
   wire quiet = (sq_quiet_q == {RXDLY_W{1'b0}});
   wire new_ok = (sq_state_q == ST_IDLE) && !sc_op_chain && drained && hmin_ok && path_room && quiet;
@@ -519,7 +537,7 @@ module els_seq (
       ST_TMPL: sq_state_d = ST_FIELD;
       ST_FIELD: sq_state_d = ST_PLACE;
       ST_PLACE: sq_state_d = ST_CS;
-      ST_CS: sq_state_d = ST_RUN;
+      ST_CS: sq_state_d = codes_moved ? ST_CS : ST_RUN;
       ST_RUN: begin
         if (finish) begin
           sq_state_d = ST_IDLE;
@@ -646,6 +664,7 @@ module els_seq (
       sq_strobe_q <= {STROBE_W{1'b0}};
       sq_deskew_q <= DESKEW_RESET;
       sq_hi_cnt_q <= {CS_HMIN_W{1'b1}};
+      sq_hi_cs_q <= 1'b0;
       sq_rb_start_q <= 1'b0;
       sq_rb_end_q <= 1'b0;
       sq_rb_periods_q <= {PER_W{1'b0}};
@@ -695,13 +714,19 @@ module els_seq (
       sq_ck_en_q <= emit;
 
       // codes move only here, with both CS# high and every word back
+      // A pattern read brings its own codes.
       if (accept_new && !in_is_skip && !in_is_wake) begin
         sq_ck_div_q <= cfg_ck_div[sc_op_cs];
+      end
+      if (accept_new && in_is_pat) begin
         sq_strobe_q <= sc_op_strobe;
         sq_deskew_q <= sc_op_deskew;
+      end else if (((sq_state_q == ST_PLACE) || (sq_state_q == ST_CS)) && run_live) begin
+        sq_strobe_q <= live_strobe;
+        sq_deskew_q <= live_deskew;
       end
 
-      if ((sq_state_q == ST_CS) || (accept_new && in_is_wake)) begin
+      if (cs_fall || (accept_new && in_is_wake)) begin
         sq_cs_n_q <= (accept_new && in_is_wake) ? cs_low_in : cs_low_run;
       end else if (finish || ((sq_state_q == ST_WAKE) && (sq_state_d == ST_IDLE))) begin
         sq_cs_n_q <= {CS_PER_CH{1'b1}};
@@ -713,6 +738,7 @@ module els_seq (
         end
       end else begin
         sq_hi_cnt_q <= {CS_HMIN_W{1'b0}};
+        sq_hi_cs_q  <= sq_cs_n_q[0];
       end
 
       if (decide) begin
@@ -736,7 +762,7 @@ module els_seq (
           sq_rwds_oe_q <= 1'b0;
         end
       end
-      sq_rb_start_q <= (sq_state_q == ST_CS);
+      sq_rb_start_q <= cs_fall;
       sq_rb_end_q   <= finish;
       if (finish) begin
         sq_rb_periods_q <= sq_periods_q;

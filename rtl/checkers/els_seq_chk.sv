@@ -4,6 +4,8 @@ module els_seq_chk (
     rst_n,
     cfg_cs_max,
     cfg_hmin,
+    dt_strobe,
+    dt_deskew,
     phy_ck_en,
     phy_ck_div,
     phy_cs_n,
@@ -43,7 +45,8 @@ module els_seq_chk (
     finish,
     in_data,
     room,
-    sq_stop_q
+    sq_stop_q,
+    codes_moved
 );
 
   `include "els_defs.vh"
@@ -52,6 +55,7 @@ module els_seq_chk (
   localparam integer LOW_W = WAKE_PULSE_W + 1;
   localparam integer PAGE_OFF_W = 16;
   localparam [2:0] ST_PLACE = 3'd3;
+  localparam [2:0] ST_CS = 3'd4;
   localparam [2:0] ST_RUN = 3'd5;
   localparam [2:0] ST_WAKE = 3'd6;
 
@@ -59,6 +63,8 @@ module els_seq_chk (
   input logic rst_n;
   input logic [CS_PER_CH*CS_MAX_W-1:0] cfg_cs_max;
   input logic [CS_PER_CH*CS_HMIN_W-1:0] cfg_hmin;
+  input logic [CS_PER_CH*STROBE_W-1:0] dt_strobe;
+  input logic [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
   input logic phy_ck_en;
   input logic phy_ck_div;
   input logic [CS_PER_CH-1:0] phy_cs_n;
@@ -99,6 +105,7 @@ module els_seq_chk (
   input logic in_data;
   input logic room;
   input logic sq_stop_q;
+  input logic codes_moved;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -107,16 +114,22 @@ module els_seq_chk (
   // CS# LOW AND HIGH TIME
   logic [LOW_W-1:0] low_cycles_q;
   logic [CS_HMIN_W:0] high_cycles_q;
+  logic ended_cs_q;  // CS of the last burst, taken from the pins
   wire any_low = (phy_cs_n != {CS_PER_CH{1'b1}});
   wire [CS_MAX_W-1:0] cs_max = cfg_cs_max[sq_cs_q*CS_MAX_W+:CS_MAX_W];
-  wire [CS_HMIN_W-1:0] hmin = cfg_hmin[sq_cs_q*CS_HMIN_W+:CS_HMIN_W];
+  wire [CS_HMIN_W-1:0] hmin = cfg_hmin[ended_cs_q*CS_HMIN_W+:CS_HMIN_W];
+  wire [CS_HMIN_W:0] high_min = (hmin == '0) ? (CS_HMIN_W + 1)'(1) : {1'b0, hmin};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       low_cycles_q  <= '0;
       high_cycles_q <= '1;
+      ended_cs_q    <= 1'b0;
     end else begin
       low_cycles_q <= any_low ? low_cycles_q + 1'b1 : '0;
+      if (any_low) begin
+        ended_cs_q <= phy_cs_n[0];
+      end
       if (any_low) begin
         high_cycles_q <= '0;
       end else if (high_cycles_q != '1) begin
@@ -132,9 +145,21 @@ module els_seq_chk (
   a_cs_max :
   assert property (any_low && (sq_kind_q != OP_WAKE) |-> low_cycles_q < {{(LOW_W - CS_MAX_W) {1'b0}}, cs_max});
   a_cs_hmin :
-  assert property (any_low && !$past(any_low) |-> $past(high_cycles_q) >= {1'b0, hmin});
+  assert property (any_low && !$past(any_low) |-> high_cycles_q >= high_min);
   a_first_ck :
   assert property (any_low && !$past(any_low) && (sq_kind_q != OP_WAKE) |=> phy_ck_en);
+
+  // LIVE CODES AT THE START OF A BURST
+  // A pattern read runs with its own codes. Every other burst takes the live codes its CS has
+  // in the cycle before its CS# falls, so a code move made while its op waited is never left
+  // for the next burst.
+  wire live_burst = (sq_kind_q != OP_PAT) && (sq_kind_q != OP_WAKE);
+  wire [STROBE_W+DESKEW_BUS_W-1:0] live_codes = {
+    dt_strobe[sq_cs_q*STROBE_W+:STROBE_W], dt_deskew[sq_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W]
+  };
+  wire [STROBE_W+DESKEW_BUS_W-1:0] phy_codes = {phy_strobe_code, phy_deskew_code};
+  a_live_codes :
+  assert property (any_low && !$past(any_low) && live_burst |-> phy_codes == $past(live_codes));
 
   // CK SPACING
   a_ck_gap_half :
@@ -221,6 +246,8 @@ module els_seq_chk (
   cover property (emit && do_rd && !slack_pos);
   c_timeout :
   cover property (sq_state_q == ST_RUN && rp_timeout);
+  c_codes_moved_at_start :
+  cover property (sq_state_q == ST_CS && codes_moved);
   c_reset_in_burst :
   cover property (disable iff (1'b0) rst_n && any_low ##1 !rst_n);
 
