@@ -983,7 +983,9 @@ taken flags of the CS:
 * a queued measurement whose CS has both references again, because a
   training or a set load came first, ends without a report;
 * codes with both references run the short verify;
-* codes without both references run ``els_train_window`` at the live codes.
+* codes without both references run ``els_train_window`` at the live codes,
+  unless the tracker's width W of the CS is 0, which leaves no zones to place.
+  Those codes are kept untracked and the job ends without a report.
 
 The measurement starts the window unit with the tracker's
 ``TRK_CODES.EARLY`` and ``LATE`` of the CS in place of ``sw_early`` and

@@ -1197,7 +1197,9 @@ An acquisition starts and the CS is TRACKED.
 The measurement runs in place of the verify wherever a verify would run
 (a wake, a ratio switch after its set load, and a commit that enables a CS),
 and also after a firmware write of the live codes (see Loads and writes under
-Drift tracker). Probes and the allowance play no part in it. Its early zone
+Drift tracker). Its zones are placed from the eye width W, so codes whose W
+is 0 are not measured. They are kept as they are and untracked, and the job
+ends without a result. Probes and the allowance play no part in it. Its early zone
 starts at ``TRK_CODES.EARLY - 4`` and its late zone at ``TRK_CODES.LATE -
 3``, so each reaches a tap further out than in. The live deskew codes are
 taken as the first read starts, and ALIGN of the load is the sensor code at

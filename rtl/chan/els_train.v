@@ -716,9 +716,11 @@ module els_train (
         end
         // A wake or switch of a CS without valid codes has nothing to verify and reports no
         // result, and neither does a firmware write whose codes have been trained or loaded
-        // since. Codes without both references are measured instead of verified.
+        // since. Codes without both references are measured instead of verified, but codes
+        // with no eye width give the window no zones and are kept untracked as they are.
         JB_VERIFY_START: begin
-          if (!dt_valid[tr_cs_q] || ((tr_kind_q == KIND_MEASURE) && (&cs_kref_ok))) begin
+          if (!dt_valid[tr_cs_q] || ((tr_kind_q == KIND_MEASURE) && (&cs_kref_ok)) ||
+              (!(&cs_kref_ok) && !eye_known[tr_cs_q])) begin
             tr_ok_q <= 1'b1;
             tr_reason_q <= TR_OK;
             tr_report_q <= 1'b0;

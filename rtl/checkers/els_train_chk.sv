@@ -55,6 +55,7 @@ module els_train_chk (
     tr_vf_start_q,
     tr_sw_start_q,
     cs_kref_ok,
+    eye_known,
     rg_code_we,
     tr_mpend_q,
     tr_stale_q
@@ -117,6 +118,7 @@ module els_train_chk (
   input logic tr_vf_start_q;
   input logic tr_sw_start_q;
   input logic [1:0] cs_kref_ok;
+  input logic [CS_PER_CH-1:0] eye_known;
   input logic [CS_PER_CH-1:0] rg_code_we;
   input logic [CS_PER_CH-1:0] tr_mpend_q;
   input logic tr_stale_q;
@@ -213,14 +215,16 @@ module els_train_chk (
 
   a_one_wake_done :
   assert property ($onehot0(tr_vf_done));
-  // A job whose CS has no VALID codes at its decision state has nothing to verify
+  // A job whose CS has no VALID codes at its decision state has nothing to verify, and codes
+  // without references and without an eye width are kept as they are
   logic no_codes_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       no_codes_q <= 1'b0;
     end else if (tr_job_q == JB_IDLE) begin
       no_codes_q <= 1'b0;
-    end else if ((tr_job_q == JB_VERIFY_START) && !dt_valid[tr_cs_q]) begin
+    end else if ((tr_job_q == JB_VERIFY_START) &&
+                 (!dt_valid[tr_cs_q] || (!(&cs_kref_ok) && !eye_known[tr_cs_q]))) begin
       no_codes_q <= 1'b1;
     end
   end
@@ -299,7 +303,7 @@ module els_train_chk (
   a_verify_with_references :
   assert property (tr_vf_start_q |-> &cs_kref_ok);
   a_measure_without_references :
-  assert property (tr_window_start_q && tr_meas_q |-> !(&cs_kref_ok));
+  assert property (tr_window_start_q && tr_meas_q |-> !(&cs_kref_ok) && eye_known[tr_cs_q]);
   a_measure_no_set :
   assert property (tr_meas_q |-> !tr_ts_we);
   a_measure_load_tracks :

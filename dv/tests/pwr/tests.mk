@@ -38,3 +38,9 @@ pwr_sleep_cap_MODULE := test_pwr_sleep_cap
 pwr_sleep_cap_TOP := els_psramc
 pwr_sleep_cap_FLIST := dv/tests/top/files.f
 pwr_sleep_cap_PYPATH := dv/tests/pwr
+
+TESTS += pwr_untracked
+pwr_untracked_MODULE := test_pwr_untracked
+pwr_untracked_TOP := els_psramc
+pwr_untracked_FLIST := dv/tests/top/files.f
+pwr_untracked_PYPATH := dv/tests/pwr
