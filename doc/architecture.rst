@@ -1042,9 +1042,10 @@ channel:
 
 1. Apply the whole estimate and wait for the tracker.
 2. Write the live codes and the tracker's view of the eye back into the set of
-   the old ratio. The references are held to ``KREF_W`` bits on the way,
-   REF_OK is set when both are taken, and the fraction and width are
-   ``dt_frac`` and ``dt_width`` as the tracker reports them.
+   the old ratio when the live codes are VALID. The references are held to
+   ``KREF_W`` bits on the way, REF_OK is set when both are taken, and the
+   fraction and width are ``dt_frac`` and ``dt_width`` as the tracker reports
+   them.
 3. Read the set of the new ratio. The difference ``R - DRIFT`` is formed in
    the cycle the set is read and added to its strobe in the next. If the set
    is VALID, the strobe is clamped to 0 to 255 and loaded with the set's

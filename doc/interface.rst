@@ -1288,10 +1288,11 @@ while the channel is still held, the switch runs these steps:
 
 1. The whole pending predicted offset of the CS is applied. A reference
    request of the tracker that is still out is answered first, so the offset
-   is complete. The live codes and the tracker's view of the eye are then
-   written back into the set of the old ratio as described above, with
-   ALIGN = the current sensor code, DRIFT = R, and VALID = 1 only if the live
-   codes were VALID.
+   is complete. Live codes that are VALID and the tracker's view of the eye
+   are then written back into the set of the old ratio as described above,
+   with ALIGN = the current sensor code, DRIFT = R and VALID = 1. Live codes
+   that are not VALID leave that set as it is, so a set restored by firmware
+   survives the switch away from its ratio.
 2. If the set of the new ratio is VALID, its codes are loaded. The live strobe
    becomes ``STROBE + (R - DRIFT)`` clamped to 0 to 255, the deskew codes,
    fraction, width and references come from the set, and the alignment code

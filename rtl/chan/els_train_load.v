@@ -375,8 +375,9 @@ module els_train_load (
       end
 
       // RATIO SWITCH, WRITE-BACK AND SET LOAD
+      // Live codes that are not VALID leave the set alone, as firmware may have restored it.
       if (ld_write_back) begin
-        ld_ts_we_q <= 1'b1;
+        ld_ts_we_q <= ld_live_valid;
         ld_ts_idx_q <= {ld_cs, ld_old_ratio};
         ld_ts_wdata_q <= live_record;
       end

@@ -24,6 +24,7 @@ module els_train_load_chk (
     tr_ld_move,
     ld_set_q,
     ld_live_kref_ok,
+    ld_live_valid,
     vf_move
 );
 
@@ -53,6 +54,7 @@ module els_train_load_chk (
   input logic [EDGE_FX_W-1:0] tr_ld_move;
   input logic [TSET_W-1:0] ld_set_q;
   input logic [1:0] ld_live_kref_ok;
+  input logic ld_live_valid;
   input logic [EDGE_FX_W-1:0] vf_move;
 
   default clocking cb @(posedge clk);
@@ -84,8 +86,8 @@ module els_train_load_chk (
   a_set_moved_in_order :
   assert property (ld_set_move |-> $past(ld_set_read));
 
-  // A set load passes the set's view of the eye as stored, and a write-back stores REF_OK only
-  // when both references are taken.
+  // A set load passes the set's view of the eye as stored. A write-back stores VALID live codes
+  // only, with REF_OK only when both references are taken.
   a_set_load_as_stored :
   assert property (ld_set_load |=> tr_ld_valid && !tr_ld_shift &&
       (tr_ld_kref_ok == ld_set_q[TS_REF_OK]) &&
@@ -93,8 +95,11 @@ module els_train_load_chk (
       (tr_ld_width == ld_set_q[TS_WIDTH_LSB+:TRK_WIDTH_W]) &&
       (tr_ld_kref_e == ld_set_q[TS_KREF_E_LSB+:KREF_W]) &&
       (tr_ld_kref_l == ld_set_q[TS_KREF_L_LSB+:KREF_W]));
+  a_write_back_valid :
+  assert property (ld_write_back |=> (tr_ts_we == $past(ld_live_valid)));
   a_write_back_ref_ok :
-  assert property (ld_write_back |=> tr_ts_we && (tr_ts_wdata[TS_REF_OK] == $past(
+  assert property (ld_write_back ##1 tr_ts_we |-> tr_ts_wdata[TS_VALID] &&
+      (tr_ts_wdata[TS_REF_OK] == $past(
       &ld_live_kref_ok
   )));
   a_verify_move :

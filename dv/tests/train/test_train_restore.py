@@ -115,10 +115,11 @@ async def train_restore(dut):
             f"CS{cs}: the restored set loads strobe {loaded}, the CS had {saved[cs]['strobe']} when it was saved"
         assert deskew == chosen["deskew"], f"CS{cs}: live deskew {deskew}, restored set {chosen['deskew']}"
 
-        # the old ratio's set takes the live codes of the reset, which are not VALID
+        # the live codes of the reset are not VALID, so the write-back leaves the restored clk/2 set
         written_back = await bench.read_set(cs, 0)
-        assert not written_back["valid"] and written_back["drift"] == 0, \
-            f"CS{cs}: clk/2 set after the switch {written_back}, expected VALID 0 and DRIFT 0"
+        changed = {name: (written_back[name], value) for name, value in restored[(cs, 0)].items()
+                   if written_back[name] != value}
+        assert not changed, f"CS{cs}: the switch changed the restored clk/2 set: {changed}"
 
         # The restored strobe is the saved one, so a strobe off centre here was already off before the reset
         try:

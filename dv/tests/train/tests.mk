@@ -62,3 +62,10 @@ train_measure_no_window_MODULE := test_train_measure_no_window
 train_measure_no_window_TOP := els_psramc
 train_measure_no_window_FLIST := dv/tests/top/files.f
 train_measure_no_window_PYPATH := dv/tests/train
+
+# A SWITCH BACK ONTO A SET RESTORED AFTER A RESET
+TESTS += train_restore_back
+train_restore_back_MODULE := test_train_restore_back
+train_restore_back_TOP := els_psramc
+train_restore_back_FLIST := dv/tests/top/files.f
+train_restore_back_PYPATH := dv/tests/train
