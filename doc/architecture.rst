@@ -865,9 +865,12 @@ connects the read port to it, with the deskew codes of step 4 (or the live
 ones when it measures at the live codes), the 8-byte length and compare
 shift 0.
 
-1. Taps per CK runs in ``els_train_ck``, which owns the read code and shift
-   until it hands taps per beat back to the sweep. The intended beat and the
-   neighbouring beats are swept with steps of their own.
+1. Taps per CK runs in ``els_train_ck``, which owns the read code, the shift
+   and one deskew code for all eight DQs until it hands taps per beat back to
+   the sweep. It takes the pass of DQ0 alone. The intended beat and the
+   neighbouring beats are swept with steps of their own, and the offsets of
+   16 and 15 taps that deskew 0 and 31 add are folded into the two
+   subtractions that give taps per beat.
 2. Round trip. ``els_train_read`` times every read of the sweeps from its
    first CA period to its first returned word, and the last value of step 1
    is written to ``CH.RX_DELAY``.
@@ -884,13 +887,13 @@ shift 0.
 
 The choices below are ours and go beyond the specification:
 
-* In step 1 the random zone at the late edge of the previous beat can pass a
-  DQ at shift 0 far below the intended window. The next beat then fails just
+* In step 1 the random zone at the late edge of the previous beat can pass
+  DQ0 at shift 0 far below the intended window. The next beat then fails just
   above it, so a failing first read at shift +1 sends the sweep back to
   shift 0 above the false window.
-* Every DQ can miss for two taps at the early edge of the next beat's window,
-  all together when their skews are equal. That window therefore ends only at
-  two failing reads in a row, and the first of them is kept as its edge.
+* DQ0 can miss for two taps at the early edge of the next beat's window. That
+  window therefore ends only at two failing reads in a row, and the first of
+  them is kept as its edge.
 * The confirming sweep moves the strobe rather than all eight deskew codes,
   so the codes of strongly skewed DQs are never clamped at 0 or 31.
 

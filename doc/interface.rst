@@ -867,24 +867,48 @@ counts as a failing read, and in step 5 as a read in which no byte matched.
 Steps
 ~~~~~
 
-1. Taps per CK. Always at clk/2, whatever the ratio of the CS, with every
+1. Taps per CK. Always at clk/2, whatever the ratio of the CS. Only DQ0 is
+   judged, so a read passes when DQ0 matched every byte, and both edges of a
+   pair belong to one window of one DQ. The intended beat is read with every
    deskew code at 16. The strobe is swept upwards from code 0 in steps of 8
    with compare shift 0 until a read fails after a pass. A binary search
-   between that pass and that failure (three reads) gives the late edge of
-   the intended beat. The sweep then goes on in steps of 4 from 4 codes
-   above that edge with shift +1. When its first read fails, the window was
-   a stray pass of the intended beat, and the sweep returns to shift 0 and
-   steps of 8 at the same code. The window of shift +1 ends at two failing
-   reads in a row or at code 255, and a binary search (two reads) gives its
-   late edge. The neighbouring beats keep the step of 4 because a DQ in the
-   noisy zone below the window of the beat after the next one can still
-   take the next beat, and a step of 8 can land there past the two failing
-   reads. When the sweep reaches code 255 before a window has closed, the
-   early edge of the intended beat is found by a binary search instead, and
-   the sweep goes down in steps of 4 from 4 codes below it with shift -1 to
-   the early edge of the previous beat, found the same way. Taps per beat is
-   the distance between the two edges, and taps per CK is twice that. The
-   clk/4 value is four times taps per beat.
+   between that pass and that failure (three reads) gives the late edge L of
+   the intended beat.
+
+   The next beat is then read with shift +1 and every deskew code at 0, where
+   a code samples 16 taps later than at deskew 16. Its sweep goes up in steps
+   of 4 on the codes ``4k + 3``, from the first such code at or above
+   ``L - 12`` (4 taps above L) up to 255. When its first read fails, the
+   window was a stray pass of the intended beat, and the sweep returns to
+   shift 0, deskew 16 and steps of 8 at code ``L + 4``. The window of shift +1
+   ends at two failing reads in a row, and a binary search (two reads)
+   between its last pass and the first of those failures gives its late edge
+   ``L1``. Taps per beat is ``L1 + 16 - L``. The neighbouring beats keep the
+   step of 4 because DQ0 in the noisy zone below the window of the beat after
+   the next one can still take the next beat, and a step of 8 can land there
+   past the two failing reads. Two failures are needed because DQ0 can miss
+   for two taps at the early edge of the next beat's window, and the sweep
+   ends on code 255 so that its last two reads are a full step apart.
+
+   When the window of shift +1 is still open at code 255, or the sweep of the
+   intended beat reaches code 255 without a failure after a pass, the early
+   edge E of the intended beat is found by a binary search (three reads)
+   between its first pass and the read before it. The previous beat is then
+   read with shift -1 and every deskew code at 31, where a code samples 15
+   taps earlier. Its sweep goes down in steps of 4 on the multiples of 4, from
+   the first one at or below ``E + 11`` (4 taps below E) down to 0. Its window
+   ends at two failing reads in a row after a pass, and a binary search (two
+   reads) gives its early edge ``E1``. Taps per beat is ``E + 15 - E1``.
+   NO_CK ends the step when the intended beat never passes or passes at code
+   0, when a stray window lies within 4 codes of 255, and when the sweep of
+   the previous beat fails twice before a pass or reaches code 0 with its
+   window open.
+
+   Taps per CK is twice taps per beat, and the clk/4 value is four times taps
+   per beat. The next beat closes while ``L + taps_per_beat`` stays below
+   about 263 and the previous beat while ``E - taps_per_beat`` stays above
+   about -8, so every window of DQ0 inside 0 to 255 gives taps per CK when it
+   is at most 55% of a beat wide at 28 ps, 70% at 30 ps and 80% from 32 ps.
 2. Round trip. The cycles from the ``ck_en`` of the first CA period of a
    pattern read to the ``rx_valid`` of its first returned word are written to
    ``CHn.RX_DELAY`` when they are measured. A later failure of the same
@@ -1036,13 +1060,14 @@ the coarse step of step 3 is 7 to 13 codes. The reads per step are at most:
      - Reads
      - Bound
    * - 1, taps per CK
-     - 92
+     - 94
      - with ``L`` the late edge of the intended beat and one stray window:
-       ``L/8 + 2`` reads at step 8, ``(255 - L)/4 + 1`` at step 4 up to code
-       255, the previous beat over ``taps_per_beat/4 + 3`` reads, binary
-       searches of 3, 3 and 2 reads, and 5 for the stray window. The shift +1
-       window reaches code 255 only when ``L + taps_per_beat > 253``, which
-       gives the maximum at 108 taps per beat
+       ``L/8 + 2`` reads at step 8, ``(267 - L)/4 + 1`` at step 4 up to code
+       255 at deskew 0, the previous beat over ``taps_per_beat/4 + 3`` reads,
+       binary searches of 3, 3 and 2 reads, and 5 for the stray window. The
+       shift +1 window is open at code 255 only when ``L + taps_per_beat >
+       262``, which gives the maximum, ``53 + 3 * taps_per_beat / 8``, at 108
+       taps per beat
    * - 3, strobe
      - 125
      - coarse ``floor(255/s) + 2``, each search ``D + s - 1`` with ``D`` the
@@ -1055,16 +1080,16 @@ the coarse step of step 3 is 7 to 13 codes. The reads per step are at most:
      - 32
      - two zones of 8 codes of 2 reads, 8 bytes each
 
-That is at most 259 reads of 16 bytes and 32 of 8 bytes. At fixed latency 16
+That is at most 261 reads of 16 bytes and 32 of 8 bytes. At fixed latency 16
 and clk/2 a read holds CS# low for ``(CA + 2*16 + D) * 2`` cycles, with
 ``CA = 3`` and ``D`` = 8 data periods for 16 bytes or 4 for 8 bytes, so 86 or
 78 cycles. The next read starts ``max(HMIN, 1) + R + 10`` cycles later, with
 R the receive delay of step 2 and 10 cycles for the compare and the issue of
 the next read. With ``HMIN = 2`` a 16-byte read thus takes ``98 + R`` cycles
 and an 8-byte read ``90 + R``. For the device model (R from 4 to 10) that is
-at most 108 and 100 cycles, and the training takes at most ``259 * 108 + 32
-* 100 = 31,172`` cycles. At the largest receive delay of 31 cycles it takes
-``259 * 129 + 32 * 121 = 37,283`` cycles. The request, the reductions
+at most 108 and 100 cycles, and the training takes at most ``261 * 108 + 32
+* 100 = 31,388`` cycles. At the largest receive delay of 31 cycles it takes
+``261 * 129 + 32 * 121 = 37,541`` cycles. The request, the reductions
 between steps and the final load add fewer than 200 cycles.
 
 Outcome

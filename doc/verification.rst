@@ -180,8 +180,9 @@ Unit tests
        dropped by a second write of the codes while it runs
    * - ``train_step1_unit``
      - taps per CK against adversarial eyes: a stray pass below the window,
-       a next-beat edge missed by every DQ, and a pattern-read timeout that
-       never reaches traffic
+       a next-beat edge missed by DQ0, windows across the middle of the tap
+       range at 28 ps and a retraining there after a failed verify, and a
+       pattern-read timeout that never reaches traffic
    * - ``train_slot_unit``
      - a power manager op granted while a probe is eligible, with the probe's
        allowance filled while an ``MNT`` op holds the slot
@@ -420,6 +421,10 @@ Top-level tests
      - a CS# maximum below the training floor cuts every training read and
        fails it, one at the floor trains (DR-43), and saved sets restored
        after a reset with DRIFT less the saved R (DR-51)
+   * - ``train_restore_back``
+     - both sets restored after a reset, an enable at clk/4 that must leave
+       the clk/2 set as restored, and a switch back that loads and verifies
+       it without a training
    * - ``drift_fixed``, ``drift_variable`` and ``drift_fixed_s2`` to
        ``drift_fixed_s8``, ``drift_variable_s2`` to ``drift_variable_s8``
      - one device per channel at clk/2, latency 6, fixed and variable, at
@@ -517,6 +522,9 @@ Top-level tests
        collision on the first access after wake
    * - ``pwr_reset``
      - reset in deep power-down (DR-14), during entry, sleep and wake
+   * - ``pwr_untracked``
+     - a hybrid sleep of four CS with firmware codes written after reset,
+       which the wake must keep with their data, TR_STATUS and ERR
    * - ``pwr_probe``, ``pwr_probe_s2``, ``pwr_probe_s3``
      - ``pwr_req`` raised at random offsets around probe due times, during
        acquisitions and while probes starve, 24 scenarios per seed, with no

@@ -49,7 +49,6 @@ module els_train_sweep (
   localparam integer SUM_W = CODE_W + 1;
   localparam integer DIFF_W = CODE_W + 2;  // signed deskew before the range check
   localparam [CODE_W-1:0] CODE_TOP = {CODE_W{1'b1}};
-  localparam [DESKEW_BUS_W-1:0] DESKEW_ALL_HOME = {DQ_BITS{DESKEW_HOME}};
 
   // CONFIRMING SWEEP
   localparam integer SIDE_W = 3;  // offset index on one side
@@ -144,6 +143,7 @@ module els_train_sweep (
   wire ck_step1;
   wire ck_rd_req;
   wire [CODE_W-1:0] ck_code;
+  wire [DESKEW_W-1:0] ck_deskew;
   wire [CMP_SHIFT_W-1:0] ck_shift;
   wire ck_end;
   wire ck_fail;
@@ -158,9 +158,10 @@ module els_train_sweep (
       .ck_done       (sw_ck_done),
       .ck_rd_req     (ck_rd_req),
       .ck_code       (ck_code),
+      .ck_deskew     (ck_deskew),
       .ck_shift      (ck_shift),
       .ck_rd_done    (sw_rd_done),
-      .ck_pass       (any_pass),
+      .ck_pass       (sw_pass_q[0]),
       .tr_res_timeout(tr_res_timeout),
       .ck_end        (ck_end),
       .ck_fail       (ck_fail),
@@ -631,7 +632,7 @@ module els_train_sweep (
   // Each side holds its code at zero while the other one sweeps, so an OR selects it.
   assign sw_rd_req = (sw_state_q == ST_READ) || ck_rd_req;
   assign sw_rd_strobe = sw_code_q | ck_code;
-  assign sw_rd_deskew = confirm ? deskew_bus : DESKEW_ALL_HOME;
+  assign sw_rd_deskew = confirm ? deskew_bus : {DQ_BITS{ck_deskew}};
   assign sw_rd_shift = ck_shift;
   assign sw_step1 = ck_step1;
 

@@ -8,6 +8,7 @@ module els_train_ck_chk (
     ck_rd_req,
     ck_rd_done,
     ck_code,
+    ck_deskew,
     ck_shift,
     ck_end,
     ck_fail,
@@ -20,6 +21,8 @@ module els_train_ck_chk (
 
   localparam logic [3:0] ST_BIS = 4'd2;  // encoding of els_train_ck
   localparam logic [STROBE_W-1:0] CK_COARSE = 8'd8;
+  localparam logic [DESKEW_W-1:0] CK_NEXT_DESKEW = 5'd0;
+  localparam logic [DESKEW_W-1:0] CK_PREV_DESKEW = 5'd31;
 
   input logic clk;
   input logic rst_n;
@@ -29,6 +32,7 @@ module els_train_ck_chk (
   input logic ck_rd_req;
   input logic ck_rd_done;
   input logic [STROBE_W-1:0] ck_code;
+  input logic [DESKEW_W-1:0] ck_deskew;
   input logic [CMP_SHIFT_W-1:0] ck_shift;
   input logic ck_end;
   input logic ck_fail;
@@ -58,7 +62,20 @@ module els_train_ck_chk (
   a_read_in_step1 :
   assert property (ck_rd_req |-> ck_step1);
   a_read_held :
-  assert property (ck_rd_req && !ck_rd_done |=> ck_rd_req && $stable(ck_code) && $stable(ck_shift));
+  assert property (ck_rd_req && !ck_rd_done |=> ck_rd_req && $stable(
+      ck_code
+  ) && $stable(
+      ck_shift
+  ) && $stable(
+      ck_deskew
+  ));
+
+  // The intended beat is read at deskew 16, the next beat at 0 and the previous beat at 31
+  a_read_deskew :
+  assert property (ck_rd_req |-> ck_deskew == ((ck_shift == CMP_SHIFT_NEXT) ? CK_NEXT_DESKEW :
+      (ck_shift == CMP_SHIFT_PREV) ? CK_PREV_DESKEW : DESKEW_HOME));
+  a_deskew_home :
+  assert property (!ck_step1 |-> ck_deskew == DESKEW_HOME);
 
   // Every bisection starts from a pass and a failure on opposite sides, and the midpoint keeps
   // them apart, so a crossed pair would mean a stale bound.
@@ -68,7 +85,7 @@ module els_train_ck_chk (
   a_bisect_span :
   assert property (ck_state_q == ST_BIS |-> ck_hi_q - ck_lo_q <= CK_COARSE);
   a_code_home :
-  assert property (ck_end |=> ck_code == '0 && ck_shift == CMP_SHIFT_NONE);
+  assert property (ck_end |=> ck_code == '0 && ck_shift == CMP_SHIFT_NONE && ck_deskew == DESKEW_HOME);
 
   c_end :
   cover property (ck_end);

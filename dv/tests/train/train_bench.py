@@ -13,7 +13,7 @@ from model import psram_phy as pm
 
 MB = 1 << 20
 TRAIN_BUDGET = 40_000  # cycles from the START write to DONE, one device at clk/2
-TRAIN_LONG_READS_MAX = 259  # 16-byte reads of steps 1 to 4
+TRAIN_LONG_READS_MAX = 261  # 16-byte reads of steps 1 to 4
 WINDOW_READS = 32  # 8-byte reads of the window step
 KREF_LIMIT = 2048  # references are held to 8 taps, in 1/256 tap
 FRAC_RANGE = (-128, 127)

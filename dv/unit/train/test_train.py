@@ -4,16 +4,17 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from model import psram_phy as pm
-from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, TIMEOUT, TR_OK,
-                       TRUNC_HIGH, TRUNC_LOW, TrainEnv, common_window, expected_deskew,
+from train_env import (DESKEW_RANGE, NO_CK, NO_WINDOW, NOT_READY, OP_WAKE, STEP1_NEXT_DESKEW,
+                       STEP1_PREV_DESKEW, TIMEOUT, TR_OK, TRUNC_HIGH, TRUNC_LOW, TrainEnv,
+                       common_window, expected_deskew,
                        expected_outcome, narrowest_window, pack, sample_beat, set_fields,
-                       set_record, signed, unpack)
+                       set_record, signed, step1_quiet, unpack)
 from verify_model import PROBE_BYTES, Estimate, code_of, expected_verify, watch_words
 from window_model import ZONE as ZONE_CODES, expected_window, zones
 
 BUDGET_CYCLES = 40000
-BUDGET_LONG_READS = 259  # 16-byte reads of steps 1 to 4
-BUDGET_STEP_READS = (92, 125, 42)  # steps 1 and 2, step 3, step 4
+BUDGET_LONG_READS = 261  # 16-byte reads of steps 1 to 4
+BUDGET_STEP_READS = (94, 125, 42)  # steps 1 and 2, step 3, step 4
 WINDOW_READS = 32  # 8-byte reads of step 5
 VERIFY_READS = 9
 PROBE_PERIODS = 4  # 8-byte verify reads and probes
@@ -137,14 +138,16 @@ def check_load(env, before, window):
 def step_reads(long_reads):
     """16-byte reads of steps 1 and 2, of step 3 and of step 4.
 
-    Step 4 reads with the new deskew codes. Step 3 starts its coarse sweep at code 0, and its
-    searches stay above code 0 because a window at code 0 fails, so its first read is the last
-    one at code 0.
+    Steps 1 and 3 read with every deskew code equal, at 16 or, for the neighbouring beats of
+    step 1, at 0 or 31. Step 4 reads with the new deskew codes. Step 3 starts its coarse sweep at
+    code 0, and its searches stay above code 0 because a window at code 0 fails, so its first read
+    is the last one at code 0 and deskew 16.
     """
     home = pack([pm.DESKEW_HOME] * 8, 5)
-    swept = [b for b in long_reads if b["codes"][1] == home]
+    uniform = {pack([code] * 8, 5) for code in (pm.DESKEW_HOME, STEP1_NEXT_DESKEW, STEP1_PREV_DESKEW)}
+    swept = [b for b in long_reads if b["codes"][1] in uniform]
     confirm = len(long_reads) - len(swept)
-    starts = [index for index, b in enumerate(swept) if b["codes"][0] == 0]
+    starts = [index for index, b in enumerate(swept) if b["codes"] == (0, home)]
     step3 = starts[-1] if starts else 0
     return step3, len(swept) - step3, confirm
 
@@ -238,15 +241,14 @@ async def full_training_clk4(dut):
 
 @cocotb.test()
 async def full_training_previous_beat(dut):
-    # At 28 ps the next beat's window ends past code 255 once the eye sits late, so taps per CK
-    # comes from the early edges of the intended and the previous beat.
+    # At 28 ps the next beat's window ends past code 255 at deskew 0 once the eye sits late, so
+    # taps per CK comes from the early edges of the intended and the previous beat.
     def late(eye):
         return 175 - sum(eye.centre_code(bit, 0, 0) for bit in range(8)) / 8
     env, end = await full_training(dut, 7, 28, shift=late)
     eye = env.phy.devices[0].eye
-    next_beat = [code for code in range(256) if any(
-        sample_beat(eye, bit, code, 16, 0) == 1 for bit in range(8))]
-    assert next_beat[-1] == 255, "the next beat fits, so this case does not reach the fallback"
+    assert any(shift == -1 for _, _, shift in step1_quiet(eye)[1]), \
+        "the next beat fits, so this case does not reach the fallback"
 
 
 @cocotb.test()

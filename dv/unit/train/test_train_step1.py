@@ -4,12 +4,10 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 from model import psram_phy as pm
-from train_env import TIMEOUT, TR_OK, TrainEnv, expected_outcome
+from train_env import TIMEOUT, TR_OK, TrainEnv, expected_outcome, step1
 
 TAPS_CK_TOL = 4
 CENTRE_TOL = 1.5
-INTENDED_STEP = 8  # upward sweep of the intended beat
-NEIGHBOUR_STEP = 4  # sweeps of the next and previous beats
 
 
 class OtherBeat:
@@ -19,36 +17,26 @@ class OtherBeat:
         return 0.75
 
 
-def beats(eye, code):
-    return [eye.pick(eye.position(bit, code, 16, 0, 0), 0, bit) for bit in range(8)]
-
-
-def runs(flags):
-    """(start, length) of every run of True in ``flags``."""
-    found, start = [], None
-    for index, flag in enumerate(flags + [False]):
-        if flag and start is None:
-            start = index
-        elif not flag and start is not None:
-            found.append((start, index - start))
-            start = None
-    return found
+def step1_reads(eye):
+    """The reads of step 1 by the written step, on DQ0 samples that take the other beat in the
+    random zone as the eye itself does with :class:`OtherBeat`."""
+    def passes(code, deskew, shift):
+        return eye.pick(eye.position(0, code, deskew, 0, 0), 0, 0) == shift
+    return step1(passes)[1]
 
 
 def stray_pass(eye):
-    """A coarse code well below the intended window where a DQ takes the intended beat."""
-    passes = [0 in beats(eye, code) for code in range(0, 256, INTENDED_STEP)]
-    found = runs(passes)
-    window = max(found, key=lambda run: run[1])
-    return found[0][0] + 2 < window[0]
+    """A pass of the intended beat far below its window sends the next-beat sweep back to shift 0."""
+    reads = step1_reads(eye)
+    return any(shift == 1 and later[2] == 0 for (_, _, shift), later in zip(reads, reads[1:]))
 
 
 def next_beat_gap(eye):
-    """A coarse read of the next beat, inside its window, where every DQ misses."""
-    late = max(code for code in range(256) if 0 in beats(eye, code))
-    passes = [1 in beats(eye, code) for code in range(late + NEIGHBOUR_STEP, 256, NEIGHBOUR_STEP)]
-    found = runs(passes)
-    return len(found) >= 2 and found[0][0] == 0
+    """A read inside the next beat's window where DQ0 misses, between two that pass."""
+    reads = step1_reads(eye)
+    flags = [eye.pick(eye.position(0, code, deskew, 0, 0), 0, 0) == 1
+             for code, deskew, shift in reads if shift == 1]
+    return any(not flag and before and after for before, flag, after in zip(flags, flags[1:], flags[2:]))
 
 
 def placement(seed, taps, skew, rule):
@@ -83,7 +71,7 @@ async def train_adversarial(dut, seed, taps, skew, rule):
 # STEP 1 AGAINST THE RANDOM ZONE
 @cocotb.test()
 async def stray_pass_below_window(dut):
-    # A DQ near the late edge of the previous beat returns the intended beat once, far below its window
+    # DQ0 near the late edge of the previous beat returns the intended beat once, far below its window
     await train_adversarial(dut, 61, 52.0, [-5, -8, 7, -9, 5, -8, 2, -6], stray_pass)
 
 
@@ -94,7 +82,7 @@ async def stray_pass_below_window_40ps(dut):
 
 @cocotb.test()
 async def next_beat_missed_by_all(dut):
-    # With equal skews every DQ misses at once at the early edge of the next beat's window
+    # DQ0 misses at the early edge of the next beat's window
     await train_adversarial(dut, 63, 44.0, [2] * 8, next_beat_gap)
 
 
@@ -138,3 +126,67 @@ async def pattern_timeout_not_traffic(dut):
     dut.enq_valid.value = 0
     await env.wait_cycles(400)
     assert len(events) == 1, f"{len(events)} timeout events from one traffic read"
+
+
+# WINDOWS IN THE MIDDLE OF THE TAP RANGE
+# At 28 ps neither the late edge of the next beat nor the early edge of the previous one lies
+# between codes 0 and 255 at deskew 16 for these windows.
+def middle_eye(seed, taps, centre):
+    rng = random.Random(seed)
+    skew = [rng.randint(-2, 2) for _ in range(8)]
+    beat = pm.CLK_PS / taps
+    insertion = beat / 2 + sum(skew) / 8 + pm.DESKEW_HOME - centre
+    return dict(skew=skew, insertion=insertion)
+
+
+def middle_training(centre):
+    async def run(dut):
+        seed = 300 + centre
+        env = TrainEnv(dut, seed, tap_ps=28.0, eye_kwargs=[middle_eye(seed, 28.0, centre), {}])
+        eye = env.phy.devices[0].eye
+        low = min(eye.window(bit, 0, 0)[0] for bit in range(8))
+        high = max(eye.window(bit, 0, 0)[1] for bit in range(8))
+        assert expected_outcome(eye, 0) == TR_OK, "the written step does not train this eye"
+        await env.start()
+        end, cycles, _ = await env.train(0)
+        dut._log.info(f"window {low:.1f}..{high:.1f}: reason {end.reason}, taps per CK {end.taps_ck}, "
+                      f"{cycles} cycles")
+        assert end.ok and end.reason == TR_OK, f"training of the window {low:.1f}..{high:.1f} failed, reason {end.reason}"
+        expect = 2 * eye.beat_taps(0)
+        assert abs(end.taps_ck - expect) <= TAPS_CK_TOL, f"taps per CK {end.taps_ck}, the model has {expect:.1f}"
+        env.check_phy()
+    run.__name__ = run.__qualname__ = f"middle_window_28ps_{centre}"
+    return cocotb.test()(run)
+
+
+for _centre in range(100, 150, 5):
+    globals()[f"middle_window_28ps_{_centre}"] = middle_training(_centre)
+
+
+@cocotb.test()
+async def retraining_in_middle_window(dut):
+    """An eye that moves into the middle of the tap range fails its wake verify and trains again there."""
+    seed = 311
+    env = TrainEnv(dut, seed, tap_ps=28.7, eye_kwargs=[middle_eye(seed, 28.7, 88), {}])
+    eye = env.phy.devices[0].eye
+    await env.start()
+    first, _, _ = await env.train(0)
+    assert first.ok, f"first training failed, reason {first.reason}"
+    eye.step_taps += 40
+    low = min(eye.window(bit, 0, 0)[0] for bit in range(8))
+    high = max(eye.window(bit, 0, 0)[1] for bit in range(8))
+    assert expected_outcome(eye, 0) == TR_OK, "the written step does not train the moved eye"
+    before = len(env.ends)
+    await FallingEdge(dut.clk)
+    dut.pm_vf_req.value = 1
+    while not env.vf_done:
+        await FallingEdge(dut.clk)
+    dut.pm_vf_req.value = 0
+    await env.wait_cycles(4)
+    end = env.ends[before]
+    dut._log.info(f"moved window {low:.1f}..{high:.1f}: retrained {end.retrained}, reason {end.reason}, "
+                  f"taps per CK {end.taps_ck}")
+    assert end.retrained == 1, "the verify passed an eye moved by 40 taps"
+    assert end.ok and end.reason == TR_OK, f"retraining of the window {low:.1f}..{high:.1f} failed, reason {end.reason}"
+    assert env.live(0)["valid"] == 1, "the CS lost VALID"
+    env.check_phy()

@@ -396,18 +396,104 @@ def dq_windows(eye, ck_div, shift=0):
              if sample_beat(eye, bit, code, pm.DESKEW_HOME, ck_div) == shift] for bit in range(8)]
 
 
+# Step 1 reads the next beat with every deskew code at 0 and the previous beat with every code at
+# 31, which moves the sample 16 taps later or 15 taps earlier than at deskew 16.
+STEP1_NEXT_DESKEW = 0
+STEP1_PREV_DESKEW = 31
+STEP1_COARSE = 8
+STEP1_NEIGHBOUR = 4
+
+
+def step1(passes):
+    """Taps per beat and the reads of step 1 as the specification words it, or (None, reads) for
+    NO_CK. ``passes(code, deskew, shift)`` tells whether a 16-byte read passed on DQ 0."""
+    reads = []
+
+    def read(code, deskew, shift):
+        reads.append((code, deskew, shift))
+        return passes(code, deskew, shift)
+
+    def bisect(low, high, first, deskew, shift):
+        # low and high hold opposite results; returns the last pass, or the first for ``first``
+        while high - low > 1:
+            middle = low + (high - low) // 2
+            if read(middle, deskew, shift) != first:
+                low = middle
+            else:
+                high = middle
+        return high if first else low
+
+    def coarse(code, before):
+        seen, first = False, None
+        while True:
+            if read(code, pm.DESKEW_HOME, 0):
+                if not seen:
+                    first = code
+                seen, last = True, code
+            elif seen:
+                return first, before, bisect(last, code, False, pm.DESKEW_HOME, 0)
+            else:
+                before = code
+            if code == 255:
+                return first, before, None
+            code = min(255, code + STEP1_COARSE)
+
+    first, before, late = coarse(0, 0)
+    while late is not None:
+        # next beat, 16 taps later per code at deskew 0, on codes that end at 255
+        code = max(0, late + STEP1_NEIGHBOUR - 16) | (STEP1_NEIGHBOUR - 1)
+        seen = miss = False
+        while True:
+            passed = read(code, STEP1_NEXT_DESKEW, 1)
+            if not passed and not seen:
+                break
+            if passed:
+                seen, last = True, code
+            elif not miss:
+                fail = code
+            if not passed and miss:
+                edge = bisect(last, fail, False, STEP1_NEXT_DESKEW, 1)
+                return edge + 16 - late, reads
+            miss = not passed
+            if code + STEP1_NEIGHBOUR > 255:
+                break
+            code += STEP1_NEIGHBOUR
+        if seen:
+            break
+        if late + STEP1_NEIGHBOUR > 255:
+            return None, reads
+        # a stray pass below the window: back to the intended beat at the same tap
+        first, before, late = coarse(late + STEP1_NEIGHBOUR, before)
+
+    # early edges of the intended and the previous beat, 15 taps earlier per code at deskew 31
+    if first is None or first == 0:
+        return None, reads
+    early = bisect(before, first, True, pm.DESKEW_HOME, 0)
+    code = min(255, early - STEP1_NEIGHBOUR + 15) & ~(STEP1_NEIGHBOUR - 1)
+    seen = miss = False
+    while True:
+        passed = read(code, STEP1_PREV_DESKEW, -1)
+        if passed:
+            seen, last = True, code
+        elif not miss:
+            fail = code
+        if not passed and seen and miss:
+            edge = bisect(fail, last, True, STEP1_PREV_DESKEW, -1)
+            return early + 15 - edge, reads
+        if (not passed and miss) or code < STEP1_NEIGHBOUR:
+            return None, reads
+        miss = not passed
+        code -= STEP1_NEIGHBOUR
+
+
+def step1_quiet(eye):
+    """Step 1 on the noise-free samples of DQ 0."""
+    return step1(lambda code, deskew, shift: sample_beat(eye, 0, code, deskew, 0) == shift)
+
+
 def expected_outcome(eye, ck_div):
     """Reason code a training must end with, by the rules of the specification."""
-    # taps per CK at clk/2, on the windows where any DQ passes
-    any0 = sorted(set().union(*dq_windows(eye, 0, 0)))
-    found_ck = False
-    if any0 and any0[-1] < 255:
-        any1 = sorted(set().union(*dq_windows(eye, 0, 1)))
-        found_ck = bool(any1) and any1[-1] < 255
-    if any0 and not found_ck and any0[0] > 0:
-        anyp = sorted(set().union(*dq_windows(eye, 0, -1)))
-        found_ck = bool(anyp) and anyp[0] > 0
-    if not found_ck:
+    if step1_quiet(eye)[0] is None:
         return NO_CK
     windows = dq_windows(eye, ck_div, 0)
     if not any(windows):
