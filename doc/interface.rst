@@ -868,8 +868,8 @@ Steps
 ~~~~~
 
 1. Taps per CK. Always at clk/2, whatever the ratio of the CS. Only DQ0 is
-   judged, so a read passes when DQ0 matched every byte, and both edges of a
-   pair belong to one window of one DQ. The intended beat is read with every
+   judged, so a read passes when DQ0 matched in every byte, and both edges of
+   a pair belong to one window of one DQ. The intended beat is read with every
    deskew code at 16. The strobe is swept upwards from code 0 in steps of 8
    with compare shift 0 until a read fails after a pass. A binary search
    between that pass and that failure (three reads) gives the late edge L of
@@ -896,19 +896,20 @@ Steps
    between its first pass and the read before it. The previous beat is then
    read with shift -1 and every deskew code at 31, where a code samples 15
    taps earlier. Its sweep goes down in steps of 4 on the multiples of 4, from
-   the first one at or below ``E + 11`` (4 taps below E) down to 0. Its window
-   ends at two failing reads in a row after a pass, and a binary search (two
-   reads) gives its early edge ``E1``. Taps per beat is ``E + 15 - E1``.
-   NO_CK ends the step when the intended beat never passes or passes at code
-   0, when a stray window lies within 4 codes of 255, and when the sweep of
-   the previous beat fails twice before a pass or reaches code 0 with its
-   window open.
+   the first one at or below ``min(E + 11, 255)`` (4 taps below E) down to 0.
+   Its window ends at two failing reads in a row after a pass, and a binary
+   search (two reads) gives its early edge ``E1``. Taps per beat is
+   ``E + 15 - E1``. NO_CK ends the step when the intended beat never passes
+   or passes at code 0, when ``L + 4`` of a stray window lies above 255, and
+   when the sweep of the previous beat fails twice before a pass or reaches
+   code 0 with its window open.
 
    Taps per CK is twice taps per beat, and the clk/4 value is four times taps
    per beat. The next beat closes while ``L + taps_per_beat`` stays below
    about 263 and the previous beat while ``E - taps_per_beat`` stays above
-   about -8, so every window of DQ0 inside 0 to 255 gives taps per CK when it
-   is at most 55% of a beat wide at 28 ps, 70% at 30 ps and 80% from 32 ps.
+   about -8, so every window of DQ0 within codes 4 to 251 gives taps per CK
+   when it is at most 55% of a beat wide at 28 ps, 70% at 30 ps and 80% from
+   32 ps.
 2. Round trip. The cycles from the ``ck_en`` of the first CA period of a
    pattern read to the ``rx_valid`` of its first returned word are written to
    ``CHn.RX_DELAY`` when they are measured. A later failure of the same
