@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 from model import psram_phy as pm
-from train_env import TIMEOUT, TR_OK, TrainEnv, expected_outcome, step1
+from train_env import TIMEOUT, TR_OK, TrainEnv, expected_outcome, pack, step1
 
 TAPS_CK_TOL = 4
 CENTRE_TOL = 1.5
@@ -147,10 +147,14 @@ def middle_training(centre):
         low = min(eye.window(bit, 0, 0)[0] for bit in range(8))
         high = max(eye.window(bit, 0, 0)[1] for bit in range(8))
         assert expected_outcome(eye, 0) == TR_OK, "the written step does not train this eye"
+        eye.rng = OtherBeat()
+        expect = [(code, pack([deskew] * 8, 5)) for code, deskew, _ in step1_reads(eye)]
         await env.start()
-        end, cycles, _ = await env.train(0)
+        end, cycles, since = await env.train(0)
         dut._log.info(f"window {low:.1f}..{high:.1f}: reason {end.reason}, taps per CK {end.taps_ck}, "
-                      f"{cycles} cycles")
+                      f"{cycles} cycles, {len(expect)} reads in step 1")
+        seen = [burst["codes"] for burst in env.pattern_bursts(since)[:len(expect)]]
+        assert seen == expect, f"step 1 read {seen}, the written step reads {expect}"
         assert end.ok and end.reason == TR_OK, f"training of the window {low:.1f}..{high:.1f} failed, reason {end.reason}"
         expect = 2 * eye.beat_taps(0)
         assert abs(end.taps_ck - expect) <= TAPS_CK_TOL, f"taps per CK {end.taps_ck}, the model has {expect:.1f}"
