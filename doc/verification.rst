@@ -1795,12 +1795,15 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   check took the sensor's eye move at CS# rise instead of at the burst's
   start, as the model's specification defines it. With the check fixed it
   passes at 1.93 taps.
-* ``drift_train_centre`` misses in 1 of 64 trainings, where the references
-  keep the probes of its loop model -0.272 taps from the eye centre (the
-  drift eye of seed 5, CS0, with the estimate at -0.035). The estimate
-  itself stays within 0.200 taps. The common reference error (the probes'
-  centre less the estimate) reaches 0.279 taps and exceeds the 0.1 tap of
-  the error budget in 17 trainings. Most of it is the noise of the ladder
+* ``drift_train_centre`` misses in 4 of 64 trainings. In two the estimate
+  itself lies past 0.25 taps (+0.275 taps on the drift eye of seed 4, CS3,
+  and -0.297 on seed 7, CS1), and in two the references keep the probes of
+  its loop model past it (-0.407 taps on seed 6, CS0, and +0.306 on seed 7,
+  CS3). Which trainings miss follows the draws of the noisy zones, which
+  every training read takes, and at ``SEED=2`` the run misses in 2 of 64.
+  The common reference error (the probes' centre less the estimate) reaches
+  0.241 taps and exceeds the 0.1 tap of the error budget in 15 trainings.
+  Most of it is the noise of the ladder
   reading taken from two reads per code. The rest comes from the reference
   rule, which reads the ladder at the two codes around each edge while the
   probes read at the rounding of ``E + K``, so an eye with one DQ left a
