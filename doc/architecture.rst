@@ -875,9 +875,12 @@ connects the read port to it, with the deskew codes of step 4 (or the live
 ones when it measures at the live codes), the 8-byte length and compare
 shift 0.
 
-1. Taps per CK runs in ``els_train_ck``, which owns the read code and shift
-   until it hands taps per beat back to the sweep. The intended beat and the
-   neighbouring beats are swept with steps of their own.
+1. Taps per CK runs in ``els_train_ck``, which owns the read code, the shift
+   and one deskew code for all eight DQs until it hands taps per beat back to
+   the sweep. It takes the pass of DQ0 alone. The intended beat and the
+   neighbouring beats are swept with steps of their own, and the offsets of
+   16 and 15 taps that deskew 0 and 31 add are folded into the two
+   subtractions that give taps per beat.
 2. Round trip. ``els_train_read`` times every read of the sweeps from its
    first CA period to its first returned word, and the last value of step 1
    is written to ``CH.RX_DELAY``.
@@ -894,13 +897,13 @@ shift 0.
 
 The choices below are ours and go beyond the specification:
 
-* In step 1 the random zone at the late edge of the previous beat can pass a
-  DQ at shift 0 far below the intended window. The next beat then fails just
+* In step 1 the random zone at the late edge of the previous beat can pass
+  DQ0 at shift 0 far below the intended window. The next beat then fails just
   above it, so a failing first read at shift +1 sends the sweep back to
   shift 0 above the false window.
-* Every DQ can miss for two taps at the early edge of the next beat's window,
-  all together when their skews are equal. That window therefore ends only at
-  two failing reads in a row, and the first of them is kept as its edge.
+* DQ0 can miss for two taps at the early edge of the next beat's window. That
+  window therefore ends only at two failing reads in a row, and the first of
+  them is kept as its edge.
 * The confirming sweep moves the strobe rather than all eight deskew codes,
   so the codes of strongly skewed DQs are never clamped at 0 or 31.
 
@@ -993,7 +996,9 @@ taken flags of the CS:
 * a queued measurement whose CS has both references again, because a
   training or a set load came first, ends without a report;
 * codes with both references run the short verify;
-* codes without both references run ``els_train_window`` at the live codes.
+* codes without both references run ``els_train_window`` at the live codes,
+  unless the tracker's width W of the CS is 0, which leaves no zones to place.
+  Those codes are kept untracked and the job ends without a report.
 
 The measurement starts the window unit with the tracker's
 ``TRK_CODES.EARLY`` and ``LATE`` of the CS in place of ``sw_early`` and
@@ -1050,9 +1055,10 @@ channel:
 
 1. Apply the whole estimate and wait for the tracker.
 2. Write the live codes and the tracker's view of the eye back into the set of
-   the old ratio. The references are held to ``KREF_W`` bits on the way,
-   REF_OK is set when both are taken, and the fraction and width are
-   ``dt_frac`` and ``dt_width`` as the tracker reports them.
+   the old ratio when the live codes are VALID. The references are held to
+   ``KREF_W`` bits on the way, REF_OK is set when both are taken, and the
+   fraction and width are ``dt_frac`` and ``dt_width`` as the tracker reports
+   them.
 3. Read the set of the new ratio. The difference ``R - DRIFT`` is formed in
    the cycle the set is read and added to its strobe in the next. If the set
    is VALID, the strobe is clamped to 0 to 255 and loaded with the set's

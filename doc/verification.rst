@@ -187,8 +187,9 @@ Unit tests
        dropped by a second write of the codes while it runs
    * - ``train_step1_unit``
      - taps per CK against adversarial eyes: a stray pass below the window,
-       a next-beat edge missed by every DQ, and a pattern-read timeout that
-       never reaches traffic
+       a next-beat edge missed by DQ0, windows across the middle of the tap
+       range at 28 ps and a retraining there after a failed verify, and a
+       pattern-read timeout that never reaches traffic
    * - ``train_slot_unit``
      - a power manager op granted while a probe is eligible, with the probe's
        allowance filled while an ``MNT`` op holds the slot
@@ -427,6 +428,10 @@ Top-level tests
      - a CS# maximum below the training floor cuts every training read and
        fails it, one at the floor trains (DR-43), and saved sets restored
        after a reset with DRIFT less the saved R (DR-51)
+   * - ``train_restore_back``
+     - both sets restored after a reset, an enable at clk/4 that must leave
+       the clk/2 set as restored, and a switch back that loads and verifies
+       it without a training
    * - ``drift_fixed``, ``drift_variable`` and ``drift_fixed_s2`` to
        ``drift_fixed_s8``, ``drift_variable_s2`` to ``drift_variable_s8``
      - one device per channel at clk/2, latency 6, fixed and variable, at
@@ -524,6 +529,9 @@ Top-level tests
        collision on the first access after wake
    * - ``pwr_reset``
      - reset in deep power-down (DR-14), during entry, sleep and wake
+   * - ``pwr_untracked``
+     - a hybrid sleep of four CS with firmware codes written after reset,
+       which the wake must keep with their data, TR_STATUS and ERR
    * - ``pwr_probe``, ``pwr_probe_s2``, ``pwr_probe_s3``
      - ``pwr_req`` raised at random offsets around probe due times, during
        acquisitions and while probes starve, 24 scenarios per seed, with no
@@ -1794,12 +1802,15 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
   check took the sensor's eye move at CS# rise instead of at the burst's
   start, as the model's specification defines it. With the check fixed it
   passes at 1.93 taps.
-* ``drift_train_centre`` misses in 1 of 64 trainings, where the references
-  keep the probes of its loop model -0.272 taps from the eye centre (the
-  drift eye of seed 5, CS0, with the estimate at -0.035). The estimate
-  itself stays within 0.200 taps. The common reference error (the probes'
-  centre less the estimate) reaches 0.279 taps and exceeds the 0.1 tap of
-  the error budget in 17 trainings. Most of it is the noise of the ladder
+* ``drift_train_centre`` misses in 4 of 64 trainings. In two the estimate
+  itself lies past 0.25 taps (+0.275 taps on the drift eye of seed 4, CS3,
+  and -0.297 on seed 7, CS1), and in two the references keep the probes of
+  its loop model past it (-0.407 taps on seed 6, CS0, and +0.306 on seed 7,
+  CS3). Which trainings miss follows the draws of the noisy zones, which
+  every training read takes, and at ``SEED=2`` the run misses in 2 of 64.
+  The common reference error (the probes' centre less the estimate) reaches
+  0.241 taps and exceeds the 0.1 tap of the error budget in 15 trainings.
+  Most of it is the noise of the ladder
   reading taken from two reads per code. The rest comes from the reference
   rule, which reads the ladder at the two codes around each edge while the
   probes read at the rounding of ``E + K``, so an eye with one DQ left a
