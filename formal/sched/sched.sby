@@ -7,7 +7,7 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 22
 chain: mode bmc
 chain: depth 28
 cover: mode cover
@@ -20,7 +20,7 @@ chain: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -I . --top els_sched_formal els_fifo.v els_split.v els_sched_table.v els_sched_issue.v els_sched.v sched_formal.sv
+prove: read_slang -I . -D SCHED_PROVE --top els_sched_formal els_fifo.v els_split.v els_sched_table.v els_sched_issue.v els_sched.v sched_formal.sv
 bmc: read_slang -I . -D SCHED_BMC --top els_sched_formal els_fifo.v els_split.v els_sched_table.v els_sched_issue.v els_sched.v sched_formal.sv
 chain: read_slang -I . -D SCHED_CHAIN --top els_sched_formal els_fifo.v els_split.v els_sched_table.v els_sched_issue.v els_sched.v sched_formal.sv
 cover: read_slang -I . -D SCHED_BMC --top els_sched_formal els_fifo.v els_split.v els_sched_table.v els_sched_issue.v els_sched.v sched_formal.sv

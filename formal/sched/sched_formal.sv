@@ -1,4 +1,4 @@
-// Formal harness of the channel scheduler: free requests, sequencer and completions, fixed configuration.
+// Scheduler formal harness: free entries, maintenance ops, sequencer and completions.
 `ifdef SCHED_BMC
 `define SCHED_CHAIN_ORDER
 `endif
@@ -26,6 +26,12 @@ module els_sched_formal (
     mt_valid,
     mt_kind,
     mt_cs,
+    mt_tmpl,
+    mt_addr,
+    mt_len,
+    mt_dest,
+    mt_strobe,
+    mt_deskew,
     sc_hold,
     sc_block,
     in_lat,
@@ -60,6 +66,12 @@ module els_sched_formal (
   input logic mt_valid;
   input logic [OP_KIND_W-1:0] mt_kind;
   input logic mt_cs;
+  input logic [TMPL_IDX_W-1:0] mt_tmpl;
+  input logic [DEV_ADDR_W-1:0] mt_addr;
+  input logic [LEN_W-1:0] mt_len;
+  input logic [DEST_W-1:0] mt_dest;
+  input logic [STROBE_W-1:0] mt_strobe;
+  input logic [DESKEW_BUS_W-1:0] mt_deskew;
   input logic sc_hold;
   input logic [CS_PER_CH-1:0] sc_block;
   input logic [CS_PER_CH*LAT_W-1:0] in_lat;
@@ -168,12 +180,12 @@ module els_sched_formal (
       .mt_ready     (mt_ready),
       .mt_kind      (mt_kind),
       .mt_cs        (mt_cs),
-      .mt_tmpl      (4'd8),
-      .mt_addr      (28'd0),
-      .mt_len       (11'd1),
-      .mt_dest      (DEST_CMP),
-      .mt_strobe    (8'd0),
-      .mt_deskew    (40'd0),
+      .mt_tmpl      (mt_tmpl),
+      .mt_addr      (mt_addr),
+      .mt_len       (mt_len),
+      .mt_dest      (mt_dest),
+      .mt_strobe    (mt_strobe),
+      .mt_deskew    (mt_deskew),
       .sc_hold      (sc_hold),
       .sc_block     (sc_block)
   );
@@ -183,7 +195,10 @@ module els_sched_formal (
 
   wire enq_fire = enq_valid & enq_ready;
   wire op_fire = sc_op_valid & sq_op_ready;
-  wire op_traffic = op_fire & (sc_op_kind == OP_RD || sc_op_kind == OP_WR || sc_op_kind == OP_SKIP);
+  wire mt_fire = mt_valid & mt_ready;
+  logic mt_wait_q;  // maintenance op taken, not yet issued
+  wire op_mt = op_fire & mt_wait_q;
+  wire op_traffic = op_fire & ~mt_wait_q;
   wire op_rdclass = op_fire & (sc_op_kind == OP_RD || sc_op_kind == OP_PAT || sc_op_kind == OP_SKIP);
   wire [OFF_W-1:0] op_n = OFF_W'(sc_op_len) + 1'b1;
 
@@ -194,9 +209,74 @@ module els_sched_formal (
     assume (enq_wrap_lg == 3'd0 || (enq_wrap_lg == 3'd4 && enq_len == 5'd15 && !enq_write));
     assume (enq_src != 2'd3);
     assume (!enq_valid || tag_q < TAGS - 1);
-    assume (!mt_valid);
     assume (rp_cpl_status != 2'd3);
   end
+
+  // MAINTENANCE OPS
+  // Requests and their fields are left free in every cycle. The arbiter
+  // hides a shown request when its owner drops it, so a request need not be
+  // held until taken, and the scheduler copies the fields only when it
+  // takes one.
+  logic [OP_KIND_W-1:0] mt_kind_q;
+  logic mt_cs_q;
+  logic [TMPL_IDX_W-1:0] mt_tmpl_q;
+  logic [DEV_ADDR_W-1:0] mt_addr_q;
+  logic [LEN_W-1:0] mt_len_q;
+  logic [DEST_W-1:0] mt_dest_q;
+  logic [STROBE_W-1:0] mt_strobe_q;
+  logic [DESKEW_BUS_W-1:0] mt_deskew_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mt_wait_q <= 1'b0;
+      mt_kind_q <= '0;
+      mt_cs_q <= 1'b0;
+      mt_tmpl_q <= '0;
+      mt_addr_q <= '0;
+      mt_len_q <= '0;
+      mt_dest_q <= '0;
+      mt_strobe_q <= '0;
+      mt_deskew_q <= '0;
+    end else if (mt_fire) begin
+      mt_wait_q <= 1'b1;
+      mt_kind_q <= mt_kind;
+      mt_cs_q <= mt_cs;
+      mt_tmpl_q <= mt_tmpl;
+      mt_addr_q <= mt_addr;
+      mt_len_q <= mt_len;
+      mt_dest_q <= mt_dest;
+      mt_strobe_q <= mt_strobe;
+      mt_deskew_q <= mt_deskew;
+    end else if (op_mt) begin
+      mt_wait_q <= 1'b0;
+    end
+  end
+
+  logic mt_last_q;  // the last op issued was a maintenance op
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mt_last_q <= 1'b0;
+    else if (op_fire) mt_last_q <= op_mt;
+  end
+
+  // A taken maintenance op is the next op issued, once, as one unchained
+  // op with its own fields and no buffer space, and nothing chains onto it.
+  // Every other op is traffic. These hold unbounded in the prove task and
+  // are left out of the bounded tasks, which they would slow down.
+`ifdef SCHED_PROVE
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      if (mt_ready) assert (!mt_wait_q && !sc_op_valid);
+      if (op_fire) assert (u_dut.u_issue.sc_op_mt_q == mt_wait_q);
+      if (op_mt) begin
+        assert (!sc_op_chain && sc_op_first && sc_op_last && sc_op_rsv == '0);
+        assert (sc_op_kind == mt_kind_q && sc_op_cs == mt_cs_q && sc_op_tmpl == mt_tmpl_q);
+        assert (sc_op_addr == mt_addr_q && sc_op_len == mt_len_q && sc_op_dest == mt_dest_q);
+        assert (sc_op_strobe == mt_strobe_q && sc_op_deskew == mt_deskew_q);
+      end
+      if (op_traffic) assert (sc_op_kind == OP_RD || sc_op_kind == OP_WR || sc_op_kind == OP_SKIP);
+      if (op_traffic && sc_op_chain) assert (!mt_last_q);
+    end
+  end
+`endif
 
   // SEQUENCER
   // A chained op is taken only while the burst is open, a new op only between bursts.
@@ -462,6 +542,9 @@ module els_sched_formal (
       cover (op_traffic && sc_op_kind == OP_SKIP);
       cover (cpl_done && cpl_short == 1'b0 && done_count_q == 5'd1);
       cover (u_dut.u_table.sc_e2_v_q && !u_dut.u_table.sc_e2_write_q && u_dut.u_table.sc_e2_dep != '0);
+      cover (op_mt && !run_done_q);
+      cover (op_traffic && mt_last_q && op_off != '0);
+      cover (cpl_v_q && !pf_entry_q[0] && cpl_short && !run_done_q);
     end
   end
 `endif
@@ -512,6 +595,7 @@ module els_sched_formal (
     if (rst_n && !init_q) begin
       cover (op_traffic && sc_op_tmpl == TMPL_WRAP_RD && op_off != '0);
       cover (op_traffic && sc_op_tmpl == TMPL_WRAP_RD && op_off != '0 && sc_op_last);
+      cover (op_traffic && mt_last_q && op_off != '0);
       cover (op_traffic && sc_op_chain && 14'((bu_bytes + 1'b1) >> 1) + 14'(CA_PERIODS_MAX + TAIL_PERIODS) +
              14'({op_lat, 1'b0}) == 14'(op_cs_max >> (1 + op_ck_div)));
     end
