@@ -23,11 +23,23 @@ module els_sched_issue_chk (
     sc_op_tmpl,
     sc_op_addr,
     sc_op_len,
+    sc_op_dest,
+    sc_op_first,
     sc_op_last,
     sc_op_rsv,
+    sc_op_strobe,
+    sc_op_deskew,
     rp_cpl_valid,
     mt_valid,
     mt_ready,
+    mt_kind,
+    mt_cs,
+    mt_tmpl,
+    mt_addr,
+    mt_len,
+    mt_dest,
+    mt_strobe,
+    mt_deskew,
     sc_op_mt_q,
     sc_op_dwrap_q,
     sc_op_idx_q,
@@ -69,11 +81,23 @@ module els_sched_issue_chk (
   input logic [TMPL_IDX_W-1:0] sc_op_tmpl;
   input logic [DEV_ADDR_W-1:0] sc_op_addr;
   input logic [LEN_W-1:0] sc_op_len;
+  input logic [DEST_W-1:0] sc_op_dest;
+  input logic sc_op_first;
   input logic sc_op_last;
   input logic [BUF_CNT_W-1:0] sc_op_rsv;
+  input logic [STROBE_W-1:0] sc_op_strobe;
+  input logic [DESKEW_BUS_W-1:0] sc_op_deskew;
   input logic rp_cpl_valid;
   input logic mt_valid;
   input logic mt_ready;
+  input logic [OP_KIND_W-1:0] mt_kind;
+  input logic mt_cs;
+  input logic [TMPL_IDX_W-1:0] mt_tmpl;
+  input logic [DEV_ADDR_W-1:0] mt_addr;
+  input logic [LEN_W-1:0] mt_len;
+  input logic [DEST_W-1:0] mt_dest;
+  input logic [STROBE_W-1:0] mt_strobe;
+  input logic [DESKEW_BUS_W-1:0] mt_deskew;
   input logic sc_op_mt_q;
   input logic sc_op_dwrap_q;
   input logic [QUEUE_IDX_W-1:0] sc_op_idx_q;
@@ -216,6 +240,65 @@ module els_sched_issue_chk (
   ));
   a_mt_between :
   assert property (@(posedge clk) disable iff (!rst_n) mt_ready |-> !sc_burst_open_q && !sc_op_valid);
+  // MAINTENANCE OPS
+  // A taken maintenance op is the next op issued, once, unchained and whole,
+  // with its own fields and no buffer space, and nothing chains onto it.
+  logic mt_wait_q;
+  logic mt_last_q;
+  logic [OP_KIND_W-1:0] mt_kind_q;
+  logic mt_cs_q;
+  logic [TMPL_IDX_W-1:0] mt_tmpl_q;
+  logic [DEV_ADDR_W-1:0] mt_addr_q;
+  logic [LEN_W-1:0] mt_len_q;
+  logic [DEST_W-1:0] mt_dest_q;
+  logic [STROBE_W-1:0] mt_strobe_q;
+  logic [DESKEW_BUS_W-1:0] mt_deskew_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mt_wait_q <= 1'b0;
+      mt_last_q <= 1'b0;
+      mt_kind_q <= '0;
+      mt_cs_q <= 1'b0;
+      mt_tmpl_q <= '0;
+      mt_addr_q <= '0;
+      mt_len_q <= '0;
+      mt_dest_q <= '0;
+      mt_strobe_q <= '0;
+      mt_deskew_q <= '0;
+    end else begin
+      if (mt_valid && mt_ready) begin
+        mt_wait_q <= 1'b1;
+        mt_kind_q <= mt_kind;
+        mt_cs_q <= mt_cs;
+        mt_tmpl_q <= mt_tmpl;
+        mt_addr_q <= mt_addr;
+        mt_len_q <= mt_len;
+        mt_dest_q <= mt_dest;
+        mt_strobe_q <= mt_strobe;
+        mt_deskew_q <= mt_deskew;
+      end else if (fire) begin
+        mt_wait_q <= 1'b0;
+      end
+      if (fire) mt_last_q <= mt_wait_q;
+    end
+  end
+
+  a_mt_one :
+  assert property (@(posedge clk) disable iff (!rst_n) mt_ready |-> !mt_wait_q);
+  a_mt_next :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> sc_op_mt_q == mt_wait_q);
+  a_mt_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && mt_wait_q |-> !sc_op_chain && sc_op_first && sc_op_last && sc_op_rsv == '0 &&
+      sc_op_kind == mt_kind_q && sc_op_cs == mt_cs_q && sc_op_tmpl == mt_tmpl_q &&
+      sc_op_addr == mt_addr_q && sc_op_len == mt_len_q && sc_op_dest == mt_dest_q &&
+      sc_op_strobe == mt_strobe_q && sc_op_deskew == mt_deskew_q);
+  a_traffic_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      traffic |-> sc_op_kind == OP_RD || sc_op_kind == OP_WR || sc_op_kind == OP_SKIP);
+  a_chain_after_mt :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && sc_op_chain |-> !mt_last_q);
+
   a_cpl_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_cpl_valid |-> 32'(sc_cf_count) > 32'(sc_c_v_q));
