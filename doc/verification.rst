@@ -967,9 +967,41 @@ Formal proofs
 ``make formal`` proves scheduler properties in SymbiYosys on a harness with a
 fixed configuration, addresses below 256 and entries of at most 32 bytes.
 Each property is also an assertion of ``els_sched_table_chk`` or
-``els_sched_issue_chk`` in simulation. The results in this section come from
-``make formal``, and each task also runs alone as ``make formal-BLOCK-TASK``
-(``formal-sched-chain``, ``formal-split-split_sched-bmc`` and so on).
+``els_sched_issue_chk`` in simulation, except the byte accounting and the
+pipeline invariants of the ``bmc`` task. These need the tag the harness
+gives every entry and the internal registers of the issue stage, and in
+simulation the scheduler unit test's model checks the bytes instead. The results
+in this section come from ``make formal``, and each task also runs alone as
+``make formal-BLOCK-TASK`` (``formal-sched-chain``,
+``formal-split-split_sched-bmc`` and so on).
+
+The scheduler harness (``formal/sched``) gives ``els_sched`` this
+environment in every task:
+
+* Entries of 1 to 32 bytes from any start below 256, from the system port or
+  either XIP source, at most seven in a run, each with its own tag. A wrap
+  is a 16-byte read of its container, run as a device wrap command on CS0
+  (16-byte device wraps) and as linear pieces on CS1. Pages are 128 bytes,
+  and outside the split task both CS have latency 3 at clk/2 and a CS# limit
+  of 46 clock cycles.
+* A sequencer that takes a chained op only while its burst is open and any
+  other op only between bursts. Its ready, burst state and idle signals are
+  otherwise free.
+* One completion per read, skip or pattern op, in issue order, at any cycle
+  after the op, with any status other than the unused code 3 and any byte
+  count. This holds for maintenance reads too.
+* Read buffer space returned at any time, never above 128 words, and a free
+  hold and free per-CS blocks.
+* Free maintenance requests. ``mt_valid`` and every field of the request
+  (kind, CS, template, address, length, destination, strobe and deskew) take
+  any value in every cycle. A request need not be held until it is taken,
+  because the arbiter hides a shown offer as soon as its owner drops it, and
+  the scheduler copies the fields only in the cycle it takes one. Nothing
+  else about the maintenance slot is assumed.
+
+Maintenance ops therefore reach the op register, the completion FIFO and the
+burst boundaries between the pieces of a split entry in every task below,
+including a maintenance read cut short between two pieces of a traffic read.
 
 .. list-table::
    :header-rows: 1
@@ -980,14 +1012,23 @@ Each property is also an assertion of ``els_sched_table_chk`` or
      - Result
    * - ``prove``
      - free entries plus allocated entries equal 8, idle means an empty
-       queue, every dependency bit names a valid older entry
+       queue, every dependency bit names a valid older entry, a traffic op
+       taken under a hold or block was offered unchained before it, and a
+       taken maintenance op is the next op issued, once, unchained, as one
+       whole op with its own fields and no read buffer space, with no chain
+       onto it, while every other op issued is a read, write or skip of an
+       entry
      - proved, unbounded (PDR)
    * - ``bmc``
      - no issue with a pending dependency, reads and writes in order,
        nothing lost or duplicated (every piece starts at the first byte not
-       issued, never runs past its entry, never follows its completion),
-       a chain only onto the last piece of the running entry
-     - no failure to depth 24
+       issued, never runs past its entry, never follows its completion, and
+       every entry taken is either done or still in the queue), a chain only
+       onto the last piece of the running entry, the queue properties of
+       ``prove`` and the traffic stops, with maintenance ops between any two
+       ops
+     - no failure to depth 22. Depth 24 passed in a single run outside CI,
+       which took about four times as long
    * - ``chain``
      - a chain only onto the last piece of the running entry (DR-20), with
        the queue properties of ``prove`` and the traffic stops, alone so that
@@ -995,8 +1036,12 @@ Each property is also an assertion of ``els_sched_table_chk`` or
      - no failure to depth 28
    * - ``cover``
      - a chained read and write, a skip, a completed read, a read behind an
-       overlapping write, a chain onto another entry
-     - all reached by depth 25
+       overlapping write, a chain onto another entry, a maintenance op
+       between two pieces of an entry, the next piece of that entry right
+       after it, a maintenance read cut short while a traffic entry is
+       unfinished
+     - all reached by depth 26 (the skip and the piece after a maintenance
+       op at step 25)
 
 The buffers, the maintenance-slot arbiter and the power manager have
 harnesses of their own in ``formal/fifo_ctrl``, ``formal/mnt_arb`` and
@@ -1032,7 +1077,9 @@ stated in its file:
   or dropped freely and chained only as the scheduler chains them, bursts
   that end at any time, and cut pieces resumed at any byte not yet returned.
   The scheduler harness of the split task takes latency, ratio and CS#
-  limit per CS in the reset cycle and holds them.
+  limit per CS in the reset cycle and holds them, and otherwise gives the
+  scheduler the environment of ``formal/sched`` above, free maintenance
+  requests included.
 
 The XIP port and line buffer, the system port and the address decoder have
 harnesses in ``formal/xip``, ``formal/sys_port`` and ``formal/addr_dec``,
@@ -1113,20 +1160,22 @@ writes are reached by its cover alone.
      - cover
      - all reached by depth 13
    * - Splitter in the scheduler
-     - with latency, ratio and CS# limit chosen per CS, every burst the
-       scheduler issues meets ``CS_MAX`` as the sequencer counts it with the
-       scheduler's own room and chaining, no piece is empty, every piece
-       starts at the entry's first byte not issued (in wrap order for a
-       wrap) and never runs past the entry, and the last piece ends it
+     - with latency, ratio and CS# limit chosen per CS and free maintenance
+       ops between any two bursts, every burst the scheduler issues meets
+       ``CS_MAX`` as the sequencer counts it with the scheduler's own room
+       and chaining, no piece is empty, every piece starts at the entry's
+       first byte not issued (in wrap order for a wrap) and never runs past
+       the entry, and the last piece ends it
      - bounded, depth 24, which reaches a device wrap cut at the CS# limit
        and resumed to its end (step 23)
      - no failure. With the latency counted once in the scheduler's room
        the CS# property fails at step 14
    * - Splitter in the scheduler
      - a device wrap cut at the CS# limit and resumed to its end, a chained
-       burst that uses its whole limit
+       burst that uses its whole limit, a piece of an entry issued right
+       after a maintenance op
      - cover
-     - all reached by depth 24
+     - all reached by depth 26
    * - Buffers
      - a word picked at its push leaves after exactly the words that were
        ahead of it, with its own data and strobes or error flag (nothing
