@@ -1042,8 +1042,7 @@ including a maintenance read cut short between two pieces of a traffic read.
        onto the last piece of the running entry, the queue properties of
        ``prove`` and the traffic stops, with maintenance ops between any two
        ops
-     - no failure to depth 22. Depth 24 passed in a single run outside CI,
-       which took about four times as long
+     - no failure to depth 24
    * - ``chain``
      - a chain only onto the last piece of the running entry (DR-20), with
        the queue properties of ``prove`` and the traffic stops, alone so that

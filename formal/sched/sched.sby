@@ -7,7 +7,7 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 24
 chain: mode bmc
 chain: depth 28
 cover: mode cover
