@@ -82,7 +82,7 @@ Unit tests
        arbitration and fairness against a cycle model, holds and closes,
        prefetch drops, invalidation exactly in the chunk's enqueue cycle,
        reads and fills refused at enqueue for a CS without ``EN`` or
-       ``VALID``
+       ``VALID``, and a failed checker assertion failing the test
    * - ``addr_dec_reset``
      - reset with requests pending on every source, then all three sources
        presented in the first cycle after it

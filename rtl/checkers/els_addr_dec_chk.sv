@@ -94,25 +94,61 @@ module els_addr_dec_chk (
   endclocking
   default disable iff (!rst_n);
 
+  // Failures are counted as well as reported, so the testbench can fail on them
+  int fail_count;
+  initial fail_count = 0;
+
   wire [NUM_CH-1:0] enq_write_taken = ad_enq_valid & ch_enq_ready & ad_enq_write;
 
   // SOURCES
   a_rd_one_channel :
-  assert property ($onehot0(ad_acc_rd));
+  assert property ($onehot0(ad_acc_rd))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_wr_one_channel :
-  assert property ($onehot0(ad_acc_wr));
+  assert property ($onehot0(ad_acc_wr))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_xip_one_channel :
-  assert property ($onehot0(ad_acc_xip));
+  assert property ($onehot0(ad_acc_xip))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_rd_ready_valid :
-  assert property (ad_rrq_ready |-> sp_rrq_valid);
+  assert property (ad_rrq_ready |-> sp_rrq_valid)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_wr_ready_valid :
-  assert property (ad_wrq_ready |-> sp_wrq_valid);
+  assert property (ad_wrq_ready |-> sp_wrq_valid)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_xrq_ready_valid :
-  assert property (ad_xrq_ready |-> xb_xrq_valid);
+  assert property (ad_xrq_ready |-> xb_xrq_valid)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_drop_answered :
-  assert property (ad_xrq_drop |-> ad_xrq_ready);
+  assert property (ad_xrq_drop |-> ad_xrq_ready)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_drop_not_queued :
-  assert property (ad_xrq_drop |-> ad_acc_xip == '0);
+  assert property (ad_xrq_drop |-> ad_acc_xip == '0)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
 
   // CS STATE AT ENQUEUE
   // A read or fill enters its queue only while its CS is enabled and VALID, and is refused
@@ -122,22 +158,54 @@ module els_addr_dec_chk (
   wire xp_held = rg_hold[xb_xrq_cs[CS_IDX_W-1]];
 
   a_cs_ok :
-  assert property (ad_cs_ok == usable);
+  assert property (ad_cs_ok == usable)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_cs_held :
-  assert property (ad_cs_held == {{CS_PER_CH{rg_hold[1]}}, {CS_PER_CH{rg_hold[0]}}});
+  assert property (ad_cs_held == {{CS_PER_CH{rg_hold[1]}}, {CS_PER_CH{rg_hold[0]}}})
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_rd_usable :
-  assert property (ad_rrq_ready |-> usable[sp_rrq_cs]);
+  assert property (ad_rrq_ready |-> usable[sp_rrq_cs])
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_rd_refused :
-  assert property (ad_rrq_refused == (sp_rrq_valid && !usable[sp_rrq_cs] && !rd_held));
+  assert property (ad_rrq_refused == (sp_rrq_valid && !usable[sp_rrq_cs] && !rd_held))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_refused_not_taken :
-  assert property (ad_rrq_refused |-> !ad_rrq_ready);
+  assert property (ad_rrq_refused |-> !ad_rrq_ready)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_fill_usable :
-  assert property (ad_xrq_ready && !ad_xrq_drop |-> usable[xb_xrq_cs]);
+  assert property (ad_xrq_ready && !ad_xrq_drop |-> usable[xb_xrq_cs])
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_fill_refused :
   assert property (xb_xrq_valid && !xb_xrq_prefetch |->
-                   ad_xrq_drop == (!usable[xb_xrq_cs] && !xp_held));
+                   ad_xrq_drop == (!usable[xb_xrq_cs] && !xp_held))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_prefetch_dropped :
-  assert property (xb_xrq_valid && xb_xrq_prefetch && !usable[xb_xrq_cs] |-> ad_xrq_drop);
+  assert property (xb_xrq_valid && xb_xrq_prefetch && !usable[xb_xrq_cs] |-> ad_xrq_drop)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
 
   c_rd_refused :
   cover property (ad_rrq_refused);
@@ -148,13 +216,25 @@ module els_addr_dec_chk (
 
   // INVALIDATION ONLY WITH AN ACCEPTED WRITE CHUNK
   a_inv_with_write :
-  assert property (ad_inv_valid == (sp_wrq_valid && ad_wrq_ready));
+  assert property (ad_inv_valid == (sp_wrq_valid && ad_wrq_ready))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_inv_enqueued :
-  assert property (ad_inv_valid |-> $onehot(enq_write_taken));
+  assert property (ad_inv_valid |-> $onehot(enq_write_taken))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_inv_fields :
   assert property (ad_inv_valid |-> ad_inv_len == sp_wrq_len &&
                    (ad_inv_addr >> sp_wrq_wrap_lg) == (sp_wrq_addr >> sp_wrq_wrap_lg) &&
-                   (ad_inv_addr & ((32'd1 << sp_wrq_wrap_lg) - 32'd1)) == 32'd0);
+                   (ad_inv_addr & ((32'd1 << sp_wrq_wrap_lg) - 32'd1)) == 32'd0)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
 
   // EACH REQUEST ENTERS ITS OWN CHANNEL ONCE, WITH ITS OWN FIELDS
   // A source hands over one request at a time and loses it exactly in the cycle its
@@ -169,22 +249,50 @@ module els_addr_dec_chk (
 
   a_rd_taken_once :
   assert property (ad_rrq_ready == (sp_rrq_valid && take[rd_ch] && !ad_enq_write[rd_ch] &&
-                                    rd_src == SRC_SYS));
+                                    rd_src == SRC_SYS))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_rd_fields :
   assert property (ad_rrq_ready |-> ad_enq_tag[rd_ch*TAG_W+:TAG_W] == TAG_W'(sp_rrq_id) &&
-                   ad_enq_len[rd_ch*LEN_W+:LEN_W] == sp_rrq_len && ad_enq_cs[rd_ch] == sp_rrq_cs[0]);
+                   ad_enq_len[rd_ch*LEN_W+:LEN_W] == sp_rrq_len && ad_enq_cs[rd_ch] == sp_rrq_cs[0])
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_wr_taken_once :
-  assert property (ad_wrq_ready == (sp_wrq_valid && take[wr_ch] && ad_enq_write[wr_ch]));
+  assert property (ad_wrq_ready == (sp_wrq_valid && take[wr_ch] && ad_enq_write[wr_ch]))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_wr_fields :
   assert property (ad_wrq_ready |-> ad_enq_tag[wr_ch*TAG_W+:TAG_W] == TAG_W'(sp_wrq_id) &&
-                   ad_enq_len[wr_ch*LEN_W+:LEN_W] == sp_wrq_len && ad_enq_cs[wr_ch] == sp_wrq_cs[0]);
+                   ad_enq_len[wr_ch*LEN_W+:LEN_W] == sp_wrq_len && ad_enq_cs[wr_ch] == sp_wrq_cs[0])
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_xip_taken_once :
-  assert property (xp_taken == (xb_xrq_valid && take[xp_ch] && xp_src != SRC_SYS));
+  assert property (xp_taken == (xb_xrq_valid && take[xp_ch] && xp_src != SRC_SYS))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_xip_fields :
   assert property (xp_taken |-> ad_enq_tag[xp_ch*TAG_W+:TAG_W] == TAG_W'(xb_xrq_line) &&
-                   xp_src == (xb_xrq_prefetch ? SRC_XIP_PF : SRC_XIP_FILL));
+                   xp_src == (xb_xrq_prefetch ? SRC_XIP_PF : SRC_XIP_FILL))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_taken_count :
-  assert property ($countones(take) == int'(ad_rrq_ready) + int'(ad_wrq_ready) + int'(xp_taken));
+  assert property ($countones(take) == int'(ad_rrq_ready) + int'(ad_wrq_ready) + int'(xp_taken))
+  else begin
+    fail_count++;
+    $error("%m");
+  end
 
   // PROGRESS
   // A waiting request is taken or refused by the third cycle in which its channel is ready
@@ -214,11 +322,23 @@ module els_addr_dec_chk (
   end
 
   a_rd_progress :
-  assert property (rd_open < 3 && rd_pass < 3);
+  assert property (rd_open < 3 && rd_pass < 3)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_wr_progress :
-  assert property (wr_open < 3 && wr_pass < 3);
+  assert property (wr_open < 3 && wr_pass < 3)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
   a_xip_progress :
-  assert property (xp_open < 3 && xp_pass < 3);
+  assert property (xp_open < 3 && xp_pass < 3)
+  else begin
+    fail_count++;
+    $error("%m");
+  end
 
   c_rd_passed_twice :
   cover property (rd_pass == 2);
@@ -232,18 +352,38 @@ module els_addr_dec_chk (
       wire [SRC_W-1:0] src = ad_enq_src[ch*SRC_W+:SRC_W];
 
       a_one_enqueue :
-      assert property ($onehot0({ad_acc_rd[ch], ad_acc_wr[ch], ad_acc_xip[ch]}));
+      assert property ($onehot0({ad_acc_rd[ch], ad_acc_wr[ch], ad_acc_xip[ch]}))
+      else begin
+        fail_count++;
+        $error("%m");
+      end
       a_enqueue_is_valid :
       assert property ((ad_acc_rd[ch] || ad_acc_wr[ch] || ad_acc_xip[ch]) |->
-                       ad_enq_valid[ch] && ch_enq_ready[ch]);
+                       ad_enq_valid[ch] && ch_enq_ready[ch])
+      else begin
+        fail_count++;
+        $error("%m");
+      end
       a_hold :
-      assert property (rg_hold[ch] |-> !ad_enq_valid[ch]);
+      assert property (rg_hold[ch] |-> !ad_enq_valid[ch])
+      else begin
+        fail_count++;
+        $error("%m");
+      end
       a_closed_prefetch :
-      assert property (ad_enq_valid[ch] && src == SRC_XIP_PF |-> !pm_close);
+      assert property (ad_enq_valid[ch] && src == SRC_XIP_PF |-> !pm_close)
+      else begin
+        fail_count++;
+        $error("%m");
+      end
       a_xip_shape :
       assert property (ad_enq_valid[ch] && src != SRC_SYS |->
                        ad_enq_len[ch*LEN_W+:LEN_W] == XIP_LEN &&
-                       ad_enq_wrap_lg[ch*WRAP_LG_W+:WRAP_LG_W] == XIP_WRAP_LG);
+                       ad_enq_wrap_lg[ch*WRAP_LG_W+:WRAP_LG_W] == XIP_WRAP_LG)
+      else begin
+        fail_count++;
+        $error("%m");
+      end
     end
   endgenerate
 

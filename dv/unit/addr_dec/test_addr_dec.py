@@ -44,9 +44,23 @@ async def watchdog(dut, cycles):
     raise AssertionError(f"watchdog: test still running after {cycles} cycles")
 
 
+async def assertion_watch(dut):
+    """Fail the test at the first cycle in which the bound checker counted a failed assertion."""
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        check_assertions(dut)
+
+
+def check_assertions(dut):
+    failed = int(dut.u_chk.fail_count.value)
+    assert failed == 0, f"{failed} checker assertions failed"
+
+
 async def setup(dut, watchdog_cycles):
     Clock(dut.clk, CLK_NS, unit="ns").start()
     cocotb.start_soon(watchdog(dut, watchdog_cycles))
+    cocotb.start_soon(assertion_watch(dut))
     for name in ("rg_hold", "pm_close", "sp_rrq_valid", "sp_wrq_valid", "xb_xrq_valid", "ch_enq_ready",
                  "sp_arl_addr", "sp_awl_addr", "xp_xl_addr"):
         getattr(dut, name).value = 0
@@ -128,6 +142,7 @@ async def lookups(dut):
                 if hit:
                     assert int(getattr(dut, prefix + "_ok").value) == ok, f"{prefix} ok at {addr:#x}"
                     assert int(getattr(dut, prefix + "_cs").value) == cs, f"{prefix} cs at {addr:#x}"
+    check_assertions(dut)
 
 
 def new_request(rng, cfgs, kind, line_pool):
@@ -198,6 +213,7 @@ async def arbitration_random(dut):
     dut._log.info("grants %s, invalidations %d, drops %d, refused reads %d", stats["grants"], stats["inv"],
                   stats["drop"], stats.get("refused", 0))
     assert stats["inv"] > 500 and stats["drop"] > 200 and stats.get("refused", 0) > 50
+    check_assertions(dut)
 
 
 @cocotb.test()
@@ -229,6 +245,7 @@ async def fairness(dut):
         assert abs(fills.count(source) - 50) <= 1, f"source {source}: {fills.count(source)} of 150 grants"
     assert all(fills[i] != fills[i + 1] for i in range(149)), "a source won twice in a row"
     assert am.XIP not in order[150:], "a prefetch took a slot that a system request wanted"
+    check_assertions(dut)
 
 
 @cocotb.test()
@@ -281,6 +298,7 @@ async def prefetch_and_invalidation(dut):
         assert r["ad_wrq_ready"] + r["ad_xrq_ready"] == 1
         accepted.append("wr" if r["ad_wrq_ready"] else "fill")
     assert accepted.count("wr") == 2 and accepted.count("fill") == 2, accepted
+    check_assertions(dut)
 
 
 @cocotb.test()
@@ -340,3 +358,4 @@ async def usable_at_enqueue(dut):
     drive_requests(dut, None, wr, None)
     await ReadOnly()
     assert int(dut.ad_wrq_ready.value) == 1
+    check_assertions(dut)

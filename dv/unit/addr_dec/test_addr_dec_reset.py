@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import addr_dec_model as am
-from test_addr_dec import apply_cfgs, run_random, setup
+from test_addr_dec import apply_cfgs, check_assertions, run_random, setup
 
 
 async def release_at_falling_edge(dut):
@@ -17,10 +17,12 @@ async def reset_in_traffic(dut):
     """Reset with requests pending on every source, then all three presented in the first cycle after it."""
     rng = random.Random(0xDEC)
     await setup(dut, 20000)
+    # the round-robin pointers carry over from the traffic after the previous reset
+    arb = am.Arbiter()
     for round_index, run_cycles in enumerate((37, 150, 401)):
         cfgs = [am.CsConfig(16 * cs, rng.randrange(5), 1, 1) for cs in range(am.NUM_CS)]
         apply_cfgs(dut, cfgs)
-        before = {"arb": am.Arbiter(), "inv": 0, "drop": 0, "grants": [[0, 0, 0], [0, 0, 0]]}
+        before = {"arb": arb, "inv": 0, "drop": 0, "grants": [[0, 0, 0], [0, 0, 0]]}
         await run_random(dut, rng, run_cycles, cfgs, p_new=(0.6, 0.6, 0.6), p_ready=0.5, p_hold=0.1,
                          p_close=0.05, stats=before)
         granted = sum(sum(row) for row in before["grants"])
@@ -34,7 +36,9 @@ async def reset_in_traffic(dut):
 
         # FIRST CYCLE AFTER RESET, THE ARBITER BACK AT ITS RESET ORDER
         cocotb.start_soon(release_at_falling_edge(dut))
-        after = {"arb": am.Arbiter(), "inv": 0, "drop": 0, "grants": [[0, 0, 0], [0, 0, 0]]}
+        arb = am.Arbiter()
+        after = {"arb": arb, "inv": 0, "drop": 0, "grants": [[0, 0, 0], [0, 0, 0]]}
         await run_random(dut, rng, 60, cfgs, p_new=(1.0, 1.0, 1.0), p_ready=0.7, p_hold=0.0, p_close=0.0,
                          stats=after)
         assert sum(sum(row) for row in after["grants"]), f"round {round_index}: nothing granted after the reset"
+    check_assertions(dut)
