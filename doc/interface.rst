@@ -529,10 +529,12 @@ Maintenance operations and commits
   for it and is otherwise unaffected. An enabled device is reconfigured
   through a commit with ``COMMIT.SEND``, which drains the queue first.
 * A commit is one step per channel (design review DR-15). Once its CS is
-  neither training nor inside a sleep cycle, the channel stops taking
-  entries, the decoder holds new entries for it and the queue drains until
-  the channel is idle. A commit that enables a CS in power state 2 (possibly
-  asleep) then has the power manager wake it. The configuration template is
+  neither training nor inside a sleep cycle, no new write chunk of the
+  channel starts its data. Once every chunk whose data had started has
+  entered the queue, the channel stops taking entries, the decoder holds
+  new entries for it and the queue drains until the channel is idle. A
+  commit that enables a CS in power state 2 (possibly asleep) then has the
+  power manager wake it. The configuration template is
   sent if the commit asked for it, the shadow values become active for the
   committed CS, and a commit that changes the CK ratio runs the ratio switch
   before it ends. Traffic held during the commit resumes after it.
@@ -3531,8 +3533,10 @@ A refused commit sends nothing, leaves the active values unchanged and sets
    sleep cycle is in progress (from ``pwr_req`` rising until ``pwr_ack``
    falls), and for a ratio switch until the CS is neither entering sleep nor
    waking;
-2. hold the channel and drain it, letting go of the hold and going back to
-   step 1 if ``pwr_req`` rises before the drain ends;
+2. stop new write chunks of the channel from starting their data, wait
+   until every chunk whose data had started has entered its queue, then
+   hold the channel and drain it, letting go of both holds and going back
+   to step 1 if ``pwr_req`` rises before the drain ends;
 3. if the commit enables a disabled CS that ``PWR_STATUS`` shows in state 2,
    wake it with the committed ``WAKE_PULSE`` and ``WAKE_TIME``, letting go of
    the hold and going back to step 1 if ``pwr_req`` rises before the power

@@ -82,7 +82,8 @@ Unit tests
        arbitration and fairness against a cycle model, holds and closes,
        prefetch drops, invalidation exactly in the chunk's enqueue cycle,
        reads and fills refused at enqueue for a CS without ``EN`` or
-       ``VALID``, and a failed checker assertion failing the test
+       ``VALID``, the hold of new write chunks, and a failed checker
+       assertion failing the test
    * - ``addr_dec_reset``
      - reset with requests pending on every source, then all three sources
        presented in the first cycle after it
@@ -125,7 +126,8 @@ Unit tests
        registers, ``TRK_LIMIT`` of every CS (reset value, unused bits reading
        0, byte strobes, each CS's word and tracker ports apart from the
        others' and the header's names and reset value), a commit that wakes
-       a CS or switches its ratio, a
+       a CS or switches its ratio, a commit that holds its channel only once
+       the write chunks whose data had started are queued, a
        commit met by a sleep request while it drains or after its drain, and
        requests that meet in one cycle (an ``ERR`` clear against every set
        source, ``TRAIN.START`` at a training's end, while one runs and in a
@@ -148,7 +150,9 @@ Unit tests
        write keeping buffer order (DR-19), one beat per cycle on R and W,
        reset in traffic, ``sp_idle`` against the model, random traffic,
        reads and write chunks refused for a CS that lost ``VALID`` under a
-       commit hold
+       commit hold, and chunks whose data started before a commit (all or
+       part of it buffered) queued before the hold while a chunk not yet
+       started waits and is refused
    * - ``xip_unit``
      - every burst type cold and warm, critical word first, prefetch depths,
        invalidation races, error words, four outstanding in AR order, the
@@ -1904,10 +1908,3 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * XIP reads accepted between the APB write to ``COMMIT`` and the commit's
   apply still decode with the old map, so firmware changes a region only with
   no traffic to it outstanding, as the specification says.
-* ``sys_port_unit.buffered_chunk_across_switch`` fails. A write chunk is
-  checked against ``EN`` and ``VALID`` when its first data beat is taken,
-  because a refused chunk must not leave words in the write buffer, and the
-  channel has no op that pops a chunk's words without a burst. A chunk whose
-  data was in the buffer when a commit hold began therefore still enters its
-  queue after a ratio switch whose training failed, and runs at the new
-  ratio.

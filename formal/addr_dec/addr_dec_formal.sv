@@ -4,6 +4,7 @@ module els_addr_dec_formal (
     rg_cs_en,
     rg_cs_valid,
     rg_hold,
+    rg_wr_hold,
     pm_close,
     sp_rrq_valid,
     sp_rrq_cs,
@@ -35,6 +36,7 @@ module els_addr_dec_formal (
   input logic [NUM_CS-1:0] rg_cs_en;
   input logic [NUM_CS-1:0] rg_cs_valid;
   input logic [NUM_CH-1:0] rg_hold;
+  input logic [NUM_CH-1:0] rg_wr_hold;
   input logic pm_close;
   input logic sp_rrq_valid;
   input logic [CS_IDX_W-1:0] sp_rrq_cs;
@@ -87,6 +89,7 @@ module els_addr_dec_formal (
       .rg_cs_en       (rg_cs_en),
       .rg_cs_valid    (rg_cs_valid),
       .rg_hold        (rg_hold),
+      .rg_wr_hold     (rg_wr_hold),
       .pm_close       (pm_close),
       .sp_arl_addr    (32'd0),
       .ad_arl_hit     (ad_arl_hit),
@@ -245,7 +248,7 @@ module els_addr_dec_formal (
       assert (!(xb_xrq_valid && !xb_xrq_prefetch) ||
               ad_xrq_drop == (!usable[xb_xrq_cs] && !rg_hold[xp_ch]));
       assert (ad_cs_ok == usable);
-      assert (ad_cs_held == {{CS_PER_CH{rg_hold[1]}}, {CS_PER_CH{rg_hold[0]}}});
+      assert (ad_cs_held == {{CS_PER_CH{rg_wr_hold[1]}}, {CS_PER_CH{rg_wr_hold[0]}}});
     end
   end
 

@@ -51,6 +51,7 @@ module els_sys_port_formal (
   logic rst_n;
   logic s_wlast;
   logic s_awready, s_wready, s_bvalid, s_arready, s_rvalid, s_rlast, sp_idle;
+  logic [NUM_CH-1:0] sp_wr_open;
   logic [SYS_ID_W-1:0] s_bid, s_rid;
   logic [AXI_RESP_W-1:0] s_bresp, s_rresp;
   logic [AXI_DATA_W-1:0] s_rdata;
@@ -132,6 +133,7 @@ module els_sys_port_formal (
       .sp_wrq_id     (sp_wrq_id),
       .ad_cs_ok      ({NUM_CS{1'b1}}),
       .ad_cs_held    ({NUM_CS{1'b0}}),
+      .sp_wr_open    (sp_wr_open),
       .sp_wb_push    (sp_wb_push),
       .sp_wb_data    (sp_wb_data),
       .sp_wb_strb    (sp_wb_strb),
@@ -382,6 +384,20 @@ module els_sys_port_formal (
     end
   end
 
+  // STARTED CHUNKS SHOW UNTIL QUEUED
+  // A chunk waiting for the decoder, or words in a buffer that no queued chunk claimed, keep
+  // sp_wr_open of their channel up. With nothing owed, no word buffered and no chunk waiting,
+  // it is down.
+  always_ff @(posedge clk) begin
+    if (run) begin
+      if (sp_wrq_valid) assert (sp_wr_open[sp_wrq_cs[1]]);
+      for (int k = 0; k < 2; k++) begin
+        if (wb_pushed_q[k] != wb_claimed_q[k]) assert (sp_wr_open[k]);
+      end
+      if (w_cnt_q == 0 && ck_cnt_q == 0) assert (sp_wr_open == '0);
+    end
+  end
+
   // B ONLY AFTER THE LAST CHUNK, IN AW ORDER
   always_ff @(posedge clk) begin
     if (run && s_bvalid) begin
@@ -432,6 +448,7 @@ module els_sys_port_formal (
       cover (wrq_hs && !ck_last);
       cover (r_hs && s_rresp != RESP_OKAY && rd_cnt_q[r_id] == 4'd2);
       cover (pm_close && s_arready);
+      cover (sp_wr_open == 2'b11 && !sp_wrq_valid);
     end
   end
 `endif

@@ -5,6 +5,7 @@ module els_addr_dec_chk (
     rg_cs_en,
     rg_cs_valid,
     rg_hold,
+    rg_wr_hold,
     pm_close,
     sp_rrq_valid,
     ad_rrq_ready,
@@ -50,6 +51,7 @@ module els_addr_dec_chk (
   input logic [NUM_CS-1:0] rg_cs_en;
   input logic [NUM_CS-1:0] rg_cs_valid;
   input logic [NUM_CH-1:0] rg_hold;
+  input logic [NUM_CH-1:0] rg_wr_hold;
   input logic pm_close;
   input logic sp_rrq_valid;
   input logic ad_rrq_ready;
@@ -164,7 +166,7 @@ module els_addr_dec_chk (
     $error("%m");
   end
   a_cs_held :
-  assert property (ad_cs_held == {{CS_PER_CH{rg_hold[1]}}, {CS_PER_CH{rg_hold[0]}}})
+  assert property (ad_cs_held == {{CS_PER_CH{rg_wr_hold[1]}}, {CS_PER_CH{rg_wr_hold[0]}}})
   else begin
     fail_count++;
     $error("%m");

@@ -12,6 +12,8 @@ module els_regs_chk (
     pstrb,
     pready,
     rg_hold,
+    rg_wr_hold,
+    sp_wr_open,
     ch_idle,
     rg_apply,
     rg_xip_flush,
@@ -87,6 +89,8 @@ module els_regs_chk (
   input logic [3:0] pstrb;
   input logic pready;
   input logic [NUM_CH-1:0] rg_hold;
+  input logic [NUM_CH-1:0] rg_wr_hold;
+  input logic [NUM_CH-1:0] sp_wr_open;
   input logic [NUM_CH-1:0] ch_idle;
   input logic [NUM_CS-1:0] rg_apply;
   input logic rg_xip_flush;
@@ -284,8 +288,20 @@ module els_regs_chk (
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_ch
       a_hold_outside_sleep :
       assert property ($rose(rg_hold[ch]) |-> $past(!pm_close && !pm_ack));
+      a_wr_hold_outside_sleep :
+      assert property ($rose(rg_wr_hold[ch]) |-> $past(!pm_close && !pm_ack));
       c_hold_let_go :
       cover property ($fell(rg_hold[ch]) && pm_close && rg_pending != 0);
+
+      // New write chunks stop first, and the hold waits until the started ones are queued
+      a_hold_in_wr_hold :
+      assert property (rg_hold[ch] |-> rg_wr_hold[ch]);
+      a_hold_after_chunks :
+      assert property ($rose(rg_hold[ch]) |-> $past(rg_wr_hold[ch] && !sp_wr_open[ch]));
+      a_wr_hold_ends_with_hold :
+      assert property ($fell(rg_wr_hold[ch]) |-> $past(rg_hold[ch] || pm_close));
+      c_hold_waits_for_chunks :
+      cover property (rg_wr_hold[ch] && !rg_hold[ch] && sp_wr_open[ch] ##1 rg_hold[ch]);
     end
   endgenerate
   c_apply_in_entry_drain :

@@ -51,6 +51,9 @@ module els_sys_port_chk (
     input logic [ 2:0] sp_wrq_wrap_lg,
     input logic [ 2:0] sp_wrq_id,
     input logic        sp_chunk_skipped,
+    input logic [ 3:0] ad_cs_held,
+    input logic [ 1:0] sp_chunk_start,
+    input logic [ 1:0] sp_wr_open,
     input logic [ 1:0] sp_wb_push,
     input logic [ 1:0] wb_ready,
     input logic [ 1:0] rb_valid,
@@ -311,6 +314,55 @@ module els_sys_port_chk (
   else begin
     fail_count++;
     $error("%m");
+  end
+
+  // STARTED CHUNKS NOT YET QUEUED
+  // A chunk counts from its first beat to its request's handshake, so a waiting request and
+  // words not yet claimed always show, and a chunk never starts while its channel is held.
+  a_open_request :
+  assert property (@(posedge clk) disable iff (!rst_n) sp_wrq_valid |-> sp_wr_open[wrq_ch])
+  else begin
+    fail_count++;
+    $error("%m");
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_open
+    a_open_words :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_pushed[k] != wb_claimed[k] |-> sp_wr_open[k])
+    else begin
+      fail_count++;
+      $error("%m");
+    end
+    a_open_rises :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        sp_wr_open[k]
+    ) |-> $past(
+        sp_chunk_start[k]
+    ))
+    else begin
+      fail_count++;
+      $error("%m");
+    end
+    a_open_falls :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        sp_wr_open[k]
+    ) |-> $past(
+        wrq_hs && int'(wrq_ch) == k
+    ))
+    else begin
+      fail_count++;
+      $error("%m");
+    end
+    a_start_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sp_chunk_start[k] |-> !(ad_cs_held[2*k] && ad_cs_held[2*k+1]))
+    else begin
+      fail_count++;
+      $error("%m");
+    end
+    c_open_two :
+    cover property (@(posedge clk) disable iff (!rst_n) sp_wr_open[k] && sp_wrq_valid && wrq_ch != k);
   end
 
   // R BEAT ORDER

@@ -7,6 +7,7 @@ module els_addr_dec (
     rg_cs_en,
     rg_cs_valid,
     rg_hold,
+    rg_wr_hold,
     pm_close,
     sp_arl_addr,
     ad_arl_hit,
@@ -72,6 +73,9 @@ module els_addr_dec (
   // COMMIT DRAIN HOLDS EVERY SOURCE OF A CHANNEL
   input wire [NUM_CH-1:0] rg_hold;
 
+  // A COMMIT HOLDS NEW WRITE CHUNKS OF A CHANNEL FROM ITS START ON
+  input wire [NUM_CH-1:0] rg_wr_hold;
+
   // CLOSES INTERNAL SOURCES
   input wire pm_close;
 
@@ -116,7 +120,7 @@ module els_addr_dec (
 
   // CS STATE FOR WRITE DATA
   output wire [NUM_CS-1:0] ad_cs_ok;  // enabled and VALID
-  output wire [NUM_CS-1:0] ad_cs_held;  // its channel is held by a commit
+  output wire [NUM_CS-1:0] ad_cs_held;  // a commit holds new chunks of its channel
 
   // XIP FILLS AND PREFETCHES
   input wire xb_xrq_valid;
@@ -225,7 +229,7 @@ module els_addr_dec (
   genvar cs;
   generate
     for (cs = 0; cs < NUM_CS; cs = cs + 1) begin : g_cs
-      assign ad_cs_held[cs] = rg_hold[cs/CS_PER_CH];
+      assign ad_cs_held[cs] = rg_wr_hold[cs/CS_PER_CH];
     end
   endgenerate
   assign ad_cs_ok = ad_cs_use;

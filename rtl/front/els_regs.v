@@ -33,6 +33,8 @@ module els_regs (
     rg_wr_wmark,
     rg_pattern,
     rg_hold,
+    rg_wr_hold,
+    sp_wr_open,
     ch_idle,
     rg_xip_flush,
     rg_mt_valid,
@@ -175,6 +177,8 @@ module els_regs (
 
   // COMMIT DRAIN
   output wire [NUM_CH-1:0] rg_hold;
+  output wire [NUM_CH-1:0] rg_wr_hold;
+  input wire [NUM_CH-1:0] sp_wr_open;
   input wire [NUM_CH-1:0] ch_idle;
 
   // XIP LINES FROM THE OLD ADDRESS MAP
@@ -505,6 +509,8 @@ module els_regs (
       .mn_tmpl         (rg_mnt_tmpl),
       .mn_busy         (rg_mnt_busy),
       .rg_hold         (rg_hold),
+      .rg_wr_hold      (rg_wr_hold),
+      .sp_wr_open      (sp_wr_open),
       .ch_idle         (ch_idle),
       .rg_mt_valid     (rg_mt_valid),
       .ch_mt_ready     (ch_mt_ready),

@@ -38,6 +38,8 @@ module els_regs_commit (
     mn_tmpl,
     mn_busy,
     rg_hold,
+    rg_wr_hold,
+    sp_wr_open,
     ch_idle,
     rg_mt_valid,
     ch_mt_ready,
@@ -73,6 +75,7 @@ module els_regs_commit (
   localparam [CM_STATE_W-1:0] CM_WAKE = 4'd9;
   localparam [CM_STATE_W-1:0] CM_SWITCH = 4'd10;
   localparam [CM_STATE_W-1:0] CM_CHECK = 4'd11;
+  localparam [CM_STATE_W-1:0] CM_GATE = 4'd12;
 
   // MAINTENANCE PORT STATES
   localparam integer MT_STATE_W = 2;
@@ -140,6 +143,8 @@ module els_regs_commit (
 
   // CHANNEL SIDE
   output wire [NUM_CH-1:0] rg_hold;
+  output wire [NUM_CH-1:0] rg_wr_hold;  // no new write chunk of the channel starts its data
+  input wire [NUM_CH-1:0] sp_wr_open;  // write chunks started and not yet queued
   input wire [NUM_CH-1:0] ch_idle;
   output wire [NUM_CH-1:0] rg_mt_valid;
   input wire [NUM_CH-1:0] ch_mt_ready;
@@ -160,6 +165,7 @@ module els_regs_commit (
   reg cm_fit_q;
   reg [PERIOD_W-1:0] cm_room_q;
   reg [NUM_CH-1:0] cm_hold_q;
+  reg [NUM_CH-1:0] cm_wr_hold_q;
   reg cm_remap_q;
   reg cm_switch_q;  // the apply changes the ratio of a CS that stays enabled
   reg cm_enable_q;  // the apply turns the CS on
@@ -304,6 +310,7 @@ module els_regs_commit (
       cm_fit_q <= 1'b0;
       cm_room_q <= {PERIOD_W{1'b0}};
       cm_hold_q <= {NUM_CH{1'b0}};
+      cm_wr_hold_q <= {NUM_CH{1'b0}};
       cm_remap_q <= 1'b0;
       cm_switch_q <= 1'b0;
       cm_enable_q <= 1'b0;
@@ -343,8 +350,22 @@ module els_regs_commit (
         CM_CHK3: begin
           cm_state_q <= cm_ok_s3 ? CM_WAIT : CM_IDLE;
         end
+        // A write chunk whose data started before the commit passed its EN and VALID check
+        // then, so it must reach the queue and run before the apply. New chunks of the
+        // channel are stopped first, and the hold waits for the started ones to be queued.
+        // Reads stay open meanwhile, because a master may send the rest of a chunk only after
+        // it has seen R data.
         CM_WAIT: begin
           if (cm_cs_ready) begin
+            cm_wr_hold_q[cm_ch] <= 1'b1;
+            cm_state_q <= CM_GATE;
+          end
+        end
+        CM_GATE: begin
+          if (pm_close) begin
+            cm_wr_hold_q <= {NUM_CH{1'b0}};
+            cm_state_q   <= CM_WAIT;
+          end else if (!sp_wr_open[cm_ch]) begin
             cm_hold_q[cm_ch] <= 1'b1;
             cm_state_q <= CM_HOLD;
           end
@@ -352,7 +373,8 @@ module els_regs_commit (
         // HOLD gives the hold one cycle to reach the queue before idle is trusted
         CM_HOLD, CM_DRAIN: begin
           if (pm_close) begin
-            cm_hold_q  <= {NUM_CH{1'b0}};
+            cm_hold_q <= {NUM_CH{1'b0}};
+            cm_wr_hold_q <= {NUM_CH{1'b0}};
             cm_state_q <= CM_WAIT;
           end else if (cm_state_q == CM_HOLD) begin
             cm_state_q <= CM_DRAIN;
@@ -366,7 +388,8 @@ module els_regs_commit (
         end
         CM_WAKE: begin
           if (cm_wake_undone) begin
-            cm_hold_q  <= {NUM_CH{1'b0}};
+            cm_hold_q <= {NUM_CH{1'b0}};
+            cm_wr_hold_q <= {NUM_CH{1'b0}};
             cm_state_q <= CM_WAIT;
           end else if (pm_wake_done[cm_cs_q]) begin
             cm_state_q <= cm_cs_send_q ? CM_SEND : CM_APPLY;
@@ -385,14 +408,16 @@ module els_regs_commit (
             end else if (cm_need_check) begin
               cm_state_q <= CM_CHECK;
             end else begin
-              cm_hold_q  <= {NUM_CH{1'b0}};
+              cm_hold_q <= {NUM_CH{1'b0}};
+              cm_wr_hold_q <= {NUM_CH{1'b0}};
               cm_state_q <= CM_IDLE;
             end
           end
         end
         CM_SWITCH, CM_CHECK: begin
           if (cm_sw_done | cm_check_done | cm_check_skip) begin
-            cm_hold_q  <= {NUM_CH{1'b0}};
+            cm_hold_q <= {NUM_CH{1'b0}};
+            cm_wr_hold_q <= {NUM_CH{1'b0}};
             cm_state_q <= CM_IDLE;
           end
         end
@@ -482,6 +507,7 @@ module els_regs_commit (
   assign cm_refused = cm_refuse ? cm_cs_onehot : {NUM_CS{1'b0}};
   assign cm_remap = cm_do_apply & cm_remap_q;
   assign rg_hold = cm_hold_q;
+  assign rg_wr_hold = cm_wr_hold_q;
   assign cm_wake_req = ((cm_state_q == CM_WAKE) || (cm_state_q == CM_CHECK)) ? cm_cs_onehot :
       {NUM_CS{1'b0}};
   assign cm_wake_verify = (cm_state_q == CM_CHECK) ? cm_cs_onehot : {NUM_CS{1'b0}};

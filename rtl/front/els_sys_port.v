@@ -58,6 +58,7 @@ module els_sys_port (
     sp_wrq_id,
     ad_cs_ok,
     ad_cs_held,
+    sp_wr_open,
     sp_wb_load,
     sp_wb_push,
     sp_wb_data,
@@ -151,6 +152,7 @@ module els_sys_port (
   // CS STATE FOR WRITE DATA
   input wire [NUM_CS-1:0] ad_cs_ok;
   input wire [NUM_CS-1:0] ad_cs_held;
+  output wire [NUM_CH-1:0] sp_wr_open;  // a chunk's data has started and it is not yet queued
 
   // PACKED WORDS INTO THE WRITE BUFFERS
   output wire [NUM_CH-1:0] sp_wb_load;
@@ -174,6 +176,7 @@ module els_sys_port (
   localparam [OUT_W-1:0] OUT_MAX = 4'd8;
   localparam integer PAGE_OFF_W = 12;
   localparam integer CHUNK_OFF_W = WRITE_CHUNK_LG;
+  localparam integer OPEN_W = 6;  // up to 8 writes of 5 chunks
 
   // AR and AW slice payload
   localparam integer AX_W = SYS_ID_W + AXI_ADDR_W + AXI_LEN_W + AXI_SIZE_W + AXI_BURST_W;
@@ -590,6 +593,7 @@ module els_sys_port (
   // W PACKING, CHUNK REQUESTS AND B
   // ====================================================================
 
+  wire [NUM_CH-1:0] sp_chunk_start;
   wire sp_chunk_done;
   wire sp_chunk_refused;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -621,6 +625,7 @@ module els_sys_port (
       .wb_ready     (wb_ready),
       .ad_cs_ok     (ad_cs_ok),
       .ad_cs_held   (ad_cs_held),
+      .chunk_start  (sp_chunk_start),
       .chunk_done   (sp_chunk_done),
       .chunk_refused(sp_chunk_refused)
   );
@@ -655,5 +660,31 @@ module els_sys_port (
       .s_bready      (s_bready)
   );
   assign sp_b_hs = s_bvalid && s_bready;
+
+  // CHUNKS STARTED AND NOT YET QUEUED, PER CHANNEL
+  // Their data passed the EN and VALID check when it started, so a commit lets them reach the
+  // queue before it holds the channel.
+  wire sp_wrq_hs = sp_wrq_valid && ad_wrq_ready;
+
+  generate
+    for (g = 0; g < NUM_CH; g = g + 1) begin : g_wr_open
+      localparam [0:0] CH = g;
+      wire inc = sp_chunk_start[g];
+      wire dec = sp_wrq_hs && (sp_wrq_cs[CS_IDX_W-1] == CH);
+      reg [OPEN_W-1:0] cnt_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cnt_q <= {OPEN_W{1'b0}};
+        end else if (inc && !dec) begin
+          cnt_q <= cnt_q + 1'b1;
+        end else if (!inc && dec) begin
+          cnt_q <= cnt_q - 1'b1;
+        end
+      end
+
+      assign sp_wr_open[g] = |cnt_q;
+    end
+  endgenerate
 
 endmodule

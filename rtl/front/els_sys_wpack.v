@@ -23,6 +23,7 @@ module els_sys_wpack (
     wb_ready,
     ad_cs_ok,
     ad_cs_held,
+    chunk_start,
     chunk_done,
     chunk_refused
 );
@@ -68,7 +69,10 @@ module els_sys_wpack (
 
   // CS STATE WHEN A CHUNK'S DATA STARTS
   input wire [NUM_CS-1:0] ad_cs_ok;
-  input wire [NUM_CS-1:0] ad_cs_held;
+  input wire [NUM_CS-1:0] ad_cs_held;  // a commit holds new chunks of its channel
+
+  // First beat of a chunk taken for a usable CS, per channel
+  output wire [NUM_CH-1:0] chunk_start;
 
   // One pulse per chunk whose last word was pushed, per refused write fully dropped, or per
   // chunk dropped because its CS was not usable when its data started
@@ -200,8 +204,8 @@ module els_sys_wpack (
 
   // CHUNK CHECK
   // A chunk is checked against EN and VALID of its CS when its first beat is taken, and the
-  // beat waits while a commit holds the channel. A chunk of an unusable CS is dropped here,
-  // before any of its words reach the write buffer, and answered with SLVERR.
+  // beat waits while a commit holds new chunks of the channel. A chunk of an unusable CS is
+  // dropped here, before any of its words reach the write buffer, and answered with SLVERR.
   reg sp_w_start_q;  // next beat starts a chunk
   reg sp_w_bad_q;
   wire sp_w_ch = sp_w_cs[CS_IDX_W-1];
@@ -265,6 +269,8 @@ module els_sys_wpack (
   assign sp_wb_push = {sp_pk_fire && sp_pk_ch_q, sp_pk_fire && !sp_pk_ch_q};
   assign sp_wb_data = sp_pk_data_q;
   assign sp_wb_strb = sp_pk_strb_q;
+  wire sp_w_first = sp_w_take && sp_w_start_q && !sp_w_skip;
+  assign chunk_start = {sp_w_first && sp_w_ch, sp_w_first && !sp_w_ch};
   assign chunk_refused = sp_w_take && !sp_w_drop && sp_w_bad && sp_w_chunk_end;
   assign chunk_done = (sp_pk_fire && sp_pk_chunk_end_q) || (sp_w_take && sp_w_drop && sp_w_last) ||
       chunk_refused;

@@ -151,6 +151,7 @@ module els_psramc (
   wire [QUEUE_CNT_W-1:0] rg_wr_wmark;
   wire [127:0] rg_pattern;
   wire [NUM_CH-1:0] rg_hold;
+  wire [NUM_CH-1:0] rg_wr_hold;
   wire rg_xip_flush;
   wire [NUM_CH-1:0] rg_mt_valid;
   wire [NUM_CH*OP_KIND_W-1:0] rg_mt_kind;
@@ -306,6 +307,7 @@ module els_psramc (
   wire ad_rrq_refused;
   wire [NUM_CS-1:0] ad_cs_ok;
   wire [NUM_CS-1:0] ad_cs_held;
+  wire [NUM_CH-1:0] sp_wr_open;
   wire [CS_IDX_W-1:0] sp_rrq_cs;
   wire [AXI_ADDR_W-1:0] sp_rrq_addr;
   wire [LEN_W-1:0] sp_rrq_len;
@@ -420,6 +422,7 @@ module els_psramc (
       .sp_wrq_id     (sp_wrq_id),
       .ad_cs_ok      (ad_cs_ok),
       .ad_cs_held    (ad_cs_held),
+      .sp_wr_open    (sp_wr_open),
       .sp_wb_load    (sp_wb_load),
       .sp_wb_push    (sp_wb_push),
       .sp_wb_data    (sp_wb_data),
@@ -488,6 +491,7 @@ module els_psramc (
       .rg_cs_en       (rg_cs_en),
       .rg_cs_valid    (dt_valid),
       .rg_hold        (rg_hold),
+      .rg_wr_hold     (rg_wr_hold),
       .pm_close       (pm_close),
       .sp_arl_addr    (sp_arl_addr),
       .ad_arl_hit     (ad_arl_hit),
@@ -574,6 +578,8 @@ module els_psramc (
       .rg_wr_wmark         (rg_wr_wmark),
       .rg_pattern          (rg_pattern),
       .rg_hold             (rg_hold),
+      .rg_wr_hold          (rg_wr_hold),
+      .sp_wr_open          (sp_wr_open),
       .ch_idle             (ch_idle),
       .rg_xip_flush        (rg_xip_flush),
       .rg_mt_valid         (rg_mt_valid),

@@ -61,7 +61,7 @@ async def setup(dut, watchdog_cycles):
     Clock(dut.clk, CLK_NS, unit="ns").start()
     cocotb.start_soon(watchdog(dut, watchdog_cycles))
     cocotb.start_soon(assertion_watch(dut))
-    for name in ("rg_hold", "pm_close", "sp_rrq_valid", "sp_wrq_valid", "xb_xrq_valid", "ch_enq_ready",
+    for name in ("rg_hold", "rg_wr_hold", "pm_close", "sp_rrq_valid", "sp_wrq_valid", "xb_xrq_valid", "ch_enq_ready",
                  "sp_arl_addr", "sp_awl_addr", "xp_xl_addr"):
         getattr(dut, name).value = 0
     drive_requests(dut, None, None, None)
@@ -105,6 +105,9 @@ def check_cycle(dut, exp, cycle):
     assert int(dut.ad_rrq_refused.value) == exp["refused"], f"{tag}: ad_rrq_refused"
     cs_use = sum(int(c.en and c.valid) << i for i, c in enumerate(exp["cfgs"]))
     assert int(dut.ad_cs_ok.value) == cs_use, f"{tag}: ad_cs_ok"
+    wr_hold = int(dut.rg_wr_hold.value)
+    held = sum((wr_hold >> (cs // 2) & 1) << cs for cs in range(am.NUM_CS))
+    assert int(dut.ad_cs_held.value) == held, f"{tag}: ad_cs_held"
     assert int(dut.ad_inv_valid.value) == exp["inv"], f"{tag}: ad_inv_valid"
     for ch in range(am.NUM_CH):
         entry = exp["enq"][ch]
@@ -169,9 +172,12 @@ async def run_random(dut, rng, cycles, cfgs, p_new, p_ready, p_hold, p_close, st
             if pending[kind] is None and rng.random() < p_new[kind]:
                 pending[kind] = new_request(rng, cfgs, kind, list(range(8)))
         hold = sum(int(rng.random() < p_hold) << ch for ch in range(am.NUM_CH))
+        # new write chunks are held from before the hold until it ends
+        wr_hold = hold | sum(int(rng.random() < p_hold) << ch for ch in range(am.NUM_CH))
         close = int(rng.random() < p_close)
         ready = sum(int(rng.random() < p_ready) << ch for ch in range(am.NUM_CH))
         dut.rg_hold.value, dut.pm_close.value, dut.ch_enq_ready.value = hold, close, ready
+        dut.rg_wr_hold.value = wr_hold
         drive_requests(dut, *pending)
         exp = arb.cycle(cfgs, *pending, hold=hold, close=close, ready=ready)
         exp["cfgs"] = cfgs
@@ -314,7 +320,7 @@ async def usable_at_enqueue(dut):
 
     async def one_cycle(rd, xip, hold):
         await FallingEdge(dut.clk)
-        dut.rg_hold.value = hold
+        dut.rg_hold.value = dut.rg_wr_hold.value = hold
         drive_requests(dut, rd, None, xip)
         await ReadOnly()
         result = {k: int(getattr(dut, k).value) for k in

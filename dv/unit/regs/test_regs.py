@@ -71,6 +71,8 @@ class Channels:
         self.cycle = 0
         self.busy_until = [0, 0]
         self.traffic = False  # random bursts while the channel is not held
+        self.chunks = [[], []]  # per channel: queue cycle of each write chunk whose data has started
+        self.chunk_log = []  # (start cycle, queue cycle, ch)
         self.ready_delay = (0, 3)
         self.done_delay = (1, 12)
         self.mt_state = [None, None]
@@ -176,6 +178,7 @@ class Channels:
             await FallingEdge(dut.clk)
             self.cycle += 1
             hold = int(dut.rg_hold.value)
+            wr_hold = int(dut.rg_wr_hold.value)
             valid = int(dut.rg_mt_valid.value)
             ready = 0
             done = 0
@@ -183,6 +186,17 @@ class Channels:
                 # random traffic only while the decoder is open
                 if self.traffic and not hold >> ch & 1 and rng.random() < 0.1:
                     self.busy_until[ch] = max(self.busy_until[ch], self.cycle + rng.randint(1, 25))
+                # write chunks start their data only while new chunks are not held, and reach
+                # the queue some cycles later
+                for chunk in [c for c in self.chunks[ch] if c[1] <= self.cycle]:
+                    if hold >> ch & 1:
+                        self.violations.append(f"cycle {self.cycle}: a write chunk of channel {ch} "
+                                               f"started at cycle {chunk[0]} was held out of its queue")
+                    self.chunks[ch].remove(chunk)
+                    self.chunk_log.append((chunk[0], self.cycle, ch))
+                    self.busy_until[ch] = max(self.busy_until[ch], self.cycle + rng.randint(1, 25))
+                if self.traffic and not wr_hold >> ch & 1 and rng.random() < 0.05:
+                    self.chunks[ch].append((self.cycle, self.cycle + rng.randint(1, 60)))
                 state = self.mt_state[ch]
                 if state is None and valid >> ch & 1:
                     state = self.mt_state[ch] = {"wait": rng.randint(*self.ready_delay)}
@@ -209,6 +223,9 @@ class Channels:
             dut.ch_mt_ready.value = ready
             dut.ch_mt_done.value = done
             dut.ch_idle.value = idle
+            # a started chunk shows from the next cycle on, as the system port's count does
+            dut.sp_wr_open.value = sum(int(any(c[0] < self.cycle for c in self.chunks[ch])) << ch
+                                       for ch in range(NUM_CH))
             self.trace.append((self.cycle, hold, idle, [self.signature(cs) for cs in range(rm.NUM_CS)]))
 
 
@@ -229,6 +246,7 @@ class Env:
         Clock(dut.clk, CLK_NS, unit="ns").start()
         dut.ch_tt_idx.value = 0
         dut.ch_idle.value = 0b11
+        dut.sp_wr_open.value = 0
         dut.ch_mt_ready.value = 0
         dut.ch_mt_done.value = 0
         dut.ch_timeout_evt.value = 0
@@ -1752,6 +1770,59 @@ async def commit_wake_and_switch(dut):
         getattr(dut, "pm_" + phase).value = 0
         await env.wait_commit_done()
         assert model.commit_cs(2)
+    await FallingEdge(dut.clk)
+    env.check_outputs()
+    assert not chans.violations, chans.violations
+
+
+@cocotb.test()
+async def commit_waits_for_started_chunks(dut):
+    """A commit first stops new write chunks of its channel, then takes the hold only once every
+    chunk whose data had started is in its queue. pm_close lets go of the stop as of a hold."""
+    env = Env(dut, 43)
+    await env.start(100000)
+    rng, chans, model = env.rng, env.chans, env.model
+    dut = env.dut
+
+    def bit(name, ch):
+        return int(getattr(dut, name).value) >> ch & 1
+
+    cfg, timing, wake = valid_cfg_at(rng, model.active[0][0x04] >> 3 & 1)
+    for ofs, value in ((0x04, cfg), (0x08, timing), (0x0C, wake)):
+        await env.write(cs_addr(0, ofs), value)
+    chunk = [chans.cycle, 10**9]
+    chans.chunks[0].append(chunk)
+    await FallingEdge(dut.clk)
+    start = chans.cycle
+    await env.write(rm.COMMIT, 1 << 0)
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+        assert not bit("rg_hold", 0), "hold taken while a started write chunk was not queued"
+    assert bit("rg_wr_hold", 0), "new write chunks of channel 0 not stopped"
+    assert not bit("rg_wr_hold", 1) and not bit("rg_hold", 1)
+    assert await env.apb.read(rm.COMMIT) & 1
+
+    dut.pm_close.value = 1
+    for _ in range(2):
+        await FallingEdge(dut.clk)
+    assert not bit("rg_wr_hold", 0), "write chunks still stopped after pm_close rose"
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+        assert not bit("rg_wr_hold", 0) and not bit("rg_hold", 0), "commit took its channel in a sleep cycle"
+    dut.pm_close.value = 0
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+        assert not bit("rg_hold", 0), "hold taken while a started write chunk was not queued"
+    assert bit("rg_wr_hold", 0), "write chunks not stopped again after pm_close fell"
+
+    chunk[1] = chans.cycle + 5
+    await env.wait_commit_done()
+    assert model.commit_cs(0)
+    queued = [q for s_, q, ch in chans.chunk_log if ch == 0 and s_ == chunk[0]]
+    held = [t[0] for t in chans.trace if t[0] >= start and t[1] & 1]
+    assert queued and held, f"chunk queued {queued}, hold cycles {held[:1]}"
+    assert held[0] > queued[0], f"hold at cycle {held[0]}, the chunk queued at {queued[0]}"
+    assert not bit("rg_wr_hold", 0) and not bit("rg_hold", 0)
     await FallingEdge(dut.clk)
     env.check_outputs()
     assert not chans.violations, chans.violations

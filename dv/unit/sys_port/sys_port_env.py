@@ -94,9 +94,11 @@ class SysPortEnv:
         self.p_rb_fill = 1.0
         self.rb_hold = False
 
-        # CS state at enqueue: usable (EN and VALID) and held by a commit, one bit per CS
+        # CS state at enqueue: usable (EN and VALID) and held by a commit, one bit per CS. A
+        # commit stops new write chunks (cs_wr_held) before it holds the decoder too (cs_held).
         self.cs_ok = 0xF
         self.cs_held = 0
+        self.cs_wr_held = 0
         self.refused = 0
 
         # Memories: the device's, written from buffer words, and the AXI reference
@@ -323,6 +325,8 @@ class SysPortEnv:
         chunks = sum(len(q) for q in self.exp_wrq)
         if self.exp_rrq or chunks:
             self.fail(f"requests never seen: {len(self.exp_rrq)} reads {chunks} chunks")
+        if int(self.dut.sp_wr_open.value):
+            self.fail(f"sp_wr_open {int(self.dut.sp_wr_open.value):#b} with every write answered")
         for ch in range(2):
             if self.exp_words[ch] or self.wb_fifo[ch]:
                 self.fail(
@@ -539,7 +543,7 @@ class SysPortEnv:
             rrq_held = (self.cs_held >> rrq_cs) & 1
             refuse = int(d.sp_rrq_valid.value) and not rrq_ok and not rrq_held
             self._put(d.ad_cs_ok, self.cs_ok)
-            self._put(d.ad_cs_held, self.cs_held)
+            self._put(d.ad_cs_held, self.cs_held | self.cs_wr_held)
             self._put(d.ad_rrq_refused, int(refuse))
             self.refused += int(refuse)
             self._put(d.ad_rrq_ready, int(rng.random() < self.p_rrq_ready and rrq_ok and not rrq_held))

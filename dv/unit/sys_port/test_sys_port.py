@@ -599,23 +599,52 @@ async def usable_at_enqueue(dut):
 
 @cocotb.test(timeout_time=1000, timeout_unit="us")
 async def buffered_chunk_across_switch(dut):
-    """A chunk whose data is buffered before a commit hold must not enter its queue for an unusable CS."""
+    """A chunk whose data started before a commit stops new chunks must reach its queue before the commit
+    holds the channel, so it never enters for an unusable CS; a chunk not yet started waits and is refused."""
     env = await start(dut, 22)
 
-    # The chunk's words are all in the write buffer and its request waits when the hold begins
+    # Chunk A is buffered and its request waits, chunk B has 5 of its 64 beats in, chunk C none
     env.p_wrq_ready = 0.0
-    ref = bytearray(env.ref_mem)
-    entry = env.send_write(env.make_write(3, 0x00600, 15, 3, BURST_INCR))
+    whole = env.send_write(env.make_write(3, 0x00600, 15, 3, BURST_INCR))
+    part_burst = env.make_write(5, 0x01000, 63, 3, BURST_INCR)
+    part = env.send_write(part_burst, send_data=False)
+    for i in range(5):
+        env.w.send_nowait(AxiWTransaction(wdata=part_burst.data[i], wstrb=part_burst.strb[i], wlast=0))
     await env.cycles(60)
-    assert int(dut.sp_wrq_valid.value), "the chunk request is not waiting"
-    env.cs_held = 0b0011
-    env.p_wrq_ready = 1.0
-    await env.cycles(20)
+    ref = bytearray(env.ref_mem)
+    late_burst = env.make_write(6, 0x01400, 7, 3, BURST_INCR)
+    late = env.send_write(late_burst, send_data=False)
+    assert int(dut.sp_wrq_valid.value), "the request of chunk A is not waiting"
+    assert int(dut.sp_wr_open.value) == 0b01, "chunks A and B are not both open"
 
-    # The switch ends with CS 0 no longer VALID: the chunk may not run at the new ratio
-    env.expect_refused_write(entry, ref)
+    # The commit stops new chunks of channel 0, and the open chunks still reach their queue
+    env.cs_wr_held = 0b0011
+    await env.cycles(40)
+    assert int(dut.sp_wr_open.value) & 1, "open chunks forgotten while the decoder waits"
+    env.p_wrq_ready = 1.0
+    for i in range(5, part_burst.beats):
+        env.w.send_nowait(AxiWTransaction(wdata=part_burst.data[i], wstrb=part_burst.strb[i],
+                                          wlast=int(i == part_burst.length)))
+    env.send_wdata(late_burst)
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        if not int(dut.sp_wr_open.value) & 1:
+            break
+    else:
+        env.fail("started chunks never reached their queue")
+    env.check()
+    queued = env.wrq_log[-1][0]
+    assert {e[1] for e in env.wrq_log} >= {3, 5}, env.wrq_log
+    assert not any(owner is late_burst for _, _, owner in env.push_log), "chunk C started while stopped"
+
+    # The commit holds the channel, and its switch ends with CS 0 no longer VALID
+    env.cs_held = 0b0011
+    await env.cycles(20)
+    env.expect_refused_write(late, ref)
     env.cs_ok = 0b1110
-    env.cs_held = 0
-    await wait_done(env, [entry])
+    env.cs_held = env.cs_wr_held = 0
+    await wait_done(env, [whole, part, late])
+    assert whole.resp == part.resp == OKAY and late.resp != OKAY
+    assert env.wrq_log[-1][0] == queued, "a chunk entered its queue after the switch"
     env.cs_ok = 0xF
     await env.quiesce()
