@@ -44,10 +44,24 @@ async def watchdog(dut, cycles):
     raise AssertionError(f"watchdog: test still running after {cycles} cycles")
 
 
+async def assertion_watch(dut):
+    """Fail the test at the first cycle in which the bound checker counted a failed assertion."""
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        check_assertions(dut)
+
+
+def check_assertions(dut):
+    failed = int(dut.u_chk.fail_count.value)
+    assert failed == 0, f"{failed} checker assertions failed"
+
+
 async def setup(dut, watchdog_cycles):
     Clock(dut.clk, CLK_NS, unit="ns").start()
     cocotb.start_soon(watchdog(dut, watchdog_cycles))
-    for name in ("rg_hold", "pm_close", "sp_rrq_valid", "sp_wrq_valid", "xb_xrq_valid", "ch_enq_ready",
+    cocotb.start_soon(assertion_watch(dut))
+    for name in ("rg_hold", "rg_wr_hold", "pm_close", "sp_rrq_valid", "sp_wrq_valid", "xb_xrq_valid", "ch_enq_ready",
                  "sp_arl_addr", "sp_awl_addr", "xp_xl_addr"):
         getattr(dut, name).value = 0
     drive_requests(dut, None, None, None)
@@ -91,6 +105,9 @@ def check_cycle(dut, exp, cycle):
     assert int(dut.ad_rrq_refused.value) == exp["refused"], f"{tag}: ad_rrq_refused"
     cs_use = sum(int(c.en and c.valid) << i for i, c in enumerate(exp["cfgs"]))
     assert int(dut.ad_cs_ok.value) == cs_use, f"{tag}: ad_cs_ok"
+    wr_hold = int(dut.rg_wr_hold.value)
+    held = sum((wr_hold >> (cs // 2) & 1) << cs for cs in range(am.NUM_CS))
+    assert int(dut.ad_cs_held.value) == held, f"{tag}: ad_cs_held"
     assert int(dut.ad_inv_valid.value) == exp["inv"], f"{tag}: ad_inv_valid"
     for ch in range(am.NUM_CH):
         entry = exp["enq"][ch]
@@ -128,6 +145,7 @@ async def lookups(dut):
                 if hit:
                     assert int(getattr(dut, prefix + "_ok").value) == ok, f"{prefix} ok at {addr:#x}"
                     assert int(getattr(dut, prefix + "_cs").value) == cs, f"{prefix} cs at {addr:#x}"
+    check_assertions(dut)
 
 
 def new_request(rng, cfgs, kind, line_pool):
@@ -154,9 +172,12 @@ async def run_random(dut, rng, cycles, cfgs, p_new, p_ready, p_hold, p_close, st
             if pending[kind] is None and rng.random() < p_new[kind]:
                 pending[kind] = new_request(rng, cfgs, kind, list(range(8)))
         hold = sum(int(rng.random() < p_hold) << ch for ch in range(am.NUM_CH))
+        # new write chunks are held from before the hold until it ends
+        wr_hold = hold | sum(int(rng.random() < p_hold) << ch for ch in range(am.NUM_CH))
         close = int(rng.random() < p_close)
         ready = sum(int(rng.random() < p_ready) << ch for ch in range(am.NUM_CH))
         dut.rg_hold.value, dut.pm_close.value, dut.ch_enq_ready.value = hold, close, ready
+        dut.rg_wr_hold.value = wr_hold
         drive_requests(dut, *pending)
         exp = arb.cycle(cfgs, *pending, hold=hold, close=close, ready=ready)
         exp["cfgs"] = cfgs
@@ -198,6 +219,7 @@ async def arbitration_random(dut):
     dut._log.info("grants %s, invalidations %d, drops %d, refused reads %d", stats["grants"], stats["inv"],
                   stats["drop"], stats.get("refused", 0))
     assert stats["inv"] > 500 and stats["drop"] > 200 and stats.get("refused", 0) > 50
+    check_assertions(dut)
 
 
 @cocotb.test()
@@ -229,6 +251,7 @@ async def fairness(dut):
         assert abs(fills.count(source) - 50) <= 1, f"source {source}: {fills.count(source)} of 150 grants"
     assert all(fills[i] != fills[i + 1] for i in range(149)), "a source won twice in a row"
     assert am.XIP not in order[150:], "a prefetch took a slot that a system request wanted"
+    check_assertions(dut)
 
 
 @cocotb.test()
@@ -281,6 +304,7 @@ async def prefetch_and_invalidation(dut):
         assert r["ad_wrq_ready"] + r["ad_xrq_ready"] == 1
         accepted.append("wr" if r["ad_wrq_ready"] else "fill")
     assert accepted.count("wr") == 2 and accepted.count("fill") == 2, accepted
+    check_assertions(dut)
 
 
 @cocotb.test()
@@ -296,7 +320,7 @@ async def usable_at_enqueue(dut):
 
     async def one_cycle(rd, xip, hold):
         await FallingEdge(dut.clk)
-        dut.rg_hold.value = hold
+        dut.rg_hold.value = dut.rg_wr_hold.value = hold
         drive_requests(dut, rd, None, xip)
         await ReadOnly()
         result = {k: int(getattr(dut, k).value) for k in
@@ -340,3 +364,4 @@ async def usable_at_enqueue(dut):
     drive_requests(dut, None, wr, None)
     await ReadOnly()
     assert int(dut.ad_wrq_ready.value) == 1
+    check_assertions(dut)
