@@ -484,12 +484,14 @@ module els_seq (
   wire [LAT_CNT_W-1:0] lat_count = {1'b0, op_lat};
 
   // SLACK
-  // The late terms (period emitted, bytes returned) form a small delta added after the early sum
-  // to keep the add chain short.
-  wire [2:0] ret_gain = ret_data ? (3'd2 - {1'b0, rp_ret_bytes}) : 3'd0;
-  wire [2:0] slack_delta = ret_gain - ((emit && (do_wr || do_rd)) ? 3'd2 : 3'd0);
+  // The period decision comes late, behind the RWDS timeout of a word just returned. Both sums
+  // are formed from early terms and the decision only selects one, so no carry chain follows it.
+  wire [1:0] ret_gain = ret_data ? (2'd2 - rp_ret_bytes) : 2'd0;
+  wire take_period = emit && (do_wr || do_rd);
   wire [SLACK_W-1:0] slack_base = sq_slack_q + (sq_add_valid_q ? sq_add_q : {SLACK_W{1'b0}});
-  wire [SLACK_W-1:0] slack_d = slack_base + {{(SLACK_W - 3) {slack_delta[2]}}, slack_delta};
+  wire [SLACK_W-1:0] slack_kept = slack_base + {{(SLACK_W - 2) {1'b0}}, ret_gain};
+  wire [SLACK_W-1:0] slack_spent = slack_kept - TWO;
+  wire [SLACK_W-1:0] slack_d = take_period ? slack_spent : slack_kept;
 
   // RESUME TRACKING
   wire [PAGE_LG_W-1:0] in_page_lg = cfg_page_lg[sc_op_cs*PAGE_LG_W+:PAGE_LG_W];
@@ -500,6 +502,8 @@ module els_seq (
       {SLACK_W{1'b0}};
   wire [SLACK_W-1:0] miss_base = sq_miss_q + (sq_add_valid_q ? sq_add_q : {SLACK_W{1'b0}});
   wire short_now = (sq_kind_q == OP_RD) ? (miss_pos && !sq_tmo_seen_q) : sq_short_q;
+  wire [PAGE_OFF_W-1:0] room_kept = sq_room_q + {{(PAGE_OFF_W - 2) {1'b0}}, ret_gain};
+  wire [PAGE_OFF_W-1:0] room_spent = room_kept - {{(PAGE_OFF_W - 2) {1'b0}}, 2'd2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,7 +520,7 @@ module els_seq (
       sq_tmo_seen_q <= 1'b0;
     end else begin
       sq_miss_q <= miss_base - ret_taken;
-      sq_room_q <= sq_room_q + {{(PAGE_OFF_W - 3) {slack_delta[2]}}, slack_delta};
+      sq_room_q <= take_period ? room_spent : room_kept;
       if (rp_timeout) begin
         sq_tmo_seen_q <= 1'b1;
       end
