@@ -8,7 +8,7 @@ added DR-15 to DR-18, a review of the changes made while the RTL was
 written added DR-19 to DR-33, and a review of the plan for training, stored
 sets, tracking, prediction and power management added DR-34 to DR-53. A
 review of the tracker, maintenance arbiter, power manager, stored sets and
-predictor RTL before tape-out added DR-54 to DR-68. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
+predictor RTL before tape-out added DR-54 to DR-68, and a review of the 1.1 release's RTL added DR-69 to DR-77. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
 after a dot, the test case. Other runs are named by their make target.
 
 .. list-table::
@@ -101,8 +101,8 @@ after a dot, the test case. Other runs are named by their make target.
        silent device is cut at the limit with no byte, and the splitter
        resumes at the same byte forever
      - high
-     - the timeout count carries across resumed pieces, and a commit
-       refuses limits and timeouts that cannot meet
+     - the timeout count carries across a resume that gets no byte, and a
+       commit refuses limits and timeouts that cannot meet
      - ``top_no_rwds.top_no_rwds_slow``, ``chan_path_unit.never_toggles_cut``,
        ``chan_unit.never_toggles_slow``, ``regs_unit.commit_refusals``
    * - DR-10
@@ -200,7 +200,7 @@ after a dot, the test case. Other runs are named by their make target.
    * - DR-21
      - A pause late in a read leaves bytes owed after the last planned period, and waiting for the returned words would stop CK with CS# low or break the CS# limit
      - high
-     - further periods only while bytes are owed in the burst's own page, otherwise the burst ends and the piece completes short and resumes. The timeout counts from the latency actually used
+     - further periods only while bytes are owed in the burst's own page, otherwise the burst ends and the piece completes short and resumes. A resume burst clocks on while any of its bytes is missing inside the page (DR-74). The timeout counts from the latency actually used
      - ``chan_path_unit.late_pause_cut``, ``chan_path_unit.short_silent_piece_variable``, ``chan_path_unit.resume_without_progress``
    * - DR-22
      - A piece marked last is cut mid-word. Its partial word is pushed, and the resume pushes the same word again, so every later read of the channel is shifted
@@ -515,6 +515,51 @@ after a dot, the test case. Other runs are named by their make target.
      - fixed. The widths come from ``TSET_IDX_W``, ``NUM_CH`` and
        ``REG_TSET_STRIDE``
      - ``regs_unit``
+   * - DR-69
+     - CS0 on a strict eye, variable latency 4, ``CS_MAX`` 147, probes that take burst boundaries and a queue of 176-byte reads. A read cut at the CS# limit inside a buffer word is followed by a probe, then by its resume. The probe's bytes pass through the read path's single assembly word and clear it, so the resume returns zeros for the bytes the first piece delivered, with OKAY
+     - high
+     - ops bound for the comparator (probes, training, verify and window-measurement reads) leave the assembly word, its error bit and its fresh flag alone. No other op reaches the word between a cut and its resume
+     - ``chan_path_unit.pattern_read_keeps_cut_word``, ``top_read_resume`` (probes and trainings between pieces of system reads, XIP fills and wrap pieces), ``els_rdp_chk.a_cut_word_kept``
+   * - DR-70
+     - CS0 trained at clk/2 and no VALID set at clk/4. An XIP read of 256 beats waits with ``xip_rready`` low while a COMMIT switches CS0 to clk/4, whose training fails. The read's later line fills were checked only when the read was accepted, so they run at clk/4 with the clk/2 codes and return wrong data with OKAY. A system read held behind its ID and a write waiting for its data do the same
+     - high
+     - the decoder checks EN and VALID again when a read, fill or write chunk reaches its queue and answers SLVERR for an unusable CS. A commit first stops new write chunks of the channel and waits until every chunk whose data has started is queued, so that chunk runs with the old settings. A failed switch ends only once VALID reads 0
+     - ``traffic_ratio_fail``, ``xip_unit.refused_fills``, ``sys_port_unit.buffered_chunk_across_switch``, ``regs_unit.commit_waits_for_started_chunks``, ``addr_dec_unit`` refusal cases, assertions of ``els_addr_dec_chk`` and ``els_sys_port_chk``, the maintenance-slot model
+   * - DR-71
+     - Tap size 28 ps (107 taps per beat) and a 55% eye with its early edge between about 88 and 114. Step 1 needed the late edges of the intended and next beats or the early edges of the intended and previous beats, and neither pair lies in 0 to 255, so the training ends in NO_CK, also when a wake or enable retrains
+     - high
+     - step 1 reads the next beat with every deskew code at 0 and the previous beat at 31, which gains 16 and 15 taps of reach, and its neighbour sweeps run on a grid that ends at code 255 or 0. Wider eyes at the shortest taps still fail, as the known issues say
+     - ``train_step1_unit``, ``train_mid_eye``, ``train_time_28`` and the other training timings
+   * - DR-72
+     - Firmware codes written after reset (W = 0, no references) on a CS, then one sleep cycle. The wake sends the CS to the window measurement, which cannot pass with W = 0, then to a full training that fails on the default eye, so the CS loses VALID and answers SLVERR
+     - high
+     - a wake, switch or enable keeps codes without references and without an eye width as they are, untracked, and reports nothing
+     - ``pwr_untracked``, ``pwr_fw_codes``, assertions of ``els_train_chk``
+   * - DR-73
+     - Both sets of CS0 saved, reset, restored, the CS enabled at clk/4 and switched back to clk/2. The enable's write-back stores the reset's codes, which are not VALID, over the restored clk/2 set, and the switch back trains in full
+     - medium
+     - a write-back of live codes that are not VALID leaves the set as it is
+     - ``train_restore_back``, ``train_restore_switch``, ``train_restore``, ``els_train_load_chk``
+   * - DR-74
+     - A read of a CS that has a pause of one data beat then ten beats in every burst, with ``TIMEOUT`` 12. Each piece shorter than the receive delay ends before its pause has come back, the count carries across every resume, and after four bursts the read gets SLVERR although no pause reaches 12 words
+     - high
+     - a burst that resumes a piece clocks on while any of its bytes is missing and the device stays inside the page. Every burst starts its count at zero, except a resume after a resume that got no byte
+     - ``chan_path_unit.short_piece_pause``, ``chan_path_unit.resume_trailing_words``, ``top_rwds_short_pause``, ``els_rdp_chk.a_carry_from_empty_resume``, ``els_seq_chk.a_resume_runs_on``
+   * - DR-75
+     - A sensor step while the channel is idle, then a write and, a few cycles later, a read of the same CS. The scheduler copied the codes when it loaded the read's op, a burst before it started, so the read carried the strobe from before the tracker's move and the PHY saw two taps between two bursts. Firmware STROBE writes were missed the same way
+     - high
+     - every burst but a pattern read takes the live codes of its CS in the cycle before CS# falls. A change in that cycle delays CS# by one cycle and is taken
+     - ``chan_unit.code_writes_follow_bursts``, ``chan_unit.code_write_at_burst_start``, ``top_burst_codes``, ``els_seq_chk.a_live_codes``
+   * - DR-76
+     - CS0 with HMIN 15 and CS1 with HMIN 0 on one channel, alternating writes. The sequencer took HMIN of the next op's CS, so CS1 fell 11 cycles after CS0 rose
+     - medium
+     - the sequencer keeps the CS whose burst ended last and holds both CS# high for its HMIN, at least one cycle
+     - ``chan_path_unit.hmin_of_ending_cs``, ``top_cs_high_time``, ``els_seq_chk.a_cs_hmin``
+   * - DR-77
+     - A read burst cut by reset with a receive delay of 10. The PHY returns a word of the cut burst after reset, which the design drops with the datapath gate closed, but the checker required the gate open for every returned word and failed
+     - low
+     - the checker counts the periods emitted since reset and checks the gate only for words the read path waits for
+     - ``chan_unit.reset_stray_word``, ``top_reset_return``, ``top_reset_return_macro``, ``els_chan_chk.a_gate_return``
    * - TR-1
      - At clk/2, latency 6 and a receive delay of 10 cycles, the next read loads its codes one cycle after the probe's CS# rises, while the probe's last word is still on its way back. That word is sampled at the centre strobe with trained deskew, every rung passes and the edge reads 4 taps off
      - high
