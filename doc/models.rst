@@ -370,6 +370,12 @@ A test can place an eye instead of drawing it:
   latest early edge to the earliest late edge, and the strobe check of a
   burst measures against its centre. A test can also change ``skew`` during
   a run to move one DQ's window on its own.
+* ``ratio_eye_frac`` maps a CK ratio to a window width that every DQ takes
+  at that ratio in place of ``f`` and ``dq_eye_frac``. An eye can thus be
+  narrowed at clk/4 alone, so that a training there fails while the clk/2
+  codes stay good.
+* ``Eye.place_centre(centre, ck_div, cycle)`` moves the insertion offset so
+  that the common window at deskew 16 is centred at the given strobe code.
 
 Drift and temperature
 ~~~~~~~~~~~~~~~~~~~~~

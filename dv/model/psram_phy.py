@@ -100,6 +100,7 @@ class Eye:
     beat time centred ``beat / 2 + skew[i] + offset`` taps after that edge, where
     ``offset`` is drift plus the sensor-driven shift. ``dq_eye_frac`` gives a DQ its own
     window width in place of ``eye_frac`` (a list of eight, None for the common width).
+    ``ratio_eye_frac`` maps a CK ratio to a width that replaces both of them at that ratio.
 
     ``edges`` sets the noisy zone of ``edge_noise`` taps outside every window:
     "flat" passes half the time anywhere in it, "jitter" adds Gaussian sampling
@@ -118,6 +119,7 @@ class Eye:
         self.tap_ps = tap_ps
         self.eye_frac = eye_frac
         self.dq_eye_frac = list(dq_eye_frac) if dq_eye_frac is not None else None
+        self.ratio_eye_frac = {}  # ck_div -> width of every DQ at that ratio
         self.default_insertion = insertion is None  # follows the tap size
         if insertion is None:
             insertion = DESKEW_HOME + 0.75 * self.beat_taps(0)
@@ -211,6 +213,7 @@ class Eye:
         fraction = self.eye_frac
         if bit is not None and self.dq_eye_frac is not None:
             fraction = self.dq_eye_frac[bit]
+        fraction = self.ratio_eye_frac.get(ck_div, fraction)
         return fraction * self.beat_taps(ck_div) / 2
 
     def in_eye(self, strobe, deskew, ck_div, cycle):
@@ -247,6 +250,14 @@ class Eye:
             self.insertion += highest - 255 - overshoot
         else:
             raise ValueError(f"edge must be low or high, not {edge}")
+        self.default_insertion = False
+
+    def place_centre(self, centre, ck_div=0, cycle=0):
+        """Move the insertion offset so that the common window at ``ck_div`` and deskew 16 is centred
+        at strobe code ``centre``."""
+        windows = [self.window(bit, ck_div, cycle) for bit in range(8)]
+        now = (max(low for low, _ in windows) + min(high for _, high in windows)) / 2
+        self.insertion += now - centre
         self.default_insertion = False
 
     def centre_errors(self, strobe, deskew, ck_div, cycle):
