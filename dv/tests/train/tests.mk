@@ -62,3 +62,12 @@ train_measure_no_window_MODULE := test_train_measure_no_window
 train_measure_no_window_TOP := els_psramc
 train_measure_no_window_FLIST := dv/tests/top/files.f
 train_measure_no_window_PYPATH := dv/tests/train
+
+# EYES IN THE MIDDLE OF THE TAP RANGE AT SMALL TAP SIZES, AND A RESTORED SET AFTER A RESET
+TRAIN_RANGE := train_mid_eye train_restore_switch
+TESTS += $(TRAIN_RANGE)
+train_mid_eye_MODULE := test_train_mid_eye
+train_restore_switch_MODULE := test_train_restore_switch
+$(foreach t,$(TRAIN_RANGE),$(eval $(t)_TOP := els_psramc))
+$(foreach t,$(TRAIN_RANGE),$(eval $(t)_FLIST := dv/tests/top/files.f))
+$(foreach t,$(TRAIN_RANGE),$(eval $(t)_PYPATH := dv/tests/train))
