@@ -38,3 +38,10 @@ pwr_sleep_cap_MODULE := test_pwr_sleep_cap
 pwr_sleep_cap_TOP := els_psramc
 pwr_sleep_cap_FLIST := dv/tests/top/files.f
 pwr_sleep_cap_PYPATH := dv/tests/pwr
+
+# A SLEEP CYCLE OF FIRMWARE CODES WRITTEN AFTER RESET
+TESTS += pwr_fw_codes
+pwr_fw_codes_MODULE := test_pwr_fw_codes
+pwr_fw_codes_TOP := els_psramc
+pwr_fw_codes_FLIST := dv/tests/top/files.f
+pwr_fw_codes_PYPATH := dv/tests/pwr
