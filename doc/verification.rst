@@ -298,6 +298,12 @@ Top-level tests
    * - ``traffic_bw``
      - sequential 128-byte reads at fixed latency 6 and clk/2, measured
        against 80% of raw DQ bandwidth
+   * - ``traffic_ratio_fail``
+     - an XIP read held by ``xip_rready``, a system read held behind its ID
+       and a system write waiting for its data, each accepted before a
+       switch to clk/4 whose training fails with NO_WINDOW: every beat is
+       OKAY with its data or SLVERR, and no traffic burst of the CS runs at
+       clk/4
    * - ``top_rules``
      - MNT refused on an enabled CS, commits refused for a zero timeout and a
        wake pulse over the limit, illegal bursts on both ports
@@ -420,6 +426,15 @@ Top-level tests
      - a CS# maximum below the training floor cuts every training read and
        fails it, one at the floor trains (DR-43), and saved sets restored
        after a reset with DRIFT less the saved R (DR-51)
+   * - ``train_mid_eye``
+     - strict eyes at 28 ps centred at codes 100 to 145, and an eye at
+       28.7 ps moved twice by 20 taps to 109.6..146.1 whose enable fails its
+       verify, all train within 40,000 cycles with ``TR_CK`` and ``TR_EYE``
+       on the model's eye
+   * - ``train_restore_switch``
+     - sets restored after a reset, an enable onto the clk/4 set and a
+       commit back to clk/2, which loads and verifies the restored clk/2 set
+       without a training
    * - ``drift_fixed``, ``drift_variable`` and ``drift_fixed_s2`` to
        ``drift_fixed_s8``, ``drift_variable_s2`` to ``drift_variable_s8``
      - one device per channel at clk/2, latency 6, fixed and variable, at
@@ -544,6 +559,10 @@ Top-level tests
        learned: over a 200,000-cycle deep power-down the estimate moves by
        the cap of each CS, with the same margins as ``pwr_relock_long``,
        and both wakes pass their verify
+   * - ``pwr_fw_codes``
+     - codes written by firmware after reset (strobe 0, every deskew 16,
+       VALID) on the default eye, through a hybrid sleep cycle: the codes are
+       kept, no ``ERR`` bit is set and the data reads back with OKAY
    * - ``pwr_sparse``
      - sparse reads with tracker and predictor at their defaults, clock
        enables against the 95% target
