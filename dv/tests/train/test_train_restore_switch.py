@@ -5,8 +5,20 @@ from train_bench import MB, TrainBench
 
 TARGET = "test-train_restore_switch"
 SET_FIELDS = ("strobe", "deskew", "early", "late", "align", "valid", "kref_e", "kref_l", "ref_ok", "frac", "width")
+EYE_STEP = 6  # taps, followed by a verify that adds its move to R and to no set
 SWITCH_EVENTS = (("TRAIN_DONE", rm.ERR_TRAIN_DONE_LSB), ("TRAIN_FAIL", rm.ERR_TRAIN_FAIL_LSB),
                  ("VERIFY_FAIL", rm.ERR_VERIFY_FAIL_LSB), ("WAKE_ERR", rm.ERR_WAKE_ERR_LSB))
+
+
+async def enable_again(bench, cs):
+    """Commit EN = 0 and then EN = 1 with the live codes as they are, so the enable verifies them."""
+    env = bench.env
+    cfg = env.cs_cfg[cs]
+    for enable in (0, 1):
+        cfg.enable = enable
+        await env.write_reg("CS_CFG", cfg.cfg_word(), cs)
+        await env.commit(1 << cs, limit=100_000)
+    return rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", cs))
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -24,9 +36,16 @@ async def restore_switch_back(dut):
     assert switched.sets[0]["valid"] and switched.sets[1]["valid"], "CS0: both sets VALID expected after the switch"
     await bench.traffic([0], operations=8, max_length=64)
 
+    # THE EYE MOVES AND AN ENABLE VERIFIES, SO R NO LONGER MATCHES THE DRIFT OF EITHER SET
+    bench.eye(0).step_taps += EYE_STEP
+    status = await enable_again(bench, 0)
+    assert status["verified"] and status["done"], f"CS0: TR_STATUS {status} after the enable, expected VERIFIED"
+
     # SAVE, RESET, RESTORE
     saved = {ratio: await bench.read_set(0, ratio) for ratio in (0, 1)}
     saved_drift = await bench.drift(0)
+    assert all(saved[ratio]["drift"] != saved_drift for ratio in (0, 1)), \
+        f"CS0: R {saved_drift} equals a set's DRIFT, so the restore rule would not be exercised"
     await env.reset()
     await env.load_templates()
     await env.load_pattern()
