@@ -46,7 +46,8 @@ async def fw_codes_sleep(dut):
     firmware = (FIRMWARE_STROBE, *deskew)
     enabled = await codes()
     assert enabled == firmware, \
-        f"CS0: STROBE and DESKEW read {[hex(v) for v in enabled]} after the enable, firmware wrote {[hex(v) for v in firmware]}"
+        f"CS0: STROBE and DESKEW read {[hex(v) for v in enabled]} after the enable, firmware wrote " \
+        f"{[hex(v) for v in firmware]}"
     await env.write_reg("ERR", (1 << rm.ERR_ALL_W) - 1)
     written = await write_blocks(bench)
     await read_blocks(bench, written, "before the sleep")

@@ -133,16 +133,17 @@ async def train_moved_retrain(dut):
         span = training_span(reads)
         err = await env.read_reg("ERR")
         statuses.append(status)
+        low, high = bench.model_final_window(0, 0, [pm.DESKEW_HOME] * 8)
         dut._log.info("%s: move %d, model window %.1f..%.1f, enable gave TR_STATUS %s, ERR %#x, strobe %d VALID %d, "
-                      "%d pattern reads, training span %s cycles", TARGET, move + 1, *bench.model_final_window(0, 0, [16] * 8),
-                      status, err, strobe, valid, len(reads), span)
+                      "%d pattern reads, training span %s cycles", TARGET, move + 1, low, high, status, err, strobe,
+                      valid, len(reads), span)
         if status["retrained"] or status["fail"]:
             problems = await trained_problems(bench, 0, status, valid, span, window)
             assert not problems, \
                 f"CS0: retraining after move {move + 1} on the window {window[0]}..{window[1]}: {problems[0]}"
         else:
             assert status["verified"] and valid, f"CS0: TR_STATUS {status}, VALID {valid} after the enable"
-    low, high = bench.model_final_window(0, 0, [16] * 8)
+    low, high = bench.model_final_window(0, 0, [pm.DESKEW_HOME] * 8)
     assert abs(low - MOVED_WINDOW[0]) < 0.1 and abs(high - MOVED_WINDOW[1]) < 0.1, \
         f"the moved eye's window is {low:.1f}..{high:.1f}, the case needs {MOVED_WINDOW[0]}..{MOVED_WINDOW[1]}"
     assert statuses[-1]["retrained"], \
