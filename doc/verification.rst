@@ -427,10 +427,10 @@ Top-level tests
        fails it, one at the floor trains (DR-43), and saved sets restored
        after a reset with DRIFT less the saved R (DR-51)
    * - ``train_mid_eye``
-     - strict eyes at 28 ps centred at codes 100 to 145, and an eye at
-       28.7 ps moved twice by 20 taps to 109.6..146.1 whose enable fails its
-       verify, all train within 40,000 cycles with ``TR_CK`` and ``TR_EYE``
-       on the model's eye
+     - strict eyes centred at codes 100 to 145 at 28 ps and 120 to 140 at
+       30 ps, and an eye at 28.7 ps moved twice by 20 taps to 109.6..146.1
+       whose enable fails its verify, all train within 40,000 cycles with
+       ``TR_CK`` and ``TR_EYE`` on the model's eye
    * - ``train_restore_switch``
      - sets restored after a reset, an enable onto the clk/4 set and a
        commit back to clk/2, which loads and verifies the restored clk/2 set

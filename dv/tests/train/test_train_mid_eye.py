@@ -10,7 +10,8 @@ from model.psram_phy import ModelError
 from train_bench import EDGE_TOLERANCE, MB, TAPS_CK_TOLERANCE, TRAIN_BUDGET, VERIFY_READ_BYTES, TrainBench
 
 TARGET = "test-train_mid_eye"
-CENTRES = range(100, 150, 5)  # eye centres at 28 ps, in strobe codes
+# Eye centres in strobe codes by tap size in ps
+CENTRES = {28.0: range(100, 150, 5), 30.0: range(120, 145, 5)}
 SKEW_SPREAD = 4
 # At 28.7 ps this skew gives a common window of 36.5 taps, which two moves of 20 taps carry to 109.6..146.1
 MOVED_TAP_PS = 28.7
@@ -84,24 +85,27 @@ async def trained_problems(bench, cs, status, valid, cycles, window):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def train_mid_range(dut):
-    """Strict eyes at 28 ps centred at codes 100 to 145 all train at clk/2 within the budget."""
+    """Strict eyes at 28 ps centred at codes 100 to 145, and at 30 ps at codes 120 to 140, all train at clk/2
+    within the budget."""
     bench = await TrainBench.create(dut, {0: dict(base=0 * MB)}, tap_ps=28.0, eye=mid_eye(28.0), watchdog=800_000)
     env = bench.env
     eye = bench.eye(0)
     failures = []
-    for centre in CENTRES:
+    cases = [(tap, centre) for tap, centres in CENTRES.items() for centre in centres]
+    for tap, centre in cases:
         await env.wait_idle()
+        env.phy[0].set_tap(tap)
         eye.place_centre(centre, 0, bench.cycle)
         window = bench.model_window(0, 0)
         outcome = (await bench.train(0b0001))[0]
         problems = await trained_problems(bench, 0, outcome.status, outcome.valid, outcome.cycles, window)
-        dut._log.info("%s: eye centre %d, window %d..%d, skew %s: %d cycles, %d pattern reads, TR_STATUS %s, %s",
-                      TARGET, centre, window[0], window[1], eye.skew, outcome.cycles, len(outcome.pattern_reads),
+        dut._log.info("%s: tap %.0f ps, eye centre %d, window %d..%d, skew %s: %d cycles, %d pattern reads, "
+                      "TR_STATUS %s, %s", TARGET, tap, centre, window[0], window[1], eye.skew, outcome.cycles, len(outcome.pattern_reads),
                       outcome.status, "; ".join(problems) or "trained")
         if problems:
-            failures.append(f"centre {centre} (window {window[0]}..{window[1]}): {problems[0]}")
+            failures.append(f"{tap:.0f} ps, centre {centre} (window {window[0]}..{window[1]}): {problems[0]}")
     await bench.finish()
-    assert not failures, f"{len(failures)} of {len(CENTRES)} trainings at 28 ps failed, first: {failures[0]}"
+    assert not failures, f"{len(failures)} of {len(cases)} trainings failed, first: {failures[0]}"
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
