@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiResp
 
 from env import regmap as rm
-from env.els_env import test_seed
+from env.els_env import _responses_paused, test_seed
 from model import psram_phy as pm
 from train.train_bench import MB, TrainBench
 
@@ -22,6 +22,14 @@ OPEN_DELAY = (200, 3000)  # cycles from the COMMIT write to the release of the h
 XIP_BEATS = 256
 SYS_BEATS = 64
 OKAY, SLVERR = int(AxiResp.OKAY), int(AxiResp.SLVERR)
+
+
+def known(signal):
+    """Value of a signal, or None while any bit is X or Z."""
+    try:
+        return int(signal.value)
+    except ValueError:
+        return None
 
 
 class PortWatch:
@@ -52,7 +60,7 @@ class PortWatch:
             if int(valid.value) and int(ready.value):
                 self.accepted.append(cycle)
             if self.data is not None and int(rvalid.value) and int(rready.value):
-                self.beats.append((cycle, int(rid.value), int(rdata.value), int(rresp.value), int(rlast.value)))
+                self.beats.append((cycle, known(rid), known(rdata), known(rresp), known(rlast)))
 
     async def next_accept(self, limit=5000):
         count = len(self.accepted)
@@ -71,6 +79,9 @@ def beat_problems(bench, beats, address, label):
             continue
         if resp != OKAY:
             problems.append(f"{label} beat {index}: resp {resp}")
+            continue
+        if data is None:
+            problems.append(f"{label} beat {index}: OKAY with X or Z on the data")
             continue
         expected = bench.mirror.expect(address + 8 * index, 8)
         seen = data.to_bytes(8, "little")
@@ -94,6 +105,50 @@ def hold(channel):
 def release(channel):
     channel.set_pause_generator(None)
     channel.pause = False
+
+
+async def start_partial_write(env, address, data, sent, awid):
+    """AW and the first ``sent`` W beats of an INCR write of 8-byte beats. Returns a coroutine that sends the
+    other beats and returns the B response."""
+    master = env.sys.write_if
+    await master.wait()
+    words = [int.from_bytes(data[8 * index:8 * index + 8], "little") for index in range(len(data) // 8)]
+    paused = _responses_paused(master, "_process_write_resp_cr", master._process_write_resp)
+    paused.__enter__()
+    aw = master.aw_channel._transaction_obj()
+    aw.awid, aw.awaddr, aw.awlen, aw.awsize, aw.awburst = awid, address, len(words) - 1, 3, 1
+    await master.aw_channel.send(aw)
+
+    async def send(first, last):
+        for index in range(first, last):
+            w = master.w_channel._transaction_obj()
+            w.wdata, w.wstrb, w.wlast = words[index], 0xFF, int(index == len(words) - 1)
+            await master.w_channel.send(w)
+        await master.w_channel.wait()
+
+    await send(0, sent)
+
+    async def finish():
+        await send(sent, len(words))
+        b = await master.b_channel.recv()
+        paused.__exit__(None, None, None)
+        return AxiResp(int(b.bresp))
+
+    return finish()
+
+
+async def write_problems(bench, address, data, resp, label):
+    """A write answered OKAY has its bytes on the device, and one answered otherwise must be SLVERR."""
+    env = bench.env
+    if resp == AxiResp.OKAY:
+        bench.mirror.write(address, data)
+        await env.wait_idle()
+        offset = env.cs_cfg[0].offset(address)
+        if env.device(0).read_bytes(offset, len(data)) != data:
+            return [f"{label}: write at {address:#x} answered OKAY, the device holds other bytes at {offset:#x}"]
+    elif resp != AxiResp.SLVERR:
+        return [f"{label}: write at {address:#x} answered {resp}"]
+    return []
 
 
 async def bench_with_failing_clk4(dut):
@@ -158,6 +213,7 @@ async def xip_read_across_failed_switch(dut):
         await committing
         beats = watch.beats[first:]
         slverr = sum(1 for beat in beats if beat[3] == SLVERR)
+        unknown = sum(1 for beat in beats if beat[2] is None)
         problems = beat_problems(bench, beats, address, f"round {round_index} XIP read at {address:#x}")
         if len(beats) != XIP_BEATS:
             problems.append(f"round {round_index}: {len(beats)} R beats, {XIP_BEATS} expected")
@@ -166,9 +222,9 @@ async def xip_read_across_failed_switch(dut):
             problems.append(f"round {round_index}: {len(late)} CS0 traffic bursts at clk/4 without VALID clk/4 "
                             f"codes, the first a {late[0]['kind']} at cycle {late[0]['start']} with strobe "
                             f"{late[0]['codes'][0]}")
-        dut._log.info("%s: round %d, COMMIT %d cycles after AR, xip_rready open %d cycles later: %d SLVERR beats, "
-                      "%d clk/4 traffic bursts, %d wrong OKAY beats", TARGET, round_index, commit_delay, open_delay,
-                      slverr, len(late), len(problems))
+        dut._log.info("%s: round %d, COMMIT %d cycles after AR, xip_rready open %d cycles later: %d SLVERR beats "
+                      "(%d with X data), %d clk/4 traffic bursts, %d problems", TARGET, round_index, commit_delay,
+                      open_delay, slverr, unknown, len(late), len(problems))
         failures += problems
         await expect_failed_switch(bench, 0)
     await bench.finish()
@@ -246,16 +302,7 @@ async def sys_write_waiting_for_data_across_failed_switch(dut):
         await event.wait()
         await committing
         resp = event.data.resp
-        problems = []
-        if resp == AxiResp.OKAY:
-            bench.mirror.write(address, data)
-            await env.wait_idle()
-            offset = env.cs_cfg[0].offset(address)
-            if env.device(0).read_bytes(offset, len(data)) != data:
-                problems.append(f"round {round_index}: write at {address:#x} answered OKAY, the device holds "
-                                f"other bytes at {offset:#x}")
-        elif resp != AxiResp.SLVERR:
-            problems.append(f"round {round_index}: write at {address:#x} answered {resp}")
+        problems = await write_problems(bench, address, data, resp, f"round {round_index}")
         late = clk4_bursts(env, 0, mark)
         if late:
             problems.append(f"round {round_index}: {len(late)} CS0 traffic bursts at clk/4 without VALID clk/4 "
@@ -263,6 +310,42 @@ async def sys_write_waiting_for_data_across_failed_switch(dut):
         dut._log.info("%s: round %d, COMMIT %d cycles after AW, W sent %d cycles later: B %s, %d device byte writes, "
                       "%d clk/4 traffic bursts", TARGET, round_index, commit_delay, open_delay, resp.name,
                       len(env.device(0).write_log) - device_writes, len(late))
+        failures += problems
+        await expect_failed_switch(bench, 0)
+    await bench.finish()
+    assert not failures, f"{len(failures)} problems, first: {failures[0]}"
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def sys_write_part_data_across_failed_switch(dut):
+    """A system write of CS0 with part of its W data sent before the COMMIT write of a switch to clk/4 whose
+    training fails, and the rest after: B is OKAY with the data on the device or SLVERR, and no clk/4 traffic
+    burst."""
+    bench = await bench_with_failing_clk4(dut)
+    env = bench.env
+    rng = random.Random(f"ratio-fail-part:{test_seed()}")
+    failures = []
+    for round_index in range(ROUNDS):
+        address = BASES[0] + 0x3800 + 0x200 * round_index
+        sent = rng.randint(1, SYS_BEATS - 1)
+        commit_delay, open_delay = rng.randint(*COMMIT_DELAY), rng.randint(*OPEN_DELAY)
+        mark = len(env.phy[0].bursts)
+        data = bytes(rng.randrange(256) for _ in range(8 * SYS_BEATS))
+        commit = await start_switch(bench, 0)
+        finish = await start_partial_write(env, address, data, sent, awid=3)
+        await ClockCycles(dut.clk, commit_delay)
+        committing = cocotb.start_soon(commit)
+        await ClockCycles(dut.clk, open_delay)
+        resp = await finish
+        await committing
+        problems = await write_problems(bench, address, data, resp, f"round {round_index}")
+        late = clk4_bursts(env, 0, mark)
+        if late:
+            problems.append(f"round {round_index}: {len(late)} CS0 traffic bursts at clk/4 without VALID clk/4 "
+                            f"codes, the first a {late[0]['kind']} at cycle {late[0]['start']}")
+        dut._log.info("%s: round %d, %d of %d W beats before the COMMIT write, COMMIT %d cycles after the last of "
+                      "them, the rest %d cycles later: B %s, %d clk/4 traffic bursts", TARGET, round_index, sent,
+                      SYS_BEATS, commit_delay, open_delay, resp.name, len(late))
         failures += problems
         await expect_failed_switch(bench, 0)
     await bench.finish()
