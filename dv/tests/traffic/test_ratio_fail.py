@@ -60,7 +60,12 @@ class PortWatch:
             if int(valid.value) and int(ready.value):
                 self.accepted.append(cycle)
             if self.data is not None and int(rvalid.value) and int(rready.value):
-                self.beats.append((cycle, known(rid), known(rdata), known(rresp), known(rlast)))
+                beat = (cycle, known(rid), known(rdata), known(rresp), known(rlast))
+                if None in beat:
+                    self.dut._log.error("%s beat %d at cycle %d carries X or Z: id %s, data %s, resp %s, last %s",
+                                        self.data, len(self.beats), cycle, rid.value, rdata.value, rresp.value,
+                                        rlast.value)
+                self.beats.append(beat)
 
     async def next_accept(self, limit=5000):
         count = len(self.accepted)
