@@ -103,6 +103,18 @@ def clk4_bursts(env, cs, mark):
             if burst["cs"] == cs and burst["kind"] in ("read", "write") and burst["ck_div"] == 1]
 
 
+def clk4_problems(env, cs, mark, label):
+    late = clk4_bursts(env, cs, mark)
+    if not late:
+        return []
+    training = [burst for burst in env.phy[cs >> 1].pattern_reads(cs, mark) if burst["ck_div"] == 1]
+    span = f"cycles {training[0]['start']} to {training[-1]['end']}" if training else "no cycles"
+    first = late[0]
+    return [f"{label}: {len(late)} CS{cs} traffic bursts at clk/4 without VALID clk/4 codes, the first a "
+            f"{first['kind']} at cycle {first['start']} with strobe {first['codes'][0]}, after the clk/4 training "
+            f"at {span}"]
+
+
 def hold(channel):
     channel.set_pause_generator(itertools.repeat(True))
 
@@ -212,6 +224,7 @@ async def xip_read_across_failed_switch(dut):
         await watch.next_accept()
         await ClockCycles(dut.clk, commit_delay)
         committing = cocotb.start_soon(commit)
+        commit_at = bench.cycle
         await ClockCycles(dut.clk, open_delay)
         release(env.xip.r_channel)
         await event.wait()
@@ -223,10 +236,7 @@ async def xip_read_across_failed_switch(dut):
         if len(beats) != XIP_BEATS:
             problems.append(f"round {round_index}: {len(beats)} R beats, {XIP_BEATS} expected")
         late = clk4_bursts(env, 0, mark)
-        if late:
-            problems.append(f"round {round_index}: {len(late)} CS0 traffic bursts at clk/4 without VALID clk/4 "
-                            f"codes, the first a {late[0]['kind']} at cycle {late[0]['start']} with strobe "
-                            f"{late[0]['codes'][0]}")
+        problems += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, COMMIT %d cycles after AR, xip_rready open %d cycles later: %d SLVERR beats "
                       "(%d with X data), %d clk/4 traffic bursts, %d problems", TARGET, round_index, commit_delay,
                       open_delay, slverr, unknown, len(late), len(problems))
@@ -257,6 +267,7 @@ async def sys_read_behind_id_across_failed_switch(dut):
         await watch.next_accept()
         await ClockCycles(dut.clk, commit_delay)
         committing = cocotb.start_soon(commit)
+        commit_at = bench.cycle
         await ClockCycles(dut.clk, open_delay)
         release(env.sys.read_if.r_channel)
         await blocker.wait()
@@ -269,9 +280,7 @@ async def sys_read_behind_id_across_failed_switch(dut):
         if len(beats) != SYS_BEATS:
             problems.append(f"round {round_index}: {len(beats)} R beats of the held read, {SYS_BEATS} expected")
         late = clk4_bursts(env, 0, mark)
-        if late:
-            problems.append(f"round {round_index}: {len(late)} CS0 traffic bursts at clk/4 without VALID clk/4 "
-                            f"codes, the first a {late[0]['kind']} at cycle {late[0]['start']}")
+        problems += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, COMMIT %d cycles after AR, sys_rready open %d cycles later: %d SLVERR beats, "
                       "%d clk/4 traffic bursts, %d problems", TARGET, round_index, commit_delay, open_delay,
                       sum(1 for beat in beats if beat[3] == SLVERR), len(late), len(problems))
@@ -302,6 +311,7 @@ async def sys_write_waiting_for_data_across_failed_switch(dut):
         await watch.next_accept()
         await ClockCycles(dut.clk, commit_delay)
         committing = cocotb.start_soon(commit)
+        commit_at = bench.cycle
         await ClockCycles(dut.clk, open_delay)
         release(env.sys.write_if.w_channel)
         await event.wait()
@@ -309,9 +319,7 @@ async def sys_write_waiting_for_data_across_failed_switch(dut):
         resp = event.data.resp
         problems = await write_problems(bench, address, data, resp, f"round {round_index}")
         late = clk4_bursts(env, 0, mark)
-        if late:
-            problems.append(f"round {round_index}: {len(late)} CS0 traffic bursts at clk/4 without VALID clk/4 "
-                            f"codes, the first a {late[0]['kind']} at cycle {late[0]['start']}")
+        problems += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, COMMIT %d cycles after AW, W sent %d cycles later: B %s, %d device byte writes, "
                       "%d clk/4 traffic bursts", TARGET, round_index, commit_delay, open_delay, resp.name,
                       len(env.device(0).write_log) - device_writes, len(late))
@@ -340,14 +348,13 @@ async def sys_write_part_data_across_failed_switch(dut):
         finish = await start_partial_write(env, address, data, sent, awid=3)
         await ClockCycles(dut.clk, commit_delay)
         committing = cocotb.start_soon(commit)
+        commit_at = bench.cycle
         await ClockCycles(dut.clk, open_delay)
         resp = await finish
         await committing
         problems = await write_problems(bench, address, data, resp, f"round {round_index}")
         late = clk4_bursts(env, 0, mark)
-        if late:
-            problems.append(f"round {round_index}: {len(late)} CS0 traffic bursts at clk/4 without VALID clk/4 "
-                            f"codes, the first a {late[0]['kind']} at cycle {late[0]['start']}")
+        problems += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, %d of %d W beats before the COMMIT write, COMMIT %d cycles after the last of "
                       "them, the rest %d cycles later: B %s, %d clk/4 traffic bursts", TARGET, round_index, sent,
                       SYS_BEATS, commit_delay, open_delay, resp.name, len(late))
