@@ -213,7 +213,7 @@ async def xip_read_across_failed_switch(dut):
     env = bench.env
     rng = random.Random(f"ratio-fail-xip:{test_seed()}")
     watch = PortWatch(dut, "xip_ar", "xip_r")
-    failures = []
+    failures, misruns = [], []
     for round_index in range(ROUNDS):
         address = BASES[0] + 0x800 * (round_index % 2)
         commit_delay, open_delay = rng.randint(*COMMIT_DELAY), rng.randint(*OPEN_DELAY)
@@ -236,13 +236,14 @@ async def xip_read_across_failed_switch(dut):
         if len(beats) != XIP_BEATS:
             problems.append(f"round {round_index}: {len(beats)} R beats, {XIP_BEATS} expected")
         late = clk4_bursts(env, 0, mark)
-        problems += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
+        misruns += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, COMMIT %d cycles after AR, xip_rready open %d cycles later: %d SLVERR beats "
                       "(%d with X data), %d clk/4 traffic bursts, %d problems", TARGET, round_index, commit_delay,
                       open_delay, slverr, unknown, len(late), len(problems))
         failures += problems
         await expect_failed_switch(bench, 0)
     await bench.finish()
+    failures = misruns + failures
     assert not failures, f"{len(failures)} problems, first: {failures[0]}"
 
 
@@ -254,7 +255,7 @@ async def sys_read_behind_id_across_failed_switch(dut):
     env = bench.env
     rng = random.Random(f"ratio-fail-sys:{test_seed()}")
     watch = PortWatch(dut, "sys_ar", "sys_r")
-    failures = []
+    failures, misruns = [], []
     for round_index in range(ROUNDS):
         address = BASES[0] + 0x400 * round_index
         commit_delay, open_delay = rng.randint(*COMMIT_DELAY), rng.randint(*OPEN_DELAY)
@@ -280,13 +281,14 @@ async def sys_read_behind_id_across_failed_switch(dut):
         if len(beats) != SYS_BEATS:
             problems.append(f"round {round_index}: {len(beats)} R beats of the held read, {SYS_BEATS} expected")
         late = clk4_bursts(env, 0, mark)
-        problems += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
+        misruns += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, COMMIT %d cycles after AR, sys_rready open %d cycles later: %d SLVERR beats, "
                       "%d clk/4 traffic bursts, %d problems", TARGET, round_index, commit_delay, open_delay,
                       sum(1 for beat in beats if beat[3] == SLVERR), len(late), len(problems))
         failures += problems
         await expect_failed_switch(bench, 0)
     await bench.finish()
+    failures = misruns + failures
     assert not failures, f"{len(failures)} problems, first: {failures[0]}"
 
 
@@ -298,7 +300,7 @@ async def sys_write_waiting_for_data_across_failed_switch(dut):
     env = bench.env
     rng = random.Random(f"ratio-fail-write:{test_seed()}")
     watch = PortWatch(dut, "sys_aw")
-    failures = []
+    failures, misruns = [], []
     for round_index in range(ROUNDS):
         address = BASES[0] + 0x3000 + 0x200 * round_index
         commit_delay, open_delay = rng.randint(*COMMIT_DELAY), rng.randint(*OPEN_DELAY)
@@ -319,13 +321,14 @@ async def sys_write_waiting_for_data_across_failed_switch(dut):
         resp = event.data.resp
         problems = await write_problems(bench, address, data, resp, f"round {round_index}")
         late = clk4_bursts(env, 0, mark)
-        problems += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
+        misruns += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, COMMIT %d cycles after AW, W sent %d cycles later: B %s, %d device byte writes, "
                       "%d clk/4 traffic bursts", TARGET, round_index, commit_delay, open_delay, resp.name,
                       len(env.device(0).write_log) - device_writes, len(late))
         failures += problems
         await expect_failed_switch(bench, 0)
     await bench.finish()
+    failures = misruns + failures
     assert not failures, f"{len(failures)} problems, first: {failures[0]}"
 
 
@@ -337,7 +340,7 @@ async def sys_write_part_data_across_failed_switch(dut):
     bench = await bench_with_failing_clk4(dut)
     env = bench.env
     rng = random.Random(f"ratio-fail-part:{test_seed()}")
-    failures = []
+    failures, misruns = [], []
     for round_index in range(ROUNDS):
         address = BASES[0] + 0x3800 + 0x200 * round_index
         sent = rng.randint(1, SYS_BEATS - 1)
@@ -354,11 +357,12 @@ async def sys_write_part_data_across_failed_switch(dut):
         await committing
         problems = await write_problems(bench, address, data, resp, f"round {round_index}")
         late = clk4_bursts(env, 0, mark)
-        problems += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
+        misruns += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, %d of %d W beats before the COMMIT write, COMMIT %d cycles after the last of "
                       "them, the rest %d cycles later: B %s, %d clk/4 traffic bursts", TARGET, round_index, sent,
                       SYS_BEATS, commit_delay, open_delay, resp.name, len(late))
         failures += problems
         await expect_failed_switch(bench, 0)
     await bench.finish()
+    failures = misruns + failures
     assert not failures, f"{len(failures)} problems, first: {failures[0]}"
