@@ -1877,6 +1877,12 @@ stays in the suite and is listed here and in ``dv/known_failures.txt``.
 * Between ``pwr_req`` falling and ``pwr_ack`` falling, verify reads and
   tracker probes look alike at the pins, so the rule that no probe is picked
   before ``pwr_ack`` falls is checked by assertion only in that interval.
+* ``traffic_ratio_fail.sys_write_part_data_across_failed_switch`` fails.
+  A write chunk whose first W beats were taken before the ``COMMIT`` write
+  of a ratio switch passes its ``EN`` and ``VALID`` check, and once its
+  data is complete it runs at clk/4 after the switch's training has failed
+  and cleared VALID, because the channel has no op that drops words
+  already in the write buffer without a burst.
 * ``drift_starve`` runs at a PERIOD of 400 cycles, which asks for far more
   probes than the allowance pays for, so it now expects the probe count that
   the allowance allows rather than one probe per PERIOD.
