@@ -44,3 +44,10 @@ pwr_untracked_MODULE := test_pwr_untracked
 pwr_untracked_TOP := els_psramc
 pwr_untracked_FLIST := dv/tests/top/files.f
 pwr_untracked_PYPATH := dv/tests/pwr
+
+# A SLEEP CYCLE OF FIRMWARE CODES WRITTEN AFTER RESET
+TESTS += pwr_fw_codes
+pwr_fw_codes_MODULE := test_pwr_fw_codes
+pwr_fw_codes_TOP := els_psramc
+pwr_fw_codes_FLIST := dv/tests/top/files.f
+pwr_fw_codes_PYPATH := dv/tests/pwr
