@@ -5,6 +5,11 @@ const
   DRAIN_YIELD: true;   -- false keeps a draining commit's hold through a sleep entry
   BLOCK_ELIG: true;    -- false lets a requester of a blocked CS win the slot
   CLOSE_DROP: true;    -- false leaves a waiting probe to the tracker's withdrawal alone
+  GATE_WAIT: true;     -- false holds the channel without waiting for started write chunks
+  FIRST_STOP: true;    -- false lets a first W beat through while the commit stops new chunks
+  GATE_READS: true;    -- false holds reads as soon as new write chunks are stopped
+  FAIL_LANDED: true;   -- false ends a failed ratio switch before its VALID clear has landed
+  AR_OWED: true;       -- false closes AR on pm_close also while a write is owed W data
 
 type
   Cs: 0..1;
@@ -15,15 +20,19 @@ type
   Why: enum { WHY_EXIT, WHY_ENABLE, WHY_MNT, WHY_CHECK };
   Device: enum { DEV_AWAKE, DEV_ASLEEP, DEV_WAKING };
 
-  -- one transaction at a time, accepted, held at the decoder, queued or on the PHY
+  -- one read at a time, accepted, held at the decoder, queued or on the PHY
   Traffic: enum { TF_NONE, TF_HELD, TF_QUEUED, TF_RUN };
+
+  -- one write chunk at a time: AW taken, data started, data complete, queued, on the PHY
+  Write: enum { WR_NONE, WR_AW, WR_DATA, WR_DONE, WR_QUEUED, WR_RUN };
 
   SlotState: enum { MA_IDLE, MA_OFFER, MA_RUN };
   Owner: enum { OWN_PM, OWN_TR, OWN_MT, OWN_DT };
   PortState: enum { PORT_IDLE, PORT_ISSUE, PORT_WAIT };
   OpKind: enum { OP_REG, OP_SLEEP, OP_WAKE, OP_PAT };  -- OP_SLEEP writes a sleep template
 
-  CmState: enum { CM_IDLE, CM_WAIT, CM_DRAIN, CM_WAKE, CM_SEND, CM_APPLY, CM_SWITCH, CM_CHECK };
+  CmState: enum { CM_IDLE, CM_WAIT, CM_GATE, CM_DRAIN, CM_WAKE, CM_SEND, CM_APPLY, CM_SWITCH,
+                  CM_CHECK };
   Job: enum { JB_IDLE, JB_TRAIN, JB_VERIFY, JB_SWITCH };
   ReadState: enum { RD_NONE, RD_WANT, RD_SLOT };
 
@@ -44,11 +53,17 @@ var
   -- DEVICES AND CONFIGURATION
   dev: array [Cs] of Device;
   en: array [Cs] of boolean;
+  valid: array [Cs] of boolean;      -- live codes VALID
+  valid_clr: array [Cs] of boolean;  -- a failed switch's VALID clear on its way
   fw_asleep: array [Cs] of boolean;  -- firmware sent a sleep template through MNT
 
   -- TRAFFIC
   tf: Traffic;
   tf_cs: Cs;
+  wr: Write;
+  wr_cs: Cs;
+  wr_wait: boolean;          -- the master sends the rest of the chunk only after R data
+  wr_early: boolean;         -- the chunk's data started before the present gate rose
 
   -- SLOT
   ma: SlotState;
@@ -133,6 +148,33 @@ begin
          | cm = CM_SWITCH | cm = CM_CHECK;
 end;
 
+function rg_wr_hold(): boolean;
+begin
+  return cm != CM_IDLE & cm != CM_WAIT;
+end;
+
+function rd_hold(): boolean;
+begin
+  return rg_hold() | (!GATE_READS & cm = CM_GATE);
+end;
+
+-- sp_wr_open
+function wr_open(): boolean;
+begin
+  return wr = WR_DATA | wr = WR_DONE;
+end;
+
+-- AR stays open during a close while a write is owed W data
+function w_owed(): boolean;
+begin
+  return wr = WR_AW | wr = WR_DATA;
+end;
+
+function usable(c: Cs): boolean;
+begin
+  return en[c] & valid[c];
+end;
+
 function commit_on(c: Cs): boolean;
 begin
   return cm != CM_IDLE & cm_cs = c;
@@ -171,17 +213,17 @@ end;
 
 function burst_running(): boolean;
 begin
-  return tf = TF_RUN;
+  return tf = TF_RUN | wr = WR_RUN;
 end;
 
 function ch_idle(): boolean;
 begin
-  return ma != MA_RUN & tf != TF_QUEUED & tf != TF_RUN;
+  return ma != MA_RUN & tf != TF_QUEUED & tf != TF_RUN & wr != WR_QUEUED & wr != WR_RUN;
 end;
 
 function ports_idle(): boolean;
 begin
-  return tf = TF_NONE;
+  return tf = TF_NONE & wr = WR_NONE;
 end;
 
 function all_idle(): boolean;
@@ -247,10 +289,15 @@ begin
   end;
 end;
 
--- Both CS carry trained codes, so every enable that is not a switch is verified.
 function need_check(): boolean;
 begin
-  return cm_enable & !cm_switch;
+  return cm_enable & !cm_switch & valid[cm_cs];
+end;
+
+function burst_may_start(c: Cs): boolean;
+begin
+  return ma != MA_RUN & !offer_shown() & !burst_running()
+         & !pm_hold() & !tr_hold() & !pm_block(c) & !tr_block(c);
 end;
 
 -- An op other than the power manager's own must find its device awake, and its CS not blocked
@@ -269,6 +316,21 @@ begin
       error "op to a sleeping or waking device";
     end;
   end;
+end;
+
+-- A read at its enqueue and a write chunk at its first beat pass only on EN and VALID. Codes
+-- of a failed switch must have lost VALID by then.
+procedure check_codes(c: Cs);
+begin
+  if valid_clr[c] then
+    error "traffic passes its VALID check on codes of a failed ratio switch";
+  end;
+end;
+
+-- R data, or a read answered with SLVERR, lets a waiting master go on with its W data
+procedure r_data();
+begin
+  if wr = WR_DATA then wr_wait := false; end;
 end;
 
 -- COMMIT STEPS
@@ -618,11 +680,11 @@ begin
   undefine ma_kind;
 end;
 
--- RULES: TRAFFIC
+-- RULES: READS
 
 ruleset c: Cs do
-  rule "port accepts a transaction"
-    tf = TF_NONE & en[c] & !pm_close() & !(commit_on(c) & !cm_new_en)
+  rule "port accepts a read"
+    tf = TF_NONE & en[c] & (!pm_close() | (AR_OWED & w_owed())) & !(commit_on(c) & !cm_new_en)
   ==>
   begin
     tf := TF_HELD;
@@ -630,16 +692,23 @@ ruleset c: Cs do
   end;
 end;
 
-rule "decoder enqueues"
-  tf = TF_HELD & !rg_hold()
+-- A read of a CS that is no longer usable is answered with SLVERR and reaches no queue
+rule "decoder takes the read"
+  tf = TF_HELD & !rd_hold()
 ==>
 begin
-  tf := TF_QUEUED;
+  if usable(tf_cs) then
+    check_codes(tf_cs);
+    tf := TF_QUEUED;
+  else
+    r_data();
+    tf := TF_NONE;
+    undefine tf_cs;
+  end;
 end;
 
-rule "scheduler starts a burst"
-  tf = TF_QUEUED & ma != MA_RUN & !offer_shown()
-  & !pm_hold() & !tr_hold() & !pm_block(tf_cs) & !tr_block(tf_cs)
+rule "scheduler starts a read burst"
+  tf = TF_QUEUED & burst_may_start(tf_cs)
 ==>
 begin
   if dev[tf_cs] != DEV_AWAKE then
@@ -648,12 +717,79 @@ begin
   tf := TF_RUN;
 end;
 
-rule "burst completes"
+rule "read burst completes"
   tf = TF_RUN
 ==>
 begin
+  r_data();
   tf := TF_NONE;
   undefine tf_cs;
+end;
+
+-- RULES: WRITES
+
+-- Writes go to CS 0 only, and each costs one request of the budget
+rule "port accepts a write"
+  budget > 0 & wr = WR_NONE & en[0] & !pm_close() & !(commit_on(0) & !cm_new_en)
+==>
+begin
+  budget := budget - 1;
+  wr := WR_AW;
+  wr_cs := 0;
+end;
+
+-- The master may keep the rest of the chunk until it has seen R data. A chunk of a CS that is
+-- no longer usable is dropped with SLVERR and never counts as started.
+ruleset hold_data: boolean do
+  rule "first W beat taken"
+    wr = WR_AW & !(FIRST_STOP & rg_wr_hold())
+  ==>
+  begin
+    if usable(wr_cs) then
+      check_codes(wr_cs);
+      wr := WR_DATA;
+      wr_wait := hold_data;
+    else
+      wr := WR_NONE;
+      undefine wr_cs;
+    end;
+  end;
+end;
+
+rule "rest of the chunk's data taken"
+  wr = WR_DATA & !wr_wait
+==>
+begin
+  wr := WR_DONE;
+end;
+
+rule "decoder takes the write chunk"
+  wr = WR_DONE & !rg_hold()
+==>
+begin
+  if rg_wr_hold() & !wr_early then
+    error "a chunk started after the gate enters its queue before the commit ends";
+  end;
+  wr := WR_QUEUED;
+  wr_early := false;
+end;
+
+rule "scheduler starts a write burst"
+  wr = WR_QUEUED & burst_may_start(wr_cs)
+==>
+begin
+  if dev[wr_cs] != DEV_AWAKE then
+    error "burst to a sleeping or waking device";
+  end;
+  wr := WR_RUN;
+end;
+
+rule "write burst completes"
+  wr = WR_RUN
+==>
+begin
+  wr := WR_NONE;
+  undefine wr_cs;
 end;
 
 -- RULES: TRACKER PROBES
@@ -733,7 +869,7 @@ ruleset c: Cs; new_en: boolean; send: boolean; ratio: boolean do
   rule "firmware writes COMMIT"
     budget > 0 & cm = CM_IDLE
     & (new_en | !ratio)
-    & (new_en | !en[c] | tf = TF_NONE | tf_cs != c)
+    & (new_en | !en[c] | ((tf = TF_NONE | tf_cs != c) & (wr = WR_NONE | wr_cs != c)))
     & !(new_en & !en[c] & fw_asleep[c])
     & (!send | new_en | (!fw_asleep[c] & pst[c] = ST_AWAKE))
   ==>
@@ -748,12 +884,28 @@ ruleset c: Cs; new_en: boolean; send: boolean; ratio: boolean do
   end;
 end;
 
-rule "commit holds the channel"
+rule "commit stops new write chunks"
   cm = CM_WAIT & !tr_busy(cm_cs) & !pm_close() & !pm_ack()
   & (!cm_switch | (pst[cm_cs] != ST_ENTER & !ps_waking(cm_cs)))
 ==>
 begin
+  cm := CM_GATE;
+  wr_early := wr_open();  -- the gate must let this chunk through
+end;
+
+-- Reads go on meanwhile, since the master may send the rest of a chunk only after R data
+rule "commit holds the channel"
+  cm = CM_GATE & !pm_close() & (!GATE_WAIT | !wr_open())
+==>
+begin
   cm := CM_DRAIN;
+end;
+
+rule "gated commit lets go for a sleep cycle"
+  cm = CM_GATE & pm_close()
+==>
+begin
+  cm := CM_WAIT;
 end;
 
 rule "draining commit lets go for a sleep cycle"
@@ -785,6 +937,9 @@ rule "commit applies"
   cm = CM_APPLY & ch_idle() & commit_apply_ok()
 ==>
 begin
+  if wr_open() then
+    error "a chunk whose data started before the gate is still outside the queue at the apply";
+  end;
   en[cm_cs] := cm_new_en;
   drop_probe(cm_cs);
   if cm_switch then
@@ -844,34 +999,57 @@ begin
   rd := RD_WANT;
 end;
 
-rule "training engine ends its job"
-  job != JB_IDLE & rd = RD_NONE
-==>
-begin
-  switch job
-  case JB_VERIFY:
-    if pst[job_cs] != ST_VF_RUN then
-      error "verify done with no verify requested";
+-- A switch of CS 0 may fail, which leaves its live codes without VALID. A training of an enabled
+-- CS passes and sets VALID, and the one behind a failed verify only adds reads.
+ruleset pass: boolean do
+  rule "training engine ends its job"
+    job != JB_IDLE & rd = RD_NONE & (pass | (job = JB_SWITCH & job_cs = 0))
+  ==>
+  begin
+    switch job
+    case JB_TRAIN:
+      if en[job_cs] then valid[job_cs] := true; end;
+    case JB_VERIFY:
+      if pst[job_cs] != ST_VF_RUN then
+        error "verify done with no verify requested";
+      end;
+      if why[job_cs] = WHY_CHECK then
+        cs_awake(job_cs);
+        wake_done(job_cs);
+      else
+        cs_awake(job_cs);
+      end;
+    case JB_SWITCH:
+      if cm != CM_SWITCH | cm_cs != job_cs then
+        error "switch done with no switch requested";
+      end;
+      if pass then
+        valid[job_cs] := true;
+      elsif FAIL_LANDED then
+        valid[job_cs] := false;
+      else
+        valid_clr[job_cs] := true;
+      end;
+      commit_end();
     end;
-    if why[job_cs] = WHY_CHECK then
-      cs_awake(job_cs);
-      wake_done(job_cs);
-    else
-      cs_awake(job_cs);
-    end;
-  case JB_SWITCH:
-    if cm != CM_SWITCH | cm_cs != job_cs then
-      error "switch done with no switch requested";
-    end;
-    commit_end();
+    job_end();
   end;
-  job_end();
+end;
+
+ruleset c: Cs do
+  rule "VALID clear of a failed switch lands"
+    valid_clr[c]
+  ==>
+  begin
+    valid[c] := false;
+    valid_clr[c] := false;
+  end;
 end;
 
 -- RULES: QUIET POINT
 
 rule "quiet point"
-  budget < BUDGET & cm = CM_IDLE & phase = PH_RUN & !req & !soc_drop
+  budget < BUDGET & cm = CM_IDLE & phase = PH_RUN & !req & !soc_drop & wr = WR_NONE
   & job = JB_IDLE & !pend[0] & !pend[1] & ma = MA_IDLE & pp = PORT_IDLE
   & mp = PORT_IDLE & !mn_wait & (forall c: Cs do quiet(c) end)
 ==>
@@ -891,12 +1069,18 @@ begin
     pst[c] := ST_UNKNOWN;
     undefine why[c];
     en[c] := false;
+    valid[c] := true;
+    valid_clr[c] := false;
     fw_asleep[c] := false;
     pend[c] := false;
     dev[c] := DEV_ASLEEP;
   end;
   tf := TF_NONE;
   undefine tf_cs;
+  wr := WR_NONE;
+  undefine wr_cs;
+  wr_wait := false;
+  wr_early := false;
   pp := PORT_IDLE;
   undefine pp_cs;
   ma := MA_IDLE;
@@ -921,7 +1105,7 @@ invariant "one op on the PHY at a time"
   !(ma = MA_RUN & burst_running());
 
 invariant "traffic only to an enabled CS"
-  tf != TF_NONE -> en[tf_cs];
+  (tf != TF_NONE -> en[tf_cs]) & (wr != WR_NONE -> en[wr_cs]);
 
 invariant "no transaction outstanding while pwr_ack is high"
   pm_ack() -> ports_idle();
@@ -990,3 +1174,21 @@ cover "pwr_req falls before pwr_ack rises"
 
 cover "pwr_req rises again before pwr_ack falls"
   req & phase = PH_EXIT;
+
+cover "a started chunk keeps the gate open"
+  cm = CM_GATE & wr = WR_DONE;
+
+cover "a started chunk waits for R data behind the gate"
+  cm = CM_GATE & wr = WR_DATA & wr_wait & tf = TF_RUN;
+
+cover "a chunk waits for its first beat behind the commit"
+  rg_hold() & wr = WR_AW;
+
+cover "a gated commit meets pwr_req with a chunk started"
+  cm = CM_GATE & pm_close() & wr_open();
+
+cover "a master waits for R data in the entry drain"
+  phase = PH_DRAIN & wr = WR_DATA & wr_wait & tf != TF_NONE;
+
+cover "a chunk waits behind a failed ratio switch"
+  wr = WR_AW & cm = CM_IDLE & en[wr_cs] & !valid[wr_cs];

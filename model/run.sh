@@ -43,6 +43,7 @@ check() {
   local what
   what=$(grep -A3 'error trace for the error' "$out/$name.log" | sed -n '2,4p' \
     | sed 's/^[[:space:]]*//' | grep -v '^$' | head -1)
+  [ -n "$what" ] || what=$(grep -m1 -o 'liveness property .* violated' "$out/$name.log")
 
   if [ "$rc" -eq 124 ]; then
     echo "model $name: FAIL (over ${limit} s)"
@@ -68,6 +69,11 @@ check mnt_slot "$here/mnt_slot.m" pass
 check mnt_slot_drain_hold "$here/mnt_slot.m" fail DRAIN_YIELD false
 check mnt_slot_block_ignored "$here/mnt_slot.m" fail BLOCK_ELIG false
 check mnt_slot_close_ignored "$here/mnt_slot.m" fail CLOSE_DROP false
+check mnt_slot_gate_nowait "$here/mnt_slot.m" fail GATE_WAIT false
+check mnt_slot_first_open "$here/mnt_slot.m" fail FIRST_STOP false
+check mnt_slot_gate_reads "$here/mnt_slot.m" fail GATE_READS false
+check mnt_slot_ar_closed "$here/mnt_slot.m" fail AR_OWED false
+check mnt_slot_fail_early "$here/mnt_slot.m" fail FAIL_LANDED false
 
 if [ "$failures" -ne 0 ]; then
   echo "models: $failures check(s) failed"
