@@ -720,9 +720,11 @@ rule is one step of one unit:
        each CS with the reason of its wake, the op port that serves the lower
        CS first, and the verify turns of the channel
    * - Commit
-     - wait, drain, wake, send, apply, switch and check, with the two sleep
-       crossings (a draining commit and a wake not yet started let go of the
-       hold)
+     - wait, gate, drain, wake, send, apply, switch and check, with the
+       three sleep crossings (a gated commit, a draining commit and a wake
+       not yet started let go of their holds). In the gate step no new write
+       chunk starts its data, and the commit waits until no started chunk is
+       outside the queue before it holds the channel
    * - MNT port of the register block
      - one op at a time, the commit's template ahead of a firmware op, and
        ``BUSY``
@@ -731,16 +733,25 @@ rule is one step of one unit:
        ``tr_lock``, and the withdrawn offer
    * - Training engine
      - queued starts per CS, one job at a time (verify first, then a switch,
-       then trainings), ``tr_hold``, ``tr_lock``, ``tr_block`` and ``tr_busy``
+       then trainings), ``tr_hold``, ``tr_lock``, ``tr_block`` and
+       ``tr_busy``. A ratio switch of CS 0 may fail, which clears ``VALID``
+       before the commit ends, and a later training sets it again
    * - Tracker
      - one probe request for an enabled, awake CS, withdrawn under a block or
        a sleep cycle. It asks for the slot only while the probe allowance
        covers it (a flag that a free step sets and a taken probe clears), and
        the arbiter lets go of it in the cycle ``pm_close`` rises
-   * - Traffic
-     - one transaction, accepted, held at the decoder behind a commit's hold,
+   * - Reads
+     - one system read or XIP fill, accepted, held at the decoder behind a
+       commit's hold, refused there when its CS has lost ``EN`` or ``VALID``,
        queued, or running as a burst that starts between ops and waits while
-       an offer is shown
+       an offer is shown. ``AR`` stays open during a sleep cycle while a write
+       is owed W data
+   * - Write chunks
+     - one chunk to CS 0 at a time: AW taken, first W beat taken (checked
+       against ``EN`` and ``VALID``, and stopped while a commit gates the
+       channel), data complete, queued and running. The chunk counts as
+       started (``sp_wr_open``) from its first beat until it is queued
    * - Devices
      - awake, asleep or waking, changed by sleep templates and wake pulses
    * - SoC
@@ -760,6 +771,9 @@ Firmware and the SoC are free to act at any time within these rules:
 * A CS is disabled only with no traffic outstanding to it, and no traffic is
   sent to it until that commit ends.
 * The SoC keeps ``pwr_req`` high until the power manager has seen it.
+* The system master sends every W beat it owes, but it may keep the rest of
+  a started chunk until it has seen R data (a read answered with SLVERR
+  counts). It issues reads at any time.
 
 Checks
 ------
@@ -773,6 +787,12 @@ Checks
   the commit's send step, a verify or switch end that nobody requested, and
   the end of an ``MNT`` wake pulse in a power state other than awake,
   possibly asleep or an ``MNT`` wake time.
+* A write chunk whose data started before the commit's gate rose must be in
+  the queue when the commit applies, so it runs with the old settings. A
+  chunk whose data had not started when the gate rose must not enter the
+  queue before the commit ends.
+* A read at its enqueue and a chunk at its first beat must not pass their
+  ``VALID`` check on the codes of a failed ratio switch.
 * Invariants: one op on the PHY at a time, traffic only to an enabled CS, no
   transaction outstanding while ``pwr_ack`` is high, no commit holding the
   channel while a CS enters sleep, training and verify reads only to an
@@ -783,25 +803,36 @@ Checks
   finished, and one in which the sleep cycle has finished. Rumur checks
   liveness in this form, so a hang is found but a cycle that only an unfair
   order of steps keeps going is not.
-* Sixteen cover points name the collisions the run must reach, for example a
-  draining commit meeting ``pwr_req``, a ratio switch or an enable verify
-  running in the entry drain, traffic held behind a commit in the entry
-  drain, a probe offer meeting a block, an ``MNT`` op waiting behind a
-  power-manager op, both CS waiting for their verify after a wake, and both
-  crossings of the handshake. A cover point never reached fails the run.
+* Liveness and the stuttering check include the master that waits for R
+  data in the middle of a chunk, so a read held while the commit waits for
+  that chunk shows up as a commit that never finishes.
+* Twenty-two cover points name the collisions the run must reach, for
+  example a draining commit meeting ``pwr_req``, a ratio switch or an enable
+  verify running in the entry drain, traffic held behind a commit in the
+  entry drain, a probe offer meeting a block, an ``MNT`` op waiting behind a
+  power-manager op, both CS waiting for their verify after a wake, both
+  crossings of the handshake, a started chunk keeping the gate open, a
+  master waiting for R data behind the gate and in the entry drain, a gated
+  commit meeting ``pwr_req`` with a chunk started, and a chunk waiting for
+  its first beat behind a failed ratio switch. A cover point never reached
+  fails the run.
 
 Size and result
 ---------------
 
-At most three requests from firmware and the SoC (commits, ``MNT`` writes,
-training starts and ``pwr_req`` rises) are made between two quiet points, at
-which no commit, sleep cycle, job or slot op is under way. The model starts
-with both CS disabled, possibly asleep and asleep in fact. The run explores
-1,546,216 states and fires 6.50 million rules in about 43 s with two threads,
-with no error and every cover point reached. Without the limit the model had
-more than 21 million states and its liveness pass had not ended after ten
-minutes, so ``make model`` keeps the limit. The model found no counterexample
-in the design.
+At most three requests from firmware, the SoC and the system master (commits,
+``MNT`` writes, training starts, ``pwr_req`` rises and write chunks) are made
+between two quiet points, at which no commit, sleep cycle, job, slot op or
+write is under way. Reads are not counted. The model starts with both CS
+disabled, possibly asleep and asleep in fact, with VALID codes. The run
+explores 3,995,617 states and fires 17.4 million rules in 137 s with two
+threads, with no error and every cover point reached. Without the limit, the
+model had more than 21 million states even without write chunks, and its
+liveness pass had not ended after ten minutes, so ``make model`` keeps the
+limit. For the same reason writes go to CS 0 only and only a switch of CS 0
+can fail. With writes to both CS and failing switches of both CS the model had
+7.9 million states and took 264 s, too close to the limit of ``model/run.sh``.
+The model found no counterexample in the design.
 
 Decisions
 ---------
@@ -817,15 +848,23 @@ Decisions
 * An offer whose CS becomes blocked may still be taken (design review DR-59).
   The RTL allows this for one cycle, the model until the offer is withdrawn.
   The power manager's op needs the slot, so such an op always runs before it.
+* A first W beat taken in the cycle in which the gate rises is the order
+  beat first, gate second. The RTL counts the chunk in ``sp_wr_open`` from
+  the next cycle, which is the first one in which the gated commit reads it.
+* A failed ratio switch clears ``VALID`` and ends the commit in one step,
+  since the RTL ends it only once the clear has landed.
+* A ratio switch always runs, as though the stored set of the new ratio were
+  VALID when the live codes are not. Trainings other than a switch pass.
 * The tracker withdraws a waiting probe of a CS in the step that disables the
   CS. The RTL does so a cycle later, long before firmware can reach the
   disabled CS through ``MNT``.
 * The committed ``WAKE_TIME`` covers the device's own wake time, so the wake
   timer ends only once the device is awake. The wait for the predicted offset
   before a verify always ends and is one step.
-* Both CS carry trained codes (VALID and TRACKED), so every wake and every
-  enable that is not a ratio switch is verified, and probes may run on every
-  enabled, awake CS. A CS without such codes only skips reads.
+* Both CS start with trained codes (VALID and TRACKED), so every wake is
+  verified, and probes may run on every enabled, awake CS. A CS without such
+  codes only skips reads. An enable that is not a ratio switch is verified
+  while the CS's codes are VALID.
 * A job makes any number of reads, one at a time through the slot. A failed
   verify and the training it starts only add reads.
 * A training started during the entry drain runs before the entry ops, as in
@@ -838,8 +877,14 @@ What it leaves out
 * The second channel, whose idle state the entry waits for as well.
 * The commit's rule checks and refusal, commits pending for both CS at
   once, and the order in which pending commits are taken.
-* More than one transaction at a time, the port details (the AR port closing
-  after the W data), XIP lines, prefetch and their staleness.
+* More than one read and one write chunk at a time, writes to CS 1, chunks
+  of one write, the order of W data across writes, the write buffer, the
+  request register and the B response. A chunk refused at its first beat
+  ends there, without the rest of its data.
+* XIP lines, prefetch and their staleness, and the decode at AR and AW
+  beyond the ``EN`` of the CS.
+* A ratio switch of CS 1 that fails, a training that fails outside a switch,
+  and ``TRACKED`` apart from ``VALID``.
 * Reset, timeouts and cut reads, the contents of reads, codes, stored sets
   and predicted offsets, the tracker's timing (idle slot and starvation) and
   the CS# high minimum.
@@ -854,8 +899,10 @@ Planted faults
 ``model/run.sh`` checks the model once as written and once with each fault
 below. Each is a deliberate test fault, made by changing one constant in a
 copy of the model. The target fails unless every faulty copy is caught. The
-first is the hang that the sleep crossing of the commit avoids, and the second
-shows that the blocked-CS check can fire.
+first is the hang that the sleep crossing of the commit avoids, the second
+shows that the blocked-CS check can fire, and the last five show that the
+checks of the write gate, of the master that waits for R data and of the
+``VALID`` clear can fire.
 
 .. list-table::
    :header-rows: 1
@@ -881,3 +928,27 @@ shows that the blocked-CS check can fire.
      - ``CLOSE_DROP`` false: the arbiter keeps a waiting probe when
        ``pm_close`` rises and leaves it to the tracker's withdrawal
      - "probe taken after pm_close"
+   * - ``mnt_slot_gate_nowait``
+     - ``GATE_WAIT`` false: the gated commit holds the channel without
+       waiting for started chunks, the behaviour before the gate waited
+     - "a chunk whose data started before the gate is still outside the
+       queue at the apply"
+   * - ``mnt_slot_first_open``
+     - ``FIRST_STOP`` false: a first W beat is taken while the commit gates
+       the channel
+     - "a chunk started after the gate enters its queue before the commit
+       ends"
+   * - ``mnt_slot_gate_reads``
+     - ``GATE_READS`` false: reads are held from the gate step on
+     - liveness, "every commit finishes". The master keeps the rest of a
+       started chunk for R data, its read is held, and the gate waits for
+       the chunk
+   * - ``mnt_slot_ar_closed``
+     - ``AR_OWED`` false: ``AR`` closes on ``pm_close`` also while a write is
+       owed W data
+     - deadlock. The entry drain waits for the write, whose master waits for
+       R data
+   * - ``mnt_slot_fail_early``
+     - ``FAIL_LANDED`` false: a failed ratio switch ends its commit before
+       its ``VALID`` clear has landed
+     - "traffic passes its VALID check on codes of a failed ratio switch"

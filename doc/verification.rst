@@ -1373,19 +1373,28 @@ maintenance slot, read-buffer reservation, page and wrap splits, CS# limit
 cuts from RWDS pauses, timeouts, odd bytes (DR-02 is covered by tests) and a
 second CS.
 
-``mnt_slot`` is a message model of one channel's maintenance slot with two
-CS: the power manager's entry and wake, training and its short verify, a
-tracker probe, ``MNT`` ops, and a commit with its drain, apply and ratio
-switch, built from the conditions of the RTL. It checks that no op reaches a
-sleeping or blocked CS, that no state gets a message it does not expect, that
-nothing deadlocks, and that every commit and every sleep cycle can finish. It
-explores 1,546,216 states in about 43 s with two threads, with at most three
-firmware or SoC requests between two quiet points. What it leaves out is
-listed in the model notes, section "Maintenance-slot protocol model". Three
-planted faults are deliberate test faults: a draining commit that keeps its
-hold through a sleep request (the hang the RTL avoids), found as a deadlock,
-an arbiter that ignores the power manager's block, and an arbiter that keeps
-a waiting probe when ``pm_close`` rises.
+``mnt_slot`` is a message model of one channel's maintenance slot with two CS:
+the power manager's entry and wake, training and its short verify, a tracker
+probe, ``MNT`` ops, a read, a write chunk whose master may wait for R data
+before it sends the rest, and a commit with its write gate, drain, apply and
+ratio switch (which may fail and clear ``VALID``), built from the conditions
+of the RTL. It checks that no op reaches a sleeping or blocked CS, that no
+state gets a message it does not expect, that a chunk whose data started
+before the gate is queued before the apply and one that had not started is not
+queued before the commit ends, that no read or chunk passes its ``VALID``
+check on the codes of a failed switch, that nothing deadlocks, and that every
+commit and every sleep cycle can finish. It explores 3,995,617 states in about
+140 s with two threads, with at most three firmware, SoC or write requests
+between two quiet points. What it leaves out is listed in the model notes,
+section "Maintenance-slot protocol model". Eight planted faults are deliberate
+test faults: a draining commit that keeps its hold through a sleep request
+(the hang the RTL avoids), found as a deadlock, an arbiter that ignores the
+power manager's block, an arbiter that keeps a waiting probe when ``pm_close``
+rises, a commit that holds the channel without waiting for started chunks, a
+first W beat taken behind the gate, reads held from the gate step on (found as
+a commit that never finishes), ``AR`` closed during a sleep cycle while W data
+is owed (found as a deadlock), and a failed switch that ends before its
+``VALID`` clear lands.
 
 Counterexamples as test cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1421,6 +1430,12 @@ Counterexamples as test cases
        entry has closed, so neither finishes
      - ``mixed_found.sleep_in_commit_traffic``,
        ``mixed_ci.mixed_sleep_crossings``
+   * - ``mnt_slot`` with a hold that does not wait for started chunks
+     - a write chunk takes its first beat, a commit of its CS stops new
+       chunks and holds the channel at once, drains and applies while the
+       chunk's request is still outside the queue, so the chunk runs with the
+       new settings
+     - ``sys_port_unit.buffered_chunk_across_switch``
 
 Mutants
 -------
