@@ -173,6 +173,11 @@ pause with that probability. A pause lasts a random 1 to 6 beats by default
 bytes. In the ``no_rwds`` fault mode RWDS stays low for the whole data phase
 and DQ carries random bytes.
 
+``pause_plan`` places pauses instead of drawing them. It is a list of
+``(n, length)`` in beat order, and every read burst (not a pattern read)
+pauses for ``length`` beats once it has delivered ``n`` data beats, so each
+piece and each resume meets the same pauses.
+
 Writes
 ~~~~~~
 
@@ -407,6 +412,7 @@ keeps every violation in ``errors``.
      - first ``ck_en`` exactly one cycle after CS# falls (or none, for a
        wake pulse), periods back to back, and CS# rising in the cycle after
        the last period ends. A burst cut by reset may end inside a period
+       or inside its CA phase
    * - CS# limit
      - CS# low for at most the committed ``CS_MAX`` cycles
    * - CS# high minimum
@@ -431,7 +437,8 @@ keeps every violation in ``errors``.
        latency and read data, ``dq_oe`` high in a register data period
    * - Commands
      - a known command byte, CA beat 5 zero, at least three CA periods, a
-       register write with exactly one data period, valid register values
+       register write with exactly one data period, valid register values.
+       The period counts do not apply to a burst cut by reset
    * - Unknown values
      - no X or Z on ``cs_n``, ``ck_en``, ``ck_div`` or the codes outside reset
 
@@ -499,6 +506,9 @@ Knobs and measurements
    * - ``PsramDevice.pause_len``
      - 1 to 6
      - pause length in beats
+   * - ``PsramDevice.pause_plan``
+     - none
+     - ``(beats delivered, pause beats)`` of every read burst
    * - ``PsramDevice.no_rwds``
      - off
      - RWDS never toggles

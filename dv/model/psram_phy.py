@@ -327,6 +327,7 @@ class Burst:
         self.level = 0
         self.eye_shift = 0.0  # eye's sensor shift and step at CS# fall
         self.pause_left = 0
+        self.plan_step = 0  # entries of the device's pause plan taken in this burst
         self.bytes_read = 0
         self.bytes_written = 0
         self.ck_div = None
@@ -357,6 +358,8 @@ class PsramDevice:
     * ``force_collision``: list of booleans used, first to last, before drawing.
     * ``pause_prob``, ``pause_len``: chance per read data beat (after the first) of an
       RWDS pause, and its length range in beats.
+    * ``pause_plan``: fixed pauses of every read burst, ``[(beats delivered, pause beats), ...]``
+      in beat order, or None.
     * ``no_rwds``: fault mode in which RWDS never toggles on reads.
     * ``pulse_min``, ``wake_time``: wake pulse width and wake time in cycles.
     * ``dpd_unknown``: after a deep power-down every byte not written since reads as a
@@ -385,6 +388,7 @@ class PsramDevice:
         self.force_collision = []
         self.pause_prob = 0.0
         self.pause_len = (1, 6)
+        self.pause_plan = None
         self.no_rwds = False
         self.pulse_min = 64
         self.wake_time = 1000
@@ -444,7 +448,8 @@ class PsramDevice:
         if self.eye is not None:
             self.burst.eye_shift = self.eye.sensor_taps + self.eye.step_taps
 
-    def finish(self, cycle):
+    def finish(self, cycle, cut=False):
+        """End the burst at CS# rise. A burst ``cut`` by reset may stop anywhere, also inside its CA phase."""
         burst = self.burst
         self.burst = None
         burst.end = cycle
@@ -455,6 +460,8 @@ class PsramDevice:
                 self.wake_at = cycle + self.wake_time
                 self.power_log.append((cycle, "waking"))
                 self._collide_next = self.collide_after_wake
+        elif cut:
+            pass
         elif burst.periods < CA_PERIODS:
             self.fail(f"CS# rose after {burst.periods} CA periods")
         elif burst.kind == "reg" and burst.periods == CA_PERIODS:
@@ -589,6 +596,11 @@ class PsramDevice:
             return burst.level, self.rng.randrange(256)
         if burst.pause_left:
             burst.pause_left -= 1
+            return burst.level, self.rng.randrange(256)
+        plan = self.pause_plan if burst.kind == "read" else None
+        if plan and burst.plan_step < len(plan) and burst.data_beats == plan[burst.plan_step][0]:
+            burst.pause_left = plan[burst.plan_step][1] - 1
+            burst.plan_step += 1
             return burst.level, self.rng.randrange(256)
         if burst.data_beats and self.pause_prob and self.rng.random() < self.pause_prob:
             burst.pause_left = self.rng.randint(*self.pause_len) - 1
@@ -886,7 +898,7 @@ class PsramPhy:
             elif was_low:
                 if cycle < self._period_end and not in_reset:
                     self.fail(f"CS{device.cs} rose inside a CK period")
-                finished = device.finish(cycle)
+                finished = device.finish(cycle, cut=in_reset)
                 if finished.kind == "pattern":
                     self._probe_seq = self._seq - 1
                 if finished.kind in ("read", "write") and not in_reset:
