@@ -90,3 +90,21 @@ top_trk_limit_TOP := els_psramc
 top_trk_limit_MODULE := test_trk_limit
 top_trk_limit_FLIST := dv/tests/top/files.f
 top_trk_limit_PYPATH := dv/tests/top
+
+TESTS += top_cs_high_time
+top_cs_high_time_TOP := els_psramc
+top_cs_high_time_MODULE := test_cs_high_time
+top_cs_high_time_FLIST := dv/tests/top/files.f
+top_cs_high_time_PYPATH := dv/tests/top
+
+TESTS += top_reset_return
+top_reset_return_TOP := els_psramc
+top_reset_return_MODULE := test_reset_return
+top_reset_return_FLIST := dv/tests/top/files.f
+top_reset_return_PYPATH := dv/tests/top
+
+TESTS += top_burst_codes
+top_burst_codes_TOP := els_psramc
+top_burst_codes_MODULE := test_burst_codes
+top_burst_codes_FLIST := dv/tests/top/files.f
+top_burst_codes_PYPATH := dv/tests/top
