@@ -108,3 +108,9 @@ top_burst_codes_TOP := els_psramc
 top_burst_codes_MODULE := test_burst_codes
 top_burst_codes_FLIST := dv/tests/top/files.f
 top_burst_codes_PYPATH := dv/tests/top
+
+TESTS += top_rwds_short_pause
+top_rwds_short_pause_TOP := els_psramc
+top_rwds_short_pause_MODULE := test_rwds_short_pause
+top_rwds_short_pause_FLIST := dv/tests/top/files.f
+top_rwds_short_pause_PYPATH := dv/tests/top
