@@ -114,3 +114,9 @@ top_rwds_short_pause_TOP := els_psramc
 top_rwds_short_pause_MODULE := test_rwds_short_pause
 top_rwds_short_pause_FLIST := dv/tests/top/files.f
 top_rwds_short_pause_PYPATH := dv/tests/top
+
+TESTS += top_read_resume
+top_read_resume_TOP := els_psramc
+top_read_resume_MODULE := test_read_resume
+top_read_resume_FLIST := dv/tests/top/files.f
+top_read_resume_PYPATH := dv/tests/top
