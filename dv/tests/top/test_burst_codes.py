@@ -5,9 +5,10 @@ from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
 from env import regmap as rm
-from env.els_env import ElsEnv
+from env.els_env import ElsEnv, WatchdogTimeout
 from env.mirror import Mirror
 from model import psram_phy as pm
+from pred import pred_table as pt
 
 MB = 1 << 20
 REGIONS = {0: dict(base=0 * MB), 1: dict(base=1 * MB)}
@@ -96,4 +97,117 @@ async def top_burst_codes_firmware(dut):
     assert near >= 20, f"only {near} CS0 bursts started within {NEAR} cycles after a STROBE write"
     assert not wrong, f"{len(wrong)} of {judged} CS0 bursts: {wrong[0]}"
     mirror.check_logs(ordered=False)
+    env.check_models()
+
+
+# TRACKER MOVES
+TRACKED = 2
+STEPS = 40
+STEP_CODES = (48, 64)  # 3 to 4 taps at 1/16 tap per code
+READ_AFTER = (4, 23)  # cycles from the write to the read
+POLL_SPAN = 12  # widest gap between the STROBE reads around a CS# fall that still tells its value
+
+
+def strobe_at(polls, start):
+    """STROBE code at cycle ``start`` from the reads [(first cycle, last cycle, code), ...] around it, or None."""
+    before = [poll for poll in polls if poll[1] < start - 1]
+    after = [poll for poll in polls if poll[0] > start + 1]
+    if not before or not after:
+        return None
+    before, after = before[-1], after[0]
+    if before[2] != after[2] or after[0] - before[1] > POLL_SPAN:
+        return None
+    return before[2]
+
+
+@cocotb.test()
+async def top_burst_codes_tracker(dut):
+    """CS2 trained, probes off, predictor at 1/16 tap per code: after a sensor step of 3 to 4 taps, a 2-byte write
+    and an 8-byte read 4 to 23 cycles later each carry the strobe STROBE shows when their CS# falls."""
+    eyes = ["default", "default", "strict", "default"]
+    env = await ElsEnv.bring_up(dut, {TRACKED: dict(base=2 * MB, valid=0)}, watchdog=400_000, eye=eyes)
+    rng = random.Random(env.seed)
+    mirror = Mirror(env)
+    phy = env.phy[TRACKED >> 1]
+    await env.load_pattern()
+
+    # TRAIN, THEN TRACK WITHOUT PROBES
+    await env.write_reg("TRAIN", 1 << TRACKED + rm.TRAIN_START_LSB)
+    waited = 0
+    while (await env.read_reg("TRAIN")) >> rm.TRAIN_START_LSB + TRACKED & 1:
+        if waited > 60_000:
+            raise WatchdogTimeout("training of CS2 still running")
+        await ClockCycles(dut.clk, 100)
+        waited += 100
+    status = await env.read_reg("CS_TR_STATUS", TRACKED)
+    assert status >> rm.TR_DONE & 1, f"training of CS2 ended with TR_STATUS {status:#x}"
+    env.cs_cfg[TRACKED].valid = 1
+    await env.write_reg("TRK_CFG", rm.trk_cfg(period=0), TRACKED)
+    table = pt.PredTable.from_function(lambda code: code / 16.0, 1.0 / 32)
+    await env.write_reg("PRED_CTRL", 0)
+    for address, value in table.register_writes():
+        await env.write_addr(address, value)
+    await env.write_reg("PRED_CTRL", 1 << rm.PRED_EN)
+    await env.next_reading()
+
+    base = 2 * MB + 0x400
+    data = bytes(rng.randrange(256) for _ in range(0x400))
+    assert (await env.sys.write(base, data)).resp == AxiResp.OKAY
+    mirror.write(base, data)
+    await env.wait_idle()
+
+    judged, wrong, moves = 0, [], 0
+    code = env.temp_code
+    for step in range(STEPS):
+        # STEP WHILE IDLE
+        code += rng.randint(*STEP_CODES) * (1 if step % 2 == 0 else -1)
+        env.set_temperature(code)
+        await env.next_reading()
+        await ClockCycles(dut.clk, 20)
+
+        # WRITE, THEN READ, WITH STROBE POLLED
+        polls, stop = [], [False]
+
+        async def poll():
+            while not stop[0]:
+                first = phy.cycle
+                value = await env.read_reg("CS_STROBE", TRACKED) & 0xFF
+                polls.append((first, phy.cycle, value))
+
+        poller = cocotb.start_soon(poll())
+        await ClockCycles(dut.clk, 8)
+        mark = len(phy.bursts)
+        address = base + 2 * rng.randrange(0x1FC)
+        value = bytes(rng.randrange(256) for _ in range(2))
+        write = env.sys.init_write(address, value, awid=1)
+        mirror.write(address, value)
+        await ClockCycles(dut.clk, rng.randint(*READ_AFTER))
+        address = base + 8 * rng.randrange(0x7F)
+        read = env.sys.init_read(address, 8, arid=2)
+        await write.wait()
+        await read.wait()
+        assert read.data.resp == AxiResp.OKAY, f"read at {address:#x}: {read.data.resp}"
+        assert read.data.data == mirror.expect(address, 8), f"read at {address:#x} after a sensor step"
+        await env.wait_for(lambda: phy.idle(), limit=200)
+        await ClockCycles(dut.clk, 8)
+        stop[0] = True
+        await poller
+
+        bursts = [b for b in phy.bursts[mark:] if b["cs"] == TRACKED]
+        strobes = [b["codes"][0] for b in bursts]
+        moves += len(set(poll[2] for poll in polls)) - 1
+        for burst in bursts:
+            want = strobe_at(polls, burst["start"])
+            if want is None:
+                continue
+            judged += 1
+            if burst["codes"][0] != want:
+                wrong.append(f"step {step}: {burst['kind']} burst at cycle {burst['start']} carried strobe "
+                             f"{burst['codes'][0]}, STROBE read {want} around it (bursts carried {strobes})")
+    dut._log.info("%d sensor steps, %d strobe moves seen, %d bursts judged, %d with older codes", STEPS, moves,
+                  judged, len(wrong))
+    assert moves >= STEPS, f"only {moves} strobe moves in {STEPS} steps of 3 to 4 taps"
+    assert judged >= STEPS, f"only {judged} bursts could be judged"
+    assert not wrong, f"{len(wrong)} of {judged} bursts: {wrong[0]}"
+    mirror.check_logs()
     env.check_models()
