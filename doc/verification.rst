@@ -57,8 +57,9 @@ PHY model parameters
      - random per access in variable-latency mode, forced on the first
        access after a wake in the corner-case tests
    * - RWDS pauses
-     - random pauses of whole periods mid-burst, and a silent-device fault
-       that never toggles RWDS
+     - random pauses of whole periods mid-burst, pauses placed at the same
+       beat of every read burst, and a silent-device fault that never
+       toggles RWDS
    * - Drift
      - one tap every 5,000 cycles, plus steps that follow the sensor code
 
@@ -310,6 +311,25 @@ Top-level tests
      - ``TRK_LIMIT`` of every CS through the APB port: reset value, fields
        and unlisted bits, byte lanes, no effect on another CS or on the
        words beside it, and the reset value of ``TRK_ACQ``
+   * - ``top_read_resume``
+     - every byte of a read whose pieces share a buffer word, with pattern
+       reads between the pieces: a training of the other CS, probes of the
+       CS itself and of the other CS, 2 KB reads at ``CS_MAX`` 333, XIP
+       fills and linear-mode wraps cut by RWDS pauses at ``CS_MAX`` 70
+   * - ``top_rwds_short_pause``
+     - reads whose every burst pauses RWDS for up to 10 beats at
+       ``TIMEOUT`` 12, wraps from the second half of their container and
+       INCR reads, all OKAY with their data and no ``ERR.TIMEOUT``
+   * - ``top_burst_codes``
+     - every burst carries the strobe and deskew codes that ``STROBE`` shows
+       when its CS# falls, with firmware writing ``STROBE`` under
+       back-to-back traffic and with tracker moves after sensor steps
+   * - ``top_cs_high_time``
+     - both CS# stay high for the ``HMIN`` of the CS that ended the burst,
+       with two CS of one channel taking turns
+   * - ``top_reset_return``
+     - a read cut by reset 1 to 6 cycles into its CA phase, with its words
+       returned after reset, leaves no assertion and later reads right
    * - ``stress_ci``
      - seven random-traffic knob sets (latency, variable latency with pauses,
        clk/4, wrap mode with short pages, short CS# limits, heavy
