@@ -60,13 +60,21 @@ async def track(env, cs):
 
 
 def between_pieces(env, mark):
-    """Pattern reads that ran between two CS0 read bursts, one ending where the next starts."""
-    bursts = env.since(mark)[0]["bursts"]
+    """Runs of pattern reads that came between two CS0 read bursts, the second one starting no later than the
+    first one ended."""
     count = 0
-    for before, probe, after in zip(bursts, bursts[1:], bursts[2:]):
-        if probe["kind"] == "pattern" and before["kind"] == after["kind"] == "read" \
-                and before["cs"] == after["cs"] == 0 and after["word_addr"] <= before["word_addr"] + before["data_periods"]:
-            count += 1
+    before, patterns = None, 0
+    for burst in env.since(mark)[0]["bursts"]:
+        if burst["kind"] == "pattern":
+            patterns += 1
+            continue
+        if burst["kind"] == "read" and burst["cs"] == 0:
+            if before is not None and patterns and burst["word_addr"] <= before["word_addr"] + before["data_periods"]:
+                count += 1
+            before = burst
+        else:
+            before = None
+        patterns = 0
     return count
 
 
