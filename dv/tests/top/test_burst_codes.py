@@ -1,7 +1,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 from cocotbext.axi import AxiResp
 
 from env import regmap as rm
@@ -16,8 +16,9 @@ RUN_CYCLES = 40_000
 WRITE_GAP = (30, 200)
 # Strobe codes that keep the default eye's sample inside its window at clk/2 for every tap size
 SAFE_STROBES = range(0, 9)
-# A burst whose CS# falls this close to the end of a STROBE write may carry either code
-SLACK = 2
+# A STROBE write completes at the rising edge after cycle c, and a code can reach the PHY one cycle later
+# while both CS# are still high. A burst whose CS# falls in cycle c + 1 or c + 2 may carry either code.
+NEW_FROM = 3
 NEAR = 12  # cycles after a write within which a burst counts as close to it
 BLOCKS = 4  # workers per CS
 
@@ -44,11 +45,23 @@ def expected_code(writes, start):
     """Strobe code of CS0 at cycle ``start`` from the writes [(cycle, code), ...], None when too close to one."""
     code = 0
     for cycle, value in writes:
-        if abs(start - cycle) <= SLACK:
-            return None
-        if cycle < start:
+        if start >= cycle + NEW_FROM:
             code = value
+        elif start > cycle:
+            return None
     return code
+
+
+async def watch_writes(env, cs, writes):
+    """Note (cycle, code) of every APB write to STROBE of ``cs``, in the PHY's cycle count, as it completes."""
+    dut, phy = env.dut, env.phy[cs >> 1]
+    address = rm.reg_addr("CS_STROBE", cs)
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if dut.apb_psel.value == 1 and dut.apb_penable.value == 1 and dut.apb_pready.value == 1 \
+                and dut.apb_pwrite.value == 1 and int(dut.apb_paddr.value) == address:
+            writes.append((phy.cycle, int(dut.apb_pwdata.value) & 0xFF))
 
 
 @cocotb.test()
@@ -67,13 +80,17 @@ async def top_burst_codes_firmware(dut):
 
     # FIRMWARE WRITES
     writes = []
-    code = 0
+    watcher = cocotb.start_soon(watch_writes(env, 0, writes))
+    code, issued = 0, []
     end = phy.cycle + RUN_CYCLES
     while phy.cycle < end:
         await ClockCycles(dut.clk, rng.randint(*WRITE_GAP))
         code = rng.choice([value for value in SAFE_STROBES if value != code])
         await env.write_reg("CS_STROBE", 1 << rm.STROBE_VALID | code, 0)
-        writes.append((phy.cycle, code))
+        issued.append(code)
+    await ClockCycles(dut.clk, 2)
+    watcher.cancel()
+    assert [value for _, value in writes] == issued, "the watcher missed a STROBE write"
     stop[0] = True
     done = [await task for task in workers]
     await env.wait_idle()
@@ -110,7 +127,7 @@ POLL_SPAN = 12  # widest gap between the STROBE reads around a CS# fall that sti
 
 def strobe_at(polls, start):
     """STROBE code at cycle ``start`` from the reads [(first cycle, last cycle, code), ...] around it, or None."""
-    before = [poll for poll in polls if poll[1] < start - 1]
+    before = [poll for poll in polls if poll[1] < start - 2]
     after = [poll for poll in polls if poll[0] > start + 1]
     if not before or not after:
         return None

@@ -79,7 +79,9 @@ def between_pieces(env, mark):
 
 
 async def check(result, mirror, address, length, what, burst=AxiBurstType.INCR):
-    assert result.resp == AxiResp.OKAY, f"{what} at {address:#x}: {AxiResp(result.resp).name}"
+    if result.resp != AxiResp.OKAY:
+        errors = await mirror.env.read_reg("ERR")
+        raise AssertionError(f"{what} at {address:#x}: {AxiResp(result.resp).name}, ERR {errors:#x}")
     want = mirror.expect(address, length, burst)
     if result.data != want:
         wrong = [k for k in range(length) if result.data[k] != want[k]]
