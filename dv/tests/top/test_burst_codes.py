@@ -66,7 +66,8 @@ async def watch_writes(env, cs, writes):
 
 @cocotb.test()
 async def top_burst_codes_firmware(dut):
-    """STROBE of CS0 written every 30 to 200 cycles under back-to-back traffic of CS0 and CS1: each burst carries the code STROBE shows when its CS# falls."""
+    """STROBE of CS0 written every 30 to 200 cycles under back-to-back traffic of CS0 and CS1, and each burst
+    carries the code STROBE shows when its CS# falls."""
     env = await ElsEnv.bring_up(dut, REGIONS, watchdog=RUN_CYCLES + 40_000)
     rng = random.Random(env.seed)
     mirror = Mirror(env)

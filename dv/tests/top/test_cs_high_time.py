@@ -58,7 +58,8 @@ async def alternate(env, mirror, rng, hmins, reads):
 
 @cocotb.test()
 async def top_cs_high_time(dut):
-    """Alternating writes and reads of two CS with different HMIN: both CS# stay high for the HMIN of the CS that ended the burst."""
+    """Alternating writes and reads of two CS with different HMIN, and both CS# stay high for the HMIN of the CS
+    that ended the burst."""
     env = await ElsEnv.bring_up(dut, {}, watchdog=80_000, rx_delay=4)
     rng = random.Random(env.seed)
     mirror = Mirror(env)

@@ -20,7 +20,8 @@ async def configure(env):
 
 @cocotb.test()
 async def top_reset_return(dut):
-    """Reset 1 to 6 cycles into the CA phase of a read, with the PHY returning its words after reset: they are dropped."""
+    """Reset 1 to 6 cycles into the CA phase of a read, with the PHY returning its words after reset, which are
+    dropped."""
     env = await ElsEnv.bring_up(dut, REGIONS, watchdog=120_000, rx_delay=RX_DELAY)
     rng = random.Random(env.seed)
     mirror = Mirror(env)
@@ -48,8 +49,7 @@ async def top_reset_return(dut):
                 await FallingEdge(dut.clk)
             returned = phy.returned
             await env.reset(cycles=rng.randint(1, 3))
-            cut_at = device.burst
-            assert cut_at is None, f"CS{cs}: CS# still low after reset"
+            assert device.burst is None, f"CS{cs}: CS# still low after reset"
             await env.wait_for(lambda: phy.idle(), limit=60)
             late = phy.returned - returned
             late_words += late

@@ -33,7 +33,8 @@ async def check_read(env, mirror, address, length, burst, what):
 
 @cocotb.test()
 async def top_rwds_short_pause(dut):
-    """Reads whose every burst pauses RWDS for up to 10 beats, with TIMEOUT 12: each completes with OKAY and its data."""
+    """Reads whose every burst pauses RWDS for up to 10 beats, with TIMEOUT 12, each complete with OKAY and
+    their data."""
     env = await ElsEnv.bring_up(dut, REGIONS, watchdog=200_000)
     rng = random.Random(env.seed)
     mirror = Mirror(env)
