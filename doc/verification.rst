@@ -319,7 +319,8 @@ Top-level tests
    * - ``top_rwds_short_pause``
      - reads whose every burst pauses RWDS for up to 10 beats at
        ``TIMEOUT`` 12, wraps from the second half of their container and
-       INCR reads, all OKAY with their data and no ``ERR.TIMEOUT``
+       INCR reads ending at least 16 bytes before a page end, all OKAY with
+       their data and no ``ERR.TIMEOUT``
    * - ``top_burst_codes``
      - every burst carries the strobe and deskew codes that ``STROBE`` shows
        when its CS# falls, with firmware writing ``STROBE`` under
