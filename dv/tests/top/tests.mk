@@ -120,3 +120,11 @@ top_read_resume_TOP := els_psramc
 top_read_resume_MODULE := test_read_resume
 top_read_resume_FLIST := dv/tests/top/files.f
 top_read_resume_PYPATH := dv/tests/top
+
+# The same test on the build with the buffer RAM macro
+TESTS += top_reset_return_macro
+top_reset_return_macro_TOP := els_psramc
+top_reset_return_macro_MODULE := test_reset_return
+top_reset_return_macro_FLIST := dv/tests/top/files.f
+top_reset_return_macro_PYPATH := dv/tests/top
+top_reset_return_macro_ARGS := -DELS_RAM_MACRO $(ROOT)/dv/macros/fakeregfile_128x64.v
