@@ -328,9 +328,10 @@ Top-level tests
    * - ``top_cs_high_time``
      - both CS# stay high for the ``HMIN`` of the CS that ended the burst,
        with two CS of one channel taking turns
-   * - ``top_reset_return``
+   * - ``top_reset_return``, ``top_reset_return_macro``
      - a read cut by reset 1 to 6 cycles into its CA phase, with its words
-       returned after reset, leaves no assertion and later reads right
+       returned after reset, leaves no assertion and later reads right, on
+       the flop buffer and on the buffer RAM macro build
    * - ``stress_ci``
      - seven random-traffic knob sets (latency, variable latency with pauses,
        clk/4, wrap mode with short pages, short CS# limits, heavy
