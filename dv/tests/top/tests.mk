@@ -90,3 +90,41 @@ top_trk_limit_TOP := els_psramc
 top_trk_limit_MODULE := test_trk_limit
 top_trk_limit_FLIST := dv/tests/top/files.f
 top_trk_limit_PYPATH := dv/tests/top
+
+TESTS += top_cs_high_time
+top_cs_high_time_TOP := els_psramc
+top_cs_high_time_MODULE := test_cs_high_time
+top_cs_high_time_FLIST := dv/tests/top/files.f
+top_cs_high_time_PYPATH := dv/tests/top
+
+TESTS += top_reset_return
+top_reset_return_TOP := els_psramc
+top_reset_return_MODULE := test_reset_return
+top_reset_return_FLIST := dv/tests/top/files.f
+top_reset_return_PYPATH := dv/tests/top
+
+TESTS += top_burst_codes
+top_burst_codes_TOP := els_psramc
+top_burst_codes_MODULE := test_burst_codes
+top_burst_codes_FLIST := dv/tests/top/files.f
+top_burst_codes_PYPATH := dv/tests/top
+
+TESTS += top_rwds_short_pause
+top_rwds_short_pause_TOP := els_psramc
+top_rwds_short_pause_MODULE := test_rwds_short_pause
+top_rwds_short_pause_FLIST := dv/tests/top/files.f
+top_rwds_short_pause_PYPATH := dv/tests/top
+
+TESTS += top_read_resume
+top_read_resume_TOP := els_psramc
+top_read_resume_MODULE := test_read_resume
+top_read_resume_FLIST := dv/tests/top/files.f
+top_read_resume_PYPATH := dv/tests/top
+
+# The same test on the build with the buffer RAM macro
+TESTS += top_reset_return_macro
+top_reset_return_macro_TOP := els_psramc
+top_reset_return_macro_MODULE := test_reset_return
+top_reset_return_macro_FLIST := dv/tests/top/files.f
+top_reset_return_macro_PYPATH := dv/tests/top
+top_reset_return_macro_ARGS := -DELS_RAM_MACRO $(ROOT)/dv/macros/fakeregfile_128x64.v
