@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from cocotbext.axi import AxiResp
 
 from env import regmap as rm
+from env.checks import Checks
 from env.els_env import ElsEnv, WatchdogTimeout, test_seed
 from env.mirror import Mirror
 from drift.drift_trace import DriftTrace
@@ -714,23 +715,30 @@ class DriftBench:
                  figures["checked"], STROBE_LIMIT, 100 * figures["probe_share"][share], share, boundary, self.edges)
 
     def check(self, figures, traffic, share_limit=PROBE_SHARE_MAX, strobe=True):
-        """The drift target: no miscompare, strobe within the limit (checked per burst by the PHY model), probe share.
-        With ``strobe`` false the strobe distances are only reported."""
-        self.env.check_models()
-        assert not traffic.errors, f"{len(traffic.errors)} read or write errors, first: {traffic.errors[0]}"
+        """The drift target and the invariants of the window: models clean, no miscompare, the strobe within the
+        limit (checked per burst by the PHY model), nothing dropped, every write on its device once and in
+        order, TRK_PROBES against the PHY, and the probe share. With ``strobe`` false the strobe distances are
+        only reported. Every check runs, and the failed ones are reported together."""
+        checks = Checks()
+        checks.run("models", self.env.check_models)
+        errors = traffic.errors
+        checks.expect(not errors, "data", lambda: f"{len(errors)} read or write errors, first: {errors[0]}")
         misses = figures["misses"]
-        assert not strobe or not misses, \
-            f"{len(misses)} of {figures['checked']} bursts with the strobe off centre, first: {misses[0]}"
-        assert not traffic.dropped, f"{traffic.dropped} transactions dropped"
-        self.mirror.check_logs(ordered=False)
+        checks.expect(not strobe or not misses, "strobe", lambda: f"{len(misses)} of {figures['checked']} bursts "
+                      f"with the strobe off centre, first: {misses[0]}")
+        checks.expect(not traffic.dropped, "dropped", f"{traffic.dropped} transactions dropped")
+        checks.run("write log", self.mirror.check_logs, ordered=False)
         for cs in self.css:
             count = figures["counters"][cs]
-            assert count["probes"] > 0, f"CS{cs}: no probe ran in the window"
-            assert abs(count["probes"] - count["pattern_bursts"]) <= 1, \
-                f"CS{cs}: TRK_PROBES counted {count['probes']}, the PHY saw {count['pattern_bursts']} pattern reads"
+            checks.expect(count["probes"] > 0, "probes", f"CS{cs}: no probe ran in the window")
+            checks.expect(abs(count["probes"] - count["pattern_bursts"]) <= 1, "probes",
+                          f"CS{cs}: TRK_PROBES counted {count['probes']}, the PHY saw {count['pattern_bursts']} "
+                          f"pattern reads")
         if share_limit is not None:
             for ch, share in figures["probe_share"].items():
-                assert share <= share_limit, f"channel {ch}: probes took {100 * share:.2f}% of channel time"
+                checks.expect(share <= share_limit, "share", f"channel {ch}: probes took {100 * share:.2f}% of "
+                              f"channel time, limit {100 * share_limit:.2f}%")
+        checks.finish()
 
 
 # SENSOR SCENARIOS

@@ -5,6 +5,7 @@ import cocotb
 
 from drift_bench import TRAIN_CYCLES, DriftBench, eye_curve
 from env import regmap as rm
+from env.checks import Checks
 from model import psram_phy as pm
 
 TAPS = (28.0, 40.0, 52.0)
@@ -156,6 +157,9 @@ async def drift_trained_centre(dut):
                    "past %.2f taps, references worst %+.3f taps from the estimate (%s) and %d past %.2f, %s edges",
                    trained_error, trained, settled_error, settled, len(misses), len(results), CENTRE_LIMIT,
                    reference_error, reference, over_budget, REFERENCE_BUDGET, bench.edges)
-    assert not misses, (f"{len(misses)} of {len(results)} trainings more than {CENTRE_LIMIT} tap from the eye centre "
-                        f"in the estimate or where the references keep the probes: {', '.join(misses)}")
-    bench.env.check_models()
+    checks = Checks()
+    checks.expect(not misses, "centre", lambda: f"{len(misses)} of {len(results)} trainings more than {CENTRE_LIMIT} "
+                  f"tap from the eye centre in the estimate or where the references keep the probes: "
+                  f"{', '.join(misses)}")
+    checks.run("models", bench.env.check_models)
+    checks.finish()

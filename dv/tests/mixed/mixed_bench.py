@@ -492,10 +492,10 @@ class MixedBench(PwrBench):
         if err & bits & (0xF << rm.ERR_REFUSED_LSB):
             self.rules.error(f"ERR {err:#x}: REFUSED bits {bits:#x} not cleared by writing one")
 
-    def check(self, context=""):
-        super().check(context)
-        if self.rules and self.rules.errors:
-            raise AssertionError(f"{context}: {len(self.rules.errors)} rule errors, first: {self.rules.errors[0]}")
+    def add_checks(self, checks):
+        super().add_checks(checks)
+        errors = self.rules.errors if self.rules else []
+        checks.expect(not errors, "rules", lambda: f"{len(errors)} rule errors, first: {errors[0]}")
 
     # RESET
     async def reset_under_traffic(self):

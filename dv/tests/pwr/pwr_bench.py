@@ -364,10 +364,10 @@ class PwrBench(TrafficBench):
         failed = (err >> rm.ERR_VERIFY_FAIL_LSB & mask) | (err >> rm.ERR_WAKE_ERR_LSB & mask)
         assert not failed, f"ERR {err:#x} shows a failed verify or wake"
 
-    def check(self, context=""):
-        super().check(context)
-        if self.watch and self.watch.errors:
-            raise AssertionError(f"{context}: {len(self.watch.errors)} power handshake errors, first: {self.watch.errors[0]}")
+    def add_checks(self, checks):
+        super().add_checks(checks)
+        errors = self.watch.errors if self.watch else []
+        checks.expect(not errors, "handshake", lambda: f"{len(errors)} power handshake errors, first: {errors[0]}")
 
     # PHY VIEW
     def bursts(self, cs, kind=None, after=0, before=None):

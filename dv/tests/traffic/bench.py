@@ -3,6 +3,7 @@ import random
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiBurstType
 
+from env.checks import Checks
 from env.els_env import ElsEnv
 from model import psram_phy as pm
 from model import tlm
@@ -143,11 +144,16 @@ class TrafficBench:
         raise AssertionError(f"condition not met within {limit} cycles")
 
     def check(self, context=""):
-        """Fail on any scoreboard or device model error seen so far."""
-        self.env.check_models()
-        if self.sb.errors:
-            head = "\n".join(self.sb.errors[:10])
-            raise AssertionError(f"{context}: {len(self.sb.errors)} scoreboard errors, first:\n{head}")
+        """Fail on any scoreboard or device model error seen so far, naming every check that failed."""
+        checks = Checks(context)
+        self.add_checks(checks)
+        checks.finish()
+
+    def add_checks(self, checks):
+        checks.run("models", self.env.check_models)
+        errors = self.sb.errors
+        checks.expect(not errors, "scoreboard",
+                      lambda: f"{len(errors)} scoreboard errors, first:\n" + "\n".join(errors[:10]))
 
     async def finish(self, limit=50_000):
         await self.drain(limit)

@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiResp
 
 from env import regmap as rm
+from env.checks import Checks
 from env.els_env import ElsEnv, WatchdogTimeout, test_seed
 from env.mirror import Mirror
 from model import psram_phy as pm
@@ -542,5 +543,7 @@ class TrainBench:
 
     async def finish(self):
         await self.env.wait_idle()
-        self.mirror.check_logs()
-        self.env.check_models()
+        checks = Checks()
+        checks.run("write log", self.mirror.check_logs)
+        checks.run("models", self.env.check_models)
+        checks.finish()
