@@ -1829,6 +1829,22 @@ Known issues
 Each line is an open item of this release and its reason. A test that fails
 stays in the suite and is listed here and in ``dv/known_failures.txt``.
 
+A line of ``dv/known_failures.txt`` gives the case (``NAME.CASE``), its
+expected failure as a regular expression between slashes, and the reason.
+``make test`` and ``make coverage`` count a listed case as a known failure
+only when the expression matches the start of its failure message. The run
+fails when a listed case fails in any other way, when it is missing from the
+results of its test, or when its simulator exits with an error. A listed case
+that passes is printed, so that it can be taken off both lists.
+
+The end-of-window check of the drift bench evaluates every check before it
+fails: models, data, strobe band, dropped transactions, the device write logs,
+``TRK_PROBES`` against the PHY and the probe share. The message names each
+failed check on its own line, and a message with more than one starts with
+their count. A listed drift miss therefore passes as known only when the
+strobe band is the one check that failed. The traffic, power, mixed and
+training benches report their end checks in the same way.
+
 * The drift target is missed at one of the sixteen target runs after two
   attempts at the tracker's fourth design (the design with its loop-model
   reset values, then the strobe's lead and the strobe check's fix).
