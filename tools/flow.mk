@@ -20,9 +20,14 @@ $(addprefix test-,$(TESTS)): test-%:
 	@echo "== $*: $$(cat $(TEST_DIR)/$*.verdict)"; grep -E "^(PASS|FAIL|SKIP) |failed|no test ran|no readable" $(TEST_DIR)/$*.log || true
 
 # LINT
+# Both builds of the buffers: flops, and the register-file macro that synthesis and layout use
+# (ELS_RAM_MACRO), with the macro's simulation model in its place
+RAM_MODEL := $(ROOT)/dv/macros/fakeregfile_128x64.v
 lint:
 	verilator --lint-only -Wall -F $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall -DELS_RAM_MACRO -F $(RTL_F) $(RAM_MODEL) --top-module $(TOP)
 	slang -q -F $(RTL_F) --top $(TOP)
+	slang -q -D ELS_RAM_MACRO -F $(RTL_F) $(RAM_MODEL) --top $(TOP)
 
 # ELABORATION CHECK: no latch outside the clock gate, no loop, no undriven or multiply driven net
 elab:

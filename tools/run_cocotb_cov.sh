@@ -8,8 +8,8 @@ run=$(cd "$run" && pwd)
 flist=$(cd "$(dirname "$flist")" && pwd)/$(basename "$flist")
 rm -f "$run/results.xml" "$run/coverage.dat" "$run/sim.status"
 
-# Every file a list names, nested lists and include folders resolved. Two lists naming the same
-# files share one model, and a changed file gives a new one.
+# Every file a list names, nested lists and include folders resolved, and its defines. Two lists
+# naming the same files and defines share one model, and a changed file gives a new one.
 resolve() {
   local list=$1 dir word path
   dir=$(dirname "$list")
@@ -19,6 +19,7 @@ resolve() {
       -F) resolve "$(cd "$dir" && realpath "$path")" ;;
       -f) resolve "$(cd "$root" && realpath "$path")" ;;
       +incdir+*) echo "+incdir+$(cd "$dir" && realpath "${word#+incdir+}")" ;;
+      +define+*) echo "$word" ;;
       *) (cd "$dir" && realpath "$word") ;;
     esac
   done < "$list"
@@ -26,7 +27,7 @@ resolve() {
 
 # One model per top and file set, shared by every test that uses them
 files=$(resolve "$flist")
-sources=$(grep -v '^+incdir+' <<< "$files"
+sources=$(grep -v '^+' <<< "$files"
   for dir in $(sed -n 's/^+incdir+//p' <<< "$files"); do find "$dir" -type f | sort; done)
 key=${top}_$( (echo "$files"; cat $sources) | md5sum | cut -c1-8)
 model=$models/$key
