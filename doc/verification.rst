@@ -610,6 +610,32 @@ counts 3, 4, 6 and 8 and every action and sleep kind. A run checks about 30
 to 180 transactions and 5 to 15 actions, because retraining four devices
 after the reset takes about half of its 40,000 cycles.
 
+Register-file macro build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read and write buffers are delivered on the register-file macro, which
+synthesis and layout select with ``ELS_RAM_MACRO``. The other tests build the
+buffers from flops. ``make lint`` runs Verilator ``-Wall`` and slang on both
+builds, the macro build with the macro's simulation model
+(``dv/macros/fakeregfile_128x64.v``) in place of the macro.
+
+Three tests of ``make test`` run on the macro build with that model, through
+the file lists in ``dv/tests/macro``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Runs
+   * - ``bufs_unit_macro``
+     - ``bufs_unit``
+   * - ``top_smoke_macro``
+     - ``top_smoke``, from four-state values, so that the model's unknown
+       words after an idle cycle or a clashing write would reach the checks
+   * - ``traffic_ports_macro``
+     - ``traffic_ports``
+
 Cover points
 ~~~~~~~~~~~~
 
