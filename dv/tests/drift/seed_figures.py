@@ -23,8 +23,8 @@ def main(folder):
         verdict_file = log.parent.parent / f"{name}.verdict"
         verdict = verdict_file.read_text().strip() if verdict_file.exists() else "running"
         cases = ", ".join(f"{case} {result}" for case, result in RESULT.findall(text))
-        failure = next((line.strip() for line in text.splitlines() if "AssertionError" in line
-                        or "WatchdogTimeout" in line), "")
+        failure = next((line.strip() for line in text.splitlines() if "AssertionError:" in line
+                        or "WatchdogTimeout:" in line), "")
         errors = ERRORS.search(text)
         miscompares = int(errors.group(1)) if errors else 0
         windows = FIGURES.findall(text)
