@@ -1787,15 +1787,21 @@ What was run
   fault is found, the maintenance slot in 1,546,216 states.
 * ``pwr_probe`` at seeds 1 to 3 in the CI run above. Seeds 4 to 20 passed on
   the previous release and were not run again.
-* The configurations held to the drift target beside ``drift_fixed`` and
-  ``drift_variable``, at seeds 2 to 4 (``drift_rate_change`` at 5 to 8), on
-  the code of this release, outside ``make test`` with
-  ``dv/tests/drift/run_seeds.sh -j 4 NAME:SEED ...`` and tabled by
-  ``seed_figures.py``. Each row gives the worst burst over the seeds that
-  failed, or over all seeds where none did. Probes took at most 1.95% of
-  channel time in the 100,000-cycle windows, ``drift_set_noref`` at most
-  1.84% over each run (one of its 30,000-cycle stretches reached 2.03% at
-  seed 3), and no data miscompared.
+* Every configuration held to the drift target, on the present RTL,
+  outside ``make test`` with ``dv/tests/drift/run_seeds.sh
+  NAME:SEED ...`` or the ``_sN`` targets, and tabled by ``seed_figures.py``.
+  ``drift_fixed``, ``drift_variable``, their flat-zone runs and
+  ``drift_rate_change`` ran at seeds 1 to 8, ``drift_quarter`` and
+  ``drift_clk4`` at 1 to 10, ``drift_rungs``, ``drift_wake`` and
+  ``drift_sensor`` at 1, and the rest at 1 to 4. Seed 1 is the seed of
+  ``make test``. Each row gives the bursts past 2 taps and the worst of
+  each seed that failed, or the worst over all seeds where none did. Probes
+  took at most 1.89% of channel time in the 100,000-cycle windows, and
+  every shorter window kept to its bound. ``drift_set_noref`` took at most
+  1.84% over each run, and one of its 30,000-cycle stretches reached 2.07%
+  at seed 4, within that stretch's bound. No data miscompared, and every
+  end check other than the strobe band passed, the device write logs and
+  probe counts included.
 
 .. list-table::
    :header-rows: 1
@@ -1804,38 +1810,68 @@ What was run
    * - Test
      - Seeds passed
      - Misses
-   * - ``drift_two_devices``
-     - 4
-     - 2: 82 of 1,251 bursts, worst -2.74 taps. 3: 5 bursts, -2.50
-   * - ``drift_quarter``
-     - 2
-     - 3: 1 of 740 bursts, -2.02. 4: 2 of 770 bursts, -2.02
-   * - ``drift_onset``
-     - 2
-     - 3: 1 of 1,245 bursts, -2.10. 4: 2 of 1,256 bursts, -2.10
-   * - ``drift_residuals``
-     - 2, 4
-     - 3: 1 of 639 bursts, -2.06, in the trained case
-   * - ``drift_set_noref``
-     - 2, 3, 4
-     - none, worst -1.87
-   * - ``drift_dpd_step``
-     - 2, 3, 4
-     - none, worst -1.33, and -0.76 after the wake
-   * - ``drift_temp_step``
-     - 3, 4
-     - 2: 2 of 629 bursts, -2.33
-   * - ``drift_tap28``, ``drift_tap52``
-     - 2, 3, 4
-     - none, worst -1.84
-   * - ``drift_acq_busy``
-     - 3, 4
-     - 2: 13 of 473 bursts, -2.48. The readings kept their gap bound at
-       every seed
+   * - ``drift_fixed``
+     - 1 to 8
+     - none, worst -1.95
+   * - ``drift_variable``
+     - 1 to 6, 8
+     - 7: 7 of 1,332 bursts, -2.08
+   * - ``drift_fixed_flat``
+     - 2 to 8
+     - 1: 2 of 1,260 bursts, -2.39
+   * - ``drift_variable_flat``
+     - 1, 2, 4, 6 to 8
+     - 3: 5 of 1,321 bursts, -2.15. 5: 5 of 1,336 bursts, -2.35
    * - ``drift_rate_change``
-     - 6
-     - 5: 13 of 1,269 bursts, +2.35. 7: 6 of 1,256 bursts, +2.13. 8: 16 of
-       1,267 bursts, +2.12, all after the reversal
+     - 2, 3, 5, 6, 8
+     - 1: 10 of 1,218 bursts, +2.24. 4: 2 of 1,273 bursts, +2.75. 7: 18
+       of 1,246 bursts, -2.18
+   * - ``drift_two_devices``
+     - 3
+     - 1: 1 of 1,261 bursts, -2.12. 2: 10 of 1,282 bursts, -2.39. 4: 5 of
+       1,218 bursts, -2.10
+   * - ``drift_quarter``
+     - 1, 2, 4, 6, 8 to 10
+     - 3: 1 of 745 bursts, -2.31. 5: 1 of 751 bursts, -2.44. 7: 1 of 770
+       bursts, -2.46
+   * - ``drift_clk4``
+     - none
+     - 1: 77 of 750 bursts, -3.42. 2: 47 of 736, -2.91. 3: 44 of 747,
+       -3.03. 4: 25 of 717, +3.00. 5: 53 of 750, -3.20. 6: 39 of 769,
+       -3.20. 7: 7 of 770, -2.61. 8: 49 of 781, -2.90. 9: 22 of 788, -2.49.
+       10: 35 of 760, -3.11
+   * - ``drift_onset``
+     - 3
+     - 1: 1 of 1,274 bursts, -2.11. 2: 1 of 1,244 bursts, -2.39. 4: 9 of
+       1,255 bursts, -2.17
+   * - ``drift_residuals``
+     - 1, 4
+     - 2: 1 of 651 bursts, -2.17. 3: 1 of 639 bursts, -2.06
+   * - ``drift_temp_step``
+     - 1, 3
+     - 2: 1 of 628 bursts, -2.07. 4: 9 of 621 bursts, -2.15
+   * - ``drift_acq_busy``
+     - 1 to 4
+     - none, worst -1.75. The readings kept their gap bound at every seed
+   * - ``drift_set_noref``
+     - 1 to 4
+     - none, worst -1.62
+   * - ``drift_dpd_step``
+     - 1 to 4
+     - none after the wake, worst -1.50. Before the sleep, where the strobe
+       is only reported, seed 4 had 20 of 504 bursts past 2 taps (-2.15)
+   * - ``drift_tap28``, ``drift_tap52``
+     - 1 to 4
+     - none, worst -1.94
+   * - ``drift_rungs``
+     - 1
+     - none, worst +1.46
+   * - ``drift_wake``
+     - 1
+     - none, worst -1.11
+   * - ``drift_sensor``
+     - 1
+     - none, worst -1.23
 
 * The window measurements, switch and wake verifies and exits held to their
   stated times (see ``train_fw_measure``, ``train_tset`` and ``pwr_relock``
@@ -1871,31 +1907,103 @@ their count. A listed drift miss therefore passes as known only when the
 strobe band is the one check that failed. The traffic, power, mixed and
 training benches report their end checks in the same way.
 
-* The drift target is missed at one of the sixteen target runs after two
-  attempts at the tracker's fourth design (the design with its loop-model
-  reset values, then the strobe's lead and the strobe check's fix).
-  ``drift_fixed`` passes at every seed from 1 to 8 (worst 1.95 taps), and
-  ``drift_variable`` at every seed but 2, where 4 bursts of CS2 lie 2.13
-  taps behind, 5,000 cycles into the first acquisition and before its rate
-  window ends (17 bursts at 2.48 taps on the third design). A traced run
-  splits the miss into a whole-tap step no reading has seen yet (1.00), the
-  rounding of C (0.30), the last reading's noise (0.20) and the references'
-  common error on that eye (0.63, see ``drift_train_centre``). Probes take
-  at most 1.82% of channel time counted in full, and no data miscompares.
-  The provisional rate, a window restart against A or V, a lower threshold
-  after a window, a position step from the mean of both sides and a banked
-  allowance did not lower the misses in the loop model, so none was built.
-  The lead leaves this run as it was, because the window holds no tap of A
-  yet when the step comes.
-* ``drift_rate_change`` passes at seeds 1, 3 and 4 and misses by one burst
-  at seed 2 (+2.20 taps, 27 bursts at 2.71 taps on the third design). A
-  sensor step lands 16 cycles before that burst, which C takes but S cannot
-  until the next update, on top of an unseen whole-tap step and a V of the
-  old direction kept by an acquisition that started just before the
-  reversal. Seed 3 missed (-2.17 taps) only because the PHY model's strobe
-  check took the sensor's eye move at CS# rise instead of at the burst's
-  start, as the model's specification defines it. With the check fixed it
-  passes at 1.93 taps.
+The drift target holds the strobe of every read and write burst within
+2 taps of the eye centre. The table gives each configuration held to it, the
+seeds run on the present RTL, the seeds that missed and the worst burst over
+all of them, in taps from the eye centre. The runs beyond the seed of
+``make test`` are listed under What was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 20 22
+
+   * - Configuration
+     - Seeds run
+     - Missed at
+     - Worst burst
+   * - one device per channel, clk/2, fixed latency (``drift_fixed``)
+     - 1 to 8
+     - none
+     - -1.95 (seed 4)
+   * - the same in variable latency (``drift_variable``)
+     - 1 to 8
+     - 7
+     - -2.08 (seed 7)
+   * - flat edge zone, fixed latency (``drift_fixed_flat``)
+     - 1 to 8
+     - 1
+     - -2.39 (seed 1)
+   * - flat edge zone, variable latency (``drift_variable_flat``)
+     - 1 to 8
+     - 3, 5
+     - -2.35 (seed 5)
+   * - drift that stops, resumes and reverses (``drift_rate_change``)
+     - 1 to 8
+     - 1, 4, 7
+     - +2.75 (seed 4)
+   * - two devices per channel, clk/2 (``drift_two_devices``)
+     - 1 to 4
+     - 1, 2, 4
+     - -2.39 (seed 2)
+   * - two devices per channel, clk/4 (``drift_clk4``)
+     - 1 to 10
+     - every seed
+     - -3.42 (seed 1)
+   * - one device per channel, clk/4 (``drift_quarter``)
+     - 1 to 10
+     - 3, 5, 7
+     - -2.46 (seed 7)
+   * - drift that starts after the first acquisition (``drift_onset``)
+     - 1 to 4
+     - 1, 2, 4
+     - -2.39 (seed 2)
+   * - residual skews (``drift_residuals``)
+     - 1 to 4
+     - 2, 3
+     - -2.17 (seed 2)
+   * - sensor steps of 12 to 24 codes (``drift_temp_step``)
+     - 1 to 4
+     - 2, 4
+     - -2.15 (seed 4)
+   * - first acquisition under saturating traffic (``drift_acq_busy``)
+     - 1 to 4
+     - none
+     - -1.75 (seed 4)
+   * - stored sets without references (``drift_set_noref``)
+     - 1 to 4
+     - none
+     - -1.62 (seed 1)
+   * - deep power-down with a sensor step, after the wake
+       (``drift_dpd_step``)
+     - 1 to 4
+     - none
+     - -1.50 (seed 2)
+   * - tap sizes of 28 and 52 ps (``drift_tap28``, ``drift_tap52``)
+     - 1 to 4
+     - none
+     - -1.94 (seed 4)
+   * - DQ0 and DQ7 rungs left out (``drift_rungs``)
+     - 1
+     - none
+     - +1.46
+   * - wake after 3 taps of unseen drift (``drift_wake``)
+     - 1
+     - none
+     - -1.11
+   * - drift that follows a temperature ramp (``drift_sensor``)
+     - 1
+     - none
+     - -1.23
+
+* The drift target is missed at one of the sixteen target runs of the
+  tracker's fourth design. ``drift_fixed`` passes at every seed from 1 to 8
+  (worst 1.95 taps), and ``drift_variable`` at every seed but 7, where 7
+  bursts of CS2 reach 2.08 taps. The provisional rate, a window restart
+  against A or V, a lower threshold after a window, a position step from
+  the mean of both sides and a banked allowance did not lower the misses in
+  the loop model, so none was built.
+* ``drift_rate_change`` misses at three seeds of eight: 1 (10 bursts, +2.24
+  taps), 4 (2 bursts, +2.75) and 7 (18 bursts, -2.18).
 * ``drift_train_centre`` misses in 4 of 64 trainings. In two the estimate
   itself lies past 0.25 taps (+0.275 taps on the drift eye of seed 4, CS3,
   and -0.297 on seed 7, CS1), and in two the references keep the probes of
@@ -1914,26 +2022,23 @@ training benches report their end checks in the same way.
   0.117 tap rms, as it reads one code where the present rule reads two), so
   it was not built.
 * The flat half-pass edge zone (TR-16), held to the same figures, misses at
-  five seeds of eight in fixed latency (1, 2, 3, 5 and 8, worst 2.29
-  taps) and at three in variable latency (1, 6 and 7, worst 2.32 taps). No
-  number of reads places such an edge closer than a whole tap. Run with and
-  without it, the strobe's lead turned variable latency at seeds 2 and 5
-  into passes and fixed latency at seed 1 into a miss (12 bursts at 2.29
-  taps). Variable latency at seed 8 passes since the strobe check's fix.
-* Two devices per channel at clk/2 miss by one burst (2.32 taps). Two
-  unseen whole-tap steps fit between two readings of a CS there (one every
-  5,250 cycles within the allowance), while V is still 0 in the first
-  acquisition. Two devices at clk/4 (TR-4), measured against the same
-  figures, reach 3.10 taps in 28 bursts, with a reading every 8,000 to
-  10,000 cycles. The loop model holds neither configuration within 2 taps
-  with any of the remedies tried or with a banked allowance.
-* At seeds 2 to 4 (see What was run) several configurations held to the
-  drift target miss: two devices per channel at clk/2 (82 bursts at seed
-  2, worst 2.74 taps), one device at clk/4, the drift onset, the residual
-  skews, temperature steps, an acquisition under saturating traffic and
-  ``drift_rate_change`` at seeds 5, 7 and 8, worst 2.48 taps outside two
-  devices. Each miss has a whole-tap step that no reading has seen yet in
-  it, as in the traced runs.
+  one seed of eight in fixed latency (seed 1, 2 bursts at 2.39 taps) and at
+  two in variable latency (seeds 3 and 5, 5 bursts each, worst 2.35 taps).
+  No number of reads places such an edge closer than a whole tap.
+* Two devices per channel at clk/2 miss at seeds 1, 2 and 4 of four, worst
+  2.39 taps (10 bursts at seed 2). Two unseen whole-tap steps fit between
+  two readings of a CS there (one every 5,250 cycles within the
+  allowance). Two devices at clk/4 (TR-4), measured against the same
+  figures, miss at every seed from 1 to 10, worst 3.42 taps (77 of 750
+  bursts at seed 1), with a reading every 8,000 to 10,000 cycles. The loop
+  model holds neither configuration within 2 taps with any of the remedies
+  tried or with a banked allowance.
+* The other configurations held to the drift target miss at some of their
+  seeds too, as the table above gives: one device at clk/4 at seeds 3, 5
+  and 7 of ten (worst 2.46 taps), the drift onset at three seeds of four,
+  and the residual skews and temperature steps at two. The misses on the
+  present RTL have not been traced. Those traced before had a whole-tap
+  step in them that no reading had seen yet.
 * ``.ci/run`` takes about 45 minutes on an idle machine with 8 cores, over
   the half hour it aims at, after two attempts (the drift repeats, then more
   repeats, the first-error stop of the mutant runs and the start order). The
