@@ -539,8 +539,10 @@ Maintenance operations and commits
   committed CS, and a commit that changes the CK ratio runs the ratio switch
   before it ends. Traffic held during the commit resumes after it.
 * Every entry that was in the queue when the commit began runs with the old
-  settings. Every transaction accepted after the APB write to ``COMMIT`` runs
-  with the new device settings, or the old ones if the commit is refused. Its
+  settings. A transaction accepted after the APB write to ``COMMIT`` runs
+  with the old settings if it enters its queue before the commit holds the
+  channel, and otherwise with the new device settings, or the old ones if the
+  commit is refused. Its
   address decode uses the map active when it was accepted, which is why
   firmware changes a region only with no traffic to it outstanding.
 * When an applied commit changes ``BASE``, ``SIZE_LG`` or ``EN`` of its CS,
