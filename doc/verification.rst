@@ -2110,9 +2110,9 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   this, and was not built.
 * The window measurement of codes without references takes up to
   ``32 * T_pat + 64`` cycles (5,216 at fixed latency 16), so a wake of such
-  codes is not covered by the 4,000-cycle re-lock budget. After this
-  release only codes written by firmware whose measurement failed, or
-  written while W was 0, reach a wake without references.
+  codes is not covered by the 4,000-cycle re-lock budget. Only codes written
+  by firmware with a known eye width whose measurement failed reach a wake's
+  measurement. Codes written while W was 0 are kept as they are at a wake.
 * Codes written by firmware after a reset, or to a disabled CS, are not
   measured (W is 0 or the CS is off) and stay untracked until a training
   or a set load, as the specification says.
@@ -2172,3 +2172,30 @@ all of them, in taps from the eye centre. The runs beyond the seed of
 * XIP reads accepted between the APB write to ``COMMIT`` and the commit's
   apply still decode with the old map, so firmware changes a region only with
   no traffic to it outstanding, as the specification says.
+* Step 1 of training cannot measure taps per CK for a wide eye in the middle
+  of the tap range at the shortest taps. In the PHY model only the late edge
+  of the next beat and the early edge of the previous beat carry the beat
+  length, and deskew codes 0 and 31 add 16 and 15 taps of reach. At 28 ps an
+  eye wider than about 55% of a beat (the model's default eye is 80%), and at
+  30 ps one wider than about 70%, fails with NO_CK at some centres (an 80%
+  eye at centres 120 to 140 at 28 ps). ``train_mid_eye`` and
+  ``train_step1_unit`` cover 55% eyes at 28 and 30 ps, and 150 trainings of
+  55% eyes from 28 to 52 ps passed outside ``make test``. The specification
+  states the limit with the step.
+* A piece that ends at a page end is resumed with no periods past its own
+  words, because a burst never reads past a page end or waits with CS# low.
+  A device that pauses at the start of every burst can then leave each
+  resume of such a piece without a byte, and the carried timeout count ends
+  the read in SLVERR although no pause reaches ``TIMEOUT`` words. Reads that
+  end at least 16 bytes before a page end complete (``top_rwds_short_pause``).
+* A firmware code write or a set load that lands in the cycle before a
+  burst's CS# falls delays that burst by one cycle so that it carries the
+  new codes. The stated times of register writes and the probe allowance
+  were not derived again for that cycle. Tracker moves never land there.
+* The maintenance arbiter still selects live codes for power-manager and
+  ``MNT`` ops (register writes and wakes), which the sequencer no longer
+  reads, since every burst but a pattern read takes the live codes itself.
+  Synthesis removes that logic.
+* A known failure is matched on the kind of its failure message, not on its
+  figures, so a listed drift miss that grows still counts as known, and a
+  listed case that passes is printed but does not fail the run.
