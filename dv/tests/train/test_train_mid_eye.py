@@ -30,16 +30,6 @@ def mid_eye(tap_ps, skew=None):
     return eyes
 
 
-async def enable_again(bench, cs):
-    """Commit EN = 0 and then EN = 1 with the live codes as they are, so the enable verifies them."""
-    env = bench.env
-    cfg = env.cs_cfg[cs]
-    for enable in (0, 1):
-        cfg.enable = enable
-        await env.write_reg("CS_CFG", cfg.cfg_word(), cs)
-        await env.commit(1 << cs, limit=150_000)
-
-
 def training_span(reads):
     """Cycles from the first 16-byte pattern read of a training to the return of its last read."""
     full = [index for index, burst in enumerate(reads) if burst["bytes_read"] > VERIFY_READ_BYTES]
@@ -130,7 +120,7 @@ async def train_moved_retrain(dut):
         window = bench.model_window(0, 0)
         await env.write_reg("ERR", (1 << rm.ERR_ALL_W) - 1)
         mark = len(env.phy[0].bursts)
-        await enable_again(bench, 0)
+        await bench.enable_again(0, limit=150_000)
         status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 0))
         strobe, valid, _ = await bench.live_codes(0)
         reads = env.phy[0].pattern_reads(0, mark)

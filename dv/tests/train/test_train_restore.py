@@ -2,26 +2,14 @@ import cocotb
 
 from env import regmap as rm
 from model.psram_phy import ModelError
-from train_bench import MB, TrainBench, aligned_codes
+from train_bench import MB, SET_FIELDS, TrainBench, aligned_codes
 
 BASES = {0: 0 * MB, 2: 2 * MB}
 # Firmware codes start this far from the centre, so the first training moves R
 FIRMWARE_OFFSET = {0: -9, 2: 7}
 # The eye then moves this far, which the verify of a later enable adds to R but to no set
 EYE_STEP = {0: 6, 2: -6}
-SET_FIELDS = ("strobe", "deskew", "early", "late", "align", "valid", "kref_e", "kref_l", "ref_ok", "frac", "width")
 DRIFT_RANGE = (-(1 << (rm.TS_DRIFT_W - 1)), (1 << (rm.TS_DRIFT_W - 1)) - 1)
-
-
-async def enable_again(bench, cs):
-    """Commit EN = 0, then EN = 1, without touching the live codes, so the enable verifies them."""
-    env = bench.env
-    cfg = env.cs_cfg[cs]
-    for enable in (0, 1):
-        cfg.enable = enable
-        await env.write_reg("CS_CFG", cfg.cfg_word(), cs)
-        await env.commit(1 << cs, limit=100_000)
-    return rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", cs))
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -55,7 +43,8 @@ async def train_restore(dut):
     for cs, step in EYE_STEP.items():
         bench.eye(cs).step_taps += step
     for cs in BASES:
-        status = await enable_again(bench, cs)
+        await bench.enable_again(cs)
+        status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", cs))
         assert status["verified"] and status["done"], f"CS{cs}: TR_STATUS {status} after the enable, expected VERIFIED"
 
     # FIRMWARE SAVES THE SETS AND R

@@ -1,24 +1,12 @@
 import cocotb
 
 from env import regmap as rm
-from train_bench import MB, TrainBench
+from train_bench import MB, SET_FIELDS, TrainBench
 
 TARGET = "test-train_restore_switch"
-SET_FIELDS = ("strobe", "deskew", "early", "late", "align", "valid", "kref_e", "kref_l", "ref_ok", "frac", "width")
 EYE_STEP = 6  # taps, followed by a verify that adds its move to R and to no set
 SWITCH_EVENTS = (("TRAIN_DONE", rm.ERR_TRAIN_DONE_LSB), ("TRAIN_FAIL", rm.ERR_TRAIN_FAIL_LSB),
                  ("VERIFY_FAIL", rm.ERR_VERIFY_FAIL_LSB), ("WAKE_ERR", rm.ERR_WAKE_ERR_LSB))
-
-
-async def enable_again(bench, cs):
-    """Commit EN = 0 and then EN = 1 with the live codes as they are, so the enable verifies them."""
-    env = bench.env
-    cfg = env.cs_cfg[cs]
-    for enable in (0, 1):
-        cfg.enable = enable
-        await env.write_reg("CS_CFG", cfg.cfg_word(), cs)
-        await env.commit(1 << cs, limit=100_000)
-    return rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", cs))
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -38,7 +26,8 @@ async def restore_switch_back(dut):
 
     # THE EYE MOVES AND AN ENABLE VERIFIES, SO R NO LONGER MATCHES THE DRIFT OF EITHER SET
     bench.eye(0).step_taps += EYE_STEP
-    status = await enable_again(bench, 0)
+    await bench.enable_again(0)
+    status = rm.tr_status_fields(await env.read_reg("CS_TR_STATUS", 0))
     assert status["verified"] and status["done"], f"CS0: TR_STATUS {status} after the enable, expected VERIFIED"
 
     # SAVE, RESET, RESTORE

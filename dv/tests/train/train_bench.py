@@ -29,6 +29,7 @@ MEASURE_LIMIT = 20_000  # polling for a window measurement, about 32 reads of at
 WINDOW_ZONE = 8  # codes per zone of the window step, each read twice
 WINDOW_CENTRE_LIMIT = 0.25  # taps between a measured centre estimate and the eye centre, on jittered edges
 SENSOR_CODE = 512  # the harness sensor reports this code
+SET_FIELDS = ("strobe", "deskew", "early", "late", "align", "valid", "kref_e", "kref_l", "ref_ok", "frac", "width")
 
 
 class TrainingTimeout(WatchdogTimeout):
@@ -205,6 +206,14 @@ class TrainBench:
         sets = {ratio: await self.read_set(cs, ratio) for ratio in (0, 1)}
         return SwitchResult(cs, cycles, status, strobe, deskew, sets, phy.pattern_reads(cs, mark), mark,
                             drift_before, await self.drift(cs), await env.read_reg("ERR"), ck_div)
+
+    async def enable_again(self, cs, limit=100_000):
+        """Commit EN = 0 and then EN = 1 with the live codes as they are, so the enable verifies them."""
+        cfg = self.env.cs_cfg[cs]
+        for enable in (0, 1):
+            cfg.enable = enable
+            await self.env.write_reg("CS_CFG", cfg.cfg_word(), cs)
+            await self.env.commit(1 << cs, limit=limit)
 
     async def live_codes(self, cs):
         env = self.env
