@@ -7,15 +7,10 @@ from cocotbext.axi import AxiResp
 from env import regmap as rm
 from env.els_env import CsConfig, ElsEnv, project_templates
 from env.mirror import Mirror
+from top_bench import configure, preload
 
 MB = 1 << 20
 REGIONS = {0: dict(base=0 * MB), 2: dict(base=2 * MB, ck_div=1)}
-
-
-async def configure(env, regions, **extra):
-    await env.load_templates()
-    for cs, fields in regions.items():
-        await env.configure_cs(cs, **fields, **extra)
 
 
 @cocotb.test()
@@ -24,13 +19,7 @@ async def top_reset_burst(dut):
     env = await ElsEnv.bring_up(dut, REGIONS, watchdog=80_000)
     rng = random.Random(env.seed)
     mirror = Mirror(env)
-
-    for cs, fields in REGIONS.items():
-        address = fields["base"] + 0x100
-        data = bytes(rng.randrange(256) for _ in range(256))
-        assert (await env.sys.write(address, data)).resp == AxiResp.OKAY
-        mirror.write(address, data)
-    await env.wait_idle()
+    await preload(env, mirror, rng, REGIONS, 0x100, 256)
 
     # RESET WHILE CS0 TAKES WRITE DATA
     device = env.device(0)
@@ -79,12 +68,7 @@ async def top_reset_sleep(dut):
     env = await ElsEnv.bring_up(dut, regions, watchdog=80_000)
     rng = random.Random(env.seed)
     mirror = Mirror(env)
-    for cs, fields in regions.items():
-        address = fields["base"] + 0x40
-        data = bytes(rng.randrange(256) for _ in range(64))
-        assert (await env.sys.write(address, data)).resp == AxiResp.OKAY
-        mirror.write(address, data)
-    await env.wait_idle()
+    await preload(env, mirror, rng, regions, 0x40, 64)
 
     await env.sleep(0)
     await env.sleep(1, hybrid=True)
@@ -132,12 +116,7 @@ async def top_reset_stale_words(dut):
     mirror = Mirror(env)
     for phy in env.phy:
         phy.flush_on_reset = False
-    for cs, fields in REGIONS.items():
-        address = fields["base"] + 0x200
-        data = bytes(rng.randrange(256) for _ in range(512))
-        assert (await env.sys.write(address, data)).resp == AxiResp.OKAY
-        mirror.write(address, data)
-    await env.wait_idle()
+    await preload(env, mirror, rng, REGIONS, 0x200, 512)
 
     # CUT TWO READS IN THEIR DATA PHASE
     for cs, fields in REGIONS.items():
@@ -167,13 +146,11 @@ async def top_reset_stale_words(dut):
 @cocotb.test()
 async def top_reset_first_burst(dut):
     """Firmware that programs the read template, enables a CS and reads right after reset gets correct data."""
-    env = await ElsEnv.bring_up(dut, {0: dict(base=0)}, watchdog=40_000)
+    regions = {0: dict(base=0)}
+    env = await ElsEnv.bring_up(dut, regions, watchdog=40_000)
     rng = random.Random(env.seed)
     mirror = Mirror(env)
-    data = bytes(rng.randrange(256) for _ in range(16))
-    assert (await env.sys.write(0x40, data)).resp == AxiResp.OKAY
-    mirror.write(0x40, data)
-    await env.wait_idle()
+    await preload(env, mirror, rng, regions, 0x40, 16)
 
     # SHORTEST FIRMWARE PATH: READ TEMPLATE, EN, VALID, WAKE TIME, COMMIT
     # The enabling commit wakes the device first, so the device's own wake time is programmed

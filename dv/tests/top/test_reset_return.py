@@ -6,16 +6,11 @@ from cocotbext.axi import AxiResp
 
 from env.els_env import ElsEnv
 from env.mirror import Mirror
+from top_bench import configure, preload
 
 MB = 1 << 20
 REGIONS = {0: dict(base=0 * MB), 2: dict(base=2 * MB, ck_div=1)}
 RX_DELAY = 10
-
-
-async def configure(env):
-    await env.load_templates()
-    for cs, fields in REGIONS.items():
-        await env.configure_cs(cs, **fields)
 
 
 @cocotb.test()
@@ -27,12 +22,7 @@ async def top_reset_return(dut):
     mirror = Mirror(env)
     for phy in env.phy:
         phy.flush_on_reset = False
-    for cs, fields in REGIONS.items():
-        address = fields["base"] + 0x200
-        data = bytes(rng.randrange(256) for _ in range(256))
-        assert (await env.sys.write(address, data)).resp == AxiResp.OKAY
-        mirror.write(address, data)
-    await env.wait_idle()
+    await preload(env, mirror, rng, REGIONS, 0x200, 256)
 
     late_words = 0
     for cs in (0, 2, 0, 2):
@@ -57,7 +47,7 @@ async def top_reset_return(dut):
                           late)
 
             # TRAFFIC RIGHT AFTER
-            await configure(env)
+            await configure(env, REGIONS)
             for other, fields in REGIONS.items():
                 for offset, length in ((0x200, 256), (0x2F3, 29)):
                     address = fields["base"] + offset

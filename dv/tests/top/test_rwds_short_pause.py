@@ -6,6 +6,7 @@ from cocotbext.axi import AxiBurstType, AxiResp
 from env import regmap as rm
 from env.els_env import ElsEnv
 from env.mirror import Mirror
+from top_bench import preload
 
 MB = 1 << 20
 TIMEOUT = 12
@@ -38,10 +39,7 @@ async def top_rwds_short_pause(dut):
     env = await ElsEnv.bring_up(dut, REGIONS, watchdog=200_000)
     rng = random.Random(env.seed)
     mirror = Mirror(env)
-    data = bytes(rng.randrange(256) for _ in range(0x800))
-    assert (await env.sys.write(0, data)).resp == AxiResp.OKAY
-    mirror.write(0, data)
-    await env.wait_idle()
+    await preload(env, mirror, rng, REGIONS, 0, 0x800)
     device = env.device(0)
 
     for plan in PLANS:
