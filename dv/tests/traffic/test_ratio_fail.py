@@ -205,6 +205,34 @@ async def expect_failed_switch(bench, cs):
     return status
 
 
+async def commit_between(bench, commit, commit_delay, open_delay):
+    """Start ``commit`` after ``commit_delay`` cycles and return ``open_delay`` cycles later with its task and the
+    cycle of its COMMIT write."""
+    clk = bench.env.dut.clk
+    await ClockCycles(clk, commit_delay)
+    committing = cocotb.start_soon(commit)
+    commit_at = bench.cycle
+    await ClockCycles(clk, open_delay)
+    return committing, commit_at
+
+
+async def failed_switch_rounds(bench, run_round):
+    """ROUNDS switches of CS0 to clk/4 whose training fails. ``run_round(round_index, mark)`` drives the traffic
+    of one round around its switch and returns its problems and the cycle of its COMMIT write; every clk/4
+    traffic burst since ``mark`` is a problem too."""
+    env = bench.env
+    failures, misruns = [], []
+    for round_index in range(ROUNDS):
+        mark = len(env.phy[0].bursts)
+        problems, commit_at = await run_round(round_index, mark)
+        misruns += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
+        failures += problems
+        await expect_failed_switch(bench, 0)
+    await bench.finish()
+    failures = misruns + failures
+    assert not failures, f"{len(failures)} problems, first: {failures[0]}"
+
+
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def xip_read_across_failed_switch(dut):
     """An XIP read of CS0 held by xip_rready across a switch to clk/4 whose training fails: every beat is
@@ -213,38 +241,32 @@ async def xip_read_across_failed_switch(dut):
     env = bench.env
     rng = random.Random(f"ratio-fail-xip:{test_seed()}")
     watch = PortWatch(dut, "xip_ar", "xip_r")
-    failures, misruns = [], []
-    for round_index in range(ROUNDS):
+
+    async def run_round(round_index, mark):
         address = BASES[0] + 0x800 * (round_index % 2)
         commit_delay, open_delay = rng.randint(*COMMIT_DELAY), rng.randint(*OPEN_DELAY)
-        mark, first = len(env.phy[0].bursts), len(watch.beats)
+        first = len(watch.beats)
         commit = await start_switch(bench, 0)
         hold(env.xip.r_channel)
         event = env.xip.init_read(address, 8 * XIP_BEATS, arid=round_index)
         await watch.next_accept()
-        await ClockCycles(dut.clk, commit_delay)
-        committing = cocotb.start_soon(commit)
-        commit_at = bench.cycle
-        await ClockCycles(dut.clk, open_delay)
+        committing, commit_at = await commit_between(bench, commit, commit_delay, open_delay)
         release(env.xip.r_channel)
         await event.wait()
         await committing
+
         beats = watch.beats[first:]
         slverr = sum(1 for beat in beats if beat[3] == SLVERR)
         unknown = sum(1 for beat in beats if beat[2] is None)
         problems = beat_problems(bench, beats, address, f"round {round_index} XIP read at {address:#x}")
         if len(beats) != XIP_BEATS:
             problems.append(f"round {round_index}: {len(beats)} R beats, {XIP_BEATS} expected")
-        late = clk4_bursts(env, 0, mark)
-        misruns += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, COMMIT %d cycles after AR, xip_rready open %d cycles later: %d SLVERR beats "
                       "(%d with X data), %d clk/4 traffic bursts, %d problems", TARGET, round_index, commit_delay,
-                      open_delay, slverr, unknown, len(late), len(problems))
-        failures += problems
-        await expect_failed_switch(bench, 0)
-    await bench.finish()
-    failures = misruns + failures
-    assert not failures, f"{len(failures)} problems, first: {failures[0]}"
+                      open_delay, slverr, unknown, len(clk4_bursts(env, 0, mark)), len(problems))
+        return problems, commit_at
+
+    await failed_switch_rounds(bench, run_round)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
@@ -255,41 +277,35 @@ async def sys_read_behind_id_across_failed_switch(dut):
     env = bench.env
     rng = random.Random(f"ratio-fail-sys:{test_seed()}")
     watch = PortWatch(dut, "sys_ar", "sys_r")
-    failures, misruns = [], []
-    for round_index in range(ROUNDS):
+
+    async def run_round(round_index, mark):
         address = BASES[0] + 0x400 * round_index
         commit_delay, open_delay = rng.randint(*COMMIT_DELAY), rng.randint(*OPEN_DELAY)
-        mark, first = len(env.phy[0].bursts), len(watch.beats)
+        first = len(watch.beats)
         commit = await start_switch(bench, 0)
         hold(env.sys.read_if.r_channel)
         blocker = env.sys.init_read(BASES[2] + 0x100, 8 * SYS_BEATS, arid=5)
         await watch.next_accept()
         held = env.sys.init_read(address, 8 * SYS_BEATS, arid=5)
         await watch.next_accept()
-        await ClockCycles(dut.clk, commit_delay)
-        committing = cocotb.start_soon(commit)
-        commit_at = bench.cycle
-        await ClockCycles(dut.clk, open_delay)
+        committing, commit_at = await commit_between(bench, commit, commit_delay, open_delay)
         release(env.sys.read_if.r_channel)
         await blocker.wait()
         await held.wait()
         await committing
+
         beats = watch.beats[first:]
         problems = beat_problems(bench, beats[:SYS_BEATS], BASES[2] + 0x100, f"round {round_index} blocking read")
         beats = beats[SYS_BEATS:]
         problems += beat_problems(bench, beats, address, f"round {round_index} system read at {address:#x}")
         if len(beats) != SYS_BEATS:
             problems.append(f"round {round_index}: {len(beats)} R beats of the held read, {SYS_BEATS} expected")
-        late = clk4_bursts(env, 0, mark)
-        misruns += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, COMMIT %d cycles after AR, sys_rready open %d cycles later: %d SLVERR beats, "
                       "%d clk/4 traffic bursts, %d problems", TARGET, round_index, commit_delay, open_delay,
-                      sum(1 for beat in beats if beat[3] == SLVERR), len(late), len(problems))
-        failures += problems
-        await expect_failed_switch(bench, 0)
-    await bench.finish()
-    failures = misruns + failures
-    assert not failures, f"{len(failures)} problems, first: {failures[0]}"
+                      sum(1 for beat in beats if beat[3] == SLVERR), len(clk4_bursts(env, 0, mark)), len(problems))
+        return problems, commit_at
+
+    await failed_switch_rounds(bench, run_round)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
@@ -300,36 +316,29 @@ async def sys_write_waiting_for_data_across_failed_switch(dut):
     env = bench.env
     rng = random.Random(f"ratio-fail-write:{test_seed()}")
     watch = PortWatch(dut, "sys_aw")
-    failures, misruns = [], []
-    for round_index in range(ROUNDS):
+
+    async def run_round(round_index, mark):
         address = BASES[0] + 0x3000 + 0x200 * round_index
         commit_delay, open_delay = rng.randint(*COMMIT_DELAY), rng.randint(*OPEN_DELAY)
-        mark = len(env.phy[0].bursts)
         device_writes = len(env.device(0).write_log)
         data = bytes(rng.randrange(256) for _ in range(8 * SYS_BEATS))
         commit = await start_switch(bench, 0)
         hold(env.sys.write_if.w_channel)
         event = env.sys.init_write(address, data, awid=2)
         await watch.next_accept()
-        await ClockCycles(dut.clk, commit_delay)
-        committing = cocotb.start_soon(commit)
-        commit_at = bench.cycle
-        await ClockCycles(dut.clk, open_delay)
+        committing, commit_at = await commit_between(bench, commit, commit_delay, open_delay)
         release(env.sys.write_if.w_channel)
         await event.wait()
         await committing
+
         resp = event.data.resp
         problems = await write_problems(bench, address, data, resp, f"round {round_index}")
-        late = clk4_bursts(env, 0, mark)
-        misruns += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, COMMIT %d cycles after AW, W sent %d cycles later: B %s, %d device byte writes, "
                       "%d clk/4 traffic bursts", TARGET, round_index, commit_delay, open_delay, resp.name,
-                      len(env.device(0).write_log) - device_writes, len(late))
-        failures += problems
-        await expect_failed_switch(bench, 0)
-    await bench.finish()
-    failures = misruns + failures
-    assert not failures, f"{len(failures)} problems, first: {failures[0]}"
+                      len(env.device(0).write_log) - device_writes, len(clk4_bursts(env, 0, mark)))
+        return problems, commit_at
+
+    await failed_switch_rounds(bench, run_round)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
@@ -340,29 +349,22 @@ async def sys_write_part_data_across_failed_switch(dut):
     bench = await bench_with_failing_clk4(dut)
     env = bench.env
     rng = random.Random(f"ratio-fail-part:{test_seed()}")
-    failures, misruns = [], []
-    for round_index in range(ROUNDS):
+
+    async def run_round(round_index, mark):
         address = BASES[0] + 0x3800 + 0x200 * round_index
         sent = rng.randint(1, SYS_BEATS - 1)
         commit_delay, open_delay = rng.randint(*COMMIT_DELAY), rng.randint(*OPEN_DELAY)
-        mark = len(env.phy[0].bursts)
         data = bytes(rng.randrange(256) for _ in range(8 * SYS_BEATS))
         commit = await start_switch(bench, 0)
         finish = await start_partial_write(env, address, data, sent, awid=3)
-        await ClockCycles(dut.clk, commit_delay)
-        committing = cocotb.start_soon(commit)
-        commit_at = bench.cycle
-        await ClockCycles(dut.clk, open_delay)
+        committing, commit_at = await commit_between(bench, commit, commit_delay, open_delay)
         resp = await finish
         await committing
+
         problems = await write_problems(bench, address, data, resp, f"round {round_index}")
-        late = clk4_bursts(env, 0, mark)
-        misruns += clk4_problems(env, 0, mark, f"round {round_index} (COMMIT written at cycle {commit_at})")
         dut._log.info("%s: round %d, %d of %d W beats before the COMMIT write, COMMIT %d cycles after the last of "
                       "them, the rest %d cycles later: B %s, %d clk/4 traffic bursts", TARGET, round_index, sent,
-                      SYS_BEATS, commit_delay, open_delay, resp.name, len(late))
-        failures += problems
-        await expect_failed_switch(bench, 0)
-    await bench.finish()
-    failures = misruns + failures
-    assert not failures, f"{len(failures)} problems, first: {failures[0]}"
+                      SYS_BEATS, commit_delay, open_delay, resp.name, len(clk4_bursts(env, 0, mark)))
+        return problems, commit_at
+
+    await failed_switch_rounds(bench, run_round)
