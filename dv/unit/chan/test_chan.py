@@ -79,6 +79,21 @@ class ChanEnv(BaseEnv):
         self.model = [bytearray(d.mem) for d in self.phy.devices]
         cocotb.start_soon(self.loop())
 
+    def enter_reset(self):
+        """Assert rst_n and drop every entry, write word and maintenance request not yet taken."""
+        self.dut.rst_n.value = 0
+        self.phy.controller_reset()
+        self.enq.clear()
+        self.wb.clear()
+        self.mt.clear()
+
+    def forget_results(self):
+        """Take the device contents as the new model and drop every read result collected so far."""
+        self.model = [bytearray(d.mem) for d in self.phy.devices]
+        self.rb_words.clear()
+        self.reads.clear()
+        self.xw.clear()
+
     def drive_enq(self, entry):
         dut = self.dut
         dut.enq_valid.value = 0 if entry is None else 1
@@ -452,21 +467,14 @@ async def reset_mid_burst(dut):
         else:
             env.read(start)
         await env.wait_cycles(150)
-        dut.rst_n.value = 0
-        env.phy.controller_reset()
-        env.enq.clear()
-        env.wb.clear()
-        env.mt.clear()
+        env.enter_reset()
         await env.wait_cycles(3)
         # codes go home in reset: every deskew code 16, strobe 0
         assert int(dut.phy_deskew_code.value) == sum(16 << (5 * i) for i in range(8))
         assert int(dut.phy_strobe_code.value) == 0
         dut.rst_n.value = 1
         assert env.phy.in_flight, "no word in flight across the reset"
-        env.model = [bytearray(d.mem) for d in env.phy.devices]
-        env.rb_words.clear()
-        env.reads.clear()
-        env.xw.clear()
+        env.forget_results()
         # the first entry arrives in the first cycle after reset
         await traffic(env, 2)
 
@@ -604,20 +612,13 @@ async def reset_stray_word(dut):
         while not int(dut.phy_ck_en.value):
             await FallingEdge(dut.clk)
         await env.wait_cycles(delay)
-        dut.rst_n.value = 0
-        env.phy.controller_reset()
-        env.enq.clear()
-        env.wb.clear()
-        env.mt.clear()
+        env.enter_reset()
         await env.wait_cycles(2)
         dut.rst_n.value = 1
         assert env.phy.in_flight, "no word in flight across the reset"
         for cs, c in enumerate(env.cfg):
             await load_codes(dut, cs, c.strobe, c.deskew)
-        env.model = [bytearray(d.mem) for d in env.phy.devices]
-        env.rb_words.clear()
-        env.reads.clear()
-        env.xw.clear()
+        env.forget_results()
         await traffic(env, 1)
 
 
