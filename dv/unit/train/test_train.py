@@ -557,12 +557,7 @@ async def wake_verify(env, cs):
     env.phy.check_probe_codes = True
     before = len(env.ends)
     since = env.phy.cycle
-    await FallingEdge(dut.clk)
-    dut.pm_vf_req.value = 1 << cs
-    while not env.vf_done:
-        await FallingEdge(dut.clk)
-    dut.pm_vf_req.value = 0
-    await env.wait_cycles(4)
+    await env.request_verify(1 << cs)
     done, fail, bad = env.vf_done.pop(0)
     assert done == 1 << cs
     assert len(env.ends) == before + 1
@@ -1316,12 +1311,7 @@ async def wake_without_codes(dut):
     # nothing to verify on a CS that never had valid codes, and no training result either
     env = TrainEnv(dut, 66, tap_ps=40.0)
     await env.start()
-    await FallingEdge(dut.clk)
-    dut.pm_vf_req.value = 1
-    while not env.vf_done:
-        await FallingEdge(dut.clk)
-    dut.pm_vf_req.value = 0
-    await env.wait_cycles(4)
+    await env.request_verify(1)
     assert env.vf_done == [(1, 0, 0)], f"wake verify ended with {env.vf_done}"
     assert not env.ends and not env.phy.bursts
 

@@ -181,12 +181,7 @@ async def retraining_in_middle_window(dut):
     high = max(eye.window(bit, 0, 0)[1] for bit in range(8))
     assert expected_outcome(eye, 0) == TR_OK, "the written step does not train the moved eye"
     before = len(env.ends)
-    await FallingEdge(dut.clk)
-    dut.pm_vf_req.value = 1
-    while not env.vf_done:
-        await FallingEdge(dut.clk)
-    dut.pm_vf_req.value = 0
-    await env.wait_cycles(4)
+    await env.request_verify(1)
     end = env.ends[before]
     dut._log.info(f"moved window {low:.1f}..{high:.1f}: retrained {end.retrained}, reason {end.reason}, "
                   f"taps per CK {end.taps_ck}")

@@ -314,6 +314,15 @@ class TrainEnv:
         for _ in range(count):
             await FallingEdge(self.dut.clk)
 
+    async def request_verify(self, mask):
+        """Hold the wake verify request of the CS in ``mask`` until a verify ends."""
+        await FallingEdge(self.dut.clk)
+        self.dut.pm_vf_req.value = mask
+        while not self.vf_done:
+            await FallingEdge(self.dut.clk)
+        self.dut.pm_vf_req.value = 0
+        await self.wait_cycles(4)
+
     async def pulse(self, name, value):
         await FallingEdge(self.dut.clk)
         getattr(self.dut, name).value = value
