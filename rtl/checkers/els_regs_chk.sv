@@ -301,7 +301,8 @@ module els_regs_chk (
       a_wr_hold_ends_with_hold :
       assert property ($fell(rg_wr_hold[ch]) |-> $past(rg_hold[ch] || pm_close));
       c_hold_waits_for_chunks :
-      cover property (rg_wr_hold[ch] && !rg_hold[ch] && sp_wr_open[ch] ##1 rg_hold[ch]);
+      cover property (rg_wr_hold[ch] && !rg_hold[ch] && sp_wr_open[ch] ##1 !sp_wr_open[ch] ##1
+                      rg_hold[ch]);
     end
   endgenerate
   c_apply_in_entry_drain :
