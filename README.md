@@ -25,7 +25,9 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
 
 - System port: INCR and WRAP bursts of every length and size, narrow and unaligned transfers,
   3-bit IDs, 8 reads and 8 writes outstanding, same-ID order across channels, posted writes that
-  enter the queue per 512-byte chunk once their data is buffered, DECERR and SLVERR cases.
+  enter the queue per 512-byte chunk once their data is buffered, DECERR and SLVERR cases. Reads,
+  XIP fills and write chunks are checked against the CS's EN and VALID again as they enter their
+  queue, so traffic held across a ratio switch whose training failed gets SLVERR.
 - XIP port: 4 reads outstanding, responses in AR order, 8 lines of 64 bytes with critical-word-first
   fills, sequential prefetch (depth 0 to 2), invalidation by system writes at their enqueue point,
   by address-map changes and by a deep power-down entry.
@@ -33,13 +35,17 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   computed at enqueue, splitting at page, CS# limit, buffer and wrap boundaries, write merging and
   read chaining, device wrap commands with wrap resume.
 - Template-driven sequencer with fixed and variable latency (refresh collisions), CK at clk/2 or
-  clk/4, CS# limit cut, RWDS pauses, RWDS timeout with SLVERR, register writes and wake pulses.
-- Read training in four steps (taps per CK, round trip, strobe sweep, per-DQ deskew), with each
+  clk/4, CS# limit cut, RWDS pauses (a resumed piece clocks on through them inside its page), RWDS
+  timeout with SLVERR, register writes and wake pulses. Every burst but a pattern read carries the
+  live codes its CS has in the cycle before CS# falls.
+- Read training in four steps (taps per CK from the next beat at deskew 0 and the previous beat at
+  deskew 31, round trip, strobe sweep, per-DQ deskew), with each
   deskew edge taken between offsets that pass and fail three reads in a row, truncated windows
   reported as failures, and a window step at the end: flat reads at the final codes place every
   DQ's edges to 1/16 tap, and the common window sets the strobe, its fraction, the eye width and
   both edge references in one step. Stored training sets per CS and CK ratio hold those too, with
-  a drift term, and ratio switches reload a set instead of retraining.
+  a drift term, and ratio switches reload a set instead of retraining. A set restored by firmware
+  after a reset survives the first switch's write-back.
 - Drift tracking with ladder probes in idle slots: an 8-byte pattern read with the strobe at one
   edge and the eight DQs spread over deskew rungs around it measures where the edge is, against
   references from training, from a stored set or from a window measurement of loaded codes. One
@@ -56,13 +62,15 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   without them is measured at a switch, a wake or an enable before the CS takes traffic, and a
   firmware write of the live codes of an enabled CS with a known eye width is measured between
   bursts like a queued training. No reference is ever formed from readings spread over time.
+  Codes written without an eye width are kept as they are, untracked, across wakes and switches.
 - Power management: datapath, XIP line-store and predictor clock gates driven from flops, a
   four-phase `pwr_req`/`pwr_ack` handshake, deep power-down or hybrid sleep per CS, the drift the
   rate carries through a sleep capped at 3 taps, wake with the rounding of the whole centre
   estimate applied and a short verify of at most 9 ladder-probe reads whose moves go into the loop
   offset, no tracker probe later than `6 + max(HMIN, 1)` cycles after
   `pwr_req`, and a wake before the first access after reset.
-- APB4 registers with shadowed per-CS configuration, a draining commit, template table, training
+- APB4 registers with shadowed per-CS configuration, a draining commit (write chunks whose data
+  has started are queued before it holds the channel), template table, training
   control and results, stored sets, tracker loop settings and predictor tables, power control,
   sticky errors and an interrupt.
 
@@ -72,50 +80,46 @@ Figures come from the tests of `make test` at seed 1 unless a seed or target is 
 
 | Requirement target | Result | Target | Measured by |
 |---|---|---|---|
-| Full training of one device at 166 MHz CK | latency 6: 11,649 cycles at 28 ps, 10,905 at 40 ps, 9,726 at 52 ps. Fixed latency 16: 19,047, 18,066 and 15,927. Variable latency 16: 14,697, 13,809 and 12,312 (155 to 185 pattern reads, 32 of them the window step's). The worst case by the read budget is 291 reads, 37,283 cycles at fixed latency 16 and the longest receive delay | at most 40,000 cycles | `make test-train_time_28`, `_40`, `_52`, `train_time_fixed16_28` to `_52`, `train_time_variable16_28` to `_52` |
-| Re-lock after deep power-down, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 572 cycles, 3 verify reads per device, at 28, 40 and 52 ps and in hybrid sleep, and 1,959 cycles from `pwr_req` falling to `pwr_ack` falling. After a deep power-down of 1,000,000 cycles with 7.4 taps of unseen eye movement and a sensor step, 345 cycles with 5 verify reads and no training, the rate's carry held to its cap of 3 taps | at most 4,000 cycles | `make test-pwr_relock`, `pwr_relock_long` |
-| Strobe within 2 taps of the eye centre over 100,000 cycles of random traffic, one device per channel, clk/2, latency 6, fixed and variable, seeds 1 to 8, eye edges with sampling jitter | fixed latency passes at every seed (worst 1.95 taps, seed 6). Variable latency passes at every seed but 2, where 4 bursts of 1,270 lie 2.13 taps behind in the first acquisition (worst elsewhere 1.83 taps, seed 4). No data miscompares. Probes that took a burst boundary: 3 to 13 per CS and run, 2 to 11 of them in acquisitions | within 2 taps, no miscompare | `make test-drift_fixed`, `drift_fixed_s2` to `_s8`, and the same for `drift_variable` |
-| Tracking probes, same runs, each probe counted from its CS# fall until the next op could start | at most 1.82% of channel time | at most 2% | same |
+| Full training of one device at 166 MHz CK | latency 6: 11,328 cycles at 28 ps, 9,975 at 40 ps, 9,600 at 52 ps. Fixed latency 16: 18,528, 16,536 and 15,720. Variable latency 16: 14,304, 12,624 and 12,168 (153 to 182 pattern reads, 32 of them the window step's). The worst case by the read budget is 261 reads of 16 bytes and 32 of 8, 37,541 cycles at fixed latency 16 and the longest receive delay | at most 40,000 cycles | `make test-train_time_28`, `_40`, `_52`, `train_time_fixed16_28` to `_52`, `train_time_variable16_28` to `_52` |
+| Re-lock after deep power-down, end of wake time to end of verify, two devices per channel, fixed latency 16, worst device | 797 cycles at 40 ps (3 verify reads, after the other CS's 5), 572 at 28 and 52 ps, the same in hybrid sleep, and at most 2,184 cycles from `pwr_req` falling to `pwr_ack` falling. After a deep power-down of 1,000,000 cycles with 7.4 taps of unseen eye movement and a sensor step, 345 cycles with 5 verify reads and no training, the rate's carry held to its cap of 3 taps | at most 4,000 cycles | `make test-pwr_relock`, `pwr_relock_long` |
+| Strobe within 2 taps of the eye centre over 100,000 cycles of random traffic, one device per channel, clk/2, latency 6, fixed and variable, seeds 1 to 8, eye edges with sampling jitter | fixed latency passes at every seed (worst 1.95 taps, seed 4). Variable latency passes at every seed but 7, where 7 bursts of 1,332 lie 2.08 taps off. No data miscompares | within 2 taps, no miscompare | `make test-drift_fixed`, `drift_fixed_s2` to `_s8`, and the same for `drift_variable` |
+| Tracking probes, same runs, each probe counted from its CS# fall until the next op could start | at most 1.89% of channel time | at most 2% | same |
 | Sequential 128-byte reads, fixed latency 6, CK at clk/2 | 95.2% (channel 0) and 95.3% (channel 1) of raw DQ bandwidth | at least 80% | `make test-traffic_bw` |
 | Sparse load, one 32-byte read every 20,000 cycles, datapath clock enables low | channel 0 97.50%, channel 1 97.56%, XIP line store and predictor 100% | at least 95% | `make test-pwr_sparse` |
 | Predictor over all 1,024 codes | within 0.73 ULP of NumPy, and within the segmentation's error bound against each generated curve | 1 ULP of NumPy, within the segmentation's error | `make test-pred_unit` |
 
-The other drift configurations are held to the same figures.
+The other drift configurations are held to the same figures. The worst burst over the seeds run
+on the RTL of this release, in taps from the eye centre:
 
-- Drift that stops, resumes and reverses passes at seeds 1, 3 and 4 (worst 1.97 taps) and misses
-  by one burst at seed 2 (+2.20 taps) (`make test-drift_rate_change`, `_s2` to `_s4`).
-- Two devices per channel at clk/2 miss by one burst (2.32 taps, `make test-drift_two_devices`).
-- The flat half-pass edge zone passes at three seeds of eight in fixed latency and at five in
-  variable latency, worst 2.32 taps (`make test-drift_fixed_flat`, `drift_variable_flat` and
-  their `_s2` to `_s8`).
-- These stay within 2 taps: one device at clk/4 (1.87 taps, `make test-drift_quarter`), stored
-  sets without references loaded by a switch under traffic (1.62 taps, and 1.12 over the first 20
-  bursts after each load,
-  `drift_set_noref`) and with residual skews (1.41 taps, `drift_residuals`), an acquisition under
-  saturating traffic (1.36 taps, `drift_acq_busy`), fixed taps of 28 and 52 ps (`drift_tap28`,
-  `drift_tap52`), rungs left out (`drift_rungs`), drift followed by the predictor
-  (`drift_sensor`), a drift onset after the first acquisition (`drift_onset`), temperature
-  steps (`drift_temp_step`), and deep power-downs with unseen drift and a step (`drift_wake`,
-  `drift_dpd_step`).
-- Two devices per channel at clk/4, measured against the same figures, reach 3.10 taps in 28
-  bursts (`make test-drift_clk4`).
-- The trained centre estimate lies within 0.200 tap of the eye centre over 64 trainings, but
-  in one of them the references keep the probes 0.272 tap off (`make test-drift_train_centre`).
-- Every drift run keeps probes under 1.96% of channel time.
+| Configuration | Seeds run | Missed at | Worst | Measured by |
+|---|---|---|---|---|
+| Flat half-pass edge zone, fixed and variable latency | 1 to 8 each | fixed 1, variable 3 and 5 | -2.39 | `make test-drift_fixed_flat`, `drift_variable_flat` and their `_s2` to `_s8` |
+| Drift that stops, resumes and reverses | 1 to 8 | 1, 4, 7 | +2.75 | `make test-drift_rate_change`, `_s2` to `_s4`, seeds 5 to 8 by `dv/tests/drift/run_seeds.sh` |
+| Two devices per channel, clk/2 | 1 to 4 | 1, 2, 4 | -2.39 | `make test-drift_two_devices` and `run_seeds.sh` |
+| Two devices per channel, clk/4 | 1 to 10 | every seed | -3.42 | `make test-drift_clk4` and `run_seeds.sh` |
+| One device per channel, clk/4 | 1 to 10 | 3, 5, 7 | -2.46 | `make test-drift_quarter` and `run_seeds.sh` |
+| Drift onset after the first acquisition | 1 to 4 | 1, 2, 4 | -2.39 | `make test-drift_onset` and `run_seeds.sh` |
+| Residual skews | 1 to 4 | 2, 3 | -2.17 | `make test-drift_residuals` and `run_seeds.sh` |
+| Sensor steps of 12 to 24 codes | 1 to 4 | 2, 4 | -2.15 | `make test-drift_temp_step` and `run_seeds.sh` |
+| Acquisition under saturating traffic, stored sets without references, deep power-down with a step, tap sizes of 28 and 52 ps | 1 to 4 | none | -1.94 | `drift_acq_busy`, `drift_set_noref`, `drift_dpd_step`, `drift_tap28`, `drift_tap52` |
+| Rungs left out, wake after unseen drift, drift followed by the predictor | 1 | none | +1.46 | `drift_rungs`, `drift_wake`, `drift_sensor` |
 
-These are seed 1 of each configuration (and the seeds named). At seeds 2 to 4 several of them
-miss, as the known issues of `doc/verification.rst` list.
+Every drift run keeps probes under 2% of channel time, and no data miscompares. The trained centre
+estimate lies within 0.25 tap of the eye centre in 60 of 64 trainings (worst 0.297 tap), and in
+two of them the references keep the probes up to 0.407 tap off (`make test-drift_train_centre`).
+The seeds beyond those of `make test` were run with `run_seeds.sh`, as `doc/verification.rst`
+records.
 
 | Check | Result | Target | Measured by |
 |---|---|---|---|
-| Unit, top-level and stress tests | 516 cases passed and 0 failed, with 13 further cases failing as listed known issues (the drift figures), in the CI run below | every test passes | `make test` |
-| Line and branch coverage of the shipped RTL, same tests on Verilator | lines 99.0%, branches 97.8%, 152 of 152 cover points, no exclusion, in the CI run below | 90% each, every point | `make coverage` |
+| Unit, top-level and stress tests | 574 cases passed and 0 failed, with 10 further cases failing as listed known issues (the drift figures), in the CI run below | every test passes | `make test` |
+| Line and branch coverage of the shipped RTL, same tests on Verilator | lines 99.1%, branches 97.9%, no exclusion, in the CI run below. 162 of 163 cover points there; the one missed could not be reached as written, was corrected and is reached by `cov-regs_unit` | 90% each, every point | `make coverage` |
 | One-line RTL mutants | 97 rows: 82 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds, all run in the CI run below | no survivor, at most two waived | `make mutants` |
-| Proofs | 23 of 23 tasks pass. Unbounded: the splitter on its own, the scheduler's counts and dependency rows, the buffers, the maintenance arbiter, the probe allowance (never below zero), the power handshake and the decoder. Bounded: the splitter inside the scheduler and the scheduler's ordering and nothing lost or duplicated to depth 24, chaining order to depth 28, power-manager progress to depth 60, XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
-| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | seeds 1 to 52 pass on the RTL of this release, and eight of them run in CI | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
-| Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 3 pass in CI on this release. Seeds 4 to 20 passed on the previous release's RTL (latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8) and were not run again | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
-| Protocol models | all three pass (the maintenance slot in 1,546,216 states), each planted fault found, on this release | pass | `make model` |
-| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | 2,575 s (42.9 minutes) in a clean clone with an empty HOME, with other runs beside it for part of the time (see `doc/verification.rst`). Every step passed but the test step, on one case since added to the known issues. About 45 minutes are expected on an idle machine, a known issue | half an hour | `.ci/run` |
+| Proofs | 23 of 23 tasks pass. Unbounded: the splitter on its own, the scheduler's counts and dependency rows, its traffic stops and its hand-over of every maintenance op (the next op issued, once, whole and unchained, with nothing chained onto it), the buffers, the maintenance arbiter, the probe allowance (never below zero), the power handshake and the decoder. Bounded, with free maintenance ops (any request and fields in every cycle, completions from the modelled sequencer) between traffic pieces: the scheduler's ordering and nothing lost or duplicated to depth 24, the splitter inside the scheduler to depth 24, chaining order to depth 28, power-manager progress to depth 60, XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
+| Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | the eight seeds of CI pass on this release. Seeds 1 to 52 passed on the previous release's RTL | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
+| Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 3 pass in CI on this release. Seeds 4 to 20 passed on an earlier release's RTL (latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8) and were not run again | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
+| Protocol models | all three pass (the maintenance slot, with the commit's write gate, in 3,995,617 states), each of the 11 planted faults found, on this release | pass | `make model` |
+| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | 1,800 s (30.0 minutes) in a clean clone with an empty HOME, with other runs beside it for part of the time (see `doc/verification.rst`). Every step passed but coverage, on the cover point above | half an hour | `.ci/run` |
 
 The failing cases and missed targets are listed, with their reasons, in the known-issues list of
 `doc/verification.rst`.
@@ -129,12 +133,14 @@ setup and 20 ps of hold uncertainty.
 
 | Step | Result | Measured by |
 |---|---|---|
-| Synthesis of `els_psramc`, slow corner, 3.0 ns | 175,520 cells, 40,060 registers, 4 macros, 28,038 um2, worst setup slack +133.7 ps (a tracker load into the loop offset), no negative slack | `make synth` |
-| Layout of the whole block | die 238.9 x 238.9 um, 200,647 cells (29,318 um2) and 4 macros (1,124 um2), 54.3% utilization. Every net routed, no DRC violation. Setup +338.5 ps at WC (`phy1_rx_valid` to the sequencer) and +718.0 ps at BC (`apb_pwrite` to `apb_pslverr`), hold +37.4 ps at WC (in the probe allowance) and +6.1 ps at BC (in the predictor pipeline). 670 s of flow time on 4 cores | `make pnr` |
+| Synthesis of `els_psramc`, slow corner, 3.0 ns | 176,900 cells, 40,239 registers, 4 macros, 28,195 um2, worst setup slack +127.7 ps (the scheduler's completion FIFO into the sequencer's codes), no negative slack | `make synth` |
+| Layout of the whole block | die 239.6 x 239.6 um, 203,486 cells (29,605 um2) and 4 macros (1,124 um2), 54.5% utilization. Every net routed, no DRC violation. Setup +280.0 ps at WC (`phy0_rwds_in` to the sequencer's page room) and +735.2 ps at BC (`apb_psel` to `apb_pslverr`), hold +38.9 ps at WC (in the probe allowance) and +6.5 ps at BC (read path into the read buffer's macro). 218 s of flow time on 4 cores | `make pnr` |
 | Routed netlist against the RTL, whole block | equivalent, macros compared at their pins | `make pnr` (its last step) |
 | Routed netlist from unknown values | leaves reset with every control output known and passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
 
-These runs were made on the RTL of this release. The layout script and its settings are in `syn/`.
+These runs were made on the RTL of this release (commit 9ff933a, whose RTL later commits leave
+unchanged), as a new layout rather than an engineering change to the previous one. The layout
+script and its settings are in `syn/`.
 
 ## Using it
 
