@@ -1808,39 +1808,43 @@ nobaseline).
 What was run
 ------------
 
-* ``.ci/run`` in a clean clone with an empty ``HOME``, on the code of this
-  release (the commit before this section's figures and the last update of
-  the known-failure list): lint, elaboration,
-  every test, coverage, every proof task and every mutant row of the table,
-  in one job pool of 8. It ran for 2,575 s (42.9 minutes). For its first 10
-  minutes two power tests, the last seeds of the mixed sweep and the
-  gate-level runs shared the machine, the protocol models ran beside it at
-  low priority, and for 13 minutes near its end the drift seed runs below
-  ran on 4 cores. Lint, elaboration, coverage, formal and mutants passed.
-  The test step failed on one case, given in the next item.
-* ``make test`` in that run: 516 cases passed, with 12 known failures listed
-  below and in ``dv/known_failures.txt``. One further case failed there,
-  ``drift_fixed_flat`` at seed 1, which the strobe's lead turned from a pass
-  into a miss, and it was then added to that list, which holds 13 cases. Run
-  on its own with the strobe check's fix but without the lead, it passes.
-* ``make coverage`` in that run: line coverage 99.0% (4,510 of 4,554 lines),
-  branch coverage 97.8% (1,719 of 1,758 arms), all 152 cover points reached,
-  no exclusion, 488 cases passed and the 3 known failures among its runs.
-* ``make formal`` in that run: all 23 tasks pass.
+* ``.ci/run`` in a clean clone with an empty ``HOME`` on 386626d, the RTL
+  of this release with the tests and known-failure list of its CI: lint
+  (both buffer builds), elaboration, every test, coverage, every proof task
+  and every mutant row of the table, in one job pool of 8. It ran for
+  1,800 s (30.0 minutes), with short test runs of other branches beside it
+  for part of the time. Lint, elaboration, test, formal and mutants passed.
+  Coverage failed on one cover point, ``els_regs_chk.c_hold_waits_for_chunks``,
+  which asked for an open write chunk in the cycle before the commit's hold
+  rose, a cycle the commit's own rule excludes. It was rewritten to the
+  cycles the RTL can show, and ``cov-regs_unit`` then reached it 46 times.
+* ``make test`` in that run: 574 cases passed, 0 failed, and the 10 known
+  failures listed below and in ``dv/known_failures.txt`` failed only on
+  their listed messages.
+* ``make coverage`` in that run: line coverage 99.1% (4,610 of 4,653 lines),
+  branch coverage 97.9% (1,767 of 1,804 arms), 162 of 163 cover points
+  reached (the one above), no exclusion, 541 cases passed and the 5 known
+  failures among its runs.
+* ``make formal`` in that run: all 23 tasks pass, ``formal-sched-bmc`` at
+  depth 24 with free maintenance ops.
 * ``make mutants`` in that run: every row of the table ran with the outcome
   it records: 82 killed, 7 proved equivalent, 3 waived, 4 gone with their
   lines and 1 that no longer builds.
-* ``make synth``, ``make pnr`` and ``make gls`` on the RTL of this release:
-  175,520 cells, 40,060 registers, 4 register-file macros, 28,038 um2 and a
-  worst setup slack of +133.7 ps in synthesis. Layout of the whole block
-  with every net routed and no DRC violation, setup +338.5 ps (WC) and
-  +718.0 ps (BC), hold +37.4 ps (WC) and +6.1 ps (BC). The routed netlist is
-  proved equal to the RTL with the macros compared at their pins, leaves
-  reset with every control output known and passes ``top_smoke``.
-* The mixed sweep (``make test-mixed_random STRESS=1 SEED=N``), seeds 1 to
-  52, on the RTL of this release: every seed passes.
-* ``make model`` on this release: the three models pass and each planted
-  fault is found, the maintenance slot in 1,546,216 states.
+* ``make synth``, ``make pnr`` and ``make gls`` on 9ff933a, whose RTL the
+  later commits leave unchanged, as a new layout: 176,900 cells, 40,239
+  registers, 4 register-file macros, 28,195 um2 and a worst setup slack of
+  +127.7 ps in synthesis. Layout of the whole block with every net routed
+  and no DRC violation, setup +280.0 ps (WC) and +735.2 ps (BC), hold
+  +38.9 ps (WC) and +6.5 ps (BC). The routed netlist is proved equal to the
+  RTL with the macros compared at their pins, leaves reset with every
+  control output known and passes ``top_smoke``. The synthesis before it,
+  on the RTL before 9ff933a, missed by 244 ps on the sequencer's page room
+  and slack, which 9ff933a mended.
+* The mixed sweep: the eight seeds of ``make test`` pass on this release.
+  Seeds 1 to 52 (``make test-mixed_random STRESS=1 SEED=N``) passed on the
+  previous release's RTL and were not run again.
+* ``make model`` on this release: the three models pass and each of the 11
+  planted faults is found, the maintenance slot in 3,995,617 states.
 * ``pwr_probe`` at seeds 1 to 3 in the CI run above. Seeds 4 to 20 passed on
   the previous release and were not run again.
 * Every configuration held to the drift target, on the present RTL,
@@ -1933,12 +1937,12 @@ What was run
   stated times (see ``train_fw_measure``, ``train_tset`` and ``pwr_relock``
   above). Measurements took 1,702 to 1,766 cycles at clk/2 against 3,520,
   2,854 to 2,918 at clk/4 against 5,376, and 3,166 at fixed latency 16 with
-  HMIN 15 against 5,216. The verifies of ``train_tset``'s switches took 159
-  to 188 cycles at clk/2 against 1,132 and 290 to 296 at clk/4 against
-  1,654. In ``pwr_relock`` the first CS of a channel was verified within 332
-  cycles of the end of its wake time against 1,564 and the second within 576
-  against 3,128, and the exit took 1,959 cycles against 4,516.
-  ``pwr_relock_long`` re-locked in 347 cycles against 1,204 with an exit of
+  HMIN 15 against 5,216. The verifies of ``train_tset``'s switches took 182
+  to 188 cycles at clk/2 against 1,132 and 290 to 513 at clk/4 against
+  1,654. In ``pwr_relock`` the first CS of a channel was verified within 553
+  cycles of the end of its wake time against 1,564 and the second within 797
+  against 3,128, and the exit took 2,184 cycles against 4,516.
+  ``pwr_relock_long`` re-locked in 345 cycles against 1,204 with an exit of
   1,646 against 2,502.
 
 Known issues
