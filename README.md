@@ -145,7 +145,7 @@ script and its settings are in `syn/`.
 ## Using it
 
 ```
-make lint      # Verilator -Wall and slang on the shipped file list
+make lint      # Verilator -Wall and slang on both buffer builds (flops and register-file macro)
 make test      # every unit and top-level cocotb test, summarized as "N passed, N failed"
 make elab      # elaboration check: no latch, loop, undriven or multiply driven net
 make formal    # every SymbiYosys proof task under formal/, in parallel
