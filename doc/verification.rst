@@ -1818,16 +1818,21 @@ What was run
   which asked for an open write chunk in the cycle before the commit's hold
   rose, a cycle the commit's own rule excludes. It was rewritten to the
   cycles the RTL can show, and ``cov-regs_unit`` then reached it 46 times.
-* ``make test`` in that run: 574 cases passed, 0 failed, and the 10 known
-  failures listed below and in ``dv/known_failures.txt`` failed only on
-  their listed messages.
-* ``make coverage`` in that run: line coverage 99.1% (4,610 of 4,653 lines),
-  branch coverage 97.9% (1,767 of 1,804 arms), 162 of 163 cover points
-  reached (the one above), no exclusion, 541 cases passed and the 5 known
-  failures among its runs.
-* ``make formal`` in that run: all 23 tasks pass, ``formal-sched-bmc`` at
-  depth 24 with free maintenance ops.
-* ``make mutants`` in that run: every row of the table ran with the outcome
+* ``.ci/run`` again in a clean clone with an empty ``HOME`` on f9c100c, the
+  code of this release (later commits change only documents), on an
+  otherwise idle machine: every step passed in 1,837 s (30.6 minutes).
+  Both runs gave the figures of the next four items, but for the cover
+  point above.
+* ``make test``: 574 cases passed, 0 failed, and the 10 known failures
+  listed below and in ``dv/known_failures.txt`` failed only on their listed
+  messages.
+* ``make coverage``: line coverage 99.1% (4,610 of 4,653 lines), branch
+  coverage 97.9% (1,767 of 1,804 arms), all 163 cover points reached in the
+  second run, no exclusion, 541 cases passed and the 5 known failures among
+  its runs.
+* ``make formal``: all 23 tasks pass, ``formal-sched-bmc`` at depth 24 with
+  free maintenance ops.
+* ``make mutants``: every row of the table ran with the outcome
   it records: 82 killed, 7 proved equivalent, 3 waived, 4 gone with their
   lines and 1 that no longer builds.
 * ``make synth``, ``make pnr`` and ``make gls`` on 9ff933a, whose RTL the
@@ -2099,13 +2104,13 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   and the residual skews and temperature steps at two. The misses on the
   present RTL have not been traced. Those traced before had a whole-tap
   step in them that no reading had seen yet.
-* ``.ci/run`` takes about 45 minutes on an idle machine with 8 cores, over
-  the half hour it aims at, after two attempts (the drift repeats, then more
-  repeats, the first-error stop of the mutant runs and the start order). The
-  test step alone needs about 1,320 s of the 8 cores, and the coverage step's
-  Verilator runs of the same tests about 1,030 s more. Meeting the half hour
-  would take a coverage step chosen by a set cover over per-run coverage
-  data, faster testbench models or more cores.
+* ``.ci/run`` took 1,837 s (30.6 minutes) on an otherwise idle machine with 8
+  cores, 37 s over the half hour it aims at, after two attempts (the drift
+  repeats, then more repeats, the first-error stop of the mutant runs and
+  the start order). The coverage step's Verilator runs of the tests come
+  last and set the end. Meeting the half hour with a margin would take a
+  coverage step chosen by a set cover over per-run coverage data, faster
+  testbench models or more cores.
 * After a long sleep in which the drift stopped, V keeps moving the
   estimate after the wake until a persistent error starts an acquisition.
   In the loop model this misses in 88 of 200 runs of two devices per
