@@ -326,26 +326,28 @@ module els_mnt_arb_chk (
   // PROBES AFTER PM_CLOSE
   // pm_close rises two cycles after the first clock edge that samples pwr_req high, so the last
   // probe is taken one cycle after that edge. It starts PROBE_START cycles after its take, or
-  // once the sequencer's CS# high minimum has passed.
+  // once both CS# have been high for the HMIN of the CS that ended the last burst. That CS is
+  // taken from the pins, not from the sequencer.
   localparam integer CLOSE_W = 6;
   logic [CLOSE_W-1:0] closed_q;
   logic low_q;
-  logic probe_cs_q;
+  logic ended_cs_q;  // CS whose CS# was low last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       closed_q <= '0;
       low_q <= 1'b0;
-      probe_cs_q <= 1'b0;
+      ended_cs_q <= 1'b0;
     end else begin
       closed_q <= !pm_close ? '0 : ((closed_q == '1) ? closed_q : closed_q + 1'b1);
       low_q <= !(&phy_cs_n);
-      if (dt_op_ready) probe_cs_q <= dt_op_cs;
+      if (!(&phy_cs_n)) ended_cs_q <= phy_cs_n[0];
     end
   end
 
+  // In the cycle of the probe's CS# fall ended_cs_q still names the burst before it
   wire probe_fall = ma_state_q == 2'd2 && ma_owner_q == 2'd3 && !(&phy_cs_n) && !low_q;
-  wire [CS_HMIN_W-1:0] probe_hmin = cfg_hmin[probe_cs_q*CS_HMIN_W+:CS_HMIN_W];
-  wire [CLOSE_W-1:0] probe_hold = (probe_hmin == '0) ? CLOSE_W'(1) : CLOSE_W'(probe_hmin);
+  wire [CS_HMIN_W-1:0] ended_hmin = cfg_hmin[ended_cs_q*CS_HMIN_W+:CS_HMIN_W];
+  wire [CLOSE_W-1:0] probe_hold = (ended_hmin == '0) ? CLOSE_W'(1) : CLOSE_W'(ended_hmin);
 
   a_probe_start_after_close :
   assert property (probe_fall && pm_close |-> closed_q + CLOSE_W'(2) <= probe_hold + CLOSE_W'(PROBE_START));

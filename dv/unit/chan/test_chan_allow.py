@@ -1,5 +1,10 @@
+from collections import deque
+
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
 from allow_env import ALLOW_FRAC, AllowEnv
+from chan_model import byte_order, write_words
 
 SCALE = 1 << ALLOW_FRAC
 
@@ -200,4 +205,115 @@ async def cap_follows_configuration(dut):
     assert max(after) <= high, f"level up to {max(after)} after the cap fell from {high} to {low}"
     assert all(later <= earlier for earlier, later in zip(after, after[1:])), \
         f"level grew above the fallen cap of {low}: {sorted(set(after))}"
+    env.check_phy()
+
+
+async def feed_writes(env, cs, stop):
+    """Keep writes of ``cs`` queued back to back until ``stop`` is set. A write is queued once all of its
+    words sit in the write buffer, and every word is announced on wb_load a cycle before its push."""
+    dut = env.dut
+    rng = env.rng
+    words = deque()
+    entries = deque()  # [address, bytes, words still to push]
+    announced = False
+    while not stop:
+        await FallingEdge(dut.clk)
+        if len(entries) < 2:
+            count = rng.randint(16, 96)
+            addr = rng.randrange(0, 0x8000 - count)
+            data = bytes(rng.getrandbits(8) for _ in range(count))
+            new = write_words(byte_order(addr, count), data)
+            words.extend(new)
+            entries.append([addr, count, len(new)])
+        head = entries[0] if entries[0][2] == 0 else None
+        dut.enq_valid.value = int(head is not None)
+        if head is not None:
+            dut.enq_write.value = 1
+            dut.enq_src.value = 0
+            dut.enq_tag.value = 0
+            dut.enq_cs.value = cs
+            dut.enq_addr.value = head[0]
+            dut.enq_len.value = head[1] - 1
+            dut.enq_wrap_lg.value = 0
+        push = bool(words) and announced
+        dut.wb_push.value = int(push)
+        if push:
+            dut.wb_data.value, dut.wb_strb.value = words[0]
+        announced = bool(words)
+        dut.wb_load.value = int(announced)
+        await Timer(1, unit="ns")
+        if head is not None and int(dut.enq_ready.value):
+            entries.popleft()
+        if push and int(dut.wb_ready.value):
+            words.popleft()
+            for entry in entries:
+                if entry[2] > 0:
+                    entry[2] -= 1
+                    break
+    dut.enq_valid.value = 0
+    dut.wb_load.value = 0
+    dut.wb_push.value = 0
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def probe_after_close_hmin_of_ended_cs(dut):
+    """CS0 at clk/4 with HMIN 15 carries back-to-back writes, and CS1 at clk/2 with HMIN 4 is probed. Each
+    time a CS1 probe is taken after a CS0 burst, pm_close rises in the next cycle, the latest a probe can be
+    taken after pwr_req. Both CS# stay high for HMIN 15 of CS0 before the probe, and its CS# falls at most
+    6 + 15 cycles after the clock edge that pm_close follows by two cycles."""
+    env = AllowEnv(dut, 68, share=255)
+    env.cfg[0].ck_div, env.cfg[0].hmin = 1, 15
+    env.cfg[1].ck_div, env.cfg[1].hmin = 0, 4
+    await env.start()
+    await env.train(0)
+    await env.train(1)
+    stop = []
+    writer = cocotb.start_soon(feed_writes(env, 0, stop))
+    env.tracking(300, cs_mask=0b10)
+    arb = dut.u_mnt_arb
+    cases = []
+    ended_cs = rise = None
+    cs_n_prev = 3
+    taken = closed = reopen = None
+    now = 0
+    while len(cases) < 6:
+        await FallingEdge(dut.clk)
+        now += 1
+        assert now < 400_000, f"only {len(cases)} CS1 probes taken after a CS0 burst"
+        if taken is not None and closed is None:
+            dut.pm_close.value = 1
+            closed = now
+        if reopen == now:
+            dut.pm_close.value = 0
+            taken = closed = reopen = None
+        await ReadOnly()
+        cs_n = int(dut.phy_cs_n.value)
+        if cs_n_prev == 3 and cs_n != 3 and closed is not None and reopen is None:
+            cases.append(dict(fall=now, closed=closed, cs=0 if cs_n == 2 else 1, rise=rise))
+            reopen = now + 80
+        if cs_n != 3:
+            ended_cs = 0 if cs_n == 2 else 1
+        elif cs_n_prev != 3:
+            rise = now
+        cs_n_prev = cs_n
+        if taken is None and int(arb.dt_op_ready.value) and int(arb.dt_op_cs.value) == 1 and ended_cs == 0:
+            taken = now
+    stop.append(True)
+    await writer
+    await env.wait_cycles(400)
+
+    # The last probe is taken in the cycle after the edge E, and pm_close is high from E + 2
+    hold = max(env.cfg[0].hmin, 1)
+    bad = []
+    for case in cases:
+        edge = case["closed"] - 2
+        high = case["fall"] - case["rise"]
+        if case["cs"] != 1 or high < hold or case["fall"] - edge > 6 + hold:
+            bad.append(f"probe of CS{case['cs']} fell at {case['fall']}, {high} cycles after CS0 rose and "
+                       f"{case['fall'] - edge} after the edge before pm_close")
+    assert not bad, "; ".join(bad)
+    late = [case["fall"] - (case["closed"] - 2) for case in cases]
+    dut._log.info("CS1 probes fell %s cycles after the edge before pm_close, %s cycles after CS0 rose", late,
+                  [case["fall"] - case["rise"] for case in cases])
+    assert max(late) > 6 + max(env.cfg[1].hmin, 1), f"no probe waited out HMIN of CS0 after pm_close: {late}"
     env.check_phy()
