@@ -7,7 +7,7 @@ from env import regmap as rm
 
 SATURATED = 40_000  # longest stretch of saturating traffic, ended early once every first acquisition has ended
 SHARE_ONE = 4096
-TAKE = 5  # cycles from the take of a probe to its CS# fall, plus max(HMIN, 1)
+TAKE = 5  # cycles from the take of a probe to its CS# fall, plus max(HMIN, 1) of the CS that ended the last burst
 
 
 def saturate_first_acquisition(bench, traffic):
@@ -87,11 +87,13 @@ async def drift_acq_busy(dut):
             "so idle slots were left"
 
         gaps = []
-        for (index, probe), (_, following) in zip(probes, probes[1:] + [(None, None)]):
+        widest_hold = max((max(b["hmin"], 1) for b in bursts), default=1)
+        for (index, probe), (next_index, following) in zip(probes, probes[1:] + [(None, None)]):
             after = phy.bursts[index + 1]["start"] if index + 1 < len(phy.bursts) else None
             charged = phy.channel_time(probe, after)
             pace = charged * SHARE_ONE / share[ch]
-            bound = starve + max(pace, acq_period) + longest + TAKE + max(probe["hmin"], 1)
+            hold = max(phy.bursts[next_index - 1]["hmin"], 1) if following else widest_hold
+            bound = starve + max(pace, acq_period) + longest + TAKE + hold
             gap = (following["start"] if following else ended) - probe["start"]
             gaps.append((probe["start"], gap, round(bound)))
             if gap > bound:

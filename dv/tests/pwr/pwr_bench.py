@@ -380,6 +380,13 @@ class PwrBench(TrafficBench):
                 result.append(burst)
         return result
 
+    def hold_before(self, burst):
+        """max(HMIN, 1) of the CS that ended the burst before ``burst`` on its channel, which both CS# wait
+        out before ``burst`` starts. With no burst before it, 1."""
+        ended = [b for b in self.env.phy[burst["cs"] >> 1].bursts if b["end"] <= burst["start"]]
+        last = max(ended, key=lambda b: b["end"], default=None)
+        return max(last["hmin"], 1) if last is not None else 1
+
     def sleep_entries(self, cs, after=0, before=None):
         return [burst for burst in self.bursts(cs, "reg", after, before) if burst["word_addr"] == pm.DEV_REG_PWR]
 

@@ -10,7 +10,7 @@ ALL_CS = 0xF
 TRAINING_PERIODS = 8  # a training read carries 16 bytes, a verify or probe read 8
 
 # A probe's CS# falls at most 6 + max(HMIN, 1) cycles after the first rising edge of clk that
-# sees pwr_req high
+# sees pwr_req high, with HMIN of the CS that ended the burst before the probe
 PROBE_SLACK = 6
 
 
@@ -54,7 +54,7 @@ async def entry_exit_under_traffic(dut):
         # the watch samples at a rising edge, and the PHY numbers the cycle after it one higher
         rose = bench.watch.first("req_rise", after=request) + 1
         probes = [b for cs in REGIONS for b in bench.bursts(cs, "pattern", request)
-                  if b["start"] > rose + PROBE_SLACK + max(env.cs_cfg[cs].hmin, 1)]
+                  if b["start"] > rose + PROBE_SLACK + bench.hold_before(b)]
         assert not probes, (f"{len(probes)} pattern reads started after pwr_req rose, the first on CS{probes[0]['cs']} "
                             f"{probes[0]['start'] - rose} cycles after it, with {probes[0]['data_periods']} data periods")
         await asleep_status(bench)

@@ -17,7 +17,7 @@ SPREAD = 200  # pwr_req lands this many cycles either side of a due time
 NEAR = 12  # or, in half the scenarios, this many
 WAIT_LIMIT = 20_000
 # A probe's CS# falls at most 6 + max(HMIN, 1) cycles after the first rising edge of clk that
-# sees pwr_req high
+# sees pwr_req high, with HMIN of the CS that ended the burst before the probe
 PROBE_SLACK = 6
 
 
@@ -99,18 +99,19 @@ async def scenario(bench, seed, index):
     for c in REGIONS:
         for burst in bench.bursts(c, "pattern", rose):
             if burst["start"] >= rose:
-                late.append((c, burst["start"] - rose, burst["data_periods"]))
-    after_entry = [(c, delay) for c, delay, _ in late if rose + delay >= entry]
+                late.append((c, burst["start"] - rose, burst["data_periods"], bench.hold_before(burst)))
+    after_entry = [(c, delay) for c, delay, _, _ in late if rose + delay >= entry]
     bench.log.info("pwr_probe: scenario %d (%s, CS%d, seed %d): entry %d cycles and pwr_ack %d cycles after "
                    "pwr_req, pattern reads started after it at %s", index, kind, cs, seed, entry - rose,
-                   acked - rose, [(c, delay) for c, delay, _ in late])
+                   acked - rose, [(c, delay) for c, delay, _, _ in late])
     assert not after_entry, \
         f"scenario {index} ({kind}): pattern reads of {after_entry} (CS, cycles after pwr_req) started after the " \
         f"entry sequence began {entry - rose} cycles after pwr_req"
-    slow = [(c, delay) for c, delay, periods in late
-            if periods == PROBE_PERIODS and delay > PROBE_SLACK + max(env.cs_cfg[c].hmin, 1)]
+    slow = [(c, delay) for c, delay, periods, hold in late
+            if periods == PROBE_PERIODS and delay > PROBE_SLACK + hold]
     assert not slow, f"scenario {index} ({kind}): probes of {slow} (CS, cycles after pwr_req) started later " \
-                     f"than {PROBE_SLACK} + max(HMIN, 1) cycles after pwr_req"
+                     f"than {PROBE_SLACK} + max(HMIN, 1) cycles after pwr_req, HMIN of the CS that ended the " \
+                     f"burst before"
 
     # WAKE
     await ClockCycles(bench.dut.clk, rng.randrange(200, 2000))
@@ -121,7 +122,7 @@ async def scenario(bench, seed, index):
     bench.check(f"scenario {index} ({kind})")
     after = [await env.read_reg("TRK_STARVED", c) for c in REGIONS]
     starved = sum((count - before) & 0xFFFF_FFFF for count, before in zip(after, starved))
-    delay = max((delay for _, delay, periods in late if periods == PROBE_PERIODS), default=None)
+    delay = max((delay for _, delay, periods, _ in late if periods == PROBE_PERIODS), default=None)
     return dict(kind=kind, delay=delay, acquiring=acquiring, starved=starved)
 
 
