@@ -2314,7 +2314,8 @@ Channel time
   A probe's channel time starts in the cycle its CS# falls. It ends in the
   first cycle in which both of these hold: both CS# have been high for
   ``max(HMIN, 1)`` cycles, and the probe's last word returned (``rx_valid``)
-  at least 5 cycles earlier. It also ends in a cycle in which the next burst's
+  at least 5 cycles earlier. The probe's burst is the one that ended, so
+  ``HMIN`` is that of the probe's CS. It also ends in a cycle in which the next burst's
   CS# falls, if that comes first. The probe pays for every cycle from its
   start up to, not including, its end. With ``t_fall`` the cycle CS# falls,
   ``t_rise`` the first cycle both CS# are high again and ``t_last`` the cycle
@@ -2452,10 +2453,12 @@ When ``pwr_req`` rises:
   B keep flowing.
 * Prefetch and tracker probes stop. No tracker probe's CS# falls later than
   ``6 + max(HMIN, 1)`` cycles after the first rising edge of ``clk`` at which
-  ``pwr_req`` is high, with ``HMIN`` of the probe's CS. A probe that the
-  channel took before that still runs. The channel takes a probe only with
-  the sequencer idle, so its CS# falls at most ``5 + max(HMIN, 1)`` cycles
-  after the take. A probe picked but not taken is withdrawn, and no probe is
+  ``pwr_req`` is high. ``HMIN`` is that of the CS that ended the last burst
+  before the probe, which may be the other CS of the channel, because both
+  CS# stay high for it first. A probe that the channel took before that still
+  runs. The channel takes a probe only with the sequencer idle, so its CS#
+  falls at most ``5 + max(HMIN, 1)`` cycles after the take, with the same
+  ``HMIN``. A probe picked but not taken is withdrawn, and no probe is
   picked again until ``pwr_ack`` has fallen. The entry starts only when no training,
   verify or ratio switch runs or waits on either channel.
 * The entry starts when both channels are idle (queues empty, nothing

@@ -237,7 +237,11 @@ Unit tests
      - the probe allowance in a channel with the PHY model: gain and cap,
        each probe's charge of its full channel time, no probe below its
        bound, no probe at a share of 0, no bunching after the cap, and a cap
-       that falls with the configuration
+       that falls with the configuration. A CS1 probe (clk/2, HMIN 4) taken
+       just after a CS0 write burst (clk/4, HMIN 15), with ``pm_close``
+       rising in the next cycle, must wait out HMIN 15 of CS0 and fall within
+       ``6 + 15`` cycles of the edge that ``pm_close`` follows by two
+       (DR-80)
    * - ``pred_unit``
      - the predictor with tables from ``pred_table.py``: every code of three
        curves within 1 ULP of the reference and within the error allowance,
@@ -577,7 +581,8 @@ Top-level tests
      - ``pwr_req`` raised at random offsets around probe due times, during
        acquisitions and while probes starve, 24 scenarios per seed, with no
        probe's CS# falling later than the specification's bound after the
-       request
+       request, taken with HMIN of the CS that ended the burst before the
+       probe
    * - ``pwr_relock``
      - re-lock after deep power-down at 28, 40 and 52 ps and after hybrid
        sleep, against the 4,000-cycle target. The n-th CS verified on a

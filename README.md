@@ -68,7 +68,8 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   rate carries through a sleep capped at 3 taps, wake with the rounding of the whole centre
   estimate applied and a short verify of at most 9 ladder-probe reads whose moves go into the loop
   offset, no tracker probe later than `6 + max(HMIN, 1)` cycles after
-  `pwr_req`, and a wake before the first access after reset.
+  `pwr_req` (HMIN of the CS that ended the last burst), and a wake before the first access after
+  reset.
 - APB4 registers with shadowed per-CS configuration, a draining commit (write chunks whose data
   has started are queued before it holds the channel), template table, training
   control and results, stored sets, tracker loop settings and predictor tables, power control,
