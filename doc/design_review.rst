@@ -561,7 +561,7 @@ after a dot, the test case. Other runs are named by their make target.
      - the checker counts the periods emitted since reset and checks the gate only for words the read path waits for
      - ``chan_unit.reset_stray_word``, ``top_reset_return``, ``top_reset_return_macro``, ``els_chan_chk.a_gate_return``
    * - DR-80
-     - Channel 0 with CS0 at clk/4 and HMIN 15, CS1 at clk/2 and HMIN 4, tracker probes on and traffic to both. A CS1 probe is taken just after a CS0 write burst and ``pwr_req`` rises one cycle after CS0's CS# rises. The probe waits out HMIN 15 of CS0 and its CS# falls 19 cycles after ``pwr_req``, but the checker bounded it by HMIN of the probe's CS and stopped the run, as did the top-level checks of ``pwr_probe`` and ``pwr_entry``
+     - Channel 0 with CS0 at clk/4 and HMIN 15, CS1 at clk/2 and HMIN 4, tracker probes on and traffic to both. A CS1 probe is taken just after a CS0 write burst and ``pwr_req`` rises one cycle after CS0's CS# rises. The probe waits out HMIN 15 of CS0 and its CS# falls 19 cycles after ``pwr_req``, but the checker bounded it by HMIN of the probe's CS and stopped the run. The probe checks of ``pwr_probe`` and ``pwr_entry`` used the same rule
      - medium
      - the bound after ``pwr_req`` is ``6 + max(HMIN, 1)`` with HMIN of the CS that ended the last burst before the probe. The checker takes that CS from the PHY pins, and the top-level checks take it from the PHY model's bursts
      - ``chan_allow_unit.probe_after_close_hmin_of_ended_cs``, ``els_mnt_arb_chk.a_probe_start_after_close``, ``pwr_probe``, ``pwr_entry``
