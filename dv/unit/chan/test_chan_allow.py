@@ -300,6 +300,7 @@ async def probe_after_close_hmin_of_ended_cs(dut):
             taken = now
     stop.append(True)
     await writer
+    dut.pm_close.value = 0
     await env.wait_cycles(400)
 
     # The last probe is taken in the cycle after the edge E, and pm_close is high from E + 2
