@@ -2195,8 +2195,9 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   words, because a burst never reads past a page end or waits with CS# low.
   A device that pauses at the start of every burst can then leave each
   resume of such a piece without a byte, and the carried timeout count ends
-  the read in SLVERR although no pause reaches ``TIMEOUT`` words. Reads that
-  end at least 16 bytes before a page end complete (``top_rwds_short_pause``).
+  the read in SLVERR although no pause reaches ``TIMEOUT`` words
+  (``chan_path_unit.page_end_pause_first_beat``). Reads that end at least 16
+  bytes before a page end complete (``top_rwds_short_pause``).
 * A firmware code write or a set load that lands in the cycle before a
   burst's CS# falls delays that burst by one cycle so that it carries the
   new codes. The stated times of register writes and the probe allowance

@@ -36,7 +36,7 @@ class Device:
         self.burst = {
             "start": cycle, "beats": [], "phase": "ca", "collide": collide, "lat_left": 0,
             "periods": 0, "stream": 0, "beat": 0, "level": 0, "reg": None, "cmd": None,
-            "waddr": 0, "data_periods": 0, "first_data_period": None,
+            "waddr": 0, "data_periods": 0, "first_data_period": None, "waits": [],
         }
 
     def end(self, cycle):
@@ -216,6 +216,9 @@ class PhyLoop:
                 spacing = 4 if ck_div else 2
                 if self.last_ck is not None and cycle - self.last_ck < spacing:
                     self.errors.append(f"CK periods {cycle - self.last_ck} cycles apart at {cycle}")
+                # cycles with CS# low and CK stopped between two periods of one burst
+                if dev.burst["periods"] and cycle - self.last_ck > spacing:
+                    dev.burst["waits"].append((dev.burst["periods"], cycle - self.last_ck - spacing))
                 rwds, dq = dev.period(dq_out, dq_oe, rwds_out, rwds_oe, cycle)
                 self.returns[cycle + self.rx_delay] = (rwds, dq)
                 self.in_flight += 1

@@ -1091,3 +1091,46 @@ async def hmin_of_ending_cs(dut):
         assert fall - rise >= least, f"CS# high {fall - rise} cycles after a CS{cs} burst, minimum {least}"
     env.check_memory()
     env.check_phy()
+
+
+@cocotb.test()
+async def page_end_pause_first_beat(dut):
+    # 512-byte pages, TIMEOUT 12 and receive delay 10. Every read burst pauses RWDS for 1 to 16
+    # beats right after its first data beat, so no pause reaches 12 words and every read that ends
+    # at a page end must complete with its data. Only a resume may stop CK with CS# low, and no
+    # burst may clock more than one beat past the page end.
+    env = await start_env(dut, 63, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    page = 1 << env.page_lg
+    dev = env.phy.devices[0]
+    rng = env.rng
+    for ck_div, var_lat in ((0, 0), (1, 0), (0, 1), (1, 1)):
+        k = 4 if ck_div else 2
+        for c in env.cfg:
+            c.ck_div = ck_div
+            c.var_lat = var_lat
+        env.apply_cfg()
+        for pause in range(1, 17):
+            dev.pause_beats = set(range(1, 1 + pause))
+            for count in (8, rng.randint(9, 64)):
+                end = page * rng.randrange(1, (len(dev.mem) // page) - 1)
+                entry = Entry(0, end - count, count)
+                what = f"ck_div {ck_div} var_lat {var_lat} pause {pause}: {count} bytes at {entry.addr:#x}"
+                bursts = len(dev.bursts)
+                await env.read(entry, max_pieces=16)
+                statuses = [c[0] for c in entry.cpls]
+                assert CPL_TIMEOUT not in statuses and statuses[-1] == CPL_OK, f"{what}: {entry.cpls}"
+                assert sum(got for _, got in entry.cpls) == count, f"{what}: {entry.cpls}"
+                check_entry_words(entry, entry.pushes, env.model[0])
+                for index, burst in enumerate(dev.bursts[bursts:]):
+                    start = 2 * burst["waddr"]
+                    past = start + burst["stream"] - end
+                    assert past <= 1, f"{what}: burst {index} from {start:#x} read {past} bytes past the page"
+                    waited = burst["low_cycles"] - (k * burst["periods"] + 1)
+                    assert waited >= 0, f"{what}: burst {index} held CS# low {burst['low_cycles']} cycles"
+                    if index == 0:
+                        assert waited == 0, f"{what}: the first burst stopped CK for {waited} cycles"
+            dev.pause_beats = set()
+    await env.wait_idle()
+    assert env.timeouts == 0
+    env.check_phy()
