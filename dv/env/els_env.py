@@ -395,6 +395,7 @@ class ElsEnv:
                 self.cs_cfg[cs] = cfg
                 self.phy[cfg.channel].set_cs_max(cfg.local, cfg.cs_max)
                 self.phy[cfg.channel].set_cs_hmin(cfg.local, cfg.hmin)
+                self.phy[cfg.channel].set_page_lg(cfg.local, cfg.page_lg)
         return cfg
 
     async def set_codes(self, cs, strobe, deskew, valid=1):

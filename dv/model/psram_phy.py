@@ -339,6 +339,7 @@ class Burst:
         self.eye_shift = 0.0  # eye's sensor shift and step at CS# fall
         self.pause_left = 0
         self.plan_step = 0  # entries of the device's pause plan taken in this burst
+        self.held = 0  # period slots with CS# low and CK stopped
         self.bytes_read = 0
         self.bytes_written = 0
         self.ck_div = None
@@ -354,7 +355,7 @@ class Burst:
         return dict(cs=self.cs, start=self.start, end=self.end, low_cycles=self.low_cycles,
                     periods=self.periods, cmd=self.cmd, kind=self.kind, word_addr=self.word_addr,
                     long_latency=self.long_latency, data_start=self.data_start,
-                    data_periods=self.data_periods, bytes_read=self.bytes_read,
+                    data_periods=self.data_periods, bytes_read=self.bytes_read, held=self.held,
                     bytes_written=self.bytes_written, ck_div=self.ck_div, codes=self.codes,
                     last_return=self.last_return, strobe_distance=self.strobe_distance)
 
@@ -563,11 +564,30 @@ class PsramDevice:
             self.fail(f"controller drives the bus in read data period {index}")
         levels = 0
         out = []
+        places = []
         for beat in range(2):
+            place = self._address(burst)
             level, value = self._read_beat(burst)
             levels |= level << beat
             out.append(value)
+            places.append(place if burst.data_beats and self._address(burst) != place else None)
+        self._check_page(burst, places)
         return levels, tuple(out), True
+
+    def _check_page(self, burst, places):
+        """A linear read reads past its page only in the second beat of a period whose first beat
+        read the last byte of the page."""
+        page_lg = self.phy.page_lg[self.cs % 2]
+        if page_lg is None or burst.wrap_bytes or burst.kind != "read" or not self.phy.strict_timing:
+            return
+        home = (2 * burst.word_addr % self.size) >> page_lg
+        last = ((home + 1) << page_lg) - 1
+        for beat, place in enumerate(places):
+            if place is None or place >> page_lg == home:
+                continue
+            if beat == 1 and places[0] == last:
+                continue
+            self.fail(f"read burst from byte {2 * burst.word_addr:#x} reads byte {place:#x} past its page")
 
     def _decode(self, burst):
         ca = burst.ca
@@ -737,6 +757,7 @@ class PsramPhy:
             device.eye = choice
         self.cs_max = [None, None]
         self.cs_hmin = [None, None]
+        self.page_lg = [None, None]
         self.flush_on_reset = True
         self.reset_quiet = RESET_QUIET
         self._release = None
@@ -801,10 +822,15 @@ class PsramPhy:
         self.cs_max[local_cs] = cycles
 
     def forget_limits(self):
-        """Drop the CS# limits, as after a controller reset."""
+        """Drop the CS# limits and pages, as after a controller reset."""
         self.cs_max = [None, None]
         self.cs_hmin = [None, None]
+        self.page_lg = [None, None]
         self._high_limit = None
+
+    def set_page_lg(self, local_cs, page_lg):
+        """Page of the CS as the controller has it (``2^page_lg`` bytes), None for no page."""
+        self.page_lg[local_cs] = page_lg
 
     def set_cs_hmin(self, local_cs, cycles):
         """CS# high minimum that applies after a burst of this CS ends."""
@@ -980,8 +1006,26 @@ class PsramPhy:
                 burst.timing_flagged = True
                 self.fail(f"CS{device.cs}: ck_en during a CS# pulse that started without CK")
         elif cycle == self._period_end and not ck_en:
+            if self._may_hold(device, burst, cycle):
+                burst.held += 1
+                self._period_end += 2 * (1 + burst.ck_div)
+                return
             burst.timing_flagged = True
             self.fail(f"CS{device.cs}: no ck_en and CS# still low when period {burst.periods} ended")
+
+    def _may_hold(self, device, burst, cycle):
+        """A linear read whose clocked beats reach the last byte of its page may leave a period slot
+        empty while one of its words is in flight, and in the two cycles after the last came back."""
+        page_lg = self.page_lg[device.cs % 2]
+        if page_lg is None or burst.kind != "read" or burst.wrap_bytes or not burst.data_periods:
+            return False
+        start = 2 * burst.word_addr % device.size
+        page_end = ((start >> page_lg) + 1) << page_lg
+        if start + 2 * burst.data_periods < page_end - 1:
+            return False
+        if any(word.burst is burst for word in self._pending):
+            return True
+        return burst.last_return is not None and cycle - burst.last_return <= 2
 
     def _period(self, cycle, cs_n, ck_div):
         if cs_n not in (1, 2):
