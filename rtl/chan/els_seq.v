@@ -475,11 +475,24 @@ module els_seq (
   wire miss_pos = !sq_miss_q[SLACK_W-1] && (sq_miss_q != {SLACK_W{1'b0}});
   wire room_pos = sq_end_wrap_q || (!sq_room_q[PAGE_OFF_W-1] && (sq_room_q != {PAGE_OFF_W{1'b0}}));
   wire care_pos = sq_care_q && miss_pos && room_pos;
-  wire do_rd = in_data && sq_data_rd_q && (slack_pos || care_pos) && !rp_timeout && !sq_stop_q;
+  // Once its clocks reach the page end, a resume stops CK with CS# low while a word is in flight,
+  // because a pause word leaves the device inside the page. The count and return flag are read
+  // one cycle after the pins, so the page room already holds every word that came back.
+  wire flight = (sq_out_q != {OUT_W{1'b0}}) || sq_rx_valid_s1;
+  wire hold_pos = sq_care_q && miss_pos && !room_pos && flight;
+  // With every word back and the device on the last byte of the page, that byte can only come in
+  // the first beat of a period. Its second beat falls on the first byte of the next page, which no
+  // piece of the burst owns, so the period is emitted only for a wanted last byte.
+  wire room_last = (sq_room_q == {PAGE_OFF_W{1'b0}});
+  wire tail_pos = sq_care_q && miss_pos && room_last && !flight && end_page_last;
+  wire rd_ok = in_data && sq_data_rd_q && !rp_timeout && !sq_stop_q;
+  wire do_rd = rd_ok && (slack_pos || care_pos || tail_pos);
+  wire hold = rd_ok && hold_pos;
   wire want = do_ca || do_reg || do_lat || do_wr || do_rd;
   wire emit = decide && want && room;
-  wire finish = decide && !emit;
-  wire cut = decide && want && !room;
+  wire ck_hold = decide && !want && hold && room;
+  wire finish = decide && !emit && !ck_hold;
+  wire cut = decide && (want || hold) && !room;
 
   wire [LAT_CNT_W-1:0] lat_count = {1'b0, op_lat};
 
@@ -606,9 +619,12 @@ module els_seq (
       end else if (run) begin
         sq_ph_q <= decide ? 2'd0 : sq_ph_q + 2'd1;
       end
-      if (emit) begin
-        sq_periods_q  <= sq_periods_q + 1'b1;
+      // a held period counts towards CS# low time like an emitted one
+      if (emit || ck_hold) begin
         sq_end_next_q <= sq_end_next_q + (sq_ck_div_q ? 13'd4 : 13'd2);
+      end
+      if (emit) begin
+        sq_periods_q <= sq_periods_q + 1'b1;
         if (do_ca) begin
           sq_ca_left_q <= sq_ca_left_q - 1'b1;
           sq_ca_q <= {sq_ca_q[TF_CA_W-17:0], 16'd0};

@@ -41,6 +41,10 @@ module els_seq_chk (
     sq_end_wrap_q,
     slack_pos,
     care_pos,
+    hold_pos,
+    tail_pos,
+    ck_hold,
+    end_page_last,
     do_rd,
     finish,
     in_data,
@@ -100,6 +104,10 @@ module els_seq_chk (
   input logic sq_end_wrap_q;
   input logic slack_pos;
   input logic care_pos;
+  input logic hold_pos;
+  input logic tail_pos;
+  input logic ck_hold;
+  input logic end_page_last;
   input logic do_rd;
   input logic finish;
   input logic in_data;
@@ -162,10 +170,29 @@ module els_seq_chk (
   assert property (any_low && !$past(any_low) && live_burst |-> phy_codes == $past(live_codes));
 
   // CK SPACING
+  // A period slot holds a period or, in a resume at the page end, a held one with CK stopped.
+  logic held_q;
+  logic [OUT_W-1:0] owed_q;  // periods whose word has not come back, at the pins
+  logic rx_prev_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+      owed_q <= '0;
+      rx_prev_q <= 1'b0;
+    end else begin
+      held_q <= ck_hold;
+      owed_q <= owed_q + phy_ck_en - (phy_rx_valid && (owed_q != '0));
+      rx_prev_q <= phy_rx_valid;
+    end
+  end
+  wire slot = phy_ck_en || held_q;
+
   a_ck_gap_half :
-  assert property (phy_ck_en && !phy_ck_div |=> !phy_ck_en ##1 (phy_ck_en || !any_low));
+  assert property (slot && !phy_ck_div |=> !slot ##1 (slot || !any_low));
   a_ck_gap_quarter :
-  assert property (phy_ck_en && phy_ck_div |=> !phy_ck_en [* 3] ##1 (phy_ck_en || !any_low));
+  assert property (slot && phy_ck_div |=> !slot [* 3] ##1 (slot || !any_low));
+  a_held_no_ck :
+  assert property (held_q |-> !phy_ck_en && any_low);
 
   // CODES MOVE ONLY BETWEEN BURSTS
   a_codes_quiet :
@@ -206,10 +233,23 @@ module els_seq_chk (
   // every word in flight brings two bytes, and a resume ends with bytes missing only at the page
   // end, the CS# limit or a timeout.
   a_resume_in_page :
-  assert property (emit && do_rd && !slack_pos && !sq_end_wrap_q |=>
+  assert property (emit && do_rd && !slack_pos && !tail_pos && !sq_end_wrap_q |=>
       !sq_room_q[PAGE_OFF_W-1] || sq_room_q == '1);
   a_resume_runs_on :
-  assert property (finish && sq_care_q && in_data && care_pos |-> !room || rp_timeout || sq_stop_q);
+  assert property (finish && sq_care_q && in_data && (care_pos || hold_pos) |->
+      !room || rp_timeout || sq_stop_q);
+
+  // A resume whose clocks reach the page end holds CK only while a word of it is in flight at the
+  // pins, so every hold ends within the receive delay. With every word back and only the last
+  // byte of the page owed, one more period clocks a single beat into the next page.
+  a_hold_resume_page_end :
+  assert property (ck_hold |-> sq_care_q && sq_data_rd_q && in_data && !sq_end_wrap_q &&
+      (sq_room_q[PAGE_OFF_W-1] || sq_room_q == '0));
+  a_hold_word_in_flight :
+  assert property (ck_hold |-> (owed_q != '0) || rx_prev_q);
+  a_tail_page_end :
+  assert property (emit && do_rd && !slack_pos && !care_pos |-> sq_care_q && !sq_end_wrap_q &&
+      (sq_room_q == '0) && (owed_q == '0) && !rx_prev_q && end_page_last);
 
   // DESCRIPTOR QUEUES
   a_rp_room :
@@ -244,6 +284,12 @@ module els_seq_chk (
   cover property (cut && sq_data_rd_q);
   c_resume_period :
   cover property (emit && do_rd && !slack_pos);
+  c_resume_hold :
+  cover property (ck_hold);
+  c_resume_hold_then_period :
+  cover property (ck_hold ##[1:40] emit && do_rd);
+  c_resume_tail :
+  cover property (emit && do_rd && tail_pos && !care_pos && !slack_pos);
   c_timeout :
   cover property (sq_state_q == ST_RUN && rp_timeout);
   c_codes_moved_at_start :

@@ -217,7 +217,7 @@ class PhyLoop:
                 if self.last_ck is not None and cycle - self.last_ck < spacing:
                     self.errors.append(f"CK periods {cycle - self.last_ck} cycles apart at {cycle}")
                 # cycles with CS# low and CK stopped between two periods of one burst
-                if dev.burst["periods"] and cycle - self.last_ck > spacing:
+                if dev.burst["periods"] and self.last_ck is not None and cycle - self.last_ck > spacing:
                     dev.burst["waits"].append((dev.burst["periods"], cycle - self.last_ck - spacing))
                 rwds, dq = dev.period(dq_out, dq_oe, rwds_out, rwds_oe, cycle)
                 self.returns[cycle + self.rx_delay] = (rwds, dq)

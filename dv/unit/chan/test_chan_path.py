@@ -869,9 +869,9 @@ async def late_pause_cut(dut):
 @cocotb.test()
 async def short_silent_piece_variable(dut):
     # Variable latency without collision: the timeout counts from CA + LAT. A two-byte piece at the
-    # page end that never toggles gets one data period in every burst, since no resume may clock
-    # past the page. The first burst counts one word, and from the second resume on each resume
-    # continues the count of the one before, so the fifth burst ends in a timeout.
+    # page end that never toggles gets one data period in its first burst, which counts one word.
+    # Its resume stops CK at the page end until its word is back, and since that word brought no
+    # byte it clocks on and counts a fresh timeout.
     timeout = 4
     env = await start_env(dut, 55, var_lat=1, lat=6, timeout=timeout, rx_delay=10)
     dev = env.phy.devices[1]
@@ -879,8 +879,11 @@ async def short_silent_piece_variable(dut):
     bursts = len(dev.bursts)
     entry = Entry(1, 0x3FE, 2)
     await env.read(entry, max_pieces=3 * timeout)
-    assert entry.cpls == [(CPL_CUT, 0)] * timeout + [(CPL_TIMEOUT, 0)], f"{entry.cpls}"
-    assert all(b["data_periods"] == 1 for b in dev.bursts[bursts:])
+    await env.wait_idle()
+    assert entry.cpls == [(CPL_CUT, 0), (CPL_TIMEOUT, 0)], f"{entry.cpls}"
+    first, resume = dev.bursts[bursts:]
+    assert first["data_periods"] == 1 and resume["data_periods"] >= timeout
+    assert resume["waits"], "the resume never stopped CK at the page end"
     assert {b["lat_count"] for b in dev.bursts} == {6}
     dev.never_toggle = False
     await read_and_check(env, Entry(1, 0x3FE, 2))
@@ -973,15 +976,15 @@ async def resume_without_progress(dut):
     entry = await read_and_check(env, Entry(0, 0x101, 1))
     assert entry.cpls == [(CPL_CUT, 0), (CPL_OK, 1)], f"{entry.cpls}"
 
-    # At the page end no resume may clock past its own word, so each one gets only the dropped
-    # byte. Words that bring no byte of the piece count toward the timeout although RWDS moved,
-    # and each resume after the first continues the count, so the read ends in a timeout.
+    # At the page end the resume stops CK until its word is back. The device then sits on the last
+    # byte of the page, which comes in the first beat of one more period whose second beat reads
+    # the first byte of the next page.
     bursts = len(dev.bursts)
-    entry = Entry(0, 0x3FF, 1)
-    await env.read(entry, max_pieces=3 * timeout)
-    assert entry.cpls == [(CPL_CUT, 0)] * timeout + [(CPL_TIMEOUT, 0)], f"{entry.cpls}"
-    assert all(b["data_periods"] == 1 for b in dev.bursts[bursts:])
-    check_entry_words(entry, entry.pushes, env.model[0], expect_err=True)
+    entry = await read_and_check(env, Entry(0, 0x3FF, 1), max_pieces=3 * timeout)
+    await env.wait_idle()
+    assert entry.cpls == [(CPL_CUT, 0), (CPL_OK, 1)], f"{entry.cpls}"
+    resume = dev.bursts[bursts + 1]
+    assert resume["data_periods"] == 2 and resume["stream"] == 3, f"{resume['stream']} beats read"
 
     # inside a page the byte owed after the pause comes with one more period
     bursts = len(dev.bursts)
@@ -1104,6 +1107,7 @@ async def page_end_pause_first_beat(dut):
     page = 1 << env.page_lg
     dev = env.phy.devices[0]
     rng = env.rng
+    holds = tails = 0
     for ck_div, var_lat in ((0, 0), (1, 0), (0, 1), (1, 1)):
         k = 4 if ck_div else 2
         for c in env.cfg:
@@ -1118,6 +1122,7 @@ async def page_end_pause_first_beat(dut):
                 what = f"ck_div {ck_div} var_lat {var_lat} pause {pause}: {count} bytes at {entry.addr:#x}"
                 bursts = len(dev.bursts)
                 await env.read(entry, max_pieces=16)
+                await env.wait_idle()
                 statuses = [c[0] for c in entry.cpls]
                 assert CPL_TIMEOUT not in statuses and statuses[-1] == CPL_OK, f"{what}: {entry.cpls}"
                 assert sum(got for _, got in entry.cpls) == count, f"{what}: {entry.cpls}"
@@ -1126,11 +1131,16 @@ async def page_end_pause_first_beat(dut):
                     start = 2 * burst["waddr"]
                     past = start + burst["stream"] - end
                     assert past <= 1, f"{what}: burst {index} from {start:#x} read {past} bytes past the page"
+                    tails += past == 1
                     waited = burst["low_cycles"] - (k * burst["periods"] + 1)
-                    assert waited >= 0, f"{what}: burst {index} held CS# low {burst['low_cycles']} cycles"
+                    gaps = [cycles for _, cycles in burst["waits"]] + [waited - sum(c for _, c in burst["waits"])]
+                    assert min(gaps) >= 0, f"{what}: burst {index} held CS# low {burst['low_cycles']} cycles"
+                    assert max(gaps) <= env.phy.rx_delay + 2, f"{what}: burst {index} stopped CK for {gaps}"
                     if index == 0:
                         assert waited == 0, f"{what}: the first burst stopped CK for {waited} cycles"
+                    holds += waited > 0
             dev.pause_beats = set()
     await env.wait_idle()
     assert env.timeouts == 0
+    assert holds and tails, f"{holds} resumes stopped CK, {tails} read one beat past the page"
     env.check_phy()
