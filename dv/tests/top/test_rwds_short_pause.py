@@ -12,11 +12,8 @@ MB = 1 << 20
 TIMEOUT = 12
 REGIONS = {0: dict(base=0 * MB, timeout=TIMEOUT, wrap_mode=0)}
 PAGE = 1024
-# No read ends in the last 16 bytes of a page. A resume there may not clock past its own words, because it
-# would read past the page end, so a device that pauses after the first beat of every burst stops it for good.
-PAGE_END = 16
 # (beats delivered, pause beats) of every read burst; no pause comes near TIMEOUT returned words
-PLANS = ([(1, 10)], [(3, 9)], [(2, 10), (6, 8)], [(1, 6), (4, 10), (9, 4)])
+PLANS = ([(1, 3)], [(1, 10)], [(3, 9)], [(2, 10), (6, 8)], [(1, 6), (4, 10), (9, 4)])
 
 
 async def check_read(env, mirror, address, length, burst, what):
@@ -54,13 +51,19 @@ async def top_rwds_short_pause(dut):
         # INCR READS, ODD AND EVEN STARTS
         for _ in range(8):
             page = PAGE * rng.randrange(2)
-            address = page + rng.randrange(PAGE - PAGE_END - 1)
-            length = rng.randint(1, min(96, page + PAGE - PAGE_END - address))
+            address = page + rng.randrange(PAGE - 1)
+            length = rng.randint(1, min(96, page + PAGE - address))
             await check_read(env, mirror, address, length, AxiBurstType.INCR, f"pause plan {plan}, read")
 
+        # INCR READS THAT END AT A PAGE END
+        for _ in range(4):
+            length = rng.randint(8, 64)
+            address = PAGE * rng.randint(1, 2) - length
+            await check_read(env, mirror, address, length, AxiBurstType.INCR, f"pause plan {plan}, page end read")
+
         reads = [b for b in env.since(mark)[0]["bursts"] if b["kind"] == "read"]
-        dut._log.info("pause plan %s: %d read bursts, up to %d data periods", plan, len(reads),
-                      max(b["data_periods"] for b in reads))
+        dut._log.info("pause plan %s: %d read bursts, up to %d data periods, %d held periods", plan, len(reads),
+                      max(b["data_periods"] for b in reads), sum(b["held"] for b in reads))
     device.pause_plan = None
     mirror.check_logs()
     env.check_models()
