@@ -624,6 +624,15 @@ set, drops CS# one cycle before the first period, and then:
    the CS# limit cut or the timeout;
 4. raises CS# and holds both CS# high for ``HMIN`` cycles of that CS.
 
+A resume burst keeps a page room count: the page bytes left if every word in
+flight brings two. Once that room is spent it holds, leaving period slots
+empty with CS# low while the count of words in flight (``sq_out_q``) or the
+return flag of the cycle before is set, and emits again when returned pause
+words give room back. With every word back and only the owed last byte of
+the page left, it emits one period that reads that byte and the next page's
+first byte. The hold and that period are decided from registered counts, so
+the period decision gains no adder.
+
 A pattern read runs with the codes it brings, applied when the sequencer
 takes it. Every other burst takes the live codes of its CS from the trackers
 in the cycle the CA is placed, two cycles before CS# falls. If they change in
@@ -635,7 +644,8 @@ that moved while the op waited in the scheduler therefore goes out with this
 burst, and the PHY sees one tap per tracker update.
 
 Before each period the sequencer checks that the CS# low time with one more
-period, plus one cycle, stays within the CS# limit of the CS. A read still
+period, plus one cycle, stays within the CS# limit of the CS. A held period
+counts as one. A read still
 missing bytes when the next period would pass the limit is cut, and the rdp
 reports ``CPL_CUT`` with the bytes it received. The limit comes from the
 arbiter (``ma_cs_max``), which passes ``CS_MAX`` through and puts the probe's

@@ -8,7 +8,7 @@ added DR-15 to DR-18, a review of the changes made while the RTL was
 written added DR-19 to DR-33, and a review of the plan for training, stored
 sets, tracking, prediction and power management added DR-34 to DR-53. A
 review of the tracker, maintenance arbiter, power manager, stored sets and
-predictor RTL before tape-out added DR-54 to DR-68, and a review of the 1.1 release's RTL added DR-69 to DR-77. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
+predictor RTL before tape-out added DR-54 to DR-68, and a review of the 1.1 release's RTL added DR-69 to DR-77. A customer report added DR-78. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
 after a dot, the test case. Other runs are named by their make target.
 
 .. list-table::
@@ -102,7 +102,8 @@ after a dot, the test case. Other runs are named by their make target.
        resumes at the same byte forever
      - high
      - the timeout count carries across a resume that gets no byte, and a
-       commit refuses limits and timeouts that cannot meet
+       commit refuses limits and timeouts that cannot meet. A resume at a
+       page end runs on until its count reaches ``TIMEOUT`` (DR-78)
      - ``top_no_rwds.top_no_rwds_slow``, ``chan_path_unit.never_toggles_cut``,
        ``chan_unit.never_toggles_slow``, ``regs_unit.commit_refusals``
    * - DR-10
@@ -200,7 +201,7 @@ after a dot, the test case. Other runs are named by their make target.
    * - DR-21
      - A pause late in a read leaves bytes owed after the last planned period, and waiting for the returned words would stop CK with CS# low or break the CS# limit
      - high
-     - further periods only while bytes are owed in the burst's own page, otherwise the burst ends and the piece completes short and resumes. A resume burst clocks on while any of its bytes is missing inside the page (DR-74). The timeout counts from the latency actually used
+     - further periods only while bytes are owed in the burst's own page, otherwise the burst ends and the piece completes short and resumes. A resume burst clocks on while any of its bytes is missing inside the page (DR-74), and holds CK at the page end while its words are in flight (DR-78). The timeout counts from the latency actually used
      - ``chan_path_unit.late_pause_cut``, ``chan_path_unit.short_silent_piece_variable``, ``chan_path_unit.resume_without_progress``
    * - DR-22
      - A piece marked last is cut mid-word. Its partial word is pushed, and the resume pushes the same word again, so every later read of the channel is shifted
@@ -560,6 +561,11 @@ after a dot, the test case. Other runs are named by their make target.
      - low
      - the checker counts the periods emitted since reset and checks the gate only for words the read path waits for
      - ``chan_unit.reset_stray_word``, ``top_reset_return``, ``top_reset_return_macro``, ``els_chan_chk.a_gate_return``
+   * - DR-78
+     - CS0 with fixed latency 6, ``PAGE_LG`` 9, ``TIMEOUT`` 12, a receive delay of 10 and CK at clk/2, and a device that pauses 3 beats after the first data beat of every read burst. An 8-byte read of the last 8 bytes of a page gets 5 bytes, and each resume at odd byte 0x9FD gets only the dropped even byte, since no burst was clocked past its own words at a page end. The count carries and the read ends in SLVERR and ``ERR.TIMEOUT`` although no pause reaches 12 words. A burst that stops at the page end brings its clocked beats less its pause beats, so no resume start could mend it
+     - high
+     - a resume burst whose periods reach the page end holds CK with CS# low while a word is in flight and clocks on as the returned words leave room in the page. With every word back and the owed last byte of the page next, one more period reads it and the first byte of the next page, which is dropped. Held periods count towards the CS# limit
+     - ``chan_path_unit.page_end_pause_first_beat``, ``chan_path_unit.resume_without_progress``, ``chan_path_unit.short_silent_piece_variable``, ``top_rwds_short_pause``, ``els_seq_chk.a_hold_resume_page_end``, ``els_seq_chk.a_hold_word_in_flight``, ``els_seq_chk.a_tail_page_end``
    * - TR-1
      - At clk/2, latency 6 and a receive delay of 10 cycles, the next read loads its codes one cycle after the probe's CS# rises, while the probe's last word is still on its way back. That word is sampled at the centre strobe with trained deskew, every rung passes and the edge reads 4 taps off
      - high

@@ -676,7 +676,9 @@ Timing of a burst
 
 * CS# falls one cycle before the first ``ck_en`` of the burst.
 * ``ck_en`` is then high every ``K`` cycles, with no gap, until the last
-  period of the burst. Periods follow in this order:
+  period of the burst. The only exception is a held period of a resume
+  burst at a page end (see Data phase), a ``K``-cycle slot with CS# low and
+  no ``ck_en``. Periods follow in this order:
 
   * CA: ``BEATS/2`` periods of the template.
   * Latency: none for a register write or a wake. In fixed-latency mode
@@ -685,7 +687,7 @@ Timing of a burst
   * Data, as given below.
 
 * CS# rises in the cycle after the last period ends. CS# is therefore low for
-  ``periods*K + 1`` cycles, which never exceeds ``TIMING.CS_MAX``.
+  ``(periods + held)*K + 1`` cycles, which never exceeds ``TIMING.CS_MAX``.
 * After a burst both CS# stay high for at least ``TIMING.HMIN`` cycles of the
   CS that ended it, and at least one cycle.
 * ``ck_en`` is never high while both CS# are high.
@@ -768,14 +770,23 @@ Data starts in the first period after the latency.
   after a traffic read burst that ended short without a timeout (a resume
   burst) also emits further periods while any byte of its pieces has not
   returned, as long as the device would stay inside the page even if every
-  word in flight brought two bytes. A resume burst runs on through its pauses
-  and ends short only at the page end, at the CS# limit or on a timeout. At
-  every period boundary the sequencer either emits a period or raises CS#, so
-  it never waits with CS# low, and a burst never reads past a page end. A
-  burst also ends when the next period would break the CS# limit (at most
-  ``(CS_MAX - 1) / K`` periods, rounded down) or when the RWDS timeout fires.
-  A piece that ends short is resumed later by a new burst that starts at its
-  first missing byte.
+  word in flight brought two bytes.
+  When a resume burst has no such period left because its periods reach the
+  page end, it holds instead of ending. While a word of the burst is still in
+  flight it emits no period and keeps CS# low (a held period), and it emits
+  the next period as soon as the returned words leave room in the page.
+  It holds at most until the first period boundary that comes three or more
+  cycles after the ``rx_valid`` cycle of its last word in flight. If the
+  device then sits on the last byte of the page, and that byte is owed and
+  is the burst's last byte, the burst emits one more period. Its first beat brings that byte and its second beat
+  reads the first byte of the next page, which the read path drops. This is
+  the only beat of any burst past a page end. A resume burst therefore ends
+  short only at the CS# limit or on a timeout. Held periods count towards the
+  CS# limit like emitted ones. Every other burst emits a period or raises CS#
+  at each period boundary. A burst ends when the next period would break the
+  CS# limit (at most ``(CS_MAX - 1) / K`` periods, held ones included,
+  rounded down) or when the RWDS timeout fires. A piece that ends short is
+  resumed later by a new burst that starts at its first missing byte.
   ``dq_oe`` and ``rwds_oe`` are low.
 * Register write: one period right after the CA phase, with the template's
   ``REG_DATA[15:8]`` on ``dq_out[7:0]`` and ``REG_DATA[7:0]`` on
@@ -806,12 +817,11 @@ is raised if enabled.
 Every burst starts its count at zero, except a resume burst that follows a
 resume burst which ended short with no word that brought a byte. It
 continues the count of that burst. Because a resume burst runs on through
-its pauses, a read whose pauses each stay shorter than ``TIMEOUT`` words
-completes. Only near a page end, where a resume burst is not clocked past
-its own words, can a device that pauses at the start of every burst leave
-each resume without a byte, and the carried count then ends the read in a
-timeout. A device that never
-drives RWDS therefore always ends in a timeout and never makes a piece
+its pauses, at a page end too, a read whose pauses each stay shorter than
+``TIMEOUT`` words completes. A held period returns no word and adds nothing
+to the count. A resume burst of a device that never drives RWDS runs on
+until its count reaches ``TIMEOUT``, and one cut at the CS# limit passes its
+count on, so such a read always ends in a timeout and never makes a piece
 resume for ever (design review DR-09).
 
 When a read burst ends short, only the piece that was receiving takes the

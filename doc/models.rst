@@ -420,7 +420,14 @@ keeps every violation in ``errors``.
      - first ``ck_en`` exactly one cycle after CS# falls (or none, for a
        wake pulse), periods back to back, and CS# rising in the cycle after
        the last period ends. A burst cut by reset may end inside a period
-       or inside its CA phase
+       or inside its CA phase. With the page of the CS known, a linear read
+       whose clocked beats reach the last byte of its page may leave a
+       period slot empty with CS# low (a held period) while one of its words
+       is in flight, and in the two cycles after its last word came back
+   * - Read page
+     - with the page of the CS known and strict timing on, a linear read
+       reads a byte past its page only in the second beat of a period whose
+       first beat read the last byte of the page
    * - CS# limit
      - CS# low for at most the committed ``CS_MAX`` cycles
    * - CS# high minimum
@@ -493,9 +500,13 @@ Knobs and measurements
    * - ``PsramPhy.cs_max``, ``cs_hmin``
      - from commits
      - limits checked per local CS
+   * - ``PsramPhy.page_lg``
+     - from commits
+     - page of each local CS as ``2^page_lg`` bytes (``set_page_lg``), None
+       for no page, which allows no held period and no page check
    * - ``PsramPhy.strict_timing``
      - on
-     - burst timing check
+     - burst timing and read page checks
    * - ``PsramPhy.flush_on_reset``
      - on
      - drop words in flight while ``rst_n`` is low
@@ -560,7 +571,7 @@ Knobs and measurements
 Each PHY keeps the counters ``cycles``, ``ck_periods``, ``data_periods``,
 ``cs_low_cycles`` and ``ck_en_cycles`` and one summary per burst (CS, start
 and end cycle, CS# low cycles, periods, command, word address, collision,
-data periods, bytes read and written, the CS# high minimum in force after
+data periods, held periods, bytes read and written, the CS# high minimum in force after
 it, and the cycle its last word was returned). The harness takes differences
 of these around a stretch of traffic (``snapshot`` and ``since``).
 

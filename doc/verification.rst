@@ -109,7 +109,10 @@ Unit tests
        with and without cuts, register writes and wakes, split address fields,
        partial words kept across cut pieces (DR-22, DR-24), pieces chained
        behind a cut or timeout (DR-23), late pauses and page ends (DR-21),
-       the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset,
+       reads ending at a page end from a device that pauses 1 to 16 beats
+       after the first beat of every burst, at both ratios and in both
+       latency modes, with resumes that hold CK and read one beat into the
+       next page (DR-78), the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset,
        per-DQ match counts of pattern reads, held at 15 and without the
        skipped byte of a shifted compare, the CS# high time after bursts of
        two CS with different ``HMIN``
@@ -337,7 +340,7 @@ Top-level tests
    * - ``top_rwds_short_pause``
      - reads whose every burst pauses RWDS for up to 10 beats at
        ``TIMEOUT`` 12, wraps from the second half of their container and
-       INCR reads ending at least 16 bytes before a page end, all OKAY with
+       INCR reads anywhere in a page and ending at a page end, all OKAY with
        their data and no ``ERR.TIMEOUT``
    * - ``top_burst_codes``
      - every burst carries the strobe and deskew codes that ``STROBE`` shows
@@ -2191,13 +2194,6 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   ``train_step1_unit`` cover 55% eyes at 28 and 30 ps, and 150 trainings of
   55% eyes from 28 to 52 ps passed outside ``make test``. The specification
   states the limit with the step.
-* A piece that ends at a page end is resumed with no periods past its own
-  words, because a burst never reads past a page end or waits with CS# low.
-  A device that pauses at the start of every burst can then leave each
-  resume of such a piece without a byte, and the carried timeout count ends
-  the read in SLVERR although no pause reaches ``TIMEOUT`` words
-  (``chan_path_unit.page_end_pause_first_beat``). Reads that end at least 16
-  bytes before a page end complete (``top_rwds_short_pause``).
 * A firmware code write or a set load that lands in the cycle before a
   burst's CS# falls delays that burst by one cycle so that it carries the
   new codes. The stated times of register writes and the probe allowance

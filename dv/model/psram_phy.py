@@ -718,7 +718,9 @@ class PsramPhy:
     ``reset_quiet`` (cycles after the end of reset before CS# may first fall),
     ``raise_on_error`` (raise at the first violation, default True),
     ``strict_timing`` (check the burst timing rules: first ``ck_en`` one cycle
-    after CS# falls, periods back to back, CS# rising right after the last one).
+    after CS# falls, periods back to back but for the held periods of a read at
+    its page end, CS# rising right after the last one, and read beats inside the
+    page), ``page_lg[local_cs]`` (page of the CS, set by ``set_page_lg``).
 
     Outputs other than CS# and ``ck_en`` that are off their reset values while
     ``rst_n`` is low are kept in ``reset_value_errors`` rather than raised, so

@@ -35,9 +35,9 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   computed at enqueue, splitting at page, CS# limit, buffer and wrap boundaries, write merging and
   read chaining, device wrap commands with wrap resume.
 - Template-driven sequencer with fixed and variable latency (refresh collisions), CK at clk/2 or
-  clk/4, CS# limit cut, RWDS pauses (a resumed piece clocks on through them inside its page), RWDS
-  timeout with SLVERR, register writes and wake pulses. Every burst but a pattern read carries the
-  live codes its CS has in the cycle before CS# falls.
+  clk/4, CS# limit cut, RWDS pauses (a resumed piece clocks on through them, and at its page end
+  holds CK until its words are back), RWDS timeout with SLVERR, register writes and wake pulses.
+  Every burst but a pattern read carries the live codes its CS has in the cycle before CS# falls.
 - Read training in four steps (taps per CK from the next beat at deskew 0 and the previous beat at
   deskew 31, round trip, strobe sweep, per-DQ deskew), with each
   deskew edge taken between offsets that pass and fail three reads in a row, truncated windows
