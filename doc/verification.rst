@@ -718,6 +718,9 @@ instance.
    * - a read cut at the CS# limit, a read time-out, reset asserted with a
        burst on the PHY
      - ``c_cut_read``, ``c_timeout``, ``c_reset_in_burst``
+   * - a resume that holds CK at a page end, one that clocks on after a
+       hold, and one that reads the last byte of the page with a beat past it
+     - ``c_resume_hold``, ``c_resume_hold_then_period``, ``c_resume_tail``
    * - a read cut after RWDS pauses and resumed with its count, a cut with
        no byte whose resume times out
      - ``els_rdp_chk``: ``c_cut_paused_resumed``, ``c_cut_empty_timeout``
@@ -895,6 +898,12 @@ Invariants
        time, codes quiet during a burst
      - ``els_seq_chk`` (``a_one_cs_low``, ``a_ck_needs_cs``, ``a_cs_max``,
        ``a_cs_hmin``, ``a_codes_quiet``) and the PHY model
+   * - Held periods only in a resume at its page end while a word is in
+       flight, and a beat past the page only for the owed last byte of the
+       page
+     - ``els_seq_chk`` (``a_ck_gap_half``, ``a_ck_gap_quarter``,
+       ``a_held_no_ck``, ``a_hold_resume_page_end``,
+       ``a_hold_word_in_flight``, ``a_tail_page_end``) and the PHY model
    * - Read path pushes stay within the reservation, releases come with the
        completion
      - ``els_rdp_chk`` (``a_push_in_reservation``, ``a_release_with_cpl``)
