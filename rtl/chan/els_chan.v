@@ -378,6 +378,7 @@ module els_chan (
   wire [DESKEW_BUS_W-1:0] sc_op_deskew;
   wire sq_burst_open;
   wire sq_idle;
+  wire [CS_PER_CH-1:0] dt_moving;
   wire sq_mt_end;
   wire sc_idle;
 
@@ -660,6 +661,7 @@ module els_chan (
       .cfg_wake_pulse (cfg_wake_pulse),
       .dt_strobe      (dt_strobe),
       .dt_deskew      (dt_deskew),
+      .dt_moving      (dt_moving),
       .sq_tt_idx      (ch_tt_idx),
       .tt_entry       (tt_entry),
       .sc_op_valid    (sc_op_valid),
@@ -1131,6 +1133,7 @@ module els_chan (
       .dt_align             (dt_align),
       .dt_pending           (dt_pending),
       .dt_applied           (dt_applied),
+      .dt_moving            (dt_moving),
       .dt_drift             (dt_drift),
       .dt_probes            (dt_probes),
       .dt_fails             (dt_fails),

@@ -13,6 +13,7 @@ module els_seq (
     cfg_wake_pulse,
     dt_strobe,
     dt_deskew,
+    dt_moving,
     sq_tt_idx,
     tt_entry,
     sc_op_valid,
@@ -113,6 +114,7 @@ module els_seq (
   // LIVE CODES OF THE TWO CS
   input wire [CS_PER_CH*STROBE_W-1:0] dt_strobe;
   input wire [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
+  input wire [CS_PER_CH-1:0] dt_moving;  // a decided change lands at a later edge
 
   // TEMPLATE TABLE
   output wire [TMPL_IDX_W-1:0] sq_tt_idx;
@@ -298,11 +300,13 @@ module els_seq (
 
   // LIVE CODES
   // A burst that runs with the live codes of its CS takes them in the CA placement cycle. If
-  // they move in that cycle, CS# stays high one more cycle and the new ones are taken, so the
-  // burst starts with the codes its CS has in the cycle before CS# falls.
+  // they move in that cycle, CS# stays high one more cycle and the new ones are taken. A
+  // firmware write, load or apply already decided reaches the live codes a few edges late, so
+  // CS# also stays high while the tracker flags one for the CS.
   wire [STROBE_W-1:0] live_strobe = dt_strobe[sq_cs_q*STROBE_W+:STROBE_W];
   wire [DESKEW_BUS_W-1:0] live_deskew = dt_deskew[sq_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W];
-  wire codes_moved = run_live && ((sq_strobe_q != live_strobe) || (sq_deskew_q != live_deskew));
+  wire codes_moved = run_live && (dt_moving[sq_cs_q] || (sq_strobe_q != live_strobe) ||
+      (sq_deskew_q != live_deskew));
   wire cs_fall = (sq_state_q == ST_CS) && !codes_moved;
 
   // ACCEPT

@@ -83,6 +83,7 @@ module els_trk (
     dt_align,
     dt_pending,
     dt_applied,
+    dt_moving,
     dt_drift,
     dt_probes,
     dt_fails,
@@ -192,6 +193,7 @@ module els_trk (
   output wire [CS_PER_CH*TEMP_W-1:0] dt_align;
   output wire [CS_PER_CH*PRED_W-1:0] dt_pending;
   output wire [CS_PER_CH-1:0] dt_applied;
+  output wire [CS_PER_CH-1:0] dt_moving;  // codes of the CS change at a later edge
   output wire [CS_PER_CH*DRIFT_W-1:0] dt_drift;
   output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_probes;
   output wire [CS_PER_CH*TRK_CNT_W-1:0] dt_fails;
@@ -435,6 +437,12 @@ module els_trk (
   wire [CS_PER_CH-1:0] dt_rd_done = {dt_rd_valid_q & dt_rd_cs_q, dt_rd_valid_q & ~dt_rd_cs_q};
   wire dt_rd_stale = dt_rd_stale_q | dt_reload_cs[dt_rd_cs_q];
 
+  // PENDING CODE CHANGES
+  // A load held in the training engine's output stage reaches the live codes two edges later,
+  // and the sequencer holds CS# of the CS until it lands.
+  wire [CS_PER_CH-1:0] dt_cs_moving;
+  wire [CS_PER_CH-1:0] dt_ld_next = {tr_ld_valid & tr_ld_cs, tr_ld_valid & ~tr_ld_cs};
+
   // CHIP SELECTS
   genvar cs;
   generate
@@ -521,6 +529,7 @@ module els_trk (
           .cs_align             (dt_align[cs*TEMP_W+:TEMP_W]),
           .cs_pending           (dt_pending[cs*PRED_W+:PRED_W]),
           .cs_applied           (dt_applied[cs]),
+          .cs_moving            (dt_cs_moving[cs]),
           .cs_drift             (dt_drift[cs*DRIFT_W+:DRIFT_W]),
           .cs_offset            (dt_offset[cs*OFFSET_W+:OFFSET_W]),
           .cs_acq               (dt_acq[cs]),
@@ -536,6 +545,7 @@ module els_trk (
   endgenerate
 
   // OUTPUTS
+  assign dt_moving = dt_cs_moving | dt_ld_next;
   assign dt_pd_req = dt_req_q & pd_en;
   assign dt_pd_tag = dt_req_tag_q;
   assign dt_pd_code = dt_align[dt_req_tag_q*TEMP_W+:TEMP_W];

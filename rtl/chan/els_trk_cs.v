@@ -81,6 +81,7 @@ module els_trk_cs (
     cs_align,
     cs_pending,
     cs_applied,
+    cs_moving,
     cs_drift,
     cs_offset,
     cs_acq,
@@ -212,6 +213,7 @@ module els_trk_cs (
   output wire [TEMP_W-1:0] cs_align;
   output wire [PRED_W-1:0] cs_pending;  // whole taps of Pend
   output wire cs_applied;  // no whole offset owed to an apply
+  output wire cs_moving;  // a decided code change has not reached the live codes yet
   output wire [DRIFT_W-1:0] cs_drift;
   output wire [OFFSET_W-1:0] cs_offset;  // C - S in 1/256 tap
   output wire cs_acq;
@@ -1024,6 +1026,7 @@ module els_trk_cs (
   assign cs_pending = dt_pending_q;
   // The apply is reported once the pending offset and the edge estimates show it
   assign cs_applied = ~dt_apply_q & ~dt_apply_busy & (dt_apply_tail_q == 2'd0);
+  assign cs_moving = ld_valid | fw_we | dt_apply_busy;
   assign cs_drift = dt_drift_q;
   assign cs_offset = dt_offset_held[OFFSET_W-1:0];
   assign cs_acq = lp_acquiring;

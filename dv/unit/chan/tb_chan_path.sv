@@ -132,6 +132,7 @@ module tb_chan_path (
       .cfg_wake_pulse (cfg_wake_pulse),
       .dt_strobe      (dt_strobe),
       .dt_deskew      (dt_deskew),
+      .dt_moving      (2'b00),
       .sq_tt_idx      (tt_idx),
       .tt_entry       (tt_entry),
       .sc_op_valid    (sc_op_valid),
