@@ -1,4 +1,4 @@
-// Assertions for the channel wrapper: datapath clock gate and codes held under pattern reads.
+// Assertions for the channel wrapper: datapath clock gate, burst codes and pattern read codes.
 module els_chan_chk (
     clk,
     rst_n,
@@ -29,12 +29,26 @@ module els_chan_chk (
     phy_ck_en,
     phy_cs_n,
     phy_strobe_code,
-    phy_deskew_code
+    phy_deskew_code,
+    sq_desc_kind,
+    dt_strobe,
+    dt_deskew,
+    ch_code_we,
+    ch_code_strobe,
+    ch_code_deskew,
+    tr_ld_valid,
+    tr_ld_shift,
+    tr_ld_cs,
+    tr_ld_strobe,
+    tr_ld_deskew
 );
 
   `include "els_defs.vh"
 
   localparam integer OWED_W = 8;
+  localparam integer CODES_W = STROBE_W + DESKEW_BUS_W;
+  localparam integer LAND_W = 3;
+  localparam [LAND_W-1:0] LAND_MAX = 3;  // cycles from a decision to the live codes
 
   input logic clk;
   input logic rst_n;
@@ -66,6 +80,17 @@ module els_chan_chk (
   input logic [CS_PER_CH-1:0] phy_cs_n;
   input logic [STROBE_W-1:0] phy_strobe_code;
   input logic [DESKEW_BUS_W-1:0] phy_deskew_code;
+  input logic [OP_KIND_W-1:0] sq_desc_kind;
+  input logic [CS_PER_CH*STROBE_W-1:0] dt_strobe;
+  input logic [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
+  input logic [CS_PER_CH-1:0] ch_code_we;
+  input logic [STROBE_W-1:0] ch_code_strobe;
+  input logic [DESKEW_BUS_W-1:0] ch_code_deskew;
+  input logic tr_ld_valid;
+  input logic tr_ld_shift;
+  input logic tr_ld_cs;
+  input logic [STROBE_W-1:0] tr_ld_strobe;
+  input logic [DESKEW_BUS_W-1:0] tr_ld_deskew;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -119,6 +144,64 @@ module els_chan_chk (
   a_gate_pulses :
   assert property (rp_push || rp_rel_valid || rp_cmp_valid || rp_cpl_valid || rp_timeout || xw_valid
                    |-> ch_gate_en);
+
+  // CODES OF EACH CS
+  // A firmware write belongs to the CS from the edge at which the register block takes it, and
+  // a load from the edge at which the load stage takes it (tr_ld_valid). Either may reach the
+  // tracker's live codes later, so the codes a CS has are the decided ones until they land, and
+  // the live codes otherwise. A verify move only queues an apply, which counts as a tracker
+  // move here.
+  wire [CS_PER_CH-1:0] load_now = {CS_PER_CH{tr_ld_valid && !tr_ld_shift}} &
+      {tr_ld_cs, !tr_ld_cs};
+  logic [CS_PER_CH-1:0] want_q;  // a decided change has not reached the live codes
+  logic [CODES_W-1:0] want_codes_q[CS_PER_CH];
+  logic [LAND_W-1:0] want_age_q[CS_PER_CH];
+  logic [CODES_W-1:0] cs_codes[CS_PER_CH];
+  logic [CODES_W-1:0] cs_codes_q[CS_PER_CH];  // as they were in the cycle before
+
+  for (genvar c = 0; c < CS_PER_CH; c++) begin : g_codes
+    wire [CODES_W-1:0] live = {dt_strobe[c*STROBE_W+:STROBE_W], dt_deskew[c*DESKEW_BUS_W+:DESKEW_BUS_W]};
+    assign cs_codes[c] = load_now[c] ? {tr_ld_strobe, tr_ld_deskew} :
+        (want_q[c] ? want_codes_q[c] : live);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        want_q[c] <= 1'b0;
+        want_codes_q[c] <= '0;
+        want_age_q[c] <= '0;
+        cs_codes_q[c] <= '0;
+      end else begin
+        cs_codes_q[c] <= cs_codes[c];
+        if (load_now[c]) begin
+          want_q[c] <= 1'b1;
+          want_codes_q[c] <= {tr_ld_strobe, tr_ld_deskew};
+          want_age_q[c] <= '0;
+        end else if (ch_code_we[c]) begin
+          want_q[c] <= 1'b1;
+          want_codes_q[c] <= {ch_code_strobe, ch_code_deskew};
+          want_age_q[c] <= '0;
+        end else if (want_q[c] && (live == want_codes_q[c])) begin
+          want_q[c] <= 1'b0;
+        end else if (want_q[c]) begin
+          want_age_q[c] <= want_age_q[c] + 1'b1;
+        end
+      end
+    end
+
+    a_codes_land :
+    assert property (want_q[c] |-> want_age_q[c] < LAND_MAX);
+  end
+
+  // CODES AT THE START OF A BURST
+  // Every burst but a pattern read starts with the codes its CS has in the cycle before CS#
+  // falls, counting every write and load decided by then.
+  wire burst_low = !(&phy_cs_n);
+  wire burst_cs = phy_cs_n[0];
+  wire live_burst = (sq_desc_kind != OP_PAT) && (sq_desc_kind != OP_WAKE);
+  a_live_codes :
+  assert property (burst_low && !$past(
+      burst_low
+  ) && live_burst |-> {phy_strobe_code, phy_deskew_code} == cs_codes_q[burst_cs]);
 
   // PATTERN READ CODES
   // A pattern read, and so every ladder probe, owns the codes at the PHY from the cycle after

@@ -151,14 +151,14 @@ module els_seq_chk (
 
   // LIVE CODES AT THE START OF A BURST
   // A pattern read runs with its own codes. Every other burst takes the live codes its CS has
-  // in the cycle before its CS# falls, so a code move made while its op waited is never left
-  // for the next burst.
+  // in the cycle before its CS# falls. Changes decided but not yet in the live codes are
+  // checked against the rule in els_chan_chk.a_live_codes.
   wire live_burst = (sq_kind_q != OP_PAT) && (sq_kind_q != OP_WAKE);
   wire [STROBE_W+DESKEW_BUS_W-1:0] live_codes = {
     dt_strobe[sq_cs_q*STROBE_W+:STROBE_W], dt_deskew[sq_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W]
   };
   wire [STROBE_W+DESKEW_BUS_W-1:0] phy_codes = {phy_strobe_code, phy_deskew_code};
-  a_live_codes :
+  a_codes_taken :
   assert property (any_low && !$past(any_low) && live_burst |-> phy_codes == $past(live_codes));
 
   // CK SPACING

@@ -713,3 +713,111 @@ async def code_write_at_burst_start(dut):
     assert not errors, f"{len(errors)} bursts with old codes, first: {errors[0]}"
     env.check_memory()
     env.check_phy()
+
+
+def cs0_codes(dut):
+    return (int(dut.dt_strobe.value) & 0xFF, int(dut.dt_deskew.value) & ((1 << 40) - 1))
+
+
+async def cs0_accept(dut):
+    """Steps to the cycle in which the sequencer takes a CS0 op, and returns."""
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.sc_op_valid.value) and int(dut.sq_op_ready.value) and not int(dut.sc_op_cs.value):
+            return
+
+
+async def cs0_fall(dut, cycle):
+    """Steps on from the given cycle to the first cycle with CS0's CS# low, and returns that
+    cycle with the codes at the PHY then."""
+    while int(dut.phy_cs_n.value) & 1:
+        await FallingEdge(dut.clk)
+        cycle += 1
+    return cycle, (int(dut.phy_strobe_code.value), int(dut.phy_deskew_code.value))
+
+
+JB_SET_CLAMP = 10
+KIND_SWITCH = 1
+TS_DESKEW_LSB, TS_VALID = 8, 83
+
+
+def plant_load(dut, strobe, deskew):
+    """The training engine takes the last step of a stored-set load of CS0 in this cycle, so
+    its load stage passes the set to the tracker in the next. The engine holds traffic while
+    it runs a job, so no path from the channel's ports brings a load next to a waiting burst,
+    and the step is set directly instead, with a valid set of no eye width and no references.
+    The engine then settles and ends the job without a verify."""
+    train = dut.u_train
+    train.u_load.ld_set_q.value = strobe | deskew << TS_DESKEW_LSB | 1 << TS_VALID
+    train.u_load.ld_set_strobe_q.value = strobe
+    train.tr_kind_q.value = KIND_SWITCH
+    train.tr_cs_q.value = 0
+    train.tr_job_q.value = JB_SET_CLAMP
+
+
+@cocotb.test()
+async def code_write_two_cycles_before_cs(dut):
+    # A firmware write of CS0's strobe, of its deskew, or a load of both, is taken 0 to 4
+    # cycles before a waiting CS0 burst would let its CS# fall. The burst must carry the new
+    # codes if they belong to the CS in the cycle before CS# falls, the old ones otherwise.
+    env = await start_env(dut, 50, rx_delay=4)
+    rng = env.rng
+    hold_max = {"strobe": 2, "deskew": 2, "load": 3}
+    errors = []
+
+    # Unhindered start of a short read, from the op being taken to CS# falling
+    env.read(Entry(0, 0x100, 16))
+    await cs0_accept(dut)
+    base, _ = await cs0_fall(dut, 0)
+    await env.drain()
+    env.check_reads()
+
+    for kind in ("strobe", "deskew", "load"):
+        for offset in range(5):
+            old = cs0_codes(dut)
+            strobe, deskew = old
+            if kind != "deskew":
+                strobe = (old[0] + rng.randint(1, 255)) & 0xFF
+            if kind != "strobe":
+                deskew = old[1] ^ (rng.getrandbits(40) | 1)
+            new = (strobe, deskew)
+            env.read(Entry(0, 0x200 + 0x40 * offset, 16))
+            await cs0_accept(dut)
+
+            # The codes belong to the CS from cycle `owned` on
+            owned = base - offset
+            cycle = 0
+            while cycle < owned - 1:
+                await FallingEdge(dut.clk)
+                cycle += 1
+            if kind == "load":
+                assert int(dut.dt_drift.value) & 0x1FF == 0, "CS0 has a drift term"
+                plant_load(dut, strobe, deskew)
+                await FallingEdge(dut.clk)
+                cycle += 1
+            else:
+                dut.rg_code_we.value = 1
+                dut.rg_code_strobe.value = strobe
+                dut.rg_code_deskew.value = deskew
+                dut.rg_code_valid.value = 1
+                await FallingEdge(dut.clk)
+                cycle += 1
+                dut.rg_code_we.value = 0
+            fall, carried = await cs0_fall(dut, cycle)
+
+            want = new if fall - 1 >= owned else old
+            case = f"{kind} {offset} cycles ahead"
+            dut._log.info("%s: CS# falls %d cycles late with the %s codes", case, fall - base,
+                          "new" if carried == new else "old" if carried == old else "other")
+            if carried != want:
+                errors.append(f"{case}: CS# falls {fall - base} cycles late with strobe "
+                              f"{carried[0]}, {'new' if want == new else 'old'} strobe {want[0]}, "
+                              f"deskew {'matches' if carried[1] == want[1] else 'differs'}")
+            if not 0 <= fall - base <= hold_max[kind]:
+                errors.append(f"{case}: CS# falls {fall - base} cycles late")
+            await env.drain()
+            env.check_reads()
+            assert cs0_codes(dut) == new, f"{case}: live codes {cs0_codes(dut)} after the burst"
+    assert not errors, f"{len(errors)} bursts with wrong codes, first: {'; '.join(errors[:4])}"
+    env.check_memory()
+    env.check_phy()
