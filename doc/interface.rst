@@ -818,8 +818,14 @@ Every burst starts its count at zero, except a resume burst that follows a
 resume burst which ended short with no word that brought a byte. It
 continues the count of that burst. Because a resume burst runs on through
 its pauses, at a page end too, a read whose pauses each stay shorter than
-``TIMEOUT`` words completes. A held period returns no word and adds nothing
-to the count. A resume burst of a device that never drives RWDS runs on
+``TIMEOUT`` words completes, as long as the CS# limit leaves the resume
+room to sit out its pause. Inside the page a resume clocks through a pause
+back to back. Once the device sits on the last byte of the page, it emits
+one period per round trip, so every two further pause beats cost
+``K*ceil((R + 3)/K)`` cycles of CS# low time, with ``R`` the receive delay.
+A resume that the limit cuts there before the pause is over gets no byte,
+and a device that pauses as long in every burst then ends the read in a
+timeout. A held period returns no word and adds nothing to the count. A resume burst of a device that never drives RWDS runs on
 until its count reaches ``TIMEOUT``, and one cut at the CS# limit passes its
 count on, so such a read always ends in a timeout and never makes a piece
 resume for ever (design review DR-09).

@@ -2203,6 +2203,18 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   ``train_step1_unit`` cover 55% eyes at 28 and 30 ps, and 150 trainings of
   55% eyes from 28 to 52 ps passed outside ``make test``. The specification
   states the limit with the step.
+* A resume at a page end whose device sits on the last byte of the page and
+  still pauses emits one period per round trip, about ``R + 3`` cycles for
+  every two pause beats. Under a short CS# limit the limit can cut it before
+  the pause is over. When the device pauses as long again in every burst,
+  each resume gets no byte and the carried count ends the read in SLVERR
+  although no pause reaches ``TIMEOUT`` words. A 25-byte read ending at a
+  page end with a 15-beat pause after the first data beat fails so at
+  ``CS_MAX`` 80 (clk/2, receive delay 10,
+  ``chan_path_unit.page_end_pause_short_limit``), and the same read
+  completes at 1333. The page rule
+  allows a single beat past the page end, so no period can go out before the
+  previous one's word is back.
 * A firmware code write or a set load that lands in the cycle before a
   burst's CS# falls delays that burst by one cycle so that it carries the
   new codes. The stated times of register writes and the probe allowance

@@ -1144,3 +1144,26 @@ async def page_end_pause_first_beat(dut):
     assert env.timeouts == 0
     assert holds and tails, f"{holds} resumes stopped CK, {tails} read one beat past the page"
     env.check_phy()
+
+
+@cocotb.test()
+async def page_end_pause_short_limit(dut):
+    # A pause of 15 beats after the first data beat stays under TIMEOUT 12 words. The first burst
+    # gets every byte but the last of the page, and the resume at the last word meets the pause on
+    # the last byte of the page. CS_MAX 1333 and 80 at clk/2 leave 651 and 22 data periods.
+    env = await start_env(dut, 64, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    dev = env.phy.devices[0]
+    for cs_max in (1333, 80):
+        for c in env.cfg:
+            c.cs_max = cs_max
+        env.apply_cfg()
+        dev.pause_beats = set(range(1, 16))
+        entry = Entry(0, 0x2BE7, 25)
+        await env.read(entry, max_pieces=16)
+        await env.wait_idle()
+        dev.pause_beats = set()
+        statuses = [c[0] for c in entry.cpls]
+        assert CPL_TIMEOUT not in statuses and statuses[-1] == CPL_OK, f"CS_MAX {cs_max}: completions {entry.cpls}"
+        check_entry_words(entry, entry.pushes, env.model[0])
+    env.check_phy()
