@@ -825,10 +825,12 @@ one period per round trip, so every two further pause beats cost
 ``K*ceil((R + 3)/K)`` cycles of CS# low time, with ``R`` the receive delay.
 A resume that the limit cuts there before the pause is over gets no byte,
 and a device that pauses as long in every burst then ends the read in a
-timeout. A held period returns no word and adds nothing to the count. A resume burst of a device that never drives RWDS runs on
-until its count reaches ``TIMEOUT``, and one cut at the CS# limit passes its
-count on, so such a read always ends in a timeout and never makes a piece
-resume for ever (design review DR-09).
+timeout. A held period returns no word and adds nothing to the count.
+
+A resume burst of a device that never drives RWDS runs on until its count
+reaches ``TIMEOUT``, and one cut at the CS# limit passes its count on, so
+such a read always ends in a timeout and never makes a piece resume for ever
+(design review DR-09).
 
 When a read burst ends short, only the piece that was receiving takes the
 result: a timeout, or a cut with the bytes it received. Every piece chained
