@@ -13,6 +13,7 @@ FAST = dict(ck_div=0, hmin=4)
 SETTINGS = {0: SLOW, 1: FAST, 2: FAST, 3: SLOW}
 LONG_HOLD = (0, 3)  # CS with HMIN 15, by channel
 WAKE_TIME = 300
+RX_DELAY = 4  # takes a probe soon enough after a write for requests 3 to 9 cycles after the rise to find it
 DEVICE_WAKE = 200
 
 # TRACKER
@@ -28,6 +29,8 @@ PROBE_PERIODS = 4
 OFFSETS = range(1, 11)  # cycles from a CS# rise to the first edge that sees pwr_req high
 PROBE_SLACK = 6  # a probe falls within 6 + max(HMIN, 1) cycles of that edge
 ATTEMPTS = 40
+STREAM_AHEAD = 1
+STREAM_LENGTHS = (16, 32, 64)
 SLEEP = 100
 
 
@@ -69,55 +72,94 @@ async def settled_probe_counts(bench):
 
 
 async def busy(bench, stop):
-    traffic = RandomTraffic(bench, bench.seed, window=0x2000, max_bytes=128)
+    traffic = RandomTraffic(bench, bench.seed, window=0x2000, max_bytes=64)
     while not stop:
-        await traffic.run(40, in_flight=8)
+        await traffic.run(40, in_flight=3)
+
+
+async def write_stream(bench, cs, stop):
+    """Writes to ``cs`` alone until ``stop`` holds an item. A posted write is answered long before it reaches
+    the device, so a write is issued only once all but ``STREAM_AHEAD`` of the earlier ones have run at the
+    PHY, which keeps the queue and the entry's drain short."""
+    phy = bench.env.phy[cs >> 1]
+    first = len(phy.bursts)
+    issued = 0
+    while not stop:
+        ran = sum(1 for burst in phy.bursts[first:] if burst["cs"] == cs and burst["kind"] == "write")
+        if ran < issued - STREAM_AHEAD:
+            await ClockCycles(bench.dut.clk, 8)
+            continue
+        length = bench.rng.choice(STREAM_LENGTHS)
+        address = REGIONS[cs] + bench.rng.randrange(0, 0x2000 - length, 8)
+        bench.write(address, bench.data(length), awid=bench.rng.randrange(8))
+        issued += 1
 
 
 async def cs_rise(dut, channel, limit=5000):
-    """Local CS whose CS# rises next on the channel, seen at the falling edge of the PHY cycle of the rise."""
-    pin = getattr(dut, f"phy{channel}_cs_n")
-    before = int(pin.value)
+    """Local CS whose CS# rises next on the channel, seen at the falling edge of the PHY cycle of the rise, and
+    whether its burst drove RWDS, as only a write does."""
+    cs_n = getattr(dut, f"phy{channel}_cs_n")
+    rwds_oe = getattr(dut, f"phy{channel}_rwds_oe")
+    before = int(cs_n.value)
+    wrote = False
     for _ in range(limit):
         await FallingEdge(dut.clk)
-        now = int(pin.value)
+        now = int(cs_n.value)
         rose = now & ~before & 3
         before = now
         if rose:
-            return 0 if rose & 1 else 1
+            return (0 if rose & 1 else 1), wrote
+        wrote = (wrote or rwds_oe.value == 1) if now != 3 else False
     raise AssertionError(f"no CS# rise on channel {channel} within {limit} cycles")
 
 
+async def allowance_crossing(bench, channel, need):
+    """Wait until the allowance of ``channel`` reaches ``need`` from below. A full allowance may be held by no
+    picked probe, so only a rise after a charge counts."""
+    env = bench.env
+    while rm.trk_allow_level(await env.read_reg("TRK_ALLOW", channel)) >= need:
+        await ClockCycles(bench.dut.clk, 16)
+    while True:
+        level = rm.trk_allow_level(await env.read_reg("TRK_ALLOW", channel))
+        if level >= need:
+            return
+        await ClockCycles(bench.dut.clk, max(1, (need - level) * 4096 // SHARE - 24))
+
+
 async def aim(bench, channel, offset):
-    """Raise pwr_req ``offset`` cycles after a burst of the channel's HMIN-15 CS ends at a point where the
-    allowance already covers a probe of the other CS. That probe is then taken at this burst boundary,
-    unless a probe of the HMIN-15 CS holds the place. Returns the watch cycle of the request."""
+    """Raise pwr_req ``offset`` cycles after a write burst of the channel's HMIN-15 CS that ends just after the
+    allowance has come to cover a probe of the other CS, which is then taken at this burst boundary. Returns
+    the watch cycle of the request."""
     env = bench.env
     dut = bench.dut
     long_hold = LONG_HOLD[channel]
     need = probe_bound(env.cs_cfg[long_hold ^ 1])
+    stop = []
+    cocotb.start_soon(write_stream(bench, long_hold, stop))
     for _ in range(ATTEMPTS):
-        while True:
-            level = rm.trk_allow_level(await env.read_reg("TRK_ALLOW", channel))
-            if level >= need:
-                break
-            await ClockCycles(dut.clk, max(1, (need - level) * 4096 // SHARE - 24))
-        if 2 * channel + await cs_rise(dut, channel) == long_hold:
+        await allowance_crossing(bench, channel, need)
+        local, wrote = await cs_rise(dut, channel)
+        if 2 * channel + local == long_hold and wrote:
             if offset > 1:
                 await ClockCycles(dut.clk, offset - 1, rising=False)
             mark = bench.watch.cycle()
             bench.request(1)
+            stop.append(True)
             return mark
-    raise AssertionError(f"channel {channel}: no burst boundary of CS{long_hold} with the allowance for a probe "
-                         f"in {ATTEMPTS} attempts")
+    raise AssertionError(f"channel {channel}: no write of CS{long_hold} ended at a boundary with the allowance "
+                         f"for a probe in {ATTEMPTS} attempts")
 
 
 async def sleep_round(bench, channel, offset):
-    """One sleep cycle raised ``offset`` cycles after a burst of the HMIN-15 CS of ``channel``. Checks the
+    """One sleep cycle raised ``offset`` cycles after a write of the HMIN-15 CS of ``channel``. Checks the
     probes that start after pwr_req against the entry rules and returns the probes of the other CS of the
-    channel that followed that burst."""
+    channel that followed that write."""
     env = bench.env
-    label = f"channel {channel}, pwr_req {offset} cycles after CS{LONG_HOLD[channel]} rose"
+    long_hold = LONG_HOLD[channel]
+    label = f"channel {channel}, pwr_req {offset} cycles after CS{long_hold} rose"
+    # A picked probe of the HMIN-15 CS would hold the place until the allowance covers its larger bound, so
+    # that CS stops probing while the request is aimed
+    await env.write_reg("TRK_CFG", rm.trk_cfg(period=0), long_hold)
     mark = await aim(bench, channel, offset)
     acked = await bench.wait_ack(1)
     # The watch samples at a rising edge, and the PHY numbers the cycle after it one higher
@@ -147,13 +189,14 @@ async def sleep_round(bench, channel, offset):
             assert delay <= limit, \
                 f"{label}: CS{probe['cs']} probe fell {delay} cycles after pwr_req, {probe['start'] - before['end']} " \
                 f"after CS{before['cs']} rose; the bound with HMIN {before['hmin']} of CS{before['cs']} is {limit}"
-            if ch == channel and before["cs"] == LONG_HOLD[channel] and probe["cs"] != before["cs"]:
+            if ch == channel and before["cs"] == long_hold and probe["cs"] != long_hold:
                 followed.append((offset, probe["start"] - before["end"], delay))
 
     # EXIT
     await ClockCycles(bench.dut.clk, SLEEP)
     await bench.leave()
     await bench.check_wake_clean(0xF)
+    await env.write_reg("TRK_CFG", rm.trk_cfg(period=SLOW_PERIOD), long_hold)
     bench.check(label)
     return followed
 
@@ -161,9 +204,9 @@ async def sleep_round(bench, channel, offset):
 @cocotb.test(timeout_time=3, timeout_unit="ms")
 async def mixed_hmin(dut):
     """Two CS per channel with unequal ratio and HMIN, probing and under random traffic, with pwr_req raised
-    1 to 10 cycles after bursts of the HMIN-15 CS: both CS# stay high for the HMIN of the CS that ended a
+    1 to 10 cycles after writes of the HMIN-15 CS: both CS# stay high for the HMIN of the CS that ended a
     burst, and no probe falls later after pwr_req than that HMIN allows."""
-    bench = PwrBench(dut, seed=test_seed())
+    bench = PwrBench(dut, seed=test_seed(), rx_delay=RX_DELAY)
     env = bench.env
     for cs in REGIONS:
         env.device(cs).wake_time = DEVICE_WAKE
