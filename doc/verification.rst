@@ -346,6 +346,16 @@ Top-level tests
    * - ``top_cs_high_time``
      - both CS# stay high for the ``HMIN`` of the CS that ended the burst,
        with two CS of one channel taking turns
+   * - ``top_mixed_hmin``, ``top_mixed_hmin_macro``
+     - two trained CS per channel at unequal ratio and ``HMIN`` (clk/4 with
+       15 and clk/2 with 4, the other way round on channel 1), probing under
+       random traffic. ``pwr_req`` rises 1 to 10 cycles after a write of the
+       ``HMIN`` 15 CS at which a probe of the other CS is due. Both CS# stay
+       high for the ``HMIN`` of the CS that ended every burst, no probe falls
+       later after the request than the Entry bound with the ``HMIN`` of the
+       CS that ended the burst before it, each CS gets one entry op before
+       ``pwr_ack``, ``TRK_PROBES`` matches the probes at the pins, and the
+       data matches the model, on the flop and the buffer RAM macro build
    * - ``top_reset_return``, ``top_reset_return_macro``
      - a read cut by reset 1 to 6 cycles into its CA phase, with its words
        returned after reset, leaves no assertion and later reads right, on
@@ -660,7 +670,7 @@ buffers from flops. ``make lint`` runs Verilator ``-Wall`` and slang on both
 builds, the macro build with the macro's simulation model
 (``dv/macros/fakeregfile_128x64.v``) in place of the macro.
 
-Three tests of ``make test`` run on the macro build with that model, through
+Four tests of ``make test`` run on the macro build with that model, through
 the file lists in ``dv/tests/macro``:
 
 .. list-table::
@@ -676,6 +686,8 @@ the file lists in ``dv/tests/macro``:
        words after an idle cycle or a clashing write would reach the checks
    * - ``traffic_ports_macro``
      - ``traffic_ports``
+   * - ``top_mixed_hmin_macro``
+     - ``top_mixed_hmin``
 
 Cover points
 ~~~~~~~~~~~~
@@ -2205,6 +2217,15 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   ``MNT`` ops (register writes and wakes), which the sequencer no longer
   reads, since every burst but a pattern read takes the live codes itself.
   Synthesis removes that logic.
+* ``top_mixed_hmin`` and ``top_mixed_hmin_macro`` end with a failed
+  ``els_mnt_arb_chk.a_probe_start_after_close``, which bounds a probe's start
+  after ``pwr_req`` by the ``HMIN`` of the probe's own CS, as the Entry section
+  of the interface specification still says. A probe of the clk/2 CS
+  (``HMIN`` 4) taken after a write of the clk/4 CS (``HMIN`` 15) waits out
+  ``HMIN`` 15 first and falls 11 to 17 cycles after the request. The bound
+  with the ``HMIN`` of the CS that ended the last burst holds. The case
+  passes, but the simulator's exit status fails the run, so the listing
+  cannot waive it. With ``STOP_AT_ERROR=1`` the assertion ends the case.
 * A known failure is matched on the kind of its failure message, not on its
   figures, so a listed drift miss that grows still counts as known, and a
   listed case that passes is printed but does not fail the run.
