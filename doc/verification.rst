@@ -678,8 +678,8 @@ buffers from flops. ``make lint`` runs Verilator ``-Wall`` and slang on both
 builds, the macro build with the macro's simulation model
 (``dv/macros/fakeregfile_128x64.v``) in place of the macro.
 
-Four tests of ``make test`` run on the macro build with that model, through
-the file lists in ``dv/tests/macro``:
+Five tests of ``make test`` run on the macro build with that model, four of
+them through the file lists in ``dv/tests/macro``:
 
 .. list-table::
    :header-rows: 1
@@ -696,6 +696,8 @@ the file lists in ``dv/tests/macro``:
      - ``traffic_ports``
    * - ``top_mixed_hmin_macro``
      - ``top_mixed_hmin``
+   * - ``top_reset_return_macro``
+     - ``top_reset_return``, with the model added to the top-level file list
 
 Cover points
 ~~~~~~~~~~~~

@@ -1,6 +1,6 @@
 # REGISTER-FILE MACRO BUILD
 # The buffers as synthesis and layout deliver them, on the register-file macro (ELS_RAM_MACRO)
-# with its simulation model, under the buffer unit test and three top-level tests
+# with its simulation model, under the buffer unit test and four top-level tests
 MACRO_TESTS := bufs_unit top_smoke traffic_ports top_mixed_hmin
 TESTS += $(addsuffix _macro,$(MACRO_TESTS))
 bufs_unit_macro_FLIST := dv/tests/macro/bufs.f
