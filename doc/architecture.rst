@@ -626,13 +626,18 @@ set, drops CS# one cycle before the first period, and then:
 
 A pattern read runs with the codes it brings, applied when the sequencer
 takes it. Every other burst takes the live codes of its CS from the trackers
-in the cycle the CA is placed, two cycles before CS# falls. If they change in
-that cycle, as a firmware write or a load can make them, CS# stays high one
-cycle longer and the new codes are taken, so the burst starts with the codes
-its CS has in the cycle before CS# falls. A tracker move never falls there,
-since a boundary, a probe result and an idle slot all come earlier. A code
-that moved while the op waited in the scheduler therefore goes out with this
-burst, and the PHY sees one tap per tracker update.
+in the cycle the CA is placed, two cycles before CS# falls, and again in each
+cycle CS# waits. CS# stays high while the codes differ from those taken in
+the cycle before, or while the tracker flags a change of that CS that is
+decided but not yet in its live codes (``dt_moving``). The flag covers a
+firmware write in the tracker's input register, a load in the training
+engine's load stage or the tracker's input register, and an apply in the
+tracker's four-stage pipeline. The burst therefore starts with the codes its
+CS has in the cycle before CS# falls, counting every change decided by then.
+A tracker loop move never falls in the placement cycle, since a boundary, a
+probe result and an idle slot all come earlier. A code that moved while the
+op waited in the scheduler therefore goes out with this burst, and the PHY
+sees one tap per tracker update.
 
 Before each period the sequencer checks that the CS# low time with one more
 period, plus one cycle, stays within the CS# limit of the CS. A read still

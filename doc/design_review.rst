@@ -549,7 +549,7 @@ after a dot, the test case. Other runs are named by their make target.
      - A sensor step while the channel is idle, then a write and, a few cycles later, a read of the same CS. The scheduler copied the codes when it loaded the read's op, a burst before it started, so the read carried the strobe from before the tracker's move and the PHY saw two taps between two bursts. Firmware STROBE writes were missed the same way
      - high
      - every burst but a pattern read takes the live codes of its CS in the cycle before CS# falls. A change in that cycle delays CS# by one cycle and is taken
-     - ``chan_unit.code_writes_follow_bursts``, ``chan_unit.code_write_at_burst_start``, ``top_burst_codes``, ``els_seq_chk.a_live_codes``
+     - ``chan_unit.code_writes_follow_bursts``, ``chan_unit.code_write_at_burst_start``, ``top_burst_codes``, ``els_seq_chk.a_codes_taken``
    * - DR-76
      - CS0 with HMIN 15 and CS1 with HMIN 0 on one channel, alternating writes. The sequencer took HMIN of the next op's CS, so CS1 fell 11 cycles after CS0 rose
      - medium
@@ -560,6 +560,11 @@ after a dot, the test case. Other runs are named by their make target.
      - low
      - the checker counts the periods emitted since reset and checks the gate only for words the read path waits for
      - ``chan_unit.reset_stray_word``, ``top_reset_return``, ``top_reset_return_macro``, ``els_chan_chk.a_gate_return``
+   * - DR-79
+     - CS0 and CS1 of channel 0 with firmware codes, short reads and writes to both back to back, and an APB write of CS0 ``STROBE`` every 30 to 200 cycles. A write whose access cycle is 3306 is taken by the register block at edge 3307, but the tracker's input register passes it to the live codes only at edge 3308. CS0's waiting burst compared its codes with the live codes alone, let CS# fall in cycle 3308 and carried the old strobe. A training result or stored-set load reached the live codes through the load stage and the tracker's input register in the same way
+     - high
+     - the tracker flags each CS whose codes a firmware write, load or apply in its registers will change, and the sequencer holds CS# of a burst of that CS while the flag is set
+     - ``chan_unit.code_write_two_cycles_before_cs``, ``chan_unit.code_writes_follow_bursts``, ``top_burst_codes``, ``els_chan_chk.a_live_codes``, ``els_chan_chk.a_codes_land``
    * - TR-1
      - At clk/2, latency 6 and a receive delay of 10 cycles, the next read loads its codes one cycle after the probe's CS# rises, while the probe's last word is still on its way back. That word is sampled at the centre strobe with trained deskew, every rung passes and the edge reads 4 taps off
      - high

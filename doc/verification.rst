@@ -101,7 +101,9 @@ Unit tests
        ratios, register writes and wakes, the datapath clock gate, reset in
        mid-burst, a word of a cut burst returned after reset with the gate
        closed, cuts and timeouts with chained pieces behind them, random
-       cuts and pauses, the codes of each burst under firmware code writes
+       cuts and pauses, the codes of each burst under firmware code writes,
+       and firmware writes and stored-set loads 0 to 4 cycles before a
+       waiting burst's CS# falls
    * - ``chan_path_unit``
      - sequencer, read path and write path against the op bus with a PHY
        loopback: latency at both CK ratios, variable latency, odd edges,
@@ -955,6 +957,12 @@ Invariants
        probe or verify read is taken until its last word has returned, and
        no op starts before that
      - ``els_chan_chk`` (``a_pattern_codes_held``, ``a_pattern_no_next_op``)
+   * - Every burst but a pattern read or wake starts with the codes its CS
+       has in the cycle before CS# falls, a firmware write counted from the
+       edge the register block takes it and a load from the edge the load
+       stage takes it, and each reaches the live codes within 3 cycles
+     - ``els_chan_chk`` (``a_live_codes``, ``a_codes_land``),
+       ``els_seq_chk`` (``a_codes_taken``)
    * - The short verify reads probes at the edge codes with the ladder and
        its centre read at the live codes, takes at most 9 reads and 4 moves,
        fails on a cut or timed-out read, and passes only after a centre read
@@ -2197,10 +2205,17 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   resume of such a piece without a byte, and the carried timeout count ends
   the read in SLVERR although no pause reaches ``TIMEOUT`` words. Reads that
   end at least 16 bytes before a page end complete (``top_rwds_short_pause``).
-* A firmware code write or a set load that lands in the cycle before a
-  burst's CS# falls delays that burst by one cycle so that it carries the
-  new codes. The stated times of register writes and the probe allowance
-  were not derived again for that cycle. Tracker moves never land there.
+* A code change of a CS that is decided shortly before a burst of that CS
+  lets its CS# fall holds CS# high for a few cycles (Interface,
+  Maintenance operations and commits). Only traffic bursts and register-write
+  ops are held. Pattern reads and wake pulses never are, so the probe
+  allowance, a probe's channel time and the stop of probes at a sleep entry
+  are unchanged. The stated times that involve a register-write op (sleep
+  entry, ``MNT`` and commit templates) were not derived again for the hold.
+* ``els_chan_chk.a_live_codes`` sees firmware writes and loads from their
+  decision, but an apply of the tracker's estimate only when it reaches the
+  live codes. ``chan_unit.code_write_two_cycles_before_cs`` covers writes and
+  loads, not applies.
 * The maintenance arbiter still selects live codes for power-manager and
   ``MNT`` ops (register writes and wakes), which the sequencer no longer
   reads, since every burst but a pattern read takes the live codes itself.

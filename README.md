@@ -37,7 +37,8 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
 - Template-driven sequencer with fixed and variable latency (refresh collisions), CK at clk/2 or
   clk/4, CS# limit cut, RWDS pauses (a resumed piece clocks on through them inside its page), RWDS
   timeout with SLVERR, register writes and wake pulses. Every burst but a pattern read carries the
-  live codes its CS has in the cycle before CS# falls.
+  codes its CS has in the cycle before CS# falls, including a firmware write, load or apply that
+  has not yet reached the live codes, for which CS# is held a few cycles.
 - Read training in four steps (taps per CK from the next beat at deskew 0 and the previous beat at
   deskew 31, round trip, strobe sweep, per-DQ deskew), with each
   deskew edge taken between offsets that pass and fail three reads in a row, truncated windows
@@ -114,7 +115,7 @@ records.
 |---|---|---|---|
 | Unit, top-level and stress tests | 574 cases passed and 0 failed, with 10 further cases failing as listed known issues (the drift figures), in the CI run below | every test passes | `make test` |
 | Line and branch coverage of the shipped RTL, same tests on Verilator | lines 99.1%, branches 97.9%, 163 of 163 cover points, no exclusion, in the CI run below | 90% each, every point | `make coverage` |
-| One-line RTL mutants | 97 rows: 82 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds, all run in the CI run below | no survivor, at most two waived | `make mutants` |
+| One-line RTL mutants | 100 rows: 85 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds, all run in the CI run below | no survivor, at most two waived | `make mutants` |
 | Proofs | 23 of 23 tasks pass. Unbounded: the splitter on its own, the scheduler's counts and dependency rows, its traffic stops and its hand-over of every maintenance op (the next op issued, once, whole and unchained, with nothing chained onto it), the buffers, the maintenance arbiter, the probe allowance (never below zero), the power handshake and the decoder. Bounded, with free maintenance ops (any request and fields in every cycle, completions from the modelled sequencer) between traffic pieces: the scheduler's ordering and nothing lost or duplicated to depth 24, the splitter inside the scheduler to depth 24, chaining order to depth 28, power-manager progress to depth 60, XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
 | Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | the eight seeds of CI pass on this release. Seeds 1 to 52 passed on the previous release's RTL | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
 | Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 3 pass in CI on this release. Seeds 4 to 20 passed on an earlier release's RTL (latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8) and were not run again | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
