@@ -562,8 +562,8 @@ Maintenance operations and commits
 * Live codes change only between bursts. Every burst takes the codes of its
   CS when it starts, whether firmware, training, a stored-set load or the
   tracker changed them last, and a running burst keeps its codes.
-* A burst other than a pattern read carries the codes its CS has in the
-  cycle before its CS# falls. A firmware write of ``STROBE`` or ``DESKEW``
+* A burst other than a pattern read or a wake pulse carries the codes its CS
+  has in the cycle before its CS# falls. A firmware write of ``STROBE`` or ``DESKEW``
   belongs to the CS from the cycle after its access cycle, so every burst
   whose CS# falls two or more cycles after the access cycle carries it. A
   training result or stored-set load belongs to the CS from the cycle in
@@ -572,7 +572,8 @@ Maintenance operations and commits
   after the tracker takes the estimate. These changes reach the PHY a few
   cycles later, and CS# of a burst of that CS is held high until they do: at
   most 2 cycles longer for a firmware write, 3 for a training result or load
-  and 5 for an apply. Pattern reads and wake pulses are never held.
+  and 5 for an apply. Pattern reads and wake pulses are never held, and a
+  wake pulse keeps the codes of the channel's last burst.
 
 Training, sleep, commits and maintenance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

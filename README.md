@@ -36,9 +36,9 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   read chaining, device wrap commands with wrap resume.
 - Template-driven sequencer with fixed and variable latency (refresh collisions), CK at clk/2 or
   clk/4, CS# limit cut, RWDS pauses (a resumed piece clocks on through them inside its page), RWDS
-  timeout with SLVERR, register writes and wake pulses. Every burst but a pattern read carries the
-  codes its CS has in the cycle before CS# falls, including a firmware write, load or apply that
-  has not yet reached the live codes, for which CS# is held a few cycles.
+  timeout with SLVERR, register writes and wake pulses. Every burst but a pattern read or wake
+  pulse carries the codes its CS has in the cycle before CS# falls, including a firmware write,
+  load or apply that has not yet reached the live codes, for which CS# is held a few cycles.
 - Read training in four steps (taps per CK from the next beat at deskew 0 and the previous beat at
   deskew 31, round trip, strobe sweep, per-DQ deskew), with each
   deskew edge taken between offsets that pass and fail three reads in a row, truncated windows
