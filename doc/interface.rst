@@ -572,8 +572,7 @@ Maintenance operations and commits
   after the tracker takes the estimate. These changes reach the PHY a few
   cycles later, and CS# of a burst of that CS is held high until they do: at
   most 2 cycles longer for a firmware write, 3 for a training result or load
-  and 5 for an apply. Pattern reads and wake pulses are never held, and a
-  wake pulse keeps the codes of the channel's last burst.
+  and 5 for an apply. Pattern reads and wake pulses are never held.
 
 Training, sleep, commits and maintenance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -702,8 +701,12 @@ Timing of a burst
   CS that ended it, and at least one cycle.
 * ``ck_en`` is never high while both CS# are high.
 * ``ck_div``, ``strobe_code`` and ``deskew_code`` change only while both CS#
-  are high and every emitted period's word has returned. They carry the
-  setting and live codes of the CS of the burst.
+  are high and every emitted period's word has returned. A register write or
+  traffic burst carries the ratio of its CS and the codes given under
+  Maintenance operations and commits, and a pattern read the ratio of its CS
+  and the codes it brings. A wake pulse changes none of the three, so it
+  carries the ratio and codes of the channel's previous burst, or their
+  reset values if it is the channel's first.
 
 In variable-latency mode the device holds RWDS steady through the CA phase.
 The sequencer takes the collision level from the CA periods whose words have

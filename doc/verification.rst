@@ -2212,10 +2212,6 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   allowance, a probe's channel time and the stop of probes at a sleep entry
   are unchanged. The stated times that involve a register-write op (sleep
   entry, ``MNT`` and commit templates) were not derived again for the hold.
-* A wake pulse, from a commit or ``MNT``, keeps the codes of the channel's
-  last burst instead of taking the live codes of its CS. It has no clock
-  and no data, but the PHY behaviour of a burst (Interface) and the rule
-  that every burst takes the codes of its CS when it starts both cover it.
 * ``els_chan_chk.a_live_codes`` sees firmware writes and loads from their
   decision, but an apply of the tracker's estimate only when it reaches the
   live codes. ``chan_unit.code_write_two_cycles_before_cs`` covers writes and
