@@ -550,7 +550,7 @@ after a dot, the test case. Other runs are named by their make target.
      - A sensor step while the channel is idle, then a write and, a few cycles later, a read of the same CS. The scheduler copied the codes when it loaded the read's op, a burst before it started, so the read carried the strobe from before the tracker's move and the PHY saw two taps between two bursts. Firmware STROBE writes were missed the same way
      - high
      - every burst but a pattern read takes the live codes of its CS in the cycle before CS# falls. A change in that cycle delays CS# by one cycle and is taken
-     - ``chan_unit.code_writes_follow_bursts``, ``chan_unit.code_write_at_burst_start``, ``top_burst_codes``, ``els_seq_chk.a_live_codes``
+     - ``chan_unit.code_writes_follow_bursts``, ``chan_unit.code_write_at_burst_start``, ``top_burst_codes``, ``els_seq_chk.a_codes_taken``
    * - DR-76
      - CS0 with HMIN 15 and CS1 with HMIN 0 on one channel, alternating writes. The sequencer took HMIN of the next op's CS, so CS1 fell 11 cycles after CS0 rose
      - medium
@@ -566,6 +566,11 @@ after a dot, the test case. Other runs are named by their make target.
      - high
      - a resume burst whose periods reach the page end holds CK with CS# low while a word is in flight and clocks on as the returned words leave room in the page. With every word back and the owed last byte of the page next, one more period reads it and the first byte of the next page, which is dropped. Held periods count towards the CS# limit
      - ``chan_path_unit.page_end_pause_first_beat``, ``chan_path_unit.resume_without_progress``, ``chan_path_unit.short_silent_piece_variable``, ``top_rwds_short_pause``, ``els_seq_chk.a_hold_resume_page_end``, ``els_seq_chk.a_hold_word_in_flight``, ``els_seq_chk.a_tail_page_end``
+   * - DR-79
+     - CS0 and CS1 of channel 0 with firmware codes, short reads and writes to both back to back, and an APB write of CS0 ``STROBE`` every 30 to 200 cycles. A write whose access cycle is 3306 is taken by the register block at edge 3307, but the tracker's input register passes it to the live codes only at edge 3308. CS0's waiting burst compared its codes with the live codes alone, let CS# fall in cycle 3308 and carried the old strobe. A training result or stored-set load reached the live codes through the load stage and the tracker's input register in the same way
+     - high
+     - the tracker flags each CS whose codes a firmware write, load or apply in its registers will change, and the sequencer holds CS# of a burst of that CS while the flag is set
+     - ``chan_unit.code_write_two_cycles_before_cs``, ``chan_unit.code_writes_follow_bursts``, ``top_burst_codes``, ``els_chan_chk.a_live_codes``, ``els_chan_chk.a_codes_land``
    * - DR-80
      - Channel 0 with CS0 at clk/4 and HMIN 15, CS1 at clk/2 and HMIN 4, tracker probes on and traffic to both. A CS1 probe is taken just after a CS0 write burst and ``pwr_req`` rises one cycle after CS0's CS# rises. The probe waits out HMIN 15 of CS0 and its CS# falls 19 cycles after ``pwr_req``, but the checker bounded it by HMIN of the probe's CS and stopped the run. The probe checks of ``pwr_probe`` and ``pwr_entry`` used the same rule
      - medium
