@@ -8,7 +8,8 @@ added DR-15 to DR-18, a review of the changes made while the RTL was
 written added DR-19 to DR-33, and a review of the plan for training, stored
 sets, tracking, prediction and power management added DR-34 to DR-53. A
 review of the tracker, maintenance arbiter, power manager, stored sets and
-predictor RTL before tape-out added DR-54 to DR-68, and a review of the 1.1 release's RTL added DR-69 to DR-77. A customer report added DR-78. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
+predictor RTL before tape-out added DR-54 to DR-68, and a review of the 1.1 release's RTL added DR-69 to DR-77, and cases those repairs left open added DR-78 to
+DR-80. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
 after a dot, the test case. Other runs are named by their make target.
 
 .. list-table::
