@@ -121,6 +121,12 @@ top_read_resume_MODULE := test_read_resume
 top_read_resume_FLIST := dv/tests/top/files.f
 top_read_resume_PYPATH := dv/tests/top
 
+TESTS += top_page_end_pause
+top_page_end_pause_TOP := els_psramc
+top_page_end_pause_MODULE := test_page_end_pause
+top_page_end_pause_FLIST := dv/tests/top/files.f
+top_page_end_pause_PYPATH := dv/tests/top
+
 # The same test on the build with the buffer RAM macro
 TESTS += top_reset_return_macro
 top_reset_return_macro_TOP := els_psramc

@@ -1,0 +1,218 @@
+import random
+
+import cocotb
+from cocotbext.axi import AxiBurstType, AxiResp
+
+from env import regmap as rm
+from env.checks import Checks
+from env.els_env import test_seed
+from model import psram_phy as pm
+from traffic.bench import TrafficBench
+
+PAGE_LG = 9
+PAGE = 1 << PAGE_LG
+TIMEOUT = 12
+PAGES = 48  # pages of CS0 whose last 64 bytes are written first
+XIP_PAGES = range(PAGES, PAGES + 16)  # pages left to XIP, so every fetch misses
+CUSTOMER = dict(lat=6, page_lg=PAGE_LG, timeout=TIMEOUT)
+# A pause of 16 beats leaves at most 8 returned words without a byte, 9 at an odd start
+SHORT_PAUSES = (1, 16)
+# From 2 * TIMEOUT + 1 beats on, TIMEOUT words in a row bring no byte at any start
+LONG_PAUSES = (2 * TIMEOUT + 1, 2 * TIMEOUT + 16)
+
+
+class PageEndRun:
+    """CS0 alone with the TLM scoreboard, and one read at a time against a device that pauses RWDS after the
+    first data beat of every read burst."""
+
+    def __init__(self, dut, case, rx_delay=None):
+        self.dut = dut
+        self.rng = random.Random(f"page-end:{test_seed()}:{case}")
+        if rx_delay is None:
+            rx_delay = self.rng.randint(*pm.RX_DELAY_RANGE)
+        self.bench = TrafficBench(dut, test_seed(), rx_delay=rx_delay)
+        self.env = self.bench.env
+        self.sb = self.bench.sb
+        self.device = self.env.device(0)
+        self.reads = 0
+        self.failures = []
+        self.claimed = set()  # scoreboard errors already reported with their read
+        self.xip_pages = self.rng.sample(XIP_PAGES, len(XIP_PAGES))
+        self.longest_low = 0
+        self.stopped = 0
+
+    async def start(self, watchdog, **fields):
+        await self.bench.start(watchdog, regions={0: 0}, **fields)
+        for phy in self.env.phy:
+            phy.strict_timing = True
+        self.dut._log.info("receive delay %d cycles", self.env.phy[0].rx_delay)
+
+    async def configure(self, **fields):
+        await self.bench.drain()
+        await self.bench.configure(0, base=0, **fields)
+
+    async def preload(self):
+        """Random bytes in the last 64 bytes of every read page."""
+        events = []
+        for page in range(PAGES):
+            address = (page + 1) * PAGE - 64
+            events.append(self.bench.write(address, self.bench.data(64), awid=page % 8))
+        await self.bench.wait(*events)
+        await self.bench.drain()
+
+    # READS
+    def shape(self):
+        """System read of 8 to 64 bytes that ends at a page end or 1 to 3 bytes before one, in beats of a size
+        that ends it exactly there."""
+        rng = self.rng
+        before = rng.choice((0, 0, 0, 1, 2, 3))
+        end = (rng.randrange(PAGES) + 1) * PAGE - before
+        size = rng.choice([s for s in range(4) if end % (1 << s) == 0])
+        length = rng.randint(8, 64)
+        return end - length, length, size
+
+    async def read(self, port, address, length, size, pause, timeout=False, silent=False):
+        """One read with the pause plan set for it. Returns a description of what went wrong, or None."""
+        env, device = self.env, self.device
+        device.pause_plan = [(1, pause)] if pause else None
+        device.no_rwds = silent
+        self.bench.model.rwds_fault[0] = timeout
+        errors = len(self.sb.errors)
+        mark = env.snapshot()
+        master = env.sys if port == "sys" else env.xip
+        result = await master.read(address, length, arid=self.reads % 8, burst=AxiBurstType.INCR, size=size)
+        await self.bench.drain()
+        device.pause_plan = None
+        device.no_rwds = False
+        self.bench.model.rwds_fault[0] = False
+        self.reads += 1
+
+        bursts = [b for b in env.since(mark)[0]["bursts"] if b["kind"] == "read"]
+        for burst in bursts:
+            self.longest_low = max(self.longest_low, burst["low_cycles"])
+        err = await env.read_reg("ERR")
+        if err:
+            await env.write_reg("ERR", err)
+        what = (f"{port} read of {length} bytes at {address:#x} in beats of {1 << size}, "
+                f"{-(address + length) % PAGE} bytes before a page end, "
+                f"{'no RWDS' if silent else f'pause of {pause} beats'}")
+        problems = []
+        if len(self.sb.errors) > errors:
+            problems.append(self.sb.errors[errors].partition(": ")[2])
+            self.claimed.update(range(errors, len(self.sb.errors)))
+        if timeout:
+            if result.resp != AxiResp.SLVERR:
+                problems.append(f"{AxiResp(result.resp).name} where a timeout must end it in SLVERR")
+            if err >> rm.ERR_TIMEOUT_LSB & 3 != 1:
+                problems.append(f"ERR {err:#x} where ERR.TIMEOUT must be 1 for channel 0 alone")
+        else:
+            if result.resp != AxiResp.OKAY:
+                problems.append(AxiResp(result.resp).name)
+            if err >> rm.ERR_TIMEOUT_LSB & 3:
+                problems.append(f"ERR.TIMEOUT {err >> rm.ERR_TIMEOUT_LSB & 3:#x}")
+        if not problems:
+            return None
+        shown = [(2 * b["word_addr"], b["data_periods"], b["bytes_read"]) for b in bursts]
+        text = f"{what}: {', '.join(problems)}, bursts (byte, data periods, bytes read) {shown}"
+        self.failures.append(text)
+        self.dut._log.error(text)
+        return text
+
+    async def random_reads(self, count, pauses=SHORT_PAUSES, timeout=False):
+        for _ in range(count):
+            await self.read("sys", *self.shape(), self.rng.randint(*pauses), timeout=timeout)
+
+    async def fetches(self, count, pauses=SHORT_PAUSES):
+        """XIP reads of the last 8 to 64 bytes of pages that XIP has not read yet."""
+        for _ in range(count):
+            page = self.xip_pages.pop()
+            length = 8 * self.rng.randint(1, 8)
+            await self.read("xip", (page + 1) * PAGE - length, length, 3, self.rng.randint(*pauses))
+
+    # END CHECKS
+    def page_crossings(self):
+        """Linear read bursts in which the device delivered a byte past the end of the page it started in. The
+        device moves on only with the beats it delivers, so a period clocked in a pause reads nothing."""
+        found = []
+        for burst in self.env.phy[0].bursts:
+            if burst["kind"] != "read" or not burst["cmd"] & pm.CMD_LINEAR or not burst["bytes_read"]:
+                continue
+            first = 2 * burst["word_addr"]
+            last = first + burst["bytes_read"] - 1
+            if first // PAGE != last // PAGE:
+                found.append(f"burst at cycle {burst['start']} reads {first:#x} to {last:#x}")
+        return found
+
+    def finish(self, count_failures=True):
+        self.sb.final_check()
+        checks = Checks()
+        if count_failures:
+            checks.expect(not self.failures, "reads",
+                          lambda: f"{len(self.failures)} of {self.reads} reads failed, first: {self.failures[0]}")
+        crossings = self.page_crossings()
+        checks.expect(not crossings, "pages",
+                      lambda: f"{len(crossings)} read bursts past a page end, first: {crossings[0]}")
+        checks.run("models", self.env.check_models)
+        rest = [e for k, e in enumerate(self.sb.errors) if k not in self.claimed]
+        checks.expect(not rest, "scoreboard", lambda: f"{len(rest)} errors, first: {rest[0]}")
+        self.dut._log.info("%d reads, longest CS# low %d cycles", self.reads, self.longest_low)
+        checks.finish()
+
+
+async def paused_reads(dut, case, settings, reads, fetches, watchdog):
+    """``reads`` system reads and ``fetches`` XIP reads at each CS0 setting of ``settings``."""
+    run = PageEndRun(dut, case)
+    await run.start(watchdog, **settings[0])
+    await run.preload()
+    for fields in settings:
+        await run.configure(**fields)
+        await run.random_reads(reads)
+        await run.fetches(fetches)
+    run.finish()
+
+
+@cocotb.test()
+async def top_page_end_customer(dut):
+    """One beat of 8 bytes read from the last 8 bytes of a page, with a pause of 3 beats after the first data
+    beat: OKAY with its data."""
+    run = PageEndRun(dut, "customer", rx_delay=10)
+    await run.start(40_000, **CUSTOMER)
+    await run.preload()
+    await run.read("sys", 0x9F8, 8, 3, 3)
+    run.finish()
+
+
+@cocotb.test()
+async def top_page_end_half(dut):
+    """Reads ending at or just before a page end, pauses of 1 to 16 beats, fixed latency at clk/2, at the
+    reset CS# limit and at 80 cycles."""
+    await paused_reads(dut, "half", [CUSTOMER, dict(CUSTOMER, cs_max=80)], 32, 3, watchdog=400_000)
+
+
+@cocotb.test()
+async def top_page_end_quarter(dut):
+    """The same at clk/4, at the reset CS# limit and at 160 cycles."""
+    await paused_reads(dut, "quarter", [dict(CUSTOMER, ck_div=1), dict(CUSTOMER, ck_div=1, cs_max=160)], 32, 3,
+                       watchdog=600_000)
+
+
+@cocotb.test()
+async def top_page_end_variable(dut):
+    """The same in variable latency 6 and 4, with refresh collisions."""
+    settings = [dict(CUSTOMER, var_lat=1), dict(CUSTOMER, var_lat=1, lat=4, cs_max=70)]
+    await paused_reads(dut, "variable", settings, 32, 3, watchdog=400_000)
+
+
+@cocotb.test()
+async def top_page_end_timeout(dut):
+    """Pauses of TIMEOUT words and more after the first data beat, and a device that never drives RWDS, at a
+    page end: SLVERR and ERR.TIMEOUT, and the device serves the next read."""
+    run = PageEndRun(dut, "timeout")
+    await run.start(300_000, **CUSTOMER)
+    await run.env.write_reg("CTRL", 0)  # no prefetch fill that could time out on its own
+    await run.preload()
+    await run.random_reads(12, pauses=LONG_PAUSES, timeout=True)
+    for _ in range(3):
+        await run.read("sys", *run.shape(), 0, timeout=True, silent=True)
+    await run.random_reads(4)
+    run.finish()
