@@ -339,6 +339,16 @@ Top-level tests
        ``TIMEOUT`` 12, wraps from the second half of their container and
        INCR reads ending at least 16 bytes before a page end, all OKAY with
        their data and no ``ERR.TIMEOUT``
+   * - ``top_page_end_pause``
+     - reads that end at a page end or 1 to 3 bytes before one on a device
+       that pauses RWDS for 1 to 16 beats after the first data beat of every
+       read burst, at ``PAGE_LG`` 9 and ``TIMEOUT`` 12: the customer's read of
+       the last 8 bytes of a page, system reads of 8 to 64 bytes in every
+       beat size and XIP fills at clk/2, clk/4 and variable latency, each at
+       the reset CS# limit and a short one. Every read is OKAY with its data,
+       ``ERR.TIMEOUT`` stays 0 and no read burst takes a byte past its page
+       end. Pauses of 25 to 40 beats and a device that never drives RWDS end
+       in SLVERR and ``ERR.TIMEOUT``
    * - ``top_burst_codes``
      - every burst carries the strobe and deskew codes that ``STROBE`` shows
        when its CS# falls, with firmware writing ``STROBE`` under
@@ -2197,6 +2207,12 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   resume of such a piece without a byte, and the carried timeout count ends
   the read in SLVERR although no pause reaches ``TIMEOUT`` words. Reads that
   end at least 16 bytes before a page end complete (``top_rwds_short_pause``).
+* ``top_page_end_pause`` fails in four cases on the present RTL, the
+  customer's read and the random reads at clk/2, clk/4 and variable latency
+  (20, 28 and 33 of 70 reads end in SLVERR and ``ERR.TIMEOUT``). In every
+  failing read the resumes at the last words of the page get no byte of the
+  piece, because the pause takes every period they may clock, and the
+  carried count ends the read.
 * A firmware code write or a set load that lands in the cycle before a
   burst's CS# falls delays that burst by one cycle so that it carries the
   new codes. The stated times of register writes and the probe allowance
