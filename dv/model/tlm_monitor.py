@@ -39,6 +39,7 @@ class PhyBurst:
     t_low: int
     t_high: int = None
     periods: list = field(default_factory=list)  # (dq_out, dq_oe, rwds_out, rwds_oe)
+    period_cycles: list = field(default_factory=list)  # monitor cycle of each ck_en
     kind: str = ""
     command: int = None
     address: int = None  # device byte offset
@@ -86,6 +87,7 @@ class PhyChannelMonitor:
                 self.sb.error(f"ch{self.channel}: CK period with both CS# high")
             else:
                 self.burst.periods.append(get_data())
+                self.burst.period_cycles.append(cycle)
 
     def abort(self):
         self.burst = None
