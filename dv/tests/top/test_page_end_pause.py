@@ -19,6 +19,7 @@ CUSTOMER = dict(lat=6, page_lg=PAGE_LG, timeout=TIMEOUT)
 SHORT_PAUSES = (1, 16)
 # From 2 * TIMEOUT + 1 beats on, TIMEOUT words in a row bring no byte at any start
 LONG_PAUSES = (2 * TIMEOUT + 1, 2 * TIMEOUT + 16)
+HOLD_AFTER_RETURN = 2  # cycles CK may stay stopped after the last word in flight came back
 
 
 class PageEndRun:
@@ -38,8 +39,9 @@ class PageEndRun:
         self.failures = []
         self.claimed = set()  # scoreboard errors already reported with their read
         self.xip_pages = self.rng.sample(XIP_PAGES, len(XIP_PAGES))
+        self.burst_faults = []
         self.longest_low = 0
-        self.stopped = 0
+        self.stops = 0
 
     async def start(self, watchdog, **fields):
         await self.bench.start(watchdog, regions={0: 0}, **fields)
@@ -79,6 +81,7 @@ class PageEndRun:
         self.bench.model.rwds_fault[0] = timeout
         errors = len(self.sb.errors)
         mark = env.snapshot()
+        monitored = len(self.sb.phy_bursts[0])
         master = env.sys if port == "sys" else env.xip
         result = await master.read(address, length, arid=self.reads % 8, burst=AxiBurstType.INCR, size=size)
         await self.bench.drain()
@@ -87,15 +90,20 @@ class PageEndRun:
         self.bench.model.rwds_fault[0] = False
         self.reads += 1
 
-        bursts = [b for b in env.since(mark)[0]["bursts"] if b["kind"] == "read"]
+        recorded = env.since(mark)[0]["bursts"]
+        bursts = [b for b in recorded if b["kind"] == "read"]
         for burst in bursts:
             self.longest_low = max(self.longest_low, burst["low_cycles"])
+        faults = self.check_bursts(self.sb.phy_bursts[0][monitored:], recorded, 0 if silent else pause)
         err = await env.read_reg("ERR")
         if err:
             await env.write_reg("ERR", err)
         what = (f"{port} read of {length} bytes at {address:#x} in beats of {1 << size}, "
                 f"{-(address + length) % PAGE} bytes before a page end, "
                 f"{'no RWDS' if silent else f'pause of {pause} beats'}")
+        for fault in faults:
+            self.burst_faults.append(f"{what}: {fault}")
+            self.dut._log.error("%s: %s", what, fault)
         problems = []
         if len(self.sb.errors) > errors:
             problems.append(self.sb.errors[errors].partition(": ")[2])
@@ -130,18 +138,41 @@ class PageEndRun:
             await self.read("xip", (page + 1) * PAGE - length, length, 3, self.rng.randint(*pauses))
 
     # END CHECKS
-    def page_crossings(self):
-        """Linear read bursts in which the device delivered a byte past the end of the page it started in. The
-        device moves on only with the beats it delivers, so a period clocked in a pause reads nothing."""
-        found = []
-        for burst in self.env.phy[0].bursts:
-            if burst["kind"] != "read" or not burst["cmd"] & pm.CMD_LINEAR or not burst["bytes_read"]:
-                continue
-            first = 2 * burst["word_addr"]
-            last = first + burst["bytes_read"] - 1
-            if first // PAGE != last // PAGE:
-                found.append(f"burst at cycle {burst['start']} reads {first:#x} to {last:#x}")
-        return found
+    def check_bursts(self, monitored, recorded, pause):
+        """Bytes past a page end and stops of CK with CS# low in the bursts of one read, from the monitor's
+        period cycles and the PHY model's burst records."""
+        if [2 * b["word_addr"] for b in recorded if b["kind"] in ("read", "write")] != \
+                [b.address for b in monitored if b.kind in ("read", "write")]:
+            return ["the monitor and the PHY model saw different bursts"]
+        cfg = self.env.cs_cfg[0]
+        period = 2 * (1 + cfg.ck_div)
+        longest = self.env.phy[0].rx_delay + HOLD_AFTER_RETURN
+        faults = []
+        for seen, burst in zip(monitored, recorded):
+            start = 2 * (burst["word_addr"] or 0)
+            page_end = (start // PAGE + 1) * PAGE
+            where = f"{burst['kind']} burst from byte {start:#x} at cycle {burst['start']}"
+            linear_read = burst["kind"] == "read" and burst["cmd"] & pm.CMD_LINEAR
+            if linear_read and burst["bytes_read"]:
+                past = start + burst["bytes_read"] - page_end
+                if past > (1 if pause % 2 else 0):
+                    faults.append(f"{where} reads {past} bytes past its page end")
+
+            # CK STOPS
+            edges = seen.period_cycles + [seen.t_high]
+            for index in range(1, len(edges)):
+                stop = edges[index] - edges[index - 1] - period
+                if stop <= 0:
+                    continue
+                self.stops += 1
+                data = index - (burst["data_start"] or len(edges))
+                if not linear_read or data <= 0 or start + 2 * data < page_end:
+                    faults.append(f"{where} stops CK for {stop} cycles after period {index - 1}, "
+                                  f"before its clocked words reach the page end")
+                elif stop > longest:
+                    faults.append(f"{where} stops CK for {stop} cycles after period {index - 1}, "
+                                  f"longer than the receive delay and {HOLD_AFTER_RETURN}")
+        return faults
 
     def finish(self, count_failures=True):
         self.sb.final_check()
@@ -149,13 +180,13 @@ class PageEndRun:
         if count_failures:
             checks.expect(not self.failures, "reads",
                           lambda: f"{len(self.failures)} of {self.reads} reads failed, first: {self.failures[0]}")
-        crossings = self.page_crossings()
-        checks.expect(not crossings, "pages",
-                      lambda: f"{len(crossings)} read bursts past a page end, first: {crossings[0]}")
+        faults = self.burst_faults
+        checks.expect(not faults, "bursts", lambda: f"{len(faults)} burst faults, first: {faults[0]}")
         checks.run("models", self.env.check_models)
         rest = [e for k, e in enumerate(self.sb.errors) if k not in self.claimed]
         checks.expect(not rest, "scoreboard", lambda: f"{len(rest)} errors, first: {rest[0]}")
-        self.dut._log.info("%d reads, longest CS# low %d cycles", self.reads, self.longest_low)
+        self.dut._log.info("%d reads, %d CK stops with CS# low, longest CS# low %d cycles", self.reads, self.stops,
+                           self.longest_low)
         checks.finish()
 
 
