@@ -19,7 +19,6 @@ CUSTOMER = dict(lat=6, page_lg=PAGE_LG, timeout=TIMEOUT)
 SHORT_PAUSES = (1, 16)
 # From 2 * TIMEOUT + 1 beats on, TIMEOUT words in a row bring no byte at any start
 LONG_PAUSES = (2 * TIMEOUT + 1, 2 * TIMEOUT + 16)
-HOLD_AFTER_RETURN = 2  # cycles CK may stay stopped after the last word in flight came back
 
 
 class PageEndRun:
@@ -41,7 +40,9 @@ class PageEndRun:
         self.xip_pages = self.rng.sample(XIP_PAGES, len(XIP_PAGES))
         self.burst_faults = []
         self.longest_low = 0
-        self.stops = 0
+        self.holds = 0
+        self.previous = None  # record of the last burst of channel 0
+        self.past_page = 0  # bursts that took the one byte past the page end
 
     async def start(self, watchdog, **fields):
         await self.bench.start(watchdog, regions={0: 0}, **fields)
@@ -139,39 +140,55 @@ class PageEndRun:
 
     # END CHECKS
     def check_bursts(self, monitored, recorded, pause):
-        """Bytes past a page end and stops of CK with CS# low in the bursts of one read, from the monitor's
-        period cycles and the PHY model's burst records."""
+        """Held periods and bytes past a page end in the bursts of one read, from the monitor's period cycles and
+        the PHY model's burst records.
+
+        Only a resume burst whose clocked words reach the page end may hold, in whole period slots, and only
+        until the first period boundary three or more cycles after its last word in flight came back. Its one
+        beat past the page end is the second beat of the period whose first beat brings the page's last byte,
+        which with one pause after the first data beat needs a pause of an odd number of beats."""
         if [2 * b["word_addr"] for b in recorded if b["kind"] in ("read", "write")] != \
                 [b.address for b in monitored if b.kind in ("read", "write")]:
             return ["the monitor and the PHY model saw different bursts"]
-        cfg = self.env.cs_cfg[0]
-        period = 2 * (1 + cfg.ck_div)
-        longest = self.env.phy[0].rx_delay + HOLD_AFTER_RETURN
+        period = 2 * (1 + self.env.cs_cfg[0].ck_div)
+        rx_delay = self.env.phy[0].rx_delay
         faults = []
         for seen, burst in zip(monitored, recorded):
+            previous, self.previous = self.previous, burst
             start = 2 * (burst["word_addr"] or 0)
             page_end = (start // PAGE + 1) * PAGE
             where = f"{burst['kind']} burst from byte {start:#x} at cycle {burst['start']}"
             linear_read = burst["kind"] == "read" and burst["cmd"] & pm.CMD_LINEAR
+            resume = (linear_read and previous is not None and previous["kind"] == "read"
+                      and start == (2 * previous["word_addr"] + previous["bytes_read"]) & ~1)
             if linear_read and burst["bytes_read"]:
                 past = start + burst["bytes_read"] - page_end
-                if past > (1 if pause % 2 else 0):
-                    faults.append(f"{where} reads {past} bytes past its page end")
+                if past > 0:
+                    self.past_page += 1
+                if past > 1 or past == 1 and not (resume and pause % 2):
+                    faults.append(f"{where} reads {past} bytes past its page end"
+                                  f"{'' if resume else ' and is no resume'}, pause of {pause} beats")
 
-            # CK STOPS
+            # HELD PERIODS
             edges = seen.period_cycles + [seen.t_high]
             for index in range(1, len(edges)):
-                stop = edges[index] - edges[index - 1] - period
-                if stop <= 0:
+                last = edges[index - 1]
+                held = edges[index] - last - period
+                if held <= 0:
                     continue
-                self.stops += 1
-                data = index - (burst["data_start"] or len(edges))
-                if not linear_read or data <= 0 or start + 2 * data < page_end:
-                    faults.append(f"{where} stops CK for {stop} cycles after period {index - 1}, "
-                                  f"before its clocked words reach the page end")
-                elif stop > longest:
-                    faults.append(f"{where} stops CK for {stop} cycles after period {index - 1}, "
-                                  f"longer than the receive delay and {HOLD_AFTER_RETURN}")
+                self.holds += held // period
+                clocked = index - (burst["data_start"] or len(edges))
+                boundary = last + period * -(-(rx_delay + 3) // period)
+                if held % period:
+                    faults.append(f"{where} holds CK for {held} cycles after period {index - 1}, "
+                                  f"no whole number of {period}-cycle slots")
+                elif not resume or clocked <= 0 or start + 2 * clocked < page_end:
+                    faults.append(f"{where} holds CK for {held} cycles after period {index - 1}, "
+                                  f"{'before its clocked words reach the page end' if resume else 'and is no resume'}")
+                elif edges[index] > boundary:
+                    faults.append(f"{where} holds CK for {held} cycles after period {index - 1}, "
+                                  f"{edges[index] - boundary} cycles past the first period boundary 3 cycles "
+                                  f"after its last word came back")
         return faults
 
     def finish(self, count_failures=True):
@@ -185,8 +202,8 @@ class PageEndRun:
         checks.run("models", self.env.check_models)
         rest = [e for k, e in enumerate(self.sb.errors) if k not in self.claimed]
         checks.expect(not rest, "scoreboard", lambda: f"{len(rest)} errors, first: {rest[0]}")
-        self.dut._log.info("%d reads, %d CK stops with CS# low, longest CS# low %d cycles", self.reads, self.stops,
-                           self.longest_low)
+        self.dut._log.info("%d reads, %d held periods, %d bursts with a byte past the page end, longest CS# low %d "
+                           "cycles", self.reads, self.holds, self.past_page, self.longest_low)
         checks.finish()
 
 
