@@ -19,6 +19,7 @@ CUSTOMER = dict(lat=6, page_lg=PAGE_LG, timeout=TIMEOUT)
 SHORT_PAUSES = (1, 16)
 # From 2 * TIMEOUT + 1 beats on, TIMEOUT words in a row bring no byte at any start
 LONG_PAUSES = (2 * TIMEOUT + 1, 2 * TIMEOUT + 16)
+FIRST_PAUSE = 3  # beats, the customer's pause, which leaves the last bytes of a short page-end read owed
 
 
 class PageEndRun:
@@ -42,6 +43,7 @@ class PageEndRun:
         self.longest_low = 0
         self.holds = 0
         self.previous = None  # record of the last burst of channel 0
+        self.resumed = 0  # reads whose resumes met the long pause or the silent device
         self.past_page = 0  # bursts that took the one byte past the page end
 
     async def start(self, watchdog, **fields):
@@ -74,17 +76,24 @@ class PageEndRun:
         length = rng.randint(8, 64)
         return end - length, length, size
 
-    async def read(self, port, address, length, size, pause, timeout=False, silent=False):
-        """One read with the pause plan set for it. Returns a description of what went wrong, or None."""
+    async def read(self, port, address, length, size, pause, timeout=False, silent=False, resume=False):
+        """One read with the pause plan set for it. Returns a description of what went wrong, or None.
+
+        With ``resume`` the first burst meets a pause of FIRST_PAUSE beats, and only a resume meets ``pause`` or
+        the silent device. The read must then time out exactly when its first burst ended short."""
         env, device = self.env, self.device
-        device.pause_plan = [(1, pause)] if pause else None
-        device.no_rwds = silent
-        self.bench.model.rwds_fault[0] = timeout
+        device.pause_plan = [(1, FIRST_PAUSE if resume else pause)] if pause or resume else None
+        device.no_rwds = silent and not resume
+        self.bench.model.rwds_fault[0] = timeout or resume
         errors = len(self.sb.errors)
         mark = env.snapshot()
         monitored = len(self.sb.phy_bursts[0])
         master = env.sys if port == "sys" else env.xip
-        result = await master.read(address, length, arid=self.reads % 8, burst=AxiBurstType.INCR, size=size)
+        event = master.init_read(address, length, arid=self.reads % 8, burst=AxiBurstType.INCR, size=size)
+        if resume:
+            timeout = await self.after_first_burst(address + length, pause, silent)
+        await event.wait()
+        result = event.data
         await self.bench.drain()
         device.pause_plan = None
         device.no_rwds = False
@@ -101,6 +110,7 @@ class PageEndRun:
             await env.write_reg("ERR", err)
         what = (f"{port} read of {length} bytes at {address:#x} in beats of {1 << size}, "
                 f"{-(address + length) % PAGE} bytes before a page end, "
+                f"{f'pause of {FIRST_PAUSE} beats, then in its resumes ' if resume else ''}"
                 f"{'no RWDS' if silent else f'pause of {pause} beats'}")
         for fault in faults:
             self.burst_faults.append(f"{what}: {fault}")
@@ -121,11 +131,34 @@ class PageEndRun:
                 problems.append(f"ERR.TIMEOUT {err >> rm.ERR_TIMEOUT_LSB & 3:#x}")
         if not problems:
             return None
-        shown = [(2 * b["word_addr"], b["data_periods"], b["bytes_read"]) for b in bursts]
-        text = f"{what}: {', '.join(problems)}, bursts (byte, data periods, bytes read) {shown}"
+        shown = [(2 * b["word_addr"], b["data_periods"], b["bytes_read"], b["low_cycles"]) for b in bursts]
+        text = f"{what}: {', '.join(problems)}, bursts (byte, data periods, bytes read, CS# low cycles) {shown}"
         self.failures.append(text)
         self.dut._log.error(text)
         return text
+
+    async def after_first_burst(self, end, pause, silent):
+        """Give the device its long pause or no RWDS once the read's first burst has ended, when that burst left
+        a byte owed. Returns whether it did."""
+        bursts = self.env.phy[0].bursts
+        seen = len(bursts)
+        await self.env.wait_for(lambda: any(b["kind"] == "read" for b in bursts[seen:]), limit=5_000)
+        first = next(b for b in bursts[seen:] if b["kind"] == "read")
+        if 2 * first["word_addr"] + first["bytes_read"] >= end:
+            return False
+        self.resumed += 1
+        self.device.pause_plan = None if silent else [(1, pause)]
+        self.device.no_rwds = silent
+        return True
+
+    async def resume_reads(self, count, silent=False):
+        """Reads of 8 to 16 bytes at a page end whose resumes meet a pause of TIMEOUT words or more, or a silent
+        device."""
+        for _ in range(count):
+            length = self.rng.randint(8, 16)
+            end = (self.rng.randrange(PAGES) + 1) * PAGE
+            await self.read("sys", end - length, length, 0, self.rng.randint(*LONG_PAUSES), silent=silent,
+                            resume=True)
 
     async def random_reads(self, count, pauses=SHORT_PAUSES, timeout=False):
         for _ in range(count):
@@ -207,15 +240,13 @@ class PageEndRun:
         checks.finish()
 
 
-async def paused_reads(dut, case, settings, reads, fetches, watchdog):
-    """``reads`` system reads and ``fetches`` XIP reads at each CS0 setting of ``settings``."""
+async def paused_reads(dut, case, fields, reads=40, fetches=4, watchdog=400_000):
+    """``reads`` system reads and ``fetches`` XIP reads with CS0 set to ``fields``."""
     run = PageEndRun(dut, case)
-    await run.start(watchdog, **settings[0])
+    await run.start(watchdog, **fields)
     await run.preload()
-    for fields in settings:
-        await run.configure(**fields)
-        await run.random_reads(reads)
-        await run.fetches(fetches)
+    await run.random_reads(reads)
+    await run.fetches(fetches)
     run.finish()
 
 
@@ -232,35 +263,59 @@ async def top_page_end_customer(dut):
 
 @cocotb.test()
 async def top_page_end_half(dut):
-    """Reads ending at or just before a page end, pauses of 1 to 16 beats, fixed latency at clk/2, at the
-    reset CS# limit and at 80 cycles."""
-    await paused_reads(dut, "half", [CUSTOMER, dict(CUSTOMER, cs_max=80)], 32, 3, watchdog=400_000)
+    """Reads ending at or just before a page end with pauses of 1 to 16 beats, fixed latency 6 at clk/2."""
+    await paused_reads(dut, "half", CUSTOMER)
+
+
+@cocotb.test()
+async def top_page_end_half_limit(dut):
+    """The same at a CS# limit of 80 cycles, 23 data periods."""
+    await paused_reads(dut, "half limit", dict(CUSTOMER, cs_max=80))
 
 
 @cocotb.test()
 async def top_page_end_quarter(dut):
-    """The same at clk/4, at the reset CS# limit and at 160 cycles."""
-    await paused_reads(dut, "quarter", [dict(CUSTOMER, ck_div=1), dict(CUSTOMER, ck_div=1, cs_max=160)], 32, 3,
-                       watchdog=600_000)
+    """The same at clk/4."""
+    await paused_reads(dut, "quarter", dict(CUSTOMER, ck_div=1), watchdog=600_000)
+
+
+@cocotb.test()
+async def top_page_end_quarter_limit(dut):
+    """The same at clk/4 and a CS# limit of 160 cycles, 23 data periods."""
+    await paused_reads(dut, "quarter limit", dict(CUSTOMER, ck_div=1, cs_max=160), watchdog=600_000)
 
 
 @cocotb.test()
 async def top_page_end_variable(dut):
-    """The same in variable latency 6 and 4, with refresh collisions."""
-    settings = [dict(CUSTOMER, var_lat=1), dict(CUSTOMER, var_lat=1, lat=4, cs_max=70)]
-    await paused_reads(dut, "variable", settings, 32, 3, watchdog=400_000)
+    """The same in variable latency 6, with refresh collisions."""
+    await paused_reads(dut, "variable", dict(CUSTOMER, var_lat=1))
+
+
+@cocotb.test()
+async def top_page_end_variable_limit(dut):
+    """The same in variable latency 4 and a CS# limit of 70 cycles, 22 data periods."""
+    await paused_reads(dut, "variable limit", dict(CUSTOMER, var_lat=1, lat=4, cs_max=70))
 
 
 @cocotb.test()
 async def top_page_end_timeout(dut):
     """Pauses of TIMEOUT words and more after the first data beat, and a device that never drives RWDS, at a
-    page end: SLVERR and ERR.TIMEOUT, and the device serves the next read."""
+    page end: SLVERR and ERR.TIMEOUT, and the device serves the next read. Also where only the resumes meet
+    them, at the reset CS# limit and at 80 cycles, where the count passes from one cut resume to the next."""
     run = PageEndRun(dut, "timeout")
     await run.start(300_000, **CUSTOMER)
     await run.env.write_reg("CTRL", 0)  # no prefetch fill that could time out on its own
     await run.preload()
-    await run.random_reads(12, pauses=LONG_PAUSES, timeout=True)
+    await run.random_reads(8, pauses=LONG_PAUSES, timeout=True)
     for _ in range(3):
         await run.read("sys", *run.shape(), 0, timeout=True, silent=True)
+    await run.resume_reads(6)
+    await run.resume_reads(4, silent=True)
     await run.random_reads(4)
+    await run.configure(**dict(CUSTOMER, cs_max=80))
+    await run.resume_reads(4, silent=True)
+    await run.configure(**CUSTOMER)
+    await run.random_reads(2)
+    dut._log.info("%d reads met the long pause or the silent device in their resumes", run.resumed)
+    assert run.resumed >= 8, f"only {run.resumed} reads resumed after their first burst, so the case was not built"
     run.finish()
