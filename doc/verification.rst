@@ -345,10 +345,13 @@ Top-level tests
        read burst, at ``PAGE_LG`` 9 and ``TIMEOUT`` 12: the customer's read of
        the last 8 bytes of a page, system reads of 8 to 64 bytes in every
        beat size and XIP fills at clk/2, clk/4 and variable latency, each at
-       the reset CS# limit and a short one. Every read is OKAY with its data,
-       ``ERR.TIMEOUT`` stays 0 and no read burst takes a byte past its page
-       end. Pauses of 25 to 40 beats and a device that never drives RWDS end
-       in SLVERR and ``ERR.TIMEOUT``
+       the reset CS# limit and a short one. Every read is OKAY with its data
+       and ``ERR.TIMEOUT`` stays 0. CK stops with CS# low only in whole held
+       periods of a resume burst whose periods reach the page end, within
+       the stated bound after its last word in flight, and only such a burst
+       reads one beat past its page end. Pauses of 25 to 40 beats and a
+       device that never drives RWDS end in SLVERR and ``ERR.TIMEOUT``, also
+       where only the resumes meet them and at a CS# limit of 80 cycles
    * - ``top_burst_codes``
      - every burst carries the strobe and deskew codes that ``STROBE`` shows
        when its CS# falls, with firmware writing ``STROBE`` under
@@ -2207,9 +2210,9 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   resume of such a piece without a byte, and the carried timeout count ends
   the read in SLVERR although no pause reaches ``TIMEOUT`` words. Reads that
   end at least 16 bytes before a page end complete (``top_rwds_short_pause``).
-* ``top_page_end_pause`` fails in four cases on the present RTL, the
-  customer's read and the random reads at clk/2, clk/4 and variable latency
-  (20, 28 and 33 of 70 reads end in SLVERR and ``ERR.TIMEOUT``). In every
+* ``top_page_end_pause`` fails in all eight cases on the present RTL. In
+  the random cases 9 to 17 of 44 reads end in SLVERR and ``ERR.TIMEOUT``,
+  and in the timeout case 2 of its 6 reads with short pauses do. In every
   failing read the resumes at the last words of the page get no byte of the
   piece, because the pause takes every period they may clock, and the
   carried count ends the read.
