@@ -1951,6 +1951,13 @@ What was run
      - 1
      - none, worst -1.23
 
+* ``make test-top_page_end_pause`` at ``SEED=1`` on the present RTL: all
+  eight cases fail with resumes at the page end that get no byte. On the
+  RTL that holds a resume burst at a page end (892079f, with its PHY model
+  and specification), merged outside the suite, the customer, clk/2,
+  clk/4, variable-latency and timeout cases pass at seeds 1 to 3 with 18
+  to 540 held periods per case, and the short-limit cases fail in 1 to 5 of
+  44 reads (``top_page_end_quarter_limit`` passes at seed 2).
 * The window measurements, switch and wake verifies and exits held to their
   stated times (see ``train_fw_measure``, ``train_tset`` and ``pwr_relock``
   above). Measurements took 1,702 to 1,766 cycles at clk/2 against 3,520,
@@ -2216,6 +2223,14 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   failing read the resumes at the last words of the page get no byte of the
   piece, because the pause takes every period they may clock, and the
   carried count ends the read.
+* The three cases of ``top_page_end_pause`` at a short CS# limit
+  (``top_page_end_half_limit``, ``top_page_end_quarter_limit`` and
+  ``top_page_end_variable_limit``) also fail once a resume burst holds at a
+  page end. Such a resume emits one period per round trip while the device
+  sits on the last byte of the page, so the limit cuts it before a pause of
+  7 to 16 beats is over, and the pause comes again in every resume. The
+  requirement that the read path tolerates pauses below ``TIMEOUT`` words
+  then holds only where the CS# limit leaves a resume room for its pause.
 * A firmware code write or a set load that lands in the cycle before a
   burst's CS# falls delays that burst by one cycle so that it carries the
   new codes. The stated times of register writes and the probe allowance
