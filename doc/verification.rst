@@ -348,6 +348,19 @@ Top-level tests
        ``TIMEOUT`` 12, wraps from the second half of their container and
        INCR reads anywhere in a page and ending at a page end, all OKAY with
        their data and no ``ERR.TIMEOUT``
+   * - ``top_page_end_pause``
+     - reads that end at a page end or 1 to 3 bytes before one on a device
+       that pauses RWDS for 1 to 16 beats after the first data beat of every
+       read burst, at ``PAGE_LG`` 9 and ``TIMEOUT`` 12: the customer's read of
+       the last 8 bytes of a page, system reads of 8 to 64 bytes in every
+       beat size and XIP fills at clk/2, clk/4 and variable latency, each at
+       the reset CS# limit and a short one. Every read is OKAY with its data
+       and ``ERR.TIMEOUT`` stays 0. CK stops with CS# low only in whole held
+       periods of a resume burst whose periods reach the page end, within
+       the stated bound after its last word in flight, and only such a burst
+       reads one beat past its page end. Pauses of 25 to 40 beats and a
+       device that never drives RWDS end in SLVERR and ``ERR.TIMEOUT``, also
+       where only the resumes meet them and at a CS# limit of 80 cycles
    * - ``top_burst_codes``
      - every burst carries the strobe and deskew codes that ``STROBE`` shows
        when its CS# falls, with firmware writing ``STROBE`` under
@@ -1977,6 +1990,13 @@ What was run
      - 1
      - none, worst -1.23
 
+* ``make test-top_page_end_pause`` at ``SEED=1`` on the present RTL: all
+  eight cases fail with resumes at the page end that get no byte. On the
+  RTL that holds a resume burst at a page end (892079f, with its PHY model
+  and specification), merged outside the suite, the customer, clk/2,
+  clk/4, variable-latency and timeout cases pass at seeds 1 to 3 with 18
+  to 540 held periods per case, and the short-limit cases fail in 1 to 5 of
+  44 reads (``top_page_end_quarter_limit`` passes at seed 2).
 * The window measurements, switch and wake verifies and exits held to their
   stated times (see ``train_fw_measure``, ``train_tset`` and ``pwr_relock``
   above). Measurements took 1,702 to 1,766 cycles at clk/2 against 3,520,
@@ -2242,6 +2262,14 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   completes at 1333. The page rule
   allows a single beat past the page end, so no period can go out before the
   previous one's word is back.
+* The three cases of ``top_page_end_pause`` at a short CS# limit
+  (``top_page_end_half_limit``, ``top_page_end_quarter_limit`` and
+  ``top_page_end_variable_limit``) also fail once a resume burst holds at a
+  page end. Such a resume emits one period per round trip while the device
+  sits on the last byte of the page, so the limit cuts it before a pause of
+  7 to 16 beats is over, and the pause comes again in every resume. The
+  requirement that the read path tolerates pauses below ``TIMEOUT`` words
+  then holds only where the CS# limit leaves a resume room for its pause.
 * A code change of a CS that is decided shortly before a burst of that CS
   lets its CS# fall holds CS# high for a few cycles (Interface,
   Maintenance operations and commits). Only traffic bursts and register-write

@@ -1,0 +1,321 @@
+import random
+
+import cocotb
+from cocotbext.axi import AxiBurstType, AxiResp
+
+from env import regmap as rm
+from env.checks import Checks
+from env.els_env import test_seed
+from model import psram_phy as pm
+from traffic.bench import TrafficBench
+
+PAGE_LG = 9
+PAGE = 1 << PAGE_LG
+TIMEOUT = 12
+PAGES = 48  # pages of CS0 whose last 64 bytes are written first
+XIP_PAGES = range(PAGES, PAGES + 16)  # pages left to XIP, so every fetch misses
+CUSTOMER = dict(lat=6, page_lg=PAGE_LG, timeout=TIMEOUT)
+# A pause of 16 beats leaves at most 8 returned words without a byte, 9 at an odd start
+SHORT_PAUSES = (1, 16)
+# From 2 * TIMEOUT + 1 beats on, TIMEOUT words in a row bring no byte at any start
+LONG_PAUSES = (2 * TIMEOUT + 1, 2 * TIMEOUT + 16)
+FIRST_PAUSE = 3  # beats, the customer's pause, which leaves the last bytes of a short page-end read owed
+
+
+class PageEndRun:
+    """CS0 alone with the TLM scoreboard, and one read at a time against a device that pauses RWDS after the
+    first data beat of every read burst."""
+
+    def __init__(self, dut, case, rx_delay=None):
+        self.dut = dut
+        self.rng = random.Random(f"page-end:{test_seed()}:{case}")
+        if rx_delay is None:
+            rx_delay = self.rng.randint(*pm.RX_DELAY_RANGE)
+        self.bench = TrafficBench(dut, test_seed(), rx_delay=rx_delay)
+        self.env = self.bench.env
+        self.sb = self.bench.sb
+        self.device = self.env.device(0)
+        self.reads = 0
+        self.failures = []
+        self.claimed = set()  # scoreboard errors already reported with their read
+        self.xip_pages = self.rng.sample(XIP_PAGES, len(XIP_PAGES))
+        self.burst_faults = []
+        self.longest_low = 0
+        self.holds = 0
+        self.previous = None  # record of the last burst of channel 0
+        self.resumed = 0  # reads whose resumes met the long pause or the silent device
+        self.past_page = 0  # bursts that took the one byte past the page end
+
+    async def start(self, watchdog, **fields):
+        await self.bench.start(watchdog, regions={0: 0}, **fields)
+        for phy in self.env.phy:
+            phy.strict_timing = True
+        self.dut._log.info("receive delay %d cycles", self.env.phy[0].rx_delay)
+
+    async def configure(self, **fields):
+        await self.bench.drain()
+        await self.bench.configure(0, base=0, **fields)
+
+    async def preload(self):
+        """Random bytes in the last 64 bytes of every read page."""
+        events = []
+        for page in range(PAGES):
+            address = (page + 1) * PAGE - 64
+            events.append(self.bench.write(address, self.bench.data(64), awid=page % 8))
+        await self.bench.wait(*events)
+        await self.bench.drain()
+
+    # READS
+    def shape(self):
+        """System read of 8 to 64 bytes that ends at a page end or 1 to 3 bytes before one, in beats of a size
+        that ends it exactly there."""
+        rng = self.rng
+        before = rng.choice((0, 0, 0, 1, 2, 3))
+        end = (rng.randrange(PAGES) + 1) * PAGE - before
+        size = rng.choice([s for s in range(4) if end % (1 << s) == 0])
+        length = rng.randint(8, 64)
+        return end - length, length, size
+
+    async def read(self, port, address, length, size, pause, timeout=False, silent=False, resume=False):
+        """One read with the pause plan set for it. Returns a description of what went wrong, or None.
+
+        With ``resume`` the first burst meets a pause of FIRST_PAUSE beats, and only a resume meets ``pause`` or
+        the silent device. The read must then time out exactly when its first burst ended short."""
+        env, device = self.env, self.device
+        device.pause_plan = [(1, FIRST_PAUSE if resume else pause)] if pause or resume else None
+        device.no_rwds = silent and not resume
+        self.bench.model.rwds_fault[0] = timeout or resume
+        errors = len(self.sb.errors)
+        mark = env.snapshot()
+        monitored = len(self.sb.phy_bursts[0])
+        master = env.sys if port == "sys" else env.xip
+        event = master.init_read(address, length, arid=self.reads % 8, burst=AxiBurstType.INCR, size=size)
+        if resume:
+            timeout = await self.after_first_burst(address + length, pause, silent)
+        await event.wait()
+        result = event.data
+        await self.bench.drain()
+        device.pause_plan = None
+        device.no_rwds = False
+        self.bench.model.rwds_fault[0] = False
+        self.reads += 1
+
+        recorded = env.since(mark)[0]["bursts"]
+        bursts = [b for b in recorded if b["kind"] == "read"]
+        for burst in bursts:
+            self.longest_low = max(self.longest_low, burst["low_cycles"])
+        faults = self.check_bursts(self.sb.phy_bursts[0][monitored:], recorded, 0 if silent else pause)
+        err = await env.read_reg("ERR")
+        if err:
+            await env.write_reg("ERR", err)
+        what = (f"{port} read of {length} bytes at {address:#x} in beats of {1 << size}, "
+                f"{-(address + length) % PAGE} bytes before a page end, "
+                f"{f'pause of {FIRST_PAUSE} beats, then in its resumes ' if resume else ''}"
+                f"{'no RWDS' if silent else f'pause of {pause} beats'}")
+        for fault in faults:
+            self.burst_faults.append(f"{what}: {fault}")
+            self.dut._log.error("%s: %s", what, fault)
+        problems = []
+        if len(self.sb.errors) > errors:
+            problems.append(self.sb.errors[errors].partition(": ")[2])
+            self.claimed.update(range(errors, len(self.sb.errors)))
+        if timeout:
+            if result.resp != AxiResp.SLVERR:
+                problems.append(f"{AxiResp(result.resp).name} where a timeout must end it in SLVERR")
+            if err >> rm.ERR_TIMEOUT_LSB & 3 != 1:
+                problems.append(f"ERR {err:#x} where ERR.TIMEOUT must be 1 for channel 0 alone")
+        else:
+            if result.resp != AxiResp.OKAY:
+                problems.append(AxiResp(result.resp).name)
+            if err >> rm.ERR_TIMEOUT_LSB & 3:
+                problems.append(f"ERR.TIMEOUT {err >> rm.ERR_TIMEOUT_LSB & 3:#x}")
+        if not problems:
+            return None
+        shown = [(2 * b["word_addr"], b["data_periods"], b["bytes_read"], b["low_cycles"]) for b in bursts]
+        text = f"{what}: {', '.join(problems)}, bursts (byte, data periods, bytes read, CS# low cycles) {shown}"
+        self.failures.append(text)
+        self.dut._log.error(text)
+        return text
+
+    async def after_first_burst(self, end, pause, silent):
+        """Give the device its long pause or no RWDS once the read's first burst has ended, when that burst left
+        a byte owed. Returns whether it did."""
+        bursts = self.env.phy[0].bursts
+        seen = len(bursts)
+        await self.env.wait_for(lambda: any(b["kind"] == "read" for b in bursts[seen:]), limit=5_000)
+        first = next(b for b in bursts[seen:] if b["kind"] == "read")
+        if 2 * first["word_addr"] + first["bytes_read"] >= end:
+            return False
+        self.resumed += 1
+        self.device.pause_plan = None if silent else [(1, pause)]
+        self.device.no_rwds = silent
+        return True
+
+    async def resume_reads(self, count, silent=False):
+        """Reads of 8 to 16 bytes at a page end whose resumes meet a pause of TIMEOUT words or more, or a silent
+        device."""
+        for _ in range(count):
+            length = self.rng.randint(8, 16)
+            end = (self.rng.randrange(PAGES) + 1) * PAGE
+            await self.read("sys", end - length, length, 0, self.rng.randint(*LONG_PAUSES), silent=silent,
+                            resume=True)
+
+    async def random_reads(self, count, pauses=SHORT_PAUSES, timeout=False):
+        for _ in range(count):
+            await self.read("sys", *self.shape(), self.rng.randint(*pauses), timeout=timeout)
+
+    async def fetches(self, count, pauses=SHORT_PAUSES):
+        """XIP reads of the last 8 to 64 bytes of pages that XIP has not read yet."""
+        for _ in range(count):
+            page = self.xip_pages.pop()
+            length = 8 * self.rng.randint(1, 8)
+            await self.read("xip", (page + 1) * PAGE - length, length, 3, self.rng.randint(*pauses))
+
+    # END CHECKS
+    def check_bursts(self, monitored, recorded, pause):
+        """Held periods and bytes past a page end in the bursts of one read, from the monitor's period cycles and
+        the PHY model's burst records.
+
+        Only a resume burst whose clocked words reach the page end may hold, in whole period slots, and only
+        until the first period boundary three or more cycles after its last word in flight came back. Its one
+        beat past the page end is the second beat of the period whose first beat brings the page's last byte,
+        which with one pause after the first data beat needs a pause of an odd number of beats."""
+        if [2 * b["word_addr"] for b in recorded if b["kind"] in ("read", "write")] != \
+                [b.address for b in monitored if b.kind in ("read", "write")]:
+            return ["the monitor and the PHY model saw different bursts"]
+        period = 2 * (1 + self.env.cs_cfg[0].ck_div)
+        rx_delay = self.env.phy[0].rx_delay
+        faults = []
+        for seen, burst in zip(monitored, recorded):
+            previous, self.previous = self.previous, burst
+            start = 2 * (burst["word_addr"] or 0)
+            page_end = (start // PAGE + 1) * PAGE
+            where = f"{burst['kind']} burst from byte {start:#x} at cycle {burst['start']}"
+            linear_read = burst["kind"] == "read" and burst["cmd"] & pm.CMD_LINEAR
+            resume = (linear_read and previous is not None and previous["kind"] == "read"
+                      and start == (2 * previous["word_addr"] + previous["bytes_read"]) & ~1)
+            if linear_read and burst["bytes_read"]:
+                past = start + burst["bytes_read"] - page_end
+                if past > 0:
+                    self.past_page += 1
+                if past > 1 or past == 1 and not (resume and pause % 2):
+                    faults.append(f"{where} reads {past} bytes past its page end"
+                                  f"{'' if resume else ' and is no resume'}, pause of {pause} beats")
+
+            # HELD PERIODS
+            edges = seen.period_cycles + [seen.t_high]
+            for index in range(1, len(edges)):
+                last = edges[index - 1]
+                held = edges[index] - last - period
+                if held <= 0:
+                    continue
+                self.holds += held // period
+                clocked = index - (burst["data_start"] or len(edges))
+                boundary = last + period * -(-(rx_delay + 3) // period)
+                if held % period:
+                    faults.append(f"{where} holds CK for {held} cycles after period {index - 1}, "
+                                  f"no whole number of {period}-cycle slots")
+                elif not resume or clocked <= 0 or start + 2 * clocked < page_end:
+                    faults.append(f"{where} holds CK for {held} cycles after period {index - 1}, "
+                                  f"{'before its clocked words reach the page end' if resume else 'and is no resume'}")
+                elif edges[index] > boundary:
+                    faults.append(f"{where} holds CK for {held} cycles after period {index - 1}, "
+                                  f"{edges[index] - boundary} cycles past the first period boundary 3 cycles "
+                                  f"after its last word came back")
+        return faults
+
+    def finish(self, count_failures=True):
+        self.sb.final_check()
+        checks = Checks()
+        if count_failures:
+            checks.expect(not self.failures, "reads",
+                          lambda: f"{len(self.failures)} of {self.reads} reads failed, first: {self.failures[0]}")
+        faults = self.burst_faults
+        checks.expect(not faults, "bursts", lambda: f"{len(faults)} burst faults, first: {faults[0]}")
+        checks.run("models", self.env.check_models)
+        rest = [e for k, e in enumerate(self.sb.errors) if k not in self.claimed]
+        checks.expect(not rest, "scoreboard", lambda: f"{len(rest)} errors, first: {rest[0]}")
+        self.dut._log.info("%d reads, %d held periods, %d bursts with a byte past the page end, longest CS# low %d "
+                           "cycles", self.reads, self.holds, self.past_page, self.longest_low)
+        checks.finish()
+
+
+async def paused_reads(dut, case, fields, reads=40, fetches=4, watchdog=400_000):
+    """``reads`` system reads and ``fetches`` XIP reads with CS0 set to ``fields``."""
+    run = PageEndRun(dut, case)
+    await run.start(watchdog, **fields)
+    await run.preload()
+    await run.random_reads(reads)
+    await run.fetches(fetches)
+    run.finish()
+
+
+@cocotb.test()
+async def top_page_end_customer(dut):
+    """One beat of 8 bytes read from the last 8 bytes of a page, with a pause of 3 beats after the first data
+    beat: OKAY with its data."""
+    run = PageEndRun(dut, "customer", rx_delay=10)
+    await run.start(40_000, **CUSTOMER)
+    await run.preload()
+    await run.read("sys", 0x9F8, 8, 3, 3)
+    run.finish()
+
+
+@cocotb.test()
+async def top_page_end_half(dut):
+    """Reads ending at or just before a page end with pauses of 1 to 16 beats, fixed latency 6 at clk/2."""
+    await paused_reads(dut, "half", CUSTOMER)
+
+
+@cocotb.test()
+async def top_page_end_half_limit(dut):
+    """The same at a CS# limit of 80 cycles, 23 data periods."""
+    await paused_reads(dut, "half limit", dict(CUSTOMER, cs_max=80))
+
+
+@cocotb.test()
+async def top_page_end_quarter(dut):
+    """The same at clk/4."""
+    await paused_reads(dut, "quarter", dict(CUSTOMER, ck_div=1), watchdog=600_000)
+
+
+@cocotb.test()
+async def top_page_end_quarter_limit(dut):
+    """The same at clk/4 and a CS# limit of 160 cycles, 23 data periods."""
+    await paused_reads(dut, "quarter limit", dict(CUSTOMER, ck_div=1, cs_max=160), watchdog=600_000)
+
+
+@cocotb.test()
+async def top_page_end_variable(dut):
+    """The same in variable latency 6, with refresh collisions."""
+    await paused_reads(dut, "variable", dict(CUSTOMER, var_lat=1))
+
+
+@cocotb.test()
+async def top_page_end_variable_limit(dut):
+    """The same in variable latency 4 and a CS# limit of 70 cycles, 22 data periods."""
+    await paused_reads(dut, "variable limit", dict(CUSTOMER, var_lat=1, lat=4, cs_max=70))
+
+
+@cocotb.test()
+async def top_page_end_timeout(dut):
+    """Pauses of TIMEOUT words and more after the first data beat, and a device that never drives RWDS, at a
+    page end: SLVERR and ERR.TIMEOUT, and the device serves the next read. Also where only the resumes meet
+    them, at the reset CS# limit and at 80 cycles, where the count passes from one cut resume to the next."""
+    run = PageEndRun(dut, "timeout")
+    await run.start(300_000, **CUSTOMER)
+    await run.env.write_reg("CTRL", 0)  # no prefetch fill that could time out on its own
+    await run.preload()
+    await run.random_reads(8, pauses=LONG_PAUSES, timeout=True)
+    for _ in range(3):
+        await run.read("sys", *run.shape(), 0, timeout=True, silent=True)
+    await run.resume_reads(6)
+    await run.resume_reads(4, silent=True)
+    await run.random_reads(4)
+    await run.configure(**dict(CUSTOMER, cs_max=80))
+    await run.resume_reads(4, silent=True)
+    await run.configure(**CUSTOMER)
+    await run.random_reads(2)
+    dut._log.info("%d reads met the long pause or the silent device in their resumes", run.resumed)
+    assert run.resumed >= 8, f"only {run.resumed} reads resumed after their first burst, so the case was not built"
+    run.finish()
