@@ -1990,13 +1990,12 @@ What was run
      - 1
      - none, worst -1.23
 
-* ``make test-top_page_end_pause`` at ``SEED=1`` on the present RTL: all
-  eight cases fail with resumes at the page end that get no byte. On the
-  RTL that holds a resume burst at a page end (892079f, with its PHY model
-  and specification), merged outside the suite, the customer, clk/2,
-  clk/4, variable-latency and timeout cases pass at seeds 1 to 3 with 18
-  to 540 held periods per case, and the short-limit cases fail in 1 to 5 of
-  44 reads (``top_page_end_quarter_limit`` passes at seed 2).
+* ``make test-top_page_end_pause``: on the RTL of the previous release
+  (35c4327) all eight cases fail at ``SEED=1`` with resumes at the page end
+  that get no byte. On this release's RTL the customer, clk/2, clk/4,
+  variable-latency and timeout cases pass at seeds 1 to 3 with 18 to 540
+  held periods per case, and the short-limit cases fail in 1 to 5 of 44
+  reads (``top_page_end_quarter_limit`` passes at seed 2).
 * The window measurements, switch and wake verifies and exits held to their
   stated times (see ``train_fw_measure``, ``train_tset`` and ``pwr_relock``
   above). Measurements took 1,702 to 1,766 cycles at clk/2 against 3,520,
