@@ -128,3 +128,9 @@ top_reset_return_macro_MODULE := test_reset_return
 top_reset_return_macro_FLIST := dv/tests/top/files.f
 top_reset_return_macro_PYPATH := dv/tests/top
 top_reset_return_macro_ARGS := -DELS_RAM_MACRO $(ROOT)/dv/macros/fakeregfile_128x64.v
+
+TESTS += top_live_code_writes
+top_live_code_writes_TOP := els_psramc
+top_live_code_writes_MODULE := test_live_code_writes
+top_live_code_writes_FLIST := dv/tests/top/files.f
+top_live_code_writes_PYPATH := dv/tests/top
