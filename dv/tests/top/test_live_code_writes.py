@@ -16,10 +16,10 @@ REGISTERS = {"CS_STROBE": lc.STROBE, "CS_DESKEW_LO": lc.DESKEW_LO, "CS_DESKEW_HI
 NAMES = {offset: name[3:] for name, offset in REGISTERS.items()}
 MARGIN = 3.0  # taps every DQ keeps inside its window, so data is right with old or new codes
 OFFSETS = range(7)  # cycles from a write's access cycle to the next CS# fall of its CS
-# A code change in the cycle the CA is placed, two cycles before CS# falls, holds CS# high one cycle
-# longer, so a write whose access cycle is three cycles before the planned fall is seen at offset 4.
-OFFSETS_DELAYED = (3,)
-OFFSET_MIN = 6  # writes each other offset must see
+# A burst that would fall two or three cycles after a write's access cycle may be held until it
+# carries the write, so these offsets need not be seen at the PHY. Writes are still aimed at them.
+OFFSETS_HELD = (2, 3)
+OFFSET_MIN = 6  # bursts each other offset must see, and writes aimed at every offset
 WRITES = 420
 WRITE_GAP = (10, 60)
 GAPS_KEPT = 24  # recent CS# rise to next fall distances a write is aimed with
@@ -201,12 +201,15 @@ def bus_codes(strobe, deskew):
     return lc.Codes(strobe, [(deskew >> (5 * bit)) & 0x1F for bit in range(8)], 1)
 
 
-def check(dut, judged, wakes, wrong, changed):
+def check(dut, judged, wakes, wrong, changed, judge_wakes=False):
+    """Fail on the findings of :func:`judge`. Wake pulses are judged in ``top_live_code_wakes`` only, so that
+    each case fails on one fault."""
     for line in (wrong + wakes)[:8]:
         dut._log.info("%s", line)
     assert not changed, f"{len(changed)} bursts changed codes with CS# low: {changed[0]}"
     assert not wrong, f"{len(wrong)} of {judged} bursts carried other codes than the rule gives: {wrong[0]}"
-    assert not wakes, f"{len(wakes)} wake pulses carried other codes than the rule gives: {wakes[0]}"
+    if judge_wakes:
+        assert not wakes, f"{len(wakes)} wake pulses carried other codes than the rule gives: {wakes[0]}"
 
 
 def rise_gaps(monitor, cs):
@@ -283,6 +286,7 @@ async def firmware_writes(dut, ck_div):
     # A write is aimed from a CS# rise of its channel, with a recent distance from such a rise to
     # the next CS# fall of its CS and the lag from the call to the access cycle.
     issued, lag = 0, 2
+    aimed = {offset: 0 for offset in OFFSETS}
     while issued < WRITES:
         cs = rng.choice(ALL_CS)
         register = rng.choice(list(REGISTERS))
@@ -291,9 +295,11 @@ async def firmware_writes(dut, ck_div):
         await monitor.rise[cs >> 1].wait()
         await FallingEdge(dut.clk)
         if gaps:
-            delay = rng.choice(gaps) - rng.choice(OFFSETS) - lag
+            target = rng.choice(OFFSETS)
+            delay = rng.choice(gaps) - target - lag
             if delay < 0:
                 continue
+            aimed[target] += 1
             if delay:
                 await ClockCycles(dut.clk, delay)
         phy = env.phy[cs >> 1]
@@ -332,10 +338,13 @@ async def firmware_writes(dut, ck_div):
     failing = {offset: sum(1 for found, burst in seen if found == offset and burst.get("wrong")) for offset in OFFSETS}
     dut._log.info("bursts with other codes by offset %s", failing)
     dut._log.info("%d code writes, %d transfers per worker at least, %d bursts judged, %d pattern reads exempt, "
-                  "offsets %s, kinds within 6 cycles %s, %d bursts and %d wakes with other codes",
-                  len(monitor.writes), min(done), judged, exempt, histogram, near_kinds, len(wrong), len(wakes))
+                  "aimed at offsets %s, seen at offsets %s, kinds within 6 cycles %s, %d bursts and %d wakes with "
+                  "other codes", len(monitor.writes), min(done), judged, exempt, aimed, histogram, near_kinds,
+                  len(wrong), len(wakes))
     check(dut, judged, wakes, wrong, changed)
-    short = [offset for offset, count in histogram.items() if count < OFFSET_MIN and offset not in OFFSETS_DELAYED]
+    short = [offset for offset, count in aimed.items() if count < OFFSET_MIN]
+    assert not short, f"writes aimed at offsets {short} fewer than {OFFSET_MIN} times: {aimed}"
+    short = [offset for offset, count in histogram.items() if count < OFFSET_MIN and offset not in OFFSETS_HELD]
     assert not short, f"offsets {short} seen fewer than {OFFSET_MIN} times: {histogram}"
     assert near_kinds.get("read", 0) >= OFFSET_MIN and near_kinds.get("write", 0) >= OFFSET_MIN, \
         f"reads and writes right after a code write: {near_kinds}"
@@ -480,3 +489,41 @@ async def top_live_code_set_load(dut):
     check(dut, judged, wakes, wrong, changed)
     mirror.check_logs(ordered=False)
     env.check_models()
+
+
+@cocotb.test()
+async def top_live_code_wakes(dut):
+    """Wake pulses of the enabling commits at bring-up and through MNT after new firmware codes, with register
+    writes through MNT and short traffic between them: every wake pulse and burst carries the codes its CS held
+    in the cycle before CS# fell."""
+    env, monitor = await bring_up(dut, 0, watchdog=120_000)
+    rng = random.Random(env.seed)
+    mirror = Mirror(env)
+
+    for cs in ALL_CS:
+        eye = env.device(cs).eye
+        phy = env.phy[cs >> 1]
+        await env.sleep(cs)
+        mirror.lose(cs)
+        codes = pick_codes(rng, eye, 0, phy.cycle)
+        await env.set_codes(cs, codes.strobe, list(codes.deskew))
+        await env.wake(cs)
+        codes = pick_codes(rng, eye, 0, phy.cycle)
+        await env.configure_cs(cs, strobe=codes.strobe, deskew=list(codes.deskew), **regions(0)[cs])
+        address = cs * MB + 0x100 + rng.randrange(0x100)
+        data = bytes(rng.randrange(256) for _ in range(16))
+        assert (await env.sys.write(address, data)).resp == AxiResp.OKAY
+        mirror.write(address, data)
+        result = await env.sys.read(address, 16)
+        assert result.data == mirror.expect(address, 16), f"CS{cs} read after its wake"
+    await env.wait_idle()
+    monitor.stop()
+
+    judged, exempt, wakes, wrong, changed = judge(env, monitor)
+    count = sum(1 for burst in monitor.bursts if kinds(env).get((burst["cs"], burst["fall"])) == "wake")
+    dut._log.info("%d bursts judged, %d of them wake pulses, %d pattern reads exempt, %d bursts and %d wakes with "
+                  "other codes", judged, count, exempt, len(wrong), len(wakes))
+    assert count >= 2 * len(ALL_CS), f"only {count} wake pulses"
+    mirror.check_logs()
+    env.check_models()
+    check(dut, judged, wakes, wrong, changed, judge_wakes=True)
