@@ -31,6 +31,10 @@ Models
   outside the data phase. The drift tests also have it check the strobe of
   every read and write burst against the eye centre, and that no CS# falls
   before the word of the last pattern read has returned.
+* A timeline of the live codes of every CS is kept from the APB writes of
+  ``STROBE``, ``DESKEW_LO`` and ``DESKEW_HI``, each taken at the edge that
+  completes its access, and from the set loads a test enters. It gives the
+  codes a burst must carry, those its CS holds in the cycle before CS# falls.
 
 PHY model parameters
 ~~~~~~~~~~~~~~~~~~~~
@@ -343,6 +347,16 @@ Top-level tests
      - every burst carries the strobe and deskew codes that ``STROBE`` shows
        when its CS# falls, with firmware writing ``STROBE`` under
        back-to-back traffic and with tracker moves after sensor steps
+   * - ``top_live_code_writes``
+     - firmware writes of ``STROBE``, ``DESKEW_LO`` and ``DESKEW_HI`` of all
+       four CS under back-to-back reads and writes, at clk/2 and clk/4, timed
+       so that CS# falls 0 to 6 cycles after the write's access cycle, and
+       ratio switches onto a set restored by firmware and back onto the set
+       written back, with writes held by the commit. Every burst carries the
+       codes its CS held in the cycle before CS# fell, kept from the APB side
+       alone, and none changes them while CS# is low. Wake pulses of
+       enabling commits and of ``MNT`` wakes after new firmware codes carry
+       the codes of their CS
    * - ``top_cs_high_time``
      - both CS# stay high for the ``HMIN`` of the CS that ended the burst,
        with two CS of one channel taking turns
@@ -2201,6 +2215,15 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   burst's CS# falls delays that burst by one cycle so that it carries the
   new codes. The stated times of register writes and the probe allowance
   were not derived again for that cycle. Tracker moves never land there.
+* A burst whose CS# falls two cycles after the access cycle of a firmware
+  write of ``STROBE``, ``DESKEW_LO`` or ``DESKEW_HI`` of its CS carries the
+  codes from before the write, although the register took the write at the
+  edge that starts the cycle before CS# falls. In ``make
+  test-top_live_code_writes`` (seed 1) 26 of 26 such bursts at clk/2 and 26
+  of 28 at clk/4 carry the old codes, and bursts at the other offsets pass.
+* Wake pulses carry the codes of the channel's last burst, not the live codes
+  of their own CS. All 8 wake pulses of ``top_live_code_writes`` (enabling
+  commits after reset and ``MNT`` wakes after new firmware codes) do so.
 * The maintenance arbiter still selects live codes for power-manager and
   ``MNT`` ops (register writes and wakes), which the sequencer no longer
   reads, since every burst but a pattern read takes the live codes itself.
