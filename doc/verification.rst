@@ -355,8 +355,8 @@ Top-level tests
        written back, with writes held by the commit. Every burst carries the
        codes its CS held in the cycle before CS# fell, kept from the APB side
        alone, and none changes them while CS# is low. Wake pulses of
-       enabling commits and of ``MNT`` wakes after new firmware codes carry
-       the codes of their CS
+       enabling commits and of ``MNT`` wakes after new firmware codes keep
+       the codes of the channel's last burst
    * - ``top_cs_high_time``
      - both CS# stay high for the ``HMIN`` of the CS that ended the burst,
        with two CS of one channel taking turns
@@ -2221,9 +2221,6 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   edge that starts the cycle before CS# falls. In ``make
   test-top_live_code_writes`` (seed 1) 26 of 26 such bursts at clk/2 and 26
   of 28 at clk/4 carry the old codes, and bursts at the other offsets pass.
-* Wake pulses carry the codes of the channel's last burst, not the live codes
-  of their own CS. All 8 wake pulses of ``top_live_code_writes`` (enabling
-  commits after reset and ``MNT`` wakes after new firmware codes) do so.
 * The maintenance arbiter still selects live codes for power-manager and
   ``MNT`` ops (register writes and wakes), which the sequencer no longer
   reads, since every burst but a pattern read takes the live codes itself.

@@ -167,7 +167,8 @@ def kinds(env):
 
 
 def judge(env, monitor):
-    """Every burst against the codes its CS held in the cycle before CS# fell.
+    """Every burst against the codes its CS held in the cycle before CS# fell, and every wake pulse against
+    the codes of the channel's last burst, or the reset codes when none has run since reset.
 
     Returns the number judged, the pattern reads left out, and the findings of wake pulses, of other
     bursts and of codes that changed with CS# low.
@@ -175,24 +176,33 @@ def judge(env, monitor):
     kind_of = kinds(env)
     judged, exempt = 0, 0
     wakes, wrong, changed = [], [], []
+    last = [(lc.Codes(), "reset"), (lc.Codes(), "reset")]
     for burst in monitor.bursts:
         cs, fall = burst["cs"], burst["fall"]
         kind = kind_of.get((cs, fall), "unknown")
+        carried = bus_codes(burst["strobe"], burst["deskew"])
         if burst["changed"] is not None:
             cycle, codes = burst["changed"]
             changed.append(f"CS{cs} {kind} burst from cycle {fall}: codes changed to {bus_codes(*codes)} in cycle "
                            f"{cycle} with CS# low")
         if kind == "pattern":
             exempt += 1
+            last[cs >> 1] = (carried, f"pattern read in cycle {fall}")
             continue
         judged += 1
+        if kind == "wake":
+            codes, source = last[cs >> 1]
+            if carried.key() != codes.key():
+                wakes.append(f"CS{cs} wake pulse with CS# falling in cycle {fall} carried {carried}, expected "
+                             f"{codes} of the channel's last burst ({source})")
+                burst["wrong"] = True
+            continue
         edge, codes, source = monitor.timeline.burst_entry(cs, fall)
-        if (burst["strobe"], burst["deskew"]) != codes.key():
+        last[cs >> 1] = (codes, f"CS{cs} {kind} burst in cycle {fall}")
+        if carried.key() != codes.key():
             nearby = [entry for entry in monitor.timeline.entries[cs] if fall - 8 <= entry[0] <= fall + 1 and entry[0] != edge]
-            text = (f"CS{cs} {kind} burst with CS# falling in cycle {fall} carried "
-                    f"{bus_codes(burst['strobe'], burst['deskew'])}, expected {codes} from the {source}"
-                    + "".join(f"; {entry[2]}: {entry[1]}" for entry in nearby))
-            (wakes if kind == "wake" else wrong).append(text)
+            wrong.append(f"CS{cs} {kind} burst with CS# falling in cycle {fall} carried {carried}, expected {codes} "
+                         f"from the {source}" + "".join(f"; {entry[2]}: {entry[1]}" for entry in nearby))
             burst["wrong"] = True
     return judged, exempt, wakes, wrong, changed
 
@@ -201,15 +211,12 @@ def bus_codes(strobe, deskew):
     return lc.Codes(strobe, [(deskew >> (5 * bit)) & 0x1F for bit in range(8)], 1)
 
 
-def check(dut, judged, wakes, wrong, changed, judge_wakes=False):
-    """Fail on the findings of :func:`judge`. Wake pulses are judged in ``top_live_code_wakes`` only, so that
-    each case fails on one fault."""
+def check(dut, judged, wakes, wrong, changed):
     for line in (wrong + wakes)[:8]:
         dut._log.info("%s", line)
     assert not changed, f"{len(changed)} bursts changed codes with CS# low: {changed[0]}"
     assert not wrong, f"{len(wrong)} of {judged} bursts carried other codes than the rule gives: {wrong[0]}"
-    if judge_wakes:
-        assert not wakes, f"{len(wakes)} wake pulses carried other codes than the rule gives: {wakes[0]}"
+    assert not wakes, f"{len(wakes)} wake pulses carried other codes than the rule gives: {wakes[0]}"
 
 
 def rise_gaps(monitor, cs):
@@ -494,8 +501,8 @@ async def top_live_code_set_load(dut):
 @cocotb.test()
 async def top_live_code_wakes(dut):
     """Wake pulses of the enabling commits at bring-up and through MNT after new firmware codes, with register
-    writes through MNT and short traffic between them: every wake pulse and burst carries the codes its CS held
-    in the cycle before CS# fell."""
+    writes through MNT and short traffic between them: every wake pulse keeps the codes of the channel's last
+    burst, and every other burst carries the codes its CS held in the cycle before CS# fell."""
     env, monitor = await bring_up(dut, 0, watchdog=120_000)
     rng = random.Random(env.seed)
     mirror = Mirror(env)
@@ -526,4 +533,4 @@ async def top_live_code_wakes(dut):
     assert count >= 2 * len(ALL_CS), f"only {count} wake pulses"
     mirror.check_logs()
     env.check_models()
-    check(dut, judged, wakes, wrong, changed, judge_wakes=True)
+    check(dut, judged, wakes, wrong, changed)
