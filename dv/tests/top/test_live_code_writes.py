@@ -200,7 +200,8 @@ def judge(env, monitor):
         edge, codes, source = monitor.timeline.burst_entry(cs, fall)
         last[cs >> 1] = (codes, f"CS{cs} {kind} burst in cycle {fall}")
         if carried.key() != codes.key():
-            nearby = [entry for entry in monitor.timeline.entries[cs] if fall - 8 <= entry[0] <= fall + 1 and entry[0] != edge]
+            nearby = [entry for entry in monitor.timeline.entries[cs]
+                      if fall - 8 <= entry[0] <= fall + 1 and entry[0] != edge]
             wrong.append(f"CS{cs} {kind} burst with CS# falling in cycle {fall} carried {carried}, expected {codes} "
                          f"from the {source}" + "".join(f"; {entry[2]}: {entry[1]}" for entry in nearby))
             burst["wrong"] = True
@@ -492,7 +493,8 @@ async def top_live_code_set_load(dut):
     judged, exempt, wakes, wrong, changed = judge(env, monitor)
     dut._log.info("%d switches, first burst at the new ratio against the commit's end %s, %d transfers per worker "
                   "at least, %d bursts judged, %d pattern reads exempt, %d bursts and %d wakes with other codes",
-                  len(checked), [gap for _cs, _new, gap, _fall in checked], min(done), judged, exempt, len(wrong), len(wakes))
+                  len(checked), [gap for _cs, _new, gap, _fall in checked], min(done), judged, exempt, len(wrong),
+                  len(wakes))
     check(dut, judged, wakes, wrong, changed)
     mirror.check_logs(ordered=False)
     env.check_models()
