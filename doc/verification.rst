@@ -31,6 +31,10 @@ Models
   outside the data phase. The drift tests also have it check the strobe of
   every read and write burst against the eye centre, and that no CS# falls
   before the word of the last pattern read has returned.
+* A timeline of the live codes of every CS is kept from the APB writes of
+  ``STROBE``, ``DESKEW_LO`` and ``DESKEW_HI``, each taken at the edge that
+  completes its access, and from the set loads a test enters. It gives the
+  codes a burst must carry, those its CS holds in the cycle before CS# falls.
 
 PHY model parameters
 ~~~~~~~~~~~~~~~~~~~~
@@ -365,6 +369,16 @@ Top-level tests
      - every burst carries the strobe and deskew codes that ``STROBE`` shows
        when its CS# falls, with firmware writing ``STROBE`` under
        back-to-back traffic and with tracker moves after sensor steps
+   * - ``top_live_code_writes``
+     - firmware writes of ``STROBE``, ``DESKEW_LO`` and ``DESKEW_HI`` of all
+       four CS under back-to-back reads and writes, at clk/2 and clk/4, timed
+       so that CS# falls 0 to 6 cycles after the write's access cycle, and
+       ratio switches onto a set restored by firmware and back onto the set
+       written back, with writes held by the commit. Every burst carries the
+       codes its CS held in the cycle before CS# fell, kept from the APB side
+       alone, and none changes them while CS# is low. Wake pulses of
+       enabling commits and of ``MNT`` wakes after new firmware codes keep
+       the codes of the channel's last burst
    * - ``top_cs_high_time``
      - both CS# stay high for the ``HMIN`` of the CS that ended the burst,
        with two CS of one channel taking turns

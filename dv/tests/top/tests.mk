@@ -140,3 +140,9 @@ top_mixed_hmin_TOP := els_psramc
 top_mixed_hmin_MODULE := test_mixed_hmin
 top_mixed_hmin_FLIST := dv/tests/top/files.f
 top_mixed_hmin_PYPATH := dv/tests/top
+
+TESTS += top_live_code_writes
+top_live_code_writes_TOP := els_psramc
+top_live_code_writes_MODULE := test_live_code_writes
+top_live_code_writes_FLIST := dv/tests/top/files.f
+top_live_code_writes_PYPATH := dv/tests/top
