@@ -1901,16 +1901,14 @@ What was run
 * ``make mutants``: every row of the table ran with the outcome
   it records: 82 killed, 7 proved equivalent, 3 waived, 4 gone with their
   lines and 1 that no longer builds.
-* ``make synth``, ``make pnr`` and ``make gls`` on 9ff933a, whose RTL the
-  later commits leave unchanged, as a new layout: 176,900 cells, 40,239
-  registers, 4 register-file macros, 28,195 um2 and a worst setup slack of
-  +127.7 ps in synthesis. Layout of the whole block with every net routed
-  and no DRC violation, setup +280.0 ps (WC) and +735.2 ps (BC), hold
-  +38.9 ps (WC) and +6.5 ps (BC). The routed netlist is proved equal to the
+* ``make synth``, ``make pnr`` and ``make gls`` on 00e2ff6, whose RTL the
+  later commits leave unchanged, as a new layout: 174,891 cells, 40,239
+  registers, 4 register-file macros, 28,100 um2 and a worst setup slack of
+  +153.2 ps in synthesis. Layout of the whole block with every net routed
+  and no DRC violation, setup +303.5 ps (WC) and +614.6 ps (BC), hold
+  +37.1 ps (WC) and +6.0 ps (BC). The routed netlist is proved equal to the
   RTL with the macros compared at their pins, leaves reset with every
-  control output known and passes ``top_smoke``. The synthesis before it,
-  on the RTL before 9ff933a, missed by 244 ps on the sequencer's page room
-  and slack, which 9ff933a mended.
+  control output known and passes ``top_smoke``.
 * The mixed sweep: the eight seeds of ``make test`` pass on this release.
   Seeds 1 to 52 (``make test-mixed_random STRESS=1 SEED=N``) passed on the
   previous release's RTL and were not run again.
