@@ -2,7 +2,7 @@ SIM_RUN := $(ROOT)/tools/run_cocotb.sh
 TEST_DIR := $(BUILD)/test
 
 # TESTS
-.PHONY: test $(addprefix test-,$(TESTS))
+.PHONY: test $(addprefix test-,$(TESTS) $(SWEEP_TESTS))
 test: $(addprefix test-,$(TESTS))
 	@python3 $(ROOT)/dv/summarize.py $(TEST_DIR) $(TESTS)
 
@@ -13,7 +13,7 @@ random_init = $(if $($(1)_RANDOM_INIT),--two-state=random:$(SEED) --two-state-mo
 # runs set it, because the first error already fails the run.
 stop_at_error = $(if $(filter 1,$(STOP_AT_ERROR)),--stop-after-errors 1)
 
-$(addprefix test-,$(TESTS)): test-%:
+$(addprefix test-,$(TESTS) $(SWEEP_TESTS)): test-%:
 	@mkdir -p $(TEST_DIR)/$*
 	@if PYTHONPATH=$(ROOT)/$($*_PYPATH) $(SIM_RUN) $(TEST_DIR)/$* $($*_TOP) $($*_MODULE) $(ROOT)/$($*_FLIST) $(SEED) $(call random_init,$*) $(stop_at_error) $($*_ARGS) > $(TEST_DIR)/$*.log 2>&1; \
 	  then echo pass > $(TEST_DIR)/$*.verdict; else echo fail > $(TEST_DIR)/$*.verdict; fi
