@@ -7,8 +7,10 @@ RTL_F := $(ROOT)/rtl/els_psramc.f
 CHK_F := $(ROOT)/rtl/els_psramc_chk.f
 TOP := els_psramc
 
-# Each test fragment adds a name to TESTS and sets NAME_TOP, NAME_MODULE, NAME_FLIST and NAME_PYPATH
+# Each test fragment adds a name to TESTS and sets NAME_TOP, NAME_MODULE, NAME_FLIST and NAME_PYPATH.
+# A name in SWEEP_TESTS instead has a test-NAME target but stays out of make test, CI and coverage.
 TESTS :=
+SWEEP_TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(sort $(wildcard dv/tests/*/tests.mk))
 
@@ -112,3 +114,4 @@ formal-tasks: $(FORMAL_TARGETS)
 help:
 	@echo "targets: lint test elab model formal mutants coverage synth synth-units pnr pnr-units gls gls-reset gls-smoke ci test-NAME cov-NAME formal-BLOCK-TASK"
 	@echo "tests: $(TESTS)"
+	@echo "sweeps: $(SWEEP_TESTS)"

@@ -35,6 +35,8 @@ START_BY = os.environ.get("DRIFT_START", "train")
 # "python3 drift_trace.py FILE TAPS" every burst farther than TAPS from the eye centre
 TRACE = bool(os.environ.get("DRIFT_TRACE"))
 EDGES = "jitter"  # eye edges of the drift runs, +DRIFT_EDGES=flat for the flat half-pass zone
+SIGNS = ("late", "random")  # drift direction of every eye, +DRIFT_SIGNS=random to draw one per device
+GAP_MIN = 20  # shortest gap between new transactions when +DRIFT_GAP sets the mean
 
 TRK_LIVE_LSB = 16  # TRK_CODES fields above EARLY and LATE
 TRK_TRACKED = 24
@@ -62,6 +64,26 @@ def run_seed():
 
 def run_edges():
     return cocotb.plusargs.get("DRIFT_EDGES", EDGES)
+
+
+def run_signs():
+    signs = cocotb.plusargs.get("DRIFT_SIGNS", SIGNS[0])
+    if signs not in SIGNS:
+        raise ValueError(f"DRIFT_SIGNS must be one of {SIGNS}, not {signs}")
+    return signs
+
+
+def run_load():
+    """Traffic settings of run_target from +DRIFT_GAP (mean cycles between new transactions) and
+    +DRIFT_OUTSTANDING (transactions in flight on both ports together), the DriftTraffic defaults otherwise."""
+    load = {}
+    gap = cocotb.plusargs.get("DRIFT_GAP")
+    if gap is not None:
+        load["gap"] = (GAP_MIN, 2 * int(gap) - GAP_MIN)
+    outstanding = cocotb.plusargs.get("DRIFT_OUTSTANDING")
+    if outstanding is not None:
+        load["in_flight"] = int(outstanding)
+    return load
 
 
 def limit_address(cs):
@@ -280,6 +302,11 @@ class DriftBench:
                 device.eye.set_edges(self.edges)
         self.log.info("seed %d, %s eye edges, tap size %s ps", self.seed, self.edges,
                       " and ".join(f"{phy.devices[0].eye.tap_ps:.1f}" for phy in self.env.phy))
+        self.drift_signs = {device.cs: 1 for phy in self.env.phy for device in phy.devices}
+        if run_signs() == "random":
+            draw = random.Random(f"drift-signs:{self.seed}")
+            self.drift_signs = {cs: draw.choice((-1, 1)) for cs in sorted(self.drift_signs)}
+            self.log.info("drift signs %s", ", ".join(f"CS{cs} {sign:+d}" for cs, sign in self.drift_signs.items()))
         self.fields = dict(ck_div=ck_div, var_lat=var_lat, lat=6, size_lg=8)
         self.sensor = Sensor(self.env)
         self.trace = DriftTrace(self) if TRACE else None
@@ -631,7 +658,7 @@ class DriftBench:
                 if drift:
                     device.eye.drift_period = DRIFT_PERIOD
                     device.eye.drift_start = start
-                    device.eye.drift_sign = 1
+                    device.eye.drift_sign = self.drift_signs[device.cs]
         self.watching = True
         watch = cocotb.start_soon(self.watch_acquisitions())
         trace = cocotb.start_soon(self.trace.poll()) if self.trace else None
@@ -806,7 +833,7 @@ async def run_target(dut, css, scenario, drift=True, share_limit=PROBE_SHARE_MAX
     if after_track is not None:
         await after_track(bench)
     await bench.load_predictor()
-    traffic = DriftTraffic(bench, css)
+    traffic = DriftTraffic(bench, css, **run_load())
     figures = await bench.run_window(traffic, scenario(bench), drift=drift, cycles=cycles)
     bench.check(figures, traffic, share_limit)
     return bench, figures

@@ -26,3 +26,14 @@ $(foreach t,$(DRIFT_TAPS),$(eval drift_tap$(t)_MODULE := test_drift_tap)$(eval d
 $(foreach t,$(DRIFT_ALL),$(eval drift_$(t)_TOP := els_psramc))
 $(foreach t,$(DRIFT_ALL),$(eval drift_$(t)_FLIST := dv/tests/top/files.f))
 $(foreach t,$(DRIFT_ALL),$(eval drift_$(t)_PYPATH := dv/tests/drift))
+
+# SWEEPS OUTSIDE MAKE TEST
+# drift_two_devices_signs and drift_clk4_signs run the two-device tests with a drift direction drawn per
+# device, one new transaction every 150 cycles on average and at most 8 in flight. They stay out of
+# TESTS and run by name, from run_seeds.sh.
+DRIFT_SIGN_TESTS := two_devices clk4
+DRIFT_SIGN_ARGS := +DRIFT_SIGNS=random +DRIFT_GAP=150 +DRIFT_OUTSTANDING=8
+SWEEP_TESTS += $(addprefix drift_,$(addsuffix _signs,$(DRIFT_SIGN_TESTS)))
+$(foreach t,$(DRIFT_SIGN_TESTS),$(eval drift_$(t)_signs_MODULE := test_drift_$(t))\
+  $(eval drift_$(t)_signs_ARGS := $(DRIFT_SIGN_ARGS))$(eval drift_$(t)_signs_TOP := els_psramc)\
+  $(eval drift_$(t)_signs_FLIST := dv/tests/top/files.f)$(eval drift_$(t)_signs_PYPATH := dv/tests/drift))
