@@ -109,7 +109,10 @@ Unit tests
        with and without cuts, register writes and wakes, split address fields,
        partial words kept across cut pieces (DR-22, DR-24), pieces chained
        behind a cut or timeout (DR-23), late pauses and page ends (DR-21),
-       the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset,
+       reads ending at a page end from a device that pauses 1 to 16 beats
+       after the first beat of every burst, at both ratios and in both
+       latency modes, with resumes that hold CK and read one beat into the
+       next page (DR-78), the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset,
        per-DQ match counts of pattern reads, held at 15 and without the
        skipped byte of a shifted compare, the CS# high time after bursts of
        two CS with different ``HMIN``
@@ -237,7 +240,11 @@ Unit tests
      - the probe allowance in a channel with the PHY model: gain and cap,
        each probe's charge of its full channel time, no probe below its
        bound, no probe at a share of 0, no bunching after the cap, and a cap
-       that falls with the configuration
+       that falls with the configuration. A CS1 probe (clk/2, HMIN 4) taken
+       just after a CS0 write burst (clk/4, HMIN 15), with ``pm_close``
+       rising in the next cycle, must wait out HMIN 15 of CS0 and fall within
+       ``6 + 15`` cycles of the edge that ``pm_close`` follows by two
+       (DR-80)
    * - ``pred_unit``
      - the predictor with tables from ``pred_table.py``: every code of three
        curves within 1 ULP of the reference and within the error allowance,
@@ -337,7 +344,7 @@ Top-level tests
    * - ``top_rwds_short_pause``
      - reads whose every burst pauses RWDS for up to 10 beats at
        ``TIMEOUT`` 12, wraps from the second half of their container and
-       INCR reads ending at least 16 bytes before a page end, all OKAY with
+       INCR reads anywhere in a page and ending at a page end, all OKAY with
        their data and no ``ERR.TIMEOUT``
    * - ``top_burst_codes``
      - every burst carries the strobe and deskew codes that ``STROBE`` shows
@@ -577,7 +584,8 @@ Top-level tests
      - ``pwr_req`` raised at random offsets around probe due times, during
        acquisitions and while probes starve, 24 scenarios per seed, with no
        probe's CS# falling later than the specification's bound after the
-       request
+       request, taken with HMIN of the CS that ended the burst before the
+       probe
    * - ``pwr_relock``
      - re-lock after deep power-down at 28, 40 and 52 ps and after hybrid
        sleep, against the 4,000-cycle target. The n-th CS verified on a
@@ -715,6 +723,9 @@ instance.
    * - a read cut at the CS# limit, a read time-out, reset asserted with a
        burst on the PHY
      - ``c_cut_read``, ``c_timeout``, ``c_reset_in_burst``
+   * - a resume that holds CK at a page end, one that clocks on after a
+       hold, and one that reads the last byte of the page with a beat past it
+     - ``c_resume_hold``, ``c_resume_hold_then_period``, ``c_resume_tail``
    * - a read cut after RWDS pauses and resumed with its count, a cut with
        no byte whose resume times out
      - ``els_rdp_chk``: ``c_cut_paused_resumed``, ``c_cut_empty_timeout``
@@ -892,6 +903,12 @@ Invariants
        time, codes quiet during a burst
      - ``els_seq_chk`` (``a_one_cs_low``, ``a_ck_needs_cs``, ``a_cs_max``,
        ``a_cs_hmin``, ``a_codes_quiet``) and the PHY model
+   * - Held periods only in a resume at its page end while a word is in
+       flight, and a beat past the page only for the owed last byte of the
+       page
+     - ``els_seq_chk`` (``a_ck_gap_half``, ``a_ck_gap_quarter``,
+       ``a_held_no_ck``, ``a_hold_resume_page_end``,
+       ``a_hold_word_in_flight``, ``a_tail_page_end``) and the PHY model
    * - Read path pushes stay within the reservation, releases come with the
        completion
      - ``els_rdp_chk`` (``a_push_in_reservation``, ``a_release_with_cpl``)
@@ -2191,12 +2208,6 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   ``train_step1_unit`` cover 55% eyes at 28 and 30 ps, and 150 trainings of
   55% eyes from 28 to 52 ps passed outside ``make test``. The specification
   states the limit with the step.
-* A piece that ends at a page end is resumed with no periods past its own
-  words, because a burst never reads past a page end or waits with CS# low.
-  A device that pauses at the start of every burst can then leave each
-  resume of such a piece without a byte, and the carried timeout count ends
-  the read in SLVERR although no pause reaches ``TIMEOUT`` words. Reads that
-  end at least 16 bytes before a page end complete (``top_rwds_short_pause``).
 * A firmware code write or a set load that lands in the cycle before a
   burst's CS# falls delays that burst by one cycle so that it carries the
   new codes. The stated times of register writes and the probe allowance

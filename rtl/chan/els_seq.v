@@ -13,6 +13,7 @@ module els_seq (
     cfg_wake_pulse,
     dt_strobe,
     dt_deskew,
+    dt_moving,
     sq_tt_idx,
     tt_entry,
     sc_op_valid,
@@ -113,6 +114,7 @@ module els_seq (
   // LIVE CODES OF THE TWO CS
   input wire [CS_PER_CH*STROBE_W-1:0] dt_strobe;
   input wire [CS_PER_CH*DESKEW_BUS_W-1:0] dt_deskew;
+  input wire [CS_PER_CH-1:0] dt_moving;  // a decided change lands at a later edge
 
   // TEMPLATE TABLE
   output wire [TMPL_IDX_W-1:0] sq_tt_idx;
@@ -298,11 +300,13 @@ module els_seq (
 
   // LIVE CODES
   // A burst that runs with the live codes of its CS takes them in the CA placement cycle. If
-  // they move in that cycle, CS# stays high one more cycle and the new ones are taken, so the
-  // burst starts with the codes its CS has in the cycle before CS# falls.
+  // they move in that cycle, CS# stays high one more cycle and the new ones are taken. A
+  // firmware write, load or apply already decided reaches the live codes a few edges late, so
+  // CS# also stays high while the tracker flags one for the CS.
   wire [STROBE_W-1:0] live_strobe = dt_strobe[sq_cs_q*STROBE_W+:STROBE_W];
   wire [DESKEW_BUS_W-1:0] live_deskew = dt_deskew[sq_cs_q*DESKEW_BUS_W+:DESKEW_BUS_W];
-  wire codes_moved = run_live && ((sq_strobe_q != live_strobe) || (sq_deskew_q != live_deskew));
+  wire codes_moved = run_live && (dt_moving[sq_cs_q] || (sq_strobe_q != live_strobe) ||
+      (sq_deskew_q != live_deskew));
   wire cs_fall = (sq_state_q == ST_CS) && !codes_moved;
 
   // ACCEPT
@@ -475,11 +479,24 @@ module els_seq (
   wire miss_pos = !sq_miss_q[SLACK_W-1] && (sq_miss_q != {SLACK_W{1'b0}});
   wire room_pos = sq_end_wrap_q || (!sq_room_q[PAGE_OFF_W-1] && (sq_room_q != {PAGE_OFF_W{1'b0}}));
   wire care_pos = sq_care_q && miss_pos && room_pos;
-  wire do_rd = in_data && sq_data_rd_q && (slack_pos || care_pos) && !rp_timeout && !sq_stop_q;
+  // Once its clocks reach the page end, a resume stops CK with CS# low while a word is in flight,
+  // because a pause word leaves the device inside the page. The count and return flag are read
+  // one cycle after the pins, so the page room already holds every word that came back.
+  wire flight = (sq_out_q != {OUT_W{1'b0}}) || sq_rx_valid_s1;
+  wire hold_pos = sq_care_q && miss_pos && !room_pos && flight;
+  // With every word back and the device on the last byte of the page, that byte can only come in
+  // the first beat of a period. Its second beat falls on the first byte of the next page, which no
+  // piece of the burst owns, so the period is emitted only for a wanted last byte.
+  wire room_last = (sq_room_q == {PAGE_OFF_W{1'b0}});
+  wire tail_pos = sq_care_q && miss_pos && room_last && !flight && end_page_last;
+  wire rd_ok = in_data && sq_data_rd_q && !rp_timeout && !sq_stop_q;
+  wire do_rd = rd_ok && (slack_pos || care_pos || tail_pos);
+  wire hold = rd_ok && hold_pos;
   wire want = do_ca || do_reg || do_lat || do_wr || do_rd;
   wire emit = decide && want && room;
-  wire finish = decide && !emit;
-  wire cut = decide && want && !room;
+  wire ck_hold = decide && !want && hold && room;
+  wire finish = decide && !emit && !ck_hold;
+  wire cut = decide && (want || hold) && !room;
 
   wire [LAT_CNT_W-1:0] lat_count = {1'b0, op_lat};
 
@@ -606,9 +623,12 @@ module els_seq (
       end else if (run) begin
         sq_ph_q <= decide ? 2'd0 : sq_ph_q + 2'd1;
       end
-      if (emit) begin
-        sq_periods_q  <= sq_periods_q + 1'b1;
+      // a held period counts towards CS# low time like an emitted one
+      if (emit || ck_hold) begin
         sq_end_next_q <= sq_end_next_q + (sq_ck_div_q ? 13'd4 : 13'd2);
+      end
+      if (emit) begin
+        sq_periods_q <= sq_periods_q + 1'b1;
         if (do_ca) begin
           sq_ca_left_q <= sq_ca_left_q - 1'b1;
           sq_ca_q <= {sq_ca_q[TF_CA_W-17:0], 16'd0};
