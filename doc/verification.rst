@@ -518,6 +518,13 @@ Top-level tests
    * - ``drift_clk4``
      - two devices per channel at clk/4, measured against the same figures
        (TR-4)
+   * - ``drift_two_devices_signs``, ``drift_clk4_signs``
+     - the two-device runs with the drift direction of each eye drawn from
+       the seed, a new transaction offered every 20 to 280 cycles (150 on
+       average) and up to 8 in flight on both ports together. The other
+       drift runs move every eye late and offer one every 20 to 200 cycles
+       with up to 4 in flight. These two are swept by name with
+       ``run_seeds.sh`` and are not part of ``make test``
    * - ``drift_temp_step``
      - sensor steps of 12 to 24 codes during tracking
    * - ``drift_dpd_step``, ``drift_wake``
@@ -1873,11 +1880,12 @@ What was run
   outside ``make test`` with ``dv/tests/drift/run_seeds.sh
   NAME:SEED ...`` or the ``_sN`` targets, and tabled by ``seed_figures.py``.
   ``drift_fixed``, ``drift_variable``, their flat-zone runs and
-  ``drift_rate_change`` ran at seeds 1 to 8, ``drift_quarter`` and
-  ``drift_clk4`` at 1 to 10, ``drift_rungs``, ``drift_wake`` and
-  ``drift_sensor`` at 1, and the rest at 1 to 4. Seed 1 is the seed of
-  ``make test``. Each row gives the bursts past 2 taps and the worst of
-  each seed that failed, or the worst over all seeds where none did. Probes
+  ``drift_rate_change`` ran at seeds 1 to 8, ``drift_quarter`` at 1 to
+  10, ``drift_rungs``, ``drift_wake`` and ``drift_sensor`` at 1, the
+  two-device runs as the next item gives, and the rest at 1 to 4. Seed 1
+  is the seed of ``make test``. Each row gives the bursts past 2 taps and
+  the worst of each seed that failed, or the worst over all seeds where
+  none did. The two-device rows give totals instead. Probes
   took at most 1.89% of channel time in the 100,000-cycle windows, and
   every shorter window kept to its bound. ``drift_set_noref`` took at most
   1.84% over each run, and one of its 30,000-cycle stretches reached 2.07%
@@ -1909,19 +1917,23 @@ What was run
      - 1: 10 of 1,218 bursts, +2.24. 4: 2 of 1,273 bursts, +2.75. 7: 18
        of 1,246 bursts, -2.18
    * - ``drift_two_devices``
-     - 3
-     - 1: 1 of 1,261 bursts, -2.12. 2: 10 of 1,282 bursts, -2.39. 4: 5 of
-       1,218 bursts, -2.10
+     - 3, 5, 6, 12 to 14, 16 (of 1 to 16)
+     - 9 seeds, 52 of 20,311 bursts, worst -2.52 (seed 8, CS2). Seed 1: 1
+       of 1,261 bursts, -2.12
+   * - ``drift_two_devices_signs``
+     - 32 of 64
+     - 32 seeds, 276 of 68,957 bursts, worst -3.86 (seed 46, CS2)
    * - ``drift_quarter``
      - 1, 2, 4, 6, 8 to 10
      - 3: 1 of 745 bursts, -2.31. 5: 1 of 751 bursts, -2.44. 7: 1 of 770
        bursts, -2.46
    * - ``drift_clk4``
-     - none
-     - 1: 77 of 750 bursts, -3.42. 2: 47 of 736, -2.91. 3: 44 of 747,
-       -3.03. 4: 25 of 717, +3.00. 5: 53 of 750, -3.20. 6: 39 of 769,
-       -3.20. 7: 7 of 770, -2.61. 8: 49 of 781, -2.90. 9: 22 of 788, -2.49.
-       10: 35 of 760, -3.11
+     - none (1 to 16, 35, 42 run)
+     - every seed, 602 of 12,181 bursts at 1 to 16, worst -3.42 (seed 1,
+       CS0). 35: 70 of 768 bursts, -4.63. 42: 37 of 740 bursts, -3.95
+   * - ``drift_clk4_signs``
+     - none of 64
+     - every seed, 1,830 of 50,415 bursts, worst +3.84 (seed 47, CS1)
    * - ``drift_onset``
      - 3
      - 1: 1 of 1,274 bursts, -2.11. 2: 1 of 1,244 bursts, -2.39. 4: 9 of
@@ -1955,6 +1967,22 @@ What was run
      - 1
      - none, worst -1.23
 
+* The two-device drift runs on 00e2ff6, the RTL of this release, with
+  ``run_seeds.sh``: ``drift_two_devices_signs`` and ``drift_clk4_signs`` at
+  seeds 1 to 64, ``drift_two_devices`` and ``drift_clk4`` at 1 to 16, and
+  ``drift_clk4`` again at 35 and 42. Every run that missed failed on the
+  strobe band alone, with no miscompare and probes at most 1.88% of channel
+  time. At clk/2 the ``_signs`` runs issued a transaction every 151 cycles
+  on average. At clk/4 they issued one every 211, because an offer that
+  finds 8 in flight is dropped, so that sweep ran a lighter load than it
+  offered.
+
+  The same runs on 35c4327, before the RTL changes that 00e2ff6 merges,
+  gave the same figures at every seed run on both (1 to 16 of each default
+  run, 1 to 20 of ``drift_two_devices_signs``, 35 and 42 of
+  ``drift_clk4``). There seeds 1 to 64 of the default runs missed at 44
+  seeds at clk/2 (469 of 81,189 bursts, worst -3.25 at seed 63) and at
+  every seed at clk/4 (2,146 of 48,404 bursts, worst -4.63 at seed 35).
 * The window measurements, switch and wake verifies and exits held to their
   stated times (see ``train_fw_measure``, ``train_tset`` and ``pwr_relock``
   above). Measurements took 1,702 to 1,766 cycles at clk/2 against 3,520,
@@ -2023,14 +2051,26 @@ all of them, in taps from the eye centre. The runs beyond the seed of
      - 1 to 8
      - 1, 4, 7
      - +2.75 (seed 4)
-   * - two devices per channel, clk/2 (``drift_two_devices``)
-     - 1 to 4
-     - 1, 2, 4
-     - -2.39 (seed 2)
-   * - two devices per channel, clk/4 (``drift_clk4``)
-     - 1 to 10
+   * - two devices per channel, clk/2, drift direction drawn per device,
+       up to 8 in flight (``drift_two_devices_signs``)
+     - 1 to 64
+     - 32 seeds
+     - -3.86 (seed 46)
+   * - the same with every eye drifting late, up to 4 in flight
+       (``drift_two_devices``)
+     - 1 to 16
+     - 1, 2, 4, 7 to 11, 15
+     - -2.52 (seed 8)
+   * - two devices per channel, clk/4, drift direction drawn per device,
+       up to 8 in flight (``drift_clk4_signs``)
+     - 1 to 64
      - every seed
-     - -3.42 (seed 1)
+     - +3.84 (seed 47)
+   * - the same with every eye drifting late, up to 4 in flight
+       (``drift_clk4``)
+     - 1 to 16, 35, 42
+     - every seed
+     - -4.63 (seed 35)
    * - one device per channel, clk/4 (``drift_quarter``)
      - 1 to 10
      - 3, 5, 7
@@ -2107,14 +2147,29 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   one seed of eight in fixed latency (seed 1, 2 bursts at 2.39 taps) and at
   two in variable latency (seeds 3 and 5, 5 bursts each, worst 2.35 taps).
   No number of reads places such an edge closer than a whole tap.
-* Two devices per channel at clk/2 miss at seeds 1, 2 and 4 of four, worst
-  2.39 taps (10 bursts at seed 2). Two unseen whole-tap steps fit between
-  two readings of a CS there (one every 5,250 cycles within the
-  allowance). Two devices at clk/4 (TR-4), measured against the same
-  figures, miss at every seed from 1 to 10, worst 3.42 taps (77 of 750
-  bursts at seed 1), with a reading every 8,000 to 10,000 cycles. The loop
-  model holds neither configuration within 2 taps with any of the remedies
-  tried or with a banked allowance.
+* Two devices per channel miss the drift target at both CK ratios. The
+  figures below are the worst bursts seen over the runs of the table above,
+  not bounds.
+
+  At clk/2 the worst burst lies -3.86 taps from the eye centre (seed 46 of
+  ``drift_two_devices_signs``, CS2). 32 of its 64 seeds miss, 0.40% of all
+  bursts lie past 2 taps, and the worst burst of a seed has a median of
+  2.0 taps and a 90th percentile of 2.54. Two unseen whole-tap steps fit
+  between two readings of a CS there (one every 5,300 cycles within the
+  allowance). With every eye drifting late the worst is -2.52 taps over
+  seeds 1 to 16.
+
+  At clk/4 (TR-4), measured against the same figures, the worst burst lies
+  -4.63 taps off (seed 35 of ``drift_clk4``, CS3, every eye drifting late),
+  with a reading every 8,000 to 10,000 cycles. With the drift
+  direction drawn per device every seed of 64 misses, 3.63% of all bursts
+  lie past 2 taps, the worst is +3.84 taps (seed 47, CS1), and the worst
+  burst of a seed has a median of 2.85 taps and a 90th percentile of 3.37.
+  That sweep issued a transaction every 211 cycles rather than the 150
+  offered.
+
+  The loop model holds neither configuration within 2 taps with any of the
+  remedies tried or with a banked allowance.
 * The other configurations held to the drift target miss at some of their
   seeds too, as the table above gives: one device at clk/4 at seeds 3, 5
   and 7 of ten (worst 2.46 taps), the drift onset at three seeds of four,

@@ -96,14 +96,20 @@ on the RTL of this release, in taps from the eye centre:
 |---|---|---|---|---|
 | Flat half-pass edge zone, fixed and variable latency | 1 to 8 each | fixed 1, variable 3 and 5 | -2.39 | `make test-drift_fixed_flat`, `drift_variable_flat` and their `_s2` to `_s8` |
 | Drift that stops, resumes and reverses | 1 to 8 | 1, 4, 7 | +2.75 | `make test-drift_rate_change`, `_s2` to `_s4`, seeds 5 to 8 by `dv/tests/drift/run_seeds.sh` |
-| Two devices per channel, clk/2 | 1 to 4 | 1, 2, 4 | -2.39 | `make test-drift_two_devices` and `run_seeds.sh` |
-| Two devices per channel, clk/4 | 1 to 10 | every seed | -3.42 | `make test-drift_clk4` and `run_seeds.sh` |
+| Two devices per channel, clk/2, drift direction drawn per device, up to 8 transactions in flight | 1 to 64 | 32 of 64 | -3.86 | `run_seeds.sh` with `drift_two_devices_signs` |
+| Two devices per channel, clk/2, every eye drifting late, up to 4 transactions in flight | 1 to 16 | 1, 2, 4, 7 to 11, 15 | -2.52 | `make test-drift_two_devices` and `run_seeds.sh` |
+| Two devices per channel, clk/4, drift direction drawn per device, up to 8 transactions in flight | 1 to 64 | every seed | +3.84 | `run_seeds.sh` with `drift_clk4_signs` |
+| Two devices per channel, clk/4, every eye drifting late, up to 4 transactions in flight | 1 to 16, 35, 42 | every seed | -4.63 | `make test-drift_clk4` and `run_seeds.sh` |
 | One device per channel, clk/4 | 1 to 10 | 3, 5, 7 | -2.46 | `make test-drift_quarter` and `run_seeds.sh` |
 | Drift onset after the first acquisition | 1 to 4 | 1, 2, 4 | -2.39 | `make test-drift_onset` and `run_seeds.sh` |
 | Residual skews | 1 to 4 | 2, 3 | -2.17 | `make test-drift_residuals` and `run_seeds.sh` |
 | Sensor steps of 12 to 24 codes | 1 to 4 | 2, 4 | -2.15 | `make test-drift_temp_step` and `run_seeds.sh` |
 | Acquisition under saturating traffic, stored sets without references, deep power-down with a step, tap sizes of 28 and 52 ps | 1 to 4 | none | -1.94 | `drift_acq_busy`, `drift_set_noref`, `drift_dpd_step`, `drift_tap28`, `drift_tap52` |
 | Rungs left out, wake after unseen drift, drift followed by the predictor | 1 | none | +1.46 | `drift_rungs`, `drift_wake`, `drift_sensor` |
+
+For two devices per channel these worst bursts are the figures the design meets, as the worst seen
+over those runs and not as bounds. The strobe lies more than 2 taps off in 0.40% of all bursts at
+clk/2 and in 3.63% at clk/4, in the runs with a drift direction per device.
 
 Every drift run keeps probes under 2% of channel time, and no data miscompares. The trained centre
 estimate lies within 0.25 tap of the eye centre in 60 of 64 trainings (worst 0.297 tap), and in
