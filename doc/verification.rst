@@ -1923,9 +1923,8 @@ What was run
   planted faults is found, the maintenance slot in 3,995,617 states.
 * ``pwr_probe`` at seeds 1 to 3 in the CI run above. Seeds 4 to 20 passed on
   the previous release and were not run again.
-* Every configuration held to the drift target, on the present RTL,
-  outside ``make test`` with ``dv/tests/drift/run_seeds.sh
-  NAME:SEED ...`` or the ``_sN`` targets, and tabled by ``seed_figures.py``.
+* Every configuration held to the drift target, outside ``make test``
+  with ``dv/tests/drift/run_seeds.sh NAME:SEED ...`` or the ``_sN`` targets, and tabled by ``seed_figures.py``.
   ``drift_fixed``, ``drift_variable``, their flat-zone runs and
   ``drift_rate_change`` ran at seeds 1 to 8, ``drift_quarter`` at 1 to
   10, ``drift_rungs``, ``drift_wake`` and ``drift_sensor`` at 1, the
@@ -1939,6 +1938,10 @@ What was run
   at seed 4, within that stretch's bound. No data miscompared, and every
   end check other than the strobe band passed, the device write logs and
   probe counts included.
+  The two-device runs ran on this release's RTL. The other runs outside
+  ``make test`` ran on 35c4327, the RTL before this release's page-end and
+  live-code holds, which do not enter them: every two-device run repeated on
+  both RTLs gave the same figures, and so did the seeds of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -2072,7 +2075,7 @@ training benches report their end checks in the same way.
 
 The drift target holds the strobe of every read and write burst within
 2 taps of the eye centre. The table gives each configuration held to it, the
-seeds run on the present RTL, the seeds that missed and the worst burst over
+seeds run (on the RTLs that What was run gives), the seeds that missed and the worst burst over
 all of them, in taps from the eye centre. The runs beyond the seed of
 ``make test`` are listed under What was run.
 
