@@ -50,7 +50,8 @@ module els_seq_chk (
     in_data,
     room,
     sq_stop_q,
-    codes_moved
+    codes_moved,
+    dt_moving
 );
 
   `include "els_defs.vh"
@@ -114,6 +115,7 @@ module els_seq_chk (
   input logic room;
   input logic sq_stop_q;
   input logic codes_moved;
+  input logic [CS_PER_CH-1:0] dt_moving;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -294,6 +296,8 @@ module els_seq_chk (
   cover property (sq_state_q == ST_RUN && rp_timeout);
   c_codes_moved_at_start :
   cover property (sq_state_q == ST_CS && codes_moved);
+  c_held_for_decided_change :
+  cover property (sq_state_q == ST_CS && live_burst && dt_moving[sq_cs_q]);
   c_reset_in_burst :
   cover property (disable iff (1'b0) rst_n && any_low ##1 !rst_n);
 
