@@ -4,6 +4,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from env import regmap as rm
 from env.els_env import test_seed
 from pwr.pwr_bench import ALL_HYBRID, REGIONS, PwrBench
+from test_cs_high_time import high_time_misses
 from traffic.bench import RandomTraffic
 
 # CS SETTINGS
@@ -48,17 +49,6 @@ def burst_before(bursts, burst):
     """The last burst of the channel that ended before ``burst`` started."""
     ended = [other for other in bursts if other["end"] <= burst["start"]]
     return max(ended, key=lambda other: other["end"]) if ended else None
-
-
-def short_high_times(bursts):
-    """Every CS# fall sooner after the burst before it than the HMIN of the CS that ended that burst."""
-    misses = []
-    for before, after in zip(bursts, bursts[1:]):
-        high = after["start"] - before["end"]
-        if high < max(before["hmin"], 1):
-            misses.append(f"CS{after['cs']} fell {high} cycles after CS{before['cs']} rose at cycle {before['end']}, "
-                          f"HMIN of CS{before['cs']} is {before['hmin']}")
-    return misses
 
 
 async def settled_probe_counts(bench):
@@ -255,7 +245,7 @@ async def mixed_hmin(dut):
     # CS# HIGH TIME
     for phy, start in zip(env.phy, first):
         bursts = phy.bursts[start:]
-        misses = short_high_times(bursts)
+        misses = high_time_misses(bursts)
         turns = [after["start"] - before["end"] for before, after in zip(bursts, bursts[1:])
                  if before["cs"] != after["cs"] and before["hmin"] == SLOW["hmin"]]
         bench.log.info("mixed_hmin: channel %d, %d bursts, %d turns after the HMIN-15 CS, shortest %s cycles",
