@@ -1891,9 +1891,16 @@ What was run
   which asked for an open write chunk in the cycle before the commit's hold
   rose, a cycle the commit's own rule excludes. It was rewritten to the
   cycles the RTL can show, and ``cov-regs_unit`` then reached it 46 times.
+* This release: ``.ci/run`` in clean clones with an empty ``HOME`` on
+  39de2dc and on 93a49b5, both with the RTL of 00e2ff6, on a machine shared
+  with other simulations. The first was stopped during its coverage step
+  once the second had started. Lint, elaboration, all 23 proofs and every
+  mutant row passed in it (85 killed, 7 equivalent, 3 waived, 4 gone, 1
+  that no longer builds), and every test failure it printed was of a
+  listed case. The second was not finished at hand-in.
 * ``.ci/run`` again in a clean clone with an empty ``HOME`` on f9c100c, the
-  code of this release (later commits change only documents), on an
-  otherwise idle machine: every step passed in 1,837 s (30.6 minutes).
+  code of the previous release, on an otherwise idle machine: every step
+  passed in 1,837 s (30.6 minutes).
   Both runs gave the figures of the next four items, but for the cover
   point above.
 * ``make test``: 574 cases passed, 0 failed, and the 10 known failures
@@ -2232,8 +2239,9 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   and the residual skews and temperature steps at two. The misses on the
   present RTL have not been traced. Those traced before had a whole-tap
   step in them that no reading had seen yet.
-* ``.ci/run`` took 1,837 s (30.6 minutes) on an otherwise idle machine with 8
-  cores, 37 s over the half hour it aims at, after two attempts (the drift
+* ``.ci/run`` took 1,837 s (30.6 minutes) on the previous release on an
+  otherwise idle machine with 8 cores, 37 s over the half hour it aims at
+  (this release adds about a dozen test and coverage runs and was not timed), after two attempts (the drift
   repeats, then more repeats, the first-error stop of the mutant runs and
   the start order). The coverage step's Verilator runs of the tests come
   last and set the end. Meeting the half hour with a margin would take a

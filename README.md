@@ -122,14 +122,14 @@ records.
 
 | Check | Result | Target | Measured by |
 |---|---|---|---|
-| Unit, top-level and stress tests | 574 cases passed and 0 failed, with 10 further cases failing as listed known issues (the drift figures), in the CI run below | every test passes | `make test` |
-| Line and branch coverage of the shipped RTL, same tests on Verilator | lines 99.1%, branches 97.9%, 163 of 163 cover points, no exclusion, in the CI run below | 90% each, every point | `make coverage` |
-| One-line RTL mutants | 100 rows: 85 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds, all run in the CI run below | no survivor, at most two waived | `make mutants` |
-| Proofs | 23 of 23 tasks pass. Unbounded: the splitter on its own, the scheduler's counts and dependency rows, its traffic stops and its hand-over of every maintenance op (the next op issued, once, whole and unchained, with nothing chained onto it), the buffers, the maintenance arbiter, the probe allowance (never below zero), the power handshake and the decoder. Bounded, with free maintenance ops (any request and fields in every cycle, completions from the modelled sequencer) between traffic pieces: the scheduler's ordering and nothing lost or duplicated to depth 24, the splitter inside the scheduler to depth 24, chaining order to depth 28, power-manager progress to depth 60, XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
+| Unit, top-level and stress tests | on 00e2ff6 (the RTL of this release) 577 cases passed and 0 failed, with 10 further cases failing as listed known issues (the drift figures). The tests added after it pass on the same RTL but for 4 listed cases of page-end reads under a short CS# limit. The CI run of the final commit was not finished at hand-in | every test passes | `make test` |
+| Line and branch coverage of the shipped RTL, same tests on Verilator | not measured in full on this release at hand-in. The previous release's CI run gave lines 99.1%, branches 97.9% and 163 of 163 cover points, and the runs of this release's new cover points reach each of them | 90% each, every point | `make coverage` |
+| One-line RTL mutants | 100 rows: 85 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds, all run in a clean-clone CI run on 39de2dc (RTL of this release) | no survivor, at most two waived | `make mutants` |
+| Proofs | 23 of 23 tasks pass on this release (clean-clone CI runs of 39de2dc and 93a49b5). Unbounded: the splitter on its own, the scheduler's counts and dependency rows, its traffic stops and its hand-over of every maintenance op (the next op issued, once, whole and unchained, with nothing chained onto it), the buffers, the maintenance arbiter, the probe allowance (never below zero), the power handshake and the decoder. Bounded, with free maintenance ops (any request and fields in every cycle, completions from the modelled sequencer) between traffic pieces: the scheduler's ordering and nothing lost or duplicated to depth 24, the splitter inside the scheduler to depth 24, chaining order to depth 28, power-manager progress to depth 60, XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
 | Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | the eight seeds of CI pass on this release. Seeds 1 to 52 passed on the previous release's RTL | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
 | Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 3 pass in CI on this release. Seeds 4 to 20 passed on an earlier release's RTL (latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8) and were not run again | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
 | Protocol models | all three pass (the maintenance slot, with the commit's write gate, in 3,995,617 states), each of the 11 planted faults found, on this release | pass | `make model` |
-| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | every step passes in 1,837 s (30.6 minutes) in a clean clone with an empty HOME on an otherwise idle machine, 37 s over the target, a known issue | half an hour | `.ci/run` |
+| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | not timed on this release: its clean-clone runs shared the machine with other simulations and the last was not finished at hand-in. The previous release passed every step in 1,837 s (30.6 minutes) on an otherwise idle machine, 37 s over the target, a known issue, and this release adds about a dozen test and coverage runs | half an hour | `.ci/run` |
 
 The failing cases and missed targets are listed, with their reasons, in the known-issues list of
 `doc/verification.rst`.
