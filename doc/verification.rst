@@ -1896,8 +1896,10 @@ What was run
   with other simulations. The first was stopped during its coverage step
   once the second had started. Lint, elaboration, all 23 proofs and every
   mutant row passed in it (85 killed, 7 equivalent, 3 waived, 4 gone, 1
-  that no longer builds), and every test failure it printed was of a
-  listed case. The second was not finished at hand-in.
+  that no longer builds). The tests it reported failing were those with
+  listed cases (``chan_path_unit``, ``top_page_end_pause`` and the drift
+  runs); its case-level summary had not been printed when it was stopped.
+  The second was not finished at hand-in.
 * ``.ci/run`` again in a clean clone with an empty ``HOME`` on f9c100c, the
   code of the previous release, on an otherwise idle machine: every step
   passed in 1,837 s (30.6 minutes).
