@@ -868,8 +868,9 @@ CS# limit allows a burst, chained pieces included,
    D = P - (CA_PERIODS_MAX + 2*LAT + TAIL)     data periods, CA_PERIODS_MAX = 4, TAIL = 1
 
 so a burst carries at most ``2*D`` bytes counted from its even start.
-Pieces of one transaction reach the device in byte order. Bursts never cross a
-page boundary.
+Pieces of one transaction reach the device in byte order. Pieces never cross a
+page boundary, and a burst reads past one only in the single dropped beat that
+Data phase gives.
 
 Chaining
 ~~~~~~~~
