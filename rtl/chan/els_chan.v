@@ -419,6 +419,7 @@ module els_chan (
   wire [TIMEOUT_W-1:0] sq_rb_timeout;
   wire sq_rb_end;
   wire [PER_W-1:0] sq_rb_periods;
+  wire [DROP_W-1:0] sq_rb_drop;
   wire rp_drained;
   wire [1:0] rp_ret_bytes;
   wire rp_timeout;
@@ -705,6 +706,7 @@ module els_chan (
       .sq_rb_timeout  (sq_rb_timeout),
       .sq_rb_end      (sq_rb_end),
       .sq_rb_periods  (sq_rb_periods),
+      .sq_rb_drop     (sq_rb_drop),
       .rp_drained     (rp_drained),
       .rp_ret_bytes   (rp_ret_bytes),
       .rp_timeout     (rp_timeout),
@@ -751,6 +753,7 @@ module els_chan (
       .sq_rb_timeout  (sq_rb_timeout),
       .sq_rb_end      (sq_rb_end),
       .sq_rb_periods  (sq_rb_periods),
+      .sq_rb_drop     (sq_rb_drop),
       .rp_drained     (rp_drained),
       .rp_ret_bytes   (rp_ret_bytes),
       .rp_timeout     (rp_timeout),

@@ -25,6 +25,7 @@ module els_rdp (
     sq_rb_timeout,
     sq_rb_end,
     sq_rb_periods,
+    sq_rb_drop,
     rp_drained,
     rp_ret_bytes,
     rp_timeout,
@@ -94,6 +95,7 @@ module els_rdp (
   input wire [TIMEOUT_W-1:0] sq_rb_timeout;
   input wire sq_rb_end;
   input wire [PER_W-1:0] sq_rb_periods;
+  input wire [DROP_W-1:0] sq_rb_drop;  // bytes the burst brings ahead of its first piece
   output wire rp_drained;
   output wire [1:0] rp_ret_bytes;
   output wire rp_timeout;
@@ -157,7 +159,7 @@ module els_rdp (
   reg [7:0] rp_hold_byte_q;
   reg rp_flush_q;
   reg [1:0] rp_state_q;
-  reg rp_skip_q;  // the next byte is the dropped first byte of an odd start
+  reg [DROP_W-1:0] rp_drop_q;  // bytes still to drop ahead of the piece
 
   // The timeout starts after the latency the sequencer used: one count in variable mode
   // without a collision, two otherwise.
@@ -168,13 +170,18 @@ module els_rdp (
   wire chg0 = word_rd && in_win && (rp_rx_rwds_s1[0] ^ rp_prev_q);
   wire chg1 = word_rd && in_win && (rp_rx_rwds_s1[1] ^ rp_rx_rwds_s1[0]);
   wire [TIMEOUT_W:0] tmo_next = {1'b0, rp_tmo_cnt_q} + 1'b1;
-  // Only a word that brings a byte of a piece restarts the count. The dropped byte of an odd start
-  // does not, so a resume that never gets a byte still times out. Words that come back once every
-  // piece of the burst is complete are not counted.
+  // Only a word that brings a byte of the piece restarts the count, and only a word without any
+  // byte steps it. A word that brings only dropped bytes, of a lead or of an odd start, leaves it
+  // alone, so a lead never brings a resume nearer its timeout while a resume that gets no byte of
+  // its own still times out. Words that come back once every piece of the burst is complete are
+  // not counted.
   wire receiving = (rp_state_q == OS_RUN);
-  wire progress = receiving && ((chg0 && chg1) || ((chg0 || chg1) && !rp_skip_q));
-  wire tmo_step = in_tmo && receiving && !rp_timed_out_q;
-  wire tmo_hit = word_rd && tmo_step && !progress && (tmo_next >= {1'b0, rp_tmo_lim_q});
+  wire drop_none = (rp_drop_q == {DROP_W{1'b0}});
+  wire drop_one = (rp_drop_q == {{(DROP_W - 1) {1'b0}}, 1'b1});
+  wire word_empty = !chg0 && !chg1;
+  wire progress = receiving && ((chg0 && chg1 && drop_one) || (!word_empty && drop_none));
+  wire tmo_step = in_tmo && receiving && !rp_timed_out_q && word_empty;
+  wire tmo_hit = word_rd && tmo_step && (tmo_next >= {1'b0, rp_tmo_lim_q});
   wire bytes_ok = !rp_timed_out_q;
 
   wire [SKIP_W-1:0] start_win = {{(SKIP_W - CA_PER_W) {1'b0}}, sq_rb_ca} +
@@ -382,7 +389,7 @@ module els_rdp (
   wire run = (rp_state_q == OS_RUN);
   wire fill = (rp_state_q == OS_FILL);
   wire take = run && byte_valid;
-  wire use_byte = take && !rp_skip_q;
+  wire use_byte = take && drop_none;
   wire final_byte = (rp_left_q == {{(CNT_W - 1) {1'b0}}, 1'b1});
   wire op_fin = use_byte && final_byte;
 
@@ -478,7 +485,7 @@ module els_rdp (
       rp_shift_q <= CMP_SHIFT_NONE;
       rp_left_q <= {CNT_W{1'b0}};
       rp_rcvd_q <= {CNT_W{1'b0}};
-      rp_skip_q <= 1'b0;
+      rp_drop_q <= {DROP_W{1'b0}};
       rp_pushed_q <= {BUF_CNT_W{1'b0}};
       rp_asm_q <= {AXI_DATA_W{1'b0}};
       rp_asm_err_q <= 1'b0;
@@ -522,8 +529,8 @@ module els_rdp (
         rp_state_q <= OS_IDLE;
       end
 
-      if (take) begin
-        rp_skip_q <= 1'b0;
+      if (take && !drop_none) begin
+        rp_drop_q <= rp_drop_q - 1'b1;
       end
       if (use_byte || fill) begin
         rp_pat_q <= rp_pat_q + step;
@@ -562,7 +569,7 @@ module els_rdp (
         rp_shift_q <= tr_cmp_shift;
         rp_left_q <= {1'b0, head_len} + 1'b1;
         rp_rcvd_q <= {CNT_W{1'b0}};
-        rp_skip_q <= head_pos[0] && (head_kind != OP_SKIP);
+        rp_drop_q <= {{(DROP_W - 1) {1'b0}}, head_pos[0] && (head_kind != OP_SKIP)};
         rp_pushed_q <= {BUF_CNT_W{1'b0}};
         rp_fail_q <= {DQ_BITS{1'b0}};
         rp_pass_q <= {(DQ_BITS * PASS_CNT_W) {1'b0}};
@@ -570,6 +577,12 @@ module els_rdp (
         if (head_dest != DEST_CMP) begin
           rp_fresh_q <= head_first;
         end
+      end
+
+      // The first piece of a burst is loaded before CS# falls, so the burst's own count of bytes
+      // ahead of it, a lead included, replaces the one its descriptor gave.
+      if (sq_rb_start && sq_rb_read) begin
+        rp_drop_q <= sq_rb_drop;
       end
     end
   end

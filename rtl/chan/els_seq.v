@@ -57,6 +57,7 @@ module els_seq (
     sq_rb_timeout,
     sq_rb_end,
     sq_rb_periods,
+    sq_rb_drop,
     rp_drained,
     rp_ret_bytes,
     rp_timeout,
@@ -169,6 +170,7 @@ module els_seq (
   output wire [TIMEOUT_W-1:0] sq_rb_timeout;
   output wire sq_rb_end;
   output wire [PER_W-1:0] sq_rb_periods;
+  output wire [DROP_W-1:0] sq_rb_drop;  // bytes the burst brings ahead of its first piece
   input wire rp_drained;
   input wire [1:0] rp_ret_bytes;
   input wire rp_timeout;
@@ -211,11 +213,14 @@ module els_seq (
   reg sq_rp_push_q;
   reg sq_wp_push_q;
   reg sq_accept_q;
-  reg [SLACK_W-1:0] sq_add_q;  // two bytes per period of the op just accepted
+  reg [SLACK_W-1:0] sq_add_q;  // two bytes per period of a chained op, or a lead
   reg sq_add_valid_q;
+  reg sq_add_room_q;  // the added bytes are a lead, so they also add page room
   reg [PAGE_OFF_W-1:0] sq_end_q;  // page offset of the last byte of the burst so far
   reg sq_end_wrap_q;  // the burst is a device wrap, so the device never leaves its container
   reg sq_tail_ok_q;  // one more period for a single owed byte stays inside the page
+  reg [PAGE_OFF_W-2:0] sq_start_q;  // page word offset of the first word of the burst
+  reg [DROP_W-1:0] sq_drop_q;
 
   reg [TF_CA_W-1:0] sq_ca_const_q;
   reg [TF_LO_POS_W-1:0] sq_lo_pos_q;
@@ -254,6 +259,10 @@ module els_seq (
   reg sq_hi_cs_q;  // CS of the last burst, whose HMIN holds both CS# high
   reg [OUT_W-1:0] sq_out_q;
   reg [RXDLY_W-1:0] sq_quiet_q;  // cycles left before the first burst after reset
+  reg [RXDLY_W-1:0] sq_rx_dly_q;  // receive delay of the last burst
+  reg [RXDLY_W-1:0] sq_dly_cnt_q;
+  reg sq_dly_arm_q;  // CS# fell and the first period is not out yet
+  reg sq_dly_run_q;  // the first period is out and its word not back
 
   reg sq_rx_valid_s1;
   reg [CA_PER_W-1:0] sq_ret_ca_q;  // CA words still to return
@@ -334,6 +343,31 @@ module els_seq (
       {{(SLACK_W - 1) {1'b0}}, sc_op_addr[0]} + TWO;
   wire [SLACK_W-1:0] in_bytes2 = in_bytes & ~{{(SLACK_W - 1) {1'b0}}, 1'b1};
 
+  // LAST BEAT OF THE BURST
+  wire [PAGE_LG_W-1:0] run_page_lg = cfg_page_lg[sq_cs_q*PAGE_LG_W+:PAGE_LG_W];
+  wire [PAGE_OFF_W-1:0] page_mask = ~({PAGE_OFF_W{1'b1}} << run_page_lg);
+  wire end_page_last = &(sq_end_q | ~page_mask);
+
+  // RESUME LEAD
+  // A resume whose first missing byte lies close to the page end starts its device burst a lead
+  // span before the page end, so that a pause right after its first data beat leaves page room
+  // for every period in flight and the burst clocks through it. ceil((R + 3) / K) periods can be
+  // in flight before a returned word reaches the period decision. The span is two bytes for each
+  // and one word more, so it is never held in that pause. It is taken in the template cycle from
+  // registered values, ahead of the CA placement.
+  wire [DROP_W-1:0] dly_wide = {{(DROP_W - RXDLY_W) {1'b0}}, sq_rx_dly_q};
+  wire [DROP_W-1:0] half_last = (dly_wide + 6'd4) | 6'd1;
+  wire [DROP_W-1:0] quarter_last = ((dly_wide + 6'd6) >> 1) | 6'd1;
+  wire [DROP_W-1:0] lead_last = sq_ck_div_q ? quarter_last : half_last;  // lead span minus one
+  wire [PAGE_OFF_W-1:0] page_after = page_mask & ~sq_addr_q[PAGE_OFF_W-1:0];
+  wire lead_on = sq_care_q && !sq_end_wrap_q &&
+      (page_after < {{(PAGE_OFF_W - DROP_W) {1'b0}}, lead_last});
+  wire lead_take = (sq_state_q == ST_TMPL) && lead_on;
+  wire [DROP_W-1:0] lead_bytes = lead_last - page_after[DROP_W-1:0];
+  wire [SLACK_W-1:0] lead_even = {{(SLACK_W - DROP_W) {1'b0}}, lead_bytes[DROP_W-1:1], 1'b0};
+  wire [PAGE_OFF_W-2:0] lead_word = (sq_addr_q[PAGE_OFF_W-1:1] | page_mask[PAGE_OFF_W-1:1]) &
+      ~{{(PAGE_OFF_W - DROP_W) {1'b0}}, lead_last[DROP_W-1:1]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_kind_q <= OP_RD;
@@ -354,6 +388,7 @@ module els_seq (
       sq_accept_q <= 1'b0;
       sq_add_q <= {SLACK_W{1'b0}};
       sq_add_valid_q <= 1'b0;
+      sq_add_room_q <= 1'b0;
       sq_end_q <= {PAGE_OFF_W{1'b0}};
       sq_end_wrap_q <= 1'b0;
       sq_wake_cnt_q <= {WAKE_PULSE_W{1'b0}};
@@ -361,7 +396,8 @@ module els_seq (
       sq_accept_q <= accept;
       sq_rp_push_q <= accept && (in_is_rd || in_is_skip);
       sq_wp_push_q <= accept && in_is_wr;
-      sq_add_valid_q <= accept && sc_op_chain;
+      sq_add_valid_q <= (accept && sc_op_chain) || lead_take;
+      sq_add_room_q <= lead_take;
       if (accept) begin
         if (!sc_op_chain) begin
           sq_kind_q <= sc_op_kind;
@@ -384,18 +420,17 @@ module els_seq (
         sq_end_wrap_q <= in_dev_wrap;
       end else if (sq_state_q == ST_WAKE) begin
         sq_wake_cnt_q <= sq_wake_cnt_q - 1'b1;
+      end else if (lead_take) begin
+        sq_add_q <= lead_even;
       end
     end
   end
 
-  // LAST BEAT OF THE BURST
-  wire [PAGE_LG_W-1:0] run_page_lg = cfg_page_lg[sq_cs_q*PAGE_LG_W+:PAGE_LG_W];
-  wire [PAGE_OFF_W-1:0] page_mask = ~({PAGE_OFF_W{1'b1}} << run_page_lg);
-  wire end_page_last = &(sq_end_q | ~page_mask);
-
   // CA ADDRESS PLACEMENT
   // The 64-bit placement is split over the template read and CS# setup cycles.
-  wire [WADDR_W-1:0] op_waddr = {{(WADDR_W - DEV_ADDR_W + 1) {1'b0}}, sq_addr_q[DEV_ADDR_W-1:1]};
+  wire [WADDR_W-1:0] op_waddr = {
+    {(WADDR_W - DEV_ADDR_W + 1) {1'b0}}, sq_addr_q[DEV_ADDR_W-1:PAGE_OFF_W], sq_start_q
+  };
   wire [TF_LO_W_W-1:0] tt_lo_w = tt_entry[TF_LO_W_LSB+:TF_LO_W_W];
   wire [TF_HI_W_W-1:0] tt_hi_w = tt_entry[TF_HI_W_LSB+:TF_HI_W_W];
   wire [CA_PER_W-1:0] tt_ca_per = tt_entry[TF_BEATS_LSB+1+:CA_PER_W];
@@ -411,6 +446,8 @@ module els_seq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_tail_ok_q <= 1'b0;
+      sq_start_q <= {(PAGE_OFF_W - 1) {1'b0}};
+      sq_drop_q <= {DROP_W{1'b0}};
       sq_ca_const_q <= {TF_CA_W{1'b0}};
       sq_lo_pos_q <= {TF_LO_POS_W{1'b0}};
       sq_hi_pos_q <= {TF_HI_POS_W{1'b0}};
@@ -426,6 +463,10 @@ module els_seq (
       sq_hi_mask_q <= {WADDR_W{1'b0}};
     end else begin
       sq_tail_ok_q <= sq_end_q[0] && (sq_end_wrap_q || !end_page_last);
+      if (sq_state_q == ST_TMPL) begin
+        sq_start_q <= lead_on ? lead_word : sq_addr_q[PAGE_OFF_W-1:1];
+        sq_drop_q  <= lead_on ? lead_bytes : {{(DROP_W - 1) {1'b0}}, sq_addr_q[0]};
+      end
       if (sq_state_q == ST_FIELD) begin
         sq_ca_const_q <= tt_entry[TF_CA_LSB+:TF_CA_W];
         sq_lo_pos_q <= tt_entry[TF_LO_POS_LSB+:TF_LO_POS_W];
@@ -519,7 +560,9 @@ module els_seq (
       {SLACK_W{1'b0}};
   wire [SLACK_W-1:0] miss_base = sq_miss_q + (sq_add_valid_q ? sq_add_q : {SLACK_W{1'b0}});
   wire short_now = (sq_kind_q == OP_RD) ? (miss_pos && !sq_tmo_seen_q) : sq_short_q;
-  wire [PAGE_OFF_W-1:0] room_kept = sq_room_q + {{(PAGE_OFF_W - 2) {1'b0}}, ret_gain};
+  wire [PAGE_OFF_W-1:0] room_add = sq_add_room_q ? {1'b0, sq_add_q} : {PAGE_OFF_W{1'b0}};
+  wire [PAGE_OFF_W-1:0] room_base = sq_room_q + room_add;
+  wire [PAGE_OFF_W-1:0] room_kept = room_base + {{(PAGE_OFF_W - 2) {1'b0}}, ret_gain};
   wire [PAGE_OFF_W-1:0] room_spent = room_kept - {{(PAGE_OFF_W - 2) {1'b0}}, 2'd2};
 
   always @(posedge clk or negedge rst_n) begin
@@ -651,6 +694,33 @@ module els_seq (
       end
       if (cut || (run && rp_timeout)) begin
         sq_stop_q <= 1'b1;
+      end
+    end
+  end
+
+  // RECEIVE DELAY
+  // Cycles from the first period of a burst to its first returned word, taken on every burst.
+  // Reset assumes the longest delay, so a lead is never short.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_dly_arm_q <= 1'b0;
+      sq_dly_run_q <= 1'b0;
+      sq_dly_cnt_q <= {RXDLY_W{1'b0}};
+      sq_rx_dly_q  <= {RXDLY_W{1'b1}};
+    end else begin
+      if (cs_fall) begin
+        sq_dly_arm_q <= 1'b1;
+      end else if (sq_ck_en_q) begin
+        sq_dly_arm_q <= 1'b0;
+      end
+      if (sq_dly_arm_q && sq_ck_en_q) begin
+        sq_dly_run_q <= 1'b1;
+        sq_dly_cnt_q <= {{(RXDLY_W - 1) {1'b0}}, 1'b1};
+      end else if (sq_dly_run_q && phy_rx_valid) begin
+        sq_dly_run_q <= 1'b0;
+        sq_rx_dly_q  <= sq_dly_cnt_q;
+      end else if (sq_dly_run_q && (sq_dly_cnt_q != {RXDLY_W{1'b1}})) begin
+        sq_dly_cnt_q <= sq_dly_cnt_q + 1'b1;
       end
     end
   end
@@ -824,6 +894,7 @@ module els_seq (
   assign sq_rb_timeout = op_timeout;
   assign sq_rb_end = sq_rb_end_q;
   assign sq_rb_periods = sq_rb_periods_q;
+  assign sq_rb_drop = sq_drop_q;
 
   assign sq_wp_take = emit && do_wr;
 

@@ -72,6 +72,7 @@ localparam integer CPL_W = 2;
 localparam [1:0] CPL_OK = 2'd0;  // every byte of the piece arrived
 localparam [1:0] CPL_CUT = 2'd1;  // CS# limit ended the burst early
 localparam [1:0] CPL_TIMEOUT = 2'd2;  // RWDS stopped toggling
+localparam integer DROP_W = 6;  // bytes a read burst brings ahead of its first piece, 0 to 35
 
 // PER-CS CONFIGURATION FIELDS
 localparam integer BASE_W = 20;  // base address bits [31:12]
