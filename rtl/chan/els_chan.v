@@ -423,6 +423,7 @@ module els_chan (
   wire rp_drained;
   wire [1:0] rp_ret_bytes;
   wire rp_timeout;
+  wire rp_resume_empty;
 
   // READ PATH OUTPUTS
   wire rp_push;
@@ -710,6 +711,7 @@ module els_chan (
       .rp_drained     (rp_drained),
       .rp_ret_bytes   (rp_ret_bytes),
       .rp_timeout     (rp_timeout),
+      .rp_resume_empty(rp_resume_empty),
       .sq_wp_take     (sq_wp_take),
       .wp_data        (wp_data),
       .wp_mask        (wp_mask),
@@ -757,6 +759,7 @@ module els_chan (
       .rp_drained     (rp_drained),
       .rp_ret_bytes   (rp_ret_bytes),
       .rp_timeout     (rp_timeout),
+      .rp_resume_empty(rp_resume_empty),
       .phy_rx_valid   (phy_rx_valid),
       .phy_rwds_in    (phy_rwds_in),
       .phy_dq_in      (phy_dq_in),

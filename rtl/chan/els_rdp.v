@@ -29,6 +29,7 @@ module els_rdp (
     rp_drained,
     rp_ret_bytes,
     rp_timeout,
+    rp_resume_empty,
     phy_rx_valid,
     phy_rwds_in,
     phy_dq_in,
@@ -99,6 +100,7 @@ module els_rdp (
   output wire rp_drained;
   output wire [1:0] rp_ret_bytes;
   output wire rp_timeout;
+  output wire rp_resume_empty;  // the last resume got no byte of its piece, so its count goes on
 
   // PHY RETURN
   input wire phy_rx_valid;
@@ -630,6 +632,7 @@ module els_rdp (
   assign rp_drained = !rp_burst_q && (rp_state_q == OS_IDLE) && op_empty && !rp_hold_q;
   assign rp_ret_bytes = {chg0 && chg1, chg0 ^ chg1};
   assign rp_timeout = rp_timeout_q;
+  assign rp_resume_empty = rp_carry_q;
 
   assign rp_push = rp_push_q;
   assign rp_push_data = rp_push_data_q;

@@ -61,6 +61,7 @@ module els_seq (
     rp_drained,
     rp_ret_bytes,
     rp_timeout,
+    rp_resume_empty,
     sq_wp_take,
     wp_data,
     wp_mask,
@@ -174,6 +175,7 @@ module els_seq (
   input wire rp_drained;
   input wire [1:0] rp_ret_bytes;
   input wire rp_timeout;
+  input wire rp_resume_empty;
 
   // WRITE DATA
   output wire sq_wp_take;
@@ -360,7 +362,11 @@ module els_seq (
   wire [DROP_W-1:0] quarter_last = ((dly_wide + 6'd6) >> 1) | 6'd1;
   wire [DROP_W-1:0] lead_last = sq_ck_div_q ? quarter_last : half_last;  // lead span minus one
   wire [PAGE_OFF_W-1:0] page_after = page_mask & ~sq_addr_q[PAGE_OFF_W-1:0];
-  wire lead_on = sq_care_q && !sq_end_wrap_q &&
+  // A resume after one that got no byte of its piece takes no lead. A lead resume that the CS#
+  // limit cuts before its piece can leave the count and the piece as they were, so the next
+  // resume starts at the piece's word instead, which gets a byte or steps the count. The read
+  // path settles the flag before it reports drained, so it is final when the op is accepted.
+  wire lead_on = sq_care_q && !sq_end_wrap_q && !rp_resume_empty &&
       (page_after < {{(PAGE_OFF_W - DROP_W) {1'b0}}, lead_last});
   wire lead_take = (sq_state_q == ST_TMPL) && lead_on;
   wire [DROP_W-1:0] lead_bytes = lead_last - page_after[DROP_W-1:0];
