@@ -419,9 +419,11 @@ module els_chan (
   wire [TIMEOUT_W-1:0] sq_rb_timeout;
   wire sq_rb_end;
   wire [PER_W-1:0] sq_rb_periods;
+  wire [DROP_W-1:0] sq_rb_drop;
   wire rp_drained;
   wire [1:0] rp_ret_bytes;
   wire rp_timeout;
+  wire rp_resume_empty;
 
   // READ PATH OUTPUTS
   wire rp_push;
@@ -705,9 +707,11 @@ module els_chan (
       .sq_rb_timeout  (sq_rb_timeout),
       .sq_rb_end      (sq_rb_end),
       .sq_rb_periods  (sq_rb_periods),
+      .sq_rb_drop     (sq_rb_drop),
       .rp_drained     (rp_drained),
       .rp_ret_bytes   (rp_ret_bytes),
       .rp_timeout     (rp_timeout),
+      .rp_resume_empty(rp_resume_empty),
       .sq_wp_take     (sq_wp_take),
       .wp_data        (wp_data),
       .wp_mask        (wp_mask),
@@ -751,9 +755,11 @@ module els_chan (
       .sq_rb_timeout  (sq_rb_timeout),
       .sq_rb_end      (sq_rb_end),
       .sq_rb_periods  (sq_rb_periods),
+      .sq_rb_drop     (sq_rb_drop),
       .rp_drained     (rp_drained),
       .rp_ret_bytes   (rp_ret_bytes),
       .rp_timeout     (rp_timeout),
+      .rp_resume_empty(rp_resume_empty),
       .phy_rx_valid   (phy_rx_valid),
       .phy_rwds_in    (phy_rwds_in),
       .phy_dq_in      (phy_dq_in),
