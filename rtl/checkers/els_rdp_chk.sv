@@ -40,12 +40,25 @@ module els_rdp_chk (
     head_dest,
     head_first,
     rp_asm_q,
-    rp_asm_err_q
+    rp_asm_err_q,
+    sq_rb_drop,
+    byte_valid,
+    use_byte,
+    word_rd,
+    in_tmo,
+    receiving,
+    rp_read_q,
+    rp_timed_out_q,
+    rp_tmo_cnt_q,
+    rp_rcvd_q,
+    rp_fail_q,
+    rp_pass_q
 );
 
   `include "els_defs.vh"
 
   localparam integer PER_W = 13;
+  localparam integer COUNT_W = 8;
 
   input logic clk;
   input logic rst_n;
@@ -88,6 +101,18 @@ module els_rdp_chk (
   input logic head_first;
   input logic [AXI_DATA_W-1:0] rp_asm_q;
   input logic rp_asm_err_q;
+  input logic [DROP_W-1:0] sq_rb_drop;
+  input logic byte_valid;
+  input logic use_byte;
+  input logic word_rd;
+  input logic in_tmo;
+  input logic receiving;
+  input logic rp_read_q;
+  input logic rp_timed_out_q;
+  input logic [TIMEOUT_W-1:0] rp_tmo_cnt_q;
+  input logic [LEN_W:0] rp_rcvd_q;
+  input logic [DQ_BITS-1:0] rp_fail_q;
+  input logic [DQ_BITS*PASS_CNT_W-1:0] rp_pass_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -161,6 +186,65 @@ module els_rdp_chk (
   cover property (sq_rb_start && sq_rb_read && !sq_rb_first && rp_carry_q && rp_tmo_save_q != '0);
   c_cut_empty_timeout :
   cover property (resumed_q && cut_empty_q && tmo_hit);
+
+  // BYTES AHEAD OF THE FIRST PIECE
+  // The bytes of a read burst are counted here in arrival order, once as the serializer hands
+  // them on and once per returned word. The first sq_rb_drop of them (a lead and the even byte
+  // of an odd start) belong to no piece.
+  logic [DROP_W-1:0] drop_q;
+  logic [COUNT_W-1:0] handed_q;  // bytes the serializer gave out in this burst
+  logic [COUNT_W-1:0] brought_q;  // bytes the returned words of this burst brought
+  wire [1:0] word_bytes = {1'b0, chg0} + {1'b0, chg1};
+  wire [COUNT_W:0] brought_next = {1'b0, brought_q} + {{(COUNT_W - 1) {1'b0}}, word_bytes};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= '0;
+      handed_q <= '0;
+      brought_q <= '0;
+    end else if (sq_rb_start) begin
+      drop_q <= sq_rb_read ? sq_rb_drop : '0;
+      handed_q <= '0;
+      brought_q <= '0;
+    end else begin
+      if (byte_valid && (handed_q != '1)) begin
+        handed_q <= handed_q + 1'b1;
+      end
+      if (word_rd) begin
+        brought_q <= brought_next[COUNT_W] ? '1 : brought_next[COUNT_W-1:0];
+      end
+    end
+  end
+
+  // A dropped byte reaches no buffer, line or compare
+  wire drop_byte = byte_valid && rp_read_q && ({{(COUNT_W - DROP_W) {1'b0}}, drop_q} > handed_q);
+  a_drop_not_used :
+  assert property (drop_byte |-> !use_byte && !word_out);
+  a_drop_not_stored :
+  assert property (drop_byte |=> $stable(
+      rp_asm_q
+  ) && $stable(
+      rp_rcvd_q
+  ) && $stable(
+      rp_pushed_q
+  ) && $stable(
+      rp_fail_q
+  ) && $stable(
+      rp_pass_q
+  ));
+
+  // A word that brings only dropped bytes neither restarts nor steps the timeout count
+  wire drop_word = word_rd && (word_bytes != 2'd0) &&
+      (brought_next <= {{(COUNT_W + 1 - DROP_W) {1'b0}}, drop_q});
+  a_drop_word_no_progress :
+  assert property (drop_word |-> !progress && !tmo_hit);
+  a_drop_word_count_kept :
+  assert property (drop_word |=> $stable(rp_tmo_cnt_q));
+  wire lead_word_counted = drop_word && (drop_q > 1) && in_tmo && receiving && !rp_timed_out_q &&
+      (rp_tmo_cnt_q != '0);
+  c_lead_word_count_kept :
+  cover property (lead_word_counted ##1 $stable(rp_tmo_cnt_q));
+  c_lead_dropped :
+  cover property (drop_byte && (drop_q > 1) && (handed_q == COUNT_W'(drop_q - 1)));
 
 endmodule
 

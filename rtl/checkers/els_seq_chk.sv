@@ -51,7 +51,11 @@ module els_seq_chk (
     room,
     sq_stop_q,
     codes_moved,
-    dt_moving
+    dt_moving,
+    cfg_page_lg,
+    sq_addr_q,
+    op_waddr,
+    sq_rb_drop
 );
 
   `include "els_defs.vh"
@@ -59,6 +63,9 @@ module els_seq_chk (
   localparam integer OUT_W = 6;
   localparam integer LOW_W = WAKE_PULSE_W + 1;
   localparam integer PAGE_OFF_W = 16;
+  localparam integer WADDR_W = 32;
+  localparam integer STAMP_W = 16;
+  localparam [2:0] ST_FIELD = 3'd2;
   localparam [2:0] ST_PLACE = 3'd3;
   localparam [2:0] ST_CS = 3'd4;
   localparam [2:0] ST_RUN = 3'd5;
@@ -116,6 +123,10 @@ module els_seq_chk (
   input logic sq_stop_q;
   input logic codes_moved;
   input logic [CS_PER_CH-1:0] dt_moving;
+  input logic [CS_PER_CH*PAGE_LG_W-1:0] cfg_page_lg;
+  input logic [DEV_ADDR_W-1:0] sq_addr_q;
+  input logic [WADDR_W-1:0] op_waddr;
+  input logic [DROP_W-1:0] sq_rb_drop;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -253,6 +264,88 @@ module els_seq_chk (
   assert property (emit && do_rd && !slack_pos && !care_pos |-> sq_care_q && !sq_end_wrap_q &&
       (sq_room_q == '0) && (owed_q == '0) && !rx_prev_q && end_page_last);
 
+  // RESUME LEAD
+  // The receive delay is taken at the pins from time stamps, from the first CK period of a burst
+  // to its first returned word. Every burst is drained before the next one starts, so the word
+  // is that period's own.
+  logic [STAMP_W-1:0] now_q;
+  logic [STAMP_W-1:0] first_ck_q;
+  logic low_prev_q;
+  logic ck_wait_q;  // CS# fell and no period is out yet
+  logic rx_wait_q;  // the first period is out and its word is not back
+  logic [STAMP_W-1:0] rx_delay_q;
+  logic delay_known_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+      first_ck_q <= '0;
+      low_prev_q <= 1'b0;
+      ck_wait_q <= 1'b0;
+      rx_wait_q <= 1'b0;
+      rx_delay_q <= '0;
+      delay_known_q <= 1'b0;
+    end else begin
+      now_q <= now_q + 1'b1;
+      low_prev_q <= any_low;
+      if (any_low && !low_prev_q) begin
+        ck_wait_q <= 1'b1;
+      end else if (ck_wait_q && phy_ck_en) begin
+        ck_wait_q  <= 1'b0;
+        rx_wait_q  <= 1'b1;
+        first_ck_q <= now_q;
+      end
+      if (rx_wait_q && phy_rx_valid) begin
+        rx_wait_q <= 1'b0;
+        rx_delay_q <= now_q - first_ck_q;
+        delay_known_q <= 1'b1;
+      end
+    end
+  end
+
+  // Lead span G: two bytes for every period that can leave before a returned word reaches the
+  // period decision, which sees it three cycles after rx_valid, and one word more.
+  function automatic int unsigned lead_span(int unsigned delay, logic quarter);
+    int unsigned period;
+    period = quarter ? 4 : 2;
+    return 2 * ((delay + 3 + period - 1) / period) + 2;
+  endfunction
+
+  wire [PAGE_LG_W-1:0] page_lg = cfg_page_lg[sq_cs_q*PAGE_LG_W+:PAGE_LG_W];
+  int unsigned page_bytes;
+  int unsigned page_base;
+  int unsigned lead_start;  // byte offset S of a lead in the page
+  int unsigned start_offset;
+  int unsigned start_byte;
+  always_comb begin
+    page_bytes = 32'd1 << page_lg;
+    page_base = 32'(sq_addr_q) & ~(page_bytes - 1);
+    lead_start = page_bytes - lead_span(32'(rx_delay_q), phy_ck_div);
+    start_offset = (32'(sq_addr_q) - page_base) & ~32'd1;
+    if (sq_care_q && !sq_end_wrap_q && (start_offset > lead_start)) begin
+      start_offset = lead_start;
+    end
+    start_byte = page_base + start_offset;
+  end
+
+  // A resume whose first missing byte lies within G bytes of its page end starts its device burst
+  // at S = E + 1 - G, and every byte from there up to the piece is dropped by the read path.
+  // Any other burst starts at the word holding its first byte.
+  wire place_check = (sq_state_q == ST_FIELD) && (delay_known_q || !sq_care_q);
+  wire lead_taken = place_check && (start_byte < (32'(sq_addr_q) & ~32'd1));
+  a_lead_start :
+  assert property (place_check |-> op_waddr == (start_byte >> 1));
+  a_lead_drop :
+  assert property (place_check |-> 32'(sq_rb_drop) == 32'(sq_addr_q) - start_byte);
+
+  logic lead_burst_q;  // the running burst took a lead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_burst_q <= 1'b0;
+    end else if (sq_state_q == ST_FIELD) begin
+      lead_burst_q <= lead_taken;
+    end
+  end
+
   // DESCRIPTOR QUEUES
   a_rp_room :
   assert property (sq_rp_push |-> !rp_op_full);
@@ -292,6 +385,12 @@ module els_seq_chk (
   cover property (ck_hold ##[1:40] emit && do_rd);
   c_resume_tail :
   cover property (emit && do_rd && tail_pos && !care_pos && !slack_pos);
+  c_resume_lead :
+  cover property (lead_taken);
+  c_resume_lead_quarter :
+  cover property (lead_taken && phy_ck_div);
+  c_resume_lead_hold :
+  cover property (lead_burst_q && ck_hold);
   c_timeout :
   cover property (sq_state_q == ST_RUN && rp_timeout);
   c_codes_moved_at_start :
