@@ -55,7 +55,8 @@ module els_seq_chk (
     cfg_page_lg,
     sq_addr_q,
     op_waddr,
-    sq_rb_drop
+    sq_rb_drop,
+    rp_ret_bytes
 );
 
   `include "els_defs.vh"
@@ -65,6 +66,8 @@ module els_seq_chk (
   localparam integer PAGE_OFF_W = 16;
   localparam integer WADDR_W = 32;
   localparam integer STAMP_W = 16;
+  localparam integer COUNT_W = 8;
+  localparam [2:0] ST_TMPL = 3'd1;
   localparam [2:0] ST_FIELD = 3'd2;
   localparam [2:0] ST_PLACE = 3'd3;
   localparam [2:0] ST_CS = 3'd4;
@@ -127,6 +130,7 @@ module els_seq_chk (
   input logic [DEV_ADDR_W-1:0] sq_addr_q;
   input logic [WADDR_W-1:0] op_waddr;
   input logic [DROP_W-1:0] sq_rb_drop;
+  input logic [1:0] rp_ret_bytes;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -310,6 +314,7 @@ module els_seq_chk (
     return 2 * ((delay + 3 + period - 1) / period) + 2;
   endfunction
 
+  logic empty_resume_q;  // the last traffic read burst resumed a piece and got no byte of it
   wire [PAGE_LG_W-1:0] page_lg = cfg_page_lg[sq_cs_q*PAGE_LG_W+:PAGE_LG_W];
   int unsigned page_bytes;
   int unsigned page_base;
@@ -321,15 +326,45 @@ module els_seq_chk (
     page_base = 32'(sq_addr_q) & ~(page_bytes - 1);
     lead_start = page_bytes - lead_span(32'(rx_delay_q), phy_ck_div);
     start_offset = (32'(sq_addr_q) - page_base) & ~32'd1;
-    if (sq_care_q && !sq_end_wrap_q && (start_offset > lead_start)) begin
+    if (sq_care_q && !sq_end_wrap_q && !empty_resume_q && (start_offset > lead_start)) begin
       start_offset = lead_start;
     end
     start_byte = page_base + start_offset;
   end
 
+  // A resume that follows a resume which got no byte of its range takes no lead. The bytes of a
+  // traffic read burst are summed here from the returned words, and every word is back before the
+  // next op reaches its template cycle.
+  logic [COUNT_W-1:0] burst_bytes_q;
+  logic [COUNT_W-1:0] burst_drop_q;  // bytes ahead of the burst's first piece
+  logic burst_read_q;
+  logic burst_resume_q;
+  wire [COUNT_W:0] bytes_next = {1'b0, burst_bytes_q} + {{(COUNT_W - 1) {1'b0}}, rp_ret_bytes};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_bytes_q  <= '0;
+      burst_drop_q   <= '0;
+      burst_read_q   <= 1'b0;
+      burst_resume_q <= 1'b0;
+      empty_resume_q <= 1'b0;
+    end else begin
+      if ((sq_state_q == ST_TMPL) && burst_read_q) begin
+        empty_resume_q <= burst_resume_q && (burst_bytes_q <= burst_drop_q);
+      end
+      if (sq_state_q == ST_FIELD) begin
+        burst_bytes_q  <= '0;
+        burst_drop_q   <= COUNT_W'(32'(sq_addr_q) - start_byte);
+        burst_read_q   <= (sq_kind_q == OP_RD);
+        burst_resume_q <= sq_care_q;
+      end else begin
+        burst_bytes_q <= bytes_next[COUNT_W] ? '1 : bytes_next[COUNT_W-1:0];
+      end
+    end
+  end
+
   // A resume whose first missing byte lies within G bytes of its page end starts its device burst
   // at S = E + 1 - G, and every byte from there up to the piece is dropped by the read path.
-  // Any other burst starts at the word holding its first byte.
+  // Any other burst, and a resume after an empty one, starts at the word holding its first byte.
   wire place_check = (sq_state_q == ST_FIELD) && (delay_known_q || !sq_care_q);
   wire lead_taken = place_check && (start_byte < (32'(sq_addr_q) & ~32'd1));
   a_lead_start :
@@ -389,6 +424,9 @@ module els_seq_chk (
   cover property (lead_taken);
   c_resume_lead_quarter :
   cover property (lead_taken && phy_ck_div);
+  c_resume_no_lead_after_empty :
+  cover property (place_check && sq_care_q && empty_resume_q && !sq_end_wrap_q &&
+      ((32'(sq_addr_q) & ~32'd1) > page_base + lead_start));
   c_resume_lead_hold :
   cover property (lead_burst_q && ck_hold);
   c_timeout :
