@@ -232,7 +232,16 @@ module els_rdp_chk (
       rp_pass_q
   ));
 
-  // A word that brings only dropped bytes neither restarts nor steps the timeout count
+  // A word that brings a byte past the dropped ones to a receiving piece restarts the timeout count,
+  // a word without a byte steps it inside its window, and a word that brings only dropped bytes
+  // does neither
+  wire range_word = word_rd && receiving && (word_bytes != 2'd0) &&
+      (brought_next > {{(COUNT_W + 1 - DROP_W) {1'b0}}, drop_q});
+  wire pause_word = word_rd && (word_bytes == 2'd0) && in_tmo && receiving && !rp_timed_out_q;
+  a_range_word_restarts :
+  assert property (range_word |=> rp_tmo_cnt_q == '0);
+  a_pause_word_steps :
+  assert property (pause_word |=> rp_tmo_cnt_q == $past(rp_tmo_cnt_q) + 1'b1);
   wire drop_word = word_rd && (word_bytes != 2'd0) &&
       (brought_next <= {{(COUNT_W + 1 - DROP_W) {1'b0}}, drop_q});
   a_drop_word_no_progress :
