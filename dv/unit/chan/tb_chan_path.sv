@@ -99,6 +99,7 @@ module tb_chan_path (
   wire sq_wp_push;
   wire wp_op_full;
   wire sq_rb_start;
+  wire [5:0] sq_rb_drop;
   wire sq_rb_read;
   wire sq_rb_first;
   wire [2:0] sq_rb_ca;
@@ -168,6 +169,7 @@ module tb_chan_path (
       .sq_wp_push     (sq_wp_push),
       .wp_op_full     (wp_op_full),
       .sq_rb_start    (sq_rb_start),
+      .sq_rb_drop     (sq_rb_drop),
       .sq_rb_read     (sq_rb_read),
       .sq_rb_first    (sq_rb_first),
       .sq_rb_ca       (sq_rb_ca),
@@ -213,6 +215,7 @@ module tb_chan_path (
       .sq_desc_chain  (sq_desc_chain),
       .rp_op_full     (rp_op_full),
       .sq_rb_start    (sq_rb_start),
+      .sq_rb_drop     (sq_rb_drop),
       .sq_rb_read     (sq_rb_read),
       .sq_rb_first    (sq_rb_first),
       .sq_rb_ca       (sq_rb_ca),
