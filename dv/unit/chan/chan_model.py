@@ -139,3 +139,53 @@ def words_closed(addrs, start, end):
         if start < index <= end:
             closed += 1
     return closed
+
+
+# RESUME LEAD AND TIMEOUT COUNT
+def lead_bytes(k, rx_delay):
+    """Bytes a resume burst near a page end reads up to that end, lead included.
+
+    Two bytes for every period that can be in flight before its word reaches the period
+    decision, plus four, so that a device pausing right after the first data beat never holds
+    the burst.
+    """
+    return 2 * (-(-(rx_delay + 3) // k)) + 2
+
+
+def resume_start(first_missing, page_lg, lead):
+    """Byte at which a resume burst starts: lead bytes before its page end when its first
+    missing byte lies within them, else that byte's word."""
+    start = (first_missing | ((1 << page_lg) - 1)) + 1 - lead
+    return start if first_missing >= start else first_missing & ~1
+
+
+def word_kinds(start, first, last, pauses, periods):
+    """What each returned data word of a read burst from byte start brings for the piece of
+    bytes first to last: "pause" (no byte), "range" (a byte of the piece) or "other"."""
+    kinds = []
+    byte = start
+    for period in range(periods):
+        kind = "pause"
+        for beat in (2 * period, 2 * period + 1):
+            if beat in pauses:
+                continue
+            if first <= byte <= last:
+                kind = "range"
+            elif kind == "pause":
+                kind = "other"
+            byte += 1
+        kinds.append(kind)
+    return kinds
+
+
+def timeout_peak(kinds, count=0):
+    """Highest RWDS timeout count over the words: a pause counts, a byte of the range restarts
+    the count and any other byte leaves it."""
+    peak = count
+    for kind in kinds:
+        if kind == "pause":
+            count += 1
+        elif kind == "range":
+            count = 0
+        peak = max(peak, count)
+    return peak

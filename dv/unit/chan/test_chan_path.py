@@ -9,7 +9,8 @@ from chan_model import (CMD_REG_WR, CMD_WR, CPL_CUT, CPL_OK, CPL_TIMEOUT, DEST_C
                         DEST_XIP, OP_PAT, OP_RD, OP_REG, OP_SKIP, OP_WAKE, OP_WR, TMPL_PAT_RD,
                         TMPL_RD, TMPL_REG, TMPL_WR, TMPL_WRAP_RD, TMPL_WRAP_WR, byte_order,
                         bytes_at_cut, cut_periods, default_templates, expected_read_words,
-                        reservation, split_template, template, words_closed, write_words)
+                        lead_bytes, reservation, resume_start, split_template, template,
+                        timeout_peak, word_kinds, words_closed, write_words)
 
 
 class Entry:
@@ -718,6 +719,22 @@ async def chained_pieces_mid_word(dut):
     env.check_phy()
 
 
+def lead_of(env, cs=0):
+    return lead_bytes(4 if env.cfg[cs].ck_div else 2, env.phy.rx_delay)
+
+
+def check_starts(env, entry, bursts):
+    """Each piece's burst starts at its word, or as a resume after a cut, at the lead start."""
+    assert len(bursts) == len(entry.pieces), f"{len(bursts)} bursts for {len(entry.pieces)} pieces"
+    lead = lead_of(env, entry.cs)
+    for index, (burst, piece) in enumerate(zip(bursts, entry.pieces)):
+        want = piece["addr"] & ~1
+        if index and entry.cpls[index - 1][0] == CPL_CUT:
+            want = resume_start(piece["addr"], env.page_lg, lead)
+        got = 2 * burst["waddr"]
+        assert got == want, f"piece {index} at {piece['addr']:#x}: burst from {got:#x}, expected {want:#x}"
+
+
 def check_pieces(entry, rsv, pushed, released):
     got = ([p["rsv"] for p in entry.pieces], [p["pushed"] for p in entry.pieces],
            [p["released"] for p in entry.pieces])
@@ -870,8 +887,8 @@ async def late_pause_cut(dut):
 async def short_silent_piece_variable(dut):
     # Variable latency without collision: the timeout counts from CA + LAT. A two-byte piece at the
     # page end that never toggles gets one data period in its first burst, which counts one word.
-    # Its resume stops CK at the page end until its word is back, and since that word brought no
-    # byte it clocks on and counts a fresh timeout.
+    # Its resume starts the lead before the page end. The device stays on the lead's first byte,
+    # so the resume clocks on without a gap and counts a fresh timeout.
     timeout = 4
     env = await start_env(dut, 55, var_lat=1, lat=6, timeout=timeout, rx_delay=10)
     dev = env.phy.devices[1]
@@ -883,7 +900,8 @@ async def short_silent_piece_variable(dut):
     assert entry.cpls == [(CPL_CUT, 0), (CPL_TIMEOUT, 0)], f"{entry.cpls}"
     first, resume = dev.bursts[bursts:]
     assert first["data_periods"] == 1 and resume["data_periods"] >= timeout
-    assert resume["waits"], "the resume never stopped CK at the page end"
+    check_starts(env, entry, dev.bursts[bursts:])
+    assert not resume["waits"], f"the resume stopped CK: {resume['waits']}"
     assert {b["lat_count"] for b in dev.bursts} == {6}
     dev.never_toggle = False
     await read_and_check(env, Entry(1, 0x3FE, 2))
@@ -976,15 +994,19 @@ async def resume_without_progress(dut):
     entry = await read_and_check(env, Entry(0, 0x101, 1))
     assert entry.cpls == [(CPL_CUT, 0), (CPL_OK, 1)], f"{entry.cpls}"
 
-    # At the page end the resume stops CK until its word is back. The device then sits on the last
-    # byte of the page, which comes in the first beat of one more period whose second beat reads
-    # the first byte of the next page.
+    # At the page end the resume starts the lead before the page end. The paused first beat leaves
+    # the device one byte behind, so the resume emits the lead's periods back to back and stops CK
+    # until its words are back. The device then sits on the last byte of the page, which comes in
+    # the first beat of one more period whose second beat reads the first byte of the next page.
+    lead = lead_of(env)
     bursts = len(dev.bursts)
     entry = await read_and_check(env, Entry(0, 0x3FF, 1), max_pieces=3 * timeout)
     await env.wait_idle()
     assert entry.cpls == [(CPL_CUT, 0), (CPL_OK, 1)], f"{entry.cpls}"
+    check_starts(env, entry, dev.bursts[bursts:])
     resume = dev.bursts[bursts + 1]
-    assert resume["data_periods"] == 2 and resume["stream"] == 3, f"{resume['stream']} beats read"
+    assert resume["data_periods"] == lead // 2 + 1 and resume["stream"] == lead + 1, \
+        f"{resume['data_periods']} data periods, {resume['stream']} beats read"
 
     # inside a page the byte owed after the pause comes with one more period
     bursts = len(dev.bursts)
@@ -1101,7 +1123,9 @@ async def page_end_pause_first_beat(dut):
     # 512-byte pages, TIMEOUT 12 and receive delay 10. Every read burst pauses RWDS for 1 to 16
     # beats right after its first data beat, so no pause reaches 12 words and every read that ends
     # at a page end must complete with its data. Only a resume may stop CK with CS# low, and no
-    # burst may clock more than one beat past the page end.
+    # burst may clock more than one beat past the page end. A resume starts at the lead start when
+    # its first missing byte lies in the lead, and clocks through its pause. Only an odd pause
+    # leaves the page's last byte to one more period after a gap.
     env = await start_env(dut, 63, timeout=12, rx_delay=10)
     env.page_lg = 9
     page = 1 << env.page_lg
@@ -1127,7 +1151,9 @@ async def page_end_pause_first_beat(dut):
                 assert CPL_TIMEOUT not in statuses and statuses[-1] == CPL_OK, f"{what}: {entry.cpls}"
                 assert sum(got for _, got in entry.cpls) == count, f"{what}: {entry.cpls}"
                 check_entry_words(entry, entry.pushes, env.model[0])
+                check_starts(env, entry, dev.bursts[bursts:])
                 for index, burst in enumerate(dev.bursts[bursts:]):
+                    assert pause % 2 or not burst["waits"], f"{what}: burst {index} stopped CK {burst['waits']}"
                     start = 2 * burst["waddr"]
                     past = start + burst["stream"] - end
                     assert past <= 1, f"{what}: burst {index} from {start:#x} read {past} bytes past the page"
@@ -1149,8 +1175,10 @@ async def page_end_pause_first_beat(dut):
 @cocotb.test()
 async def page_end_pause_short_limit(dut):
     # A pause of 15 beats after the first data beat stays under TIMEOUT 12 words. The first burst
-    # gets every byte but the last of the page, and the resume at the last word meets the pause on
-    # the last byte of the page. CS_MAX 1333 and 80 at clk/2 leave 651 and 22 data periods.
+    # gets every byte but the last of the page. Its resume starts the lead before the page end and
+    # meets the pause on the lead's second byte, so it clocks through it. Being odd, the pause
+    # leaves the last byte to one more period after the words are back. CS_MAX 1333 and 80 at
+    # clk/2 leave 651 and 24 periods after CA and latency, held ones included.
     env = await start_env(dut, 64, timeout=12, rx_delay=10)
     env.page_lg = 9
     dev = env.phy.devices[0]
@@ -1159,6 +1187,7 @@ async def page_end_pause_short_limit(dut):
             c.cs_max = cs_max
         env.apply_cfg()
         dev.pause_beats = set(range(1, 16))
+        bursts = len(dev.bursts)
         entry = Entry(0, 0x2BE7, 25)
         await env.read(entry, max_pieces=16)
         await env.wait_idle()
@@ -1166,4 +1195,211 @@ async def page_end_pause_short_limit(dut):
         statuses = [c[0] for c in entry.cpls]
         assert CPL_TIMEOUT not in statuses and statuses[-1] == CPL_OK, f"CS_MAX {cs_max}: completions {entry.cpls}"
         check_entry_words(entry, entry.pushes, env.model[0])
+        check_starts(env, entry, dev.bursts[bursts:])
+    env.check_phy()
+
+
+# RESUME LEAD AT A PAGE END
+def lat_periods(env, cs=0, collide=False):
+    cfg = env.cfg[cs]
+    return cfg.lat if cfg.var_lat and not collide else 2 * cfg.lat
+
+
+def limit_for(env, data_periods, cs=0, collide=False):
+    """CS_MAX that leaves the given data periods after CA and latency."""
+    k = 4 if env.cfg[cs].ck_div else 2
+    return k * (3 + lat_periods(env, cs, collide) + data_periods) + 1
+
+
+async def lead_resume(env, end, pause, missing, resume_pause=None, collide=False):
+    """A read ending at the page end at byte end - 1. The device pauses right after the first data
+    beat of every burst, and the CS# limit cuts the first burst with missing bytes left, so the
+    resume starts at the lead start and must clock through its own pause.
+    """
+    dev = env.phy.devices[0]
+    k = 4 if env.cfg[0].ck_div else 2
+    data_periods = cut_periods(env.cfg[0].cs_max, k) - 3 - lat_periods(env, 0, collide)
+    assert (pause + missing) % 2 == 0 and end % (1 << env.page_lg) == 0
+    count = 2 * data_periods - pause + missing
+    entry = Entry(0, end - count, count)
+    pauses = set(range(1, 1 + pause))
+    got = bytes_at_cut(entry.addr, count, data_periods, pauses)
+    lead = lead_of(env)
+    first_missing = entry.addr + got
+    what = f"{count} bytes at {entry.addr:#x}, pause {pause}, lead {lead}"
+    assert end - lead < first_missing & ~1, f"{what}: no lead before byte {first_missing:#x}"
+    if resume_pause is None:
+        resume_pause = pause
+
+    async def resume_pauses():
+        dev.pause_beats = set(range(1, 1 + resume_pause))
+
+    dev.collide_all = collide
+    dev.pause_beats = pauses
+    bursts = len(dev.bursts)
+    timeouts = env.timeouts
+    await env.read(entry, max_pieces=8, between=resume_pauses)
+    await env.wait_idle()
+    dev.pause_beats = set()
+    dev.collide_all = False
+    assert entry.cpls == [(CPL_CUT, got), (CPL_OK, missing)], f"{what}: completions {entry.cpls}"
+    assert env.timeouts == timeouts, f"{what}: timeout"
+    check_entry_words(entry, entry.pushes, env.model[0])
+    check_starts(env, entry, dev.bursts[bursts:])
+    resume = dev.bursts[bursts + 1]
+    assert resume_pause % 2 or not resume["waits"], f"{what}: the resume stopped CK {resume['waits']}"
+    assert resume["stream"] == lead + resume_pause % 2, f"{what}: the resume read {resume['stream']} bytes"
+    return entry, resume
+
+
+@cocotb.test()
+async def page_end_customer_case(dut):
+    # Fixed latency 6, 512-byte pages, CS_MAX 66 and TIMEOUT 12 at clk/2 with receive delay 10.
+    # The device pauses 18 beats after the first data beat of every read burst. The 24-byte read
+    # up to the page end at 0xDFF gets 16 bytes in 17 data periods. Its resume carries the lead,
+    # the 9-word pause and the last 8 bytes, which must fit the limit.
+    env = await start_env(dut, 65, lat=6, cs_max=66, timeout=12, hmin=2, rx_delay=10)
+    env.page_lg = 9
+    env.apply_cfg()
+    entry, resume = await lead_resume(env, 0xE00, 18, 8)
+    assert (entry.addr, entry.count) == (0xDE8, 24)
+    assert resume["low_cycles"] <= 66
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_quarter(dut):
+    env = await start_env(dut, 66, ck_div=1, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    lead = lead_of(env)
+    for c in env.cfg:
+        c.cs_max = limit_for(env, (lead + 8) // 2 + 2)
+    env.apply_cfg()
+    await lead_resume(env, 0x1600, 8, 2 * (lead // 4))
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_variable(dut):
+    # Variable latency 6, without and with a refresh collision, so the timeout starts at CA + LAT
+    # and at CA + 2*LAT
+    env = await start_env(dut, 67, var_lat=1, lat=6, timeout=12, rx_delay=7)
+    env.page_lg = 9
+    lead = lead_of(env)
+    for collide in (False, True):
+        for c in env.cfg:
+            c.cs_max = limit_for(env, (lead + 10) // 2 + 2, collide=collide)
+        env.apply_cfg()
+        await lead_resume(env, 0x1A00 + 0x400 * collide, 10, 2 * (lead // 4), collide=collide)
+    counts = sorted({b["lat_count"] for b in env.phy.devices[0].bursts})
+    assert counts == [6, 12], f"device latency counts seen: {counts}"
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_odd_missing(dut):
+    # A pause of 7 beats leaves the first missing byte odd. The lead runs up to it, the even byte
+    # below it included, and the resume pauses 6 beats.
+    env = await start_env(dut, 68, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    lead = lead_of(env)
+    for c in env.cfg:
+        c.cs_max = limit_for(env, (lead + 6) // 2 + 2)
+    env.apply_cfg()
+    entry, _ = await lead_resume(env, 0x2200, 7, 2 * (lead // 4) - 1, resume_pause=6)
+    assert entry.pieces[1]["addr"] & 1, f"first missing byte {entry.pieces[1]['addr']:#x}"
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_not_counted(dut):
+    # The pause of 10 beats gives 4 words without a byte, under TIMEOUT 5. With the lead the
+    # resume also returns words with lead bytes only. Counted as well, they would reach TIMEOUT
+    # before the first missing byte comes, so the read completes only if they leave the count.
+    timeout = 5
+    env = await start_env(dut, 69, timeout=timeout, rx_delay=10)
+    env.page_lg = 9
+    lead = lead_of(env)
+    data_periods = (lead + 10) // 2 + 2
+    for c in env.cfg:
+        c.cs_max = limit_for(env, data_periods)
+    env.apply_cfg()
+    pauses = set(range(1, 11))
+    end = 0x2600
+    kinds = word_kinds(end - lead, end - 2, end - 1, pauses, data_periods)
+    before_range = kinds[:kinds.index("range")]
+    assert timeout_peak(kinds) < timeout <= len(before_range), f"lead {lead}: words {kinds}"
+    await lead_resume(env, end, 10, 2)
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_silent_short_limit(dut):
+    # CS_MAX 41 leaves 5 data periods, under TIMEOUT 14. Every resume of a 4-byte piece at the page
+    # end starts at the lead start and is cut. A resume counts from zero after the first burst and
+    # carries the count of a resume cut with no byte of its range, so the read ends in a timeout.
+    # A device that never drives RWDS gives 5 counted words per resume. One that gives only the
+    # first data beat brings a lead byte in the first word, which leaves the count, and so gives 4.
+    timeout = 14
+    env = await start_env(dut, 70, cs_max=41, timeout=timeout, rx_delay=10)
+    env.page_lg = 9
+    dev = env.phy.devices[0]
+    data_periods = cut_periods(41, 2) - 15
+    for never, first_cpl, counted in ((True, (CPL_CUT, 0), data_periods),
+                                      (False, (CPL_CUT, 1), data_periods - 1)):
+        dev.never_toggle = never
+        dev.pause_beats = set() if never else set(range(1, 1 << 12))
+        bursts = len(dev.bursts)
+        timeouts = env.timeouts
+        entry = Entry(0, 0x2DFC if never else 0x31FC, 4)
+        await env.read(entry, max_pieces=12)
+        await env.wait_idle()
+        dev.never_toggle = False
+        dev.pause_beats = set()
+        resumes = -(-timeout // counted)
+        expect = [first_cpl] + [(CPL_CUT, 0)] * (resumes - 1) + [(CPL_TIMEOUT, 0)]
+        assert entry.cpls == expect, f"never toggles {never}: completions {entry.cpls}, expected {expect}"
+        assert env.timeouts == timeouts + 1
+        check_entry_words(entry, entry.pushes, env.model[0], expect_err=True)
+        assert all(err for _, err in entry.pushes)
+        check_starts(env, entry, dev.bursts[bursts:])
+        for index, burst in enumerate(dev.bursts[bursts + 1:]):
+            assert not burst["waits"], f"never toggles {never}: resume {index} stopped CK {burst['waits']}"
+            assert burst["low_cycles"] <= 41
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_resume_past_lead(dut):
+    # First missing bytes two and one bytes before the lead start: the resume starts at the
+    # missing byte's word, as away from a page end. The CS# limit cuts the first burst, whose
+    # pause of one beat in the second case leaves the first missing byte odd, and the resume runs
+    # without a pause.
+    env = await start_env(dut, 71, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    dev = env.phy.devices[0]
+    lead = lead_of(env)
+    data_periods = lead // 2 + 4
+    for c in env.cfg:
+        c.cs_max = limit_for(env, data_periods)
+    env.apply_cfg()
+    for end, pause, before in ((0x2A00, 0, 2), (0x2E00, 1, 1)):
+        first_missing = end - lead - before
+        addr = first_missing - (2 * data_periods - pause)
+        entry = Entry(0, addr, end - addr)
+        dev.pause_beats = set(range(1, 1 + pause))
+
+        async def calm():
+            dev.pause_beats = set()
+
+        bursts = len(dev.bursts)
+        await env.read(entry, max_pieces=4, between=calm)
+        await env.wait_idle()
+        dev.pause_beats = set()
+        got = first_missing - addr
+        assert entry.cpls == [(CPL_CUT, got), (CPL_OK, end - first_missing)], f"{addr:#x}: {entry.cpls}"
+        check_entry_words(entry, entry.pushes, env.model[0])
+        check_starts(env, entry, dev.bursts[bursts:])
+        assert 2 * dev.bursts[bursts + 1]["waddr"] == first_missing & ~1
+    assert env.timeouts == 0
     env.check_phy()
