@@ -1335,16 +1335,22 @@ async def page_end_lead_not_counted(dut):
 
 @cocotb.test()
 async def page_end_silent_short_limit(dut):
-    # CS_MAX 41 leaves 5 data periods, under TIMEOUT 14. Every resume of a 4-byte piece at the page
-    # end starts at the lead start and is cut. A resume counts from zero after the first burst and
-    # carries the count of a resume cut with no byte of its range, so the read ends in a timeout.
-    # A device that never drives RWDS gives 5 counted words per resume. One that gives only the
-    # first data beat brings a lead byte in the first word, which leaves the count, and so gives 4.
-    timeout = 14
-    env = await start_env(dut, 70, cs_max=41, timeout=timeout, rx_delay=10)
+    # The CS# limit leaves the lead's periods and two more, under TIMEOUT 24 (above D, which a commit
+    # refuses, so that the limit cuts every resume before its count ends it). Every resume of a
+    # 4-byte piece at the page end starts at the lead start and is cut. A resume counts from zero
+    # after the first burst and carries the count of a resume cut with no byte of its range, so
+    # the read ends in a timeout. A device that never drives RWDS gives one counted word per data
+    # period. One that gives only the first data beat brings a lead byte in the first word, which
+    # leaves the count, and so gives one less.
+    timeout = 24
+    env = await start_env(dut, 70, timeout=timeout, rx_delay=10)
     env.page_lg = 9
     dev = env.phy.devices[0]
-    data_periods = cut_periods(41, 2) - 15
+    data_periods = lead_of(env) // 2 + 2
+    cs_max = limit_for(env, data_periods)
+    for c in env.cfg:
+        c.cs_max = cs_max
+    env.apply_cfg()
     for never, first_cpl, counted in ((True, (CPL_CUT, 0), data_periods),
                                       (False, (CPL_CUT, 1), data_periods - 1)):
         dev.never_toggle = never
@@ -1365,7 +1371,7 @@ async def page_end_silent_short_limit(dut):
         check_starts(env, entry, dev.bursts[bursts:])
         for index, burst in enumerate(dev.bursts[bursts + 1:]):
             assert not burst["waits"], f"never toggles {never}: resume {index} stopped CK {burst['waits']}"
-            assert burst["low_cycles"] <= 41
+            assert burst["low_cycles"] <= cs_max
     env.check_phy()
 
 
@@ -1402,4 +1408,38 @@ async def page_end_resume_past_lead(dut):
         check_starts(env, entry, dev.bursts[bursts:])
         assert 2 * dev.bursts[bursts + 1]["waddr"] == first_missing & ~1
     assert env.timeouts == 0
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_over_limit(dut):
+    # CS_MAX 41 with fixed latency 6 gives D = 3 (6-byte pieces) and 5 data periods, TIMEOUT 3, a
+    # setting a commit accepts. The lead is 16 bytes, more than a burst carries. A 6-byte piece at
+    # the page end is cut by a 5-beat pause with its last byte missing. A resume that takes the
+    # whole lead brings lead bytes only and is cut with its count unchanged. With the pause in the
+    # first burst only, the read must still end, and with its data if OK.
+    env = await start_env(dut, 72, cs_max=41, timeout=3, rx_delay=10)
+    env.page_lg = 9
+    env.apply_cfg()
+    dev = env.phy.devices[0]
+    assert 2 * (cut_periods(41, 2) - 15) < lead_of(env) - 1
+    for every in (False, True):
+        pauses = set(range(1, 6))
+        dev.pause_beats = pauses
+
+        async def calm():
+            if not every:
+                dev.pause_beats = set()
+
+        bursts = len(dev.bursts)
+        entry = Entry(0, 0x2DFA + 0x400 * every, 6)
+        await env.read(entry, max_pieces=8, between=calm)
+        await env.wait_idle()
+        dev.pause_beats = set()
+        statuses = [c[0] for c in entry.cpls]
+        starts = [hex(2 * b["waddr"]) for b in dev.bursts[bursts:]]
+        assert entry.cpls[0] == (CPL_CUT, bytes_at_cut(entry.addr, 6, 5, pauses)), f"{entry.cpls}"
+        assert statuses[-1] in (CPL_OK, CPL_TIMEOUT), f"{entry.addr:#x}: {entry.cpls}, bursts from {starts}"
+        check_entry_words(entry, entry.pushes, env.model[0], expect_err=statuses[-1] == CPL_TIMEOUT)
+        dut._log.info("%#x: completions %s, bursts from %s", entry.addr, entry.cpls, starts)
     env.check_phy()
