@@ -1412,6 +1412,27 @@ async def page_end_resume_past_lead(dut):
 
 
 @cocotb.test()
+async def odd_start_drop_not_counted(dut):
+    # An odd start whose first word brings only the dropped even byte, then TIMEOUT - 1 words
+    # without a byte. The dropped byte leaves the count, so the count peaks one short of TIMEOUT
+    # and the read completes in its first burst.
+    timeout = 6
+    env = await start_env(dut, 73, timeout=timeout, rx_delay=10)
+    dev = env.phy.devices[0]
+    pauses = set(range(1, 2 * timeout))
+    kinds = word_kinds(0x1100, 0x1101, 0x1128, pauses, 32)
+    assert kinds[0] == "other" and timeout_peak(kinds) == timeout - 1, f"words {kinds}"
+    dev.pause_beats = pauses
+    bursts = len(dev.bursts)
+    entry = await read_and_check(env, Entry(0, 0x1101, 40))
+    await env.wait_idle()
+    dev.pause_beats = set()
+    assert entry.cpls == [(CPL_OK, 40)], f"completions {entry.cpls}"
+    assert len(dev.bursts) == bursts + 1 and env.timeouts == 0
+    env.check_phy()
+
+
+@cocotb.test()
 async def page_end_lead_over_limit(dut):
     # CS_MAX 41 with fixed latency 6 gives D = 3 (6-byte pieces) and 5 data periods, TIMEOUT 3, a
     # setting a commit accepts. The lead is 16 bytes, more than a burst carries. A 6-byte piece at
