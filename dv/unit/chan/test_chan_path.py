@@ -1376,11 +1376,11 @@ async def page_end_silent_short_limit(dut):
 
 
 @cocotb.test()
-async def page_end_resume_past_lead(dut):
-    # First missing bytes two and one bytes before the lead start: the resume starts at the
-    # missing byte's word, as away from a page end. The CS# limit cuts the first burst, whose
-    # pause of one beat in the second case leaves the first missing byte odd, and the resume runs
-    # without a pause.
+async def page_end_lead_edge(dut):
+    # First missing bytes two and one bytes before the lead start take no lead: the resume starts
+    # at the missing byte's word, as away from a page end. Two bytes after the lead start it takes
+    # a 2-byte lead. The CS# limit cuts the first burst, whose pause of one beat leaves the first
+    # missing byte odd, and the resume runs without a pause.
     env = await start_env(dut, 71, timeout=12, rx_delay=10)
     env.page_lg = 9
     dev = env.phy.devices[0]
@@ -1389,8 +1389,8 @@ async def page_end_resume_past_lead(dut):
     for c in env.cfg:
         c.cs_max = limit_for(env, data_periods)
     env.apply_cfg()
-    for end, pause, before in ((0x2A00, 0, 2), (0x2E00, 1, 1)):
-        first_missing = end - lead - before
+    for end, pause, offset, start in ((0x2A00, 0, -2, -2), (0x2E00, 1, -1, -2), (0x3200, 0, 2, 0)):
+        first_missing = end - lead + offset
         addr = first_missing - (2 * data_periods - pause)
         entry = Entry(0, addr, end - addr)
         dev.pause_beats = set(range(1, 1 + pause))
@@ -1406,8 +1406,43 @@ async def page_end_resume_past_lead(dut):
         assert entry.cpls == [(CPL_CUT, got), (CPL_OK, end - first_missing)], f"{addr:#x}: {entry.cpls}"
         check_entry_words(entry, entry.pushes, env.model[0])
         check_starts(env, entry, dev.bursts[bursts:])
-        assert 2 * dev.bursts[bursts + 1]["waddr"] == first_missing & ~1
+        resume = dev.bursts[bursts + 1]
+        assert 2 * resume["waddr"] == end - lead + start, f"{addr:#x}: resume from {2 * resume['waddr']:#x}"
+        assert resume["stream"] == lead - start, f"{addr:#x}: the resume read {resume['stream']} bytes"
     assert env.timeouts == 0
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_xip(dut):
+    # An XIP line fill that ends at the page end, cut by an 8-beat pause with 6 bytes left. The
+    # resume's lead bytes must reach no line word and no read-buffer word.
+    env = await start_env(dut, 74, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    dev = env.phy.devices[0]
+    for c in env.cfg:
+        c.cs_max = limit_for(env, 33)
+    env.apply_cfg()
+    pauses = set(range(1, 9))
+    dev.pause_beats = pauses
+    line = Entry(0, 0x1FC0, 64, wrap_lg=6, dest=DEST_XIP, tag=4)
+    mark = len(env.xw)
+    pushes = len(env.pushes)
+    bursts = len(dev.bursts)
+    await env.read(line, max_pieces=4)
+    await env.wait_idle()
+    dev.pause_beats = set()
+    got = bytes_at_cut(0x1FC0, 64, 33, pauses)
+    assert line.cpls == [(CPL_CUT, got), (CPL_OK, 64 - got)] and 64 - got < lead_of(env), f"{line.cpls}"
+    check_starts(env, line, dev.bursts[bursts:])
+    assert 2 * dev.bursts[bursts + 1]["waddr"] == 0x2000 - lead_of(env)
+    words = env.xw[mark:]
+    assert [w[1] for w in words] == list(range(8)), f"XIP words {[w[1] for w in words]}"
+    for tag, word, data, err in words:
+        expect = int.from_bytes(env.model[0][0x1FC0 + 8 * word:0x1FC8 + 8 * word], "little")
+        assert tag == 4 and not err and data == expect, \
+            f"XIP word {word}: {data:#018x}, expected {expect:#018x}"
+    assert len(env.pushes) == pushes, "an XIP fill reached the read buffer"
     env.check_phy()
 
 
