@@ -724,12 +724,15 @@ def lead_of(env, cs=0):
 
 
 def check_starts(env, entry, bursts):
-    """Each piece's burst starts at its word, or as a resume after a cut, at the lead start."""
+    """Each piece's burst starts at its word, or as a resume after a cut, at the lead start. A
+    resume after a resume that got no byte of its range takes no lead."""
     assert len(bursts) == len(entry.pieces), f"{len(bursts)} bursts for {len(entry.pieces)} pieces"
     lead = lead_of(env, entry.cs)
+    cpls = entry.cpls
     for index, (burst, piece) in enumerate(zip(bursts, entry.pieces)):
         want = piece["addr"] & ~1
-        if index and entry.cpls[index - 1][0] == CPL_CUT:
+        empty = index > 1 and cpls[index - 2][0] == CPL_CUT and cpls[index - 1] == (CPL_CUT, 0)
+        if index and cpls[index - 1][0] == CPL_CUT and not empty:
             want = resume_start(piece["addr"], env.page_lg, lead)
         got = 2 * burst["waddr"]
         assert got == want, f"piece {index} at {piece['addr']:#x}: burst from {got:#x}, expected {want:#x}"
@@ -1336,12 +1339,12 @@ async def page_end_lead_not_counted(dut):
 @cocotb.test()
 async def page_end_silent_short_limit(dut):
     # The CS# limit leaves the lead's periods and two more, under TIMEOUT 24 (above D, which a commit
-    # refuses, so that the limit cuts every resume before its count ends it). Every resume of a
-    # 4-byte piece at the page end starts at the lead start and is cut. A resume counts from zero
-    # after the first burst and carries the count of a resume cut with no byte of its range, so
-    # the read ends in a timeout. A device that never drives RWDS gives one counted word per data
-    # period. One that gives only the first data beat brings a lead byte in the first word, which
-    # leaves the count, and so gives one less.
+    # refuses, so that the limit cuts every resume before its count ends it). The first resume of
+    # a 4-byte piece at the page end starts at the lead start, is cut with no byte of its range and
+    # counts from zero. A device that never drives RWDS gives it one counted word per data period.
+    # One that gives only the first data beat brings a lead byte in the first word, which leaves
+    # the count, and so gives one less. Every later resume takes no lead, counts at least one word
+    # and carries the count on, so the read ends in a timeout.
     timeout = 24
     env = await start_env(dut, 70, timeout=timeout, rx_delay=10)
     env.page_lg = 9
@@ -1358,20 +1361,21 @@ async def page_end_silent_short_limit(dut):
         bursts = len(dev.bursts)
         timeouts = env.timeouts
         entry = Entry(0, 0x2DFC if never else 0x31FC, 4)
-        await env.read(entry, max_pieces=12)
+        await env.read(entry, max_pieces=2 + timeout - counted)
         await env.wait_idle()
         dev.never_toggle = False
         dev.pause_beats = set()
-        resumes = -(-timeout // counted)
-        expect = [first_cpl] + [(CPL_CUT, 0)] * (resumes - 1) + [(CPL_TIMEOUT, 0)]
-        assert entry.cpls == expect, f"never toggles {never}: completions {entry.cpls}, expected {expect}"
+        what = f"never toggles {never}: completions {entry.cpls}"
+        assert entry.cpls[0] == first_cpl and entry.cpls[-1] == (CPL_TIMEOUT, 0), what
+        assert all(cpl == (CPL_CUT, 0) for cpl in entry.cpls[1:-1]) and len(entry.cpls) > 2, what
         assert env.timeouts == timeouts + 1
         check_entry_words(entry, entry.pushes, env.model[0], expect_err=True)
         assert all(err for _, err in entry.pushes)
         check_starts(env, entry, dev.bursts[bursts:])
-        for index, burst in enumerate(dev.bursts[bursts + 1:]):
-            assert not burst["waits"], f"never toggles {never}: resume {index} stopped CK {burst['waits']}"
-            assert burst["low_cycles"] <= cs_max
+        lead_resume_burst = dev.bursts[bursts + 1]
+        assert not lead_resume_burst["waits"], f"never toggles {never}: the resume stopped CK {lead_resume_burst['waits']}"
+        assert lead_resume_burst["data_periods"] == data_periods
+        assert all(burst["low_cycles"] <= cs_max for burst in dev.bursts[bursts:])
     env.check_phy()
 
 
@@ -1471,14 +1475,15 @@ async def odd_start_drop_not_counted(dut):
 async def page_end_lead_over_limit(dut):
     # CS_MAX 41 with fixed latency 6 gives D = 3 (6-byte pieces) and 5 data periods, TIMEOUT 3, a
     # setting a commit accepts. The lead is 16 bytes, more than a burst carries. A 6-byte piece at
-    # the page end is cut by a 5-beat pause with its last byte missing. A resume that takes the
-    # whole lead brings lead bytes only and is cut with its count unchanged. With the pause in the
-    # first burst only, the read must still end, and with its data if OK.
+    # the page end is cut by a 5-beat pause with its last byte missing. The resume with the lead
+    # brings lead bytes only and is cut with none of its range, so the next resume takes no lead
+    # and completes the piece, whether the pause comes in the first burst only or in every one.
     env = await start_env(dut, 72, cs_max=41, timeout=3, rx_delay=10)
     env.page_lg = 9
     env.apply_cfg()
     dev = env.phy.devices[0]
-    assert 2 * (cut_periods(41, 2) - 15) < lead_of(env) - 1
+    data_periods = cut_periods(41, 2) - 15
+    assert 2 * data_periods < lead_of(env) - 1
     for every in (False, True):
         pauses = set(range(1, 6))
         dev.pause_beats = pauses
@@ -1492,10 +1497,10 @@ async def page_end_lead_over_limit(dut):
         await env.read(entry, max_pieces=8, between=calm)
         await env.wait_idle()
         dev.pause_beats = set()
-        statuses = [c[0] for c in entry.cpls]
-        starts = [hex(2 * b["waddr"]) for b in dev.bursts[bursts:]]
-        assert entry.cpls[0] == (CPL_CUT, bytes_at_cut(entry.addr, 6, 5, pauses)), f"{entry.cpls}"
-        assert statuses[-1] in (CPL_OK, CPL_TIMEOUT), f"{entry.addr:#x}: {entry.cpls}, bursts from {starts}"
-        check_entry_words(entry, entry.pushes, env.model[0], expect_err=statuses[-1] == CPL_TIMEOUT)
-        dut._log.info("%#x: completions %s, bursts from %s", entry.addr, entry.cpls, starts)
+        got = bytes_at_cut(entry.addr, 6, data_periods, pauses)
+        assert entry.cpls == [(CPL_CUT, got), (CPL_CUT, 0), (CPL_OK, 6 - got)], \
+            f"{entry.addr:#x}: {entry.cpls}, bursts from {[hex(2 * b['waddr']) for b in dev.bursts[bursts:]]}"
+        check_entry_words(entry, entry.pushes, env.model[0])
+        check_starts(env, entry, dev.bursts[bursts:])
+    assert env.timeouts == 0
     env.check_phy()
