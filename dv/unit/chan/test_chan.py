@@ -6,7 +6,7 @@ from cocotb.triggers import FallingEdge, Timer
 from chan_env import BaseEnv, check_entry_words, drive_idle_inputs, load_codes, pack
 from chan_model import (CMD_REG_WR, CPL_CUT, CPL_OK, CPL_TIMEOUT, OP_REG, OP_WAKE, TMPL_REG,
                         byte_order, bytes_at_cut, cut_periods, default_templates,
-                        expected_read_words, template, write_words)
+                        expected_read_words, lead_bytes, template, write_words)
 
 SRC_SYS, SRC_XIP_FILL, SRC_XIP_PF = range(3)
 
@@ -600,6 +600,33 @@ async def random_cuts_and_pauses(dut):
     env.check_phy()
     statuses = {status for status, _ in cpls}
     assert statuses == {CPL_OK, CPL_CUT}, f"completion kinds {statuses}"
+
+
+@cocotb.test()
+async def page_end_customer_case(dut):
+    # Fixed latency 6, 512-byte pages, CS_MAX 66 (D = 16) and TIMEOUT 12 at clk/2 with receive
+    # delay 10. The device pauses 18 beats after the first data beat of every read burst. The
+    # 24-byte read up to the page end at 0xDFF is one piece, cut with 16 bytes in 17 data periods.
+    # Its resume starts the lead before the page end and completes the read.
+    env = await start_env(dut, 51, lat=6, cs_max=66, timeout=12, hmin=2, rx_delay=10)
+    env.page_lg = 9
+    env.apply_cfg()
+    cpls = []
+    cocotb.start_soon(watch_completions(env, cpls))
+    dev = env.phy.devices[0]
+    pauses = set(range(1, 19))
+    dev.pause_beats = pauses
+    bursts = len(dev.bursts)
+    env.read(Entry(0, 0xDE8, 24))
+    await env.drain()
+    dev.pause_beats = set()
+    env.check_reads()
+    got = bytes_at_cut(0xDE8, 24, cut_periods(66, 2) - 15, pauses)
+    assert cpls == [(CPL_CUT, got), (CPL_OK, 24 - got)], f"completions {cpls}"
+    assert env.timeouts == 0
+    starts = [2 * burst["waddr"] for burst in dev.bursts[bursts:]]
+    assert starts == [0xDE8, 0xE00 - lead_bytes(2, 10)], f"bursts from {[hex(a) for a in starts]}"
+    env.check_phy()
 
 
 @cocotb.test()
