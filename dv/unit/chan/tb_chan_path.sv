@@ -100,6 +100,7 @@ module tb_chan_path (
   wire wp_op_full;
   wire sq_rb_start;
   wire [5:0] sq_rb_drop;
+  wire rp_resume_empty;
   wire sq_rb_read;
   wire sq_rb_first;
   wire [2:0] sq_rb_ca;
@@ -170,6 +171,7 @@ module tb_chan_path (
       .wp_op_full     (wp_op_full),
       .sq_rb_start    (sq_rb_start),
       .sq_rb_drop     (sq_rb_drop),
+      .rp_resume_empty(rp_resume_empty),
       .sq_rb_read     (sq_rb_read),
       .sq_rb_first    (sq_rb_first),
       .sq_rb_ca       (sq_rb_ca),
@@ -216,6 +218,7 @@ module tb_chan_path (
       .rp_op_full     (rp_op_full),
       .sq_rb_start    (sq_rb_start),
       .sq_rb_drop     (sq_rb_drop),
+      .rp_resume_empty(rp_resume_empty),
       .sq_rb_read     (sq_rb_read),
       .sq_rb_first    (sq_rb_first),
       .sq_rb_ca       (sq_rb_ca),
