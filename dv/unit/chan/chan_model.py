@@ -178,14 +178,18 @@ def word_kinds(start, first, last, pauses, periods):
     return kinds
 
 
-def timeout_peak(kinds, count=0):
-    """Highest RWDS timeout count over the words: a pause counts, a byte of the range restarts
-    the count and any other byte leaves it."""
-    peak = count
+def timeout_counts(kinds, count=0):
+    """RWDS timeout count after each word: a pause counts, a byte of the range restarts the count
+    and any other byte leaves it."""
+    counts = []
     for kind in kinds:
         if kind == "pause":
             count += 1
         elif kind == "range":
             count = 0
-        peak = max(peak, count)
-    return peak
+        counts.append(count)
+    return counts
+
+
+def timeout_peak(kinds, count=0):
+    return max(timeout_counts(kinds, count), default=count)

@@ -10,7 +10,7 @@ from chan_model import (CMD_REG_WR, CMD_WR, CPL_CUT, CPL_OK, CPL_TIMEOUT, DEST_C
                         TMPL_RD, TMPL_REG, TMPL_WR, TMPL_WRAP_RD, TMPL_WRAP_WR, byte_order,
                         bytes_at_cut, cut_periods, default_templates, expected_read_words,
                         lead_bytes, reservation, resume_start, split_template, template,
-                        timeout_peak, word_kinds, words_closed, write_words)
+                        timeout_counts, timeout_peak, word_kinds, words_closed, write_words)
 
 
 class Entry:
@@ -1475,15 +1475,18 @@ async def odd_start_drop_not_counted(dut):
 async def page_end_lead_over_limit(dut):
     # CS_MAX 41 with fixed latency 6 gives D = 3 (6-byte pieces) and 5 data periods, TIMEOUT 3, a
     # setting a commit accepts. The lead is 16 bytes, more than a burst carries. A 6-byte piece at
-    # the page end is cut by a 5-beat pause with its last byte missing. The resume with the lead
-    # brings lead bytes only and is cut with none of its range, so the next resume takes no lead
-    # and completes the piece, whether the pause comes in the first burst only or in every one.
-    env = await start_env(dut, 72, cs_max=41, timeout=3, rx_delay=10)
+    # the page end gets its 3 periods, whose 5-beat pause is still in flight when the burst ends.
+    # The resume with the lead brings lead bytes only and is cut with none of its range, so the
+    # next resume takes no lead and continues its count. With the pause in the first burst only it
+    # completes the piece. With the pause in every burst the carried count ends it in a timeout,
+    # which the limit allows.
+    timeout = 3
+    env = await start_env(dut, 72, cs_max=41, timeout=timeout, rx_delay=10)
     env.page_lg = 9
     env.apply_cfg()
     dev = env.phy.devices[0]
     data_periods = cut_periods(41, 2) - 15
-    assert 2 * data_periods < lead_of(env) - 1
+    lead = lead_of(env)
     for every in (False, True):
         pauses = set(range(1, 6))
         dev.pause_beats = pauses
@@ -1494,13 +1497,24 @@ async def page_end_lead_over_limit(dut):
 
         bursts = len(dev.bursts)
         entry = Entry(0, 0x2DFA + 0x400 * every, 6)
+        end = entry.addr + 5
+        got = bytes_at_cut(entry.addr, 6, 3, pauses)
+        first_missing = entry.addr + got
+        resume_pauses = pauses if every else set()
+        led = word_kinds(end + 1 - lead, first_missing, end, resume_pauses, data_periods)
+        assert "range" not in led, f"the lead resume reaches its range: {led}"
+        plain = word_kinds(first_missing & ~1, first_missing, end, resume_pauses, data_periods)
+        carried = timeout_counts(led)[-1]
+        last = (CPL_TIMEOUT, 0) if timeout_peak(plain, carried) >= timeout else (CPL_OK, 6 - got)
+        assert last[0] == (CPL_TIMEOUT if every else CPL_OK)
+
         await env.read(entry, max_pieces=8, between=calm)
         await env.wait_idle()
         dev.pause_beats = set()
-        got = bytes_at_cut(entry.addr, 6, data_periods, pauses)
-        assert entry.cpls == [(CPL_CUT, got), (CPL_CUT, 0), (CPL_OK, 6 - got)], \
-            f"{entry.addr:#x}: {entry.cpls}, bursts from {[hex(2 * b['waddr']) for b in dev.bursts[bursts:]]}"
-        check_entry_words(entry, entry.pushes, env.model[0])
+        expect = [(CPL_CUT, got), (CPL_CUT, 0), last]
+        assert entry.cpls == expect, \
+            f"{entry.addr:#x}: {entry.cpls}, expected {expect}, bursts from {[hex(2 * b['waddr']) for b in dev.bursts[bursts:]]}"
+        check_entry_words(entry, entry.pushes, env.model[0], expect_err=last[0] == CPL_TIMEOUT)
         check_starts(env, entry, dev.bursts[bursts:])
-    assert env.timeouts == 0
+    assert env.timeouts == 1
     env.check_phy()
