@@ -116,7 +116,8 @@ def cut_periods(cs_max, k):
 
 
 def bytes_at_cut(addr, count, data_periods, pauses):
-    """Bytes of a piece's own range that arrive in its first data periods.
+    """Bytes of a piece's own range that arrive in the first data periods of a burst that starts
+    at the piece's word.
 
     The device sends one byte per beat that is not a pause, starting at the even byte below the
     piece, so the dropped byte of an odd start is not counted.

@@ -846,7 +846,8 @@ async def late_pause_cut(dut):
     # Receive delay 10 at clk/2: the word of a late pause comes back after the last planned
     # period, so the burst ends on time and the piece is cut with the bytes that came. After an
     # odd number of pause beats one more period reads one beat past the piece, which is allowed
-    # only for a wanted byte and inside the page (1 KB here).
+    # only for a wanted byte and inside the page (1 KB here). A resume whose first missing byte
+    # lies in the lead starts at the lead start.
     env = await start_env(dut, 54, rx_delay=10)
     dev = env.phy.devices[0]
     cut, ok = CPL_CUT, CPL_OK
@@ -883,6 +884,7 @@ async def late_pause_cut(dut):
             assert got == min(sent, count) == bytes_at_cut(addr, count, planned, pauses), \
                 f"{addr:#x}: cut with {got} bytes, device sent {sent}"
         check_entry_words(entry, entry.pushes, env.model[0])
+        check_starts(env, entry, dev.bursts[bursts:])
     env.check_phy()
 
 
