@@ -160,6 +160,19 @@ def resume_start(first_missing, page_lg, lead):
     return start if first_missing >= start else first_missing & ~1
 
 
+def lead_fit_periods(pause, lead, k, rx_delay):
+    """Data periods, held ones included, that a resume with the whole lead needs when the device
+    pauses for pause beats right after its first data beat.
+
+    An even pause leaves the page's last byte in a second beat, so the lead's and the pause's beats
+    are all. After an odd pause the last byte comes in a first beat, in one more period at the
+    first period boundary three or more cycles after the word before it is back.
+    """
+    if pause % 2 == 0:
+        return (lead + pause) // 2
+    return (lead + pause - 1) // 2 + -(-(rx_delay + 3) // k)
+
+
 def word_kinds(start, first, last, pauses, periods):
     """What each returned data word of a read burst from byte start brings for the piece of
     bytes first to last: "pause" (no byte), "range" (a byte of the piece) or "other"."""

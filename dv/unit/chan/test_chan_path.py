@@ -9,7 +9,8 @@ from chan_model import (CMD_REG_WR, CMD_WR, CPL_CUT, CPL_OK, CPL_TIMEOUT, DEST_C
                         DEST_XIP, OP_PAT, OP_RD, OP_REG, OP_SKIP, OP_WAKE, OP_WR, TMPL_PAT_RD,
                         TMPL_RD, TMPL_REG, TMPL_WR, TMPL_WRAP_RD, TMPL_WRAP_WR, byte_order,
                         bytes_at_cut, cut_periods, default_templates, expected_read_words,
-                        lead_bytes, reservation, resume_start, split_template, template,
+                        lead_bytes, lead_fit_periods, reservation, resume_start,
+                        split_template, template,
                         timeout_counts, timeout_peak, word_kinds, words_closed, write_words)
 
 
@@ -1378,6 +1379,52 @@ async def page_end_silent_short_limit(dut):
         assert not lead_resume_burst["waits"], f"never toggles {never}: the resume stopped CK {lead_resume_burst['waits']}"
         assert lead_resume_burst["data_periods"] == data_periods
         assert all(burst["low_cycles"] <= cs_max for burst in dev.bursts[bursts:])
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_fit(dut):
+    # The CS# limit leaves exactly the data periods that the resume with the lead needs to sit out
+    # a pause right after its first data beat, and then one less. With exactly enough the resume
+    # completes the read. With one less it is cut, and the read must still end.
+    env = await start_env(dut, 75, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    dev = env.phy.devices[0]
+    end = 0x800
+    for ck_div, pause in ((0, 2), (0, 9), (0, 14), (0, 15), (1, 6), (1, 7)):
+        k = 4 if ck_div else 2
+        for c in env.cfg:
+            c.ck_div = ck_div
+        lead = lead_of(env)
+        need = lead_fit_periods(pause, lead, k, env.phy.rx_delay)
+        for data_periods in (need, need - 1):
+            for c in env.cfg:
+                c.cs_max = limit_for(env, data_periods)
+            env.apply_cfg()
+            missing = 3 if pause % 2 else 2
+            count = 2 * data_periods - pause + missing
+            entry = Entry(0, end - count, count)
+            what = f"ck_div {ck_div} pause {pause}, {data_periods} data periods for {need}"
+            pauses = set(range(1, 1 + pause))
+            dev.pause_beats = pauses
+            bursts = len(dev.bursts)
+            timeouts = env.timeouts
+            await env.read(entry, max_pieces=48)
+            await env.wait_idle()
+            dev.pause_beats = set()
+            got = bytes_at_cut(entry.addr, count, data_periods, pauses)
+            assert entry.cpls[0] == (CPL_CUT, got) and got == count - missing, f"{what}: {entry.cpls}"
+            check_starts(env, entry, dev.bursts[bursts:])
+            if data_periods == need:
+                assert entry.cpls == [(CPL_CUT, got), (CPL_OK, missing)], f"{what}: {entry.cpls}"
+                assert env.timeouts == timeouts, f"{what}: timeout"
+                check_entry_words(entry, entry.pushes, env.model[0])
+            else:
+                statuses = [cpl[0] for cpl in entry.cpls]
+                assert statuses[1] == CPL_CUT and statuses[-1] in (CPL_OK, CPL_TIMEOUT), f"{what}: {entry.cpls}"
+                check_entry_words(entry, entry.pushes, env.model[0], expect_err=statuses[-1] == CPL_TIMEOUT)
+                dut._log.info("%s: completions %s", what, entry.cpls)
+            end += 0x200
     env.check_phy()
 
 
