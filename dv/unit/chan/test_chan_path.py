@@ -1375,9 +1375,9 @@ async def page_end_silent_short_limit(dut):
         check_entry_words(entry, entry.pushes, env.model[0], expect_err=True)
         assert all(err for _, err in entry.pushes)
         check_starts(env, entry, dev.bursts[bursts:])
-        lead_resume_burst = dev.bursts[bursts + 1]
-        assert not lead_resume_burst["waits"], f"never toggles {never}: the resume stopped CK {lead_resume_burst['waits']}"
-        assert lead_resume_burst["data_periods"] == data_periods
+        led = dev.bursts[bursts + 1]
+        assert not led["waits"], f"never toggles {never}: the resume stopped CK {led['waits']}"
+        assert led["data_periods"] == data_periods
         assert all(burst["low_cycles"] <= cs_max for burst in dev.bursts[bursts:])
     env.check_phy()
 
@@ -1561,8 +1561,8 @@ async def page_end_lead_over_limit(dut):
         await env.wait_idle()
         dev.pause_beats = set()
         expect = [(CPL_CUT, got), (CPL_CUT, 0), last]
-        assert entry.cpls == expect, \
-            f"{entry.addr:#x}: {entry.cpls}, expected {expect}, bursts from {[hex(2 * b['waddr']) for b in dev.bursts[bursts:]]}"
+        starts = [hex(2 * burst["waddr"]) for burst in dev.bursts[bursts:]]
+        assert entry.cpls == expect, f"{entry.addr:#x}: {entry.cpls}, expected {expect}, bursts from {starts}"
         check_entry_words(entry, entry.pushes, env.model[0], expect_err=last[0] == CPL_TIMEOUT)
         check_starts(env, entry, dev.bursts[bursts:])
     assert env.timeouts == 1
