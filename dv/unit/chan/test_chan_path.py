@@ -9,7 +9,9 @@ from chan_model import (CMD_REG_WR, CMD_WR, CPL_CUT, CPL_OK, CPL_TIMEOUT, DEST_C
                         DEST_XIP, OP_PAT, OP_RD, OP_REG, OP_SKIP, OP_WAKE, OP_WR, TMPL_PAT_RD,
                         TMPL_RD, TMPL_REG, TMPL_WR, TMPL_WRAP_RD, TMPL_WRAP_WR, byte_order,
                         bytes_at_cut, cut_periods, default_templates, expected_read_words,
-                        reservation, split_template, template, words_closed, write_words)
+                        lead_bytes, lead_fit_periods, reservation, resume_start,
+                        split_template, template,
+                        timeout_counts, timeout_peak, word_kinds, words_closed, write_words)
 
 
 class Entry:
@@ -718,6 +720,25 @@ async def chained_pieces_mid_word(dut):
     env.check_phy()
 
 
+def lead_of(env, cs=0):
+    return lead_bytes(4 if env.cfg[cs].ck_div else 2, env.phy.rx_delay)
+
+
+def check_starts(env, entry, bursts):
+    """Each piece's burst starts at its word, or as a resume after a cut, at the lead start. A
+    resume after a resume that got no byte of its range takes no lead."""
+    assert len(bursts) == len(entry.pieces), f"{len(bursts)} bursts for {len(entry.pieces)} pieces"
+    lead = lead_of(env, entry.cs)
+    cpls = entry.cpls
+    for index, (burst, piece) in enumerate(zip(bursts, entry.pieces)):
+        want = piece["addr"] & ~1
+        empty = index > 1 and cpls[index - 2][0] == CPL_CUT and cpls[index - 1] == (CPL_CUT, 0)
+        if index and cpls[index - 1][0] == CPL_CUT and not empty:
+            want = resume_start(piece["addr"], env.page_lg, lead)
+        got = 2 * burst["waddr"]
+        assert got == want, f"piece {index} at {piece['addr']:#x}: burst from {got:#x}, expected {want:#x}"
+
+
 def check_pieces(entry, rsv, pushed, released):
     got = ([p["rsv"] for p in entry.pieces], [p["pushed"] for p in entry.pieces],
            [p["released"] for p in entry.pieces])
@@ -826,7 +847,8 @@ async def late_pause_cut(dut):
     # Receive delay 10 at clk/2: the word of a late pause comes back after the last planned
     # period, so the burst ends on time and the piece is cut with the bytes that came. After an
     # odd number of pause beats one more period reads one beat past the piece, which is allowed
-    # only for a wanted byte and inside the page (1 KB here).
+    # only for a wanted byte and inside the page (1 KB here). A resume whose first missing byte
+    # lies in the lead starts at the lead start.
     env = await start_env(dut, 54, rx_delay=10)
     dev = env.phy.devices[0]
     cut, ok = CPL_CUT, CPL_OK
@@ -863,6 +885,7 @@ async def late_pause_cut(dut):
             assert got == min(sent, count) == bytes_at_cut(addr, count, planned, pauses), \
                 f"{addr:#x}: cut with {got} bytes, device sent {sent}"
         check_entry_words(entry, entry.pushes, env.model[0])
+        check_starts(env, entry, dev.bursts[bursts:])
     env.check_phy()
 
 
@@ -870,8 +893,8 @@ async def late_pause_cut(dut):
 async def short_silent_piece_variable(dut):
     # Variable latency without collision: the timeout counts from CA + LAT. A two-byte piece at the
     # page end that never toggles gets one data period in its first burst, which counts one word.
-    # Its resume stops CK at the page end until its word is back, and since that word brought no
-    # byte it clocks on and counts a fresh timeout.
+    # Its resume starts the lead before the page end. The device stays on the lead's first byte,
+    # so the resume clocks on without a gap and counts a fresh timeout.
     timeout = 4
     env = await start_env(dut, 55, var_lat=1, lat=6, timeout=timeout, rx_delay=10)
     dev = env.phy.devices[1]
@@ -883,7 +906,8 @@ async def short_silent_piece_variable(dut):
     assert entry.cpls == [(CPL_CUT, 0), (CPL_TIMEOUT, 0)], f"{entry.cpls}"
     first, resume = dev.bursts[bursts:]
     assert first["data_periods"] == 1 and resume["data_periods"] >= timeout
-    assert resume["waits"], "the resume never stopped CK at the page end"
+    check_starts(env, entry, dev.bursts[bursts:])
+    assert not resume["waits"], f"the resume stopped CK: {resume['waits']}"
     assert {b["lat_count"] for b in dev.bursts} == {6}
     dev.never_toggle = False
     await read_and_check(env, Entry(1, 0x3FE, 2))
@@ -976,15 +1000,19 @@ async def resume_without_progress(dut):
     entry = await read_and_check(env, Entry(0, 0x101, 1))
     assert entry.cpls == [(CPL_CUT, 0), (CPL_OK, 1)], f"{entry.cpls}"
 
-    # At the page end the resume stops CK until its word is back. The device then sits on the last
-    # byte of the page, which comes in the first beat of one more period whose second beat reads
-    # the first byte of the next page.
+    # At the page end the resume starts the lead before the page end. The paused first beat leaves
+    # the device one byte behind, so the resume emits the lead's periods back to back and stops CK
+    # until its words are back. The device then sits on the last byte of the page, which comes in
+    # the first beat of one more period whose second beat reads the first byte of the next page.
+    lead = lead_of(env)
     bursts = len(dev.bursts)
     entry = await read_and_check(env, Entry(0, 0x3FF, 1), max_pieces=3 * timeout)
     await env.wait_idle()
     assert entry.cpls == [(CPL_CUT, 0), (CPL_OK, 1)], f"{entry.cpls}"
+    check_starts(env, entry, dev.bursts[bursts:])
     resume = dev.bursts[bursts + 1]
-    assert resume["data_periods"] == 2 and resume["stream"] == 3, f"{resume['stream']} beats read"
+    assert resume["data_periods"] == lead // 2 + 1 and resume["stream"] == lead + 1, \
+        f"{resume['data_periods']} data periods, {resume['stream']} beats read"
 
     # inside a page the byte owed after the pause comes with one more period
     bursts = len(dev.bursts)
@@ -1101,7 +1129,9 @@ async def page_end_pause_first_beat(dut):
     # 512-byte pages, TIMEOUT 12 and receive delay 10. Every read burst pauses RWDS for 1 to 16
     # beats right after its first data beat, so no pause reaches 12 words and every read that ends
     # at a page end must complete with its data. Only a resume may stop CK with CS# low, and no
-    # burst may clock more than one beat past the page end.
+    # burst may clock more than one beat past the page end. A resume starts at the lead start when
+    # its first missing byte lies in the lead, and clocks through its pause. Only an odd pause
+    # leaves the page's last byte to one more period after a gap.
     env = await start_env(dut, 63, timeout=12, rx_delay=10)
     env.page_lg = 9
     page = 1 << env.page_lg
@@ -1127,7 +1157,9 @@ async def page_end_pause_first_beat(dut):
                 assert CPL_TIMEOUT not in statuses and statuses[-1] == CPL_OK, f"{what}: {entry.cpls}"
                 assert sum(got for _, got in entry.cpls) == count, f"{what}: {entry.cpls}"
                 check_entry_words(entry, entry.pushes, env.model[0])
+                check_starts(env, entry, dev.bursts[bursts:])
                 for index, burst in enumerate(dev.bursts[bursts:]):
+                    assert pause % 2 or not burst["waits"], f"{what}: burst {index} stopped CK {burst['waits']}"
                     start = 2 * burst["waddr"]
                     past = start + burst["stream"] - end
                     assert past <= 1, f"{what}: burst {index} from {start:#x} read {past} bytes past the page"
@@ -1149,8 +1181,10 @@ async def page_end_pause_first_beat(dut):
 @cocotb.test()
 async def page_end_pause_short_limit(dut):
     # A pause of 15 beats after the first data beat stays under TIMEOUT 12 words. The first burst
-    # gets every byte but the last of the page, and the resume at the last word meets the pause on
-    # the last byte of the page. CS_MAX 1333 and 80 at clk/2 leave 651 and 22 data periods.
+    # gets every byte but the last of the page. Its resume starts the lead before the page end and
+    # meets the pause on the lead's second byte, so it clocks through it. Being odd, the pause
+    # leaves the last byte to one more period after the words are back. CS_MAX 1333 and 80 at
+    # clk/2 leave 651 and 24 periods after CA and latency, held ones included.
     env = await start_env(dut, 64, timeout=12, rx_delay=10)
     env.page_lg = 9
     dev = env.phy.devices[0]
@@ -1159,6 +1193,7 @@ async def page_end_pause_short_limit(dut):
             c.cs_max = cs_max
         env.apply_cfg()
         dev.pause_beats = set(range(1, 16))
+        bursts = len(dev.bursts)
         entry = Entry(0, 0x2BE7, 25)
         await env.read(entry, max_pieces=16)
         await env.wait_idle()
@@ -1166,4 +1201,369 @@ async def page_end_pause_short_limit(dut):
         statuses = [c[0] for c in entry.cpls]
         assert CPL_TIMEOUT not in statuses and statuses[-1] == CPL_OK, f"CS_MAX {cs_max}: completions {entry.cpls}"
         check_entry_words(entry, entry.pushes, env.model[0])
+        check_starts(env, entry, dev.bursts[bursts:])
+    env.check_phy()
+
+
+# RESUME LEAD AT A PAGE END
+def lat_periods(env, cs=0, collide=False):
+    cfg = env.cfg[cs]
+    return cfg.lat if cfg.var_lat and not collide else 2 * cfg.lat
+
+
+def limit_for(env, data_periods, cs=0, collide=False):
+    """CS_MAX that leaves the given data periods after CA and latency."""
+    k = 4 if env.cfg[cs].ck_div else 2
+    return k * (3 + lat_periods(env, cs, collide) + data_periods) + 1
+
+
+async def lead_resume(env, end, pause, missing, resume_pause=None, collide=False):
+    """A read ending at the page end at byte end - 1. The device pauses right after the first data
+    beat of every burst, and the CS# limit cuts the first burst with missing bytes left, so the
+    resume starts at the lead start and must clock through its own pause.
+    """
+    dev = env.phy.devices[0]
+    k = 4 if env.cfg[0].ck_div else 2
+    data_periods = cut_periods(env.cfg[0].cs_max, k) - 3 - lat_periods(env, 0, collide)
+    assert (pause + missing) % 2 == 0 and end % (1 << env.page_lg) == 0
+    count = 2 * data_periods - pause + missing
+    entry = Entry(0, end - count, count)
+    pauses = set(range(1, 1 + pause))
+    got = bytes_at_cut(entry.addr, count, data_periods, pauses)
+    lead = lead_of(env)
+    first_missing = entry.addr + got
+    what = f"{count} bytes at {entry.addr:#x}, pause {pause}, lead {lead}"
+    assert end - lead < first_missing & ~1, f"{what}: no lead before byte {first_missing:#x}"
+    if resume_pause is None:
+        resume_pause = pause
+
+    async def resume_pauses():
+        dev.pause_beats = set(range(1, 1 + resume_pause))
+
+    dev.collide_all = collide
+    dev.pause_beats = pauses
+    bursts = len(dev.bursts)
+    timeouts = env.timeouts
+    await env.read(entry, max_pieces=8, between=resume_pauses)
+    await env.wait_idle()
+    dev.pause_beats = set()
+    dev.collide_all = False
+    assert entry.cpls == [(CPL_CUT, got), (CPL_OK, missing)], f"{what}: completions {entry.cpls}"
+    assert env.timeouts == timeouts, f"{what}: timeout"
+    check_entry_words(entry, entry.pushes, env.model[0])
+    check_starts(env, entry, dev.bursts[bursts:])
+    resume = dev.bursts[bursts + 1]
+    assert resume_pause % 2 or not resume["waits"], f"{what}: the resume stopped CK {resume['waits']}"
+    assert resume["stream"] == lead + resume_pause % 2, f"{what}: the resume read {resume['stream']} bytes"
+    return entry, resume
+
+
+@cocotb.test()
+async def page_end_customer_case(dut):
+    # Fixed latency 6, 512-byte pages, CS_MAX 66 and TIMEOUT 12 at clk/2 with receive delay 10.
+    # The device pauses 18 beats after the first data beat of every read burst. The 24-byte read
+    # up to the page end at 0xDFF gets 16 bytes in 17 data periods. Its resume carries the lead,
+    # the 9-word pause and the last 8 bytes, which must fit the limit.
+    env = await start_env(dut, 65, lat=6, cs_max=66, timeout=12, hmin=2, rx_delay=10)
+    env.page_lg = 9
+    env.apply_cfg()
+    entry, resume = await lead_resume(env, 0xE00, 18, 8)
+    assert (entry.addr, entry.count) == (0xDE8, 24)
+    assert resume["low_cycles"] <= 66
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_quarter(dut):
+    env = await start_env(dut, 66, ck_div=1, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    lead = lead_of(env)
+    for c in env.cfg:
+        c.cs_max = limit_for(env, (lead + 8) // 2 + 2)
+    env.apply_cfg()
+    await lead_resume(env, 0x1600, 8, 2 * (lead // 4))
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_variable(dut):
+    # Variable latency 6, without and with a refresh collision, so the timeout starts at CA + LAT
+    # and at CA + 2*LAT
+    env = await start_env(dut, 67, var_lat=1, lat=6, timeout=12, rx_delay=7)
+    env.page_lg = 9
+    lead = lead_of(env)
+    for collide in (False, True):
+        for c in env.cfg:
+            c.cs_max = limit_for(env, (lead + 10) // 2 + 2, collide=collide)
+        env.apply_cfg()
+        await lead_resume(env, 0x1A00 + 0x400 * collide, 10, 2 * (lead // 4), collide=collide)
+    counts = sorted({b["lat_count"] for b in env.phy.devices[0].bursts})
+    assert counts == [6, 12], f"device latency counts seen: {counts}"
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_odd_missing(dut):
+    # A pause of 7 beats leaves the first missing byte odd. The lead runs up to it, the even byte
+    # below it included, and the resume pauses 6 beats.
+    env = await start_env(dut, 68, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    lead = lead_of(env)
+    for c in env.cfg:
+        c.cs_max = limit_for(env, (lead + 6) // 2 + 2)
+    env.apply_cfg()
+    entry, _ = await lead_resume(env, 0x2200, 7, 2 * (lead // 4) - 1, resume_pause=6)
+    assert entry.pieces[1]["addr"] & 1, f"first missing byte {entry.pieces[1]['addr']:#x}"
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_not_counted(dut):
+    # The pause of 10 beats gives 4 words without a byte, under TIMEOUT 5. With the lead the
+    # resume also returns words with lead bytes only. Counted as well, they would reach TIMEOUT
+    # before the first missing byte comes, so the read completes only if they leave the count.
+    timeout = 5
+    env = await start_env(dut, 69, timeout=timeout, rx_delay=10)
+    env.page_lg = 9
+    lead = lead_of(env)
+    data_periods = (lead + 10) // 2 + 2
+    for c in env.cfg:
+        c.cs_max = limit_for(env, data_periods)
+    env.apply_cfg()
+    pauses = set(range(1, 11))
+    end = 0x2600
+    kinds = word_kinds(end - lead, end - 2, end - 1, pauses, data_periods)
+    before_range = kinds[:kinds.index("range")]
+    assert timeout_peak(kinds) < timeout <= len(before_range), f"lead {lead}: words {kinds}"
+    await lead_resume(env, end, 10, 2)
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_silent_short_limit(dut):
+    # The CS# limit leaves the lead's periods and two more, under TIMEOUT 24 (above D, which a commit
+    # refuses, so that the limit cuts every resume before its count ends it). The first resume of
+    # a 4-byte piece at the page end starts at the lead start, is cut with no byte of its range and
+    # counts from zero. A device that never drives RWDS gives it one counted word per data period.
+    # One that gives only the first data beat brings a lead byte in the first word, which leaves
+    # the count, and so gives one less. Every later resume takes no lead, counts at least one word
+    # and carries the count on, so the read ends in a timeout.
+    timeout = 24
+    env = await start_env(dut, 70, timeout=timeout, rx_delay=10)
+    env.page_lg = 9
+    dev = env.phy.devices[0]
+    data_periods = lead_of(env) // 2 + 2
+    cs_max = limit_for(env, data_periods)
+    for c in env.cfg:
+        c.cs_max = cs_max
+    env.apply_cfg()
+    for never, first_cpl, counted in ((True, (CPL_CUT, 0), data_periods),
+                                      (False, (CPL_CUT, 1), data_periods - 1)):
+        dev.never_toggle = never
+        dev.pause_beats = set() if never else set(range(1, 1 << 12))
+        bursts = len(dev.bursts)
+        timeouts = env.timeouts
+        entry = Entry(0, 0x2DFC if never else 0x31FC, 4)
+        await env.read(entry, max_pieces=2 + timeout - counted)
+        await env.wait_idle()
+        dev.never_toggle = False
+        dev.pause_beats = set()
+        what = f"never toggles {never}: completions {entry.cpls}"
+        assert entry.cpls[0] == first_cpl and entry.cpls[-1] == (CPL_TIMEOUT, 0), what
+        assert all(cpl == (CPL_CUT, 0) for cpl in entry.cpls[1:-1]) and len(entry.cpls) > 2, what
+        assert env.timeouts == timeouts + 1
+        check_entry_words(entry, entry.pushes, env.model[0], expect_err=True)
+        assert all(err for _, err in entry.pushes)
+        check_starts(env, entry, dev.bursts[bursts:])
+        led = dev.bursts[bursts + 1]
+        assert not led["waits"], f"never toggles {never}: the resume stopped CK {led['waits']}"
+        assert led["data_periods"] == data_periods
+        assert all(burst["low_cycles"] <= cs_max for burst in dev.bursts[bursts:])
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_fit(dut):
+    # The CS# limit leaves exactly the data periods that the resume with the lead needs to sit out
+    # a pause right after its first data beat, and then one less. With exactly enough the resume
+    # completes the read. With one less it is cut, and the read must still end.
+    env = await start_env(dut, 75, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    dev = env.phy.devices[0]
+    end = 0x800
+    for ck_div, pause in ((0, 2), (0, 9), (0, 14), (0, 15), (1, 6), (1, 7)):
+        k = 4 if ck_div else 2
+        for c in env.cfg:
+            c.ck_div = ck_div
+        lead = lead_of(env)
+        need = lead_fit_periods(pause, lead, k, env.phy.rx_delay)
+        for data_periods in (need, need - 1):
+            for c in env.cfg:
+                c.cs_max = limit_for(env, data_periods)
+            env.apply_cfg()
+            missing = 3 if pause % 2 else 2
+            count = 2 * data_periods - pause + missing
+            entry = Entry(0, end - count, count)
+            what = f"ck_div {ck_div} pause {pause}, {data_periods} data periods for {need}"
+            pauses = set(range(1, 1 + pause))
+            dev.pause_beats = pauses
+            bursts = len(dev.bursts)
+            timeouts = env.timeouts
+            await env.read(entry, max_pieces=48)
+            await env.wait_idle()
+            dev.pause_beats = set()
+            got = bytes_at_cut(entry.addr, count, data_periods, pauses)
+            assert entry.cpls[0] == (CPL_CUT, got) and got == count - missing, f"{what}: {entry.cpls}"
+            check_starts(env, entry, dev.bursts[bursts:])
+            if data_periods == need:
+                assert entry.cpls == [(CPL_CUT, got), (CPL_OK, missing)], f"{what}: {entry.cpls}"
+                assert env.timeouts == timeouts, f"{what}: timeout"
+                check_entry_words(entry, entry.pushes, env.model[0])
+            else:
+                statuses = [cpl[0] for cpl in entry.cpls]
+                assert statuses[1] == CPL_CUT and statuses[-1] in (CPL_OK, CPL_TIMEOUT), f"{what}: {entry.cpls}"
+                check_entry_words(entry, entry.pushes, env.model[0], expect_err=statuses[-1] == CPL_TIMEOUT)
+                dut._log.info("%s: completions %s", what, entry.cpls)
+            end += 0x200
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_edge(dut):
+    # First missing bytes two and one bytes before the lead start take no lead: the resume starts
+    # at the missing byte's word, as away from a page end. Two bytes after the lead start it takes
+    # a 2-byte lead. The CS# limit cuts the first burst, whose pause of one beat leaves the first
+    # missing byte odd, and the resume runs without a pause.
+    env = await start_env(dut, 71, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    dev = env.phy.devices[0]
+    lead = lead_of(env)
+    data_periods = lead // 2 + 4
+    for c in env.cfg:
+        c.cs_max = limit_for(env, data_periods)
+    env.apply_cfg()
+    for end, pause, offset, start in ((0x2A00, 0, -2, -2), (0x2E00, 1, -1, -2), (0x3200, 0, 2, 0)):
+        first_missing = end - lead + offset
+        addr = first_missing - (2 * data_periods - pause)
+        entry = Entry(0, addr, end - addr)
+        dev.pause_beats = set(range(1, 1 + pause))
+
+        async def calm():
+            dev.pause_beats = set()
+
+        bursts = len(dev.bursts)
+        await env.read(entry, max_pieces=4, between=calm)
+        await env.wait_idle()
+        dev.pause_beats = set()
+        got = first_missing - addr
+        assert entry.cpls == [(CPL_CUT, got), (CPL_OK, end - first_missing)], f"{addr:#x}: {entry.cpls}"
+        check_entry_words(entry, entry.pushes, env.model[0])
+        check_starts(env, entry, dev.bursts[bursts:])
+        resume = dev.bursts[bursts + 1]
+        assert 2 * resume["waddr"] == end - lead + start, f"{addr:#x}: resume from {2 * resume['waddr']:#x}"
+        assert resume["stream"] == lead - start, f"{addr:#x}: the resume read {resume['stream']} bytes"
+    assert env.timeouts == 0
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_xip(dut):
+    # An XIP line fill that ends at the page end, cut by an 8-beat pause with 6 bytes left. The
+    # resume's lead bytes must reach no line word and no read-buffer word.
+    env = await start_env(dut, 74, timeout=12, rx_delay=10)
+    env.page_lg = 9
+    dev = env.phy.devices[0]
+    for c in env.cfg:
+        c.cs_max = limit_for(env, 33)
+    env.apply_cfg()
+    pauses = set(range(1, 9))
+    dev.pause_beats = pauses
+    line = Entry(0, 0x1FC0, 64, wrap_lg=6, dest=DEST_XIP, tag=4)
+    mark = len(env.xw)
+    pushes = len(env.pushes)
+    bursts = len(dev.bursts)
+    await env.read(line, max_pieces=4)
+    await env.wait_idle()
+    dev.pause_beats = set()
+    got = bytes_at_cut(0x1FC0, 64, 33, pauses)
+    assert line.cpls == [(CPL_CUT, got), (CPL_OK, 64 - got)] and 64 - got < lead_of(env), f"{line.cpls}"
+    check_starts(env, line, dev.bursts[bursts:])
+    assert 2 * dev.bursts[bursts + 1]["waddr"] == 0x2000 - lead_of(env)
+    words = env.xw[mark:]
+    assert [w[1] for w in words] == list(range(8)), f"XIP words {[w[1] for w in words]}"
+    for tag, word, data, err in words:
+        expect = int.from_bytes(env.model[0][0x1FC0 + 8 * word:0x1FC8 + 8 * word], "little")
+        assert tag == 4 and not err and data == expect, \
+            f"XIP word {word}: {data:#018x}, expected {expect:#018x}"
+    assert len(env.pushes) == pushes, "an XIP fill reached the read buffer"
+    env.check_phy()
+
+
+@cocotb.test()
+async def odd_start_drop_not_counted(dut):
+    # An odd start whose first word brings only the dropped even byte, then TIMEOUT - 1 words
+    # without a byte. The dropped byte leaves the count, so the count peaks one short of TIMEOUT
+    # and the read completes in its first burst.
+    timeout = 6
+    env = await start_env(dut, 73, timeout=timeout, rx_delay=10)
+    dev = env.phy.devices[0]
+    pauses = set(range(1, 2 * timeout))
+    kinds = word_kinds(0x1100, 0x1101, 0x1128, pauses, 32)
+    assert kinds[0] == "other" and timeout_peak(kinds) == timeout - 1, f"words {kinds}"
+    dev.pause_beats = pauses
+    bursts = len(dev.bursts)
+    entry = await read_and_check(env, Entry(0, 0x1101, 40))
+    await env.wait_idle()
+    dev.pause_beats = set()
+    assert entry.cpls == [(CPL_OK, 40)], f"completions {entry.cpls}"
+    assert len(dev.bursts) == bursts + 1 and env.timeouts == 0
+    env.check_phy()
+
+
+@cocotb.test()
+async def page_end_lead_over_limit(dut):
+    # CS_MAX 41 with fixed latency 6 gives D = 3 (6-byte pieces) and 5 data periods, TIMEOUT 3, a
+    # setting a commit accepts. The lead is 16 bytes, more than a burst carries. A 6-byte piece at
+    # the page end gets its 3 periods, whose 5-beat pause is still in flight when the burst ends.
+    # The resume with the lead brings lead bytes only and is cut with none of its range, so the
+    # next resume takes no lead and continues its count. With the pause in the first burst only it
+    # completes the piece. With the pause in every burst the carried count ends it in a timeout,
+    # which the limit allows.
+    timeout = 3
+    env = await start_env(dut, 72, cs_max=41, timeout=timeout, rx_delay=10)
+    env.page_lg = 9
+    env.apply_cfg()
+    dev = env.phy.devices[0]
+    data_periods = cut_periods(41, 2) - 15
+    lead = lead_of(env)
+    for every in (False, True):
+        pauses = set(range(1, 6))
+        dev.pause_beats = pauses
+
+        async def calm():
+            if not every:
+                dev.pause_beats = set()
+
+        bursts = len(dev.bursts)
+        entry = Entry(0, 0x2DFA + 0x400 * every, 6)
+        end = entry.addr + 5
+        got = bytes_at_cut(entry.addr, 6, 3, pauses)
+        first_missing = entry.addr + got
+        resume_pauses = pauses if every else set()
+        led = word_kinds(end + 1 - lead, first_missing, end, resume_pauses, data_periods)
+        assert "range" not in led, f"the lead resume reaches its range: {led}"
+        plain = word_kinds(first_missing & ~1, first_missing, end, resume_pauses, data_periods)
+        carried = timeout_counts(led)[-1]
+        last = (CPL_TIMEOUT, 0) if timeout_peak(plain, carried) >= timeout else (CPL_OK, 6 - got)
+        assert last[0] == (CPL_TIMEOUT if every else CPL_OK)
+
+        await env.read(entry, max_pieces=8, between=calm)
+        await env.wait_idle()
+        dev.pause_beats = set()
+        expect = [(CPL_CUT, got), (CPL_CUT, 0), last]
+        starts = [hex(2 * burst["waddr"]) for burst in dev.bursts[bursts:]]
+        assert entry.cpls == expect, f"{entry.addr:#x}: {entry.cpls}, expected {expect}, bursts from {starts}"
+        check_entry_words(entry, entry.pushes, env.model[0], expect_err=last[0] == CPL_TIMEOUT)
+        check_starts(env, entry, dev.bursts[bursts:])
+    assert env.timeouts == 1
     env.check_phy()
