@@ -176,7 +176,9 @@ and DQ carries random bytes.
 ``pause_plan`` places pauses instead of drawing them. It is a list of
 ``(n, length)`` in beat order, and every read burst (not a pattern read)
 pauses for ``length`` beats once it has delivered ``n`` data beats, so each
-piece and each resume meets the same pauses.
+piece and each resume meets the same pauses. The beats count from the
+burst's first byte, so the bytes of a resume's lead and the even byte of an
+odd start count too.
 
 Writes
 ~~~~~~
@@ -677,6 +679,40 @@ with ``strict_wake`` to an unknown one is an error. A deep power-down returns
 every byte of the device to its never-written contents. With
 ``forget_on_dpd`` those contents are unknown, and a read of a byte is checked
 again only once a write to it has completed.
+
+Read bursts in the transaction-level model
+------------------------------------------
+
+The monitor also takes the returned words from ``rx_valid`` and ``rwds_in``.
+The word returned in cycle ``t`` belongs to the period sent in cycle
+``t - RX``. The bench gives ``RX`` from the PHY model, and without it the
+monitor measures it at the first burst. A word with no period that far back
+is an error, except within 40 cycles of a reset or a monitor start, when
+stale words may still return. The bytes a read brought are counted as the
+controller counts them: from word ``CA + LAT`` on, one byte per RWDS level
+change, with the level before that word taken as 0. The bytes run upward
+from the burst's first byte, so the burst stopped at its first byte plus
+that count.
+
+When CS# falls, the monitor notes the device byte ranges that the
+outstanding reads of the CS wait for. A system read waits for its byte
+range, or for its wrap container. An XIP read waits for its whole lines,
+and any XIP line that was asked for since reset, together with the two
+lines after it, may be filled or prefetched at any time. A linear read
+burst must start at a word that holds such a byte, or it must be the lead
+of a resume:
+
+* it starts ``2*ceil((RX + 3)/K) + 2`` bytes before its page end, and never
+  more than 128,
+* one of the last eight linear reads of its CS stopped at a byte that lies
+  past the burst's first word and inside the page, and a read waits for
+  that byte.
+
+A lead burst that brings none of its piece's bytes leaves the stopping byte
+in place for the next resume. The rule does not tell a lead from a first
+burst that happens to start at a byte another read waits for, and it does
+not check that a resume near its page end takes its lead. The tests check
+that through the outcome of their reads.
 
 Predictor tables
 ----------------

@@ -25,6 +25,7 @@ TAIL_PERIODS = 1
 WRITE_CHUNK = 512
 BUF_WORDS = 128
 XIP_LINE = 64
+XIP_PREFETCH_MAX = 2  # lines a prefetch may read beyond a requested line
 
 # OUTSTANDING LIMITS
 MAX_XIP_READS = 4
@@ -124,6 +125,13 @@ class CsConfig:
         periods = self.cs_max >> (1 + self.ck_div)
         data = periods - (CA_PERIODS_MAX + 2 * self.lat + TAIL_PERIODS)
         return max(0, 2 * data)
+
+
+def lead_bytes(rx_delay, ck_div):
+    """Bytes a resume near its page end reads ahead of the page end, so that a pause after its first data beat
+    finds a period free at every period boundary."""
+    period = 4 if ck_div else 2
+    return 2 * -(-(rx_delay + 3) // period) + 2
 
 
 def reset_config():
@@ -514,6 +522,7 @@ class Scoreboard:
         self.phy_memory = [dict() for _ in range(NUM_CS)]
         self.phy_attached = False
         self.phy_bursts = [[] for _ in range(NUM_CH)]
+        self.xip_lines = [set() for _ in range(NUM_CS)]  # device offsets of every line XIP asked for
         self.read_count = 0
         self.write_count = 0
         self.apb_count = 0
@@ -596,7 +605,34 @@ class Scoreboard:
             self.error(f"XIP port accepted a read with {MAX_XIP_READS} already outstanding")
         self.xip_reads.append(txn)
         self.peak["xip reads"] = max(self.peak["xip reads"], len(self.xip_reads))
+        if txn.cs is not None:
+            low, high = self._device_span(txn)
+            self.xip_lines[txn.cs].update(range(low, high, XIP_LINE))
         return txn
+
+    def _device_span(self, txn):
+        """Device bytes a read may fetch: its byte range, its wrap container, or its whole XIP lines."""
+        start, count, container = byte_range(txn.addr, txn.length, txn.size, txn.burst)
+        low = self.model.cfg[txn.cs].offset(start)
+        if container:
+            low &= ~(container - 1)
+            count = container
+        high = low + count
+        if txn.port == "xip":
+            low &= ~(XIP_LINE - 1)
+            high = -(-high // XIP_LINE) * XIP_LINE
+        return low, high
+
+    def read_targets(self, cs):
+        """Device byte ranges of a CS that outstanding reads wait for."""
+        reads = [txn for queue in self.sys_reads.values() for txn in queue] + list(self.xip_reads)
+        return [self._device_span(txn) for txn in reads if txn.cs == cs]
+
+    def prefetch_line(self, cs, offset):
+        """A line fill or prefetch may read the line of ``offset`` at any time when XIP has asked for it or for
+        one of the XIP_PREFETCH_MAX lines before it."""
+        line = offset & ~(XIP_LINE - 1)
+        return any(line - k * XIP_LINE in self.xip_lines[cs] for k in range(XIP_PREFETCH_MAX + 1))
 
     def sys_r(self, cycle, rid, data, resp, last):
         self.cycle = cycle
@@ -708,4 +744,5 @@ class Scoreboard:
         self.sys_writes.clear()
         self.sys_reads.clear()
         self.xip_reads.clear()
+        self.xip_lines = [set() for _ in range(NUM_CS)]
         self.device_fifo = [dict() for _ in range(NUM_CS)]

@@ -1,3 +1,4 @@
+from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
@@ -18,10 +19,14 @@ from model.tlm import (
     POWER_HS,
     POWER_UNKNOWN,
     POWER_WAKING,
+    lead_bytes,
 )
 
 
 RESET_SYNC_EDGES = 2
+LEAD_MAX = 128  # a resume lead stays inside the smallest page
+RECENT_READS = 8  # linear reads per CS whose stopping bytes a lead may resume
+ORPHAN_GRACE = 40  # cycles after a start or reset in which a word with no period is taken as stale
 
 
 def _int(signal):
@@ -45,23 +50,54 @@ class PhyBurst:
     address: int = None  # device byte offset
     data_periods: int = 0
     linear: bool = True
+    rwds: dict = field(default_factory=dict)  # period index -> returned RWDS levels
+    targets: list = field(default_factory=list)  # device byte ranges that reads waited for at CS# fall
+    window: int = None  # first returned word whose RWDS counts
 
     @property
     def low_cycles(self):
         return self.t_high - self.t_low
 
+    def wants(self, offset, scoreboard):
+        return any(low <= offset < high for low, high in self.targets) or scoreboard.prefetch_line(self.cs, offset)
+
+    def delivered(self):
+        """Device bytes the burst brought from its first byte on, or None while a word is still to come.
+
+        One byte per RWDS level change from word ``window`` on, with the level before it taken as 0."""
+        if self.window is None:
+            return 0
+        level, count = 0, 0
+        for index in range(self.window, len(self.periods)):
+            levels = self.rwds.get(index)
+            if levels is None:
+                return None
+            for beat in range(2):
+                bit = levels >> beat & 1
+                count += bit != level
+                level = bit
+        return count
+
 
 class PhyChannelMonitor:
     """Decodes CS# bursts of one channel with the device's own CA layout and checks them."""
 
-    def __init__(self, scoreboard, channel):
+    def __init__(self, scoreboard, channel, rx_delay=None):
         self.sb = scoreboard
         self.channel = channel
         self.burst = None
         self.last_rise = None
         self.last_cs = None
+        self.rx_delay = rx_delay  # measured at the first burst when not given
+        self.sent = {}  # cycle of a period -> (burst, index) until its word returns
+        self.quiet_until = ORPHAN_GRACE
+        self.cycle = 0
+        self.recent = {}  # cs -> (resume point of a lead, burst) of its last linear reads
 
-    def sample(self, cycle, cs_n, ck_en, get_data):
+    def sample(self, cycle, cs_n, ck_en, get_data, rx_valid=False, rwds=0):
+        self.cycle = cycle
+        if rx_valid:
+            self._returned(cycle, rwds)
         if cs_n is None:
             self.sb.error(f"ch{self.channel}: CS# is X")
             return
@@ -81,17 +117,35 @@ class PhyChannelMonitor:
                 hmin = max(1, self.sb.model.cfg[self.last_cs].hmin)
                 if cycle - self.last_rise < hmin:
                     self.sb.error(f"ch{self.channel}: CS# high {cycle - self.last_rise} cycles, minimum {hmin}")
-            self.burst = PhyBurst(self.channel, cs, cycle)
+            self.burst = PhyBurst(self.channel, cs, cycle, targets=self.sb.read_targets(cs))
         if ck_en:
             if self.burst is None:
                 self.sb.error(f"ch{self.channel}: CK period with both CS# high")
             else:
+                self.sent[cycle] = (self.burst, len(self.burst.periods))
                 self.burst.periods.append(get_data())
                 self.burst.period_cycles.append(cycle)
+
+    def _returned(self, cycle, rwds):
+        """Give a returned word to the period sent ``rx_delay`` cycles earlier."""
+        if self.rx_delay is None and self.sent and cycle > self.quiet_until:
+            self.rx_delay = cycle - min(self.sent)
+        entry = self.sent.pop(cycle - self.rx_delay, None) if self.rx_delay is not None else None
+        if entry is None:
+            if cycle > self.quiet_until:
+                self.sb.error(f"ch{self.channel}: returned word with no period {self.rx_delay} cycles before")
+            return
+        burst, index = entry
+        burst.rwds[index] = rwds
+        for sent in [c for c in self.sent if c < cycle - self.rx_delay]:
+            del self.sent[sent]
 
     def abort(self):
         self.burst = None
         self.last_rise = None
+        self.sent.clear()
+        self.recent.clear()
+        self.quiet_until = self.cycle + ORPHAN_GRACE
 
     def _finish(self, burst):
         model = self.sb.model
@@ -127,7 +181,47 @@ class PhyChannelMonitor:
             burst.kind = "pattern" if command & CMD_PATTERN else "read"
             latency = 2 * device.latency if device.fixed else device.latency
             burst.data_periods = max(0, len(burst.periods) - CA_PERIODS - latency)
+            burst.window = CA_PERIODS + device.latency
+            if burst.kind == "read" and burst.linear:
+                self._read_start(burst, cfg)
         self._keep(burst)
+
+    def _read_start(self, burst, cfg):
+        """A linear read starts at a word holding a byte that a read waits for, or it is the lead of a resume. A
+        lead starts ``lead_bytes`` before its page end, and a recent linear read of its CS stopped at a byte past
+        the lead's first word and inside the page, which a read waits for. A lead burst that brings none of its
+        piece's bytes leaves that byte to the next resume."""
+        start = burst.address
+        page_end = (start // cfg.page + 1) * cfg.page
+        recent = self.recent.setdefault(burst.cs, deque(maxlen=RECENT_READS))
+        points = []
+        for lead, previous in recent:
+            reached = previous.delivered()
+            point = None if reached is None else previous.address + reached
+            if lead is not None:
+                point = lead if point is None else max(lead, point)
+            if point is not None:
+                points.append(point)
+        lead = None
+        if not (burst.wants(start, self.sb) or burst.wants(start + 1, self.sb)):
+            inside = [point for point in points if start + 2 <= point < page_end and burst.wants(point, self.sb)]
+            problems = []
+            if not inside:
+                shown = ", ".join(f"{point:#x}" for point in points) or "none"
+                problems.append(f"no recent read of the CS stopped at a byte from {start + 2:#x} to "
+                                f"{page_end - 1:#x} that a read waits for (stopped at {shown})")
+            if self.rx_delay is not None:
+                expected = lead_bytes(self.rx_delay, cfg.ck_div)
+                if page_end - start != expected:
+                    problems.append(f"{page_end - start} bytes before its page end, not {expected}")
+            if page_end - start > LEAD_MAX:
+                problems.append(f"{page_end - start} bytes before its page end, more than {LEAD_MAX}")
+            if problems:
+                self.sb.error(f"cs {burst.cs}: read burst from byte {start:#x} at cycle {burst.t_low} starts at no "
+                              f"byte a read waits for and is no resume lead: {', '.join(problems)}")
+            else:
+                lead = min(inside)
+        recent.append((lead, burst))
 
     def _keep(self, burst):
         self.sb.phy_burst(self.channel, burst)
@@ -184,13 +278,14 @@ class PhyChannelMonitor:
 class PortMonitor:
     """Samples every handshake of both AXI ports and both PHYs once per clock."""
 
-    def __init__(self, dut, scoreboard, clock=None, reset=None):
+    def __init__(self, dut, scoreboard, clock=None, reset=None, rx_delay=None):
         self.dut = dut
         self.sb = scoreboard
         self.clock = clock if clock is not None else dut.clk
         self.reset = reset if reset is not None else dut.rst_n
         self.cycle = 0
-        self.phy = [PhyChannelMonitor(scoreboard, ch) for ch in range(NUM_CH)]
+        delays = rx_delay if rx_delay is not None else [None] * NUM_CH
+        self.phy = [PhyChannelMonitor(scoreboard, ch, delays[ch]) for ch in range(NUM_CH)]
         self.in_reset = False
         self.reset_tail = 0
         self.reset_cycles = []
@@ -213,7 +308,7 @@ class PortMonitor:
         self.phy_signals = [
             {
                 name: getattr(d, f"phy{ch}_{name}")
-                for name in "cs_n ck_en dq_out dq_oe rwds_out rwds_oe".split()
+                for name in "cs_n ck_en dq_out dq_oe rwds_out rwds_oe rx_valid rwds_in".split()
             }
             for ch in range(NUM_CH)
         ]
@@ -291,6 +386,8 @@ class PortMonitor:
                     _int(p["cs_n"]),
                     ck_en == 1,
                     lambda p=p: (_int(p["dq_out"]) or 0, _int(p["dq_oe"]), _int(p["rwds_out"]) or 0, _int(p["rwds_oe"]) == 1),
+                    _int(p["rx_valid"]) == 1,
+                    _int(p["rwds_in"]) or 0,
                 )
 
     def _check_quiet_in_reset(self):

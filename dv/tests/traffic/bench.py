@@ -37,7 +37,7 @@ class TrafficBench:
         self.env.start_watchdog(watchdog)
         for cs in range(tlm.NUM_CS):
             self.model.devices[cs].wake_time = self.env.device(cs).wake_time
-        self.monitor = PortMonitor(self.dut, self.sb).start()
+        self.monitor = PortMonitor(self.dut, self.sb, rx_delay=[phy.rx_delay for phy in self.env.phy]).start()
 
         # The master queues two AW and two W items by default, which keeps it from
         # issuing more AWs while W is held back.
