@@ -708,11 +708,20 @@ of a resume:
   past the burst's first word and inside the page, and a read waits for
   that byte.
 
+A lead mostly reads bytes that its own read still waits for, so a burst is
+also taken as a resume when it starts two words or more ahead of the byte
+at which the last linear read of its CS stopped, in the same page, and runs
+through that byte while a read waits for it. Such a burst must start at the
+lead as well, unless it starts at the first word of an outstanding read, of
+an XIP line or of a page, which a new piece may do.
+
 A lead burst that brings none of its piece's bytes leaves the stopping byte
-in place for the next resume. The rule does not tell a lead from a first
-burst that happens to start at a byte another read waits for, and it does
-not check that a resume near its page end takes its lead. The tests check
-that through the outcome of their reads.
+in place for the next resume. A lead of a single word cannot be told from
+the even byte of a piece that starts on an odd byte, so it is not checked.
+The monitor does not check that a resume near its page end takes its lead
+either, since it cannot tell a resume from the next piece that starts where
+a burst stopped. The tests check that through the outcome of their reads.
+The scoreboard counts the lead bursts in ``lead_bursts``.
 
 Predictor tables
 ----------------

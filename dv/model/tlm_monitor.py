@@ -19,6 +19,7 @@ from model.tlm import (
     POWER_HS,
     POWER_UNKNOWN,
     POWER_WAKING,
+    XIP_LINE,
     lead_bytes,
 )
 
@@ -187,10 +188,13 @@ class PhyChannelMonitor:
         self._keep(burst)
 
     def _read_start(self, burst, cfg):
-        """A linear read starts at a word holding a byte that a read waits for, or it is the lead of a resume. A
-        lead starts ``lead_bytes`` before its page end, and a recent linear read of its CS stopped at a byte past
-        the lead's first word and inside the page, which a read waits for. A lead burst that brings none of its
-        piece's bytes leaves that byte to the next resume."""
+        """A linear read starts at a word holding a byte that a read waits for, or it is the lead of a resume.
+
+        A lead starts ``lead_bytes`` before its page end, and a recent linear read of its CS stopped at a byte past
+        the lead's first word and inside the page, which a read waits for. A burst that starts two words or more
+        ahead of the byte at which the last linear read of its CS stopped, and runs through that byte, is taken as
+        that read's resume and must start at its lead, unless it starts a read's range, an XIP line or a page. A
+        lead burst that brings none of its piece's bytes leaves the stopping byte to the next resume."""
         start = burst.address
         page_end = (start // cfg.page + 1) * cfg.page
         recent = self.recent.setdefault(burst.cs, deque(maxlen=RECENT_READS))
@@ -200,14 +204,24 @@ class PhyChannelMonitor:
             point = None if reached is None else previous.address + reached
             if lead is not None:
                 point = lead if point is None else max(lead, point)
-            if point is not None:
-                points.append(point)
+            points.append(point)
+        last = points[-1] if points else None
+        wanted = burst.wants(start, self.sb) or burst.wants(start + 1, self.sb)
+        if wanted:
+            inside = []
+            if last is not None and start <= (last & ~1) - 4 and last < page_end <= last + cfg.page \
+                    and start + 2 * burst.data_periods > last and burst.wants(last, self.sb):
+                first = start % cfg.page == 0 or any(low & ~1 == start for low, _high in burst.targets) \
+                    or start % XIP_LINE == 0 and self.sb.prefetch_line(burst.cs, start)
+                inside = [] if first else [last]
+        else:
+            inside = [point for point in points
+                      if point is not None and start + 2 <= point < page_end and burst.wants(point, self.sb)]
         lead = None
-        if not (burst.wants(start, self.sb) or burst.wants(start + 1, self.sb)):
-            inside = [point for point in points if start + 2 <= point < page_end and burst.wants(point, self.sb)]
+        if not wanted or inside:
             problems = []
             if not inside:
-                shown = ", ".join(f"{point:#x}" for point in points) or "none"
+                shown = ", ".join("none" if point is None else f"{point:#x}" for point in points) or "none"
                 problems.append(f"no recent read of the CS stopped at a byte from {start + 2:#x} to "
                                 f"{page_end - 1:#x} that a read waits for (stopped at {shown})")
             if self.rx_delay is not None:
@@ -217,10 +231,13 @@ class PhyChannelMonitor:
             if page_end - start > LEAD_MAX:
                 problems.append(f"{page_end - start} bytes before its page end, more than {LEAD_MAX}")
             if problems:
-                self.sb.error(f"cs {burst.cs}: read burst from byte {start:#x} at cycle {burst.t_low} starts at no "
-                              f"byte a read waits for and is no resume lead: {', '.join(problems)}")
+                what = ("resumes the read that stopped at byte {last:#x} ahead of that byte" if wanted
+                        else "starts at no byte a read waits for")
+                self.sb.error(f"cs {burst.cs}: read burst from byte {start:#x} at cycle {burst.t_low} "
+                              f"{what.format(last=last)} and is no resume lead: {', '.join(problems)}")
             else:
                 lead = min(inside)
+                self.sb.lead_bursts += 1
         recent.append((lead, burst))
 
     def _keep(self, burst):

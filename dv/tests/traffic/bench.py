@@ -165,11 +165,12 @@ class TrafficBench:
                 name = burst.kind if burst.linear or burst.kind in ("wake", "reg") else f"wrap {burst.kind}"
                 kinds[name] = kinds.get(name, 0) + 1
         self.log.info(
-            "scoreboard: %d reads, %d writes, %d APB transfers checked; PHY bursts %s",
+            "scoreboard: %d reads, %d writes, %d APB transfers checked; PHY bursts %s; %d resume leads",
             self.sb.read_count,
             self.sb.write_count,
             self.sb.apb_count,
             ", ".join(f"{name} {count}" for name, count in sorted(kinds.items())),
+            self.sb.lead_bursts,
         )
         if self.sb.race_outcomes:
             races = ", ".join(f"{port} {outcome} {count}" for (port, outcome), count in sorted(self.sb.race_outcomes.items()))
