@@ -708,12 +708,15 @@ of a resume:
   past the burst's first word and inside the page, and a read waits for
   that byte.
 
-A lead mostly reads bytes that its own read still waits for, so a burst is
-also taken as a resume when it starts two words or more ahead of the byte
-at which the last linear read of its CS stopped, in the same page, and runs
-through that byte while a read waits for it. Such a burst must start at the
-lead as well, unless it starts at the first word of an outstanding read, of
-an XIP line or of a page, which a new piece may do.
+A lead mostly reads bytes that its own read still waits for, and the rule
+above then does not see it. A test that runs one read of a CS at a time
+sets ``strict_resume``. A burst is then also taken as a resume when it
+starts two words or more ahead of the byte at which the last linear read of
+its CS stopped, in the same page, and runs through that byte while a read
+waits for it. Such a burst must start at the lead as well, unless it starts
+at the first word of an outstanding read, of an XIP line or of a page, which
+a new piece may do. With several reads under way this is left off, because
+a piece of another read that overlaps may start there too.
 
 A lead burst that brings none of its piece's bytes leaves the stopping byte
 in place for the next resume. A lead of a single word cannot be told from

@@ -524,6 +524,7 @@ class Scoreboard:
         self.phy_bursts = [[] for _ in range(NUM_CH)]
         self.xip_lines = [set() for _ in range(NUM_CS)]  # device offsets of every line XIP asked for
         self.lead_bursts = 0  # linear reads that started at a resume's lead
+        self.strict_resume = False  # a read that starts ahead of where the last one stopped is its resume
         self.read_count = 0
         self.write_count = 0
         self.apb_count = 0

@@ -191,10 +191,11 @@ class PhyChannelMonitor:
         """A linear read starts at a word holding a byte that a read waits for, or it is the lead of a resume.
 
         A lead starts ``lead_bytes`` before its page end, and a recent linear read of its CS stopped at a byte past
-        the lead's first word and inside the page, which a read waits for. A burst that starts two words or more
-        ahead of the byte at which the last linear read of its CS stopped, and runs through that byte, is taken as
-        that read's resume and must start at its lead, unless it starts a read's range, an XIP line or a page. A
-        lead burst that brings none of its piece's bytes leaves the stopping byte to the next resume."""
+        the lead's first word and inside the page, which a read waits for. With ``strict_resume``, a burst that
+        starts two words or more ahead of the byte at which the last linear read of its CS stopped, and runs
+        through that byte, is taken as that read's resume and must start at its lead, unless it starts a read's
+        range, an XIP line or a page. A lead burst that brings none of its piece's bytes leaves the stopping byte
+        to the next resume."""
         start = burst.address
         page_end = (start // cfg.page + 1) * cfg.page
         recent = self.recent.setdefault(burst.cs, deque(maxlen=RECENT_READS))
@@ -209,7 +210,7 @@ class PhyChannelMonitor:
         wanted = burst.wants(start, self.sb) or burst.wants(start + 1, self.sb)
         if wanted:
             inside = []
-            if last is not None and start <= (last & ~1) - 4 and last < page_end <= last + cfg.page \
+            if self.sb.strict_resume and last is not None and start <= (last & ~1) - 4 and last < page_end <= last + cfg.page \
                     and start + 2 * burst.data_periods > last and burst.wants(last, self.sb):
                 first = start % cfg.page == 0 or any(low & ~1 == start for low, _high in burst.targets) \
                     or start % XIP_LINE == 0 and self.sb.prefetch_line(burst.cs, start)
