@@ -430,6 +430,11 @@ keeps every violation in ``errors``.
      - with the page of the CS known and strict timing on, a linear read
        reads a byte past its page only in the second beat of a period whose
        first beat read the last byte of the page
+   * - Pause after a lead
+     - with the page of the CS known and strict timing on, a linear read that
+       starts at least the lead ``2*ceil((RX + 3)/K) + 2`` bytes before its
+       page end holds no period while its device, paused right after the
+       first data beat, has not brought its second byte
    * - CS# limit
      - CS# low for at most the committed ``CS_MAX`` cycles
    * - CS# high minimum
@@ -702,8 +707,8 @@ lines after it, may be filled or prefetched at any time. A linear read
 burst must start at a word that holds such a byte, or it must be the lead
 of a resume:
 
-* it starts ``2*ceil((RX + 3)/K) + 2`` bytes before its page end, and never
-  more than 128,
+* it starts the lead ``2*ceil((RX + 3)/K) + 2`` bytes before its page end,
+  and never more than 128,
 * one of the last eight linear reads of its CS stopped at a byte that lies
   past the burst's first word and inside the page, and a read waits for
   that byte.
@@ -718,12 +723,17 @@ at the first word of an outstanding read, of an XIP line or of a page, which
 a new piece may do. With several reads under way this is left off, because
 a piece of another read that overlaps may start there too.
 
+With ``strict_resume`` the monitor also checks that a resume takes its
+lead. A burst that starts at the word of the byte where the last linear read
+of its CS stopped resumes that read when no split rule could have ended a
+piece there. The byte then lies inside the page and inside an outstanding
+read's range but not at its start, and the last burst carried fewer bytes
+than the CS# limit allows. If that word lies less than a lead from the page
+end, the burst is an error.
+
 A lead burst that brings none of its piece's bytes leaves the stopping byte
 in place for the next resume. A lead of a single word cannot be told from
 the even byte of a piece that starts on an odd byte, so it is not checked.
-The monitor does not check that a resume near its page end takes its lead
-either, since it cannot tell a resume from the next piece that starts where
-a burst stopped. The tests check that through the outcome of their reads.
 The scoreboard counts the lead bursts in ``lead_bursts``.
 
 Predictor tables

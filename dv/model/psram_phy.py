@@ -18,6 +18,8 @@ from statistics import NormalDist
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from model.tlm import lead_bytes
+
 # CA LAYOUT
 CA_BEATS = 6
 CA_PERIODS = 3
@@ -340,6 +342,7 @@ class Burst:
         self.pause_left = 0
         self.plan_step = 0  # entries of the device's pause plan taken in this burst
         self.held = 0  # period slots with CS# low and CK stopped
+        self.early_pause = False  # the device paused right after the first data beat
         self.bytes_read = 0
         self.bytes_written = 0
         self.ck_div = None
@@ -632,9 +635,11 @@ class PsramDevice:
         if plan and burst.plan_step < len(plan) and burst.data_beats == plan[burst.plan_step][0]:
             burst.pause_left = plan[burst.plan_step][1] - 1
             burst.plan_step += 1
+            burst.early_pause |= burst.data_beats == 1
             return burst.level, self.rng.randrange(256)
         if burst.data_beats and self.pause_prob and self.rng.random() < self.pause_prob:
             burst.pause_left = self.rng.randint(*self.pause_len) - 1
+            burst.early_pause |= burst.data_beats == 1
             return burst.level, self.rng.randrange(256)
         burst.level ^= 1
         if burst.kind == "pattern":
@@ -1011,9 +1016,23 @@ class PsramPhy:
             if self._may_hold(device, burst, cycle):
                 burst.held += 1
                 self._period_end += 2 * (1 + burst.ck_div)
+                self._check_lead_hold(device, burst)
                 return
             burst.timing_flagged = True
             self.fail(f"CS{device.cs}: no ck_en and CS# still low when period {burst.periods} ended")
+
+    def _check_lead_hold(self, device, burst):
+        """A read that starts a resume lead or more before its page end clocks through a pause that follows its
+        first data beat, so it holds no period before the device brings its second byte."""
+        if not burst.early_pause or burst.data_beats >= 2:
+            return
+        start = 2 * burst.word_addr % device.size
+        room = (((start >> self.page_lg[device.cs % 2]) + 1) << self.page_lg[device.cs % 2]) - start
+        lead = lead_bytes(self.rx_delay, burst.ck_div)
+        if room >= lead:
+            burst.timing_flagged = True
+            self.fail(f"CS{device.cs}: read burst from byte {start:#x}, {room} bytes before its page end, holds "
+                      f"period {burst.periods} during the pause after its first data beat (lead {lead} bytes)")
 
     def _may_hold(self, device, burst, cycle):
         """A linear read whose clocked beats reach the last byte of its page may leave a period slot

@@ -218,6 +218,8 @@ class PhyChannelMonitor:
         else:
             inside = [point for point in points
                       if point is not None and start + 2 <= point < page_end and burst.wants(point, self.sb)]
+        if self.sb.strict_resume and wanted and last is not None and start == last & ~1 and self.rx_delay is not None:
+            self._lead_missing(burst, cfg, recent[-1][1], last, page_end)
         lead = None
         if not wanted or inside:
             problems = []
@@ -240,6 +242,23 @@ class PhyChannelMonitor:
                 lead = min(inside)
                 self.sb.lead_bursts += 1
         recent.append((lead, burst))
+
+    def _lead_missing(self, burst, cfg, previous, last, page_end):
+        """With ``strict_resume``, a burst that starts at the word of the byte where the last linear read of its CS
+        stopped resumes that read when no split rule could have ended a piece there: the byte lies inside the
+        page and inside the read's range, and the last burst carried less than the CS# limit allows. It must then
+        start at its lead when that byte's word lies less than a lead from the page end."""
+        start = burst.address
+        lead = lead_bytes(self.rx_delay, cfg.ck_div)
+        if not page_end - lead < start < page_end or start % cfg.page == 0 or not burst.wants(last, self.sb):
+            return
+        if any(low & ~1 == start for low, _high in burst.targets) or last - previous.address >= cfg.burst_limit():
+            return
+        if not any(low < last < high for low, high in burst.targets):
+            return
+        self.sb.error(f"cs {burst.cs}: read burst from byte {start:#x} at cycle {burst.t_low} resumes the read that "
+                      f"stopped at byte {last:#x}, {page_end - start} bytes before its page end, without its lead "
+                      f"of {lead} bytes")
 
     def _keep(self, burst):
         self.sb.phy_burst(self.channel, burst)
