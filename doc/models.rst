@@ -724,12 +724,16 @@ a new piece may do. With several reads under way this is left off, because
 a piece of another read that overlaps may start there too.
 
 With ``strict_resume`` the monitor also checks that a resume takes its
-lead. A burst that starts at the word of the byte where the last linear read
-of its CS stopped resumes that read when no split rule could have ended a
-piece there. The byte then lies inside the page and inside an outstanding
-read's range but not at its start, and the last burst carried fewer bytes
-than the CS# limit allows. If that word lies less than a lead from the page
-end, the burst is an error.
+lead exactly when it must. A burst that starts at the word of the byte where
+the last linear read of its CS stopped resumes that read when no split rule
+could have ended a piece there. The byte then lies inside the page and
+inside an outstanding read's range but not at its start, and the last burst
+carried fewer bytes than the CS# limit allows. If that word lies less than a
+lead from the page end, the burst is an error, unless it follows a resume
+that brought no byte of its piece. A resume after such an empty resume
+starts at its first missing byte's word, and a lead there is an error. When
+the monitor cannot tell whether the last burst was a resume, it accepts
+either start for the next one.
 
 A lead burst that brings none of its piece's bytes leaves the stopping byte
 in place for the next resume. A lead of a single word cannot be told from

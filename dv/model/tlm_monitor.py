@@ -93,7 +93,7 @@ class PhyChannelMonitor:
         self.sent = {}  # cycle of a period -> (burst, index) until its word returns
         self.quiet_until = ORPHAN_GRACE
         self.cycle = 0
-        self.recent = {}  # cs -> (resume point of a lead, burst) of its last linear reads
+        self.recent = {}  # cs -> (byte it resumed, burst, known) of its last linear reads
 
     def sample(self, cycle, cs_n, ck_en, get_data, rx_valid=False, rwds=0):
         self.cycle = cycle
@@ -191,36 +191,21 @@ class PhyChannelMonitor:
         """A linear read starts at a word holding a byte that a read waits for, or it is the lead of a resume.
 
         A lead starts ``lead_bytes`` before its page end, and a recent linear read of its CS stopped at a byte past
-        the lead's first word and inside the page, which a read waits for. With ``strict_resume``, a burst that
-        starts two words or more ahead of the byte at which the last linear read of its CS stopped, and runs
-        through that byte, is taken as that read's resume and must start at its lead, unless it starts a read's
-        range, an XIP line or a page. A lead burst that brings none of its piece's bytes leaves the stopping byte
-        to the next resume."""
+        the lead's first word and inside the page, which a read waits for. A lead burst that brings none of its
+        piece's bytes leaves the stopping byte to the next resume. The ``strict_resume`` checks follow in
+        ``_strict_start``."""
         start = burst.address
         page_end = (start // cfg.page + 1) * cfg.page
         recent = self.recent.setdefault(burst.cs, deque(maxlen=RECENT_READS))
-        points = []
-        for lead, previous in recent:
-            reached = previous.delivered()
-            point = None if reached is None else previous.address + reached
-            if lead is not None:
-                point = lead if point is None else max(lead, point)
-            points.append(point)
-        last = points[-1] if points else None
+        points = [self._stop(resumed, previous) for resumed, previous, _certain in recent]
         wanted = burst.wants(start, self.sb) or burst.wants(start + 1, self.sb)
-        if wanted:
-            inside = []
-            if self.sb.strict_resume and last is not None and start <= (last & ~1) - 4 and last < page_end <= last + cfg.page \
-                    and start + 2 * burst.data_periods > last and burst.wants(last, self.sb):
-                first = start % cfg.page == 0 or any(low & ~1 == start for low, _high in burst.targets) \
-                    or start % XIP_LINE == 0 and self.sb.prefetch_line(burst.cs, start)
-                inside = [] if first else [last]
-        else:
+        inside = []
+        if not wanted:
             inside = [point for point in points
                       if point is not None and start + 2 <= point < page_end and burst.wants(point, self.sb)]
-        if self.sb.strict_resume and wanted and last is not None and start == last & ~1 and self.rx_delay is not None:
-            self._lead_missing(burst, cfg, recent[-1][1], last, page_end)
-        lead = None
+        resumed, certain = None, not self.sb.strict_resume
+        if self.sb.strict_resume:
+            inside, resumed, certain = self._strict_start(burst, cfg, recent, points, wanted, inside, page_end)
         if not wanted or inside:
             problems = []
             if not inside:
@@ -237,28 +222,62 @@ class PhyChannelMonitor:
                 what = ("resumes the read that stopped at byte {last:#x} ahead of that byte" if wanted
                         else "starts at no byte a read waits for")
                 self.sb.error(f"cs {burst.cs}: read burst from byte {start:#x} at cycle {burst.t_low} "
-                              f"{what.format(last=last)} and is no resume lead: {', '.join(problems)}")
+                              f"{what.format(last=points[-1] if points else None)} and is no resume lead: "
+                              f"{', '.join(problems)}")
             else:
-                lead = min(inside)
+                resumed, certain = min(inside), True
                 self.sb.lead_bursts += 1
-        recent.append((lead, burst))
+        recent.append((resumed, burst, certain))
 
-    def _lead_missing(self, burst, cfg, previous, last, page_end):
-        """With ``strict_resume``, a burst that starts at the word of the byte where the last linear read of its CS
-        stopped resumes that read when no split rule could have ended a piece there: the byte lies inside the
-        page and inside the read's range, and the last burst carried less than the CS# limit allows. It must then
-        start at its lead when that byte's word lies less than a lead from the page end."""
+    @staticmethod
+    def _stop(resumed, burst):
+        """Byte at which a burst left its read: past its last byte brought, or the byte it resumed if it brought
+        none of its piece."""
+        reached = burst.delivered()
+        point = None if reached is None else burst.address + reached
+        if resumed is not None:
+            point = resumed if point is None else max(resumed, point)
+        return point
+
+    def _strict_start(self, burst, cfg, recent, points, wanted, inside, page_end):
+        """Resume rules for a test that runs one read of the CS at a time. Returns the lead candidates, the byte
+        the burst resumes (None if it is no resume) and whether that is certain.
+
+        A burst that starts two words or more ahead of the byte at which the last linear read of its CS stopped,
+        and runs through that byte, is that read's resume and must start at its lead, unless it starts a read's
+        range, an XIP line or a page. A burst that starts at the word of that byte is its resume when no split
+        rule could have ended a piece there: the byte lies inside the page and inside a read's range but not at
+        its start, and the last burst carried fewer bytes than the CS# limit allows. A resume whose byte's word
+        lies less than a lead from the page end starts at the lead, except after a resume that brought no byte
+        of its piece, which is followed by a resume without a lead."""
         start = burst.address
-        lead = lead_bytes(self.rx_delay, cfg.ck_div)
-        if not page_end - lead < start < page_end or start % cfg.page == 0 or not burst.wants(last, self.sb):
-            return
-        if any(low & ~1 == start for low, _high in burst.targets) or last - previous.address >= cfg.burst_limit():
-            return
-        if not any(low < last < high for low, high in burst.targets):
-            return
-        self.sb.error(f"cs {burst.cs}: read burst from byte {start:#x} at cycle {burst.t_low} resumes the read that "
-                      f"stopped at byte {last:#x}, {page_end - start} bytes before its page end, without its lead "
-                      f"of {lead} bytes")
+        if not recent:
+            return inside, None, True
+        last = points[-1]
+        resumed, previous, certain = recent[-1]
+        empty = None
+        if certain:
+            empty = resumed is not None and (last is None or last <= resumed)
+        if last is None or not burst.wants(last, self.sb) or not last < page_end <= last + cfg.page:
+            return inside, None, True
+        first = start % cfg.page == 0 or any(low & ~1 == start for low, _high in burst.targets) \
+            or start % XIP_LINE == 0 and self.sb.prefetch_line(burst.cs, start)
+        if wanted and start <= (last & ~1) - 4 and start + 2 * burst.data_periods > last and not first:
+            inside = [last]
+        if inside and empty:
+            self.sb.error(f"cs {burst.cs}: read burst from byte {start:#x} at cycle {burst.t_low} takes a lead after "
+                          f"a resume that brought no byte of its piece")
+        if start != last & ~1:
+            return inside, None, True
+        split = first or last - previous.address >= cfg.burst_limit() \
+            or not any(low < last < high for low, high in burst.targets)
+        if split:
+            return inside, None, False
+        if self.rx_delay is not None and empty is False and page_end - lead_bytes(self.rx_delay, cfg.ck_div) < start:
+            self.sb.error(f"cs {burst.cs}: read burst from byte {start:#x} at cycle {burst.t_low} resumes the read "
+                          f"that stopped at byte {last:#x}, {page_end - start} bytes before its page end, without its "
+                          f"lead of {lead_bytes(self.rx_delay, cfg.ck_div)} bytes")
+        return inside, last, True
 
     def _keep(self, burst):
         self.sb.phy_burst(self.channel, burst)
