@@ -724,8 +724,10 @@ class PsramPhy:
     ``raise_on_error`` (raise at the first violation, default True),
     ``strict_timing`` (check the burst timing rules: first ``ck_en`` one cycle
     after CS# falls, periods back to back but for the held periods of a read at
-    its page end, CS# rising right after the last one, and read beats inside the
-    page), ``page_lg[local_cs]`` (page of the CS, set by ``set_page_lg``).
+    its page end, none of them while a read that starts a resume lead or more
+    before its page end sits in a pause after its first data beat, CS# rising
+    right after the last period, and read beats inside the page),
+    ``page_lg[local_cs]`` (page of the CS, set by ``set_page_lg``).
 
     Outputs other than CS# and ``ck_en`` that are off their reset values while
     ``rst_n`` is low are kept in ``reset_value_errors`` rather than raised, so
