@@ -432,9 +432,10 @@ keeps every violation in ``errors``.
        first beat read the last byte of the page
    * - Pause after a lead
      - with the page of the CS known and strict timing on, a linear read that
-       starts at least the lead ``2*ceil((RX + 3)/K) + 2`` bytes before its
-       page end holds no period while its device, paused right after the
-       first data beat, has not brought its second byte
+       starts at least a resume lead (see Read bursts in the
+       transaction-level model) before its page end holds no period while its
+       device, paused right after the first data beat, has not brought its
+       second byte
    * - CS# limit
      - CS# low for at most the committed ``CS_MAX`` cycles
    * - CS# high minimum
@@ -707,8 +708,8 @@ lines after it, may be filled or prefetched at any time. A linear read
 burst must start at a word that holds such a byte, or it must be the lead
 of a resume:
 
-* it starts the lead ``2*ceil((RX + 3)/K) + 2`` bytes before its page end,
-  and never more than 128,
+* it starts a lead of ``2*ceil((RX + 3)/K) + 2`` bytes before its page end
+  (``lead_bytes``), and never more than 128,
 * one of the last eight linear reads of its CS stopped at a byte that lies
   past the burst's first word and inside the page, and a read waits for
   that byte.
