@@ -776,9 +776,17 @@ instance.
    * - a resume that holds CK at a page end, one that clocks on after a
        hold, and one that reads the last byte of the page with a beat past it
      - ``c_resume_hold``, ``c_resume_hold_then_period``, ``c_resume_tail``
+   * - a resume that starts at its lead, at clk/4 too, a lead burst that
+       still holds at the page end, and a resume that takes no lead after one
+       that got no byte of its range
+     - ``c_resume_lead``, ``c_resume_lead_quarter``, ``c_resume_lead_hold``,
+       ``c_resume_no_lead_after_empty``
    * - a read cut after RWDS pauses and resumed with its count, a cut with
        no byte whose resume times out
      - ``els_rdp_chk``: ``c_cut_paused_resumed``, ``c_cut_empty_timeout``
+   * - the last byte of a lead dropped, and a word of lead bytes alone that
+       leaves a running count as it is
+     - ``c_lead_dropped``, ``c_lead_word_count_kept``
    * - a commit refused at each rule stage (ranges, one data period, time-out
        against the room), a commit applied with SEND, an ``MNT`` write
        refused while busy, reset asserted with a commit pending
@@ -959,6 +967,16 @@ Invariants
      - ``els_seq_chk`` (``a_ck_gap_half``, ``a_ck_gap_quarter``,
        ``a_held_no_ck``, ``a_hold_resume_page_end``,
        ``a_hold_word_in_flight``, ``a_tail_page_end``) and the PHY model
+   * - A resume starts at its lead (``G`` from the receive delay measured at
+       the pins) or at its first missing byte's word as the rule gives, and
+       the read path drops the lead
+     - ``els_seq_chk`` (``a_lead_start``, ``a_lead_drop``), ``els_rdp_chk``
+       (``a_drop_not_used``, ``a_drop_not_stored``), the PHY model and the
+       TLM monitor
+   * - The RWDS timeout steps on a word with no byte, restarts on a byte of
+       the piece and keeps its count on a word of dropped bytes alone
+     - ``els_rdp_chk`` (``a_pause_word_steps``, ``a_range_word_restarts``,
+       ``a_drop_word_no_progress``, ``a_drop_word_count_kept``)
    * - Read path pushes stay within the reservation, releases come with the
        completion
      - ``els_rdp_chk`` (``a_push_in_reservation``, ``a_release_with_cpl``)
