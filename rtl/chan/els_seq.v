@@ -531,11 +531,13 @@ module els_seq (
   // one cycle after the pins, so the page room already holds every word that came back.
   wire flight = (sq_out_q != {OUT_W{1'b0}}) || sq_rx_valid_s1;
   wire hold_pos = sq_care_q && miss_pos && !room_pos && flight;
-  // With every word back and the device on the last byte of the page, that byte can only come in
-  // the first beat of a period. Its second beat falls on the first byte of the next page, which no
-  // piece of the burst owns, so the period is emitted only for a wanted last byte.
+  // With one page byte left even if every word in flight brings two, one more period reads at
+  // most the last byte of the page and, in its second beat, the first byte of the next page, which
+  // no piece of the burst owns. It is emitted only for a wanted last byte, and it need not wait for
+  // the words in flight. A word that brings less leaves the period inside the page, and the room
+  // it gives back allows the next.
   wire room_last = (sq_room_q == {PAGE_OFF_W{1'b0}});
-  wire tail_pos = sq_care_q && miss_pos && room_last && !flight && end_page_last;
+  wire tail_pos = sq_care_q && miss_pos && room_last && end_page_last;
   wire rd_ok = in_data && sq_data_rd_q && !rp_timeout && !sq_stop_q;
   wire do_rd = rd_ok && (slack_pos || care_pos || tail_pos);
   wire hold = rd_ok && hold_pos;

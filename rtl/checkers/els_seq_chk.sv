@@ -56,7 +56,9 @@ module els_seq_chk (
     sq_addr_q,
     op_waddr,
     sq_rb_drop,
-    rp_ret_bytes
+    rp_ret_bytes,
+    sq_len_q,
+    ret_data
 );
 
   `include "els_defs.vh"
@@ -131,6 +133,8 @@ module els_seq_chk (
   input logic [WADDR_W-1:0] op_waddr;
   input logic [DROP_W-1:0] sq_rb_drop;
   input logic [1:0] rp_ret_bytes;
+  input logic [LEN_W-1:0] sq_len_q;
+  input logic ret_data;  // a returned data word reaches the period decision
 
   default clocking cb @(posedge clk);
   endclocking
@@ -245,29 +249,6 @@ module els_seq_chk (
   a_long_latency_set :
   assert property ($rose(sq_lat_long_q) |-> $past(sq_state_q == ST_PLACE) || $past(emit && do_lat));
 
-  // READ DATA PERIODS
-  // A period that a resume emits beyond its own words keeps the device inside its page even if
-  // every word in flight brings two bytes, and a resume ends with bytes missing only at the page
-  // end, the CS# limit or a timeout.
-  a_resume_in_page :
-  assert property (emit && do_rd && !slack_pos && !tail_pos && !sq_end_wrap_q |=>
-      !sq_room_q[PAGE_OFF_W-1] || sq_room_q == '1);
-  a_resume_runs_on :
-  assert property (finish && sq_care_q && in_data && (care_pos || hold_pos) |->
-      !room || rp_timeout || sq_stop_q);
-
-  // A resume whose clocks reach the page end holds CK only while a word of it is in flight at the
-  // pins, so every hold ends within the receive delay. With every word back and only the last
-  // byte of the page owed, one more period clocks a single beat into the next page.
-  a_hold_resume_page_end :
-  assert property (ck_hold |-> sq_care_q && sq_data_rd_q && in_data && !sq_end_wrap_q &&
-      (sq_room_q[PAGE_OFF_W-1] || sq_room_q == '0));
-  a_hold_word_in_flight :
-  assert property (ck_hold |-> (owed_q != '0) || rx_prev_q);
-  a_tail_page_end :
-  assert property (emit && do_rd && !slack_pos && !care_pos |-> sq_care_q && !sq_end_wrap_q &&
-      (sq_room_q == '0) && (owed_q == '0) && !rx_prev_q && end_page_last);
-
   // RESUME LEAD
   // The receive delay is taken at the pins from time stamps, from the first CK period of a burst
   // to its first returned word. Every burst is drained before the next one starts, so the word
@@ -381,6 +362,50 @@ module els_seq_chk (
     end
   end
 
+  // READ DATA PERIODS
+  // The page room is kept here from the burst's start byte, two bytes for every data period and
+  // the bytes each returned data word brings, so a word in flight counts as two bytes.
+  int page_last_q;
+  int next_byte_q;  // byte the device reads next if every word in flight brings two
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_last_q <= 0;
+      next_byte_q <= 0;
+    end else if (sq_state_q == ST_FIELD) begin
+      page_last_q <= int'(page_base + page_bytes - 1);
+      next_byte_q <= int'(start_byte);
+    end else begin
+      next_byte_q <= next_byte_q + ((emit && do_rd) ? 2 : 0) -
+          (ret_data ? 2 - int'(rp_ret_bytes) : 0);
+    end
+  end
+  wire signed [31:0] page_room = page_last_q - next_byte_q;  // page bytes left, minus one
+  wire [PAGE_OFF_W-1:0] page_mask = PAGE_OFF_W'((32'd1 << page_lg) - 1);
+  wire [PAGE_OFF_W-1:0] last_offset = PAGE_OFF_W'(32'(sq_addr_q) + 32'(sq_len_q));
+  wire ends_page = (last_offset & page_mask) == page_mask;  // the burst's last byte ends its page
+
+  // A period that a resume emits beyond its own words keeps the device inside its page even if
+  // every word in flight brings two bytes, and a resume ends with bytes missing only at the page
+  // end, the CS# limit or a timeout.
+  a_resume_in_page :
+  assert property (emit && do_rd && !slack_pos && !tail_pos && !sq_end_wrap_q |-> page_room > 0);
+  a_resume_runs_on :
+  assert property (finish && sq_care_q && in_data && (care_pos || hold_pos) |->
+      !room || rp_timeout || sq_stop_q);
+
+  // A resume whose clocks reach the page end holds CK only while a word of it is in flight at the
+  // pins, so every hold ends within the receive delay. A resume that ends at the page end holds
+  // only once its periods are past that end, because with the last byte owed and one byte of room
+  // it emits one more period, which reads a single beat into the next page.
+  a_hold_resume_page_end :
+  assert property (ck_hold |-> sq_care_q && sq_data_rd_q && in_data && !sq_end_wrap_q &&
+      ((page_room < 0) || ((page_room == 0) && !ends_page)));
+  a_hold_word_in_flight :
+  assert property (ck_hold |-> (owed_q != '0) || rx_prev_q);
+  a_tail_page_end :
+  assert property (emit && do_rd && !slack_pos && !care_pos |-> sq_care_q && !sq_end_wrap_q &&
+      ends_page && (page_room == 0));
+
   // DESCRIPTOR QUEUES
   a_rp_room :
   assert property (sq_rp_push |-> !rp_op_full);
@@ -420,6 +445,9 @@ module els_seq_chk (
   cover property (ck_hold ##[1:40] emit && do_rd);
   c_resume_tail :
   cover property (emit && do_rd && tail_pos && !care_pos && !slack_pos);
+  c_resume_tail_in_flight :
+  cover property (emit && do_rd && tail_pos && !care_pos && !slack_pos &&
+      ((owed_q != '0) || rx_prev_q));
   c_resume_lead :
   cover property (lead_taken);
   c_resume_lead_quarter :
