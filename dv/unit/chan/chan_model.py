@@ -160,17 +160,16 @@ def resume_start(first_missing, page_lg, lead):
     return start if first_missing >= start else first_missing & ~1
 
 
-def lead_fit_periods(pause, lead, k, rx_delay):
+def lead_fit_periods(pause, lead):
     """Data periods, held ones included, that a resume with the whole lead needs when the device
     pauses for pause beats right after its first data beat.
 
     An even pause leaves the page's last byte in a second beat, so the lead's and the pause's beats
-    are all. After an odd pause the last byte comes in a first beat, in one more period at the
-    first period boundary three or more cycles after the word before it is back.
+    are all. After an odd pause the last byte comes in a first beat, and the period that brings it
+    reads one beat into the next page. It does not wait for the words in flight, so it costs one
+    beat more.
     """
-    if pause % 2 == 0:
-        return (lead + pause) // 2
-    return (lead + pause - 1) // 2 + -(-(rx_delay + 3) // k)
+    return (lead + pause + pause % 2) // 2
 
 
 def word_kinds(start, first, last, pauses, periods):

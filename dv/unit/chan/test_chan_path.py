@@ -1392,11 +1392,10 @@ async def page_end_lead_fit(dut):
     dev = env.phy.devices[0]
     end = 0x800
     for ck_div, pause in ((0, 2), (0, 9), (0, 14), (0, 15), (1, 6), (1, 7)):
-        k = 4 if ck_div else 2
         for c in env.cfg:
             c.ck_div = ck_div
         lead = lead_of(env)
-        need = lead_fit_periods(pause, lead, k, env.phy.rx_delay)
+        need = lead_fit_periods(pause, lead)
         for data_periods in (need, need - 1):
             for c in env.cfg:
                 c.cs_max = limit_for(env, data_periods)
