@@ -37,14 +37,12 @@ module els_seq_chk (
     sq_data_rd_q,
     rp_timeout,
     sq_care_q,
-    sq_room_q,
     sq_end_wrap_q,
     slack_pos,
     care_pos,
     hold_pos,
     tail_pos,
     ck_hold,
-    end_page_last,
     do_rd,
     finish,
     in_data,
@@ -113,14 +111,12 @@ module els_seq_chk (
   input logic sq_data_rd_q;
   input logic rp_timeout;
   input logic sq_care_q;
-  input logic [PAGE_OFF_W-1:0] sq_room_q;
   input logic sq_end_wrap_q;
   input logic slack_pos;
   input logic care_pos;
   input logic hold_pos;
   input logic tail_pos;
   input logic ck_hold;
-  input logic end_page_last;
   input logic do_rd;
   input logic finish;
   input logic in_data;
