@@ -624,14 +624,29 @@ set, drops CS# one cycle before the first period, and then:
    the CS# limit cut or the timeout;
 4. raises CS# and holds both CS# high for ``HMIN`` cycles of that CS.
 
+A resume burst whose first missing byte lies within ``G`` bytes of the page
+end starts ``G`` bytes before it (the lead). The sequencer measures the
+receive delay ``R`` on every burst, from its first ``ck_en`` to its first
+``rx_valid`` (``sq_rx_dly_q``), and takes ``G = 2*ceil((R + 3)/K) + 2`` as
+a shift and an OR, in the template cycle after it takes the op. That is two
+bytes for every period in flight before a returned word reaches the period
+decision, and one word more, so a device that pauses right after the first
+data beat leaves room for every period and the burst clocks through the pause
+back to back. The CA then carries the lead's word, the burst's owed bytes and
+page room count the lead, and ``sq_rb_drop`` tells the rdp how many bytes to
+drop ahead of the piece. A resume after a resume that got no byte of its piece
+(``rp_resume_empty``) takes no lead, so a lead that the CS# limit cannot carry
+does not repeat.
+
 A resume burst keeps a page room count: the page bytes left if every word in
 flight brings two. Once that room is spent it holds, leaving period slots
 empty with CS# low while the count of words in flight (``sq_out_q``) or the
 return flag of the cycle before is set, and emits again when returned pause
-words give room back. With every word back and only the owed last byte of
-the page left, it emits one period that reads that byte and the next page's
-first byte. The hold and that period are decided from registered counts, so
-the period decision gains no adder.
+words give room back. When the room leaves only the owed last byte of the
+page, it emits one period that reads that byte and the next page's first byte
+at once, since no word in flight can move the device past it. The hold and
+that period are decided from registered counts, so the period decision gains
+no adder.
 
 A pattern read runs with the codes it brings, applied when the sequencer
 takes it. Every other burst takes the live codes of its CS from the trackers
@@ -673,19 +688,21 @@ delivers one byte, comparing beat 0 with the previous word's beat 1. A pause
 delivers nothing. Bytes are placed into a 64-bit word at their address
 offset, and the word is pushed when the next byte falls into another word or
 the piece marked last ends. A piece that ends mid-word keeps the partial word
-for the next piece of its entry. An odd first byte and the byte past an odd
-end are dropped.
+for the next piece of its entry. The bytes ahead of the first piece
+(``sq_rb_drop``: the lead of a resume, or an odd first byte) and the byte past
+an odd end are dropped.
 
-The timeout counter counts returned words that bring no byte of the piece,
-from the end of the latency the sequencer used (word ``CA + LAT`` in variable
-mode without a collision, ``CA + 2*LAT`` otherwise), and restarts on every
-word that brings one (design review DR-21). The resume of a piece that was
+The timeout counter counts returned words that bring no byte, from the end of
+the latency the sequencer used (word ``CA + LAT`` in variable mode without a
+collision, ``CA + 2*LAT`` otherwise), and restarts on every word that brings a
+byte of the piece (design review DR-21). A word of dropped bytes alone leaves
+it as it is, so a lead never brings a resume nearer its timeout. The resume of a piece that was
 cut (``first`` = 0) takes over the count it had at the cut, so a silent device
 is caught across CS# limit cuts. On timeout the rdp pushes error words for the
 rest of the piece and completes it with ``CPL_TIMEOUT``. The sched marks the
 entry failed and issues its remaining pieces as ``OP_SKIP``. No unit reads
 ``CH.RX_DELAY``, because the sequencer learns that the last word of a burst
-is back from ``rp_drained``.
+is back from ``rp_drained`` and measures the receive delay for a lead itself.
 
 Destinations are the read buffer, the XIP line of the op's tag (word index
 from the address) and the pattern comparator. The comparator checks byte

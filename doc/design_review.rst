@@ -9,7 +9,7 @@ written added DR-19 to DR-33, and a review of the plan for training, stored
 sets, tracking, prediction and power management added DR-34 to DR-53. A
 review of the tracker, maintenance arbiter, power manager, stored sets and
 predictor RTL before tape-out added DR-54 to DR-68, and a review of the 1.1 release's RTL added DR-69 to DR-77, and cases those repairs left open added DR-78 to
-DR-80. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
+DR-81. A review of the redesigned tracker (ladder probes and one drift rate per CS) added TR-1 to TR-5, a review of its drift logs and of the revised plan added TR-6 to TR-16, and a read of the third design's RTL and logs with a review of the plan that followed added TR-17 to TR-21. Tests are named by their ``make test-NAME`` target and,
 after a dot, the test case. Other runs are named by their make target.
 
 .. list-table::
@@ -565,7 +565,7 @@ after a dot, the test case. Other runs are named by their make target.
    * - DR-78
      - CS0 with fixed latency 6, ``PAGE_LG`` 9, ``TIMEOUT`` 12, a receive delay of 10 and CK at clk/2, and a device that pauses 3 beats after the first data beat of every read burst. An 8-byte read of the last 8 bytes of a page gets 5 bytes, and each resume at odd byte 0x9FD gets only the dropped even byte, since no burst was clocked past its own words at a page end. The count carries and the read ends in SLVERR and ``ERR.TIMEOUT`` although no pause reaches 12 words. A burst that stops at the page end brings its clocked beats less its pause beats, so no resume start could mend it
      - high
-     - a resume burst whose periods reach the page end holds CK with CS# low while a word is in flight and clocks on as the returned words leave room in the page. With every word back and the owed last byte of the page next, one more period reads it and the first byte of the next page, which is dropped. Held periods count towards the CS# limit
+     - a resume burst whose periods reach the page end holds CK with CS# low while a word is in flight and clocks on as the returned words leave room in the page. When the page room, counting every word in flight as two bytes, leaves only the owed last byte of the page, one more period reads it and the first byte of the next page, which is dropped (without waiting for the words in flight since DR-81). Held periods count towards the CS# limit
      - ``chan_path_unit.page_end_pause_first_beat``, ``chan_path_unit.resume_without_progress``, ``chan_path_unit.short_silent_piece_variable``, ``top_rwds_short_pause``, ``els_seq_chk.a_hold_resume_page_end``, ``els_seq_chk.a_hold_word_in_flight``, ``els_seq_chk.a_tail_page_end``
    * - DR-79
      - CS0 and CS1 of channel 0 with firmware codes, short reads and writes to both back to back, and an APB write of CS0 ``STROBE`` every 30 to 200 cycles. A write whose access cycle is 3306 is taken by the register block at edge 3307, but the tracker's input register passes it to the live codes only at edge 3308. CS0's waiting burst compared its codes with the live codes alone, let CS# fall in cycle 3308 and carried the old strobe. A training result or stored-set load reached the live codes through the load stage and the tracker's input register in the same way
@@ -577,6 +577,11 @@ after a dot, the test case. Other runs are named by their make target.
      - medium
      - the bound after ``pwr_req`` is ``6 + max(HMIN, 1)`` with HMIN of the CS that ended the last burst before the probe. The checker takes that CS from the PHY pins, and the top-level checks take it from the PHY model's bursts
      - ``chan_allow_unit.probe_after_close_hmin_of_ended_cs``, ``els_mnt_arb_chk.a_probe_start_after_close``, ``pwr_probe``, ``pwr_entry``
+   * - DR-81
+     - CS0 with fixed latency 6, ``PAGE_LG`` 9, ``CS_MAX`` 66 (``D`` 16), ``TIMEOUT`` 12, a receive delay of 10 and CK at clk/2, and a device that pauses 18 beats after the first data beat of every read burst. A 24-byte read ending at the page end 0xDFF is cut after 0xDF7. The resume at 0xDF8 may clock only as far as the page end ahead of its returned words, so it sits out the pause at the pace of the returned words and the limit cuts it one beat before the pause ends. The resumes at 0xDF9 get only the dropped byte 0xDF8 before the same pause, the count carries and the read ends in SLVERR and ``ERR.TIMEOUT`` although no pause reaches 12 words
+     - high
+     - a resume whose first missing byte lies within ``G = 2*ceil((R + 3)/K) + 2`` bytes of the page end starts ``G`` bytes before it, with ``R`` the receive delay the sequencer measures on every burst, so it clocks through a pause after its first data beat back to back. The lead bytes are dropped and leave the timeout count as it is. The period that reads the page's last byte and the dropped beat past it goes out as soon as the page room allows it, without waiting for the words in flight. A resume that follows one which got no byte of its range takes no lead, so a lead that the limit cannot carry never makes a piece resume for ever
+     - ``chan_path_unit.page_end_customer_case``, ``chan_path_unit.page_end_pause_short_limit``, ``chan_path_unit.page_end_lead_fit``, ``chan_path_unit.page_end_lead_over_limit``, ``chan_path_unit.page_end_lead_not_counted``, ``chan_unit.page_end_customer_case``, ``top_page_end_pause.top_page_end_short_customer``, ``top_page_end_pause.top_page_end_short_sweep``, the three ``top_page_end_*_limit`` cases, ``els_seq_chk.a_lead_start``, ``els_seq_chk.a_lead_drop``, ``els_rdp_chk.a_drop_not_stored``, ``els_rdp_chk.a_drop_word_count_kept``
    * - TR-1
      - At clk/2, latency 6 and a receive delay of 10 cycles, the next read loads its codes one cycle after the probe's CS# rises, while the probe's last word is still on its way back. That word is sampled at the centre strobe with trained deskew, every rung passes and the edge reads 4 taps off
      - high

@@ -739,7 +739,7 @@ The template is chosen as follows:
      - Address in the CA
    * - Read, linear piece
      - 0 (RD)
-     - first word of the piece
+     - first word of the burst (see Resume start)
    * - Write, linear piece
      - 1 (WR)
      - first word of the piece
@@ -786,22 +786,25 @@ Data starts in the first period after the latency.
   burst) also emits further periods while any byte of its pieces has not
   returned, as long as the device would stay inside the page even if every
   word in flight brought two bytes.
-  When a resume burst has no such period left because its periods reach the
-  page end, it holds instead of ending. While a word of the burst is still in
+  When exactly one byte of the page is left even if every word in flight
+  brought two, that byte is owed and it is the burst's last byte, the resume
+  burst emits one more period without waiting for its words. Its first beat
+  brings that byte, and its second beat reads the first byte of the next
+  page, which the read path drops. This is the only beat of any burst past a
+  page end. If a word in flight brings less than two bytes, that period reads
+  inside the page and the rule applies again as the words return.
+  When a resume burst has no period left because its periods reach the page
+  end, it holds instead of ending. While a word of the burst is still in
   flight it emits no period and keeps CS# low (a held period), and it emits
-  the next period as soon as the returned words leave room in the page.
-  It holds at most until the first period boundary that comes three or more
-  cycles after the ``rx_valid`` cycle of its last word in flight. If the
-  device then sits on the last byte of the page, and that byte is owed and
-  is the burst's last byte, the burst emits one more period. Its first beat brings that byte and its second beat
-  reads the first byte of the next page, which the read path drops. This is
-  the only beat of any burst past a page end. A resume burst therefore ends
-  short only at the CS# limit or on a timeout. Held periods count towards the
-  CS# limit like emitted ones. Every other burst emits a period or raises CS#
+  the next period as soon as the returned words leave room in the page. It
+  therefore holds at most until the first period boundary that comes three or
+  more cycles after the ``rx_valid`` cycle of its last word in flight, and a
+  resume burst ends short only at the CS# limit or on a timeout. Held periods
+  count towards the CS# limit like emitted ones. Every other burst emits a period or raises CS#
   at each period boundary. A burst ends when the next period would break the
   CS# limit (at most ``(CS_MAX - 1) / K`` periods, held ones included,
   rounded down) or when the RWDS timeout fires. A piece that ends short is
-  resumed later by a new burst that starts at its first missing byte.
+  resumed later by a resume burst, which starts as Resume start gives.
   ``dq_oe`` and ``rwds_oe`` are low.
 * Register write: one period right after the CA phase, with the template's
   ``REG_DATA[15:8]`` on ``dq_out[7:0]`` and ``REG_DATA[7:0]`` on
@@ -809,6 +812,32 @@ Data starts in the first period after the latency.
 * Wake: CS# low for ``WAKE_PULSE`` cycles with no ``ck_en`` and no drive.
 * A chained piece adds its data periods directly after those of the running
   piece, with no new CA and no latency. It always starts on an even byte.
+
+Resume start
+~~~~~~~~~~~~
+
+A resume burst starts at the device word of its first missing byte ``M``,
+unless that word lies close to the end of ``M``'s page. It then starts
+earlier, so that a device that pauses right after the burst's first data beat
+sits far enough from the page end for every period in flight, and the burst
+clocks through the pause back to back. With ``E`` the last byte of the page,
+the burst starts at the lower of ``M``'s word and
+
+.. code-block:: text
+
+   S = E + 1 - G        G = 2*ceil((R + 3)/K) + 2 bytes
+
+with ``R`` the receive delay that the sequencer measured on the channel's
+previous burst, in cycles from its first ``ck_en`` to its first ``rx_valid``
+(31 after reset). At a receive delay of 10 cycles ``G`` is 16 bytes at clk/2
+and 10 at clk/4, and it never exceeds 36. The bytes from ``S`` up to ``M - 1``
+(the lead) are read and dropped like the even byte of an odd start, and the
+burst's periods, owed bytes and page room count them.
+
+Two kinds of resume burst take no lead. A device wrap never leaves its container, so
+it starts at ``M``'s word. A resume that follows a resume which got no byte of
+its own range also starts at ``M``'s word, so a read whose CS# limit is too
+short for its lead still moves on at least every second resume.
 
 Read data window and timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -819,28 +848,32 @@ the level before that window as 0. From there it takes one byte for every
 RWDS level change, comparing beat 0 of a word with beat 1 of the word before.
 A word without a change (a pause) carries no byte.
 
-The RWDS timeout counts returned words that bring no byte of the piece's own
-range. It starts at word ``CA + LAT`` in variable-latency mode without a
-refresh collision, and at word ``CA + 2*LAT`` otherwise. It restarts on every
-word that brings such a byte, so the dropped even byte of an odd start and
-bytes past the piece do not restart it. Words that return after every piece
-of the burst is complete are not counted. When it reaches
-``TIMING.TIMEOUT`` words, the burst ends, the missing bytes of the
+The RWDS timeout counts returned words that bring no byte (pauses). It starts
+at word ``CA + LAT`` in variable-latency mode without a refresh collision, and
+at word ``CA + 2*LAT`` otherwise. It restarts on every word that brings a byte
+of the piece's own range. A word that brings only other bytes (a lead, the
+dropped even byte of an odd start, bytes past the piece) leaves the count as it
+is. Words that return after every piece of the burst is complete are not
+counted. When it reaches ``TIMING.TIMEOUT`` words, the burst ends, the missing bytes of the
 transaction are answered SLVERR, ``ERR.TIMEOUT[ch]`` is set, and the interrupt
 is raised if enabled.
 
 Every burst starts its count at zero, except a resume burst that follows a
-resume burst which ended short with no word that brought a byte. It
-continues the count of that burst. Because a resume burst runs on through
-its pauses, at a page end too, a read whose pauses each stay shorter than
-``TIMEOUT`` words completes, as long as the CS# limit leaves the resume
-room to sit out its pause. Inside the page a resume clocks through a pause
-back to back. Once the device sits on the last byte of the page, it emits
-one period per round trip, so every two further pause beats cost
-``K*ceil((R + 3)/K)`` cycles of CS# low time, with ``R`` the receive delay.
-A resume that the limit cuts there before the pause is over gets no byte,
-and a device that pauses as long in every burst then ends the read in a
-timeout. A held period returns no word and adds nothing to the count.
+resume burst which ended short with no byte of its own range. It continues
+the count of that burst. A held period returns no word and adds nothing to
+the count.
+
+A resume burst runs on through its pauses, and with its lead it clocks
+through a pause that comes right after its first data beat back to back, at a
+page end too. For a pause of ``P`` beats such a resume needs
+``(G + P + 1)/2`` data periods, rounded down, to bring every byte up to the
+page end. A read whose device pauses for fewer than ``TIMEOUT`` words right
+after the first data beat of each burst therefore completes whenever that
+many data periods fit the CS# limit after the CA and latency periods. A pause
+that comes later in a burst can leave the device closer to the page end than
+the lead allows for, so that resume holds there. Under a CS# limit too short
+for a resume, a read can end in a timeout although no pause reaches
+``TIMEOUT`` words.
 
 A resume burst of a device that never drives RWDS runs on until its count
 reaches ``TIMEOUT``, and one cut at the CS# limit passes its count on, so
