@@ -7,6 +7,8 @@ from env import regmap as rm
 from env.checks import Checks
 from env.els_env import test_seed
 from model import psram_phy as pm
+from model.page_end_ref import Limits, PageEndReference
+from model.tlm import XIP_LINE
 from traffic.bench import TrafficBench
 
 PAGE_LG = 9
@@ -20,6 +22,60 @@ SHORT_PAUSES = (1, 16)
 # From 2 * TIMEOUT + 1 beats on, TIMEOUT words in a row bring no byte at any start
 LONG_PAUSES = (2 * TIMEOUT + 1, 2 * TIMEOUT + 16)
 FIRST_PAUSE = 3  # beats, the customer's pause, which leaves the last bytes of a short page-end read owed
+SHORT_LIMIT = dict(CUSTOMER, cs_max=66, hmin=2)  # D = 16
+SWEEP_LIMITS = (12, 14, 16, 18, 20)  # D of the sweep's CS# limits
+SWEEP_READS = 24
+SWEEP_PAUSES = (2, 22)  # beats, every one shorter than TIMEOUT words
+SWEEP_AFTER = (1, 6)  # data beats before the pause
+
+
+class PieceTrack:
+    """Pieces of one read or line fill, followed burst by burst: which piece is owed from which byte, and whether
+    the last burst left it short."""
+
+    def __init__(self, pieces, limits):
+        self.pieces = pieces
+        self.limits = limits
+        self.index = 0
+        self.missing = pieces[0][0] if pieces else None
+        self.short = False
+
+    def expected(self):
+        if self.short:
+            return min(self.missing & ~1, self.limits.page_end(self.missing) - self.limits.lead)
+        return self.missing & ~1
+
+    def take(self, start, bytes_read, timed_out):
+        """Check where a burst starts. Returns whether it is a resume, and a fault or None."""
+        if self.index >= len(self.pieces):
+            return False, f"starts after the read's last piece {self.pieces[-1][0]:#x}..{self.pieces[-1][1]:#x}"
+        expected = self.expected()
+        if start == expected:
+            return self.short, None
+        following = self.pieces[self.index + 1][0] if self.index + 1 < len(self.pieces) else None
+        if self.short and timed_out and following is not None and start == following & ~1:
+            self.next_piece()
+            return False, None
+        kind = ("resume at its lead" if expected < self.missing & ~1 else "resume at its first missing byte") \
+            if self.short else "piece"
+        fault = f"starts at {start:#x}, its {kind} starts at {expected:#x} (first missing byte {self.missing:#x})"
+        self.index = len(self.pieces)
+        return self.short, fault
+
+    def close(self, start, bytes_read):
+        if self.index >= len(self.pieces):
+            return
+        self.missing = max(self.missing, start + bytes_read)
+        if self.missing > self.pieces[self.index][1]:
+            self.next_piece()
+        else:
+            self.short = True
+
+    def next_piece(self):
+        self.index += 1
+        self.short = False
+        if self.index < len(self.pieces):
+            self.missing = self.pieces[self.index][0]
 
 
 class PageEndRun:
@@ -42,9 +98,11 @@ class PageEndRun:
         self.burst_faults = []
         self.longest_low = 0
         self.holds = 0
-        self.previous = None  # record of the last burst of channel 0
         self.resumed = 0  # reads whose resumes met the long pause or the silent device
         self.past_page = 0  # bursts that took the one byte past the page end
+        self.lead_resumes = 0  # resumes that started at their lead
+        self.other_resumes = 0
+        self.last_resp = None
 
     async def start(self, watchdog, **fields):
         await self.bench.start(watchdog, regions={0: 0}, **fields)
@@ -76,15 +134,18 @@ class PageEndRun:
         length = rng.randint(8, 64)
         return end - length, length, size
 
-    async def read(self, port, address, length, size, pause, timeout=False, silent=False, resume=False):
+    async def read(self, port, address, length, size, pause, timeout=False, silent=False, resume=False, after=1,
+                   either=False):
         """One read with the pause plan set for it. Returns a description of what went wrong, or None.
 
-        With ``resume`` the first burst meets a pause of FIRST_PAUSE beats, and only a resume meets ``pause`` or
-        the silent device. The read must then time out exactly when its first burst ended short."""
+        The device pauses ``pause`` beats once ``after`` data beats of each read burst are out. With ``resume``
+        the first burst meets a pause of FIRST_PAUSE beats, and only a resume meets ``pause`` or the silent
+        device. The read must then time out exactly when its first burst ended short. With ``either`` the read
+        may end in OKAY or in a timeout."""
         env, device = self.env, self.device
-        device.pause_plan = [(1, FIRST_PAUSE if resume else pause)] if pause or resume else None
+        device.pause_plan = [(1, FIRST_PAUSE) if resume else (after, pause)] if pause or resume else None
         device.no_rwds = silent and not resume
-        self.bench.model.rwds_fault[0] = timeout or resume
+        self.bench.model.rwds_fault[0] = timeout or resume or either
         errors = len(self.sb.errors)
         mark = env.snapshot()
         monitored = len(self.sb.phy_bursts[0])
@@ -99,19 +160,22 @@ class PageEndRun:
         device.no_rwds = False
         self.bench.model.rwds_fault[0] = False
         self.reads += 1
+        self.last_resp = result.resp
 
         recorded = env.since(mark)[0]["bursts"]
         bursts = [b for b in recorded if b["kind"] == "read"]
         for burst in bursts:
             self.longest_low = max(self.longest_low, burst["low_cycles"])
-        faults = self.check_bursts(self.sb.phy_bursts[0][monitored:], recorded, 0 if silent else pause)
         err = await env.read_reg("ERR")
         if err:
             await env.write_reg("ERR", err)
+        timed_out = err >> rm.ERR_TIMEOUT_LSB & 3
+        faults = self.check_bursts(self.sb.phy_bursts[0][monitored:], recorded, None if silent else (after, pause),
+                                   self.pieces(port, address, length), timed_out)
         what = (f"{port} read of {length} bytes at {address:#x} in beats of {1 << size}, "
                 f"{-(address + length) % PAGE} bytes before a page end, "
                 f"{f'pause of {FIRST_PAUSE} beats, then in its resumes ' if resume else ''}"
-                f"{'no RWDS' if silent else f'pause of {pause} beats'}")
+                f"{'no RWDS' if silent else f'pause of {pause} beats after {after}'}")
         for fault in faults:
             self.burst_faults.append(f"{what}: {fault}")
             self.dut._log.error("%s: %s", what, fault)
@@ -119,16 +183,18 @@ class PageEndRun:
         if len(self.sb.errors) > errors:
             problems.append(self.sb.errors[errors].partition(": ")[2])
             self.claimed.update(range(errors, len(self.sb.errors)))
+        if either:
+            timeout = result.resp == AxiResp.SLVERR
         if timeout:
             if result.resp != AxiResp.SLVERR:
                 problems.append(f"{AxiResp(result.resp).name} where a timeout must end it in SLVERR")
-            if err >> rm.ERR_TIMEOUT_LSB & 3 != 1:
+            if timed_out != 1:
                 problems.append(f"ERR {err:#x} where ERR.TIMEOUT must be 1 for channel 0 alone")
         else:
             if result.resp != AxiResp.OKAY:
                 problems.append(AxiResp(result.resp).name)
-            if err >> rm.ERR_TIMEOUT_LSB & 3:
-                problems.append(f"ERR.TIMEOUT {err >> rm.ERR_TIMEOUT_LSB & 3:#x}")
+            if timed_out:
+                problems.append(f"ERR.TIMEOUT {timed_out:#x}")
         if not problems:
             return None
         shown = [(2 * b["word_addr"], b["data_periods"], b["bytes_read"], b["low_cycles"]) for b in bursts]
@@ -171,36 +237,79 @@ class PageEndRun:
             length = 8 * self.rng.randint(1, 8)
             await self.read("xip", (page + 1) * PAGE - length, length, 3, self.rng.randint(*pauses))
 
-    # END CHECKS
-    def check_bursts(self, monitored, recorded, pause):
-        """Held periods and bytes past a page end in the bursts of one read, from the monitor's period cycles and
-        the PHY model's burst records.
+    # RESUME RULE
+    def limits(self):
+        cfg = self.env.cs_cfg[0]
+        return Limits(period=2 * (1 + cfg.ck_div), lat=cfg.lat, cs_max=cfg.cs_max, timeout=cfg.timeout,
+                      page_lg=cfg.page_lg, rx_delay=self.env.phy[0].rx_delay)
 
-        Only a resume burst whose clocked words reach the page end may hold, in whole period slots, and only
-        until the first period boundary three or more cycles after its last word in flight came back. Its one
-        beat past the page end is the second beat of the period whose first beat brings the page's last byte,
-        which with one pause after the first data beat needs a pause of an odd number of beats."""
+    def reference(self, address, length, after, pause):
+        return PageEndReference(self.limits(), after, pause).run(address, length)
+
+    def pieces(self, port, address, length):
+        """Device byte ranges of the pieces of a read in the order they run. An XIP miss fills its line from
+        the critical word to the line end and then from the line base."""
+        reference = PageEndReference(self.limits(), 0, 0)
+        if port == "sys":
+            return reference.pieces(address, address + length)
+        line = address & -XIP_LINE
+        critical = address & ~7
+        return reference.pieces(critical, line + XIP_LINE) + reference.pieces(line, critical)
+
+    # END CHECKS
+    def check_bursts(self, monitored, recorded, plan, pieces, timed_out):
+        """Resume starts, held periods and bytes past a page end in the bursts of one read, from the monitor's
+        period cycles and the PHY model's burst records.
+
+        A burst that follows a burst which left its piece short is a resume. It starts at the lead, G bytes
+        before the page end, when its first missing byte is at or past the lead, and at the word of that byte
+        otherwise. Bursts of a line outside the read's pieces are prefetch fills, which run as whole lines.
+        Only a resume whose clocked words reach the page end may hold, in whole period slots, and only until
+        the first period boundary three or more cycles after its last word in flight came back. Its one beat
+        past the page end is the second beat of the period whose first beat brings the page's last byte."""
         if [2 * b["word_addr"] for b in recorded if b["kind"] in ("read", "write")] != \
                 [b.address for b in monitored if b.kind in ("read", "write")]:
             return ["the monitor and the PHY model saw different bursts"]
-        period = 2 * (1 + self.env.cs_cfg[0].ck_div)
+        limits = self.limits()
+        period = limits.period
         rx_delay = self.env.phy[0].rx_delay
+        demand = PieceTrack(pieces, limits)
+        lines = {}
         faults = []
         for seen, burst in zip(monitored, recorded):
-            previous, self.previous = self.previous, burst
             start = 2 * (burst["word_addr"] or 0)
-            page_end = (start // PAGE + 1) * PAGE
+            page_end = limits.page_end(start)
             where = f"{burst['kind']} burst from byte {start:#x} at cycle {burst['start']}"
             linear_read = burst["kind"] == "read" and burst["cmd"] & pm.CMD_LINEAR
-            resume = (linear_read and previous is not None and previous["kind"] == "read"
-                      and start == (2 * previous["word_addr"] + previous["bytes_read"]) & ~1)
+            resume = False
+            if linear_read:
+                track = demand
+                if not any(low & ~1 <= start <= high for low, high in pieces):
+                    line = start & -XIP_LINE
+                    track = lines.setdefault(line, PieceTrack(PageEndReference(limits, 0, 0).pieces(
+                        line, line + XIP_LINE), limits))
+                resume, fault = track.take(start, burst["bytes_read"], timed_out)
+                if fault:
+                    faults.append(f"{where}: {fault}")
+                if resume:
+                    if start < track.missing & ~1:
+                        self.lead_resumes += 1
+                    else:
+                        self.other_resumes += 1
+                track.close(start, burst["bytes_read"])
+
+            # BYTES PAST THE PAGE
             if linear_read and burst["bytes_read"]:
                 past = start + burst["bytes_read"] - page_end
                 if past > 0:
                     self.past_page += 1
-                if past > 1 or past == 1 and not (resume and pause % 2):
+                rising = False
+                if plan is not None:
+                    last = page_end - 1 - start
+                    rising = (last + (plan[1] if plan[0] <= last else 0)) % 2 == 0
+                if past > 1 or past == 1 and not (resume and rising):
                     faults.append(f"{where} reads {past} bytes past its page end"
-                                  f"{'' if resume else ' and is no resume'}, pause of {pause} beats")
+                                  f"{'' if resume else ' and is no resume'}, pause plan {plan}")
 
             # HELD PERIODS
             edges = seen.period_cycles + [seen.t_high]
@@ -235,8 +344,9 @@ class PageEndRun:
         checks.run("models", self.env.check_models)
         rest = [e for k, e in enumerate(self.sb.errors) if k not in self.claimed]
         checks.expect(not rest, "scoreboard", lambda: f"{len(rest)} errors, first: {rest[0]}")
-        self.dut._log.info("%d reads, %d held periods, %d bursts with a byte past the page end, longest CS# low %d "
-                           "cycles", self.reads, self.holds, self.past_page, self.longest_low)
+        self.dut._log.info("%d reads, %d held periods, %d bursts with a byte past the page end, %d resumes at their "
+                           "lead and %d at their first missing byte, longest CS# low %d cycles", self.reads,
+                           self.holds, self.past_page, self.lead_resumes, self.other_resumes, self.longest_low)
         checks.finish()
 
 
@@ -319,3 +429,62 @@ async def top_page_end_timeout(dut):
     dut._log.info("%d reads met the long pause or the silent device in their resumes", run.resumed)
     assert run.resumed >= 8, f"only {run.resumed} reads resumed after their first burst, so the case was not built"
     run.finish()
+
+
+@cocotb.test()
+async def top_page_end_short_customer(dut):
+    """Three beats of 8 bytes read up to the page end 0xDFF at CS_MAX 66, with a pause of 18 beats after the
+    first data beat of every burst: OKAY with its data. The resume starts at its lead and clocks through the
+    pause within the limit."""
+    run = PageEndRun(dut, "short customer", rx_delay=10)
+    await run.start(60_000, **SHORT_LIMIT)
+    await run.preload()
+    outcome = run.reference(0xDE8, 24, 1, 18)
+    assert outcome.promised, f"the reference does not promise the read: {outcome.reason}"
+    await run.read("sys", 0xDE8, 24, 3, 18)
+    run.finish()
+    assert run.lead_resumes, "no resume started at its lead, so the case was not built"
+
+
+@cocotb.test()
+async def top_page_end_short_sweep(dut):
+    """Reads of 8 to 32 bytes up to a page end at CS# limits with D of 12 to 20, at clk/2 and clk/4, with a
+    pause of 2 to 22 beats after 1 to 6 data beats of every burst. A read that the resume rule promises ends
+    OKAY. Any other read ends OKAY or in a timeout, with its data right in either case."""
+    run = PageEndRun(dut, "sweep", rx_delay=10)
+    rng = run.rng
+    await run.start(2_000_000, **SHORT_LIMIT)
+    await run.preload()
+    tally = {}
+    for ck_div in (0, 1):
+        period = 2 << ck_div
+        for data_limit in SWEEP_LIMITS:
+            cs_max = (data_limit + rm.CA_PERIODS_MAX + 2 * CUSTOMER["lat"] + rm.TAIL_PERIODS) * period
+            cs_max += rng.randrange(period)
+            await run.configure(**dict(SHORT_LIMIT, ck_div=ck_div, cs_max=cs_max))
+            assert run.limits().data_limit == data_limit
+            for _ in range(SWEEP_READS):
+                length = rng.randint(8, 32)
+                address = (rng.randrange(PAGES) + 1) * PAGE - length
+                after = rng.randint(*SWEEP_AFTER)
+                pause = rng.randint(*SWEEP_PAUSES)
+                outcome = run.reference(address, length, after, pause)
+                failed = await run.read("sys", address, length, rng.randrange(4), pause, after=after,
+                                        either=not outcome.promised)
+                okay = run.last_resp == AxiResp.OKAY
+                key = ("promised" if outcome.promised else "not promised", "okay" if okay else "timeout")
+                tally[key] = tally.get(key, 0) + 1
+                if not failed and okay == outcome.timed_out:
+                    tally["reference disagrees"] = tally.get("reference disagrees", 0) + 1
+                    dut._log.info("reference %s a read of %d bytes at %#x with a pause of %d beats after %d at "
+                                  "clk/%d and CS_MAX %d, the read ended %s", "times out" if outcome.timed_out
+                                  else "completes", length, address, pause, after, period, cs_max,
+                                  "OKAY" if okay else "in a timeout")
+    promised = tally.get(("promised", "okay"), 0) + tally.get(("promised", "timeout"), 0)
+    dut._log.info("%d reads promised, %d of them OKAY; %d not promised, %d of them OKAY and %d timed out; the "
+                  "reference disagrees on %d outcomes", promised, tally.get(("promised", "okay"), 0),
+                  run.reads - promised, tally.get(("not promised", "okay"), 0),
+                  tally.get(("not promised", "timeout"), 0), tally.get("reference disagrees", 0))
+    run.finish()
+    assert promised and run.lead_resumes, f"{promised} reads promised and {run.lead_resumes} resumes at their lead, " \
+        "so the sweep did not reach the case"

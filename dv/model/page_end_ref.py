@@ -1,0 +1,234 @@
+from dataclasses import dataclass, field
+
+CA_PERIODS = 3  # six CA beats of the project's templates
+CA_PERIODS_MAX = 4
+TAIL_PERIODS = 1
+
+
+def lead_bytes(rx_delay, period):
+    """G, the bytes a resume burst near a page end starts ahead of the page end."""
+    return 2 * -(-(rx_delay + 3) // period) + 2
+
+
+@dataclass
+class Limits:
+    """Settings of one CS that the read path of a page-end read depends on."""
+
+    period: int  # K, clk cycles per CK period
+    lat: int
+    cs_max: int
+    timeout: int
+    page_lg: int
+    rx_delay: int
+    lead: int = None
+    decision_lag: int = None  # taken from the lead when not given
+
+    def __post_init__(self):
+        if self.lead is None:
+            self.lead = lead_bytes(self.rx_delay, self.period)
+        if self.decision_lag is None:
+            self.decision_lag = self.lead // 2 - 1
+
+    @property
+    def data_limit(self):
+        """D, data periods of a limit-sized burst by the splitting rule."""
+        return (self.cs_max >> (self.period // 2)) - (CA_PERIODS_MAX + 2 * self.lat + TAIL_PERIODS)
+
+    @property
+    def slots(self):
+        """Data period slots, held ones included, that a burst has before the CS# limit cuts it."""
+        return (self.cs_max - 1) // self.period - CA_PERIODS - 2 * self.lat
+
+    @property
+    def lag(self):
+        """Slots from a period to the first period decision that knows its word.
+
+        G is the smallest lead with which a resume that pauses right after its first data beat never holds.
+        The decision of slot j then sees the word of slot 0 (one byte) and counts lag - 1 words in flight as
+        two bytes each, so 1 + 2 * (lag - 1) + 2 <= G, and G = 2 * lag + 2 for the longest lag it covers."""
+        return self.decision_lag
+
+    @property
+    def hold_lag(self):
+        """Slots from the last period in flight to the first period boundary three or more cycles after its
+        word came back, where a hold ends at the latest."""
+        return -(-(self.rx_delay + 3) // self.period)
+
+    def page_end(self, offset):
+        return ((offset >> self.page_lg) + 1) << self.page_lg
+
+
+@dataclass
+class Burst:
+    start: int
+    low: int  # first byte of the burst's own piece range
+    high: int  # last byte of the piece
+    resume: bool
+    periods: int = 0
+    held: int = 0
+    span: int = 0  # slots up to the last period, held ones included
+    delivered: int = 0  # device bytes the burst read, from its start
+    brought: bool = False  # a word brought a byte of the piece range
+    longest_run: int = 0  # returned words in a row without a byte, not counting a carried count
+    count: int = 0  # timeout count at the end
+    timed_out: bool = False
+
+    @property
+    def end(self):
+        return self.start + self.delivered
+
+    @property
+    def short(self):
+        return not self.timed_out and self.end <= self.high
+
+
+@dataclass
+class ReadOutcome:
+    bursts: list = field(default_factory=list)
+    timed_out: bool = False
+    promised: bool = False
+    reason: str = ""
+
+
+class PageEndReference:
+    """Page-end reads under the rules of Data phase and Read data window and timeout, against a device
+    that pauses RWDS for ``pause`` beats once ``after`` data beats of a read burst are out.
+
+    Each burst is run slot by slot. A slot emits a period when the burst owes two bytes or more (words in
+    flight counted as two bytes), or, for a resume burst with a byte of its piece missing, when the device
+    would stay in the page even if every word in flight brought two bytes. A resume that cannot emit
+    holds while a word is in flight, and with none in flight and the device on the page's last byte it
+    emits the one period that reads past the page. A first burst that cannot emit ends. Every burst ends
+    at the CS# limit. A resume starts at the lead S = E + 1 - G when its first missing byte M is at or
+    past S, and at M's word otherwise. Returned words run the timeout count, and a resume that follows
+    a resume which ended short without a byte of its range carries the count on.
+
+    A read is promised when both of these hold:
+
+    * no burst of the read sees TIMEOUT returned words in a row that bring no byte, its own count without
+      a carried one (every pause shorter than TIMEOUT words);
+    * every resume the read needs carries all remaining bytes of its piece within the CS# limit, held
+      slots included (a resume with its lead and its pause fits the limit).
+
+    The device repeats its pause in every burst, so the second condition makes every resume the last one
+    of its piece and no count is ever carried, and the read completes with OKAY. For a resume at its lead
+    that pauses ``p`` beats right after its first data beat this comes to G / 2 + ceil(p / 2) data
+    periods, with lag - 1 held slots more for an odd ``p`` before the period that brings the page's last
+    byte. Reads that miss a condition may still complete, because a resume that the limit cuts after a
+    byte of its range restarts the count.
+    """
+
+    def __init__(self, limits, after, pause):
+        self.limits = limits
+        self.after = after
+        self.pause = pause
+
+    def beat_byte(self, start, beat):
+        """Device byte of a data beat of a burst from ``start``, None in the pause."""
+        if beat < self.after:
+            return start + beat
+        if beat < self.after + self.pause:
+            return None
+        return start + beat - self.pause
+
+    def bytes_in(self, start, words):
+        return sum(self.beat_byte(start, beat) is not None for beat in range(2 * words))
+
+    def pieces(self, low, end):
+        """Pieces of the device range [low, end) split at page ends and at 2 * D bytes from each even start."""
+        limits = self.limits
+        pieces = []
+        while low < end:
+            stop = min(end, limits.page_end(low), (low & ~1) + 2 * limits.data_limit)
+            pieces.append((low, stop - 1))
+            low = stop
+        return pieces
+
+    def resume_start(self, missing):
+        limits = self.limits
+        return min(missing & ~1, limits.page_end(missing) - limits.lead)
+
+    def run_burst(self, burst, carry):
+        limits = self.limits
+        start, high = burst.start, burst.high
+        page_end = limits.page_end(start)
+        emitted = []
+        slot = 0
+        while slot < limits.slots:
+            known = sum(1 for cycle in emitted if cycle + limits.lag <= slot)
+            received = self.bytes_in(start, known)
+            if start + received > high:
+                break
+            flying = len(emitted) - known
+            position = start + received + 2 * flying
+            owed = (high | 1) + 1 - position
+            emit = owed >= 2 or (owed == 1 and high & 1 and position + 1 < page_end)
+            if burst.resume and position + 2 <= page_end:
+                emit = True
+            if not emit and burst.resume:
+                if flying or emitted and slot < emitted[-1] + limits.hold_lag:
+                    burst.held += 1
+                    slot += 1
+                    continue
+                emit = position == page_end - 1 and high == page_end - 1
+            if not emit:
+                break
+            emitted.append(slot)
+            slot += 1
+        burst.periods = len(emitted)
+        burst.span = emitted[-1] + 1 if emitted else 0
+        burst.delivered = self.bytes_in(start, len(emitted))
+
+        # TIMEOUT COUNT
+        count, run = carry, 0
+        received_to = start
+        for word in range(len(emitted)):
+            if received_to > high:
+                break
+            beats = [self.beat_byte(start, 2 * word + k) for k in range(2)]
+            present = [b for b in beats if b is not None]
+            if present:
+                received_to = max(present) + 1
+            if any(burst.low <= b <= high for b in present):
+                count = run = 0
+                burst.brought = True
+            elif not present:
+                count += 1
+                run += 1
+                burst.longest_run = max(burst.longest_run, run)
+                if count >= limits.timeout:
+                    burst.timed_out = True
+                    break
+        burst.count = count
+        return burst
+
+    def run(self, offset, length):
+        """Run a read of ``length`` bytes at device ``offset``, and decide whether it is promised."""
+        outcome = ReadOutcome()
+        cut_resume = False
+        for low, high in self.pieces(offset, offset + length):
+            missing, resume, carry = low, False, 0
+            for _ in range(64):
+                start = self.resume_start(missing) if resume else low & ~1
+                burst = self.run_burst(Burst(start, missing, high, resume), carry)
+                outcome.bursts.append(burst)
+                if burst.timed_out:
+                    outcome.timed_out = True
+                    break
+                missing = max(missing, burst.end)
+                if not burst.short:
+                    break
+                cut_resume |= resume
+                carry = burst.count if resume and not burst.brought else 0
+                resume = True
+            else:
+                raise RuntimeError(f"piece {low:#x}..{high:#x} resumed 64 times")
+            if outcome.timed_out:
+                break
+        runs = max(burst.longest_run for burst in outcome.bursts)
+        if runs >= self.limits.timeout:
+            outcome.reason = f"{runs} words in a row without a byte"
+        elif cut_resume:
+            outcome.reason = "a resume does not fit the CS# limit"
+        outcome.promised = not outcome.reason
+        return outcome
