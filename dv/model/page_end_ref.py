@@ -202,29 +202,43 @@ class PageEndReference:
         burst.count = count
         return burst
 
-    def run(self, offset, length):
-        """Run a read of ``length`` bytes at device ``offset``, and decide whether it is promised."""
+    def chains(self, start, previous, following):
+        """Whether a burst from ``start`` that carries the piece ``previous`` may take ``following`` on
+        without raising CS#."""
+        limits = self.limits
+        low, high = following
+        return (low == previous[1] + 1 and not low & 1 and low % (1 << limits.page_lg)
+                and high + 1 - start <= 2 * limits.data_limit)
+
+    def run_once(self, offset, length, chain):
         outcome = ReadOutcome()
+        pieces = self.pieces(offset, offset + length)
+        index, missing, resume, carry = 0, offset, False, 0
         cut_resume = False
-        for low, high in self.pieces(offset, offset + length):
-            missing, resume, carry = low, False, 0
-            for _ in range(64):
-                start = self.resume_start(missing) if resume else low & ~1
-                burst = self.run_burst(Burst(start, missing, high, resume), carry)
-                outcome.bursts.append(burst)
-                if burst.timed_out:
-                    outcome.timed_out = True
-                    break
-                missing = max(missing, burst.end)
-                if not burst.short:
-                    break
-                cut_resume |= resume
-                carry = burst.count if resume and not burst.brought else 0
-                resume = True
-            else:
-                raise RuntimeError(f"piece {low:#x}..{high:#x} resumed 64 times")
-            if outcome.timed_out:
+        for _ in range(64 * len(pieces)):
+            start = self.resume_start(missing) if resume else missing & ~1
+            last = index
+            while chain and last + 1 < len(pieces) and self.chains(start, pieces[last], pieces[last + 1]):
+                last += 1
+            burst = self.run_burst(Burst(start, missing, pieces[last][1], resume), carry)
+            outcome.bursts.append(burst)
+            if burst.timed_out:
+                outcome.timed_out = True
                 break
+            missing = max(missing, burst.end)
+            while index < len(pieces) and missing > pieces[index][1]:
+                index += 1
+            if index == len(pieces):
+                break
+            if index > last:
+                missing, resume, carry = pieces[index][0], False, 0
+                continue
+            missing = max(missing, pieces[index][0])
+            cut_resume |= resume
+            carry = burst.count if resume and not burst.brought else 0
+            resume = True
+        else:
+            raise RuntimeError(f"read of {length} bytes at {offset:#x} resumed {64 * len(pieces)} times")
         runs = max(burst.longest_run for burst in outcome.bursts)
         if runs >= self.limits.timeout:
             outcome.reason = f"{runs} words in a row without a byte"
@@ -232,3 +246,15 @@ class PageEndReference:
             outcome.reason = "a resume does not fit the CS# limit"
         outcome.promised = not outcome.reason
         return outcome
+
+    def run(self, offset, length):
+        """Run a read of ``length`` bytes at device ``offset`` once with every piece taken on by a burst that
+        may carry it, and once with none, and decide whether it is promised. ``timed_out`` is None when the
+        two runs end differently."""
+        chained = self.run_once(offset, length, True)
+        single = self.run_once(offset, length, False)
+        chained.promised = chained.promised and single.promised
+        chained.reason = chained.reason or single.reason
+        if chained.timed_out != single.timed_out:
+            chained.timed_out = None
+        return chained

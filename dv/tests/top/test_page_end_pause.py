@@ -1,6 +1,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiBurstType, AxiResp
 
 from env import regmap as rm
@@ -30,52 +31,58 @@ SWEEP_AFTER = (1, 6)  # data beats before the pause
 
 
 class PieceTrack:
-    """Pieces of one read or line fill, followed burst by burst: which piece is owed from which byte, and whether
-    the last burst left it short."""
+    """Pieces of one read or line fill, followed burst by burst. After each burst it keeps every start the next
+    burst may take: the resume of a piece left short, or the next piece, which may also have been taken on by
+    the burst and cut."""
 
     def __init__(self, pieces, limits):
         self.pieces = pieces
         self.limits = limits
+        self.reference = PageEndReference(limits, 0, 0)
         self.index = 0
         self.missing = pieces[0][0] if pieces else None
-        self.short = False
+        self.options = {self.missing & ~1: (False, 0, self.missing)} if pieces else {}
 
-    def expected(self):
-        if self.short:
-            return min(self.missing & ~1, self.limits.page_end(self.missing) - self.limits.lead)
-        return self.missing & ~1
+    def resume_start(self, missing):
+        return self.reference.resume_start(missing)
 
-    def take(self, start, bytes_read, timed_out):
-        """Check where a burst starts. Returns whether it is a resume, and a fault or None."""
-        if self.index >= len(self.pieces):
-            return False, f"starts after the read's last piece {self.pieces[-1][0]:#x}..{self.pieces[-1][1]:#x}"
-        expected = self.expected()
-        if start == expected:
-            return self.short, None
-        following = self.pieces[self.index + 1][0] if self.index + 1 < len(self.pieces) else None
-        if self.short and timed_out and following is not None and start == following & ~1:
-            self.next_piece()
-            return False, None
-        kind = ("resume at its lead" if expected < self.missing & ~1 else "resume at its first missing byte") \
-            if self.short else "piece"
-        fault = f"starts at {start:#x}, its {kind} starts at {expected:#x} (first missing byte {self.missing:#x})"
+    def take(self, start, timed_out):
+        """Check where a burst starts. Returns whether it is a resume, whether it starts at a lead, and a fault
+        or None."""
+        if start in self.options:
+            resume, self.index, self.missing = self.options[start]
+            return resume, resume and start < self.missing & ~1, None
+        if timed_out:
+            for index in range(self.index + 1, len(self.pieces)):
+                if start == self.pieces[index][0] & ~1:
+                    self.index, self.missing = index, self.pieces[index][0]
+                    return False, False, None
+        expected = ", ".join(f"{option:#x} ({'resume' if resume else 'piece'} from byte {missing:#x})"
+                             for option, (resume, _, missing) in sorted(self.options.items()))
         self.index = len(self.pieces)
-        return self.short, fault
+        return False, False, f"starts at {start:#x} where the burst may start at {expected or 'no byte'}"
 
     def close(self, start, bytes_read):
+        """Follow the pieces past the bytes a burst read."""
+        self.options = {}
         if self.index >= len(self.pieces):
             return
-        self.missing = max(self.missing, start + bytes_read)
-        if self.missing > self.pieces[self.index][1]:
-            self.next_piece()
-        else:
-            self.short = True
-
-    def next_piece(self):
-        self.index += 1
-        self.short = False
-        if self.index < len(self.pieces):
-            self.missing = self.pieces[self.index][0]
+        end = start + bytes_read
+        missing = max(self.missing, end)
+        index = self.index
+        if missing <= self.pieces[index][1]:
+            self.options[self.resume_start(missing)] = (True, index, missing)
+            return
+        while index + 1 < len(self.pieces):
+            following = self.pieces[index + 1]
+            self.options.setdefault(following[0] & ~1, (False, index + 1, following[0]))
+            if not self.reference.chains(start, self.pieces[index], following):
+                return
+            index += 1
+            missing = max(following[0], end)
+            if missing <= following[1]:
+                self.options[self.resume_start(missing)] = (True, index, missing)
+                return
 
 
 class PageEndRun:
@@ -156,6 +163,8 @@ class PageEndRun:
         await event.wait()
         result = event.data
         await self.bench.drain()
+        if port == "xip":
+            await self.settle()
         device.pause_plan = None
         device.no_rwds = False
         self.bench.model.rwds_fault[0] = False
@@ -179,6 +188,10 @@ class PageEndRun:
         for fault in faults:
             self.burst_faults.append(f"{what}: {fault}")
             self.dut._log.error("%s: %s", what, fault)
+        if faults:
+            self.dut._log.info("bursts (byte, data periods, bytes read, held, CS# low cycles) %s",
+                               [(hex(2 * b["word_addr"]), b["data_periods"], b["bytes_read"], b["held"],
+                                 b["low_cycles"]) for b in bursts])
         problems = []
         if len(self.sb.errors) > errors:
             problems.append(self.sb.errors[errors].partition(": ")[2])
@@ -202,6 +215,14 @@ class PageEndRun:
         self.failures.append(text)
         self.dut._log.error(text)
         return text
+
+    async def settle(self, quiet=200):
+        """Wait for channel 0 to stay idle for ``quiet`` cycles, so that the rest of a line fill and the
+        prefetches behind an XIP read fall to that read."""
+        phy, still = self.env.phy[0], 0
+        while still < quiet:
+            await ClockCycles(self.dut.clk, 8)
+            still = still + 8 if phy.idle() else 0
 
     async def after_first_burst(self, end, pause, silent):
         """Give the device its long pause or no RWDS once the read's first burst has ended, when that burst left
@@ -284,18 +305,17 @@ class PageEndRun:
             resume = False
             if linear_read:
                 track = demand
-                if not any(low & ~1 <= start <= high for low, high in pieces):
+                if not any(min(low & ~1, limits.page_end(low) - limits.lead) <= start <= high for low, high in pieces):
                     line = start & -XIP_LINE
                     track = lines.setdefault(line, PieceTrack(PageEndReference(limits, 0, 0).pieces(
                         line, line + XIP_LINE), limits))
-                resume, fault = track.take(start, burst["bytes_read"], timed_out)
+                resume, lead, fault = track.take(start, timed_out)
                 if fault:
                     faults.append(f"{where}: {fault}")
-                if resume:
-                    if start < track.missing & ~1:
-                        self.lead_resumes += 1
-                    else:
-                        self.other_resumes += 1
+                if lead:
+                    self.lead_resumes += 1
+                elif resume:
+                    self.other_resumes += 1
                 track.close(start, burst["bytes_read"])
 
             # BYTES PAST THE PAGE
