@@ -111,11 +111,17 @@ class PageEndReference:
       slots included (a resume with its lead and its pause fits the limit).
 
     The device repeats its pause in every burst, so the second condition makes every resume the last one
-    of its piece and no count is ever carried, and the read completes with OKAY. For a resume at its lead
-    that pauses ``p`` beats right after its first data beat this comes to G / 2 + ceil(p / 2) data
-    periods, with lag - 1 held slots more for an odd ``p`` before the period that brings the page's last
-    byte. Reads that miss a condition may still complete, because a resume that the limit cuts after a
-    byte of its range restarts the count.
+    of its piece and no count is ever carried, and the read completes with OKAY. A resume may take the
+    read's next piece on when the chaining rules allow it, and it must then carry that piece too. The read
+    is therefore run once with every such piece taken on and once with none, and it is promised only when
+    both runs meet the conditions.
+
+    For a resume at its lead that pauses ``p`` beats right after its first data beat, the slots up to its
+    last period come to G / 2 + ceil(p / 2), and Q - 1 more for an odd ``p``, with Q = ceil((R + 3) / K),
+    because the period that brings the page's last byte waits for the hold to end. The limit gives
+    (CS_MAX - 1) // K - 3 - 2 * LAT slots. The customer's read (G = 16, p = 18, 17 slots at CS_MAX 66)
+    meets it with no slot to spare. Reads that miss a condition may still complete, because a resume that
+    the limit cuts after a byte of its range restarts the count.
     """
 
     def __init__(self, limits, after, pause):

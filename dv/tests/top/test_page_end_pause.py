@@ -494,7 +494,9 @@ async def top_page_end_short_sweep(dut):
                 okay = run.last_resp == AxiResp.OKAY
                 key = ("promised" if outcome.promised else "not promised", "okay" if okay else "timeout")
                 tally[key] = tally.get(key, 0) + 1
-                if not failed and okay == outcome.timed_out:
+                if outcome.timed_out is None:
+                    tally["reference undecided"] = tally.get("reference undecided", 0) + 1
+                elif not failed and okay == outcome.timed_out:
                     tally["reference disagrees"] = tally.get("reference disagrees", 0) + 1
                     dut._log.info("reference %s a read of %d bytes at %#x with a pause of %d beats after %d at "
                                   "clk/%d and CS_MAX %d, the read ended %s", "times out" if outcome.timed_out
@@ -502,9 +504,10 @@ async def top_page_end_short_sweep(dut):
                                   "OKAY" if okay else "in a timeout")
     promised = tally.get(("promised", "okay"), 0) + tally.get(("promised", "timeout"), 0)
     dut._log.info("%d reads promised, %d of them OKAY; %d not promised, %d of them OKAY and %d timed out; the "
-                  "reference disagrees on %d outcomes", promised, tally.get(("promised", "okay"), 0),
-                  run.reads - promised, tally.get(("not promised", "okay"), 0),
-                  tally.get(("not promised", "timeout"), 0), tally.get("reference disagrees", 0))
+                  "reference disagrees on %d outcomes and leaves %d open", promised,
+                  tally.get(("promised", "okay"), 0), run.reads - promised, tally.get(("not promised", "okay"), 0),
+                  tally.get(("not promised", "timeout"), 0), tally.get("reference disagrees", 0),
+                  tally.get("reference undecided", 0))
     run.finish()
     assert promised and run.lead_resumes, f"{promised} reads promised and {run.lead_resumes} resumes at their lead, " \
         "so the sweep did not reach the case"
