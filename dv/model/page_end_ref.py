@@ -100,8 +100,8 @@ class PageEndReference:
     holds while a word is in flight, and with none in flight and the device on the page's last byte it
     emits the one period that reads past the page. A first burst that cannot emit ends. Every burst ends
     at the CS# limit. A resume starts at the lead S = E + 1 - G when its first missing byte M is at or
-    past S, and at M's word otherwise. Returned words run the timeout count, and a resume that follows
-    a resume which ended short without a byte of its range carries the count on.
+    past S, and at M's word otherwise. Returned words run the timeout count. A resume that follows a
+    resume which ended short without a byte of its range carries the count on and takes no lead.
 
     A read is promised when both of these hold:
 
@@ -220,9 +220,10 @@ class PageEndReference:
         outcome = ReadOutcome()
         pieces = self.pieces(offset, offset + length)
         index, missing, resume, carry = 0, offset, False, 0
+        carry_on = False  # the last burst was a resume that brought no byte of its range
         cut_resume = False
         for _ in range(64 * len(pieces)):
-            start = self.resume_start(missing) if resume else missing & ~1
+            start = self.resume_start(missing) if resume and not carry_on else missing & ~1
             last = index
             while chain and last + 1 < len(pieces) and self.chains(start, pieces[last], pieces[last + 1]):
                 last += 1
@@ -237,11 +238,12 @@ class PageEndReference:
             if index == len(pieces):
                 break
             if index > last:
-                missing, resume, carry = pieces[index][0], False, 0
+                missing, resume, carry, carry_on = pieces[index][0], False, 0, False
                 continue
             missing = max(missing, pieces[index][0])
             cut_resume |= resume
-            carry = burst.count if resume and not burst.brought else 0
+            carry_on = resume and not burst.brought
+            carry = burst.count if carry_on else 0
             resume = True
         else:
             raise RuntimeError(f"read of {length} bytes at {offset:#x} resumed {64 * len(pieces)} times")

@@ -40,6 +40,7 @@ class PieceTrack:
         self.limits = limits
         self.reference = PageEndReference(limits, 0, 0)
         self.index = 0
+        self.resume = False
         self.missing = pieces[0][0] if pieces else None
         self.options = {self.missing & ~1: (False, 0, self.missing)} if pieces else {}
 
@@ -49,9 +50,10 @@ class PieceTrack:
     def take(self, start, timed_out):
         """Check where a burst starts. Returns whether it is a resume, whether it starts at a lead, and a fault
         or None."""
+        self.resume = False
         if start in self.options:
-            resume, self.index, self.missing = self.options[start]
-            return resume, resume and start < self.missing & ~1, None
+            self.resume, self.index, self.missing = self.options[start]
+            return self.resume, self.resume and start < self.missing & ~1, None
         if timed_out:
             for index in range(self.index + 1, len(self.pieces)):
                 if start == self.pieces[index][0] & ~1:
@@ -71,7 +73,9 @@ class PieceTrack:
         missing = max(self.missing, end)
         index = self.index
         if missing <= self.pieces[index][1]:
-            self.options[self.resume_start(missing)] = (True, index, missing)
+            # A resume after a resume that brought no byte of its piece takes no lead
+            empty = self.resume and end <= self.missing
+            self.options[missing & ~1 if empty else self.resume_start(missing)] = (True, index, missing)
             return
         while index + 1 < len(self.pieces):
             following = self.pieces[index + 1]
@@ -284,7 +288,7 @@ class PageEndRun:
 
         A burst that follows a burst which left its piece short is a resume. It starts at the lead, G bytes
         before the page end, when its first missing byte is at or past the lead, and at the word of that byte
-        otherwise. Bursts of a line outside the read's pieces are prefetch fills, which run as whole lines.
+        otherwise or when it follows a resume that brought no byte of its piece. Bursts of a line outside the read's pieces are prefetch fills, which run as whole lines.
         Only a resume whose clocked words reach the page end may hold, in whole period slots, and only until
         the first period boundary three or more cycles after its last word in flight came back. Its one beat
         past the page end is the second beat of the period whose first beat brings the page's last byte."""
