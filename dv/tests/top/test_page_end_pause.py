@@ -48,21 +48,26 @@ class PieceTrack:
         return self.reference.resume_start(missing)
 
     def take(self, start, timed_out):
-        """Check where a burst starts. Returns whether it is a resume, whether it starts at a lead, and a fault
-        or None."""
+        """Check where a burst starts. Returns None for a piece's first burst, or for a resume "lead" when it
+        starts at its lead, "no lead" when it starts at its missing byte's word inside the lead span, and
+        "resume" otherwise, then a fault or None."""
         self.resume = False
         if start in self.options:
             self.resume, self.index, self.missing = self.options[start]
-            return self.resume, self.resume and start < self.missing & ~1, None
+            if not self.resume:
+                return None, None
+            if start < self.missing & ~1:
+                return "lead", None
+            return "no lead" if start > self.resume_start(self.missing) else "resume", None
         if timed_out:
             for index in range(self.index + 1, len(self.pieces)):
                 if start == self.pieces[index][0] & ~1:
                     self.index, self.missing = index, self.pieces[index][0]
-                    return False, False, None
+                    return None, None
         expected = ", ".join(f"{option:#x} ({'resume' if resume else 'piece'} from byte {missing:#x})"
                              for option, (resume, _, missing) in sorted(self.options.items()))
         self.index = len(self.pieces)
-        return False, False, f"starts at {start:#x} where the burst may start at {expected or 'no byte'}"
+        return None, f"starts at {start:#x} where the burst may start at {expected or 'no byte'}"
 
     def close(self, start, bytes_read):
         """Follow the pieces past the bytes a burst read."""
@@ -111,8 +116,7 @@ class PageEndRun:
         self.holds = 0
         self.resumed = 0  # reads whose resumes met the long pause or the silent device
         self.past_page = 0  # bursts that took the one byte past the page end
-        self.lead_resumes = 0  # resumes that started at their lead
-        self.other_resumes = 0
+        self.resume_kinds = {"lead": 0, "no lead": 0, "resume": 0}
         self.last_resp = None
 
     async def start(self, watchdog, **fields):
@@ -288,7 +292,9 @@ class PageEndRun:
 
         A burst that follows a burst which left its piece short is a resume. It starts at the lead, G bytes
         before the page end, when its first missing byte is at or past the lead, and at the word of that byte
-        otherwise or when it follows a resume that brought no byte of its piece. Bursts of a line outside the read's pieces are prefetch fills, which run as whole lines.
+        otherwise or when it follows a resume that brought no byte of its piece. Bursts of a line outside the
+        read's pieces are prefetch fills, which run as whole lines.
+
         Only a resume whose clocked words reach the page end may hold, in whole period slots, and only until
         the first period boundary three or more cycles after its last word in flight came back. Its one beat
         past the page end is the second beat of the period whose first beat brings the page's last byte."""
@@ -309,17 +315,17 @@ class PageEndRun:
             resume = False
             if linear_read:
                 track = demand
-                if not any(min(low & ~1, limits.page_end(low) - limits.lead) <= start <= high for low, high in pieces):
+                reach = [(min(low & ~1, limits.page_end(low) - limits.lead), high) for low, high in pieces]
+                if not any(low <= start <= high for low, high in reach):
                     line = start & -XIP_LINE
                     track = lines.setdefault(line, PieceTrack(PageEndReference(limits, 0, 0).pieces(
                         line, line + XIP_LINE), limits))
-                resume, lead, fault = track.take(start, timed_out)
+                kind, fault = track.take(start, timed_out)
                 if fault:
                     faults.append(f"{where}: {fault}")
-                if lead:
-                    self.lead_resumes += 1
-                elif resume:
-                    self.other_resumes += 1
+                if kind:
+                    resume = True
+                    self.resume_kinds[kind] += 1
                 track.close(start, burst["bytes_read"])
 
             # BYTES PAST THE PAGE
@@ -368,9 +374,11 @@ class PageEndRun:
         checks.run("models", self.env.check_models)
         rest = [e for k, e in enumerate(self.sb.errors) if k not in self.claimed]
         checks.expect(not rest, "scoreboard", lambda: f"{len(rest)} errors, first: {rest[0]}")
+        kinds = self.resume_kinds
         self.dut._log.info("%d reads, %d held periods, %d bursts with a byte past the page end, %d resumes at their "
-                           "lead and %d at their first missing byte, longest CS# low %d cycles", self.reads,
-                           self.holds, self.past_page, self.lead_resumes, self.other_resumes, self.longest_low)
+                           "lead, %d at their first missing byte after a resume with no byte and %d others, longest "
+                           "CS# low %d cycles", self.reads, self.holds, self.past_page, kinds["lead"],
+                           kinds["no lead"], kinds["resume"], self.longest_low)
         checks.finish()
 
 
@@ -467,7 +475,7 @@ async def top_page_end_short_customer(dut):
     assert outcome.promised, f"the reference does not promise the read: {outcome.reason}"
     await run.read("sys", 0xDE8, 24, 3, 18)
     run.finish()
-    assert run.lead_resumes, "no resume started at its lead, so the case was not built"
+    assert run.resume_kinds["lead"], "no resume started at its lead, so the case was not built"
 
 
 @cocotb.test()
@@ -513,5 +521,6 @@ async def top_page_end_short_sweep(dut):
                   tally.get(("not promised", "timeout"), 0), tally.get("reference disagrees", 0),
                   tally.get("reference undecided", 0))
     run.finish()
-    assert promised and run.lead_resumes, f"{promised} reads promised and {run.lead_resumes} resumes at their lead, " \
-        "so the sweep did not reach the case"
+    leads = run.resume_kinds["lead"]
+    assert promised and leads, f"{promised} reads promised and {leads} resumes at their lead, so the sweep did not " \
+        "reach the case"
