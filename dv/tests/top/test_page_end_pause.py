@@ -1,3 +1,4 @@
+import os
 import random
 
 import cocotb
@@ -28,6 +29,9 @@ SWEEP_LIMITS = (12, 14, 16, 18, 20)  # D of the sweep's CS# limits
 SWEEP_READS = 24
 SWEEP_PAUSES = (2, 22)  # beats, every one shorter than TIMEOUT words
 SWEEP_AFTER = (1, 6)  # data beats before the pause
+# With PAGE_END_RESUME_AT_WORD=1 a resume may also start at its first missing byte's word, as it did before
+# resumes took a lead, so that a design without the lead runs the sweep to its end
+RESUME_AT_WORD = os.environ.get("PAGE_END_RESUME_AT_WORD") == "1"
 
 
 class PieceTrack:
@@ -81,6 +85,8 @@ class PieceTrack:
             # A resume after a resume that brought no byte of its piece takes no lead
             empty = self.resume and end <= self.missing
             self.options[missing & ~1 if empty else self.resume_start(missing)] = (True, index, missing)
+            if RESUME_AT_WORD:
+                self.options[missing & ~1] = (True, index, missing)
             return
         while index + 1 < len(self.pieces):
             following = self.pieces[index + 1]
@@ -91,6 +97,8 @@ class PieceTrack:
             missing = max(following[0], end)
             if missing <= following[1]:
                 self.options[self.resume_start(missing)] = (True, index, missing)
+                if RESUME_AT_WORD:
+                    self.options[missing & ~1] = (True, index, missing)
                 return
 
 
@@ -118,6 +126,7 @@ class PageEndRun:
         self.past_page = 0  # bursts that took the one byte past the page end
         self.resume_kinds = {"lead": 0, "no lead": 0, "resume": 0}
         self.last_resp = None
+        self.last_bursts = []
 
     async def start(self, watchdog, **fields):
         await self.bench.start(watchdog, regions={0: 0}, **fields)
@@ -181,6 +190,7 @@ class PageEndRun:
 
         recorded = env.since(mark)[0]["bursts"]
         bursts = [b for b in recorded if b["kind"] == "read"]
+        self.last_bursts = bursts
         for burst in bursts:
             self.longest_low = max(self.longest_low, burst["low_cycles"])
         err = await env.read_reg("ERR")
@@ -504,6 +514,11 @@ async def top_page_end_short_sweep(dut):
                 failed = await run.read("sys", address, length, rng.randrange(4), pause, after=after,
                                         either=not outcome.promised)
                 okay = run.last_resp == AxiResp.OKAY
+                dut._log.info("sweep read K %d D %d at %#x of %d bytes, pause %d after %d: %s, %s, bursts %s", period,
+                              data_limit, address, length, pause, after,
+                              "promised" if outcome.promised else "not promised", "OKAY" if okay else "timeout",
+                              [(hex(2 * b["word_addr"]), b["data_periods"], b["bytes_read"], b["held"])
+                               for b in run.last_bursts])
                 key = ("promised" if outcome.promised else "not promised", "okay" if okay else "timeout")
                 tally[key] = tally.get(key, 0) + 1
                 if outcome.timed_out is None:
