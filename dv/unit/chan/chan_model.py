@@ -116,7 +116,8 @@ def cut_periods(cs_max, k):
 
 
 def bytes_at_cut(addr, count, data_periods, pauses):
-    """Bytes of a piece's own range that arrive in its first data periods.
+    """Bytes of a piece's own range that arrive in the first data periods of a burst that starts
+    at the piece's word.
 
     The device sends one byte per beat that is not a pause, starting at the even byte below the
     piece, so the dropped byte of an odd start is not counted.
@@ -139,3 +140,70 @@ def words_closed(addrs, start, end):
         if start < index <= end:
             closed += 1
     return closed
+
+
+# RESUME LEAD AND TIMEOUT COUNT
+def lead_bytes(k, rx_delay):
+    """Bytes a resume burst near a page end reads up to that end, lead included.
+
+    Two bytes for every period that can be in flight before its word reaches the period
+    decision, plus four, so that a device pausing right after the first data beat never holds
+    the burst.
+    """
+    return 2 * (-(-(rx_delay + 3) // k)) + 2
+
+
+def resume_start(first_missing, page_lg, lead):
+    """Byte at which a resume burst starts: lead bytes before its page end when its first
+    missing byte lies within them, else that byte's word."""
+    start = (first_missing | ((1 << page_lg) - 1)) + 1 - lead
+    return start if first_missing >= start else first_missing & ~1
+
+
+def lead_fit_periods(pause, lead, k, rx_delay):
+    """Data periods, held ones included, that a resume with the whole lead needs when the device
+    pauses for pause beats right after its first data beat.
+
+    An even pause leaves the page's last byte in a second beat, so the lead's and the pause's beats
+    are all. After an odd pause the last byte comes in a first beat, in one more period at the
+    first period boundary three or more cycles after the word before it is back.
+    """
+    if pause % 2 == 0:
+        return (lead + pause) // 2
+    return (lead + pause - 1) // 2 + -(-(rx_delay + 3) // k)
+
+
+def word_kinds(start, first, last, pauses, periods):
+    """What each returned data word of a read burst from byte start brings for the piece of
+    bytes first to last: "pause" (no byte), "range" (a byte of the piece) or "other"."""
+    kinds = []
+    byte = start
+    for period in range(periods):
+        kind = "pause"
+        for beat in (2 * period, 2 * period + 1):
+            if beat in pauses:
+                continue
+            if first <= byte <= last:
+                kind = "range"
+            elif kind == "pause":
+                kind = "other"
+            byte += 1
+        kinds.append(kind)
+    return kinds
+
+
+def timeout_counts(kinds, count=0):
+    """RWDS timeout count after each word: a pause counts, a byte of the range restarts the count
+    and any other byte leaves it."""
+    counts = []
+    for kind in kinds:
+        if kind == "pause":
+            count += 1
+        elif kind == "range":
+            count = 0
+        counts.append(count)
+    return counts
+
+
+def timeout_peak(kinds, count=0):
+    return max(timeout_counts(kinds, count), default=count)
