@@ -22,6 +22,7 @@ class Limits:
     rx_delay: int
     lead: int = None
     decision_lag: int = None  # taken from the lead when not given
+    tail_waits: bool = True  # the period past the page end waits until no word is in flight
 
     def __post_init__(self):
         if self.lead is None:
@@ -97,11 +98,13 @@ class PageEndReference:
     Each burst is run slot by slot. A slot emits a period when the burst owes two bytes or more (words in
     flight counted as two bytes), or, for a resume burst with a byte of its piece missing, when the device
     would stay in the page even if every word in flight brought two bytes. A resume that cannot emit
-    holds while a word is in flight, and with none in flight and the device on the page's last byte it
-    emits the one period that reads past the page. A first burst that cannot emit ends. Every burst ends
-    at the CS# limit. A resume starts at the lead S = E + 1 - G when its first missing byte M is at or
-    past S, and at M's word otherwise. Returned words run the timeout count. A resume that follows a
-    resume which ended short without a byte of its range carries the count on and takes no lead.
+    holds while a word is in flight. The one period that reads past the page goes out when the page's
+    last byte is owed and is the burst's last, and the page has room for that byte alone, either once no
+    word is in flight (``tail_waits``) or counting every word in flight as two bytes. A first burst that
+    cannot emit ends. Every burst ends at the CS# limit. A resume starts at the lead S = E + 1 - G when
+    its first missing byte M is at or past S, and at M's word otherwise. Returned words run the timeout
+    count. A resume that follows a resume which ended short without a byte of its range carries the count
+    on and takes no lead.
 
     A read is promised when both of these hold:
 
@@ -117,11 +120,11 @@ class PageEndReference:
     both runs meet the conditions.
 
     For a resume at its lead that pauses ``p`` beats right after its first data beat, the slots up to its
-    last period come to G / 2 + ceil(p / 2), and Q - 1 more for an odd ``p``, with Q = ceil((R + 3) / K),
-    because the period that brings the page's last byte waits for the hold to end. The limit gives
-    (CS_MAX - 1) // K - 3 - 2 * LAT slots. The customer's read (G = 16, p = 18, 17 slots at CS_MAX 66)
-    meets it with no slot to spare. Reads that miss a condition may still complete, because a resume that
-    the limit cuts after a byte of its range restarts the count.
+    last period come to G / 2 + ceil(p / 2). With ``tail_waits`` an odd ``p`` takes Q - 1 more, with
+    Q = ceil((R + 3) / K), because the period that brings the page's last byte waits for the hold to end.
+    The limit gives (CS_MAX - 1) // K - 3 - 2 * LAT slots. The customer's read (G = 16, p = 18, 17 slots
+    at CS_MAX 66) meets it with no slot to spare. Reads that miss a condition may still complete, because
+    a resume that the limit cuts after a byte of its range restarts the count.
     """
 
     def __init__(self, limits, after, pause):
@@ -170,6 +173,8 @@ class PageEndReference:
             owed = (high | 1) + 1 - position
             emit = owed >= 2 or (owed == 1 and high & 1 and position + 1 < page_end)
             if burst.resume and position + 2 <= page_end:
+                emit = True
+            if burst.resume and not limits.tail_waits and position + 1 == page_end and high == page_end - 1:
                 emit = True
             if not emit and burst.resume:
                 if flying or emitted and slot < emitted[-1] + limits.hold_lag:

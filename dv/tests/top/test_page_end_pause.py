@@ -160,13 +160,13 @@ class PageEndRun:
         return end - length, length, size
 
     async def read(self, port, address, length, size, pause, timeout=False, silent=False, resume=False, after=1,
-                   either=False):
+                   either=False, resume_plan=None):
         """One read with the pause plan set for it. Returns a description of what went wrong, or None.
 
         The device pauses ``pause`` beats once ``after`` data beats of each read burst are out. With ``resume``
-        the first burst meets a pause of FIRST_PAUSE beats, and only a resume meets ``pause`` or the silent
-        device. The read must then time out exactly when its first burst ended short. With ``either`` the read
-        may end in OKAY or in a timeout."""
+        the first burst meets a pause of FIRST_PAUSE beats, and only a resume meets ``pause``, the pause plan
+        ``resume_plan`` or the silent device. The read must then time out exactly when its first burst ended
+        short. With ``either`` the read may end in OKAY or in a timeout."""
         env, device = self.env, self.device
         device.pause_plan = [(1, FIRST_PAUSE) if resume else (after, pause)] if pause or resume else None
         device.no_rwds = silent and not resume
@@ -177,7 +177,7 @@ class PageEndRun:
         master = env.sys if port == "sys" else env.xip
         event = master.init_read(address, length, arid=self.reads % 8, burst=AxiBurstType.INCR, size=size)
         if resume:
-            timeout = await self.after_first_burst(address + length, pause, silent)
+            timeout = await self.after_first_burst(address + length, resume_plan or [(1, pause)], silent)
         await event.wait()
         result = event.data
         await self.bench.drain()
@@ -198,12 +198,13 @@ class PageEndRun:
         if err:
             await env.write_reg("ERR", err)
         timed_out = err >> rm.ERR_TIMEOUT_LSB & 3
-        faults = self.check_bursts(self.sb.phy_bursts[0][monitored:], recorded, None if silent else (after, pause),
+        plan = None if silent else resume_plan or [(after, pause)]
+        faults = self.check_bursts(self.sb.phy_bursts[0][monitored:], recorded, plan,
                                    self.pieces(port, address, length), timed_out)
         what = (f"{port} read of {length} bytes at {address:#x} in beats of {1 << size}, "
                 f"{-(address + length) % PAGE} bytes before a page end, "
                 f"{f'pause of {FIRST_PAUSE} beats, then in its resumes ' if resume else ''}"
-                f"{'no RWDS' if silent else f'pause of {pause} beats after {after}'}")
+                f"{'no RWDS' if silent else f'pause plan {plan}'}")
         for fault in faults:
             self.burst_faults.append(f"{what}: {fault}")
             self.dut._log.error("%s: %s", what, fault)
@@ -243,8 +244,8 @@ class PageEndRun:
             await ClockCycles(self.dut.clk, 8)
             still = still + 8 if phy.idle() else 0
 
-    async def after_first_burst(self, end, pause, silent):
-        """Give the device its long pause or no RWDS once the read's first burst has ended, when that burst left
+    async def after_first_burst(self, end, plan, silent):
+        """Give the device its pause plan or no RWDS once the read's first burst has ended, when that burst left
         a byte owed. Returns whether it did."""
         bursts = self.env.phy[0].bursts
         seen = len(bursts)
@@ -253,18 +254,18 @@ class PageEndRun:
         if 2 * first["word_addr"] + first["bytes_read"] >= end:
             return False
         self.resumed += 1
-        self.device.pause_plan = None if silent else [(1, pause)]
+        self.device.pause_plan = None if silent else plan
         self.device.no_rwds = silent
         return True
 
-    async def resume_reads(self, count, silent=False):
-        """Reads of 8 to 16 bytes at a page end whose resumes meet a pause of TIMEOUT words or more, or a silent
-        device."""
+    async def resume_reads(self, count, silent=False, plan=None, lengths=(8, 16)):
+        """Reads at a page end whose resumes meet a pause of TIMEOUT words or more, the pause plan ``plan``, or a
+        silent device."""
         for _ in range(count):
-            length = self.rng.randint(8, 16)
+            length = self.rng.randint(*lengths)
             end = (self.rng.randrange(PAGES) + 1) * PAGE
             await self.read("sys", end - length, length, 0, self.rng.randint(*LONG_PAUSES), silent=silent,
-                            resume=True)
+                            resume=True, resume_plan=plan)
 
     async def random_reads(self, count, pauses=SHORT_PAUSES, timeout=False):
         for _ in range(count):
@@ -347,7 +348,7 @@ class PageEndRun:
                 rising = False
                 if plan is not None:
                     last = page_end - 1 - start
-                    rising = (last + (plan[1] if plan[0] <= last else 0)) % 2 == 0
+                    rising = (last + sum(beats for after, beats in plan if after <= last)) % 2 == 0
                 if past > 1 or past == 1 and not (resume and rising):
                     faults.append(f"{where} reads {past} bytes past its page end"
                                   f"{'' if resume else ' and is no resume'}, pause plan {plan}")
@@ -473,6 +474,21 @@ async def top_page_end_timeout(dut):
     assert run.resumed >= 8, f"only {run.resumed} reads resumed after their first burst, so the case was not built"
     run.finish()
 
+
+@cocotb.test()
+async def top_page_end_lead_count(dut):
+    """Resumes that start at their lead and whose device pauses 14 beats after the lead's first byte and 16
+    more after its third. The lead bytes in between leave the timeout count, so the 13 words without a byte
+    end the read in SLVERR and ERR.TIMEOUT."""
+    run = PageEndRun(dut, "lead count")
+    await run.start(200_000, **CUSTOMER)
+    await run.env.write_reg("CTRL", 0)
+    await run.preload()
+    await run.resume_reads(6, plan=[(1, 14), (3, 16)], lengths=(8, 8))
+    dut._log.info("%d reads met the two pauses in their resumes", run.resumed)
+    assert run.resumed >= 4, f"only {run.resumed} reads resumed after their first burst, so the case was not built"
+    run.finish()
+    assert run.resume_kinds["lead"] >= run.resumed, "a resume did not start at its lead, so the case was not built"
 
 @cocotb.test()
 async def top_page_end_short_customer(dut):
