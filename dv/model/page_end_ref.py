@@ -22,7 +22,7 @@ class Limits:
     rx_delay: int
     lead: int = None
     decision_lag: int = None  # taken from the lead when not given
-    tail_waits: bool = True  # the period past the page end waits until no word is in flight
+    tail_waits: bool = False  # the period past the page end waits until no word is in flight
 
     def __post_init__(self):
         if self.lead is None:
