@@ -176,7 +176,9 @@ and DQ carries random bytes.
 ``pause_plan`` places pauses instead of drawing them. It is a list of
 ``(n, length)`` in beat order, and every read burst (not a pattern read)
 pauses for ``length`` beats once it has delivered ``n`` data beats, so each
-piece and each resume meets the same pauses.
+piece and each resume meets the same pauses. The beats count from the
+burst's first byte, so the bytes of a resume's lead and the even byte of an
+odd start count too.
 
 Writes
 ~~~~~~
@@ -428,6 +430,12 @@ keeps every violation in ``errors``.
      - with the page of the CS known and strict timing on, a linear read
        reads a byte past its page only in the second beat of a period whose
        first beat read the last byte of the page
+   * - Pause after a lead
+     - with the page of the CS known and strict timing on, a linear read that
+       starts at least a resume lead (see Read bursts in the
+       transaction-level model) before its page end holds no period while its
+       device, paused right after the first data beat, has not brought its
+       second byte
    * - CS# limit
      - CS# low for at most the committed ``CS_MAX`` cycles
    * - CS# high minimum
@@ -677,6 +685,61 @@ with ``strict_wake`` to an unknown one is an error. A deep power-down returns
 every byte of the device to its never-written contents. With
 ``forget_on_dpd`` those contents are unknown, and a read of a byte is checked
 again only once a write to it has completed.
+
+Read bursts in the transaction-level model
+------------------------------------------
+
+The monitor also takes the returned words from ``rx_valid`` and ``rwds_in``.
+The word returned in cycle ``t`` belongs to the period sent in cycle
+``t - RX``. The bench gives ``RX`` from the PHY model, and without it the
+monitor measures it at the first burst. A word with no period that far back
+is an error, except within 40 cycles of a reset or a monitor start, when
+stale words may still return. The bytes a read brought are counted as the
+controller counts them: from word ``CA + LAT`` on, one byte per RWDS level
+change, with the level before that word taken as 0. The bytes run upward
+from the burst's first byte, so the burst stopped at its first byte plus
+that count.
+
+When CS# falls, the monitor notes the device byte ranges that the
+outstanding reads of the CS wait for. A system read waits for its byte
+range, or for its wrap container. An XIP read waits for its whole lines,
+and any XIP line that was asked for since reset, together with the two
+lines after it, may be filled or prefetched at any time. A linear read
+burst must start at a word that holds such a byte, or it must be the lead
+of a resume:
+
+* it starts a lead of ``2*ceil((RX + 3)/K) + 2`` bytes before its page end
+  (``lead_bytes``), and never more than 128,
+* one of the last eight linear reads of its CS stopped at a byte that lies
+  past the burst's first word and inside the page, and a read waits for
+  that byte.
+
+A lead mostly reads bytes that its own read still waits for, and the rule
+above then does not see it. A test that runs one read of a CS at a time
+sets ``strict_resume``. A burst is then also taken as a resume when it
+starts two words or more ahead of the byte at which the last linear read of
+its CS stopped, in the same page, and runs through that byte while a read
+waits for it. Such a burst must start at the lead as well, unless it starts
+at the first word of an outstanding read, of an XIP line or of a page, which
+a new piece may do. With several reads under way this is left off, because
+a piece of another read that overlaps may start there too.
+
+With ``strict_resume`` the monitor also checks that a resume takes its
+lead exactly when it must. A burst that starts at the word of the byte where
+the last linear read of its CS stopped resumes that read when no split rule
+could have ended a piece there. The byte then lies inside the page and
+inside an outstanding read's range but not at its start, and the last burst
+carried fewer bytes than the CS# limit allows. If that word lies less than a
+lead from the page end, the burst is an error, unless it follows a resume
+that brought no byte of its piece. A resume after such an empty resume
+starts at its first missing byte's word, and a lead there is an error. When
+the monitor cannot tell whether the last burst was a resume, it accepts
+either start for the next one.
+
+A lead burst that brings none of its piece's bytes leaves the stopping byte
+in place for the next resume. A lead of a single word cannot be told from
+the even byte of a piece that starts on an odd byte, so it is not checked.
+The scoreboard counts the lead bursts in ``lead_bursts``.
 
 Predictor tables
 ----------------
