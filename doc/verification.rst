@@ -118,7 +118,11 @@ Unit tests
        reads ending at a page end from a device that pauses 1 to 16 beats
        after the first beat of every burst, at both ratios and in both
        latency modes, with resumes that hold CK and read one beat into the
-       next page (DR-78), the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset,
+       next page (DR-78), resumes that start at their lead (DR-81): the
+       customer's case, clk/4, variable latency, an odd first missing byte,
+       the edges of the lead rule, lead bytes kept out of the read buffer and
+       XIP lines and out of the timeout count, a lead the CS# limit cannot
+       carry, and the exact limit a lead resume needs, the exact CS# limit (DR-29), odd starts (DR-31), PHY codes in reset,
        per-DQ match counts of pattern reads, held at 15 and without the
        skipped byte of a shifted compare, the CS# high time after bursts of
        two CS with different ``HMIN``
@@ -361,10 +365,20 @@ Top-level tests
        the reset CS# limit and a short one. Every read is OKAY with its data
        and ``ERR.TIMEOUT`` stays 0. CK stops with CS# low only in whole held
        periods of a resume burst whose periods reach the page end, within
-       the stated bound after its last word in flight, and only such a burst
-       reads one beat past its page end. Pauses of 25 to 40 beats and a
-       device that never drives RWDS end in SLVERR and ``ERR.TIMEOUT``, also
-       where only the resumes meet them and at a CS# limit of 80 cycles
+       the stated bound after its last word in flight, only such a burst
+       reads one beat past its page end, and every resume starts where
+       Resume start gives. Pauses of 25 to 40 beats and a device that never
+       drives RWDS end in SLVERR and ``ERR.TIMEOUT``, also where only the
+       resumes meet them and at a CS# limit of 80 cycles, and so does a read
+       whose lead bytes fall between two pauses that reach ``TIMEOUT`` words
+       together (``top_page_end_lead_count``).
+       ``top_page_end_short_customer`` is the customer's 24-byte read at
+       ``CS_MAX`` 66 with an 18-beat pause. ``top_page_end_short_sweep``
+       runs 240 reads ending at a page end at ``D`` 12 to 20, clk/2 and clk/4,
+       with pauses of 2 to 22 beats after 1 to 6 data beats. A reference
+       model (``dv/model/page_end_ref.py``) marks the reads the specification
+       promises to complete, which must end OKAY, and every other read must
+       end OKAY or in a timeout, never with wrong data
    * - ``top_burst_codes``
      - every burst carries the strobe and deskew codes that ``STROBE`` shows
        when its CS# falls, with firmware writing ``STROBE`` under
@@ -774,8 +788,10 @@ instance.
        burst on the PHY
      - ``c_cut_read``, ``c_timeout``, ``c_reset_in_burst``
    * - a resume that holds CK at a page end, one that clocks on after a
-       hold, and one that reads the last byte of the page with a beat past it
-     - ``c_resume_hold``, ``c_resume_hold_then_period``, ``c_resume_tail``
+       hold, and one that reads the last byte of the page with a beat past it,
+       also with words in flight
+     - ``c_resume_hold``, ``c_resume_hold_then_period``, ``c_resume_tail``,
+       ``c_resume_tail_in_flight``
    * - a resume that starts at its lead, at clk/4 too, a lead burst that
        still holds at the page end, and a resume that takes no lead after one
        that got no byte of its range
@@ -2044,12 +2060,27 @@ What was run
      - 1
      - none, worst -1.23
 
-* ``make test-top_page_end_pause``: on the RTL of the previous release
-  (35c4327) all eight cases fail at ``SEED=1`` with resumes at the page end
-  that get no byte. On this release's RTL the customer, clk/2, clk/4,
-  variable-latency and timeout cases pass at seeds 1 to 3 with 18 to 540
-  held periods per case, and the short-limit cases fail in 1 to 5 of 44
-  reads (``top_page_end_quarter_limit`` passes at seed 2).
+* ``make test-top_page_end_pause`` at seeds 1 to 3 on 02cbd75 (the RTL of
+  this release): all 11 cases pass. ``top_page_end_short_sweep`` on the same
+  stimulus, with ``PAGE_END_RESUME_AT_WORD=1`` for RTL without the lead:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - RTL
+       - reads timed out at seeds 1, 2, 3 (of 240)
+     * - 29586bf, the previous release
+       - 21, 18, 17
+     * - 975a824, lead, tail period after its words
+       - 12, 10, 11
+     * - 02cbd75, this release
+       - 2, 3, 3
+
+  On 02cbd75 the reference model promised 184, 186 and 178 reads, and every
+  one ended OKAY. No read that completed on an older RTL times out on a newer
+  one. On 29586bf the three short-limit cases fail as before, and
+  ``chan_path_unit.page_end_customer_case`` ends with completions CUT 16, CUT
+  1, CUT 0 and TIMEOUT 0.
 * The two-device drift runs on 00e2ff6, the RTL of this release, with
   ``run_seeds.sh``: ``drift_two_devices_signs`` and ``drift_clk4_signs`` at
   seeds 1 to 64, ``drift_two_devices`` and ``drift_clk4`` at 1 to 16, and
@@ -2347,26 +2378,21 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   ``train_step1_unit`` cover 55% eyes at 28 and 30 ps, and 150 trainings of
   55% eyes from 28 to 52 ps passed outside ``make test``. The specification
   states the limit with the step.
-* A resume at a page end whose device sits on the last byte of the page and
-  still pauses emits one period per round trip, about ``R + 3`` cycles for
-  every two pause beats. Under a short CS# limit the limit can cut it before
-  the pause is over. When the device pauses as long again in every burst,
-  each resume gets no byte and the carried count ends the read in SLVERR
-  although no pause reaches ``TIMEOUT`` words. A 25-byte read ending at a
-  page end with a 15-beat pause after the first data beat fails so at
-  ``CS_MAX`` 80 (clk/2, receive delay 10,
-  ``chan_path_unit.page_end_pause_short_limit``), and the same read
-  completes at 1333. The page rule
-  allows a single beat past the page end, so no period can go out before the
-  previous one's word is back.
-* The three cases of ``top_page_end_pause`` at a short CS# limit
-  (``top_page_end_half_limit``, ``top_page_end_quarter_limit`` and
-  ``top_page_end_variable_limit``) also fail once a resume burst holds at a
-  page end. Such a resume emits one period per round trip while the device
-  sits on the last byte of the page, so the limit cuts it before a pause of
-  7 to 16 beats is over, and the pause comes again in every resume. The
-  requirement that the read path tolerates pauses below ``TIMEOUT`` words
-  then holds only where the CS# limit leaves a resume room for its pause.
+* Reads that end at a page end under a short CS# limit. A resume near the
+  page end whose device pauses ``P`` beats right after its first data beat
+  needs ``(G + P + 1)/2`` data periods, rounded down (Interface, Read data
+  window and timeout). Where a CS# limit that a commit accepts leaves fewer,
+  or a pause comes later in a burst and leaves the device closer to the page
+  end than the lead allows for, a read can still end in SLVERR and
+  ``ERR.TIMEOUT`` although no pause reaches ``TIMEOUT`` words. In
+  ``top_page_end_short_sweep`` (``D`` 12 to 20, pauses of 2 to 22 beats after
+  1 to 6 data beats, receive delay 10) 2, 3 and 3 of 240 reads a seed end so
+  at seeds 1 to 3, each with a long pause right after the first data beat at a
+  small ``D``. On the same stimulus the RTL before the lead timed out 21, 18
+  and 17 reads. A burst that brings the page's last bytes after such a pause
+  needs about that many periods whatever its start, because without the
+  lead's room the device can only be clocked at the pace of the returned
+  words.
 * A code change of a CS that is decided shortly before a burst of that CS
   lets its CS# fall holds CS# high for a few cycles (Interface,
   Maintenance operations and commits). Only traffic bursts and register-write
