@@ -35,8 +35,9 @@ for ASAP7 at 333 MHz. The PHY, the devices and the temperature sensor are cocotb
   computed at enqueue, splitting at page, CS# limit, buffer and wrap boundaries, write merging and
   read chaining, device wrap commands with wrap resume.
 - Template-driven sequencer with fixed and variable latency (refresh collisions), CK at clk/2 or
-  clk/4, CS# limit cut, RWDS pauses (a resumed piece clocks on through them, and at its page end
-  holds CK until its words are back), RWDS timeout with SLVERR, register writes and wake pulses.
+  clk/4, CS# limit cut, RWDS pauses (a resumed piece clocks on through them, near a page end from
+  a lead start that leaves room for every word in flight, and at its page end holds CK while its
+  words are in flight), RWDS timeout with SLVERR, register writes and wake pulses.
   Every burst but a pattern read or wake pulse carries the codes its CS has in the cycle before
   CS# falls, including a firmware write, load or apply that has not yet reached the live codes,
   for which CS# is held a few cycles.
