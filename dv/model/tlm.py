@@ -625,10 +625,14 @@ class Scoreboard:
             high = -(-high // XIP_LINE) * XIP_LINE
         return low, high
 
+    def reads_waiting(self, cs):
+        """Outstanding reads of a CS."""
+        reads = [txn for queue in self.sys_reads.values() for txn in queue] + list(self.xip_reads)
+        return [txn for txn in reads if txn.cs == cs]
+
     def read_targets(self, cs):
         """Device byte ranges of a CS that outstanding reads wait for."""
-        reads = [txn for queue in self.sys_reads.values() for txn in queue] + list(self.xip_reads)
-        return [self._device_span(txn) for txn in reads if txn.cs == cs]
+        return [self._device_span(txn) for txn in self.reads_waiting(cs)]
 
     def prefetch_line(self, cs, offset):
         """A line fill or prefetch may read the line of ``offset`` at any time when XIP has asked for it or for

@@ -53,6 +53,7 @@ class PhyBurst:
     linear: bool = True
     rwds: dict = field(default_factory=dict)  # period index -> returned RWDS levels
     targets: list = field(default_factory=list)  # device byte ranges that reads waited for at CS# fall
+    reads: list = field(default_factory=list)  # the reads of those ranges
     window: int = None  # first returned word whose RWDS counts
 
     @property
@@ -118,7 +119,8 @@ class PhyChannelMonitor:
                 hmin = max(1, self.sb.model.cfg[self.last_cs].hmin)
                 if cycle - self.last_rise < hmin:
                     self.sb.error(f"ch{self.channel}: CS# high {cycle - self.last_rise} cycles, minimum {hmin}")
-            self.burst = PhyBurst(self.channel, cs, cycle, targets=self.sb.read_targets(cs))
+            self.burst = PhyBurst(self.channel, cs, cycle, targets=self.sb.read_targets(cs),
+                                  reads=self.sb.reads_waiting(cs))
         if ck_en:
             if self.burst is None:
                 self.sb.error(f"ch{self.channel}: CK period with both CS# high")
@@ -243,13 +245,14 @@ class PhyChannelMonitor:
         """Resume rules for a test that runs one read of the CS at a time. Returns the lead candidates, the byte
         the burst resumes (None if it is no resume) and whether that is certain.
 
-        A burst that starts two words or more ahead of the byte at which the last linear read of its CS stopped,
-        and runs through that byte, is that read's resume and must start at its lead, unless it starts a read's
-        range, an XIP line or a page. A burst that starts at the word of that byte is its resume when no split
-        rule could have ended a piece there: the byte lies inside the page and inside a read's range but not at
-        its start, and the last burst carried fewer bytes than the CS# limit allows. A resume whose byte's word
-        lies less than a lead from the page end starts at the lead, except after a resume that brought no byte
-        of its piece, which is followed by a resume without a lead."""
+        A burst resumes the byte at which the last linear read of its CS stopped when that byte lies inside its
+        page and a read waits for it. A burst that starts ahead of that byte's word is its lead, unless it starts
+        a page, an XIP line or the range of a read that the last burst did not wait for. A burst that starts at
+        the word of that byte is its resume when no split rule could have ended a piece there: the byte lies
+        inside the page and inside a read's range but not at its start, and the last burst carried fewer bytes
+        than the CS# limit allows. A resume whose byte's word lies less than a lead from the page end starts at
+        the lead, except after a resume that brought no byte of its piece, which is followed by a resume without
+        a lead."""
         start = burst.address
         if not recent:
             return inside, None, True
@@ -258,17 +261,25 @@ class PhyChannelMonitor:
         empty = None
         if certain:
             empty = resumed is not None and (last is None or last <= resumed)
-        if last is None or not burst.wants(last, self.sb) or not last < page_end <= last + cfg.page:
+        if last is None:
             return inside, None, True
-        first = start % cfg.page == 0 or any(low & ~1 == start for low, _high in burst.targets) \
+        if not burst.wants(last, self.sb) or not last < page_end <= last + cfg.page:
+            return [], None, True
+
+        # Resume of the last stop only
+        inside = []
+        fresh = [span for read, span in zip(burst.reads, burst.targets)
+                 if not any(read is other for other in previous.reads)]
+        first = start % cfg.page == 0 or any(low & ~1 == start for low, _high in fresh) \
             or start % XIP_LINE == 0 and self.sb.prefetch_line(burst.cs, start)
-        if wanted and start <= (last & ~1) - 4 and start + 2 * burst.data_periods > last and not first:
+        if start < last & ~1 and not first:
             inside = [last]
         if inside and empty:
             self.sb.error(f"cs {burst.cs}: read burst from byte {start:#x} at cycle {burst.t_low} takes a lead after "
                           f"a resume that brought no byte of its piece")
         if start != last & ~1:
             return inside, None, True
+
         split = first or last - previous.address >= cfg.burst_limit() \
             or not any(low < last < high for low, high in burst.targets)
         if split:

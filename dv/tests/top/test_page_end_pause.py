@@ -129,6 +129,7 @@ class PageEndRun:
         self.last_bursts = []
 
     async def start(self, watchdog, **fields):
+        self.sb.strict_resume = True  # one read at a time, so a start ahead of where the last stopped resumes it
         await self.bench.start(watchdog, regions={0: 0}, **fields)
         for phy in self.env.phy:
             phy.strict_timing = True
