@@ -716,13 +716,14 @@ of a resume:
 
 A lead mostly reads bytes that its own read still waits for, and the rule
 above then does not see it. A test that runs one read of a CS at a time
-sets ``strict_resume``. A burst is then also taken as a resume when it
-starts two words or more ahead of the byte at which the last linear read of
-its CS stopped, in the same page, and runs through that byte while a read
-waits for it. Such a burst must start at the lead as well, unless it starts
-at the first word of an outstanding read, of an XIP line or of a page, which
-a new piece may do. With several reads under way this is left off, because
-a piece of another read that overlaps may start there too.
+sets ``strict_resume``. A burst then resumes only the byte at which the
+last linear read of its CS stopped, and only while that byte lies inside the
+page and a read waits for it. A burst that starts ahead of that byte's word
+is taken as its lead and must start at the lead, unless it starts at the
+first word of a read that the last burst did not wait for, of an XIP line or
+of a page, which a new piece may do. With several reads under way this is
+left off, because a piece of another read that overlaps may start there
+too.
 
 With ``strict_resume`` the monitor also checks that a resume takes its
 lead exactly when it must. A burst that starts at the word of the byte where
