@@ -1951,14 +1951,19 @@ What was run
 * ``make mutants``: every row of the table ran with the outcome
   it records: 82 killed, 7 proved equivalent, 3 waived, 4 gone with their
   lines and 1 that no longer builds.
-* ``make synth``, ``make pnr`` and ``make gls`` on 00e2ff6, whose RTL the
-  later commits leave unchanged, as a new layout: 174,891 cells, 40,239
-  registers, 4 register-file macros, 28,100 um2 and a worst setup slack of
-  +153.2 ps in synthesis. Layout of the whole block with every net routed
-  and no DRC violation, setup +303.5 ps (WC) and +614.6 ps (BC), hold
-  +37.1 ps (WC) and +6.0 ps (BC). The routed netlist is proved equal to the
-  RTL with the macros compared at their pins, leaves reset with every
-  control output known and passes ``top_smoke``.
+* ``make synth``, ``make pnr`` and ``make gls`` on 02cbd75, whose RTL the
+  later commits leave unchanged, as a new layout: 177,514 cells, 40,315
+  registers, 4 register-file macros, 28,278 um2 and a worst setup slack of
+  +12.3 ps in synthesis, on the path from a CS's active settings into the
+  system port's write event count that the previous release had at
+  +153.2 ps. The resume lead added about 2,600 cells, and synthesis of its
+  first two versions gave +194.7 and +183.9 ps with the worst path in the
+  tracker. No path through the lead's registers has less than +571 ps.
+  Layout of the whole block with every net routed and no DRC violation,
+  setup +498.3 ps (WC) and +747.2 ps (BC), hold +36.9 ps (WC) and +6.3 ps
+  (BC). The routed netlist is proved equal to the RTL with the macros
+  compared at their pins, leaves reset with every control output known and
+  passes ``top_smoke``.
 * The mixed sweep: the eight seeds of ``make test`` pass on this release.
   Seeds 1 to 52 (``make test-mixed_random STRESS=1 SEED=N``) passed on the
   previous release's RTL and were not run again.

@@ -144,12 +144,12 @@ setup and 20 ps of hold uncertainty.
 
 | Step | Result | Measured by |
 |---|---|---|
-| Synthesis of `els_psramc`, slow corner, 3.0 ns | 174,891 cells, 40,239 registers, 4 macros, 28,100 um2, worst setup slack +153.2 ps (a CS's active settings into the system port's write event count), no negative slack | `make synth` |
-| Layout of the whole block | die 239.2 x 239.2 um, 201,969 cells (29,538 um2) and 4 macros (1,124 um2), 54.5% utilization. Every net routed, no DRC violation. Setup +303.5 ps at WC and +614.6 ps at BC (both `apb_pwrite` to `apb_pslverr`), hold +37.1 ps at WC (in the predictor's evaluator) and +6.0 ps at BC (in the predictor's metadata pipeline). 675 s of flow time on 4 cores, with other simulations sharing the machine | `make pnr` |
+| Synthesis of `els_psramc`, slow corner, 3.0 ns | 177,514 cells, 40,315 registers, 4 macros, 28,278 um2, worst setup slack +12.3 ps (a CS's active settings into the system port's write event count), no negative slack. Paths through the resume lead keep at least +571 ps | `make synth` |
+| Layout of the whole block | die 239.9 x 239.9 um, 205,310 cells (29,818 um2) and 4 macros (1,124 um2), 54.7% utilization. Every net routed, no DRC violation. Setup +498.3 ps at WC (`apb_pstrb[0]` to the APB write-error flag) and +747.2 ps at BC (`apb_pwrite` to `apb_pslverr`), hold +36.9 ps at WC and +6.3 ps at BC (both in the predictor's metadata pipeline). 288 s of flow time on 4 cores, with other simulations sharing the machine | `make pnr` |
 | Routed netlist against the RTL, whole block | equivalent, macros compared at their pins | `make pnr` (its last step) |
 | Routed netlist from unknown values | leaves reset with every control output known and passes `top_smoke` | `make gls-reset`, `make gls-smoke` |
 
-These runs were made on the RTL of this release (commit 00e2ff6, whose RTL later commits leave
+These runs were made on the RTL of this release (commit 02cbd75, whose RTL later commits leave
 unchanged), as a new layout rather than an engineering change to the previous one, so the tree holds
 no ECO script or patch. The layout script and its settings are in `syn/`.
 
