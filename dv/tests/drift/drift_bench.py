@@ -1,3 +1,4 @@
+import math
 import os
 import random
 import re
@@ -37,6 +38,10 @@ TRACE = bool(os.environ.get("DRIFT_TRACE"))
 EDGES = "jitter"  # eye edges of the drift runs, +DRIFT_EDGES=flat for the flat half-pass zone
 SIGNS = ("late", "random")  # drift direction of every eye, +DRIFT_SIGNS=random to draw one per device
 GAP_MIN = 20  # shortest gap between new transactions when +DRIFT_GAP sets the mean
+# Offer process of the traffic. "gap" waits a uniform gap between offers and drops an offer that finds the
+# in-flight limit reached. "cycle" (+DRIFT_OFFER=cycle) offers with probability one over the mean gap in
+# every cycle and holds an offer that finds the limit reached until a transaction completes.
+OFFERS = ("gap", "cycle")
 
 TRK_LIVE_LSB = 16  # TRK_CODES fields above EARLY and LATE
 TRK_TRACKED = 24
@@ -74,9 +79,15 @@ def run_signs():
 
 
 def run_load():
-    """Traffic settings of run_target from +DRIFT_GAP (mean cycles between new transactions) and
-    +DRIFT_OUTSTANDING (transactions in flight on both ports together), the DriftTraffic defaults otherwise."""
+    """Traffic settings of run_target from +DRIFT_GAP (mean cycles between new transactions),
+    +DRIFT_OUTSTANDING (transactions in flight on both ports together) and +DRIFT_OFFER (one of OFFERS),
+    the DriftTraffic defaults otherwise."""
     load = {}
+    offer = cocotb.plusargs.get("DRIFT_OFFER")
+    if offer is not None:
+        if offer not in OFFERS:
+            raise ValueError(f"DRIFT_OFFER must be one of {OFFERS}, not {offer}")
+        load["offer"] = offer
     gap = cocotb.plusargs.get("DRIFT_GAP")
     if gap is not None:
         load["gap"] = (GAP_MIN, 2 * int(gap) - GAP_MIN)
@@ -163,12 +174,15 @@ class DriftTraffic:
     RO_OFFSET = 0x8000
     RO_BYTES = 0x4000
 
-    def __init__(self, bench, css, gap=(20, 200), in_flight=4, xip_share=0.3, write_share=0.35, lengths=None):
+    def __init__(self, bench, css, gap=(20, 200), in_flight=4, xip_share=0.3, write_share=0.35, lengths=None,
+                 offer=OFFERS[0]):
         self.bench = bench
         self.env = bench.env
         self.rng = random.Random(f"drift-traffic:{bench.seed}:{css}")
+        self.offer_rng = random.Random(f"drift-offers:{bench.seed}:{css}")
         self.css = list(css)
-        self.gap = gap
+        self.gap = gap  # in "cycle" offers only the mean counts
+        self.offer = offer
         self.in_flight_max = in_flight
         self.xip_share = xip_share
         self.write_share = write_share
@@ -178,6 +192,13 @@ class DriftTraffic:
         self.counts = dict(write=0, read=0, xip=0)
         self.dropped = 0  # transactions flushed by a reset
         self.errors = []
+
+        # Offer counts of the last run
+        self.offered = 0
+        self.started = 0
+        self.waiting = 0
+        self.waiting_max = 0
+        self.issues = []  # cycle of every transaction that reached a port
 
     def base(self, cs):
         return self.env.cs_cfg[cs].base
@@ -242,16 +263,20 @@ class DriftTraffic:
                 if key is None:
                     return
                 self.busy[key] = "w"
+                self.issues.append(self.bench.cycle)
                 await self._write(key)
             elif roll < self.write_share + self.xip_share:
+                self.issues.append(self.bench.cycle)
                 await self._read(None, "xip")
             elif self.rng.random() < 0.5:
                 key = self._free_block(False)
                 if key is None:
                     return
                 self.busy[key] = self.busy.get(key, 0) + 1
+                self.issues.append(self.bench.cycle)
                 await self._read(key, "sys")
             else:
+                self.issues.append(self.bench.cycle)
                 await self._read(None, "sys")
         finally:
             self.in_flight -= 1
@@ -259,20 +284,56 @@ class DriftTraffic:
                 state = self.busy.pop(key)
                 if state != "w" and state > 1:
                     self.busy[key] = state - 1
+            self._dispatch()
+
+    def _start(self):
+        self.in_flight += 1
+        self.started += 1
+        cocotb.start_soon(self._run_one())
+
+    def _dispatch(self):
+        while self.waiting and self.in_flight < self.in_flight_max:
+            self.waiting -= 1
+            self._start()
+
+    def _offer_gap(self):
+        """Cycles to the next offer when each cycle offers with probability one over the mean gap."""
+        chance = 2 / (self.gap[0] + self.gap[1])
+        return 1 + int(math.log(1.0 - self.offer_rng.random()) / math.log(1.0 - chance))
 
     async def run(self, until_cycle):
         clk = self.env.dut.clk
+        self.offered = self.started = self.waiting_max = 0
+        self.issues = []
+        if self.offer == "cycle":
+            while True:
+                await ClockCycles(clk, self._offer_gap())
+                if self.bench.cycle >= until_cycle:
+                    break
+                self.offered += 1
+                self.waiting += 1
+                self.waiting_max = max(self.waiting_max, self.waiting)
+                self._dispatch()
+            return
         while self.bench.cycle < until_cycle:
+            self.offered += 1
             if self.in_flight < self.in_flight_max:
-                self.in_flight += 1
-                cocotb.start_soon(self._run_one())
+                self._start()
             await ClockCycles(clk, self.rng.randint(*self.gap))
+
+    def load(self):
+        """Offers, issues and the mean cycles between issues of the last run."""
+        issues = self.issues
+        mean = (issues[-1] - issues[0]) / (len(issues) - 1) if len(issues) > 1 else float("nan")
+        return dict(offered=self.offered, started=self.started, issued=len(issues), mean_gap=mean,
+                    waiting_max=self.waiting_max)
 
     async def drain(self, limit=30_000):
         waited = 0
-        while self.in_flight:
+        while self.in_flight or self.waiting:
             if waited > limit:
-                raise WatchdogTimeout(f"{self.in_flight} transactions still open {limit} cycles after the traffic stopped")
+                raise WatchdogTimeout(f"{self.in_flight} transactions still open and {self.waiting} waiting {limit} "
+                                      f"cycles after the traffic stopped")
             await ClockCycles(self.env.dut.clk, 16)
             waited += 16
         # B is posted, so the last writes may still be queued when their responses are in
@@ -300,7 +361,8 @@ class DriftBench:
             for device in phy.devices:
                 device.eye.temp_curve = eye_curve
                 device.eye.set_edges(self.edges)
-        self.log.info("seed %d, %s eye edges, tap size %s ps", self.seed, self.edges,
+        self.log.info("seed %d, %s eye edges (jitter %.2f tap rms), tap size %s ps", self.seed, self.edges,
+                      self.env.phy[0].devices[0].eye.jitter,
                       " and ".join(f"{phy.devices[0].eye.tap_ps:.1f}" for phy in self.env.phy))
         self.drift_signs = {device.cs: 1 for phy in self.env.phy for device in phy.devices}
         if run_signs() == "random":
@@ -659,6 +721,8 @@ class DriftBench:
                     device.eye.drift_period = DRIFT_PERIOD
                     device.eye.drift_start = start
                     device.eye.drift_sign = self.drift_signs[device.cs]
+        if drift:
+            self.log.info("eyes drift one tap every %d cycles from cycle %d", DRIFT_PERIOD, start)
         self.watching = True
         watch = cocotb.start_soon(self.watch_acquisitions())
         trace = cocotb.start_soon(self.trace.poll()) if self.trace else None
@@ -708,6 +772,11 @@ class DriftBench:
         log.info("window of %d cycles from cycle %d: %d writes, %d system reads, %d XIP reads, %d sensor readings, "
                  "code now %d", figures["cycles"], figures["start"], traffic.counts["write"], traffic.counts["read"],
                  traffic.counts["xip"], self.sensor.readings, self.sensor.code)
+        load = traffic.load()
+        log.info("DRIFT LOAD: %s offers, %d offered, %d issued, one issued every %.1f cycles on average, %d dropped "
+                 "at %d in flight, %d without a free block, at most %d offers waiting", traffic.offer,
+                 load["offered"], load["issued"], load["mean_gap"], load["offered"] - load["started"],
+                 traffic.in_flight_max, load["started"] - load["issued"], load["waiting_max"])
         for ch, share in figures["probe_share"].items():
             log.info("channel %d: probes took %.2f%% of channel time in full (%.2f%% with CS# low), all bursts "
                      "%.1f%% with CS# low", ch, 100 * share, 100 * figures["probe_low"][ch], 100 * figures["busy"][ch])
