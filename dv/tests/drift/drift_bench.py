@@ -198,6 +198,7 @@ class DriftTraffic:
         self.started = 0
         self.waiting = 0
         self.waiting_max = 0
+        self.backlog = 0  # offers waiting when the run stopped offering
         self.issues = []  # cycle of every transaction that reached a port
 
     def base(self, cs):
@@ -303,12 +304,13 @@ class DriftTraffic:
 
     async def run(self, until_cycle):
         clk = self.env.dut.clk
-        self.offered = self.started = self.waiting_max = 0
+        self.offered = self.started = self.waiting_max = self.backlog = 0
         self.issues = []
         if self.offer == "cycle":
             while True:
                 await ClockCycles(clk, self._offer_gap())
                 if self.bench.cycle >= until_cycle:
+                    self.backlog = self.waiting
                     break
                 self.offered += 1
                 self.waiting += 1
@@ -326,14 +328,17 @@ class DriftTraffic:
         issues = self.issues
         mean = (issues[-1] - issues[0]) / (len(issues) - 1) if len(issues) > 1 else float("nan")
         return dict(offered=self.offered, started=self.started, issued=len(issues), mean_gap=mean,
-                    waiting_max=self.waiting_max)
+                    waiting_max=self.waiting_max, backlog=self.backlog, last=issues[-1] if issues else None)
 
     async def drain(self, limit=30_000):
+        # Held offers are issued here as well. An offered load above what the channels carry leaves a
+        # backlog at the end of the run, so the limit grows with it.
+        limit += 1_000 * self.waiting
         waited = 0
         while self.in_flight or self.waiting:
             if waited > limit:
-                raise WatchdogTimeout(f"{self.in_flight} transactions still open and {self.waiting} waiting {limit} "
-                                      f"cycles after the traffic stopped")
+                raise WatchdogTimeout(f"{self.in_flight} transactions still open and {self.waiting} offers waiting "
+                                      f"{limit} cycles after the traffic stopped")
             await ClockCycles(self.env.dut.clk, 16)
             waited += 16
         # B is posted, so the last writes may still be queued when their responses are in
@@ -774,9 +779,10 @@ class DriftBench:
                  traffic.counts["xip"], self.sensor.readings, self.sensor.code)
         load = traffic.load()
         log.info("DRIFT LOAD: %s offers, %d offered, %d issued, one issued every %.1f cycles on average, %d dropped "
-                 "at %d in flight, %d without a free block, at most %d offers waiting", traffic.offer,
-                 load["offered"], load["issued"], load["mean_gap"], load["offered"] - load["started"],
-                 traffic.in_flight_max, load["started"] - load["issued"], load["waiting_max"])
+                 "at %d in flight, %d without a free block, at most %d offers waiting, %d at the end of the window, "
+                 "last issue %d cycles after it", traffic.offer, load["offered"], load["issued"], load["mean_gap"],
+                 load["offered"] - load["started"], traffic.in_flight_max, load["started"] - load["issued"],
+                 load["waiting_max"], load["backlog"], (load["last"] or figures["end"]) - figures["end"])
         for ch, share in figures["probe_share"].items():
             log.info("channel %d: probes took %.2f%% of channel time in full (%.2f%% with CS# low), all bursts "
                      "%.1f%% with CS# low", ch, 100 * share, 100 * figures["probe_low"][ch], 100 * figures["busy"][ch])
