@@ -40,8 +40,10 @@ SIGNS = ("late", "random")  # drift direction of every eye, +DRIFT_SIGNS=random 
 GAP_MIN = 20  # shortest gap between new transactions when +DRIFT_GAP sets the mean
 # Offer process of the traffic. "gap" waits a uniform gap between offers and drops an offer that finds the
 # in-flight limit reached. "cycle" (+DRIFT_OFFER=cycle) offers with probability one over the mean gap in
-# every cycle and holds an offer that finds the limit reached until a transaction completes.
+# every cycle and holds an offer that finds the limit reached until a transaction completes. Offers still
+# held when the run ends are withdrawn.
 OFFERS = ("gap", "cycle")
+PHASES = ("start", "random")  # first drift step one period into the window, +DRIFT_PHASE=random to draw it
 
 TRK_LIVE_LSB = 16  # TRK_CODES fields above EARLY and LATE
 TRK_TRACKED = 24
@@ -76,6 +78,13 @@ def run_signs():
     if signs not in SIGNS:
         raise ValueError(f"DRIFT_SIGNS must be one of {SIGNS}, not {signs}")
     return signs
+
+
+def run_phase():
+    phase = cocotb.plusargs.get("DRIFT_PHASE", PHASES[0])
+    if phase not in PHASES:
+        raise ValueError(f"DRIFT_PHASE must be one of {PHASES}, not {phase}")
+    return phase
 
 
 def run_load():
@@ -198,7 +207,7 @@ class DriftTraffic:
         self.started = 0
         self.waiting = 0
         self.waiting_max = 0
-        self.backlog = 0  # offers waiting when the run stopped offering
+        self.withdrawn = 0
         self.issues = []  # cycle of every transaction that reached a port
 
     def base(self, cs):
@@ -304,13 +313,13 @@ class DriftTraffic:
 
     async def run(self, until_cycle):
         clk = self.env.dut.clk
-        self.offered = self.started = self.waiting_max = self.backlog = 0
+        self.offered = self.started = self.waiting_max = self.withdrawn = 0
         self.issues = []
         if self.offer == "cycle":
             while True:
                 await ClockCycles(clk, self._offer_gap())
                 if self.bench.cycle >= until_cycle:
-                    self.backlog = self.waiting
+                    self.withdrawn, self.waiting = self.waiting, 0
                     break
                 self.offered += 1
                 self.waiting += 1
@@ -328,17 +337,13 @@ class DriftTraffic:
         issues = self.issues
         mean = (issues[-1] - issues[0]) / (len(issues) - 1) if len(issues) > 1 else float("nan")
         return dict(offered=self.offered, started=self.started, issued=len(issues), mean_gap=mean,
-                    waiting_max=self.waiting_max, backlog=self.backlog, last=issues[-1] if issues else None)
+                    waiting_max=self.waiting_max, withdrawn=self.withdrawn)
 
     async def drain(self, limit=30_000):
-        # Held offers are issued here as well. An offered load above what the channels carry leaves a
-        # backlog at the end of the run, so the limit grows with it.
-        limit += 1_000 * self.waiting
         waited = 0
-        while self.in_flight or self.waiting:
+        while self.in_flight:
             if waited > limit:
-                raise WatchdogTimeout(f"{self.in_flight} transactions still open and {self.waiting} offers waiting "
-                                      f"{limit} cycles after the traffic stopped")
+                raise WatchdogTimeout(f"{self.in_flight} transactions still open {limit} cycles after the traffic stopped")
             await ClockCycles(self.env.dut.clk, 16)
             waited += 16
         # B is posted, so the last writes may still be queued when their responses are in
@@ -374,6 +379,10 @@ class DriftBench:
             draw = random.Random(f"drift-signs:{self.seed}")
             self.drift_signs = {cs: draw.choice((-1, 1)) for cs in sorted(self.drift_signs)}
             self.log.info("drift signs %s", ", ".join(f"CS{cs} {sign:+d}" for cs, sign in self.drift_signs.items()))
+        self.drift_first = {cs: DRIFT_PERIOD for cs in self.drift_signs}  # cycles from the window start to the first step
+        if run_phase() == "random":
+            draw = random.Random(f"drift-phase:{self.seed}")
+            self.drift_first = {cs: draw.randrange(DRIFT_PERIOD) for cs in sorted(self.drift_first)}
         self.fields = dict(ck_div=ck_div, var_lat=var_lat, lat=6, size_lg=8)
         self.sensor = Sensor(self.env)
         self.trace = DriftTrace(self) if TRACE else None
@@ -724,10 +733,11 @@ class DriftBench:
             for device in phy.devices:
                 if drift:
                     device.eye.drift_period = DRIFT_PERIOD
-                    device.eye.drift_start = start
+                    device.eye.drift_start = start + self.drift_first[device.cs] - DRIFT_PERIOD
                     device.eye.drift_sign = self.drift_signs[device.cs]
         if drift:
-            self.log.info("eyes drift one tap every %d cycles from cycle %d", DRIFT_PERIOD, start)
+            self.log.info("eyes drift one tap every %d cycles from cycle %d, first steps %s", DRIFT_PERIOD, start,
+                          ", ".join(f"CS{cs} +{first}" for cs, first in self.drift_first.items()))
         self.watching = True
         watch = cocotb.start_soon(self.watch_acquisitions())
         trace = cocotb.start_soon(self.trace.poll()) if self.trace else None
@@ -779,10 +789,10 @@ class DriftBench:
                  traffic.counts["xip"], self.sensor.readings, self.sensor.code)
         load = traffic.load()
         log.info("DRIFT LOAD: %s offers, %d offered, %d issued, one issued every %.1f cycles on average, %d dropped "
-                 "at %d in flight, %d without a free block, at most %d offers waiting, %d at the end of the window, "
-                 "last issue %d cycles after it", traffic.offer, load["offered"], load["issued"], load["mean_gap"],
-                 load["offered"] - load["started"], traffic.in_flight_max, load["started"] - load["issued"],
-                 load["waiting_max"], load["backlog"], (load["last"] or figures["end"]) - figures["end"])
+                 "at %d in flight, %d withdrawn at the end of the window, %d without a free block, at most %d offers "
+                 "waiting", traffic.offer, load["offered"], load["issued"], load["mean_gap"],
+                 load["offered"] - load["started"] - load["withdrawn"], traffic.in_flight_max, load["withdrawn"],
+                 load["started"] - load["issued"], load["waiting_max"])
         for ch, share in figures["probe_share"].items():
             log.info("channel %d: probes took %.2f%% of channel time in full (%.2f%% with CS# low), all bursts "
                      "%.1f%% with CS# low", ch, 100 * share, 100 * figures["probe_low"][ch], 100 * figures["busy"][ch])

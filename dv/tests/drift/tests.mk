@@ -38,12 +38,13 @@ $(foreach t,$(DRIFT_SIGN_TESTS),$(eval drift_$(t)_signs_MODULE := test_drift_$(t
   $(eval drift_$(t)_signs_ARGS := $(DRIFT_SIGN_ARGS))$(eval drift_$(t)_signs_TOP := els_psramc)\
   $(eval drift_$(t)_signs_FLIST := dv/tests/top/files.f)$(eval drift_$(t)_signs_PYPATH := dv/tests/drift))
 
-# drift_clk4_offered offers a transaction with probability 1/150 in every cycle and holds an offer that
-# finds 8 in flight until one completes, so every offer is issued. The _signs sweeps drop such an offer
-# and issue fewer transactions than they offer.
+# drift_clk4_offered offers a transaction with probability 1/150 in every cycle, holds an offer that finds
+# 8 in flight until one completes and draws the cycle of each device's first drift step. The offers exceed
+# what the channels carry at clk/4, so they stay saturated through the window and the offers still held at
+# its end are withdrawn.
 SWEEP_TESTS += drift_clk4_offered
 drift_clk4_offered_MODULE := test_drift_clk4
-drift_clk4_offered_ARGS := $(DRIFT_SIGN_ARGS) +DRIFT_OFFER=cycle
+drift_clk4_offered_ARGS := $(DRIFT_SIGN_ARGS) +DRIFT_OFFER=cycle +DRIFT_PHASE=random
 drift_clk4_offered_TOP := els_psramc
 drift_clk4_offered_FLIST := dv/tests/top/files.f
 drift_clk4_offered_PYPATH := dv/tests/drift
