@@ -44,6 +44,7 @@ GAP_MIN = 20  # shortest gap between new transactions when +DRIFT_GAP sets the m
 # held when the run ends are withdrawn.
 OFFERS = ("gap", "cycle")
 PHASES = ("start", "random")  # first drift step one period into the window, +DRIFT_PHASE=random to draw it
+SENSORS = ("steps", "flat")  # sensor code of test_drift_clk4, +DRIFT_SENSOR=flat to hold it at its start value
 
 TRK_LIVE_LSB = 16  # TRK_CODES fields above EARLY and LATE
 TRK_TRACKED = 24
@@ -85,6 +86,13 @@ def run_phase():
     if phase not in PHASES:
         raise ValueError(f"DRIFT_PHASE must be one of {PHASES}, not {phase}")
     return phase
+
+
+def run_sensor():
+    sensor = cocotb.plusargs.get("DRIFT_SENSOR", SENSORS[0])
+    if sensor not in SENSORS:
+        raise ValueError(f"DRIFT_SENSOR must be one of {SENSORS}, not {sensor}")
+    return sensor
 
 
 def run_load():

@@ -48,3 +48,11 @@ drift_clk4_offered_ARGS := $(DRIFT_SIGN_ARGS) +DRIFT_OFFER=cycle +DRIFT_PHASE=ra
 drift_clk4_offered_TOP := els_psramc
 drift_clk4_offered_FLIST := dv/tests/top/files.f
 drift_clk4_offered_PYPATH := dv/tests/drift
+
+# drift_clk4_offered_flat holds the sensor code at its start value, with the predictor loaded as before
+SWEEP_TESTS += drift_clk4_offered_flat
+drift_clk4_offered_flat_MODULE := test_drift_clk4
+drift_clk4_offered_flat_ARGS := $(drift_clk4_offered_ARGS) +DRIFT_SENSOR=flat
+drift_clk4_offered_flat_TOP := els_psramc
+drift_clk4_offered_flat_FLIST := dv/tests/top/files.f
+drift_clk4_offered_flat_PYPATH := dv/tests/drift
