@@ -578,6 +578,13 @@ Top-level tests
        drift runs move every eye late and offer one every 20 to 200 cycles
        with up to 4 in flight. These two are swept by name with
        ``run_seeds.sh`` and are not part of ``make test``
+   * - ``drift_clk4_offered``, ``drift_clk4_offered_flat``
+     - ``drift_clk4`` with the drift direction of each eye drawn from the
+       seed and its first step at a drawn cycle of the first 5,000, and a
+       transaction offered with probability 1/150 in every cycle. An offer
+       that finds 8 in flight waits, and offers still waiting at the end of
+       the 100,000 cycles are withdrawn. ``_flat`` also holds the sensor code
+       at its start value. Swept by name, outside ``make test``
    * - ``drift_temp_step``
      - sensor steps of 12 to 24 codes during tracking
    * - ``drift_dpd_step``, ``drift_wake``
@@ -1916,7 +1923,7 @@ What was run
 ------------
 
 * ``.ci/run`` in a clean clone with an empty ``HOME`` on 386626d, the RTL
-  of this release with the tests and known-failure list of its CI: lint
+  of an earlier release with the tests and known-failure list of its CI: lint
   (both buffer builds), elaboration, every test, coverage, every proof task
   and every mutant row of the table, in one job pool of 8. It ran for
   1,800 s (30.0 minutes), with short test runs of other branches beside it
@@ -1925,7 +1932,14 @@ What was run
   which asked for an open write chunk in the cycle before the commit's hold
   rose, a cycle the commit's own rule excludes. It was rewritten to the
   cycles the RTL can show, and ``cov-regs_unit`` then reached it 46 times.
-* This release: ``.ci/run`` in clean clones with an empty ``HOME`` on
+* This release: ``.ci/run`` in a clean clone with an empty ``HOME`` on
+  d84ee84 (the RTL of 02cbd75), on a machine shared with drift sweeps,
+  layout and gate-level runs: every step passed in 3,740 s. Tests 607
+  passed, 0 failed, 10 known failures. Coverage lines 99.1% (4,643 of
+  4,686), branches 98.0% (1,787 of 1,824), 174 of 174 cover points. All 23
+  proof tasks passed. Mutants 90 killed, 7 equivalent, 3 waived, 4 gone,
+  1 that no longer builds.
+* The previous release: ``.ci/run`` in clean clones with an empty ``HOME`` on
   39de2dc and on 93a49b5, both with the RTL of 00e2ff6, on a machine shared
   with other simulations. The first was stopped during its coverage step
   once the second had started. Lint, elaboration, all 23 proofs and every
@@ -1933,24 +1947,11 @@ What was run
   that no longer builds). The tests it reported failing were those with
   listed cases (``chan_path_unit``, ``top_page_end_pause`` and the drift
   runs); its case-level summary had not been printed when it was stopped.
-  The second was not finished at hand-in.
+  The second was not finished at hand-in, and the CI run of that release
+  passed in 3,416 s.
 * ``.ci/run`` again in a clean clone with an empty ``HOME`` on f9c100c, the
-  code of the previous release, on an otherwise idle machine: every step
+  code of the release before the previous one, on an otherwise idle machine: every step
   passed in 1,837 s (30.6 minutes).
-  Both runs gave the figures of the next four items, but for the cover
-  point above.
-* ``make test``: 574 cases passed, 0 failed, and the 10 known failures
-  listed below and in ``dv/known_failures.txt`` failed only on their listed
-  messages.
-* ``make coverage``: line coverage 99.1% (4,610 of 4,653 lines), branch
-  coverage 97.9% (1,767 of 1,804 arms), all 163 cover points reached in the
-  second run, no exclusion, 541 cases passed and the 5 known failures among
-  its runs.
-* ``make formal``: all 23 tasks pass, ``formal-sched-bmc`` at depth 24 with
-  free maintenance ops.
-* ``make mutants``: every row of the table ran with the outcome
-  it records: 82 killed, 7 proved equivalent, 3 waived, 4 gone with their
-  lines and 1 that no longer builds.
 * ``make synth``, ``make pnr`` and ``make gls`` on 02cbd75, whose RTL the
   later commits leave unchanged, as a new layout: 177,514 cells, 40,315
   registers, 4 register-file macros, 28,278 um2 and a worst setup slack of
@@ -2026,9 +2027,16 @@ What was run
      - 3: 1 of 745 bursts, -2.31. 5: 1 of 751 bursts, -2.44. 7: 1 of 770
        bursts, -2.46
    * - ``drift_clk4``
-     - none (1 to 16, 35, 42 run)
-     - every seed, 602 of 12,181 bursts at 1 to 16, worst -3.42 (seed 1,
-       CS0). 35: 70 of 768 bursts, -4.63. 42: 37 of 740 bursts, -3.95
+     - none (1 to 86 run)
+     - every seed, 2,762 of 65,036 bursts, worst -4.63 (seed 35, CS3),
+       then -3.95 (seed 42) and -3.70 (seed 48)
+   * - ``drift_clk4_offered``
+     - none of 300
+     - every seed, 10,853 of 236,097 bursts, worst -4.01 (seed 101, CS3),
+       then -3.95 (seed 131) and -3.78 (seed 250)
+   * - ``drift_clk4_offered_flat``
+     - none of 58
+     - every seed, 2,258 of 45,739 bursts, worst -3.45 (seed 14, CS1)
    * - ``drift_clk4_signs``
      - none of 64
      - every seed, 1,830 of 50,415 bursts, worst +3.84 (seed 47, CS1)
@@ -2086,8 +2094,20 @@ What was run
   one. On 29586bf the three short-limit cases fail as before, and
   ``chan_path_unit.page_end_customer_case`` ends with completions CUT 16, CUT
   1, CUT 0 and TIMEOUT 0.
-* The two-device drift runs on 00e2ff6, the RTL of this release, with
-  ``run_seeds.sh``: ``drift_two_devices_signs`` and ``drift_clk4_signs`` at
+* The clk/4 two-device sweeps of this release with ``run_seeds.sh``, on
+  969a25d and 7310c5c, whose RTL is that of the previous release:
+  ``drift_clk4_offered`` at seeds 1 to 300, ``drift_clk4`` at 17 to 86 and
+  ``drift_clk4_offered_flat`` at 1 to 58. Every run missed on the strobe band
+  alone, with no miscompare and probes at most 1.91% of channel time. The
+  offered runs issued a transaction every 186 to 243 cycles (213 on
+  average) and withdrew 107 to 277 offers each at the end of the run.
+  ``drift_clk4`` seed 35 and ``drift_clk4_signs`` seed 47 gave their
+  published figures again, and ``drift_clk4`` seed 1 and
+  ``drift_clk4_offered`` seeds 1 and 101 gave the same figures on this
+  release's RTL. The resume lead changes nothing there, because no drift
+  run pauses RWDS or cuts a read.
+* The two-device drift runs on 00e2ff6, the RTL of the previous release,
+  with ``run_seeds.sh``: ``drift_two_devices_signs`` and ``drift_clk4_signs`` at
   seeds 1 to 64, ``drift_two_devices`` and ``drift_clk4`` at 1 to 16, and
   ``drift_clk4`` again at 35 and 42. Every run that missed failed on the
   strobe band alone, with no miscompare and probes at most 1.88% of channel
@@ -2185,9 +2205,14 @@ all of them, in taps from the eye centre. The runs beyond the seed of
      - 1 to 64
      - every seed
      - +3.84 (seed 47)
+   * - the same with a transaction offered with probability 1/150 in every
+       cycle, held while 8 are in flight (``drift_clk4_offered``)
+     - 1 to 300
+     - every seed
+     - -4.01 (seed 101)
    * - the same with every eye drifting late, up to 4 in flight
        (``drift_clk4``)
-     - 1 to 16, 35, 42
+     - 1 to 86
      - every seed
      - -4.63 (seed 35)
    * - one device per channel, clk/4 (``drift_quarter``)
@@ -2280,12 +2305,14 @@ all of them, in taps from the eye centre. The runs beyond the seed of
 
   At clk/4 (TR-4), measured against the same figures, the worst burst lies
   -4.63 taps off (seed 35 of ``drift_clk4``, CS3, every eye drifting late),
-  with a reading every 8,000 to 10,000 cycles. With the drift
-  direction drawn per device every seed of 64 misses, 3.63% of all bursts
-  lie past 2 taps, the worst is +3.84 taps (seed 47, CS1), and the worst
-  burst of a seed has a median of 2.85 taps and a 90th percentile of 3.37.
-  That sweep issued a transaction every 211 cycles rather than the 150
-  offered.
+  with a reading every 8,000 to 10,000 cycles, and seeds 36 to 86 stay under
+  it. Under the offered load of ``drift_clk4_offered`` every seed of 300
+  misses, 4.60% of all bursts lie past 2 taps and the worst is -4.01 taps
+  (seed 101, CS3). Seeds 151 to 300 stay under the worst of 1 to 150 (their
+  own worst is -3.78). That load is more than the channels carry: with 8 in
+  flight they issue a transaction every 213 cycles on average, so the
+  offered load keeps them saturated for the whole run. With the sensor code
+  held the worst over 58 seeds is -3.45.
 
   The loop model holds neither configuration within 2 taps with any of the
   remedies tried or with a banked allowance.
@@ -2295,9 +2322,10 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   and the residual skews and temperature steps at two. The misses on the
   present RTL have not been traced. Those traced before had a whole-tap
   step in them that no reading had seen yet.
-* ``.ci/run`` took 1,837 s (30.6 minutes) on the previous release on an
-  otherwise idle machine with 8 cores, 37 s over the half hour it aims at
-  (this release adds about a dozen test and coverage runs and was not timed), after two attempts (the drift
+* ``.ci/run`` misses the half hour it aims at. It took 3,740 s on this
+  release with drift sweeps, layout and gate-level runs sharing the machine,
+  3,416 s on the previous release and 1,837 s (30.6 minutes) on the release
+  before it on an otherwise idle machine with 8 cores, after two attempts (the drift
   repeats, then more repeats, the first-error stop of the mutant runs and
   the start order). The coverage step's Verilator runs of the tests come
   last and set the end. Meeting the half hour with a margin would take a

@@ -103,7 +103,8 @@ holds, which leave those runs unchanged, as `doc/verification.rst` records):
 | Two devices per channel, clk/2, drift direction drawn per device, up to 8 transactions in flight | 1 to 64 | 32 of 64 | -3.86 | `run_seeds.sh` with `drift_two_devices_signs` |
 | Two devices per channel, clk/2, every eye drifting late, up to 4 transactions in flight | 1 to 16 | 1, 2, 4, 7 to 11, 15 | -2.52 | `make test-drift_two_devices` and `run_seeds.sh` |
 | Two devices per channel, clk/4, drift direction drawn per device, up to 8 transactions in flight | 1 to 64 | every seed | +3.84 | `run_seeds.sh` with `drift_clk4_signs` |
-| Two devices per channel, clk/4, every eye drifting late, up to 4 transactions in flight | 1 to 16, 35, 42 | every seed | -4.63 | `make test-drift_clk4` and `run_seeds.sh` |
+| Two devices per channel, clk/4, drift direction and phase drawn per device, a transaction offered with probability 1/150 in every cycle and held while 8 are in flight | 1 to 300 | every seed | -4.01 | `run_seeds.sh` with `drift_clk4_offered` |
+| Two devices per channel, clk/4, every eye drifting late, up to 4 transactions in flight | 1 to 86 | every seed | -4.63 | `make test-drift_clk4` and `run_seeds.sh` |
 | One device per channel, clk/4 | 1 to 10 | 3, 5, 7 | -2.46 | `make test-drift_quarter` and `run_seeds.sh` |
 | Drift onset after the first acquisition | 1 to 4 | 1, 2, 4 | -2.39 | `make test-drift_onset` and `run_seeds.sh` |
 | Residual skews | 1 to 4 | 2, 3 | -2.17 | `make test-drift_residuals` and `run_seeds.sh` |
@@ -112,8 +113,13 @@ holds, which leave those runs unchanged, as `doc/verification.rst` records):
 | Rungs left out, wake after unseen drift, drift followed by the predictor | 1 | none | +1.46 | `drift_rungs`, `drift_wake`, `drift_sensor` |
 
 For two devices per channel these worst bursts are the figures the design meets, as the worst seen
-over those runs and not as bounds. The strobe lies more than 2 taps off in 0.40% of all bursts at
-clk/2 and in 3.63% at clk/4, in the runs with a drift direction per device.
+over those runs and not as bounds. At clk/4 the worst over every run is -4.63 taps (seed 35 of
+`drift_clk4`), and seeds 36 to 86 stay under it. Under the offered load of `drift_clk4_offered` the
+worst is -4.01 taps (seed 101), and seeds 151 to 300 stay under the worst of seeds 1 to 150. That
+load saturates the channels, which carry one transaction every 213 cycles on average, and offers
+still held at the end of the 100,000 cycles are withdrawn. The strobe lies more than 2 taps off in
+0.40% of all bursts at clk/2 with a drift direction per device and in 4.60% under the clk/4 offered
+load.
 
 Every drift run keeps probes under 2% of channel time, and no data miscompares. The trained centre
 estimate lies within 0.25 tap of the eye centre in 60 of 64 trainings (worst 0.297 tap), and in
@@ -123,14 +129,14 @@ records.
 
 | Check | Result | Target | Measured by |
 |---|---|---|---|
-| Unit, top-level and stress tests | on 00e2ff6 (the RTL of this release) 577 cases passed and 0 failed, with 10 further cases failing as listed known issues (the drift figures). The tests added after it pass on the same RTL but for 4 listed cases of page-end reads under a short CS# limit. The CI run of the final commit was not finished at hand-in | every test passes | `make test` |
-| Line and branch coverage of the shipped RTL, same tests on Verilator | not measured in full on this release at hand-in. The previous release's CI run gave lines 99.1%, branches 97.9% and 163 of 163 cover points, and the runs of this release's new cover points reach each of them | 90% each, every point | `make coverage` |
-| One-line RTL mutants | 100 rows: 85 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds, all run in a clean-clone CI run on 39de2dc (RTL of this release) | no survivor, at most two waived | `make mutants` |
-| Proofs | 23 of 23 tasks pass on this release (clean-clone CI runs of 39de2dc and 93a49b5). Unbounded: the splitter on its own, the scheduler's counts and dependency rows, its traffic stops and its hand-over of every maintenance op (the next op issued, once, whole and unchained, with nothing chained onto it), the buffers, the maintenance arbiter, the probe allowance (never below zero), the power handshake and the decoder. Bounded, with free maintenance ops (any request and fields in every cycle, completions from the modelled sequencer) between traffic pieces: the scheduler's ordering and nothing lost or duplicated to depth 24, the splitter inside the scheduler to depth 24, chaining order to depth 28, power-manager progress to depth 60, XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
+| Unit, top-level and stress tests | 607 cases passed and 0 failed, with 10 further cases failing as listed known issues (the drift figures), in the clean-clone CI run of d84ee84 (the RTL of this release). The later commits change the TLM monitor's strict resume check, turned on in `top_page_end_pause` (its 11 cases pass at seeds 1 to 3), and add drift sweep options outside `make test` | every test passes | `make test` |
+| Line and branch coverage of the shipped RTL, same tests on Verilator | lines 99.1% (4,643 of 4,686), branches 98.0% (1,787 of 1,824), 174 of 174 cover points, same run | 90% each, every point | `make coverage` |
+| One-line RTL mutants | 105 rows: 90 killed, 7 proved equivalent, 3 waived (one over the limit, a known issue), 4 gone with their lines, 1 that no longer builds, same run | no survivor, at most two waived | `make mutants` |
+| Proofs | 23 of 23 tasks pass on this release (same run). Unbounded: the splitter on its own, the scheduler's counts and dependency rows, its traffic stops and its hand-over of every maintenance op (the next op issued, once, whole and unchained, with nothing chained onto it), the buffers, the maintenance arbiter, the probe allowance (never below zero), the power handshake and the decoder. Bounded, with free maintenance ops (any request and fields in every cycle, completions from the modelled sequencer) between traffic pieces: the scheduler's ordering and nothing lost or duplicated to depth 24, the splitter inside the scheduler to depth 24, chaining order to depth 28, power-manager progress to depth 60, XIP and system port to depths 16 and 11 | proved at small size | `make formal` |
 | Mixed random sweep, four devices, both ports, power cycles, commits, switches and a reset | the eight seeds of CI pass on this release. Seeds 1 to 52 passed on the previous release's RTL | every seed passes | `make test-mixed_random STRESS=1 SEED=N` |
 | Probes after `pwr_req`, 24 scenarios a seed around probe due times, acquisitions and starvation | seeds 1 to 3 pass in CI on this release. Seeds 4 to 20 passed on an earlier release's RTL (latest probe CS# fall 7 cycles after `pwr_req` against a bound of 8) and were not run again | every seed passes | `make test-pwr_probe`, `pwr_probe_s2` to `_s20` (`_s4` and up with `STRESS=1`) |
 | Protocol models | all three pass (the maintenance slot, with the commit's write gate, in 3,995,617 states), each of the 11 planted faults found, on this release | pass | `make model` |
-| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | not timed on this release: its clean-clone runs shared the machine with other simulations and the last was not finished at hand-in. The previous release passed every step in 1,837 s (30.6 minutes) on an otherwise idle machine, 37 s over the target, a known issue, and this release adds about a dozen test and coverage runs | half an hour | `.ci/run` |
+| CI (lint, elab, test, coverage, formal, mutants in one job pool of 8) | every step passed in 3,740 s (62 minutes) in a clean clone with an empty `HOME`, on a machine shared with drift sweeps, layout and gate-level runs. The previous release's CI run took 3,416 s and the one before it 1,837 s (30.6 minutes) on an otherwise idle machine, so the target is missed, a known issue | half an hour | `.ci/run` |
 
 The failing cases and missed targets are listed, with their reasons, in the known-issues list of
 `doc/verification.rst`.
