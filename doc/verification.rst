@@ -2426,6 +2426,11 @@ all of them, in taps from the eye centre. The runs beyond the seed of
   needs about that many periods whatever its start, because without the
   lead's room the device can only be clocked at the pace of the returned
   words.
+* The TLM monitor checks the exact start of every resume, lead or none,
+  only in tests that run one read of a CS at a time and set
+  ``strict_resume``, which ``top_page_end_pause`` alone does. Elsewhere it
+  checks that a burst that starts at no byte a read waits for is a lead of
+  exactly ``G`` bytes, and ``els_seq_chk.a_lead_start`` checks every start.
 * A code change of a CS that is decided shortly before a burst of that CS
   lets its CS# fall holds CS# high for a few cycles (Interface,
   Maintenance operations and commits). Only traffic bursts and register-write

@@ -93,8 +93,8 @@ Figures come from the tests of `make test` at seed 1 unless a seed or target is 
 | Predictor over all 1,024 codes | within 0.73 ULP of NumPy, and within the segmentation's error bound against each generated curve | 1 ULP of NumPy, within the segmentation's error | `make test-pred_unit` |
 
 The other drift configurations are held to the same figures. The worst burst over the seeds run,
-in taps from the eye centre (seeds beyond those of `make test` ran on the RTL before this release's
-holds, which leave those runs unchanged, as `doc/verification.rst` records):
+in taps from the eye centre (seeds beyond those of `make test` ran on earlier RTL whose later changes
+leave those runs unchanged, as `doc/verification.rst` records):
 
 | Configuration | Seeds run | Missed at | Worst | Measured by |
 |---|---|---|---|---|
