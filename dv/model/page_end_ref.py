@@ -1,13 +1,10 @@
 from dataclasses import dataclass, field
 
+from model.tlm import lead_bytes
+
 CA_PERIODS = 3  # six CA beats of the project's templates
 CA_PERIODS_MAX = 4
 TAIL_PERIODS = 1
-
-
-def lead_bytes(rx_delay, period):
-    """G, the bytes a resume burst near a page end starts ahead of the page end."""
-    return 2 * -(-(rx_delay + 3) // period) + 2
 
 
 @dataclass
@@ -26,7 +23,7 @@ class Limits:
 
     def __post_init__(self):
         if self.lead is None:
-            self.lead = lead_bytes(self.rx_delay, self.period)
+            self.lead = lead_bytes(self.rx_delay, self.period == 4)
         if self.decision_lag is None:
             self.decision_lag = self.lead // 2 - 1
 

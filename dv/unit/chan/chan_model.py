@@ -143,16 +143,6 @@ def words_closed(addrs, start, end):
 
 
 # RESUME LEAD AND TIMEOUT COUNT
-def lead_bytes(k, rx_delay):
-    """Bytes a resume burst near a page end reads up to that end, lead included.
-
-    Two bytes for every period that can be in flight before its word reaches the period
-    decision, plus four, so that a device pausing right after the first data beat never holds
-    the burst.
-    """
-    return 2 * (-(-(rx_delay + 3) // k)) + 2
-
-
 def resume_start(first_missing, page_lg, lead):
     """Byte at which a resume burst starts: lead bytes before its page end when its first
     missing byte lies within them, else that byte's word."""

@@ -6,7 +6,8 @@ from cocotb.triggers import FallingEdge, Timer
 from chan_env import BaseEnv, check_entry_words, drive_idle_inputs, load_codes, pack
 from chan_model import (CMD_REG_WR, CPL_CUT, CPL_OK, CPL_TIMEOUT, OP_REG, OP_WAKE, TMPL_REG,
                         byte_order, bytes_at_cut, cut_periods, default_templates,
-                        expected_read_words, lead_bytes, template, write_words)
+                        expected_read_words, template, write_words)
+from model.tlm import lead_bytes
 
 SRC_SYS, SRC_XIP_FILL, SRC_XIP_PF = range(3)
 
@@ -625,7 +626,7 @@ async def page_end_customer_case(dut):
     assert cpls == [(CPL_CUT, got), (CPL_OK, 24 - got)], f"completions {cpls}"
     assert env.timeouts == 0
     starts = [2 * burst["waddr"] for burst in dev.bursts[bursts:]]
-    assert starts == [0xDE8, 0xE00 - lead_bytes(2, 10)], f"bursts from {[hex(a) for a in starts]}"
+    assert starts == [0xDE8, 0xE00 - lead_bytes(10, 0)], f"bursts from {[hex(a) for a in starts]}"
     env.check_phy()
 
 

@@ -9,9 +9,10 @@ from chan_model import (CMD_REG_WR, CMD_WR, CPL_CUT, CPL_OK, CPL_TIMEOUT, DEST_C
                         DEST_XIP, OP_PAT, OP_RD, OP_REG, OP_SKIP, OP_WAKE, OP_WR, TMPL_PAT_RD,
                         TMPL_RD, TMPL_REG, TMPL_WR, TMPL_WRAP_RD, TMPL_WRAP_WR, byte_order,
                         bytes_at_cut, cut_periods, default_templates, expected_read_words,
-                        lead_bytes, lead_fit_periods, reservation, resume_start,
+                        lead_fit_periods, reservation, resume_start,
                         split_template, template,
                         timeout_counts, timeout_peak, word_kinds, words_closed, write_words)
+from model.tlm import lead_bytes
 
 
 class Entry:
@@ -721,7 +722,7 @@ async def chained_pieces_mid_word(dut):
 
 
 def lead_of(env, cs=0):
-    return lead_bytes(4 if env.cfg[cs].ck_div else 2, env.phy.rx_delay)
+    return lead_bytes(env.phy.rx_delay, env.cfg[cs].ck_div)
 
 
 def check_starts(env, entry, bursts):
